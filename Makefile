@@ -1,0 +1,34 @@
+# Lifford-PPS build and test
+
+include tools/tools.mk
+
+BUILDS      := rtl/lpps.f rtl/lpps_layout.f
+LINT_WAIVE  := rtl/lint_waivers.vlt
+TESTS       ?= .
+
+.PHONY: all lint test elab model clean
+
+all: lint test elab
+
+lint:
+	@set -e; for f in $(BUILDS); do \
+	  echo "lint: verilator $$f"; \
+	  verilator --lint-only -Wall --top-module lpps_top $(LINT_WAIVE) -f $$f; \
+	  echo "lint: slang $$f"; \
+	  slang --top lpps_top -q -f $$f; \
+	done
+
+test:
+	@bash dv/run_tests.sh $(SIM_RUN) '$(TESTS)'
+
+elab:
+	@set -e; for f in $(BUILDS); do \
+	  echo "elab: $$f"; \
+	  $(call ELAB_RUN,$$f); \
+	done
+
+model:
+	@$(MAKE) -C model
+
+clean:
+	rm -rf build

@@ -1,0 +1,2 @@
++incdir+rtl
+-f rtl/lpps_src.f

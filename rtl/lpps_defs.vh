@@ -1,0 +1,78 @@
+// Lifford-PPS shared definitions
+`ifndef LPPS_DEFS_VH
+`define LPPS_DEFS_VH
+
+// Build size
+`ifdef LPPS_LAYOUT
+`define LPPS_NUM_PORTS 4
+`define LPPS_IBUF_CELLS 256
+`define LPPS_EBUF_CELLS 256
+`define LPPS_LMAX 48
+`else
+`define LPPS_NUM_PORTS 16
+`define LPPS_IBUF_CELLS 2048
+`define LPPS_EBUF_CELLS 2048
+`define LPPS_LMAX 144
+`endif
+
+`define LPPS_NUM_PLANES 4
+`define LPPS_NUM_CLASSES 4
+`define LPPS_NUM_GROUPS 64
+
+// Build switches: LPPS_NO_MCAST, LPPS_NO_DRAIN, LPPS_NO_FLOWSTATS.
+// Each removes its feature when defined.
+
+// Fixed widths
+`define LPPS_CELL_W 512
+`define LPPS_KEEP_W 64
+`define LPPS_BEAT_W 128
+`define LPPS_BEATS_PER_CELL 4
+`define LPPS_PORT_W 4
+`define LPPS_PLANE_W 2
+`define LPPS_CLASS_W 2
+`define LPPS_GROUP_W 6
+`define LPPS_LEN_W 8
+`define LPPS_BCNT_W 6
+`define LPPS_SEQ_W 12
+`define LPPS_SEQ_HALF 2048
+`define LPPS_REQ_FIFO_DEPTH 4
+
+// Ingress TUSER, first beat
+`define LPPS_TUSER_IN_W 24
+`define LPPS_TUI_DEST 3:0
+`define LPPS_TUI_CLASS 5:4
+`define LPPS_TUI_LEN 13:6
+`define LPPS_TUI_MCAST 14
+`define LPPS_TUI_GROUP 20:15
+
+// Egress TUSER, every beat; error on the TLAST beat only
+`define LPPS_TUSER_OUT_W 8
+`define LPPS_TUO_SRC 3:0
+`define LPPS_TUO_CLASS 5:4
+`define LPPS_TUO_ERR 6
+
+// Cell header, carried beside beat 0 of every cell on a plane port
+`define LPPS_HDR_W 39
+`define LPPS_HDR_DEST 3:0
+`define LPPS_HDR_SRC 7:4
+`define LPPS_HDR_CLASS 9:8
+`define LPPS_HDR_SEQ 21:10
+`define LPPS_HDR_FIRST 22
+`define LPPS_HDR_LAST 23
+`define LPPS_HDR_LEN 31:24
+`define LPPS_HDR_BCNT 37:32
+`define LPPS_HDR_ERR 38
+
+// SECDED check bits
+`define LPPS_CELL_ECC_W 11
+`define LPPS_CELL_CODE_W 523
+
+// Slot schedule
+`define LPPS_PHASE_W 2
+
+// Configuration fields
+`define LPPS_WEIGHT_W 16
+`define LPPS_ALPHA_W 3
+`define LPPS_CNT_W 12
+
+`endif

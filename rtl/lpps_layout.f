@@ -1,0 +1,3 @@
++define+LPPS_LAYOUT
++incdir+rtl
+-f rtl/lpps_src.f

@@ -1,0 +1,17 @@
+rtl/lib/lpps_slot_phase.v
+rtl/lib/lpps_ram_sp.v
+rtl/lib/lpps_ram_1r1w.v
+rtl/lib/lpps_secded_enc.v
+rtl/lib/lpps_secded_dec.v
+rtl/lib/lpps_rr_arb.v
+rtl/lib/lpps_fifo.v
+rtl/lpps_ing.v
+rtl/lpps_ibuf.v
+rtl/lpps_disp.v
+rtl/lpps_isch.v
+rtl/lpps_plane.v
+rtl/lpps_ecred.v
+rtl/lpps_reasm.v
+rtl/lpps_reseq.v
+rtl/lpps_csr.v
+rtl/lpps_top.v

@@ -1,0 +1,3 @@
+# Lifford-PPS
+
+Parallel packet switch core. See doc/.
