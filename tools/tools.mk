@@ -1,0 +1,5 @@
+# Tool commands of the team flow, included by the top Makefile
+
+SIM_RUN    := tools/sim_test.sh
+ELAB_RUN    = gatesyn lint --top lpps_top --rules chip --no-latches -f $(1)
+SYNTH_RUN  := tools/synth.sh
