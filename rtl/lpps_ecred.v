@@ -23,7 +23,8 @@ module lpps_ecred #(
     output wire [NUM_CLASSES*`LPPS_PORT_W-1:0]     m_grant_input,
 
     input  wire                                    s_ret_valid,
-    input  wire [`LPPS_CLASS_W-1:0]                s_ret_class
+    input  wire [`LPPS_CLASS_W-1:0]                s_ret_class,
+    input  wire [`LPPS_PLANE_W-1:0]                s_ret_plane
 );
 
 endmodule

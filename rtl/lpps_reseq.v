@@ -41,7 +41,8 @@ module lpps_reseq #(
     input  wire [NUM_CLASSES-1:0]                 s_xoff,
 
     output wire                                   m_ret_valid,
-    output wire [`LPPS_CLASS_W-1:0]               m_ret_class
+    output wire [`LPPS_CLASS_W-1:0]               m_ret_class,
+    output wire [`LPPS_PLANE_W-1:0]               m_ret_plane
 );
 
 endmodule

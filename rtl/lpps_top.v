@@ -172,6 +172,7 @@ module lpps_top #(
   // Egress credit return, by output
   wire [NP-1:0]                    ret_valid;
   wire [NP*`LPPS_CLASS_W-1:0]      ret_class;
+  wire [NP*`LPPS_PLANE_W-1:0]      ret_plane;
 
   genvar i;
   genvar j;
@@ -406,7 +407,8 @@ module lpps_top #(
           .m_grant_valid(grant_valid[j*NC+:NC]),
           .m_grant_input(grant_input[j*NC*`LPPS_PORT_W+:NC*`LPPS_PORT_W]),
           .s_ret_valid  (ret_valid[j]),
-          .s_ret_class  (ret_class[j*`LPPS_CLASS_W+:`LPPS_CLASS_W])
+          .s_ret_class  (ret_class[j*`LPPS_CLASS_W+:`LPPS_CLASS_W]),
+          .s_ret_plane  (ret_plane[j*`LPPS_PLANE_W+:`LPPS_PLANE_W])
       );
 
       lpps_reasm #(
@@ -475,7 +477,8 @@ module lpps_top #(
           .m_axis_tuser   (m_axis_tuser[j*`LPPS_TUSER_OUT_W+:`LPPS_TUSER_OUT_W]),
           .s_xoff         (m_xoff[j*NC+:NC]),
           .m_ret_valid    (ret_valid[j]),
-          .m_ret_class    (ret_class[j*`LPPS_CLASS_W+:`LPPS_CLASS_W])
+          .m_ret_class    (ret_class[j*`LPPS_CLASS_W+:`LPPS_CLASS_W]),
+          .m_ret_plane    (ret_plane[j*`LPPS_PLANE_W+:`LPPS_PLANE_W])
       );
     end
   endgenerate

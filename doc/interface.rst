@@ -1,0 +1,462 @@
+Lifford-PPS interface specification
+====================================
+
+Lifford-PPS is a 16-port parallel packet switch core. Every port carries one 64-byte cell per cycle in and out on a 512-bit AXI4-Stream interface, packets are spread over four switching planes inside the core, and the egress delivers each flow's packets in the order they arrived. This page specifies everything seen at the ports of ``lpps_top`` and in its registers. It is written so that a testbench and a reference model can be built from it alone.
+
+A flow is the triple (input, output, class). Every ordering and counting rule below is per flow.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full build
+     - Layout build
+     - Meaning
+   * - ``NUM_PORTS``
+     - 16
+     - 4
+     - input and output ports
+   * - ``NUM_PLANES``
+     - 4
+     - 4
+     - switching planes
+   * - ``NUM_CLASSES``
+     - 4
+     - 4
+     - traffic classes
+   * - ``IBUF_CELLS``
+     - 2,048
+     - 256
+     - cells in each input buffer
+   * - ``EBUF_CELLS``
+     - 2,048
+     - 256
+     - cells in each output buffer
+   * - ``LMAX``
+     - 144
+     - 48
+     - longest packet in cells (9,216 bytes in the full build)
+
+The layout build is selected with the ``LPPS_LAYOUT`` define (``rtl/lpps_layout.f``). Three defines remove features: ``LPPS_NO_MCAST`` (multicast), ``LPPS_NO_DRAIN`` (plane drain, all planes then stay enabled) and ``LPPS_NO_FLOWSTATS`` (per-flow counters). The ``BUILD`` register tells software which build it talks to.
+
+Ports
+-----
+
+All vectors are flattened. Port ``p`` of a per-port signal of width ``W`` sits in bits ``[p*W +: W]``. Per-class signals of port ``p`` sit in bits ``[p*NUM_CLASSES + c]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width per port
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 600 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - ingress beat valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - ingress beat accepted when high with ``tvalid``
+   * - ``s_axis_tdata``
+     - in
+     - 512
+     - one cell, byte 0 in bits [7:0]
+   * - ``s_axis_tkeep``
+     - in
+     - 64
+     - byte enables
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a packet
+   * - ``s_axis_tuser``
+     - in
+     - 24
+     - packet header, read on the first beat only
+   * - ``s_pause``
+     - out
+     - 4
+     - per-class pause request to the sender
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - egress beat valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - egress beat taken
+   * - ``m_axis_tdata``
+     - out
+     - 512
+     - one cell
+   * - ``m_axis_tkeep``
+     - out
+     - 64
+     - byte enables
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - last beat of a packet
+   * - ``m_axis_tuser``
+     - out
+     - 8
+     - source port, class and error flag
+   * - ``m_xoff``
+     - in
+     - 4
+     - per-class transmit-off from the receiver
+   * - ``s_apb_*``
+     - in/out
+     - see below
+     - APB4 slave, 12-bit address, 32-bit data
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled interrupt status bit is set
+
+The APB signals are ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``, ``s_apb_paddr[11:0]``, ``s_apb_pwdata[31:0]``, ``s_apb_pstrb[3:0]``, ``s_apb_pprot[2:0]`` (ignored), ``s_apb_prdata[31:0]``, ``s_apb_pready`` and ``s_apb_pslverr``.
+
+Ingress packets
+---------------
+
+A packet is a run of beats ending with ``s_axis_tlast``. Each beat carries one cell of 64 bytes. The header sits in ``s_axis_tuser`` on the first beat, and ``tuser`` of later beats is ignored.
+
+.. list-table:: Ingress TUSER, first beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [3:0]
+     - dest
+     - output port of a unicast packet
+   * - [5:4]
+     - class
+     - traffic class 0 to 3
+   * - [13:6]
+     - length
+     - declared length in cells, 1 to ``LMAX``
+   * - [14]
+     - mcast
+     - 1 for a multicast packet
+   * - [20:15]
+     - group
+     - multicast group, 0 to 63, used when mcast is 1
+   * - [23:21]
+     - reserved
+     - ignored
+
+``s_axis_tkeep`` is all ones on every beat but the last, where it is contiguous from byte 0. The byte count of the last cell is one plus the index of the highest set ``tkeep`` bit. ``tkeep`` of other beats is ignored, and a last beat with ``tkeep`` all zero counts as a full cell. The core stores the byte count with the packet and reproduces it at the egress.
+
+A header is malformed when its length is 0 or above ``LMAX``, when a unicast dest is ``NUM_PORTS`` or above, when a multicast packet names a group whose destination bitmap is zero, or when mcast is set in a build without multicast. A malformed packet is accepted at full rate, discarded whole, counted in ``MALFORMED_COUNT`` of its input and reported in ``INT_STATUS.MALFORMED``. It reserves nothing and is never dispatched.
+
+The declared length is checked against ``tlast``. When ``tlast`` comes on beat ``k`` before the declared length ``L``, the packet is short: it keeps its ``k`` cells, releases the ``L - k`` cells it reserved and is marked errored. When beat ``L`` arrives without ``tlast``, the packet is long: it is cut at ``L`` cells with a last-cell byte count of 64, the following beats are accepted and discarded up to ``tlast``, and it is marked errored. Both cases count in ``LENERR_COUNT`` of the input and set ``INT_STATUS.LENERR``. An errored packet is still switched and delivered with the error flag.
+
+The ingress stores whole packets. A packet is dispatched to a plane only after its last stored cell has been written.
+
+Admission
+---------
+
+Each input keeps a free count ``F`` and an occupancy ``Q[j][c]`` for every output ``j`` and class ``c``. ``F`` is the number of buffer cells that hold no data and are not reserved. ``Q[j][c]`` is the number of cells reserved or stored at this input for output ``j`` in class ``c`` that have not yet left for a plane. A multicast packet counts in the ``Q`` of every destination and once in ``F``.
+
+When the first beat of a packet of ``L`` declared cells is accepted, the packet is admitted or refused at once:
+
+* A lossless class (``CLASS_CFG.LOSSLESS`` set) needs only ``L <= F``. If the cells are not free, ``s_axis_tready`` goes low after the first beat and stays low until they are. A lossless packet is never dropped.
+* A lossy class needs ``L <= F_lossy`` and ``Q[j][c] + L <= alpha_c * F_lossy`` for its destination (for every destination of a multicast packet), where ``F_lossy = max(0, F - R)``. A refused lossy packet is accepted at full rate, discarded whole and counted in ``DROP_COUNT`` of its input and class. It sets no interrupt.
+
+``R`` is the lossless reserve: ``LMAX`` plus the sum of ``CLASS_CFG.HEADROOM`` over the lossless classes, or 0 when no class is lossless. Lossy traffic cannot use the reserve, so a sender that obeys pause always finds room for the packets it has in flight. ``alpha_c`` is ``2^(ALPHA - 4)``: code 0 is 1/16, code 4 is 1 and code 7 is 8. The product is taken as a shift of ``F_lossy`` and truncated.
+
+On admission ``F`` drops by ``L`` and ``Q[j][c]`` rises by ``L``. A short packet gives back ``L - k`` to both at its ``tlast``. A cell gives back one to ``Q`` of its (output, class) when it leaves for a plane, and one to ``F`` when its buffer cell is free again (for multicast, after its last copy left).
+
+Pause. For a lossless class ``c`` the pause threshold is ``P_c = alpha_c * F_lossy - HEADROOM_c``, or 0 if that is negative. ``s_pause[c]`` of an input rises when any ``Q[j][c]`` of the input is above ``P_c``, and falls when every ``Q[j][c]`` is at most ``P_c / 2``. Pause is a request to the sender and never drops or blocks anything by itself. ``s_pause`` of a lossy class is always low.
+
+Timing of the counters. A packet whose first beat is accepted in cycle ``t`` is decided against counters that include the reservations and releases of every earlier packet of the input, and every cell whose beat 0 was on its plane input (see `Observation points`_) in cycle ``t`` or earlier. A waiting lossless packet is decided again in every later cycle by the same rule. The pause output of cycle ``t + 2`` reflects the counters of cycle ``t + 1``.
+
+Plane dispatch
+--------------
+
+Each input keeps, per (output, class), four plane offsets in [0, ``LMAX``] and a 12-bit sequence number, all zero after reset. A packet copy for that (output, class) goes to the plane with the largest offset among the enabled planes, the lowest plane index on a tie. Its length ``L`` is then subtracted from that offset, and if the result is negative, ``L`` minus the old offset is added to every other enabled plane's offset and the chosen plane's offset becomes 0. This keeps the smallest enabled offset at 0. The copy takes the sequence number, which then rises by one modulo 4,096. This is the credit-based dispatch of "A Scheduling Algorithm Based on Credit in Variable-length Packet Parallel Switching Network", Section 2, and its Theorems 1 and 4 keep the offsets in [0, ``LMAX``].
+
+The length used is the number of stored cells (the declared length for a long packet, ``k`` for a short one).
+
+For every enabled plane ``p`` of a group, cells sent to ``p`` since reset plus the offset of ``p`` is the same value. A plane that is enabled again enters each group the first time the group is used afterwards, with the largest offset of the group's enabled planes, and its count is rebased so that the identity holds again. Disabled planes take no new copies. If every plane is disabled, dispatch waits.
+
+A write to ``PLANE_EN`` whose access phase completes in cycle ``t`` applies to every copy dispatched in cycle ``t + 2`` or later (see `Observation points`_ for the dispatch cycle).
+
+Egress packets
+--------------
+
+Every admitted packet copy leaves exactly once at its output, with its cells in order and its flow's packets in sequence order. Packets of different flows may interleave only at packet boundaries: a packet is sent as consecutive beats with no beat of another packet between them, although ``tvalid`` may drop between beats.
+
+.. list-table:: Egress TUSER, every beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [3:0]
+     - src
+     - input port of the packet
+   * - [5:4]
+     - class
+     - traffic class
+   * - [6]
+     - error
+     - on the ``tlast`` beat, 1 when the packet is errored, 0 on other beats
+   * - [7]
+     - reserved
+     - 0
+
+``m_axis_tkeep`` is all ones on every beat but the last, where it holds the stored byte count contiguous from byte 0. Bytes outside ``tkeep`` are undefined. A packet is errored when its length did not match, or when a cell of it was read with an uncorrectable memory error.
+
+The output picks among classes that are not under ``m_xoff`` by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and among inputs of a class round robin. ``m_xoff[c]`` stops new packets of class ``c`` from the next cycle. A packet already started is finished.
+
+Egress space and credits
+------------------------
+
+A packet copy enters a plane only after its output has reserved buffer space for all its cells in the pool of its class. Pool sizes are set in ``POOL_SIZE``. Each pool grants in sequence order per flow and round robin over inputs, and a grant is given only when the pool's available cells (size less cells in use) cover the whole copy. A pool's cells are returned one at a time as the egress reads them out. An output's grants in total are paced to one cell per cycle and shared between its backlogged classes in the ``RESEQ_WEIGHT`` ratio, so the class shares hold even when the classes arrive from different inputs.
+
+A decrease of ``POOL_SIZE`` takes effect at once. An increase takes effect at an output only when no pool of that output holds more cells in use than its new configured size, so the cells reserved at an output never exceed ``EBUF_CELLS``.
+
+Reset
+-----
+
+``rst_n`` is synchronous and active low and must be held low for at least two cycles. Reset clears all control state, all counters and the register file to their reset values, and empties every buffer. Packets inside the core at reset are lost.
+
+* ``s_axis_tready`` is low while ``rst_n`` is low and rises no later than 16 cycles after the first cycle with ``rst_n`` high. A beat offered before then is not accepted.
+* ``m_axis_tvalid`` and ``irq`` are low during reset and in the first cycle after it.
+* ``s_pause`` is low during reset.
+* The APB slave answers from the first cycle with ``rst_n`` high, with ``s_apb_pready`` high. During reset ``s_apb_pready`` is high and ``s_apb_prdata`` is 0, and writes are ignored.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. ``s_apb_pready`` is always high, so every access takes exactly two cycles. Reads of reserved bits return 0, and writes to them are ignored. Byte lanes with ``s_apb_pstrb`` low keep their value. ``s_apb_pslverr`` is raised, and the write has no effect, for an address outside the map, a write to a read-only register, and the value checks listed in the table. Reads never fail inside the map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C505053
+     - ASCII "LPPS"
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [7:0] ports, [11:8] planes, [15:12] classes, [16] multicast, [17] drain, [18] flow statistics, [31:24] version 1
+   * - 0x008
+     - ``LIMITS``
+     - RO
+     - build
+     - [11:0] ``IBUF_CELLS`` / 8, [23:12] ``EBUF_CELLS`` / 8, [31:24] ``LMAX``
+   * - 0x010
+     - ``PLANE_EN``
+     - RW
+     - 0xF
+     - [3:0] plane enables; fixed at 0xF in a build without drain
+   * - 0x014
+     - ``PLANE_STATUS``
+     - RO
+     - 0xF0
+     - [3:0] drained, [7:4] enabled
+   * - 0x020 + 4c
+     - ``CLASS_CFG[c]``
+     - RW
+     - 0x01200008
+     - [0] lossless, [3:1] alpha code, [27:16] headroom in cells (reset 288, 96 in the layout build)
+   * - 0x030 + 4c
+     - ``ISCH_WEIGHT[c]``
+     - RW
+     - ``LMAX``
+     - [15:0] input scheduler quantum in cells; 0 is refused
+   * - 0x040 + 4c
+     - ``RESEQ_WEIGHT[c]``
+     - RW
+     - ``LMAX``
+     - [15:0] egress quantum in cells; 0 is refused
+   * - 0x050 + 4c
+     - ``POOL_SIZE[c]``
+     - RW
+     - ``EBUF_CELLS`` / 4
+     - [11:0] egress pool size in cells; refused below ``LMAX`` or when the four sizes would sum above ``EBUF_CELLS``
+   * - 0x060
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - [0] LENERR, [1] MALFORMED, [2] ECC_CORR, [3] ECC_UNCORR, [4] FATAL, [5] DRAINED
+   * - 0x064
+     - ``INT_ENABLE``
+     - RW
+     - 0x3B
+     - same bits as ``INT_STATUS``
+   * - 0x070
+     - ``ECC_CORR_COUNT``
+     - RC
+     - 0
+     - [31:0] corrected single-bit errors, all memories
+   * - 0x074
+     - ``ECC_UNCORR_COUNT``
+     - RC
+     - 0
+     - [31:0] uncorrectable errors, all memories
+   * - 0x080
+     - ``ERRLOG0``
+     - RC
+     - 0
+     - [0] valid, [3:1] kind, [4] egress side, [11:8] port, [27:16] address
+   * - 0x084
+     - ``ERRLOG1``
+     - RO
+     - 0
+     - [10:0] syndrome
+   * - 0x100 + 4(4i + c)
+     - ``DROP_COUNT[i][c]``
+     - RC
+     - 0
+     - [31:0] lossy packets dropped at input ``i`` in class ``c``
+   * - 0x200 + 4i
+     - ``MALFORMED_COUNT[i]``
+     - RC
+     - 0
+     - [31:0] malformed packets at input ``i``
+   * - 0x240 + 4i
+     - ``LENERR_COUNT[i]``
+     - RC
+     - 0
+     - [31:0] length mismatches at input ``i``
+   * - 0x300
+     - ``FLOW_SEL``
+     - RW
+     - 0
+     - [3:0] input, [7:4] output, [9:8] class; a write starts a fetch
+   * - 0x304
+     - ``FLOW_STATUS``
+     - RO
+     - 0
+     - [0] fetch busy
+   * - 0x308
+     - ``FLOW_PKTS``
+     - RO
+     - 0
+     - [31:0] packets delivered on the selected flow
+   * - 0x30C
+     - ``FLOW_BYTES_LO``
+     - RO
+     - 0
+     - [31:0] bytes delivered, low word
+   * - 0x310
+     - ``FLOW_BYTES_HI``
+     - RO
+     - 0
+     - [15:0] bytes delivered, high bits
+   * - 0x400 + 4g
+     - ``MCAST_GROUP[g]``
+     - RW
+     - 0
+     - [15:0] destination bitmap of group ``g``
+
+Access kinds: RO is read only, RW read and write, W1C clears the bits written as 1, and RC is read only with any write clearing the whole register.
+
+When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, ``MCAST_GROUP`` for packets whose first beat is accepted in cycle ``t + 2`` or later, and ``POOL_SIZE`` increases as given under `Egress space and credits`_.
+
+Counters and events meeting an access. Counters saturate at all ones. A read returns the value before any increment of the same cycle. A clearing write in the same cycle as an increment leaves the counter at 1, so no event is lost. A ``INT_STATUS`` bit written with 1 in the same cycle as a new event of that bit stays set. ``ERRLOG0`` and ``ERRLOG1`` capture the first error after reset or after the last clearing write of ``ERRLOG0``. When two errors arrive in the same cycle, the one from the lower port number is logged, ingress before egress.
+
+Flow statistics. After a write to ``FLOW_SEL``, ``FLOW_STATUS.BUSY`` is high until ``FLOW_PKTS`` and ``FLOW_BYTES`` hold a snapshot of the selected flow, at most 8 cycles. The counters count packets and bytes as their ``tlast`` beat leaves the egress. Reset clears every flow counter.
+
+Multicast. A multicast packet is copied to every output of its group's bitmap read at its first beat, excluding no port (a packet can be sent back to its own input port). Each copy is a separate packet of the flow (input, output, class) and takes that flow's next sequence number.
+
+Interrupt. ``irq`` is the OR of ``INT_STATUS & INT_ENABLE``. LENERR, MALFORMED, ECC_CORR and ECC_UNCORR are set by the events named. FATAL is set by an uncorrectable error in a control table of a buffer, after which the core must be reset. DRAINED is set when a ``PLANE_STATUS.DRAINED`` bit rises.
+
+Plane drain
+-----------
+
+Clearing a ``PLANE_EN`` bit stops new copies going to that plane. Copies already assigned to it are still switched. ``PLANE_STATUS.DRAINED[p]`` is set while plane ``p`` is disabled and no cell or copy for it is anywhere in the core: no copy in a dispatcher, no cell in a VOQ of the plane at any input, nothing between the input buffers and the plane, no cell in a crosspoint and no beat on its way to an output buffer. Setting the enable again clears the bit and returns the plane to service at its groups' largest offsets.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - Single-bit error in a cell-store read
+     - corrected, counted in ``ECC_CORR_COUNT``, logged, ``INT_STATUS.ECC_CORR``
+   * - Double-bit error in a cell-store read
+     - cell passed on unchanged, packet errored at egress, counted in ``ECC_UNCORR_COUNT``, logged, ``INT_STATUS.ECC_UNCORR``
+   * - Single-bit error in a control table
+     - corrected, counted, logged
+   * - Double-bit error in a control table
+     - counted, logged, ``INT_STATUS.FATAL``; the core must be reset
+   * - Length mismatch
+     - packet cut or ended early, errored, counted, ``INT_STATUS.LENERR``
+   * - Malformed header
+     - packet dropped, counted, ``INT_STATUS.MALFORMED``
+   * - Lossy admission refused
+     - packet dropped, counted per input and class
+
+No other packet is touched by an error.
+
+Observation points
+------------------
+
+The reference model predicts planes and drops from times seen at the ports and at two internal points of ``lpps_top``. A testbench may read these nets by hierarchical name. They are part of this specification and keep their names and meaning.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net in ``lpps_top``
+     - Width
+     - Meaning
+   * - ``disp_req_valid``, ``disp_req_ready``
+     - ``NUM_PORTS``
+     - a copy of input ``i`` is dispatched in a cycle where both bits ``i`` are high
+   * - ``disp_res_valid``, ``disp_res_plane``, ``disp_res_dest``, ``disp_res_class``, ``disp_res_seq``
+     - per input
+     - the dispatch result, two cycles after the dispatch cycle
+   * - ``pin_valid``, ``pin_sop``
+     - ``NUM_PLANES * NUM_PORTS``
+     - plane input beat of input ``i`` on plane ``p`` at index ``p*NUM_PORTS + i``; ``sop`` marks beat 0 of a cell
+   * - ``pin_hdr``
+     - 39 per index
+     - the cell header beside beat 0 (fields in ``rtl/lpps_defs.vh``)
+   * - ``pin_data``
+     - 128 per index
+     - the cell's bytes 16b to 16b+15 on beat b
+
+A cell "leaves for a plane" in the cycle its beat 0 is on the plane input. The VOQ occupancy of the stability tests is the count of cells admitted to a VOQ and not yet left for a plane.
+
+Cycle figures for the tests
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Requirement
+   * - Unloaded latency, single-cell packet, ingress first beat accepted to egress first beat valid
+     - at most 48 cycles
+   * - Ingress, egress and dispatch throughput
+     - one beat, one cell and one copy per cycle per port
+   * - Back-to-back single-cell packets of one flow
+     - leave on consecutive cycles with ``m_axis_tready`` high

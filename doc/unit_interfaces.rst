@@ -1,0 +1,103 @@
+Unit interfaces
+===============
+
+This page fixes the signals between the units inside ``lpps_top`` and their timing. Port lists are in ``rtl/*.v`` and the field layouts in ``rtl/lpps_defs.vh``. All signals are synchronous to ``clk``. A strobe is high for one cycle per event.
+
+Slot phase
+----------
+
+``slot_phase`` is a free-running two-bit count from ``lpps_slot_phase``. It is 0 in the first cycle after reset and rises by one every cycle. Plane ``p`` is served at each input in a fixed phase, so the four planes use the input buffer's read port in turn and each plane port carries one cell per four-cycle slot.
+
+.. list-table:: Slot schedule of plane ``p``, for a decision in cycle ``t0``
+   :header-rows: 1
+
+   * - Cycle
+     - Phase
+     - Step
+   * - ``t0``
+     - ``p``
+     - input scheduler of plane ``p`` decides (output, class)
+   * - ``t0+1``
+     - ``p+1``
+     - ``m_sched_valid`` high; input buffer presents the cell address to its RAM
+   * - ``t0+2``
+     - ``p+2``
+     - RAM data, SECDED correction, registered
+   * - ``t0+3`` to ``t0+6``
+     - ``p+3`` ...
+     - beats 0 to 3 on the plane input, header beside beat 0; ``m_leave_valid`` and ``m_free_valid`` in the beat 0 cycle
+   * - ``t0+4``
+     - ``p``
+     - output scheduler of the plane picks among cells whose beat 0 was written
+   * - ``t0+5``
+     - ``p+1``
+     - crosspoint credit strobe to the input scheduler; beat 0 on the plane output
+   * - ``t0+8``
+     - ``p``
+     - next decision that can use the returned credit
+
+Phases are taken modulo 4.
+
+Ingress to input buffer
+-----------------------
+
+``lpps_ing`` hands stored cells to ``lpps_ibuf`` as a valid/ready stream, one cell per cycle. ``m_cell_first`` marks the first cell of a packet and ``m_cell_last`` the last cell that is stored (the declared last cell of a long packet, the ``tlast`` cell of a short one). On the last cell ``m_cell_dest``, ``m_cell_class``, ``m_cell_len`` (stored cells), ``m_cell_bcnt`` (bytes of the last cell minus one) and ``m_cell_err`` are valid. Dropped and malformed packets never appear here. ``s_cell_ready`` can fall when the write must wait for a free bank.
+
+``m_buf_ready`` rises when the input buffer can take cells after reset. ``m_leave_valid`` with ``m_leave_dest`` and ``m_leave_class`` is strobed in the cycle a cell's beat 0 is on its plane input. ``m_free_valid`` is strobed in the cycle a buffer cell becomes free. For unicast both come together.
+
+Input buffer to dispatcher
+--------------------------
+
+``lpps_ibuf`` offers each stored packet copy with ``m_disp_valid``, its (dest, class, len) and a tag. The copy is dispatched in the cycle ``m_disp_valid`` and ``m_disp_ready`` are both high. Exactly two cycles later ``lpps_disp`` returns ``s_disp_valid`` with the same dest, class and tag, the chosen plane and the sequence number. ``m_disp_ready`` is low only while every plane is disabled. The dispatcher takes a copy every cycle, including back-to-back copies of one (output, class).
+
+Egress credit requests and grants
+---------------------------------
+
+``lpps_ibuf`` walks each flow in sequence order and issues at most one request per cycle with ``m_req_valid`` and the copy's (dest, class, len, plane). The top level routes it to ``lpps_ecred`` of output ``dest`` as ``s_req_valid[input]``. ``lpps_ecred`` keeps a FIFO of ``LPPS_REQ_FIFO_DEPTH`` requests per (class, input). The input counts its outstanding requests per flow and never issues more than that depth, so the FIFO needs no ready.
+
+A grant is the strobe ``m_grant_valid[c]`` with ``m_grant_input[c]``, at most one per class per cycle at each output. The top level turns it into bit ``output*NUM_CLASSES + class`` of ``s_grant`` at the granted input. Grants of a flow come in the order of its requests. The input keeps a grant frontier ``G`` per flow, and a VOQ head copy with sequence number ``s`` is credited when ``(G - s) mod 4096`` is in [1, 2048].
+
+``lpps_reseq`` returns one cell of pool space with ``m_ret_valid``, ``m_ret_class`` and ``m_ret_plane`` (the plane the cell came through) for each cell it reads out.
+
+Input buffer and input schedulers
+---------------------------------
+
+For each plane the input buffer shows every VOQ (output, class) as ``m_voq_ready`` (non-empty and head copy credited) and ``m_voq_cells`` (cells queued, credited or not). VOQ ``(p, j, c)`` is bit ``(p*NUM_PORTS + j)*NUM_CLASSES + c``. The scheduler of plane ``p`` presents a decision with ``s_sched_valid[p]`` in a cycle with ``slot_phase == p + 1``, naming (dest, class). The buffer then sends the head cell of that VOQ. A decision presented in cycle ``t`` is reflected in ``m_voq_ready`` and ``m_voq_cells`` from cycle ``t + 2``. A scheduler only names a VOQ that was ready and for which it holds a crosspoint credit.
+
+Plane ports
+-----------
+
+A plane port carries a cell in four consecutive beats of 128 bits, bytes ``16b`` to ``16b + 15`` on beat ``b``. ``valid`` is high on all four beats and ``sop`` on beat 0, where ``hdr`` holds the cell header:
+
+.. list-table:: Cell header
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [3:0]
+     - dest
+   * - [7:4]
+     - src
+   * - [9:8]
+     - class
+   * - [21:10]
+     - seq
+   * - [22]
+     - first cell of the packet
+   * - [23]
+     - last cell of the packet
+   * - [31:24]
+     - packet length in cells
+   * - [37:32]
+     - byte count of the last cell minus one
+   * - [38]
+     - errored (length mismatch, or an uncorrectable error in this or an earlier cell)
+
+On plane ``p`` beat 0 enters in cycles with ``slot_phase == p + 3`` and leaves on the outputs in cycles with ``slot_phase == p + 1``. ``m_credit`` bit ``input*NUM_PORTS + output`` of the plane is strobed two cycles after the beat 0 of the cell entered, when the output scheduler picks the cell. Each input scheduler starts with two credits per output on its plane. ``m_empty`` is high when the plane holds no cell and no beat is on its outputs.
+
+Output buffer and resequencer
+-----------------------------
+
+``lpps_reasm`` strobes ``m_done_valid`` once for each packet whose last cell has been written, with the plane, source, class, sequence number, first cell address, length, byte count and error flag. Per (plane, source, class) the packets come in sequence order.
+
+``lpps_reseq`` reads cells through ``m_rd_valid``/``m_rd_ready`` with ``m_rd_addr``. A read is taken in a cycle where both are high. ``s_rd_next``, the link to the next cell of the packet, is valid in the cycle after the read is taken, so the next read of the same packet can be issued then. ``s_rd_data_valid`` with the corrected ``s_rd_data`` and ``s_rd_data_err`` (uncorrectable) come two cycles after the read is taken. The output buffer frees the cell when the read is taken. ``m_rd_ready`` is low only in a cycle where the write of an arriving cell has to use the bank being read.
