@@ -1,12 +1,14 @@
 # Lifford-PPS build and test
 
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 
 BUILDS      := rtl/lpps.f rtl/lpps_layout.f
 LINT_WAIVE  := rtl/lint_waivers.vlt
 TESTS       ?= .
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model clean tools-check
 
 all: lint test elab
 
