@@ -1,3 +1,4 @@
+-f rtl/lpps_macros.f
 rtl/lib/lpps_slot_phase.v
 rtl/lib/lpps_ram_sp.v
 rtl/lib/lpps_ram_1r1w.v

@@ -1,0 +1,54 @@
+// Checker binds for the shared library modules
+
+bind lpps_ram_sp lpps_ram_chk #(
+    .DEPTH      (DEPTH),
+    .AW         (AW),
+    .SINGLE_PORT(1'b1)
+) u_ram_chk (
+    .clk    (clk),
+    .rd_en  (en && !we),
+    .rd_addr(addr),
+    .wr_en  (en && we),
+    .wr_addr(addr)
+);
+
+bind lpps_ram_1r1w lpps_ram_chk #(
+    .DEPTH      (DEPTH),
+    .AW         (AW),
+    .SINGLE_PORT(1'b0)
+) u_ram_chk (
+    .clk    (clk),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr)
+);
+
+bind lpps_fifo lpps_fifo_chk #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .CW   (CW)
+) u_fifo_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .count  (count)
+);
+
+bind lpps_rr_arb lpps_rr_arb_chk #(
+    .N (N),
+    .IW(IW)
+) u_rr_arb_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (req),
+    .advance    (advance),
+    .grant      (grant),
+    .grant_index(grant_index),
+    .grant_valid(grant_valid)
+);

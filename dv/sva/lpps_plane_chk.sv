@@ -1,0 +1,276 @@
+// Checker for lpps_plane
+`include "lpps_defs.vh"
+
+module lpps_plane_chk #(
+    parameter int NUM_PORTS   = 16,
+    parameter int PLANE_INDEX = 0
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [             `LPPS_PHASE_W-1:0] slot_phase,
+    input logic [                 NUM_PORTS-1:0] s_valid,
+    input logic [                 NUM_PORTS-1:0] s_sop,
+    input logic [    NUM_PORTS*`LPPS_BEAT_W-1:0] s_data,
+    input logic [     NUM_PORTS*`LPPS_HDR_W-1:0] s_hdr,
+    input logic [       NUM_PORTS*NUM_PORTS-1:0] m_credit,
+    input logic [                 NUM_PORTS-1:0] m_valid,
+    input logic [                 NUM_PORTS-1:0] m_sop,
+    input logic [    NUM_PORTS*`LPPS_BEAT_W-1:0] m_data,
+    input logic [     NUM_PORTS*`LPPS_HDR_W-1:0] m_hdr,
+    input logic                                  m_empty,
+    input logic [     2*NUM_PORTS*NUM_PORTS-1:0] xpoint_cells,
+    input logic [       NUM_PORTS*NUM_PORTS-1:0] column_take
+);
+
+  localparam int NP = NUM_PORTS;
+  localparam int PAIRS = NP * NP;
+  localparam logic [`LPPS_PHASE_W-1:0] WRITE_FIRST = `LPPS_PHASE_W'((PLANE_INDEX + 3) % 4);
+  localparam logic [`LPPS_PHASE_W-1:0] OUTPUT_FIRST = `LPPS_PHASE_W'((PLANE_INDEX + 1) % 4);
+
+  typedef logic [`LPPS_BEAT_W-1:0] beat_t;
+  typedef logic [`LPPS_HDR_W-1:0] hdr_t;
+
+  // Shadow state built from the ports
+  int          input_target   [NP];
+  int          input_left     [NP];
+  int          output_source  [NP];
+  int          output_left    [NP];
+  int          take_source    [NP];
+  int          outstanding    [PAIRS];
+  beat_t       shadow_data    [PAIRS][$];
+  hdr_t        shadow_hdr     [PAIRS][$];
+  int          shadow_beats;
+  logic        data_error;
+  logic        hdr_error;
+  int          error_pair;
+
+  function automatic int pair_cells(int pair);
+    return int'(xpoint_cells[2*pair+:2]);
+  endfunction
+
+  function automatic int header_dest(int port);
+    hdr_t hdr;
+    hdr = s_hdr[port*`LPPS_HDR_W+:`LPPS_HDR_W];
+    return int'(hdr[`LPPS_HDR_DEST]);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    data_error <= 1'b0;
+    hdr_error  <= 1'b0;
+    if (!rst_n) begin
+      for (int port = 0; port < NP; port++) begin
+        input_target[port]  <= 0;
+        input_left[port]    <= 0;
+        output_source[port] <= 0;
+        output_left[port]   <= 0;
+        take_source[port]   <= -1;
+      end
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        outstanding[pair] <= 0;
+        shadow_data[pair].delete();
+        shadow_hdr[pair].delete();
+      end
+      shadow_beats <= 0;
+    end else begin
+      automatic int beats = shadow_beats;
+
+      // Writes into the crosspoints
+      for (int port = 0; port < NP; port++) begin
+        if (s_valid[port]) begin
+          automatic int target = input_target[port];
+          if (s_sop[port]) begin
+            target = header_dest(port);
+            input_target[port] <= target;
+            input_left[port] <= 3;
+            if (target < NP) begin
+              shadow_hdr[port*NP+target].push_back(s_hdr[port*`LPPS_HDR_W+:`LPPS_HDR_W]);
+            end
+          end else begin
+            input_left[port] <= input_left[port] - 1;
+          end
+          if (target < NP) begin
+            shadow_data[port*NP+target].push_back(s_data[port*`LPPS_BEAT_W+:`LPPS_BEAT_W]);
+            beats++;
+          end
+        end
+      end
+
+      // Credits seen at the plane
+      for (int source = 0; source < NP; source++) begin
+        for (int target = 0; target < NP; target++) begin
+          automatic int pair = source * NP + target;
+          automatic int delta = 0;
+          if (s_valid[source] && s_sop[source] && header_dest(source) == target) begin
+            delta++;
+          end
+          if (m_credit[pair]) begin
+            delta--;
+          end
+          outstanding[pair] <= outstanding[pair] + delta;
+        end
+      end
+
+      // Reads out of the crosspoints, compared beat by beat
+      for (int port = 0; port < NP; port++) begin
+        automatic int source = output_source[port];
+        take_source[port] <= -1;
+        for (int input_port = 0; input_port < NP; input_port++) begin
+          if (column_take[port*NP+input_port]) begin
+            take_source[port] <= input_port;
+          end
+        end
+        if (m_valid[port]) begin
+          if (m_sop[port]) begin
+            source = take_source[port];
+            output_source[port] <= source;
+            output_left[port] <= 3;
+          end else begin
+            output_left[port] <= output_left[port] - 1;
+          end
+          if (source >= 0) begin
+            automatic int pair = source * NP + port;
+            if (m_sop[port]) begin
+              if (shadow_hdr[pair].size() == 0 ||
+                  shadow_hdr[pair].pop_front() !== m_hdr[port*`LPPS_HDR_W+:`LPPS_HDR_W]) begin
+                hdr_error  <= 1'b1;
+                error_pair <= pair;
+              end
+            end
+            if (shadow_data[pair].size() == 0 ||
+                shadow_data[pair].pop_front() !== m_data[port*`LPPS_BEAT_W+:`LPPS_BEAT_W]) begin
+              data_error <= 1'b1;
+              error_pair <= pair;
+            end else begin
+              beats--;
+            end
+          end
+        end
+      end
+
+      shadow_beats <= beats;
+    end
+  end
+
+  // Per-pair invariants, reduced to one bit each
+  logic [PAIRS-1:0] occupancy_ok;
+  logic [PAIRS-1:0] write_ok;
+  logic [PAIRS-1:0] conservation_ok;
+
+  always_comb begin
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      automatic int source = pair / NP;
+      automatic int target = pair % NP;
+      automatic logic arrive = s_valid[source] && s_sop[source] && header_dest(source) == target;
+      occupancy_ok[pair] = pair_cells(pair) <= 2;
+      write_ok[pair] = !arrive || pair_cells(pair) < 2;
+      conservation_ok[pair] = outstanding[pair] <= 2 &&
+          outstanding[pair] == pair_cells(pair) + int'(m_credit[pair]);
+    end
+  end
+
+  a_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) &occupancy_ok)
+  else $error("lpps_plane: crosspoint occupancy above 2 cells (%b)", ~occupancy_ok);
+
+  a_write_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) &write_ok)
+  else $error("lpps_plane: cell written into a full crosspoint (%b)", ~write_ok);
+
+  a_credit_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n) &conservation_ok)
+  else $error("lpps_plane: crosspoint credits not conserved (%b)", ~conservation_ok);
+
+  a_cell_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !data_error)
+  else $error("lpps_plane: beat out of order or corrupted, crosspoint %0d", error_pair);
+
+  a_cell_header :
+  assert property (@(posedge clk) disable iff (!rst_n) !hdr_error)
+  else $error("lpps_plane: header out of order or corrupted, crosspoint %0d", error_pair);
+
+  a_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) m_empty == (shadow_beats == 0))
+  else $error("lpps_plane: m_empty %b with %0d beats held", m_empty, shadow_beats);
+
+  // Port framing
+  for (genvar port = 0; port < NP; port++) begin : g_port
+    a_input_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_valid[port], s_sop[port]}))
+    else $error("lpps_plane: input %0d valid or sop is X", port);
+
+    a_input_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_valid[port] && s_sop[port] |-> slot_phase == WRITE_FIRST)
+    else $error("lpps_plane: input %0d beat 0 in phase %0d", port, slot_phase);
+
+    a_input_dest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_valid[port] && s_sop[port] |-> header_dest(port) < NP)
+    else $error("lpps_plane: input %0d cell for output %0d", port, header_dest(port));
+
+    a_input_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_valid[port] && s_sop[port] |=> (s_valid[port] && !s_sop[port]) [* 3])
+    else $error("lpps_plane: input %0d cell shorter than four beats", port);
+
+    a_input_framed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_valid[port] && !s_sop[port] |-> input_left[port] > 0)
+    else $error("lpps_plane: input %0d beat outside a cell", port);
+
+    a_output_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_valid[port] && m_sop[port] |-> slot_phase == OUTPUT_FIRST)
+    else $error("lpps_plane: output %0d beat 0 in phase %0d", port, slot_phase);
+
+    a_output_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_valid[port] && m_sop[port] |=> (m_valid[port] && !m_sop[port]) [* 3])
+    else $error("lpps_plane: output %0d cell shorter than four beats", port);
+
+    a_output_framed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_valid[port] && !m_sop[port] |-> output_left[port] > 0)
+    else $error("lpps_plane: output %0d beat outside a cell", port);
+
+    a_credit_with_cell :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0(column_credit(port)))
+    else $error("lpps_plane: output %0d returned two credits at once", port);
+
+    a_credit_at_sop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (column_credit(port) != '0) == (m_valid[port] && m_sop[port]))
+    else $error("lpps_plane: output %0d credit not beside beat 0", port);
+  end
+
+  function automatic logic [NP-1:0] column_credit(int target);
+    logic [NP-1:0] credit;
+    for (int source = 0; source < NP; source++) begin
+      credit[source] = m_credit[source*NP+target];
+    end
+    return credit;
+  endfunction
+
+endmodule
+
+bind lpps_plane lpps_plane_chk #(
+    .NUM_PORTS  (NUM_PORTS),
+    .PLANE_INDEX(PLANE_INDEX)
+) u_plane_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .slot_phase  (slot_phase),
+    .s_valid     (s_valid),
+    .s_sop       (s_sop),
+    .s_data      (s_data),
+    .s_hdr       (s_hdr),
+    .m_credit    (m_credit),
+    .m_valid     (m_valid),
+    .m_sop       (m_sop),
+    .m_data      (m_data),
+    .m_hdr       (m_hdr),
+    .m_empty     (m_empty),
+    .xpoint_cells(xpoint_cells),
+    .column_take (column_take)
+);

@@ -1,0 +1,27 @@
+// Simulation model of the fakeram_256x128 single-port SRAM macro
+//
+// rd_out is only promised for the cycle after a read, so the model drives X
+// in every other cycle to catch users that expect the macro to hold its data.
+module fakeram_256x128 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  7:0] addr_in,
+    input  wire [127:0] wd_in,
+    output reg  [127:0] rd_out
+);
+
+  reg [127:0] mem[0:255];
+
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {128{1'bx}};
+    end
+  end
+
+endmodule
