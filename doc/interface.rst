@@ -183,7 +183,7 @@ On admission ``F`` drops by ``L`` and ``Q[j][c]`` rises by ``L``. A short packet
 
 Pause. For a lossless class ``c`` the pause threshold is ``P_c = alpha_c * F_lossy - HEADROOM_c``, or 0 if that is negative. ``s_pause[c]`` of an input rises when any ``Q[j][c]`` of the input is above ``P_c``, and falls when every ``Q[j][c]`` is at most ``P_c / 2``. Pause is a request to the sender and never drops or blocks anything by itself. ``s_pause`` of a lossy class is always low.
 
-Timing of the counters. A packet whose first beat is accepted in cycle ``t`` is decided against counters that include the reservations and releases of every earlier packet of the input, and every cell whose beat 0 was on its plane input (see `Observation points`_) in cycle ``t`` or earlier. A waiting lossless packet is decided again in every later cycle by the same rule. The pause output of cycle ``t + 2`` reflects the counters of cycle ``t + 1``.
+Timing of the counters. A packet whose first beat is accepted in cycle ``t`` is decided against counters that include the reservations and releases of every earlier packet of the input, and every cell whose beat 0 was on its plane input (see `Observation points`_) in cycle ``t`` or earlier. A waiting lossless packet is decided again in every later cycle by the same rule, and ``s_axis_tready`` rises in the cycle after the first cycle whose counters fit. ``s_pause`` in cycle ``t + 2`` is computed from the same counters that a first beat accepted in cycle ``t`` is decided against. Class settings written in an access that completes in cycle ``t`` apply to first beats accepted from cycle ``t + 1``. A packet that has started waiting stays lossless even if its class is made lossy meanwhile. Only admitted packets are checked for length errors, so a dropped or malformed packet never counts as one.
 
 Plane dispatch
 --------------

@@ -1,8 +1,5 @@
 // Checker for lpps_disp
 
-// We keep our own view of the plane enables, the stale planes of every group
-// and the cells sent to each plane, and check every group update against
-// them. The update stage signals are taken from inside the dispatcher.
 module lpps_disp_chk #(
     parameter int NUM_PORTS   = 16,
     parameter int NUM_PLANES  = 4,
@@ -11,25 +8,25 @@ module lpps_disp_chk #(
     parameter int TAG_W       = 11,
     parameter int OFFSET_W    = 8
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic [NUM_PLANES-1:0]           cfg_plane_enable,
-    input logic                            s_req_valid,
-    input logic                            s_req_ready,
-    input logic [                     3:0] s_req_dest,
-    input logic [                     1:0] s_req_class,
-    input logic [                     7:0] s_req_len,
-    input logic [               TAG_W-1:0] s_req_tag,
-    input logic                            m_res_valid,
-    input logic [                     3:0] m_res_dest,
-    input logic [                     1:0] m_res_class,
-    input logic [                     1:0] m_res_plane,
-    input logic [                    11:0] m_res_seq,
-    input logic [               TAG_W-1:0] m_res_tag,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [         NUM_PLANES-1:0] cfg_plane_enable,
+    input logic                           s_req_valid,
+    input logic                           s_req_ready,
+    input logic [                    3:0] s_req_dest,
+    input logic [                    1:0] s_req_class,
+    input logic [                    7:0] s_req_len,
+    input logic [              TAG_W-1:0] s_req_tag,
+    input logic                           m_res_valid,
+    input logic [                    3:0] m_res_dest,
+    input logic [                    1:0] m_res_class,
+    input logic [                    1:0] m_res_plane,
+    input logic [                   11:0] m_res_seq,
+    input logic [              TAG_W-1:0] m_res_tag,
     // Update stage
-    input logic                            upd_valid,
-    input logic [NUM_PLANES*OFFSET_W-1:0]  upd_offset,
-    input logic [NUM_PLANES*OFFSET_W-1:0]  offset_next
+    input logic                           upd_valid,
+    input logic [NUM_PLANES*OFFSET_W-1:0] upd_offset,
+    input logic [NUM_PLANES*OFFSET_W-1:0] offset_next
 );
 
   localparam int NUM_GROUPS = NUM_PORTS * NUM_CLASSES;
@@ -43,18 +40,18 @@ module lpps_disp_chk #(
     logic [NUM_PLANES-1:0] rejoin;
   } copy_t;
 
-  logic                  take;
-  logic [NUM_PLANES-1:0] enable_seen;
-  copy_t                 copy_now;
-  copy_t                 copy_upd;
-  copy_t                 copy_res;
-  logic                  valid_upd;
-  logic                  valid_res;
-  logic [NUM_PLANES-1:0] stale       [NUM_GROUPS];
-  logic [OFFSET_W-1:0]   offset_shadow[NUM_GROUPS][NUM_PLANES];
-  int                    sent        [NUM_GROUPS][NUM_PLANES];
-  logic [          11:0] seq_expected[NUM_GROUPS];
-  int                    updated_plane;
+  logic                   take;
+  logic  [NUM_PLANES-1:0] enable_seen;
+  copy_t                  copy_now;
+  copy_t                  copy_upd;
+  copy_t                  copy_res;
+  logic                   valid_upd;
+  logic                   valid_res;
+  logic  [NUM_PLANES-1:0] stale         [NUM_GROUPS];
+  logic  [  OFFSET_W-1:0] offset_shadow [NUM_GROUPS] [NUM_PLANES];
+  int                     sent          [NUM_GROUPS] [NUM_PLANES];
+  logic  [          11:0] seq_expected  [NUM_GROUPS];
+  int                     updated_plane;
 
   function automatic int group_of(logic [3:0] dest, logic [1:0] class_id);
     return int'(dest) * NUM_CLASSES + int'(class_id);
@@ -81,8 +78,9 @@ module lpps_disp_chk #(
   else $error("lpps_disp: s_req_valid is X");
 
   a_req_fields_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_req_valid |-> !$isunknown({s_req_dest, s_req_class, s_req_len, s_req_tag}))
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> !$isunknown(
+      {s_req_dest, s_req_class, s_req_len, s_req_tag}
+  ))
   else $error("lpps_disp: request fields are X");
 
   a_req_len_range :
@@ -106,15 +104,27 @@ module lpps_disp_chk #(
 
   a_res_two_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) m_res_valid == valid_res)
-  else $error("lpps_disp: m_res_valid %b, a request was%s taken two cycles before", m_res_valid,
-              valid_res ? "" : " not");
+  else
+    $error(
+        "lpps_disp: m_res_valid %b, a request was%s taken two cycles before",
+        m_res_valid,
+        valid_res ? "" : " not"
+    );
 
   a_res_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_res_valid |-> (m_res_dest == copy_res.dest) && (m_res_class == copy_res.class_id) &&
           (m_res_tag == copy_res.tag))
-  else $error("lpps_disp: result dest %0d class %0d tag %0h, request had %0d %0d %0h", m_res_dest,
-              m_res_class, m_res_tag, copy_res.dest, copy_res.class_id, copy_res.tag);
+  else
+    $error(
+        "lpps_disp: result dest %0d class %0d tag %0h, request had %0d %0d %0h",
+        m_res_dest,
+        m_res_class,
+        m_res_tag,
+        copy_res.dest,
+        copy_res.class_id,
+        copy_res.tag
+    );
 
   a_res_plane_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) m_res_valid |-> copy_res.enable[m_res_plane])
@@ -130,8 +140,12 @@ module lpps_disp_chk #(
       a_offset_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
           upd_valid |-> 32'(offset_next[plane*OFFSET_W+:OFFSET_W]) <= LMAX)
-      else $error("lpps_disp: plane %0d offset %0d above LMAX", plane,
-                  offset_next[plane*OFFSET_W+:OFFSET_W]);
+      else
+        $error(
+            "lpps_disp: plane %0d offset %0d above LMAX",
+            plane,
+            offset_next[plane*OFFSET_W+:OFFSET_W]
+        );
     end
   endgenerate
 
@@ -171,8 +185,13 @@ module lpps_disp_chk #(
         group = group_of(m_res_dest, m_res_class);
         a_seq_consecutive :
         assert (m_res_seq == seq_expected[group])
-        else $error("lpps_disp: group %0d sequence %0d, expected %0d", group, m_res_seq,
-                    seq_expected[group]);
+        else
+          $error(
+              "lpps_disp: group %0d sequence %0d, expected %0d",
+              group,
+              m_res_seq,
+              seq_expected[group]
+          );
         seq_expected[group] <= m_res_seq + 1'b1;
       end
 
@@ -201,10 +220,18 @@ module lpps_disp_chk #(
     any_fresh = 1'b0;
     fresh_max = 0;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      int read_value;
+      read_value = offset_at(upd_offset, plane);
       a_read_matches :
-      assert (upd_offset[plane*OFFSET_W+:OFFSET_W] == offset_shadow[group][plane])
-      else $error("lpps_disp: group %0d plane %0d read offset %0d, last written %0d", group,
-                  plane, offset_at(upd_offset, plane), offset_shadow[group][plane]);
+      assert (read_value == int'(offset_shadow[group][plane]))
+      else
+        $error(
+            "lpps_disp: group %0d plane %0d read %0d, last written %0d",
+            group,
+            plane,
+            read_value,
+            offset_shadow[group][plane]
+        );
       if (copy_upd.enable[plane] && !copy_upd.rejoin[plane]) begin
         if (!any_fresh || offset_at(upd_offset, plane) > fresh_max) begin
           fresh_max = offset_at(upd_offset, plane);
@@ -243,8 +270,14 @@ module lpps_disp_chk #(
         end
         a_identity :
         assert (total[plane] + offset_at(offset_next, plane) == level)
-        else $error("lpps_disp: group %0d plane %0d sent %0d + offset %0d, other planes %0d",
-                    group, plane, total[plane], offset_at(offset_next, plane), level);
+        else
+          $error(
+              "lpps_disp: group %0d plane %0d sent %0d plus offset differs from %0d",
+              group,
+              plane,
+              total[plane],
+              level
+          );
       end else begin
         a_disabled_kept :
         assert (offset_next[plane*OFFSET_W+:OFFSET_W] == upd_offset[plane*OFFSET_W+:OFFSET_W])
@@ -257,8 +290,12 @@ module lpps_disp_chk #(
   // The plane in the result is the one the update stage chose
   a_res_plane_chosen :
   assert property (@(posedge clk) disable iff (!rst_n) m_res_valid |-> 32'(m_res_plane) == updated_plane)
-  else $error("lpps_disp: result plane %0d, the largest effective offset was plane %0d",
-              m_res_plane, updated_plane);
+  else
+    $error(
+        "lpps_disp: result plane %0d, the largest effective offset was plane %0d",
+        m_res_plane,
+        updated_plane
+    );
 
 endmodule
 

@@ -2,3 +2,5 @@ dv/sva/lpps_ram_chk.sv
 dv/sva/lpps_fifo_chk.sv
 dv/sva/lpps_rr_arb_chk.sv
 dv/sva/lpps_lib_binds.sv
+dv/sva/lpps_ing_chk.sv
+dv/sva/lpps_disp_chk.sv

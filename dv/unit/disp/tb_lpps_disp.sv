@@ -1,0 +1,563 @@
+// lpps_disp against a credit-dispatch model
+`include "lpps_defs.vh"
+
+module tb_lpps_disp;
+
+  localparam int NUM_PORTS = `LPPS_NUM_PORTS;
+  localparam int NUM_PLANES = `LPPS_NUM_PLANES;
+  localparam int NUM_CLASSES = `LPPS_NUM_CLASSES;
+  localparam int LMAX = `LPPS_LMAX;
+  localparam int TAG_W = $clog2(`LPPS_IBUF_CELLS);
+  localparam int NUM_GROUPS = NUM_PORTS * NUM_CLASSES;
+  localparam int SEQ_MOD = 1 << `LPPS_SEQ_W;
+  localparam int OFFSET_W = $clog2(LMAX + 1);
+  localparam int MAX_CYCLES = 200000;
+
+  logic                  clk;
+  logic                  rst_n;
+  logic [NUM_PLANES-1:0] cfg_plane_enable;
+  logic                  s_req_valid;
+  logic                  s_req_ready;
+  logic [           3:0] s_req_dest;
+  logic [           1:0] s_req_class;
+  logic [           7:0] s_req_len;
+  logic [     TAG_W-1:0] s_req_tag;
+  logic                  m_res_valid;
+  logic [           3:0] m_res_dest;
+  logic [           1:0] m_res_class;
+  logic [           1:0] m_res_plane;
+  logic [          11:0] m_res_seq;
+  logic [     TAG_W-1:0] m_res_tag;
+
+  lpps_disp #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_PLANES (NUM_PLANES),
+      .NUM_CLASSES(NUM_CLASSES),
+      .LMAX       (LMAX),
+      .TAG_W      (TAG_W)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_plane_enable(cfg_plane_enable),
+      .s_req_valid     (s_req_valid),
+      .s_req_ready     (s_req_ready),
+      .s_req_dest      (s_req_dest),
+      .s_req_class     (s_req_class),
+      .s_req_len       (s_req_len),
+      .s_req_tag       (s_req_tag),
+      .m_res_valid     (m_res_valid),
+      .m_res_dest      (m_res_dest),
+      .m_res_class     (m_res_class),
+      .m_res_plane     (m_res_plane),
+      .m_res_seq       (m_res_seq),
+      .m_res_tag       (m_res_tag)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Model state, written from the dispatch rule
+  typedef struct {
+    int               cycle;
+    int               group;
+    int               plane;
+    int               seq;
+    int               len;
+    logic [TAG_W-1:0] tag;
+    int               offsets[NUM_PLANES];
+  } result_t;
+
+  int                       offset                  [NUM_GROUPS] [NUM_PLANES];
+  int                       sent                    [NUM_GROUPS] [NUM_PLANES];
+  int                       seq                     [NUM_GROUPS];
+  logic    [NUM_PLANES-1:0] stale                   [NUM_GROUPS];
+  logic    [NUM_PLANES-1:0] enable_prev;
+  result_t                  expected                [         $];
+  int                       cycle;
+  int                       errors;
+  int                       copies;
+
+  // Coverage
+  int                       offset_at_lmax;
+  int                       seq_wraps;
+  int                       rejoins;
+  int                       double_rejoins;
+  int                       waits_all_disabled;
+  int                       same_group_back_to_back;
+  int                       last_take_group;
+  int                       last_take_cycle;
+
+  // Identity is checked on the design's stored offsets every cycle while
+  // this is set, using the cells seen in its results.
+  bit                       identity_every_cycle;
+  int                       sent_seen               [NUM_GROUPS] [NUM_PLANES];
+
+  function automatic void fail(input string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  function automatic int group_of(int dest, int class_id);
+    return dest * NUM_CLASSES + class_id;
+  endfunction
+
+  task automatic model_reset();
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      seq[group]   = 0;
+      stale[group] = '0;
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        offset[group][plane]    = 0;
+        sent[group][plane]      = 0;
+        sent_seen[group][plane] = 0;
+      end
+    end
+    enable_prev = '1;
+    expected.delete();
+    last_take_group = -1;
+  endtask
+
+  // One copy by the rule: rejoining planes take the largest fresh offset,
+  // the copy goes to the largest offset (lowest index on a tie), and a
+  // shortfall is spread over the other enabled planes.
+  function automatic int model_dispatch(int group, int len, logic [NUM_PLANES-1:0] enable);
+    int fresh_max;
+    int plane;
+    int level;
+    logic [NUM_PLANES-1:0] rejoin;
+
+    rejoin    = stale[group] & enable;
+    fresh_max = 0;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (enable[p] && !rejoin[p] && offset[group][p] > fresh_max) fresh_max = offset[group][p];
+    end
+    if ($countones(rejoin) != 0) begin
+      rejoins++;
+      if ($countones(rejoin) > 1) double_rejoins++;
+      level = 0;
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        if (enable[p] && !rejoin[p]) begin
+          level = sent[group][p] + offset[group][p];
+          break;
+        end
+      end
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        if (rejoin[p]) begin
+          offset[group][p] = fresh_max;
+          sent[group][p]   = level - fresh_max;
+        end
+      end
+    end
+
+    plane = -1;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (enable[p] && (plane < 0 || offset[group][p] > offset[group][plane])) plane = p;
+    end
+
+    if (offset[group][plane] >= len) begin
+      offset[group][plane] -= len;
+    end else begin
+      int shortfall;
+      shortfall = len - offset[group][plane];
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        if (enable[p] && p != plane) offset[group][p] += shortfall;
+      end
+      offset[group][plane] = 0;
+    end
+    sent[group][plane] += len;
+    stale[group] = '0;
+
+    // Model invariants
+    level = -1;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (enable[p]) begin
+        if (offset[group][p] < 0 || offset[group][p] > LMAX) begin
+          fail($sformatf(
+               "model: group %0d plane %0d offset %0d outside [0, LMAX]", group, p, offset[group][p]
+               ));
+        end
+        if (offset[group][p] == LMAX) offset_at_lmax++;
+        if (level < 0) level = sent[group][p] + offset[group][p];
+        else if (sent[group][p] + offset[group][p] != level) begin
+          fail($sformatf("model: identity broken in group %0d plane %0d", group, p));
+        end
+      end
+    end
+    return plane;
+  endfunction
+
+  // Stimulus driven on the falling edge
+  task automatic request(input int dest, input int class_id, input int len);
+    @(negedge clk);
+    s_req_valid = 1'b1;
+    s_req_dest  = 4'(dest);
+    s_req_class = 2'(class_id);
+    s_req_len   = 8'(len);
+    s_req_tag   = TAG_W'($urandom);
+    @(posedge clk);
+    while (!s_req_ready) @(posedge clk);
+  endtask
+
+  task automatic idle(input int cycles);
+    @(negedge clk);
+    s_req_valid = 1'b0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic set_enable(input logic [NUM_PLANES-1:0] value);
+    @(negedge clk);
+    cfg_plane_enable = value;
+  endtask
+
+  task automatic drain();
+    idle(4);
+  endtask
+
+  // Checks and model steps on the rising edge
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      logic [NUM_PLANES-1:0] enable_now;
+
+      // Copies dispatched now use the enables seen one cycle earlier
+      enable_now  = enable_prev;
+      enable_prev = cfg_plane_enable;
+
+      if (s_req_ready !== (|enable_now)) begin
+        fail($sformatf("s_req_ready %b with enables %b", s_req_ready, enable_now));
+      end
+      if (s_req_valid && !s_req_ready) waits_all_disabled++;
+
+      // Results due now
+      if (expected.size() != 0 && expected[0].cycle == cycle) begin
+        result_t want;
+        want = expected.pop_front();
+        if (m_res_valid !== 1'b1) begin
+          fail($sformatf("no result in cycle %0d for group %0d", cycle, want.group));
+        end else begin
+          if (group_of(
+                  int'(m_res_dest), int'(m_res_class)
+              ) != want.group || m_res_plane != 2'(want.plane) || int'(m_res_seq) != want.seq ||
+                  m_res_tag !== want.tag) begin
+            fail($sformatf(
+                 "group %0d: result dest %0d class %0d plane %0d seq %0d tag %0h, expected plane %0d seq %0d tag %0h",
+                 want.group,
+                 m_res_dest,
+                 m_res_class,
+                 m_res_plane,
+                 m_res_seq,
+                 m_res_tag,
+                 want.plane,
+                 want.seq,
+                 want.tag
+                 ));
+          end
+          for (int p = 0; p < NUM_PLANES; p++) begin
+            if (int'(u_dut.offset_reg[want.group][p*OFFSET_W+:OFFSET_W]) != want.offsets[p]) begin
+              fail($sformatf(
+                   "group %0d plane %0d stored offset %0d, model %0d",
+                   want.group,
+                   p,
+                   u_dut.offset_reg[want.group][p*OFFSET_W+:OFFSET_W],
+                   want.offsets[p]
+                   ));
+            end
+          end
+          sent_seen[want.group][want.plane] += want.len;
+        end
+      end else if (m_res_valid !== 1'b0) begin
+        fail($sformatf("unexpected result in cycle %0d", cycle));
+      end
+
+      if (identity_every_cycle) check_identity();
+
+      // A copy taken now
+      if (s_req_valid && s_req_ready) begin
+        result_t want;
+        int group;
+        group = group_of(int'(s_req_dest), int'(s_req_class));
+        if (group == last_take_group && last_take_cycle == cycle - 1) same_group_back_to_back++;
+        last_take_group = group;
+        last_take_cycle = cycle;
+        want.cycle      = cycle + 2;
+        want.group      = group;
+        want.plane      = model_dispatch(group, int'(s_req_len), enable_now);
+        want.seq        = seq[group];
+        want.tag        = s_req_tag;
+        for (int p = 0; p < NUM_PLANES; p++) want.offsets[p] = offset[group][p];
+        want.len = int'(s_req_len);
+        if (seq[group] == SEQ_MOD - 1) seq_wraps++;
+        seq[group] = (seq[group] + 1) % SEQ_MOD;
+        expected.push_back(want);
+        copies++;
+      end
+
+      // Planes disabled now are stale everywhere
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        stale[group] = stale[group] | ~enable_now;
+      end
+    end
+  end
+
+  // Cells seen in results plus stored offsets agree over the planes. Only
+  // used while every plane stays enabled.
+  task automatic check_identity();
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      int level;
+      level = sent_seen[group][0] + int'(u_dut.offset_reg[group][0+:OFFSET_W]);
+      for (int p = 1; p < NUM_PLANES; p++) begin
+        int value;
+        value = sent_seen[group][p] + int'(u_dut.offset_reg[group][p*OFFSET_W+:OFFSET_W]);
+        if (value != level) begin
+          fail($sformatf(
+               "cycle %0d group %0d: plane %0d sent + offset %0d, plane 0 %0d",
+               cycle,
+               group,
+               p,
+               value,
+               level
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Expected planes of the sequence in which cells sent to two planes over
+  // an interval differ by 2 LMAX - 1 while the identity holds throughout.
+  task automatic counterexample(input int dest, input int class_id);
+    int plan[$];
+    int seen[$];
+    bit reached;
+    reached = 1'b0;
+    plan.push_back(0);
+    plan.push_back(1);
+    plan.push_back(2);
+    for (int n = 0; n < LMAX; n++) plan.push_back(3);
+    plan.push_back(0);
+    plan.push_back(1);
+    plan.push_back(2);
+    plan.push_back(3);
+
+    fork
+      begin
+        for (int n = 0; n < 3; n++) request(dest, class_id, LMAX);
+        for (int n = 0; n < LMAX; n++) request(dest, class_id, 1);
+        for (int n = 0; n < 3; n++) request(dest, class_id, 1);
+        request(dest, class_id, LMAX);
+        idle(1);
+      end
+      begin
+        while (seen.size() < plan.size()) begin
+          @(posedge clk);
+          if (m_res_valid && group_of(
+                  int'(m_res_dest), int'(m_res_class)
+              ) == group_of(
+                  dest, class_id
+              )) begin
+            seen.push_back(int'(m_res_plane));
+          end
+          if (seen.size() == 3 && !reached) begin
+            reached = 1'b1;
+            for (int p = 0; p < NUM_PLANES; p++) begin
+              if (int'(u_dut.offset_reg[group_of(
+                      dest, class_id
+                  )][p*OFFSET_W+:OFFSET_W]) != ((p == NUM_PLANES - 1) ? LMAX : 0)) begin
+                fail($sformatf(
+                     "counterexample: plane %0d offset %0d after three LMAX packets",
+                     p,
+                     u_dut.offset_reg[group_of(
+                         dest, class_id
+                     )][p*OFFSET_W+:OFFSET_W]
+                     ));
+              end
+            end
+          end
+        end
+      end
+    join
+    for (int n = 0; n < plan.size(); n++) begin
+      if (seen[n] != plan[n]) begin
+        fail($sformatf(
+             "counterexample: copy %0d went to plane %0d, expected %0d", n, seen[n], plan[n]));
+      end
+    end
+    drain();
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic directed();
+    int dest;
+    int class_id;
+
+    // Counterexample sequence with the identity checked every cycle
+    identity_every_cycle = 1'b1;
+    counterexample(1, 2);
+
+    // Long packets interleaved with single cells push offsets to LMAX
+    for (int n = 0; n < 400; n++) begin
+      request(2, n % NUM_CLASSES, (($urandom_range(2) == 0) ? 1 : LMAX));
+    end
+    for (int n = 0; n < 400; n++) begin
+      request($urandom_range(NUM_PORTS - 1), $urandom_range(NUM_CLASSES - 1), (($urandom_range(1
+              ) == 0) ? 1 : LMAX));
+    end
+
+    // One group every cycle
+    for (int n = 0; n < 1000; n++) begin
+      request(0, 3, $urandom_range(1, LMAX));
+    end
+
+    // Sequence wrap
+    for (int n = 0; n < SEQ_MOD + 300; n++) begin
+      request(NUM_PORTS - 1, 1, (n % 7 == 0) ? LMAX : $urandom_range(1, 4));
+    end
+    drain();
+    identity_every_cycle = 1'b0;
+
+    // Plane 1 then plane 3 disabled and enabled again in that order
+    dest                 = 3 % NUM_PORTS;
+    class_id             = 0;
+    for (int n = 0; n < 50; n++) request(dest, class_id, $urandom_range(1, LMAX));
+    set_enable(4'b1101);
+    for (int n = 0; n < 30; n++) request(dest, class_id, $urandom_range(1, LMAX));
+    set_enable(4'b0101);
+    for (int n = 0; n < 30; n++) request(dest, class_id, $urandom_range(1, LMAX));
+    set_enable(4'b0111);
+    for (int n = 0; n < 30; n++) request(dest ^ 1, class_id, $urandom_range(1, LMAX));
+    set_enable(4'b1111);
+    for (int n = 0; n < 30; n++) request(dest ^ 1, 1, $urandom_range(1, LMAX));
+    // First use of the group after both came back
+    for (int n = 0; n < 60; n++) request(dest, class_id, $urandom_range(1, LMAX));
+
+    // Every plane disabled: dispatch waits, then resumes with one plane
+    set_enable(4'b0000);
+    fork
+      request(dest, 1, 5);
+      begin
+        repeat (20) @(posedge clk);
+        set_enable(4'b0100);
+      end
+    join
+    for (int n = 0; n < 40; n++) request($urandom_range(1), 1, $urandom_range(1, LMAX));
+    set_enable(4'b1111);
+    for (int n = 0; n < 40; n++) request($urandom_range(1), 1, $urandom_range(1, LMAX));
+    drain();
+
+    // Reset clears every group
+    apply_reset();
+    identity_every_cycle = 1'b1;
+    counterexample(1, 2);
+    identity_every_cycle = 1'b0;
+  endtask
+
+  // Random groups, lengths and enables, with enable writes at least two
+  // cycles apart as the register bus allows.
+  task automatic random_traffic(input int cycles);
+    int busy_percent;
+    int hot_group;
+    fork
+      begin
+        for (int n = 0; n < cycles; n++) begin
+          if (n % 500 == 0) begin
+            busy_percent = $urandom_range(30, 100);
+            hot_group    = $urandom_range(NUM_GROUPS - 1);
+          end
+          if ($urandom_range(99) < busy_percent) begin
+            int group;
+            int len;
+            group = ($urandom_range(3) == 0) ? $urandom_range(NUM_GROUPS - 1) : hot_group;
+            case ($urandom_range(
+                3
+            ))
+              0: len = 1;
+              1: len = LMAX;
+              default: len = $urandom_range(1, LMAX);
+            endcase
+            request(group / NUM_CLASSES, group % NUM_CLASSES, len);
+          end else begin
+            idle(1);
+          end
+        end
+      end
+      begin
+        for (int n = 0; n < cycles / 60; n++) begin
+          repeat ($urandom_range(2, 120)) @(posedge clk);
+          if ($urandom_range(9) == 0) set_enable('0);
+          else set_enable(NUM_PLANES'($urandom));
+        end
+        set_enable('1);
+      end
+    join
+    idle(4);
+  endtask
+
+  initial begin
+    string scenario;
+    errors               = 0;
+    copies               = 0;
+    cycle                = 0;
+    identity_every_cycle = 1'b0;
+    rst_n                = 1'b0;
+    cfg_plane_enable     = '1;
+    s_req_valid          = 1'b0;
+    s_req_dest           = '0;
+    s_req_class          = '0;
+    s_req_len            = '0;
+    s_req_tag            = '0;
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "directed";
+
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    if (scenario == "directed") begin
+      directed();
+      if (offset_at_lmax == 0 || seq_wraps == 0 || rejoins == 0 || double_rejoins == 0 ||
+          waits_all_disabled == 0 || same_group_back_to_back < 1000) begin
+        fail($sformatf(
+             "cases not reached: at LMAX %0d, wraps %0d, rejoins %0d (double %0d), waits %0d, back to back %0d",
+             offset_at_lmax,
+             seq_wraps,
+             rejoins,
+             double_rejoins,
+             waits_all_disabled,
+             same_group_back_to_back
+             ));
+      end
+    end else begin
+      random_traffic(30000);
+      if (rejoins < 20 || waits_all_disabled == 0 || same_group_back_to_back < 100) begin
+        fail($sformatf(
+             "cases not reached: rejoins %0d, waits %0d, back to back %0d",
+             rejoins,
+             waits_all_disabled,
+             same_group_back_to_back
+             ));
+      end
+    end
+    if (expected.size() != 0) fail($sformatf("%0d results never came", expected.size()));
+
+    $display(
+        "disp %s: %0d copies, at LMAX %0d, wraps %0d, rejoins %0d (double %0d), waits %0d, back to back %0d",
+        scenario, copies, offset_at_lmax, seq_wraps, rejoins, double_rejoins, waits_all_disabled,
+        same_group_back_to_back);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", MAX_CYCLES);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,782 @@
+// lpps_ing against a cycle model of admission, events and pause
+`include "lpps_defs.vh"
+
+module tb_lpps_ing;
+
+  localparam int NUM_PORTS = `LPPS_NUM_PORTS;
+  localparam int NUM_CLASSES = `LPPS_NUM_CLASSES;
+  localparam int IBUF_CELLS = `LPPS_IBUF_CELLS;
+  localparam int LMAX = `LPPS_LMAX;
+  localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam int CNT_W = `LPPS_CNT_W;
+  localparam int ALPHA_W = `LPPS_ALPHA_W;
+  localparam int MAX_CYCLES = 400000;
+
+  logic                           clk;
+  logic                           rst_n;
+  logic                           s_axis_tvalid;
+  logic                           s_axis_tready;
+  logic [                  511:0] s_axis_tdata;
+  logic [                   63:0] s_axis_tkeep;
+  logic                           s_axis_tlast;
+  logic [                   23:0] s_axis_tuser;
+  logic [        NUM_CLASSES-1:0] s_pause;
+  logic                           m_cell_valid;
+  logic                           m_cell_ready;
+  logic [                  511:0] m_cell_data;
+  logic                           m_cell_first;
+  logic                           m_cell_last;
+  logic [                    3:0] m_cell_dest;
+  logic [                    1:0] m_cell_class;
+  logic [                    7:0] m_cell_len;
+  logic [                    5:0] m_cell_bcnt;
+  logic                           m_cell_err;
+  logic                           s_buf_ready;
+  logic                           s_leave_valid;
+  logic [                    3:0] s_leave_dest;
+  logic [                    1:0] s_leave_class;
+  logic                           s_free_valid;
+  logic [        NUM_CLASSES-1:0] cfg_lossless;
+  logic [NUM_CLASSES*ALPHA_W-1:0] cfg_alpha;
+  logic [  NUM_CLASSES*CNT_W-1:0] cfg_headroom;
+  logic                           m_drop_valid;
+  logic [                    1:0] m_drop_class;
+  logic                           m_malformed_valid;
+  logic                           m_lenerr_valid;
+
+  lpps_ing #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .IBUF_CELLS (IBUF_CELLS),
+      .LMAX       (LMAX),
+      .PORT_INDEX (2)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_tvalid    (s_axis_tvalid),
+      .s_axis_tready    (s_axis_tready),
+      .s_axis_tdata     (s_axis_tdata),
+      .s_axis_tkeep     (s_axis_tkeep),
+      .s_axis_tlast     (s_axis_tlast),
+      .s_axis_tuser     (s_axis_tuser),
+      .s_pause          (s_pause),
+      .m_cell_valid     (m_cell_valid),
+      .m_cell_ready     (m_cell_ready),
+      .m_cell_data      (m_cell_data),
+      .m_cell_first     (m_cell_first),
+      .m_cell_last      (m_cell_last),
+      .m_cell_dest      (m_cell_dest),
+      .m_cell_class     (m_cell_class),
+      .m_cell_len       (m_cell_len),
+      .m_cell_bcnt      (m_cell_bcnt),
+      .m_cell_err       (m_cell_err),
+      .s_buf_ready      (s_buf_ready),
+      .s_leave_valid    (s_leave_valid),
+      .s_leave_dest     (s_leave_dest),
+      .s_leave_class    (s_leave_class),
+      .s_free_valid     (s_free_valid),
+      .cfg_lossless     (cfg_lossless),
+      .cfg_alpha        (cfg_alpha),
+      .cfg_headroom     (cfg_headroom),
+      .m_drop_valid     (m_drop_valid),
+      .m_drop_class     (m_drop_class),
+      .m_malformed_valid(m_malformed_valid),
+      .m_lenerr_valid   (m_lenerr_valid)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  typedef struct {
+    logic [511:0] data;
+    logic         first;
+    logic         last;
+    int           dest;
+    int           class_id;
+    int           len;
+    int           bcnt;
+    logic         err;
+  } cell_t;
+
+  // Traffic settings of the current phase
+  int                      gap_percent;
+  int                      one_cell_percent;
+  int                      max_len_percent;
+  int                      short_percent;
+  int                      long_percent;
+  int                      malformed_percent;
+  int                      stall_percent;
+  int                      drain_percent;
+  int                      class_mask;
+  bit                      running;
+  bit                      churn;
+  bit                      draining;
+  bit                      sender_done;
+
+  // Model
+  int                      cycle;
+  int                      errors;
+  int                      free_cells;
+  int                      queue_cells         [NUM_QUEUES];
+  int                      leavable            [NUM_QUEUES];
+  cell_t                   expected_cells      [         $];
+  int                      drop_due            [int];
+  bit                      malformed_due       [int];
+  bit                      lenerr_due          [int];
+  logic  [NUM_CLASSES-1:0] pause_due           [int];
+  logic  [NUM_CLASSES-1:0] pause_model;
+
+  // Packet as it arrives
+  bit                      rx_open;
+  bit                      rx_store;
+  bit                      rx_pending;
+  int                      rx_dest;
+  int                      rx_class;
+  int                      rx_len;
+  int                      rx_count;
+  logic  [          511:0] rx_first_data;
+  int                      rx_first_bcnt;
+  bit                      rx_first_last;
+  bit                      hold_expected;
+  int                      last_stall_cycle;
+  int                      buf_ready_cycle;
+
+  // Coverage
+  int                      packets;
+  int                      admitted;
+  int                      drops;
+  int                      malformed_seen;
+  int                      short_seen;
+  int                      long_seen;
+  int                      short_first;
+  int                      long_first;
+  int                      flips_while_waiting;
+  int                      waits;
+  int                      wait_cycles;
+  int                      pause_rises;
+  int                      pause_falls;
+  int                      room_stalls;
+  int                      one_cell_runs;
+  int                      line_rate_checks;
+
+  function automatic void fail(input string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic int alpha_of(int class_id);
+    return int'(cfg_alpha[class_id*ALPHA_W+:ALPHA_W]);
+  endfunction
+
+  function automatic int headroom_of(int class_id);
+    return int'(cfg_headroom[class_id*CNT_W+:CNT_W]);
+  endfunction
+
+  // alpha_c times x, truncated
+  function automatic int scale(int value, int class_id);
+    int code;
+    code = alpha_of(class_id);
+    return (code >= 4) ? value << (code - 4) : value >> (4 - code);
+  endfunction
+
+  function automatic int free_lossy();
+    int reserve;
+    reserve = 0;
+    if (cfg_lossless != 0) begin
+      reserve = LMAX;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (cfg_lossless[c]) reserve += headroom_of(c);
+      end
+    end
+    return (free_cells > reserve) ? free_cells - reserve : 0;
+  endfunction
+
+  function automatic int queue_of(int dest, int class_id);
+    return dest * NUM_CLASSES + class_id;
+  endfunction
+
+  function automatic void reserve(int queue, int cells);
+    free_cells -= cells;
+    queue_cells[queue] += cells;
+  endfunction
+
+  // One stored cell of the packet; the cell is the last when the packet
+  // ends or reaches its declared length.
+  function automatic void expect_cell(input logic [511:0] data, input int bcnt, input bit last,
+                                      input int decided);
+    cell_t expected_cell;
+    bit cut;
+    bit short_end;
+    rx_count++;
+    cut                    = (rx_count == rx_len) && !last;
+    short_end              = last && (rx_count < rx_len);
+    expected_cell.data     = data;
+    expected_cell.first    = (rx_count == 1);
+    expected_cell.last     = last || cut;
+    expected_cell.dest     = rx_dest;
+    expected_cell.class_id = rx_class;
+    expected_cell.len      = rx_count;
+    expected_cell.bcnt     = cut ? 63 : bcnt;
+    expected_cell.err      = cut || short_end;
+    expected_cells.push_back(expected_cell);
+    if (cut || short_end) begin
+      lenerr_due[decided+2] = 1'b1;
+      if (cut) long_seen++;
+      else short_seen++;
+      if (rx_count == 1 && cut) long_first++;
+      if (rx_count == 1 && short_end) short_first++;
+    end
+    if (short_end) begin
+      free_cells += rx_len - rx_count;
+      queue_cells[queue_of(rx_dest, rx_class)] -= rx_len - rx_count;
+    end
+    if (cut) rx_store = 1'b0;
+  endfunction
+
+  function automatic void admit_pending(int decided);
+    admitted++;
+    rx_pending = 1'b0;
+    rx_store   = 1'b1;
+    reserve(queue_of(rx_dest, rx_class), rx_len);
+    expect_cell(rx_first_data, rx_first_bcnt, rx_first_last, decided);
+  endfunction
+
+  // Pause of cycle c + 2 from the counters a first beat of cycle c sees
+  function automatic logic [NUM_CLASSES-1:0] pause_step(logic [NUM_CLASSES-1:0] current);
+    logic [NUM_CLASSES-1:0] next;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int level;
+      bit above;
+      bit calm;
+      level = scale(free_lossy(), c) - headroom_of(c);
+      if (level < 0) level = 0;
+      above = 1'b0;
+      calm  = 1'b1;
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (queue_cells[queue_of(dest, c)] > level) above = 1'b1;
+        if (queue_cells[queue_of(dest, c)] > level / 2) calm = 1'b0;
+      end
+      next[c] = cfg_lossless[c] && (above || (current[c] && !calm));
+    end
+    return next;
+  endfunction
+
+  task automatic model_reset();
+    free_cells = IBUF_CELLS;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_cells[q] = 0;
+      leavable[q]    = 0;
+    end
+    expected_cells.delete();
+    drop_due.delete();
+    malformed_due.delete();
+    lenerr_due.delete();
+    pause_due.delete();
+    pause_model   = '0;
+    rx_open       = 1'b0;
+    rx_store      = 1'b0;
+    rx_pending    = 1'b0;
+    hold_expected = 1'b0;
+  endtask
+
+  // Model, on the rising edge with the values of the cycle that ends
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      model_reset();
+      if (s_axis_tready !== 1'b0) fail("s_axis_tready high during reset");
+      if (s_pause !== '0) fail("s_pause high during reset");
+    end else begin
+      logic [NUM_CLASSES-1:0] pause_seen;
+
+      // Ready
+      if (s_axis_tready && (buf_ready_cycle < 0 || buf_ready_cycle >= cycle)) begin
+        fail("s_axis_tready high before the input buffer was ready");
+      end
+      if (hold_expected) begin
+        wait_cycles++;
+        if (s_axis_tready !== 1'b0) fail("s_axis_tready high while a lossless packet waits");
+      end else if (stall_percent == 0 && cycle - last_stall_cycle > 4 && buf_ready_cycle >= 0 &&
+                   cycle > buf_ready_cycle + 1) begin
+        line_rate_checks++;
+        if (s_axis_tready !== 1'b1) fail("s_axis_tready low with nothing to wait for");
+      end
+      if (!s_axis_tready && !hold_expected && buf_ready_cycle >= 0 &&
+          cycle > buf_ready_cycle + 1) begin
+        room_stalls++;
+      end
+      if (!m_cell_ready) last_stall_cycle = cycle;
+
+      // Events due now
+      if (m_drop_valid !== drop_due.exists(
+              cycle
+          ) || (m_drop_valid && int'(m_drop_class) != drop_due[cycle])) begin
+        fail($sformatf(
+             "drop strobe %b class %0d, expected %b",
+             m_drop_valid,
+             m_drop_class,
+             drop_due.exists(
+                 cycle
+             )
+             ));
+      end
+      if (m_malformed_valid !== malformed_due.exists(cycle)) begin
+        fail($sformatf(
+             "malformed strobe %b, expected %b", m_malformed_valid, malformed_due.exists(cycle)));
+      end
+      if (m_lenerr_valid !== lenerr_due.exists(cycle)) begin
+        fail($sformatf(
+             "length error strobe %b, expected %b", m_lenerr_valid, lenerr_due.exists(cycle)));
+      end
+      drop_due.delete(cycle);
+      malformed_due.delete(cycle);
+      lenerr_due.delete(cycle);
+
+      // Pause
+      pause_seen = pause_due.exists(cycle) ? pause_due[cycle] : '0;
+      if (s_pause !== pause_seen) begin
+        fail($sformatf("s_pause %b, expected %b", s_pause, pause_seen));
+      end
+      pause_due.delete(cycle);
+
+      // Stored cells
+      if (m_cell_valid && m_cell_ready) begin
+        if (expected_cells.size() == 0) begin
+          fail("cell with none expected");
+        end else begin
+          cell_t want;
+          want = expected_cells.pop_front();
+          if (m_cell_data !== want.data || m_cell_first !== want.first ||
+              m_cell_last !== want.last || m_cell_err !== (want.last && want.err)) begin
+            fail($sformatf(
+                 "cell first %b last %b err %b, expected %b %b %b (data %s)",
+                 m_cell_first,
+                 m_cell_last,
+                 m_cell_err,
+                 want.first,
+                 want.last,
+                 want.last && want.err,
+                 (m_cell_data === want.data) ? "same" : "differs"
+                 ));
+          end
+          if (want.last && (int'(m_cell_dest) != want.dest || int'(m_cell_class) !=
+                            want.class_id || int'(m_cell_len) != want.len ||
+                            int'(m_cell_bcnt) != want.bcnt)) begin
+            fail($sformatf(
+                 "last cell dest %0d class %0d len %0d bcnt %0d, expected %0d %0d %0d %0d",
+                 m_cell_dest,
+                 m_cell_class,
+                 m_cell_len,
+                 m_cell_bcnt,
+                 want.dest,
+                 want.class_id,
+                 want.len,
+                 want.bcnt
+                 ));
+          end
+          if (want.last) leavable[queue_of(want.dest, want.class_id)] += want.len;
+        end
+      end
+
+      // Leaves and frees of this cycle count for this cycle's decision
+      if (s_leave_valid) begin
+        free_cells++;
+        queue_cells[queue_of(int'(s_leave_dest), int'(s_leave_class))]--;
+      end
+
+      pause_model = pause_step(pause_model);
+      pause_due[cycle+2] = pause_model;
+      if (pause_model != pause_seen) begin
+        if ((pause_model & ~pause_seen) != 0) pause_rises++;
+        if ((~pause_model & pause_seen) != 0) pause_falls++;
+      end
+
+      // A lossless packet waiting from an earlier cycle
+      if (rx_pending && int'(rx_len) <= free_cells) begin
+        admit_pending(cycle);
+      end
+
+      // The beat accepted now
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (!rx_open) begin
+          packets++;
+          rx_dest       = int'(s_axis_tuser[`LPPS_TUI_DEST]);
+          rx_class      = int'(s_axis_tuser[`LPPS_TUI_CLASS]);
+          rx_len        = int'(s_axis_tuser[`LPPS_TUI_LEN]);
+          rx_count      = 0;
+          rx_store      = 1'b0;
+          rx_first_data = s_axis_tdata;
+          rx_first_bcnt = bcnt_of(s_axis_tkeep);
+          rx_first_last = s_axis_tlast;
+          if (rx_len == 0 || rx_len > LMAX || rx_dest >= NUM_PORTS ||
+              s_axis_tuser[`LPPS_TUI_MCAST]) begin
+            malformed_seen++;
+            malformed_due[cycle+2] = 1'b1;
+          end else if (cfg_lossless[rx_class]) begin
+            rx_pending = 1'b1;
+            if (rx_len <= free_cells) admit_pending(cycle);
+            else waits++;
+          end else if (rx_len <= free_lossy() && queue_cells[queue_of(
+                  rx_dest, rx_class
+              )] + rx_len <= scale(
+                  free_lossy(), rx_class
+              )) begin
+            rx_pending = 1'b1;
+            admit_pending(cycle);
+          end else begin
+            drops++;
+            drop_due[cycle+2] = rx_class;
+          end
+        end else if (rx_store) begin
+          expect_cell(s_axis_tdata, bcnt_of(s_axis_tkeep), s_axis_tlast, cycle);
+        end
+        rx_open = !s_axis_tlast;
+      end
+      hold_expected = rx_pending;
+    end
+  end
+
+  function automatic int bcnt_of(logic [63:0] keep);
+    int bcnt;
+    bcnt = 63;
+    for (int b = 0; b < 64; b++) if (keep[b]) bcnt = b;
+    return bcnt;
+  endfunction
+
+  // Sender. Every beat is held until it is taken; TUSER and TKEEP of the
+  // other beats carry noise because they must be ignored.
+  task automatic send_packet();
+    int dest;
+    int class_id;
+    int len;
+    int beats;
+    int kind;
+    logic [23:0] user;
+    logic [63:0] last_keep;
+
+    do class_id = $urandom_range(NUM_CLASSES - 1); while (!class_mask[class_id]);
+    dest = $urandom_range(NUM_PORTS - 1);
+    kind = $urandom_range(99);
+    if (kind < one_cell_percent) len = 1;
+    else if (kind < one_cell_percent + max_len_percent) len = LMAX;
+    else len = $urandom_range(1, LMAX);
+    beats = len;
+    user  = 24'($urandom);
+    kind  = $urandom_range(99);
+    if (kind < malformed_percent) begin
+      case ($urandom_range(
+          3
+      ))
+        0: len = 0;
+        1: len = $urandom_range(LMAX + 1, 255);
+        2: user[`LPPS_TUI_MCAST] = 1'b1;
+        default: begin
+          if (NUM_PORTS < 16) dest = $urandom_range(NUM_PORTS, 15);
+          else user[`LPPS_TUI_MCAST] = 1'b1;
+        end
+      endcase
+      beats = $urandom_range(1, 6);
+    end else if (kind < malformed_percent + short_percent && len > 1) begin
+      beats = ($urandom_range(3) == 0) ? 1 : $urandom_range(1, len - 1);
+    end else if (kind < malformed_percent + short_percent + long_percent) begin
+      if ($urandom_range(3) == 0) len = 1;
+      beats = len + $urandom_range(1, 5);
+    end
+    if (kind >= malformed_percent) user[`LPPS_TUI_MCAST] = 1'b0;
+    user[`LPPS_TUI_DEST]  = 4'(dest);
+    user[`LPPS_TUI_CLASS] = 2'(class_id);
+    user[`LPPS_TUI_LEN]   = 8'(len);
+    case ($urandom_range(
+        9
+    ))
+      0: last_keep = '0;
+      1: last_keep = '1;
+      default: last_keep = (64'd1 << $urandom_range(1, 63)) - 1;
+    endcase
+    if (len == 1 && beats == 1) one_cell_runs++;
+
+    for (int beat = 0; beat < beats; beat++) begin
+      while ($urandom_range(
+          99
+      ) < gap_percent) begin
+        s_axis_tvalid = 1'b0;
+        @(negedge clk);
+      end
+      s_axis_tvalid = 1'b1;
+      for (int word = 0; word < 16; word++) s_axis_tdata[word*32+:32] = $urandom;
+      s_axis_tlast = (beat == beats - 1);
+      s_axis_tuser = (beat == 0) ? user : 24'($urandom);
+      s_axis_tkeep = (beat == beats - 1) ?
+          last_keep : (($urandom_range(3) == 0) ? 64'({$urandom, $urandom}) : '1);
+      do @(posedge clk); while (!s_axis_tready);
+      @(negedge clk);
+    end
+    s_axis_tvalid = 1'b0;
+  endtask
+
+  task automatic sender();
+    @(negedge clk);
+    while (running) send_packet();
+    sender_done = 1'b1;
+  endtask
+
+  // Input buffer side: stalls and cells leaving for the planes
+  task automatic buffer_side();
+    while (draining) begin
+      @(negedge clk);
+      m_cell_ready  = ($urandom_range(99) >= stall_percent);
+      s_leave_valid = 1'b0;
+      s_free_valid  = 1'b0;
+      if ($urandom_range(99) < drain_percent) begin
+        int start;
+        start = $urandom_range(NUM_QUEUES - 1);
+        for (int n = 0; n < NUM_QUEUES; n++) begin
+          int q;
+          q = (start + n) % NUM_QUEUES;
+          if (leavable[q] > 0) begin
+            leavable[q]--;
+            s_leave_valid = 1'b1;
+            s_free_valid  = 1'b1;
+            s_leave_dest  = 4'(q / NUM_CLASSES);
+            s_leave_class = 2'(q % NUM_CLASSES);
+            break;
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    m_cell_ready  = 1'b1;
+    s_leave_valid = 1'b0;
+    s_free_valid  = 1'b0;
+  endtask
+
+  task automatic set_class(int class_id, bit lossless, int alpha, int headroom);
+    cfg_lossless[class_id] = lossless;
+    cfg_alpha[class_id*ALPHA_W+:ALPHA_W] = ALPHA_W'(alpha);
+    cfg_headroom[class_id*CNT_W+:CNT_W] = CNT_W'(headroom);
+  endtask
+
+  task automatic traffic_defaults();
+    gap_percent       = 0;
+    one_cell_percent  = 30;
+    max_len_percent   = 10;
+    short_percent     = 0;
+    long_percent      = 0;
+    malformed_percent = 0;
+    stall_percent     = 0;
+    drain_percent     = 100;
+    class_mask        = 4'b1111;
+  endtask
+
+  // Runs traffic for a number of cycles, then lets the input buffer drain
+  task automatic phase(input string name, input int cycles);
+    int start_drops;
+    int start_waits;
+    start_drops = drops;
+    start_waits = waits;
+    running     = 1'b1;
+    draining    = 1'b1;
+    sender_done = 1'b0;
+    fork
+      sender();
+      buffer_side();
+      while (churn && running) begin
+        repeat ($urandom_range(20, 300)) @(negedge clk);
+        set_class($urandom_range(NUM_CLASSES - 1), $urandom_range(2) == 0, $urandom_range(7),
+                  $urandom_range(LMAX * 2));
+      end
+      begin
+        repeat (cycles) @(posedge clk);
+        running = 1'b0;
+        wait (sender_done);
+        @(negedge clk);
+        stall_percent = 0;
+        drain_percent = 100;
+        for (
+            int wait_cycle = 0;
+            rx_pending || expected_cells.size() != 0 || leavable.sum() != 0;
+            wait_cycle++
+        ) begin
+          if (wait_cycle == 20000) begin
+            fail($sformatf(
+                 "phase %s: %0d cells still expected, %0d waiting to leave",
+                 name,
+                 expected_cells.size(),
+                 leavable.sum()
+                 ));
+            finish();
+          end
+          @(posedge clk);
+        end
+        repeat (4) @(posedge clk);
+        draining = 1'b0;
+      end
+    join
+    $display("phase %s: packets %0d, drops %0d, waits %0d", name, packets, drops - start_drops,
+             waits - start_waits);
+    @(negedge clk);
+  endtask
+
+  initial begin
+    errors           = 0;
+    cycle            = 0;
+    running          = 1'b0;
+    churn            = 1'b0;
+    buf_ready_cycle  = -1;
+    last_stall_cycle = 0;
+    rst_n            = 1'b0;
+    s_axis_tvalid    = 1'b0;
+    s_axis_tdata     = '0;
+    s_axis_tkeep     = '0;
+    s_axis_tlast     = 1'b0;
+    s_axis_tuser     = '0;
+    m_cell_ready     = 1'b1;
+    s_buf_ready      = 1'b0;
+    s_leave_valid    = 1'b0;
+    s_leave_dest     = '0;
+    s_leave_class    = '0;
+    s_free_valid     = 1'b0;
+    cfg_lossless     = '0;
+    cfg_alpha        = '0;
+    cfg_headroom     = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) set_class(c, 1'b0, 7, 0);
+    traffic_defaults();
+
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Nothing is taken until the input buffer is ready
+    s_axis_tvalid = 1'b1;
+    s_axis_tuser = 24'h000040;
+    s_axis_tkeep = '1;
+    s_axis_tlast = 1'b1;
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    s_buf_ready     = 1'b1;
+    buf_ready_cycle = cycle + 1;
+    do @(posedge clk); while (!s_axis_tready);
+    @(negedge clk);
+    s_axis_tvalid = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+
+    // Line rate, one-cell packets back to back and long packets
+    one_cell_percent = 100;
+    phase("one-cell line rate", 1500);
+    one_cell_percent = 50;
+    max_len_percent  = 30;
+    phase("line rate", 3000);
+
+    // Malformed headers and length errors at line rate
+    traffic_defaults();
+    malformed_percent = 20;
+    short_percent     = 25;
+    long_percent      = 25;
+    phase("errors", 3000);
+
+    // Lossy drops under a slow drain, with a lossless reserve in place
+    traffic_defaults();
+    for (int c = 0; c < NUM_CLASSES; c++) set_class(c, 1'b0, $urandom_range(0, 4), 0);
+    set_class(3, 1'b1, 4, LMAX / 2);
+    class_mask    = 4'b0111;
+    drain_percent = 25;
+    phase("lossy drops", 4000);
+
+    // Lossless classes fill the buffer: pause rises, packets wait
+    traffic_defaults();
+    set_class(0, 1'b1, 2, LMAX);
+    set_class(1, 1'b1, 4, LMAX / 4);
+    set_class(2, 1'b0, 3, 0);
+    set_class(3, 1'b0, 5, 0);
+    class_mask      = 4'b0011;
+    max_len_percent = 40;
+    drain_percent   = 20;
+    phase("lossless wait", 5000);
+    drain_percent = 100;
+    gap_percent   = 60;
+    phase("lossless drain", 1500);
+
+    // A waiting lossless packet keeps its rule when its class turns lossy
+    traffic_defaults();
+    set_class(0, 1'b1, 4, 0);
+    class_mask    = 4'b0001;
+    drain_percent = 0;
+    fork
+      phase("class turned lossy while waiting", 3000);
+      begin
+        wait (hold_expected);
+        repeat (5) @(negedge clk);
+        set_class(0, 1'b0, 4, 0);
+        flips_while_waiting++;
+        repeat (20) @(negedge clk);
+        drain_percent = 100;
+      end
+    join
+
+    // Input buffer stalls
+    traffic_defaults();
+    for (int c = 0; c < NUM_CLASSES; c++) set_class(c, 1'b0, 6, 0);
+    stall_percent = 40;
+    short_percent = 10;
+    phase("stalls", 3000);
+
+    // Everything at once, settings changing under traffic
+    traffic_defaults();
+    malformed_percent = 5;
+    short_percent     = 10;
+    long_percent      = 10;
+    churn             = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        set_class(c, $urandom_range(2) == 0, $urandom_range(7), $urandom_range(LMAX * 2));
+      end
+      stall_percent = $urandom_range(2) == 0 ? 0 : $urandom_range(50);
+      drain_percent = $urandom_range(10, 100);
+      gap_percent   = $urandom_range(30);
+      phase("mixed", 2000);
+    end
+
+    if (drops == 0 || malformed_seen == 0 || short_seen == 0 || long_seen == 0 || waits == 0 ||
+        short_first == 0 || long_first == 0 || flips_while_waiting == 0 ||
+        pause_rises == 0 || pause_falls == 0 || room_stalls == 0 || line_rate_checks < 5000) begin
+      fail($sformatf(
+           "cases not reached: drops %0d, malformed %0d, short %0d (%0d on the first beat), long %0d (%0d), waits %0d, pause up %0d down %0d, room stalls %0d, line-rate cycles %0d",
+           drops,
+           malformed_seen,
+           short_seen,
+           short_first,
+           long_seen,
+           long_first,
+           waits,
+           pause_rises,
+           pause_falls,
+           room_stalls,
+           line_rate_checks
+           ));
+    end
+    if (free_cells != IBUF_CELLS) fail($sformatf("model free count %0d at the end", free_cells));
+    if (int'(u_dut.free_reg) != IBUF_CELLS) begin
+      fail($sformatf("free count %0d at the end", u_dut.free_reg));
+    end
+
+    finish();
+  end
+
+  task automatic finish();
+    $display(
+        "ing: packets %0d, admitted %0d, drops %0d, malformed %0d, short %0d, long %0d, waits %0d (%0d cycles), pause up %0d down %0d, room stalls %0d, one-cell %0d, line-rate cycles %0d",
+        packets, admitted, drops, malformed_seen, short_seen, long_seen, waits, wait_cycles,
+        pause_rises, pause_falls, room_stalls, one_cell_runs, line_rate_checks);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endtask
+
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", MAX_CYCLES);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
