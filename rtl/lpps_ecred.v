@@ -1,4 +1,13 @@
 // Egress credit arbiter for one output
+//
+// Inputs ask for egress buffer space one packet copy at a time, and we grant
+// at most one copy per cycle when its class pool can hold all its cells. The
+// grant is paced to one cell per cycle with a burst allowance of LMAX, the
+// class is picked by deficit-weighted round robin, and the input within the
+// class by round robin that holds on a head that does not fit yet and, when
+// a plane has fallen behind the others, prefers heads bound for it. Every counter the decision reads is
+// kept as a settled register plus the grant being presented, so the loop from
+// one grant to the next closes through a single adder stage.
 `include "lpps_defs.vh"
 
 module lpps_ecred #(
@@ -8,23 +17,485 @@ module lpps_ecred #(
     parameter EBUF_CELLS  = `LPPS_EBUF_CELLS,
     parameter LMAX        = `LPPS_LMAX
 ) (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire [NUM_CLASSES*`LPPS_CNT_W-1:0]      cfg_pool_size,
-    input  wire [NUM_CLASSES*`LPPS_WEIGHT_W-1:0]   cfg_weight,
+    input wire [NUM_CLASSES*`LPPS_CNT_W-1:0]    cfg_pool_size,
+    input wire [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_weight,
 
-    input  wire [NUM_PORTS-1:0]                    s_req_valid,
-    input  wire [NUM_PORTS*`LPPS_CLASS_W-1:0]      s_req_class,
-    input  wire [NUM_PORTS*`LPPS_LEN_W-1:0]        s_req_len,
-    input  wire [NUM_PORTS*`LPPS_PLANE_W-1:0]      s_req_plane,
+    input wire [NUM_PORTS-1:0] s_req_valid,
+    input wire [NUM_PORTS*`LPPS_CLASS_W-1:0] s_req_class,
+    input wire [NUM_PORTS*`LPPS_LEN_W-1:0] s_req_len,
+    input wire [NUM_PORTS*`LPPS_PLANE_W-1:0] s_req_plane,
 
-    output wire [NUM_CLASSES-1:0]                  m_grant_valid,
-    output wire [NUM_CLASSES*`LPPS_PORT_W-1:0]     m_grant_input,
+    output wire [NUM_CLASSES-1:0] m_grant_valid,
+    output wire [NUM_CLASSES*`LPPS_PORT_W-1:0] m_grant_input,
 
-    input  wire                                    s_ret_valid,
-    input  wire [`LPPS_CLASS_W-1:0]                s_ret_class,
-    input  wire [`LPPS_PLANE_W-1:0]                s_ret_plane
+    input wire s_ret_valid,
+    input wire [`LPPS_CLASS_W-1:0] s_ret_class,
+    input wire [`LPPS_PLANE_W-1:0] s_ret_plane
 );
+
+  localparam NUM_QUEUES = NUM_CLASSES * NUM_PORTS;
+  localparam PORT_IW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam CLASS_IW = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1;
+  localparam PLANE_IW = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
+  localparam LEN_W = `LPPS_LEN_W;
+  localparam CNT_W = `LPPS_CNT_W;
+  localparam USE_W = $clog2(EBUF_CELLS + 1);
+  localparam WEIGHT_W = `LPPS_WEIGHT_W;
+  localparam ENTRY_W = LEN_W + PLANE_IW;
+  localparam FIFO_DEPTH = `LPPS_REQ_FIFO_DEPTH;
+  localparam FIFO_CW = $clog2(FIFO_DEPTH + 1);
+
+  // Signed widths with headroom for the intermediate sums
+  localparam ROOM_W = CNT_W + 2;
+  localparam DEFICIT_W = WEIGHT_W + 2;
+  localparam DEBT_W = LEN_W + 2;
+
+  localparam integer LAST_CLASS_INT = NUM_CLASSES - 1;
+  localparam [CLASS_IW-1:0] LAST_CLASS = LAST_CLASS_INT[CLASS_IW-1:0];
+  localparam [NUM_PORTS-1:0] PORT_ONE = 1;
+  localparam [NUM_CLASSES-1:0] CLASS_ONE = 1;
+  localparam [DEBT_W-1:0] DEBT_ONE = 1;
+  localparam [DEBT_W-1:0] DEBT_LIMIT = LMAX;
+  localparam integer SHORT_GAP_INT = LMAX / 2;
+  localparam [ROOM_W-1:0] SHORT_GAP = SHORT_GAP_INT[ROOM_W-1:0];
+
+  // Zero extension into the signed working width
+  function [ROOM_W-1:0] widen_use;
+    input [USE_W-1:0] value;
+    begin
+      widen_use = {{(ROOM_W - USE_W) {1'b0}}, value};
+    end
+  endfunction
+
+  function [ROOM_W-1:0] widen_len;
+    input [LEN_W-1:0] value;
+    begin
+      widen_len = {{(ROOM_W - LEN_W) {1'b0}}, value};
+    end
+  endfunction
+
+  function [ROOM_W-1:0] widen_size;
+    input [CNT_W-1:0] value;
+    begin
+      widen_size = {{(ROOM_W - CNT_W) {1'b0}}, value};
+    end
+  endfunction
+
+  function [CLASS_IW-1:0] first_class_from;
+    input [NUM_CLASSES-1:0] request;
+    input [CLASS_IW-1:0] start;
+    reg [NUM_CLASSES-1:0] upper;
+    reg [NUM_CLASSES-1:0] pick;
+    reg [NUM_CLASSES-1:0] lowest;
+    integer index;
+    begin
+      upper = request & ({NUM_CLASSES{1'b1}} << start);
+      pick = (|upper) ? upper : request;
+      lowest = pick & (~pick + CLASS_ONE);
+      first_class_from = {CLASS_IW{1'b0}};
+      for (index = 0; index < NUM_CLASSES; index = index + 1) begin
+        if (lowest[index]) begin
+          first_class_from = first_class_from | index[CLASS_IW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Request queues, index class*NUM_PORTS + input
+  wire [           NUM_QUEUES-1:0] head_valid;
+  wire [     NUM_QUEUES*LEN_W-1:0] head_len;
+  wire [  NUM_QUEUES*PLANE_IW-1:0] head_plane;
+  wire [           NUM_QUEUES-1:0] queue_pop;
+  wire [           NUM_QUEUES-1:0] unused_queue_ready;
+  wire [   NUM_QUEUES*FIFO_CW-1:0] unused_queue_count;
+
+  // Grant being presented, which the settled counters do not hold yet
+  reg  [          NUM_CLASSES-1:0] grant_valid_reg;
+  reg  [              PORT_IW-1:0] grant_input_reg;
+  reg  [                LEN_W-1:0] grant_len_reg;
+  reg  [             PLANE_IW-1:0] grant_plane_reg;
+  wire [                LEN_W-1:0] pending_len;
+
+  // Pools
+  reg  [    NUM_CLASSES*USE_W-1:0] used_reg;
+  reg  [    NUM_CLASSES*USE_W-1:0] used_next;
+  reg  [    NUM_CLASSES*CNT_W-1:0] applied_reg;
+  reg  [    NUM_CLASSES*CNT_W-1:0] applied_next;
+  reg  [   NUM_CLASSES*ROOM_W-1:0] room_reg;
+  reg  [   NUM_CLASSES*ROOM_W-1:0] room_next;
+  wire [          NUM_CLASSES-1:0] within_size;
+  wire                             all_within;
+
+  // Plane balance
+  reg  [     NUM_PLANES*USE_W-1:0] reserved_reg;
+  reg  [     NUM_PLANES*USE_W-1:0] reserved_next;
+  reg  [  NUM_PLANES*PLANE_IW-1:0] rank_reg;
+  reg  [  NUM_PLANES*PLANE_IW-1:0] rank_next;
+  reg  [           NUM_PLANES-1:0] short_reg;
+  reg  [           NUM_PLANES-1:0] short_next;
+  reg  [               ROOM_W-1:0] reserved_max;
+
+  // Input choice, per class
+  reg  [          NUM_CLASSES-1:0] hold_reg;
+  reg  [          NUM_CLASSES-1:0] hold_next;
+  reg  [  NUM_CLASSES*PORT_IW-1:0] held_reg;
+  reg  [  NUM_CLASSES*PORT_IW-1:0] held_next;
+  wire [          NUM_CLASSES-1:0] choice_valid;
+  wire [          NUM_CLASSES-1:0] choice_fits;
+  wire [  NUM_CLASSES*PORT_IW-1:0] choice_input;
+  wire [    NUM_CLASSES*LEN_W-1:0] choice_len;
+  wire [ NUM_CLASSES*PLANE_IW-1:0] choice_plane;
+
+  // Class DWRR and pacing
+  reg  [             CLASS_IW-1:0] class_reg;
+  reg  [NUM_CLASSES*DEFICIT_W-1:0] deficit_reg;
+  reg  [NUM_CLASSES*DEFICIT_W-1:0] deficit_next;
+  wire [NUM_CLASSES*DEFICIT_W-1:0] deficit_now;
+  wire [          NUM_CLASSES-1:0] deficit_positive;
+  wire [          NUM_CLASSES-1:0] refill_positive;
+  reg  [               DEBT_W-1:0] debt_reg;
+  wire [               DEBT_W-1:0] debt_now;
+  wire                             pace_open;
+
+  wire [          NUM_CLASSES-1:0] eligible;
+  wire [          NUM_CLASSES-1:0] serve_set;
+  wire [          NUM_CLASSES-1:0] refill_set;
+  wire                             serving;
+  wire                             new_round;
+  wire                             grant_any;
+  wire [             CLASS_IW-1:0] grant_class;
+  wire [          NUM_CLASSES-1:0] class_grant;
+
+  genvar class_index;
+  genvar port;
+
+  // Request queues
+  generate
+    for (
+        class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1
+    ) begin : g_class_queue
+      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_input_queue
+        localparam QUEUE = class_index * NUM_PORTS + port;
+        localparam [`LPPS_CLASS_W-1:0] CLASS_CODE = class_index;
+
+        wire push;
+        wire [ENTRY_W-1:0] entry_in;
+        wire [ENTRY_W-1:0] entry_out;
+
+        assign push = s_req_valid[port] && (s_req_class[port*`LPPS_CLASS_W+:`LPPS_CLASS_W] == CLASS_CODE);
+        assign entry_in = {s_req_plane[port*`LPPS_PLANE_W+:PLANE_IW], s_req_len[port*LEN_W+:LEN_W]};
+
+        lpps_fifo #(
+            .DEPTH(FIFO_DEPTH),
+            .WIDTH(ENTRY_W)
+        ) u_req_fifo (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .s_valid(push),
+            .s_ready(unused_queue_ready[QUEUE]),
+            .s_data (entry_in),
+            .m_valid(head_valid[QUEUE]),
+            .m_ready(queue_pop[QUEUE]),
+            .m_data (entry_out),
+            .count  (unused_queue_count[QUEUE*FIFO_CW+:FIFO_CW])
+        );
+
+        assign head_len[QUEUE*LEN_W+:LEN_W] = entry_out[LEN_W-1:0];
+        assign head_plane[QUEUE*PLANE_IW+:PLANE_IW] = entry_out[ENTRY_W-1:LEN_W];
+      end
+    end
+  endgenerate
+
+  assign pending_len = (|grant_valid_reg) ? grant_len_reg : {LEN_W{1'b0}};
+
+  // Input choice and fit, one arbiter per class
+  generate
+    for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_class
+      localparam BASE = class_index * NUM_PORTS;
+
+      wire [LEN_W-1:0] class_pending;
+      wire signed [ROOM_W-1:0] room;
+      wire signed [ROOM_W-1:0] size;
+      wire signed [ROOM_W-1:0] used;
+      wire signed [ROOM_W-1:0] pending;
+      wire signed [ROOM_W-1:0] slack_applied;
+      wire signed [ROOM_W-1:0] slack_config;
+      wire [NUM_PORTS-1:0] fits;
+      reg [NUM_PORTS-1:0] candidates;
+      reg [NUM_PORTS-1:0] tier_request;
+      wire [NUM_PORTS-1:0] arb_request;
+      wire [NUM_PORTS-1:0] onehot;
+      wire [PORT_IW-1:0] index;
+      reg [LEN_W-1:0] len_mux;
+      reg [PLANE_IW-1:0] plane_mux;
+      wire signed [DEFICIT_W-1:0] deficit_reg_now;
+      wire signed [DEFICIT_W-1:0] quantum;
+      wire signed [DEFICIT_W-1:0] deficit;
+
+      assign class_pending = grant_valid_reg[class_index] ? grant_len_reg : {LEN_W{1'b0}};
+      assign room = room_reg[class_index*ROOM_W+:ROOM_W];
+      assign size = widen_size(cfg_pool_size[class_index*CNT_W+:CNT_W]);
+      assign used = widen_use(used_reg[class_index*USE_W+:USE_W]);
+      assign pending = widen_len(class_pending);
+
+      // Room left after the grant in flight, against both sizes
+      assign slack_applied = room - pending;
+      assign slack_config = size - used - pending;
+
+      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_fit
+        wire signed [ROOM_W-1:0] len_signed;
+        assign len_signed = $signed(widen_len(head_len[(BASE+port)*LEN_W+:LEN_W]));
+        assign fits[port] = (len_signed <= slack_applied) && (len_signed <= slack_config);
+      end
+
+      // Heads on the lowest ranked short plane that any head of the class
+      // uses, or every head when no head is on a short plane
+      integer tier;
+      integer tier_port;
+      always @(*) begin
+        candidates = head_valid[BASE+:NUM_PORTS];
+        for (tier = NUM_PLANES - 1; tier >= 0; tier = tier - 1) begin
+          for (tier_port = 0; tier_port < NUM_PORTS; tier_port = tier_port + 1) begin
+            tier_request[tier_port] = head_valid[BASE+tier_port] &&
+                short_reg[head_plane[(BASE+tier_port)*PLANE_IW+:PLANE_IW]] &&
+                (rank_reg[head_plane[(BASE+tier_port)*PLANE_IW+:PLANE_IW]*PLANE_IW+:PLANE_IW] ==
+                 tier[PLANE_IW-1:0]);
+          end
+          if (|tier_request) begin
+            candidates = tier_request;
+          end
+        end
+      end
+
+      assign arb_request = hold_reg[class_index] ?
+          (PORT_ONE << held_reg[class_index*PORT_IW+:PORT_IW]) : candidates;
+
+      lpps_rr_arb #(
+          .N(NUM_PORTS)
+      ) u_input_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .req        (arb_request),
+          .advance    (class_grant[class_index]),
+          .grant      (onehot),
+          .grant_index(index),
+          .grant_valid(choice_valid[class_index])
+      );
+
+      integer mux_port;
+      always @(*) begin
+        len_mux   = {LEN_W{1'b0}};
+        plane_mux = {PLANE_IW{1'b0}};
+        for (mux_port = 0; mux_port < NUM_PORTS; mux_port = mux_port + 1) begin
+          len_mux = len_mux | (head_len[(BASE+mux_port)*LEN_W+:LEN_W] & {LEN_W{onehot[mux_port]}});
+          plane_mux = plane_mux |
+              (head_plane[(BASE+mux_port)*PLANE_IW+:PLANE_IW] & {PLANE_IW{onehot[mux_port]}});
+        end
+      end
+
+      assign choice_fits[class_index] = |(onehot & fits);
+      assign choice_input[class_index*PORT_IW+:PORT_IW] = index;
+      assign choice_len[class_index*LEN_W+:LEN_W] = len_mux;
+      assign choice_plane[class_index*PLANE_IW+:PLANE_IW] = plane_mux;
+      assign queue_pop[BASE+:NUM_PORTS] = onehot & {NUM_PORTS{class_grant[class_index]}};
+
+      // Deficit with the grant in flight taken off
+      assign deficit_reg_now = deficit_reg[class_index*DEFICIT_W+:DEFICIT_W];
+      assign quantum = {2'b00, cfg_weight[class_index*WEIGHT_W+:WEIGHT_W]};
+      assign deficit = deficit_reg_now - {{(DEFICIT_W - LEN_W) {1'b0}}, class_pending};
+      assign deficit_now[class_index*DEFICIT_W+:DEFICIT_W] = deficit;
+      assign deficit_positive[class_index] = (deficit > 0);
+      assign refill_positive[class_index] = (deficit + quantum > 0);
+
+      // Pool in use counting the grant in flight
+      assign within_size[class_index] = (used + pending <= size);
+    end
+  endgenerate
+
+  // Pacing
+  assign debt_now = debt_reg + {{(DEBT_W - LEN_W) {1'b0}}, pending_len};
+  assign pace_open = (debt_now < DEBT_LIMIT);
+
+  // Class choice
+  assign eligible = choice_valid & choice_fits;
+  assign serve_set = eligible & deficit_positive;
+  assign refill_set = eligible & refill_positive;
+  assign serving = pace_open && (|serve_set);
+  assign new_round = pace_open && !(|serve_set) && (|eligible);
+  assign grant_any = serving || (new_round && (|refill_set));
+  assign grant_class = serving ? first_class_from(
+      serve_set, class_reg
+  ) : first_class_from(
+      refill_set, (class_reg == LAST_CLASS) ? {CLASS_IW{1'b0}} : class_reg + 1'b1
+  );
+  assign class_grant = grant_any ? (CLASS_ONE << grant_class) : {NUM_CLASSES{1'b0}};
+
+  // Deficits: a new round adds the quantum to every class that can be
+  // granted. A class whose head waits for pool space keeps its deficit, and
+  // a class with no request at all drops its credit but not its debt.
+  integer deficit_class;
+  always @(*) begin
+    deficit_next = deficit_now;
+    if (new_round) begin
+      for (deficit_class = 0; deficit_class < NUM_CLASSES; deficit_class = deficit_class + 1) begin
+        if (eligible[deficit_class]) begin
+          deficit_next[deficit_class*DEFICIT_W+:DEFICIT_W] =
+              $signed(deficit_now[deficit_class*DEFICIT_W+:DEFICIT_W]) +
+              $signed({2'b00, cfg_weight[deficit_class*WEIGHT_W+:WEIGHT_W]});
+        end else if (!choice_valid[deficit_class] && !deficit_now[(deficit_class+1)*DEFICIT_W-1]) begin
+          deficit_next[deficit_class*DEFICIT_W+:DEFICIT_W] = {DEFICIT_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  // Input hold. The plane ranking does not count the grant being presented,
+  // so a class starts a hold only a cycle after its own grant, to avoid
+  // pinning a choice on the plane that grant has just filled.
+  integer hold_class;
+  always @(*) begin
+    hold_next = hold_reg;
+    held_next = held_reg;
+    for (hold_class = 0; hold_class < NUM_CLASSES; hold_class = hold_class + 1) begin
+      if (class_grant[hold_class]) begin
+        hold_next[hold_class] = 1'b0;
+      end else if (choice_valid[hold_class] && !choice_fits[hold_class] &&
+                   !grant_valid_reg[hold_class]) begin
+        hold_next[hold_class] = 1'b1;
+        held_next[hold_class*PORT_IW+:PORT_IW] = choice_input[hold_class*PORT_IW+:PORT_IW];
+      end
+    end
+  end
+
+  // Pools: a decrease applies at once through the fit check against
+  // cfg_pool_size, an increase waits until every pool is within its new size
+  assign all_within = &within_size;
+
+  integer pool_class;
+  reg [ROOM_W-1:0] used_sum;
+  wire [NUM_CLASSES-1:0] class_returned;
+
+  generate
+    for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_return
+      localparam [`LPPS_CLASS_W-1:0] CLASS_CODE = class_index;
+      assign class_returned[class_index] = s_ret_valid && (s_ret_class == CLASS_CODE);
+    end
+  endgenerate
+
+  always @(*) begin
+    for (pool_class = 0; pool_class < NUM_CLASSES; pool_class = pool_class + 1) begin
+      used_sum = widen_use(used_reg[pool_class*USE_W+:USE_W]) +
+          (grant_valid_reg[pool_class] ? widen_len(grant_len_reg) : {ROOM_W{1'b0}}) -
+          {{(ROOM_W - 1) {1'b0}}, class_returned[pool_class]};
+      used_next[pool_class*USE_W+:USE_W] = used_sum[USE_W-1:0];
+      if (all_within ||
+          (cfg_pool_size[pool_class*CNT_W+:CNT_W] <= applied_reg[pool_class*CNT_W+:CNT_W])) begin
+        applied_next[pool_class*CNT_W+:CNT_W] = cfg_pool_size[pool_class*CNT_W+:CNT_W];
+      end else begin
+        applied_next[pool_class*CNT_W+:CNT_W] = applied_reg[pool_class*CNT_W+:CNT_W];
+      end
+      room_next[pool_class*ROOM_W+:ROOM_W] = widen_size(applied_next[pool_class*CNT_W+:CNT_W]) -
+          used_sum;
+    end
+  end
+
+  // Reserved cells per plane and their rank, 0 for the least reserved.
+  // Equal counts share a rank, so the input round robin treats them alike.
+  // A plane is short when it trails the most reserved plane by SHORT_GAP
+  // cells or more, and only short planes are preferred, to avoid bending
+  // the input round robin over small differences.
+  integer plane;
+  integer other_plane;
+  reg [NUM_PLANES*ROOM_W-1:0] reserved_sum;
+  wire [NUM_PLANES-1:0] plane_granted;
+  wire [NUM_PLANES-1:0] plane_returned;
+
+  genvar plane_index;
+  generate
+    for (plane_index = 0; plane_index < NUM_PLANES; plane_index = plane_index + 1) begin : g_plane
+      localparam [PLANE_IW-1:0] PLANE_CODE = plane_index;
+      assign plane_granted[plane_index] = (grant_plane_reg == PLANE_CODE);
+      assign plane_returned[plane_index] = s_ret_valid && (s_ret_plane[PLANE_IW-1:0] == PLANE_CODE);
+    end
+  endgenerate
+
+  always @(*) begin
+    reserved_max = {ROOM_W{1'b0}};
+    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin
+      reserved_sum[plane*ROOM_W+:ROOM_W] = widen_use(reserved_reg[plane*USE_W+:USE_W]) +
+          (plane_granted[plane] ? widen_len(pending_len) : {ROOM_W{1'b0}}) -
+          {{(ROOM_W - 1) {1'b0}}, plane_returned[plane]};
+      reserved_next[plane*USE_W+:USE_W] = reserved_sum[plane*ROOM_W+:USE_W];
+      if (reserved_sum[plane*ROOM_W+:ROOM_W] > reserved_max) begin
+        reserved_max = reserved_sum[plane*ROOM_W+:ROOM_W];
+      end
+    end
+    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin
+      rank_next[plane*PLANE_IW+:PLANE_IW] = {PLANE_IW{1'b0}};
+      for (other_plane = 0; other_plane < NUM_PLANES; other_plane = other_plane + 1) begin
+        if (reserved_sum[other_plane*ROOM_W+:ROOM_W] < reserved_sum[plane*ROOM_W+:ROOM_W]) begin
+          rank_next[plane*PLANE_IW+:PLANE_IW] = rank_next[plane*PLANE_IW+:PLANE_IW] + 1'b1;
+        end
+      end
+      short_next[plane] = (reserved_sum[plane*ROOM_W+:ROOM_W] + SHORT_GAP) <= reserved_max;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_valid_reg <= {NUM_CLASSES{1'b0}};
+      grant_input_reg <= {PORT_IW{1'b0}};
+      grant_len_reg   <= {LEN_W{1'b0}};
+      grant_plane_reg <= {PLANE_IW{1'b0}};
+      used_reg        <= {(NUM_CLASSES * USE_W) {1'b0}};
+      applied_reg     <= {(NUM_CLASSES * CNT_W) {1'b0}};
+      room_reg        <= {(NUM_CLASSES * ROOM_W) {1'b0}};
+      reserved_reg    <= {(NUM_PLANES * USE_W) {1'b0}};
+      rank_reg        <= {(NUM_PLANES * PLANE_IW) {1'b0}};
+      short_reg       <= {NUM_PLANES{1'b0}};
+      hold_reg        <= {NUM_CLASSES{1'b0}};
+      held_reg        <= {(NUM_CLASSES * PORT_IW) {1'b0}};
+      class_reg       <= LAST_CLASS;
+      deficit_reg     <= {(NUM_CLASSES * DEFICIT_W) {1'b0}};
+      debt_reg        <= {DEBT_W{1'b0}};
+    end else begin
+      grant_valid_reg <= class_grant;
+      if (grant_any) begin
+        grant_input_reg <= choice_input[grant_class*PORT_IW+:PORT_IW];
+        grant_len_reg   <= choice_len[grant_class*LEN_W+:LEN_W];
+        grant_plane_reg <= choice_plane[grant_class*PLANE_IW+:PLANE_IW];
+        class_reg       <= grant_class;
+      end
+      used_reg     <= used_next;
+      applied_reg  <= applied_next;
+      room_reg     <= room_next;
+      reserved_reg <= reserved_next;
+      rank_reg     <= rank_next;
+      short_reg    <= short_next;
+      hold_reg     <= hold_next;
+      held_reg     <= held_next;
+      deficit_reg  <= deficit_next;
+      debt_reg     <= debt_now - ((debt_now != {DEBT_W{1'b0}}) ? DEBT_ONE : {DEBT_W{1'b0}});
+    end
+  end
+
+  // Outputs
+  genvar grant_slot;
+  generate
+    for (grant_slot = 0; grant_slot < NUM_CLASSES; grant_slot = grant_slot + 1) begin : g_grant
+      if (PORT_IW < `LPPS_PORT_W) begin : g_pad
+        assign m_grant_input[grant_slot*`LPPS_PORT_W+:`LPPS_PORT_W] = {
+          {(`LPPS_PORT_W - PORT_IW) {1'b0}}, grant_input_reg
+        };
+      end else begin : g_full
+        assign m_grant_input[grant_slot*`LPPS_PORT_W+:`LPPS_PORT_W] = grant_input_reg;
+      end
+    end
+  endgenerate
+
+  assign m_grant_valid = grant_valid_reg;
 
 endmodule

@@ -1,4 +1,12 @@
 // Input scheduler for one input and one plane
+//
+// Once per four-cycle slot we pick the VOQ (output, class) whose head cell
+// this input sends on plane PLANE_INDEX: a class by deficit-weighted round
+// robin, then an output by the quota dual-pointer round robin of the
+// quota-based dual-pointer round-robin scheduling paper for CICQ switches,
+// Section 3. The VOQ state is sampled and both output searches run in the
+// cycle before the decision phase, and the decision phase only selects among
+// the registered results and moves the pointers.
 `include "lpps_defs.vh"
 
 module lpps_isch #(
@@ -6,19 +14,339 @@ module lpps_isch #(
     parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
     parameter PLANE_INDEX = 0
 ) (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
-    input  wire [`LPPS_PHASE_W-1:0]                slot_phase,
+    input wire clk,
+    input wire rst_n,
+    input wire [`LPPS_PHASE_W-1:0] slot_phase,
 
-    input  wire [NUM_CLASSES*`LPPS_WEIGHT_W-1:0]   cfg_weight,
+    input wire [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_weight,
 
-    input  wire [NUM_PORTS*NUM_CLASSES-1:0]        s_voq_ready,
-    input  wire [NUM_PORTS*NUM_CLASSES*`LPPS_CNT_W-1:0] s_voq_cells,
-    input  wire [NUM_PORTS-1:0]                    s_credit,
+    input wire [NUM_PORTS*NUM_CLASSES-1:0] s_voq_ready,
+    input wire [NUM_PORTS*NUM_CLASSES*`LPPS_CNT_W-1:0] s_voq_cells,
+    input wire [NUM_PORTS-1:0] s_credit,
 
-    output wire                                    m_sched_valid,
-    output wire [`LPPS_PORT_W-1:0]                 m_sched_dest,
-    output wire [`LPPS_CLASS_W-1:0]                m_sched_class
+    output wire m_sched_valid,
+    output wire [`LPPS_PORT_W-1:0] m_sched_dest,
+    output wire [`LPPS_CLASS_W-1:0] m_sched_class
 );
+
+  localparam PORT_IW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam CLASS_IW = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1;
+  localparam CNT_W = `LPPS_CNT_W;
+  localparam WEIGHT_W = `LPPS_WEIGHT_W;
+  localparam PHASE_W = `LPPS_PHASE_W;
+  localparam CREDIT_W = 2;
+  localparam [CREDIT_W-1:0] CREDITS_PER_OUTPUT = 2;
+  localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
+
+  localparam integer NUM_PHASES = 1 << PHASE_W;
+  localparam integer SAMPLE_INT = (PLANE_INDEX + NUM_PHASES - 1) % NUM_PHASES;
+  localparam [PHASE_W-1:0] DECIDE_PHASE = PLANE_INDEX[PHASE_W-1:0];
+  localparam [PHASE_W-1:0] SAMPLE_PHASE = SAMPLE_INT[PHASE_W-1:0];
+
+  localparam integer LAST_PORT_INT = NUM_PORTS - 1;
+  localparam integer LAST_CLASS_INT = NUM_CLASSES - 1;
+  localparam [PORT_IW-1:0] LAST_PORT = LAST_PORT_INT[PORT_IW-1:0];
+  localparam [CLASS_IW-1:0] LAST_CLASS = LAST_CLASS_INT[CLASS_IW-1:0];
+  localparam [NUM_PORTS-1:0] PORT_ONE = 1;
+  localparam [NUM_CLASSES-1:0] CLASS_ONE = 1;
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam [WEIGHT_W-1:0] WEIGHT_ONE = 1;
+
+  // First request at or after start, wrapping. The searches run a cycle
+  // ahead of the pointer update, so we keep our own pointers rather than use
+  // the shared arbiter, which moves its pointer in the cycle of its grant.
+  function [PORT_IW-1:0] first_port_from;
+    input [NUM_PORTS-1:0] request;
+    input [PORT_IW-1:0] start;
+    reg [NUM_PORTS-1:0] upper;
+    reg [NUM_PORTS-1:0] pick;
+    reg [NUM_PORTS-1:0] lowest;
+    integer index;
+    begin
+      upper = request & ({NUM_PORTS{1'b1}} << start);
+      pick = (|upper) ? upper : request;
+      lowest = pick & (~pick + PORT_ONE);
+      first_port_from = {PORT_IW{1'b0}};
+      for (index = 0; index < NUM_PORTS; index = index + 1) begin
+        if (lowest[index]) begin
+          first_port_from = first_port_from | index[PORT_IW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function [CLASS_IW-1:0] first_class_from;
+    input [NUM_CLASSES-1:0] request;
+    input [CLASS_IW-1:0] start;
+    reg [NUM_CLASSES-1:0] upper;
+    reg [NUM_CLASSES-1:0] pick;
+    reg [NUM_CLASSES-1:0] lowest;
+    integer index;
+    begin
+      upper = request & ({NUM_CLASSES{1'b1}} << start);
+      pick = (|upper) ? upper : request;
+      lowest = pick & (~pick + CLASS_ONE);
+      first_class_from = {CLASS_IW{1'b0}};
+      for (index = 0; index < NUM_CLASSES; index = index + 1) begin
+        if (lowest[index]) begin
+          first_class_from = first_class_from | index[CLASS_IW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function [PORT_IW-1:0] port_after;
+    input [PORT_IW-1:0] port;
+    begin
+      port_after = (port == LAST_PORT) ? {PORT_IW{1'b0}} : port + 1'b1;
+    end
+  endfunction
+
+  function [CLASS_IW-1:0] class_after;
+    input [CLASS_IW-1:0] class_index;
+    begin
+      class_after = (class_index == LAST_CLASS) ? {CLASS_IW{1'b0}} : class_index + 1'b1;
+    end
+  endfunction
+
+  wire                           sample;
+  wire                           decide;
+
+  // Crosspoint credits
+  reg  [ NUM_PORTS*CREDIT_W-1:0] credit_reg;
+  reg  [ NUM_PORTS*CREDIT_W-1:0] credit_next;
+  wire [          NUM_PORTS-1:0] credit_available;
+  wire [          NUM_PORTS-1:0] credit_taken;
+
+  // Pointers and quota, per class
+  reg  [NUM_CLASSES*PORT_IW-1:0] primary_reg;
+  reg  [NUM_CLASSES*PORT_IW-1:0] primary_next;
+  reg  [NUM_CLASSES*PORT_IW-1:0] secondary_reg;
+  reg  [NUM_CLASSES*PORT_IW-1:0] secondary_next;
+  reg  [  NUM_CLASSES*CNT_W-1:0] quota_reg;
+  reg  [  NUM_CLASSES*CNT_W-1:0] quota_next;
+
+  // Sampled VOQ state and search results, per class
+  wire [        NUM_CLASSES-1:0] class_eligible;
+  wire [        NUM_CLASSES-1:0] primary_eligible;
+  wire [        NUM_CLASSES-1:0] primary_nonempty;
+  wire [NUM_CLASSES*PORT_IW-1:0] move_port;
+  wire [  NUM_CLASSES*CNT_W-1:0] move_cells;
+  wire [NUM_CLASSES*PORT_IW-1:0] second_port;
+
+  reg  [        NUM_CLASSES-1:0] class_eligible_reg;
+  reg  [        NUM_CLASSES-1:0] primary_eligible_reg;
+  reg  [        NUM_CLASSES-1:0] primary_nonempty_reg;
+  reg  [NUM_CLASSES*PORT_IW-1:0] move_port_reg;
+  reg  [  NUM_CLASSES*CNT_W-1:0] move_cells_reg;
+  reg  [NUM_CLASSES*PORT_IW-1:0] second_port_reg;
+
+  // Class DWRR
+  reg  [           CLASS_IW-1:0] class_reg;
+  reg  [           WEIGHT_W-1:0] remaining_reg;
+  reg  [           CLASS_IW-1:0] class_next;
+  reg  [           WEIGHT_W-1:0] remaining_next;
+
+  // Decision
+  wire                           any_eligible;
+  wire                           stay;
+  wire [           CLASS_IW-1:0] chosen_class;
+  wire [        NUM_CLASSES-1:0] quota_spent;
+  wire [NUM_CLASSES*PORT_IW-1:0] class_dest;
+  wire                           move;
+  wire                           serve_primary;
+  wire [            PORT_IW-1:0] dest;
+  wire                           decision;
+
+  reg                            sched_valid_reg;
+  reg  [            PORT_IW-1:0] sched_dest_reg;
+  reg  [           CLASS_IW-1:0] sched_class_reg;
+
+  assign sample = (slot_phase == SAMPLE_PHASE);
+  assign decide = (slot_phase == DECIDE_PHASE);
+
+  // Credits seen by the sample, a strobe in the sample cycle included
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_credit
+      localparam [PORT_IW-1:0] PORT_CODE = port;
+      assign credit_available[port] =
+          (credit_reg[port*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}}) || s_credit[port];
+      assign credit_taken[port] = decision && (dest == PORT_CODE);
+    end
+  endgenerate
+
+  // Sample stage, one search pair per class
+  genvar class_index;
+  generate
+    for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_search
+      wire [NUM_PORTS-1:0] eligible;
+      wire [NUM_PORTS*CNT_W-1:0] cells;
+      wire [PORT_IW-1:0] primary;
+      wire [PORT_IW-1:0] secondary;
+      wire [PORT_IW-1:0] move_winner;
+
+      for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+        assign eligible[port] = s_voq_ready[port*NUM_CLASSES+class_index] && credit_available[port];
+        assign cells[port*CNT_W+:CNT_W] = s_voq_cells[(port*NUM_CLASSES+class_index)*CNT_W+:CNT_W];
+      end
+
+      assign primary = primary_reg[class_index*PORT_IW+:PORT_IW];
+      assign secondary = secondary_reg[class_index*PORT_IW+:PORT_IW];
+      assign move_winner = first_port_from(eligible, port_after(primary));
+
+      assign class_eligible[class_index] = |eligible;
+      assign primary_eligible[class_index] = eligible[primary];
+      assign primary_nonempty[class_index] = (cells[primary*CNT_W+:CNT_W] != {CNT_W{1'b0}});
+      assign move_port[class_index*PORT_IW+:PORT_IW] = move_winner;
+      assign move_cells[class_index*CNT_W+:CNT_W] = cells[move_winner*CNT_W+:CNT_W];
+      assign second_port[class_index*PORT_IW+:PORT_IW] = first_port_from(eligible, secondary);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      class_eligible_reg   <= {NUM_CLASSES{1'b0}};
+      primary_eligible_reg <= {NUM_CLASSES{1'b0}};
+      primary_nonempty_reg <= {NUM_CLASSES{1'b0}};
+      move_port_reg        <= {(NUM_CLASSES * PORT_IW) {1'b0}};
+      move_cells_reg       <= {(NUM_CLASSES * CNT_W) {1'b0}};
+      second_port_reg      <= {(NUM_CLASSES * PORT_IW) {1'b0}};
+    end else if (sample) begin
+      class_eligible_reg   <= class_eligible;
+      primary_eligible_reg <= primary_eligible;
+      primary_nonempty_reg <= primary_nonempty;
+      move_port_reg        <= move_port;
+      move_cells_reg       <= move_cells;
+      second_port_reg      <= second_port;
+    end
+  end
+
+  // Class choice
+  assign any_eligible = |class_eligible_reg;
+  assign stay = class_eligible_reg[class_reg] && (remaining_reg != {WEIGHT_W{1'b0}});
+  assign chosen_class = stay ? class_reg : first_class_from(
+      class_eligible_reg, class_after(class_reg)
+  );
+  assign decision = decide && any_eligible;
+
+  always @(*) begin
+    class_next     = class_reg;
+    remaining_next = remaining_reg;
+    if (decision) begin
+      class_next = chosen_class;
+      if (stay) begin
+        remaining_next = remaining_reg - WEIGHT_ONE;
+      end else begin
+        remaining_next = cfg_weight[chosen_class*WEIGHT_W+:WEIGHT_W] - WEIGHT_ONE;
+      end
+    end
+  end
+
+  // Output choice within each class. A primary VOQ that shows no cells has
+  // spent its quota, so a one-cell VOQ hands the slot on at once.
+  generate
+    for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_quota
+      wire [PORT_IW-1:0] primary;
+      assign primary = primary_reg[class_index*PORT_IW+:PORT_IW];
+      assign quota_spent[class_index] = !primary_nonempty_reg[class_index] ||
+          (quota_reg[class_index*CNT_W+:CNT_W] == {CNT_W{1'b0}});
+      assign class_dest[class_index*PORT_IW+:PORT_IW] =
+          quota_spent[class_index] ? move_port_reg[class_index*PORT_IW+:PORT_IW] :
+          primary_eligible_reg[class_index] ? primary :
+          second_port_reg[class_index*PORT_IW+:PORT_IW];
+    end
+  endgenerate
+
+  assign move = quota_spent[chosen_class];
+  assign serve_primary = !move && primary_eligible_reg[chosen_class];
+  assign dest = class_dest[chosen_class*PORT_IW+:PORT_IW];
+
+  // Pointer and quota update
+  integer update_class;
+  always @(*) begin
+    primary_next   = primary_reg;
+    secondary_next = secondary_reg;
+    quota_next     = quota_reg;
+    for (update_class = 0; update_class < NUM_CLASSES; update_class = update_class + 1) begin
+      if (decide && !primary_nonempty_reg[update_class]) begin
+        quota_next[update_class*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+      end
+    end
+    if (decision) begin
+      if (move) begin
+        primary_next[chosen_class*PORT_IW+:PORT_IW] = dest;
+        quota_next[chosen_class*CNT_W+:CNT_W] =
+            (move_cells_reg[chosen_class*CNT_W+:CNT_W] >> 1) +
+            {{(CNT_W - 1) {1'b0}}, move_cells_reg[chosen_class*CNT_W]};
+      end else if (serve_primary) begin
+        quota_next[chosen_class*CNT_W+:CNT_W] = quota_reg[chosen_class*CNT_W+:CNT_W] - CNT_ONE;
+      end else begin
+        secondary_next[chosen_class*PORT_IW+:PORT_IW] = port_after(dest);
+      end
+    end
+  end
+
+  // Credit counters
+  integer credit_port;
+  always @(*) begin
+    credit_next = credit_reg;
+    for (credit_port = 0; credit_port < NUM_PORTS; credit_port = credit_port + 1) begin
+      case ({
+        s_credit[credit_port], credit_taken[credit_port]
+      })
+        2'b10: begin
+          credit_next[credit_port*CREDIT_W+:CREDIT_W] =
+              credit_reg[credit_port*CREDIT_W+:CREDIT_W] + CREDIT_ONE;
+        end
+        2'b01: begin
+          credit_next[credit_port*CREDIT_W+:CREDIT_W] =
+              credit_reg[credit_port*CREDIT_W+:CREDIT_W] - CREDIT_ONE;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg      <= {NUM_PORTS{CREDITS_PER_OUTPUT}};
+      primary_reg     <= {(NUM_CLASSES * PORT_IW) {1'b0}};
+      secondary_reg   <= {(NUM_CLASSES * PORT_IW) {1'b0}};
+      quota_reg       <= {(NUM_CLASSES * CNT_W) {1'b0}};
+      class_reg       <= LAST_CLASS;
+      remaining_reg   <= {WEIGHT_W{1'b0}};
+      sched_valid_reg <= 1'b0;
+      sched_dest_reg  <= {PORT_IW{1'b0}};
+      sched_class_reg <= {CLASS_IW{1'b0}};
+    end else begin
+      credit_reg      <= credit_next;
+      primary_reg     <= primary_next;
+      secondary_reg   <= secondary_next;
+      quota_reg       <= quota_next;
+      class_reg       <= class_next;
+      remaining_reg   <= remaining_next;
+      sched_valid_reg <= decision;
+      if (decision) begin
+        sched_dest_reg  <= dest;
+        sched_class_reg <= chosen_class;
+      end
+    end
+  end
+
+  assign m_sched_valid = sched_valid_reg;
+
+  generate
+    if (PORT_IW < `LPPS_PORT_W) begin : g_dest_pad
+      assign m_sched_dest = {{(`LPPS_PORT_W - PORT_IW) {1'b0}}, sched_dest_reg};
+    end else begin : g_dest_full
+      assign m_sched_dest = sched_dest_reg;
+    end
+    if (CLASS_IW < `LPPS_CLASS_W) begin : g_class_pad
+      assign m_sched_class = {{(`LPPS_CLASS_W - CLASS_IW) {1'b0}}, sched_class_reg};
+    end else begin : g_class_full
+      assign m_sched_class = sched_class_reg;
+    end
+  endgenerate
 
 endmodule

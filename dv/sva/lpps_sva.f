@@ -2,5 +2,7 @@ dv/sva/lpps_ram_chk.sv
 dv/sva/lpps_fifo_chk.sv
 dv/sva/lpps_rr_arb_chk.sv
 dv/sva/lpps_lib_binds.sv
+dv/sva/lpps_ecred_chk.sv
+dv/sva/lpps_isch_chk.sv
 dv/sva/lpps_ing_chk.sv
 dv/sva/lpps_disp_chk.sv

@@ -1,0 +1,111 @@
+// Checker for lpps_isch
+
+// We keep our own crosspoint credit count from the ports (two per output,
+// less decisions, plus credit strobes) and our own copy of the eligible set
+// taken in the sample cycle, the one before the decision phase.
+module lpps_isch_chk #(
+    parameter int NUM_PORTS   = 16,
+    parameter int NUM_CLASSES = 4,
+    parameter int PLANE_INDEX = 0,
+    parameter int PHASE_W     = 2,
+    parameter int PORT_W      = 4,
+    parameter int CLASS_W     = 2
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [              PHASE_W-1:0] slot_phase,
+    input logic [NUM_PORTS*NUM_CLASSES-1:0] s_voq_ready,
+    input logic [            NUM_PORTS-1:0] s_credit,
+    input logic                             m_sched_valid,
+    input logic [               PORT_W-1:0] m_sched_dest,
+    input logic [              CLASS_W-1:0] m_sched_class
+);
+
+  localparam int NUM_PHASES = 1 << PHASE_W;
+  localparam int SAMPLE_PHASE = (PLANE_INDEX + NUM_PHASES - 1) % NUM_PHASES;
+  localparam int PRESENT_PHASE = (PLANE_INDEX + 1) % NUM_PHASES;
+
+  int credits[NUM_PORTS];
+  logic [NUM_PORTS*NUM_CLASSES-1:0] sampled_eligible;
+  logic sampled_once;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        credits[port] <= 2;
+      end
+      sampled_eligible <= '0;
+      sampled_once <= 1'b0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        credits[port] <= credits[port] + int'(s_credit[port]) -
+            int'(m_sched_valid && (int'(m_sched_dest) == port));
+      end
+      if (32'(slot_phase) == SAMPLE_PHASE) begin
+        sampled_once <= 1'b1;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+            sampled_eligible[port*NUM_CLASSES+class_index] <=
+                s_voq_ready[port*NUM_CLASSES+class_index] && (credits[port] > 0 || s_credit[port]);
+          end
+        end
+      end
+    end
+  end
+
+  // Credits per output stay in [0, 2]
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        a_credit_range :
+        assert (credits[port] >= 0 && credits[port] <= 2)
+        else $error("lpps_isch[%0d]: output %0d holds %0d crosspoint credits",
+                    PLANE_INDEX, port, credits[port]);
+      end
+    end
+  end
+
+  a_inputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({slot_phase, s_credit}))
+  else $error("lpps_isch[%0d]: slot_phase or s_credit is X", PLANE_INDEX);
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown(m_sched_valid) && (!m_sched_valid || !$isunknown({m_sched_dest, m_sched_class})))
+  else $error("lpps_isch[%0d]: decision is X", PLANE_INDEX);
+
+  a_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) m_sched_valid |-> 32'(slot_phase) == PRESENT_PHASE)
+  else $error("lpps_isch[%0d]: decision presented in phase %0d", PLANE_INDEX, $sampled(slot_phase));
+
+  a_dest_range :
+  assert property (@(posedge clk) disable iff (!rst_n) m_sched_valid |-> 32'(m_sched_dest) < NUM_PORTS)
+  else $error("lpps_isch[%0d]: dest %0d out of range", PLANE_INDEX, $sampled(m_sched_dest));
+
+  a_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_sched_valid |-> sampled_eligible[32'(m_sched_dest)*NUM_CLASSES+32'(m_sched_class)])
+  else $error("lpps_isch[%0d]: decision (%0d, %0d) names a VOQ that was not eligible",
+              PLANE_INDEX, $sampled(m_sched_dest), $sampled(m_sched_class));
+
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sampled_once && 32'(slot_phase) == PRESENT_PHASE && (|sampled_eligible) |-> m_sched_valid)
+  else $error("lpps_isch[%0d]: slot left idle with an eligible VOQ", PLANE_INDEX);
+
+endmodule
+
+bind lpps_isch lpps_isch_chk #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_CLASSES(NUM_CLASSES),
+    .PLANE_INDEX(PLANE_INDEX)
+) u_isch_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slot_phase   (slot_phase),
+    .s_voq_ready  (s_voq_ready),
+    .s_credit     (s_credit),
+    .m_sched_valid(m_sched_valid),
+    .m_sched_dest (m_sched_dest),
+    .m_sched_class(m_sched_class)
+);

@@ -1,0 +1,777 @@
+// Unit testbench for lpps_ecred
+`include "lpps_defs.vh"
+
+package lpps_ecred_tb_pkg;
+
+  localparam int NUM_PORTS = `LPPS_NUM_PORTS;
+  localparam int NUM_PLANES = `LPPS_NUM_PLANES;
+  localparam int NUM_CLASSES = `LPPS_NUM_CLASSES;
+  localparam int LMAX = `LPPS_LMAX;
+  localparam int SHORT_GAP = LMAX / 2;
+
+  // Cycle model of the grant arbiter of one output. step() is given what the
+  // ports carried in one cycle and returns the grant decided in that cycle,
+  // which the arbiter presents in the next.
+  class ecred_model;
+    int fifo_len[NUM_CLASSES][NUM_PORTS][$];
+    int fifo_plane[NUM_CLASSES][NUM_PORTS][$];
+    int in_use[NUM_CLASSES];
+    int applied[NUM_CLASSES];
+    int reserved[NUM_PLANES];
+    int ranking[NUM_PLANES];
+    int deficit[NUM_CLASSES];
+    int last_class;
+    int debt;
+    bit hold[NUM_CLASSES];
+    int held[NUM_CLASSES];
+    int pointer[NUM_CLASSES];
+    int previous_grant;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (in_use[class_index]) begin
+        in_use[class_index] = 0;
+        applied[class_index] = 0;
+        deficit[class_index] = 0;
+        hold[class_index] = 0;
+        held[class_index] = 0;
+        pointer[class_index] = 0;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          fifo_len[class_index][port].delete();
+          fifo_plane[class_index][port].delete();
+        end
+      end
+      foreach (reserved[plane]) begin
+        reserved[plane] = 0;
+        ranking[plane] = 0;
+      end
+      last_class = NUM_CLASSES - 1;
+      previous_grant = -1;
+      debt = 0;
+    endfunction
+
+    function bit step(bit req_valid[NUM_PORTS], int req_class[NUM_PORTS], int req_len[NUM_PORTS],
+                      int req_plane[NUM_PORTS], bit ret_valid, int ret_class, int ret_plane,
+                      int size[NUM_CLASSES], int weight[NUM_CLASSES], output int grant_class,
+                      output int grant_input);
+      int choice[NUM_CLASSES];
+      bit fits[NUM_CLASSES];
+      bit eligible[NUM_CLASSES];
+      bit any_eligible = 0;
+      bit all_within = 1;
+      int grant_len = 0;
+
+      // Candidate head per class: the held input, or round robin over the
+      // heads on the least reserved plane among those the class's heads use
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        choice[class_index] = -1;
+        fits[class_index] = 0;
+        if (hold[class_index]) begin
+          choice[class_index] = held[class_index];
+        end else begin
+          int best = -1;
+          int most = 0;
+          foreach (ranking[plane]) if (ranking[plane] > most) most = ranking[plane];
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            if (fifo_len[class_index][port].size() > 0) begin
+              int count = ranking[fifo_plane[class_index][port][0]];
+              if (best < 0 || count < best) best = count;
+            end
+          end
+          for (int offset = 0; offset < NUM_PORTS && best >= 0; offset++) begin
+            int port = (pointer[class_index] + offset) % NUM_PORTS;
+            if (fifo_len[class_index][port].size() > 0 &&
+                (best + SHORT_GAP > most || ranking[fifo_plane[class_index][port][0]] == best)) begin
+              choice[class_index] = port;
+              break;
+            end
+          end
+        end
+        if (choice[class_index] >= 0) begin
+          int len = fifo_len[class_index][choice[class_index]][0];
+          int limit = (size[class_index] < applied[class_index]) ? size[class_index] :
+              applied[class_index];
+          fits[class_index] = (in_use[class_index] + len <= limit);
+        end
+        eligible[class_index] = (choice[class_index] >= 0) && fits[class_index];
+        if (eligible[class_index]) any_eligible = 1;
+      end
+
+      // Class by DWRR with overdraft, paced by the debt
+      grant_class = -1;
+      grant_input = -1;
+      if (debt < LMAX) begin
+        for (int offset = 0; offset < NUM_CLASSES; offset++) begin
+          int class_index = (last_class + offset) % NUM_CLASSES;
+          if (eligible[class_index] && deficit[class_index] > 0) begin
+            grant_class = class_index;
+            break;
+          end
+        end
+        if (grant_class < 0 && any_eligible) begin
+          for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+            if (eligible[class_index]) deficit[class_index] += weight[class_index];
+            else if (choice[class_index] < 0 && deficit[class_index] > 0) deficit[class_index] = 0;
+          end
+          for (int offset = 1; offset <= NUM_CLASSES; offset++) begin
+            int class_index = (last_class + offset) % NUM_CLASSES;
+            if (eligible[class_index] && deficit[class_index] > 0) begin
+              grant_class = class_index;
+              break;
+            end
+          end
+        end
+      end
+
+      // Hold on a head that does not fit, except right after the class's own
+      // grant, whose cells the ranking does not count yet
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (class_index == grant_class) begin
+          hold[class_index] = 0;
+        end else if (choice[class_index] >= 0 && !fits[class_index] &&
+                     class_index != previous_grant) begin
+          hold[class_index] = 1;
+          held[class_index] = choice[class_index];
+        end
+      end
+
+      // Next cycle's plane ranking leaves out this cycle's grant
+      if (ret_valid) reserved[ret_plane]--;
+      ranking = reserved;
+
+      // Size increases wait until every pool is within its size
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (in_use[class_index] > size[class_index]) all_within = 0;
+      end
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (all_within || size[class_index] <= applied[class_index]) begin
+          applied[class_index] = size[class_index];
+        end
+      end
+
+      if (grant_class >= 0) begin
+        int plane;
+        grant_input = choice[grant_class];
+        grant_len = fifo_len[grant_class][grant_input].pop_front();
+        plane = fifo_plane[grant_class][grant_input].pop_front();
+        pointer[grant_class] = (grant_input + 1) % NUM_PORTS;
+        deficit[grant_class] -= grant_len;
+        last_class = grant_class;
+        in_use[grant_class] += grant_len;
+        reserved[plane] += grant_len;
+      end
+      debt = debt - ((debt > 0) ? 1 : 0) + grant_len;
+      previous_grant = grant_class;
+      if (ret_valid) in_use[ret_class]--;
+
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (req_valid[port]) begin
+          fifo_len[req_class[port]][port].push_back(req_len[port]);
+          fifo_plane[req_class[port]][port].push_back(req_plane[port]);
+        end
+      end
+      return grant_class >= 0;
+    endfunction
+  endclass
+
+endpackage
+
+module lpps_ecred_tb;
+  import lpps_ecred_tb_pkg::*;
+
+  localparam int EBUF_CELLS = `LPPS_EBUF_CELLS;
+  localparam int CNT_W = `LPPS_CNT_W;
+  localparam int WEIGHT_W = `LPPS_WEIGHT_W;
+  localparam int LEN_W = `LPPS_LEN_W;
+  localparam int CLASS_W = `LPPS_CLASS_W;
+  localparam int PLANE_W = `LPPS_PLANE_W;
+  localparam int PORT_W = `LPPS_PORT_W;
+  localparam int FIFO_DEPTH = `LPPS_REQ_FIFO_DEPTH;
+  localparam int PLANE_PERIOD = 4;
+  localparam int MAX_CYCLES = 300000;
+
+  logic                               clk;
+  logic                               rst_n;
+  logic [  NUM_CLASSES*CNT_W-1:0]     cfg_pool_size;
+  logic [NUM_CLASSES*WEIGHT_W-1:0]    cfg_weight;
+  logic [          NUM_PORTS-1:0]     s_req_valid;
+  logic [  NUM_PORTS*CLASS_W-1:0]     s_req_class;
+  logic [    NUM_PORTS*LEN_W-1:0]     s_req_len;
+  logic [  NUM_PORTS*PLANE_W-1:0]     s_req_plane;
+  logic [        NUM_CLASSES-1:0]     m_grant_valid;
+  logic [ NUM_CLASSES*PORT_W-1:0]     m_grant_input;
+  logic                               s_ret_valid;
+  logic [            CLASS_W-1:0]     s_ret_class;
+  logic [            PLANE_W-1:0]     s_ret_plane;
+
+  lpps_ecred #(
+      .NUM_PORTS  (NUM_PORTS),
+      .NUM_PLANES (NUM_PLANES),
+      .NUM_CLASSES(NUM_CLASSES),
+      .EBUF_CELLS (EBUF_CELLS),
+      .LMAX       (LMAX)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_pool_size(cfg_pool_size),
+      .cfg_weight   (cfg_weight),
+      .s_req_valid  (s_req_valid),
+      .s_req_class  (s_req_class),
+      .s_req_len    (s_req_len),
+      .s_req_plane  (s_req_plane),
+      .m_grant_valid(m_grant_valid),
+      .m_grant_input(m_grant_input),
+      .s_ret_valid  (s_ret_valid),
+      .s_ret_class  (s_ret_class),
+      .s_ret_plane  (s_ret_plane)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Scenario settings
+  string test_name;
+  int run_cycles;
+  int reset_at;
+  int pool_size[NUM_CLASSES];
+  int weight[NUM_CLASSES];
+  int sink_percent;
+
+  // Inputs: packets not yet requested, and requests not yet granted, per flow
+  int backlog_len[NUM_PORTS][NUM_CLASSES][$];
+  int backlog_plane[NUM_PORTS][NUM_CLASSES][$];
+  int pending_len[NUM_PORTS][NUM_CLASSES][$];
+  int pending_plane[NUM_PORTS][NUM_CLASSES][$];
+  int request_turn[NUM_PORTS];
+  int request_percent[NUM_PORTS];
+  int offset[NUM_PORTS][NUM_CLASSES][NUM_PLANES];
+
+  // Egress: cells in flight per plane and input, served round robin over
+  // the inputs like a crosspoint column, then the output buffer
+  int plane_cells[NUM_PLANES][NUM_PORTS][$];
+  int plane_turn[NUM_PLANES];
+  int buffer_class[$];
+  int buffer_plane[$];
+
+  // What the ports carried in the cycle that is ending
+  bit req_valid_now[NUM_PORTS];
+  int req_class_now[NUM_PORTS];
+  int req_len_now[NUM_PORTS];
+  int req_plane_now[NUM_PORTS];
+  bit ret_valid_now;
+  int ret_class_now;
+  int ret_plane_now;
+
+  // Reference
+  ecred_model model;
+  bit expect_valid;
+  int expect_class;
+  int expect_input;
+
+  // Results
+  longint cycle;
+  int errors;
+  longint grants_checked;
+  longint grant_count[NUM_PORTS][NUM_CLASSES];
+  longint cells_granted[NUM_CLASSES];
+  longint cells_returned;
+  int in_use[NUM_CLASSES];
+  int peak_in_use[NUM_CLASSES];
+  int measure_start;
+  longint measured_cells[NUM_CLASSES];
+  longint measured_returns;
+  int grant_streak;
+  int longest_streak;
+
+  // Plane choice of the credit-based dispatch, per flow
+  function automatic int dispatch(int port, int class_index, int len);
+    int chosen = 0;
+    for (int plane = 1; plane < NUM_PLANES; plane++) begin
+      if (offset[port][class_index][plane] > offset[port][class_index][chosen]) chosen = plane;
+    end
+    if (offset[port][class_index][chosen] >= len) begin
+      offset[port][class_index][chosen] -= len;
+    end else begin
+      int raise = len - offset[port][class_index][chosen];
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        if (plane != chosen) offset[port][class_index][plane] += raise;
+      end
+      offset[port][class_index][chosen] = 0;
+    end
+    return chosen;
+  endfunction
+
+  // Packet sources per flow, drawn a few packets ahead of the requests
+  int source_left[NUM_PORTS][NUM_CLASSES];
+  int source_min[NUM_PORTS][NUM_CLASSES];
+  int source_max[NUM_PORTS][NUM_CLASSES];
+
+  task automatic add_packets(int port, int class_index, int count, int min_len, int max_len);
+    source_left[port][class_index] = count;
+    source_min[port][class_index] = min_len;
+    source_max[port][class_index] = max_len;
+  endtask
+
+  task automatic refill_backlog();
+    foreach (source_left[port, class_index]) begin
+      while (source_left[port][class_index] > 0 && backlog_len[port][class_index].size() < 8) begin
+        int len = $urandom_range(source_min[port][class_index], source_max[port][class_index]);
+        // Length 0 asks for the bursty mix: 1, 10 or 24 cells
+        if (source_max[port][class_index] == 0) begin
+          int draw = $urandom_range(9);
+          len = (draw < 6) ? 1 : (draw < 9) ? 10 : 24;
+        end
+        backlog_len[port][class_index].push_back(len);
+        backlog_plane[port][class_index].push_back(dispatch(port, class_index, len));
+        source_left[port][class_index]--;
+      end
+    end
+  endtask
+
+  task automatic drive_config();
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      cfg_pool_size[class_index*CNT_W+:CNT_W] <= CNT_W'(pool_size[class_index]);
+      cfg_weight[class_index*WEIGHT_W+:WEIGHT_W] <= WEIGHT_W'(weight[class_index]);
+    end
+  endtask
+
+  // One cycle of the reference, the stand-ins and the checks
+  task automatic step();
+    int size_now[NUM_CLASSES];
+    int grant_class;
+    int grant_input;
+    bit grant_seen = 0;
+
+    // Check the grant presented in this cycle
+    if (m_grant_valid !== (expect_valid ? (NUM_CLASSES'(1) << expect_class) : '0) ||
+        (expect_valid &&
+         int'(m_grant_input[expect_class*PORT_W+:PORT_W]) != expect_input)) begin
+      $error("cycle %0d: grant %b input %0d, expected %0b class %0d input %0d", cycle,
+             m_grant_valid, expect_valid ? m_grant_input[expect_class*PORT_W+:PORT_W] : 0,
+             expect_valid, expect_class, expect_input);
+      errors++;
+    end
+
+    // Reference for this cycle
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      size_now[class_index] = int'(cfg_pool_size[class_index*CNT_W+:CNT_W]);
+    end
+    expect_valid = model.step(req_valid_now, req_class_now, req_len_now, req_plane_now,
+                              ret_valid_now, ret_class_now, ret_plane_now, size_now, weight,
+                              grant_class, grant_input);
+    expect_class = grant_class;
+    expect_input = grant_input;
+
+    // Grants reach the inputs and send the cells into the planes
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (m_grant_valid[class_index]) begin
+        int port = int'(m_grant_input[class_index*PORT_W+:PORT_W]);
+        if (port >= NUM_PORTS || pending_len[port][class_index].size() == 0) begin
+          $error("cycle %0d: grant to class %0d input %0d with nothing requested", cycle,
+                 class_index, port);
+          errors++;
+        end else begin
+          int len = pending_len[port][class_index].pop_front();
+          int plane = pending_plane[port][class_index].pop_front();
+          grants_checked++;
+          grant_seen = 1;
+          grant_count[port][class_index]++;
+          cells_granted[class_index] += len;
+          in_use[class_index] += len;
+          if (in_use[class_index] > peak_in_use[class_index]) peak_in_use[class_index] = in_use[class_index];
+          if (cycle >= measure_start) measured_cells[class_index] += len;
+          repeat (len) plane_cells[plane][port].push_back(class_index);
+        end
+      end
+    end
+    if (grant_seen) begin
+      grant_streak++;
+      if (grant_streak > longest_streak) longest_streak = grant_streak;
+    end else begin
+      grant_streak = 0;
+    end
+    if (ret_valid_now) begin
+      in_use[ret_class_now]--;
+      cells_returned++;
+      if (cycle >= measure_start) measured_returns++;
+    end
+
+    scenario_events();
+
+    // Planes deliver one cell per slot each, the sink reads one per cycle
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (cycle % PLANE_PERIOD == plane) begin
+        for (int turn = 0; turn < NUM_PORTS; turn++) begin
+          int port = (plane_turn[plane] + turn) % NUM_PORTS;
+          if (plane_cells[plane][port].size() > 0) begin
+            buffer_class.push_back(plane_cells[plane][port].pop_front());
+            buffer_plane.push_back(plane);
+            plane_turn[plane] = (port + 1) % NUM_PORTS;
+            break;
+          end
+        end
+      end
+    end
+    ret_valid_now = 0;
+    if (buffer_class.size() > 0 && $urandom_range(99) < sink_percent) begin
+      ret_valid_now = 1;
+      ret_class_now = buffer_class.pop_front();
+      ret_plane_now = buffer_plane.pop_front();
+    end
+    s_ret_valid <= ret_valid_now;
+    s_ret_class <= CLASS_W'(ret_valid_now ? ret_class_now : 0);
+    s_ret_plane <= PLANE_W'(ret_valid_now ? ret_plane_now : 0);
+
+    // Each input requests for one flow a cycle, at most FIFO_DEPTH outstanding
+    refill_backlog();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      bit request_now = ($urandom_range(99) < request_percent[port]);
+      req_valid_now[port] = 0;
+      for (int turn = 0; turn < NUM_CLASSES && request_now; turn++) begin
+        int class_index = (request_turn[port] + turn) % NUM_CLASSES;
+        if (backlog_len[port][class_index].size() > 0 &&
+            pending_len[port][class_index].size() < FIFO_DEPTH) begin
+          req_valid_now[port] = 1;
+          req_class_now[port] = class_index;
+          req_len_now[port] = backlog_len[port][class_index].pop_front();
+          req_plane_now[port] = backlog_plane[port][class_index].pop_front();
+          pending_len[port][class_index].push_back(req_len_now[port]);
+          pending_plane[port][class_index].push_back(req_plane_now[port]);
+          request_turn[port] = (class_index + 1) % NUM_CLASSES;
+          break;
+        end
+      end
+      s_req_valid[port] <= req_valid_now[port];
+      s_req_class[port*CLASS_W+:CLASS_W] <= CLASS_W'(req_valid_now[port] ? req_class_now[port] : 0);
+      s_req_len[port*LEN_W+:LEN_W] <= LEN_W'(req_valid_now[port] ? req_len_now[port] : 0);
+      s_req_plane[port*PLANE_W+:PLANE_W] <= PLANE_W'(req_valid_now[port] ? req_plane_now[port] : 0);
+    end
+    drive_config();
+  endtask
+
+  // Scenarios
+  int input_split;
+  int max_len;
+
+  task automatic setup();
+    sink_percent = 100;
+    measure_start = 0;
+    foreach (pool_size[class_index]) begin
+      pool_size[class_index] = EBUF_CELLS / NUM_CLASSES;
+      weight[class_index] = LMAX;
+    end
+    case (test_name)
+      // Every input backlogged with small packets in one class
+      "rr": begin
+        for (int port = 0; port < NUM_PORTS; port++) add_packets(port, 0, 100000, 1, 3);
+      end
+      // One LMAX packet after another at input 0, and single cells now and
+      // then from the other inputs, so that a pool of LMAX cells is seldom
+      // empty and the other request FIFOs are often empty
+      "hold": begin
+        pool_size[0] = LMAX;
+        add_packets(0, 0, 1000, LMAX, LMAX);
+        for (int port = 1; port < NUM_PORTS; port++) begin
+          add_packets(port, 0, 100000, 1, 1);
+          request_percent[port] = 50 / NUM_PORTS;
+        end
+      end
+      // Fill class 0 with the sink stopped, then shrink it below its use
+      "shrink": begin
+        sink_percent = 0;
+        for (int port = 0; port < NUM_PORTS; port++) add_packets(port, 0, 100000, 1, LMAX / 4);
+      end
+      // Class 1 holds its whole pool with the sink stopped, then space moves
+      // from pool 1 to pool 0
+      "poolmove": begin
+        sink_percent = 0;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          add_packets(port, 1, 100000, pool_size[1] / 4, pool_size[1] / 4);
+        end
+      end
+      // One flow of single cells
+      "single": begin
+        add_packets(0, 0, 100000, 1, 1);
+        measure_start = 100;
+      end
+      // Classes 0 and 2 from different inputs, quanta 3:1, bursty mix
+      "shares": begin
+        weight[0] = 3 * LMAX;
+        weight[2] = LMAX;
+        input_split = NUM_PORTS / 2;
+        if (!$value$plusargs("max_len=%d", max_len)) max_len = 0;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          add_packets(port, (port < input_split) ? 0 : 2, 100000, (max_len > 0) ? 1 : 0, max_len);
+        end
+        measure_start = 2000;
+      end
+      // Every input backlogged with LMAX packets in one class, whose first
+      // packets all go to plane 0
+      "balance": begin
+        if (!$value$plusargs("max_len=%d", max_len)) max_len = LMAX;
+        for (int port = 0; port < NUM_PORTS; port++) add_packets(port, 0, 100000, max_len, max_len);
+        measure_start = 2000;
+      end
+      "random": begin
+        sink_percent = $urandom_range(40, 100);
+        foreach (request_percent[port]) request_percent[port] = $urandom_range(10, 100);
+        foreach (weight[class_index]) weight[class_index] = $urandom_range(1, 3 * LMAX);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+            if ($urandom_range(2) != 0) begin
+              add_packets(port, class_index, 100000, 1, $urandom_range(1, LMAX));
+            end
+          end
+        end
+      end
+      default: begin
+        $error("unknown test %s", test_name);
+        $fatal(1, "TEST FAILED");
+      end
+    endcase
+  endtask
+
+  // Reset in mid-traffic: requests, cells in flight and the dispatch state
+  // are lost with it, and the packets not yet requested are offered again
+  task automatic mid_reset();
+    rst_n <= 1'b0;
+    s_req_valid <= '0;
+    s_ret_valid <= 1'b0;
+    foreach (pending_len[port, class_index]) begin
+      pending_len[port][class_index].delete();
+      pending_plane[port][class_index].delete();
+      foreach (offset[port][class_index][plane]) offset[port][class_index][plane] = 0;
+    end
+    foreach (plane_cells[plane, port]) plane_cells[plane][port].delete();
+    foreach (plane_turn[plane]) plane_turn[plane] = 0;
+    buffer_class.delete();
+    buffer_plane.delete();
+    foreach (in_use[class_index]) in_use[class_index] = 0;
+    foreach (req_valid_now[port]) req_valid_now[port] = 0;
+    ret_valid_now = 0;
+    model.reset();
+    expect_valid = 0;
+    grant_streak = 0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    $display("ecred %s: reset at cycle %0d", test_name, cycle);
+  endtask
+
+  // Pool sizes that keep the sum within the buffer, every one at least LMAX
+  task automatic random_pool_sizes();
+    int spare = EBUF_CELLS - NUM_CLASSES * LMAX;
+    foreach (pool_size[class_index]) begin
+      int extra = $urandom_range(0, spare);
+      pool_size[class_index] = LMAX + extra;
+      spare -= extra;
+    end
+  endtask
+
+  task automatic scenario_events();
+    case (test_name)
+      "shrink": begin
+        if (cycle == 3000) begin
+          $display("shrink: class 0 holds %0d cells, pool cut to %0d", in_use[0], LMAX);
+          if (in_use[0] <= LMAX) begin
+            $error("shrink: pool did not fill before the cut");
+            errors++;
+          end
+          pool_size[0] = LMAX;
+        end
+        // The grant shown in the cut's first cycle was decided on the old size
+        if (cycle == 3001) peak_in_use[0] = in_use[0];
+        if (cycle == 6000) sink_percent = 100;
+        if (cycle > 3001 && cycle < 6000 && in_use[0] > peak_in_use[0]) begin
+          $error("shrink: class 0 grew to %0d cells after the cut", in_use[0]);
+          errors++;
+        end
+      end
+      "poolmove": begin
+        if (cycle == 3000) begin
+          $display("poolmove: class 1 holds %0d cells, pool 1 cut to %0d, pool 0 raised to %0d",
+                   in_use[1], LMAX, 2 * pool_size[0] - LMAX);
+          if (in_use[1] != pool_size[1]) begin
+            $error("poolmove: class 1 holds %0d cells, expected its full pool", in_use[1]);
+            errors++;
+          end
+          pool_size[0] = pool_size[0] + pool_size[1] - LMAX;
+          pool_size[1] = LMAX;
+          for (int port = 0; port < NUM_PORTS; port++) add_packets(port, 0, 100000, 1, LMAX);
+        end
+        if (cycle == 6000) sink_percent = 100;
+        if (cycle > 3000) begin
+          int old_size = EBUF_CELLS / NUM_CLASSES;
+          if (in_use[1] > LMAX && in_use[0] > old_size) begin
+            $error("poolmove: class 0 holds %0d cells while class 1 still holds %0d", in_use[0],
+                   in_use[1]);
+            errors++;
+          end
+        end
+      end
+      "random": begin
+        if (cycle % 997 == 0) begin
+          random_pool_sizes();
+          foreach (weight[class_index]) weight[class_index] = $urandom_range(1, 3 * LMAX);
+        end
+        if (cycle % 1500 == 0) sink_percent = $urandom_range(0, 100);
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic check_results();
+    case (test_name)
+      "rr": begin
+        longint least = grant_count[0][0];
+        longint most = grant_count[0][0];
+        for (int port = 1; port < NUM_PORTS; port++) begin
+          if (grant_count[port][0] < least) least = grant_count[port][0];
+          if (grant_count[port][0] > most) most = grant_count[port][0];
+        end
+        $display("rr: grants per input from %0d to %0d", least, most);
+        if (most - least > NUM_PLANES) begin
+          $error("rr: grants per input spread over %0d", most - least);
+          errors++;
+        end
+      end
+      "hold": begin
+        longint expected = run_cycles / (8 * LMAX);
+        $display("hold: input 0 granted %0d LMAX packets, inputs 1 and up %0d single cells",
+                 grant_count[0][0], cells_granted[0] - grant_count[0][0] * LMAX);
+        if (grant_count[0][0] < expected) begin
+          $error("hold: input 0 granted %0d LMAX packets, expected at least %0d",
+                 grant_count[0][0], expected);
+          errors++;
+        end
+      end
+      "shrink": begin
+        $display("shrink: class 0 peaked at %0d cells after the cut, holds %0d at the end",
+                 peak_in_use[0], in_use[0]);
+        if (in_use[0] > LMAX) begin
+          $error("shrink: class 0 still above its new size at the end");
+          errors++;
+        end
+      end
+      "poolmove": begin
+        $display("poolmove: class 0 peaked at %0d cells, class 1 holds %0d at the end",
+                 peak_in_use[0], in_use[1]);
+        if (peak_in_use[0] <= EBUF_CELLS / NUM_CLASSES) begin
+          $error("poolmove: the raised pool 0 was never used beyond its old size");
+          errors++;
+        end
+      end
+      "single": begin
+        $display("single: longest run of grants in consecutive cycles %0d of %0d cycles",
+                 longest_streak, run_cycles - measure_start);
+        if (longest_streak < run_cycles - measure_start) begin
+          $error("single: the flow was not granted every cycle");
+          errors++;
+        end
+      end
+      "shares": begin
+        longint total = measured_cells[0] + measured_cells[2];
+        real share = (total > 0) ? real'(measured_cells[0]) / real'(total) : 0.0;
+        $display("shares: class 0 %0d cells, class 2 %0d cells, class 0 share %0.3f", measured_cells[0],
+                 measured_cells[2], share);
+        $display("shares: output carried %0.3f cells per cycle", real'(measured_returns) /
+                 real'(run_cycles - measure_start));
+        if (share < 0.70 || share > 0.80) begin
+          $error("shares: class 0 share %0.3f outside 0.75 +- 0.05", share);
+          errors++;
+        end
+      end
+      "balance": begin
+        real rate = real'(measured_returns) / real'(run_cycles - measure_start);
+        $display("balance: output carried %0.3f cells per cycle", rate);
+        if (rate < 0.95) begin
+          $error("balance: output rate %0.3f below 0.95", rate);
+          errors++;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    s_req_valid = '0;
+    s_req_class = '0;
+    s_req_len = '0;
+    s_req_plane = '0;
+    s_ret_valid = 1'b0;
+    s_ret_class = '0;
+    s_ret_plane = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "rr";
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    model = new();
+    errors = 0;
+    grants_checked = 0;
+    cells_returned = 0;
+    measured_returns = 0;
+    grant_streak = 0;
+    longest_streak = 0;
+    expect_valid = 0;
+    cycle = 0;
+    foreach (in_use[class_index]) begin
+      in_use[class_index] = 0;
+      peak_in_use[class_index] = 0;
+      cells_granted[class_index] = 0;
+      measured_cells[class_index] = 0;
+    end
+    foreach (grant_count[port, class_index]) grant_count[port][class_index] = 0;
+    foreach (offset[port, class_index, plane]) offset[port][class_index][plane] = 0;
+    foreach (source_left[port, class_index]) source_left[port][class_index] = 0;
+    foreach (plane_turn[plane]) plane_turn[plane] = 0;
+    foreach (req_valid_now[port]) begin
+      req_valid_now[port] = 0;
+      request_turn[port] = 0;
+      request_percent[port] = 100;
+    end
+    ret_valid_now = 0;
+
+    setup();
+    $display("ecred %s: %0d ports, LMAX %0d, pools %p, weights %p", test_name, NUM_PORTS, LMAX,
+             pool_size, weight);
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      cfg_pool_size[class_index*CNT_W+:CNT_W] = CNT_W'(pool_size[class_index]);
+      cfg_weight[class_index*WEIGHT_W+:WEIGHT_W] = WEIGHT_W'(weight[class_index]);
+    end
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (cycle < run_cycles) begin
+      if (cycle == reset_at) mid_reset();
+      step();
+      cycle++;
+      @(posedge clk);
+    end
+
+    $display("ecred %s: %0d grants checked, %0d cells granted, %0d returned", test_name,
+             grants_checked, cells_granted[0] + cells_granted[1] + cells_granted[2] + cells_granted[3],
+             cells_returned);
+    check_results();
+    if (grants_checked == 0) begin
+      $error("no grant was checked");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(2 * MAX_CYCLES);
+    $display("TEST FAILED: watchdog after %0d cycles", MAX_CYCLES);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

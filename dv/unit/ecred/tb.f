@@ -1,0 +1,1 @@
+dv/unit/ecred/lpps_ecred_tb.sv

@@ -1,0 +1,1 @@
+dv/unit/isch/lpps_isch_tb.sv
