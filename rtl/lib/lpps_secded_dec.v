@@ -18,7 +18,7 @@ module lpps_secded_dec #(
 );
 
   localparam HAMMING_W = ECC_W - 1;
-  localparam [HAMMING_W-1:0] LAST_POSITION = DATA_W + HAMMING_W;
+  localparam integer LAST_POSITION = DATA_W + HAMMING_W;
 
   // Data bits covered by one Hamming check bit
   function [DATA_W-1:0] check_mask;
@@ -73,13 +73,20 @@ module lpps_secded_dec #(
     end
   endgenerate
 
-  assign parity_error   = ^code;
-  assign position_valid = (hamming_syndrome <= LAST_POSITION);
-  assign syndrome       = {parity_error, hamming_syndrome};
+  assign parity_error = ^code;
+  // Every syndrome names a real position when the code fills its range
+  generate
+    if (LAST_POSITION >= (1 << HAMMING_W) - 1) begin : g_full_range
+      assign position_valid = 1'b1;
+    end else begin : g_part_range
+      assign position_valid = ({{(32 - HAMMING_W) {1'b0}}, hamming_syndrome} <= LAST_POSITION);
+    end
+  endgenerate
+  assign syndrome   = {parity_error, hamming_syndrome};
 
   // Flags
-  assign err_single     = parity_error && position_valid;
-  assign err_double     = parity_error ? !position_valid : (hamming_syndrome != {HAMMING_W{1'b0}});
+  assign err_single = parity_error && position_valid;
+  assign err_double = parity_error ? !position_valid : (hamming_syndrome != {HAMMING_W{1'b0}});
 
   // Correction
   genvar data_bit;
