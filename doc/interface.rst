@@ -188,11 +188,11 @@ Timing of the counters. A packet whose first beat is accepted in cycle ``t`` is 
 Plane dispatch
 --------------
 
-Each input keeps, per (output, class), four plane offsets in [0, ``LMAX``] and a 12-bit sequence number, all zero after reset. A packet copy for that (output, class) goes to the plane with the largest offset among the enabled planes, the lowest plane index on a tie. Its length ``L`` is then subtracted from that offset, and if the result is negative, ``L`` minus the old offset is added to every other enabled plane's offset and the chosen plane's offset becomes 0. This keeps the smallest enabled offset at 0. The copy takes the sequence number, which then rises by one modulo 4,096. This is the credit-based dispatch of "A Scheduling Algorithm Based on Credit in Variable-length Packet Parallel Switching Network", Section 2, and its Theorems 1 and 4 keep the offsets in [0, ``LMAX``].
+Each input keeps, per (output, class), four plane offsets in [0, ``LMAX``] and a 12-bit sequence number, all zero after reset. A packet copy for that (output, class) goes to the plane with the largest offset among the enabled planes, the lowest plane index on a tie. Its length ``L`` is then subtracted from that offset, and if the result is negative, ``L`` minus the old offset is added to every other enabled plane's offset and the chosen plane's offset becomes 0. This keeps the smallest enabled offset at 0, except after a plane whose offset was 0 has been disabled. The rule is applied as stated even then, and the offsets stay in [0, ``LMAX``]. The copy takes the sequence number, which then rises by one modulo 4,096. This is the credit-based dispatch of "A Scheduling Algorithm Based on Credit in Variable-length Packet Parallel Switching Network", Section 2, and its Theorems 1 and 4 keep the offsets in [0, ``LMAX``].
 
 The length used is the number of stored cells (the declared length for a long packet, ``k`` for a short one).
 
-For every enabled plane ``p`` of a group, cells sent to ``p`` since reset plus the offset of ``p`` is the same value. A plane that is enabled again enters each group the first time the group is used afterwards, with the largest offset of the group's enabled planes, and its count is rebased so that the identity holds again. Disabled planes take no new copies. If every plane is disabled, dispatch waits.
+For every enabled plane ``p`` of a group, cells sent to ``p`` since reset plus the offset of ``p`` is the same value. A plane that is enabled again enters each group the first time the group is used afterwards, with the largest offset among the group's enabled planes that have not been disabled since the group was last used, and its count is rebased so that the identity holds again. If every enabled plane of the group has been disabled since the group was last used, they all start from offset 0. Disabled planes take no new copies. If every plane is disabled, dispatch waits.
 
 A write to ``PLANE_EN`` whose access phase completes in cycle ``t`` applies to every copy dispatched in cycle ``t + 2`` or later (see `Observation points`_ for the dispatch cycle).
 

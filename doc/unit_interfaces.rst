@@ -57,6 +57,8 @@ Egress credit requests and grants
 
 A grant is the strobe ``m_grant_valid[c]`` with ``m_grant_input[c]``, at most one per class per cycle at each output. The top level turns it into bit ``output*NUM_CLASSES + class`` of ``s_grant`` at the granted input. Grants of a flow come in the order of its requests. The input keeps a grant frontier ``G`` per flow, and a VOQ head copy with sequence number ``s`` is credited when ``(G - s) mod 4096`` is in [1, 2048].
 
+A request on ``m_req_valid`` in cycle ``t`` is in its FIFO from ``t + 1`` and can be granted on ``m_grant_valid`` in ``t + 2`` at the earliest. ``s_grant`` in cycle ``t`` is counted in the flow's outstanding count and frontier from ``t + 1``. A return in cycle ``t`` is counted from ``t + 1`` and is not seen by a grant decision in cycle ``t``.
+
 ``lpps_reseq`` returns one cell of pool space with ``m_ret_valid``, ``m_ret_class`` and ``m_ret_plane`` (the plane the cell came through) for each cell it reads out.
 
 Input buffer and input schedulers

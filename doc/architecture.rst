@@ -1,0 +1,590 @@
+========================
+Lifford-PPS architecture
+========================
+
+Lifford-PPS is a three-stage parallel packet switch. Every input stores whole packets in its own buffer and spreads them, one packet at a time, over four switching planes that each run at a quarter of the port rate. A plane is a 16x16 crossbar with a two-cell buffer at every crosspoint. At every output the four plane streams are reassembled into packets and merged back into sequence order per flow. The core runs on one 600 MHz clock with one synchronous reset.
+
+A flow is (input, output, class), and every ordering and counting rule below is per flow. What is seen at the ports and registers, including the build parameters, is specified in ``doc/interface.rst``. This page describes the units behind the ports and how they work together.
+
+.. list-table:: Internal quantities
+   :header-rows: 1
+
+   * - Quantity
+     - Full build
+     - Layout build
+   * - VOQs per input (plane x output x class)
+     - 256
+     - 64
+   * - Flow lists per input (output x class)
+     - 64
+     - 16
+   * - Reassembly contexts per output (plane x input x class)
+     - 256
+     - 64
+   * - Flows
+     - 1,024
+     - 64
+   * - Crosspoints per plane
+     - 256
+     - 16
+   * - Sequence number per flow
+     - 12 bits
+     - 12 bits
+   * - Request FIFO depth ``W`` per (output, class, input)
+     - 4
+     - 4
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Job
+   * - ``lpps_ing``
+     - one per input
+     - AXI4-Stream slave, TUSER header check, length check against TLAST, admission, per-class pause
+   * - ``lpps_ibuf``
+     - one per input
+     - cell store, free lists, packet descriptors, 64 flow lists and 256 VOQ lists, egress credit requests and grant frontiers, the four plane serializers
+   * - ``lpps_disp``
+     - one per input
+     - plane choice by credit offsets, sequence stamp
+   * - ``lpps_isch``
+     - one per input and plane
+     - DWRR over classes, quota dual-pointer round robin over outputs, crosspoint credits
+   * - ``lpps_plane``
+     - four
+     - 16x16 crossbar of two-cell crosspoints (``lpps_xpoint``), one output scheduler per output (``lpps_osch``), credit return
+   * - ``lpps_ecred``
+     - one per output
+     - request FIFOs, egress cell pools per class, grant choice and pacing
+   * - ``lpps_reasm``
+     - one per output
+     - plane gearboxes, egress cell store, reassembly contexts
+   * - ``lpps_reseq``
+     - one per output
+     - completed-packet lists, sequence merge, DWRR over classes with XOFF, AXI4-Stream master, pool return
+   * - ``lpps_csr``
+     - one
+     - APB4 slave, configuration, counters, error log, interrupt, drain status
+   * - ``lpps_top``
+     - one
+     - wiring only
+
+The leaf modules in ``rtl/lib`` are shared by every unit: the RAM wrappers (single-port and 1R1W), the SECDED encoder and decoder, a round-robin arbiter, a FIFO and the slot phase counter. A RAM wrapper maps an array of more than 4,096 bits onto the ASAP7 SRAM macros and keeps smaller arrays in flops.
+
+::
+
+   s_axis[i] --> ing[i] --> ibuf[i] <--> disp[i]
+                              |   ^
+                     requests |   | grants
+                              v   |
+                            ecred[j] <---------------------------------+
+                                                          pool returns |
+   ibuf[i] --cells--> plane p: crosspoint (i, j) --> osch[j] --> reasm[j] --> reseq[j] --> m_axis[j]
+      ^                            |
+      +---- isch[i][p] <-----------+ crosspoint credits
+
+A packet enters ``lpps_ing``, which checks its header and decides admission on the first beat. Its cells are written to the input buffer as they arrive, and once the last cell is stored the buffer offers the copy to the dispatcher, which picks a plane and a sequence number. The copy is then queued twice: on its flow list, which the requester walks to ask the output for egress space, and on its VOQ, which the input scheduler of its plane serves once the space has been granted. The plane carries the cell to the output, where ``lpps_reasm`` rebuilds the packet and ``lpps_reseq`` releases the flow's packets in sequence order and hands the space back to ``lpps_ecred``.
+
+The input buffer and the egress buffer each use two single-port banks, because the PDK macros are single-port and we need one write and one read every cycle. At the input the read is fixed in time by the slot schedule, so the read wins its bank and the write is steered to the other bank, taking a cell from that bank's own free list. If the other bank has no free cell the write waits a cycle and ``s_cell_ready`` falls. At the egress it is the other way round. The write from the gearboxes always wins, because space was reserved and the planes cannot be stopped, and the resequencer read yields a cycle when it must.
+
+Data formats
+============
+
+A cell is 64 bytes (512 bits). In both cell stores a cell word is 512 data bits and 11 SECDED check bits. On a plane port a cell takes four beats of 128 bits, with the 39-bit cell header beside beat 0. The header fields are listed under `Plane ports`_ and in ``rtl/lpps_defs.vh``.
+
+Each copy of a packet queued at an input is a descriptor. The buffer never keeps a whole descriptor in one place. Every list entry holds the successor's index and the fields that the list's own walker needs, and the head entry of each list sits in flops. Popping a head and appending a tail then cost one read and one write of one link RAM per cycle.
+
+.. list-table:: Descriptor fields
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Held in
+   * - length in stored cells
+     - 8
+     - flow list, VOQ list
+   * - plane
+     - 2
+     - flow list
+   * - first cell address
+     - 11
+     - VOQ list
+   * - byte count of the last cell, minus one
+     - 6
+     - VOQ list
+   * - sequence number
+     - 12
+     - VOQ list
+   * - errored
+     - 1
+     - VOQ list
+   * - fan-out less one (multicast builds)
+     - 4
+     - VOQ list
+
+A request to ``lpps_ecred`` carries (output, class, length, plane) of the copy at the head of the walk. A grant names no copy. It is a strobe for (output, class) at one input, and the input assigns it to its oldest ungranted copy of that flow.
+
+At the egress, ``lpps_reasm`` reports each packet whose last cell was written with its plane, source, class, sequence number, first cell address, length, byte count and error flag. ``lpps_reseq`` keeps these per (plane, source, class) in arrival order.
+
+Slot phases and the plane port
+==============================
+
+Each plane takes one cell per four-cycle slot from each input. The four planes are staggered by one cycle, so at every input one plane uses the read port of the cell store in each cycle, and at every output one plane completes a cell in each cycle. ``slot_phase`` counts from 0 after reset, and the table shows which plane does what in each phase.
+
+.. list-table:: Work per phase
+   :header-rows: 1
+
+   * - ``slot_phase``
+     - Input scheduler decides
+     - Cell store read issued
+     - Beat 0 on the plane input
+     - Beat 0 on the plane output
+     - Last beat at the gearbox
+   * - 0
+     - plane 0
+     - plane 3
+     - plane 1
+     - plane 3
+     - plane 0
+   * - 1
+     - plane 1
+     - plane 0
+     - plane 2
+     - plane 0
+     - plane 1
+   * - 2
+     - plane 2
+     - plane 1
+     - plane 3
+     - plane 1
+     - plane 2
+   * - 3
+     - plane 3
+     - plane 2
+     - plane 0
+     - plane 2
+     - plane 3
+
+A crosspoint holds two cells. The output scheduler decides one phase after the cell's beat 0 is written, so it can pick a cell as soon as its first beat is in, and it reads the cell one beat per cycle two cycles behind the writer. The crosspoint credit goes back to the input scheduler when the cell is picked, before the cell has been read out. This is safe because the next cell that can use the credit is written three cycles after the last beat of the old one has left.
+
+.. list-table:: Crosspoint credit loop, decision in cycle t0
+   :header-rows: 1
+
+   * - Cycle
+     - Credit
+     - Crosspoint half
+   * - t0
+     - taken by the decision
+     - empty
+   * - t0+3
+     -
+     - beat 0 written
+   * - t0+4
+     -
+     - cell picked by the output scheduler
+   * - t0+5
+     - strobe on ``m_credit``
+     - beat 0 read
+   * - t0+6
+     - counted at the input scheduler
+     - beat 3 written
+   * - t0+8
+     - next decision can use it
+     - beat 3 read
+   * - t0+11
+     -
+     - earliest write of the next cell
+
+The loop is eight cycles, two slots, so two credits per crosspoint let one flow keep its plane port busy. Cycles t0+6 and t0+7 are spare.
+
+.. include:: unit_interfaces.rst
+
+Latency
+=======
+
+The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 35 cycles against the 48-cycle requirement, so units may spend the 13 spare cycles on timing. The test ``top_latency`` measures the total.
+
+.. list-table:: Unloaded latency budget
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Ingress register, header decode, admission
+     - 3
+   * - SECDED encode and cell write
+     - 2
+   * - Dispatch and sequence stamp
+     - 2
+   * - Flow list append and request issue (the list is bypassed when empty)
+     - 2
+   * - Request, grant, grant strobe at the input
+     - 3
+   * - Eligibility, wait for the plane slot (up to 3), decision
+     - 5
+   * - Cell store read with SECDED, plane input register
+     - 3
+   * - Crosspoint write, output pick, four beats, column multiplexer
+     - 7
+   * - Gearbox, SECDED encode, egress write, context update
+     - 3
+   * - Readiness, class pick, egress read with SECDED, output register
+     - 5
+   * - Total
+     - 35
+
+Dispatcher
+==========
+
+``lpps_disp`` keeps, for every (output, class) group of its input, four plane offsets in [0, ``LMAX``], a 12-bit sequence number and a stale bit per plane. The rule is the credit dispatch of "A Scheduling Algorithm Based on Credit in Variable-length Packet Parallel Switching Network", Section 2, and it is stated exactly under Plane dispatch in ``doc/interface.rst``. The copy goes to the enabled plane with the largest offset (lowest index on a tie) and its length ``L`` is taken off that offset. When the offset would go negative, it becomes 0 and the shortfall is added to every other enabled plane.
+
+What the proof, the assertions and the scoreboard check is an identity, counted from reset:
+
+   for every enabled plane ``p`` of a group, ``cells sent to p + offset of p`` is the same value.
+
+The update keeps it, because the chosen plane's count rises by exactly what its offset loses, and in the negative case every plane gains the same shortfall. Theorems 1 and 4 of the same paper keep the offsets in [0, ``LMAX``], so the cells sent to any two enabled planes of a group differ by at most ``LMAX``. Note that the bound holds from reset and not over an arbitrary interval. An example with ``LMAX`` = 144: starting from offsets (0, 0, 0, 144), 144 single cells go to plane 3 and then one cell to each of planes 0 to 2, after which a 144-cell packet also goes to plane 3. Over that interval plane 3 got 288 cells and plane 0 got one, yet the identity holds throughout.
+
+A short example of the update: offsets (0, 0, 0, 0) and a 3-cell copy go to plane 0, and the shortfall of 3 makes the offsets (0, 3, 3, 3). A 1-cell copy then goes to plane 1, giving (0, 2, 3, 3). The cells sent are (3, 1, 0, 0), and sent plus offset is 3 on every plane.
+
+The same-group update must close in one cycle, because a flow can dispatch a packet every cycle. Before an update the smallest enabled offset is normally 0, so we only need the sign of (chosen offset - ``L``) to renormalize. The pairwise compares and the new offsets for every possible leader are computed in parallel, and the leader's results are selected at the end. The dispatcher reads the group when the request is taken, updates it in the next cycle with a bypass for a copy of the same group right behind, and returns the result two cycles after the request.
+
+Disabled planes keep their offsets and take part in nothing. After a plane whose offset was 0 is disabled, the smallest enabled offset can be above 0 for a while. The rule is applied as stated even then, and the offsets still stay in [0, ``LMAX``], because a raised plane ends at most ``L`` above 0. A plane is stale in a group when it has been disabled since the group was last used. The first time the group is used with the plane enabled again, the stale plane takes the largest offset of the group's current planes (enabled and not stale), and it ties with that leader, so it can be chosen at once. Its count is rebased so that the identity holds again. If no enabled plane of the group is current, all enabled planes start again from 0. If every plane is disabled, ``m_disp_ready`` is low and dispatch waits.
+
+A multicast packet is dispatched as one copy per destination, one copy per cycle, and each copy takes the sequence number of its own flow.
+
+Egress credit
+=============
+
+A copy may enter a plane only after its output has reserved egress space for all of its cells, and every flow reserves strictly in sequence order. This is what makes the egress store lossless and the resequencer deadlock-free.
+
+Requests and the frontier
+-------------------------
+
+``lpps_ibuf`` walks each flow list in sequence order and issues at most one request per cycle, round robin over the flows that have an unrequested copy and fewer than ``W`` requests outstanding. ``lpps_ecred`` keeps a FIFO of ``W`` requests per (class, input), and because the input never has more than ``W`` outstanding, the FIFO needs no ready. ``W`` = 4 comes from the request loop in the table below. The requester can count a grant four cycles after it picked the request, so a flow of single-cell packets needs four requests in flight to be granted one packet every cycle.
+
+.. list-table:: Request loop
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - requester picks the flow and counts the request as outstanding
+   * - 1
+     - request on ``m_req_valid``, written into its FIFO
+   * - 2
+     - pool and class arbitration on the FIFO heads
+   * - 3
+     - grant strobe at the input, frontier and outstanding count updated
+   * - 4
+     - next pick that can use the freed slot
+
+The input keeps a grant frontier ``G`` per flow, the count of grants modulo 4,096. A VOQ head copy with sequence number ``s`` is credited when (``G`` - ``s``) mod 4096 lies in [1, 2048]. A head whose first cell has already left stays credited. Requests, grants and VOQs are all in sequence order within a flow, so no other bookkeeping is needed.
+
+Pools
+-----
+
+Each output has one pool per class. A pool has a configured size (``POOL_SIZE``), an applied size and a count of cells in use (granted less returned). ``lpps_ecred`` keeps the settled in-use count in a register and the grant it is presenting on the strobe separately, and adds that grant into the count one cycle later. A grant of ``L`` cells needs
+
+   in use + presented grant + ``L`` <= min(applied size, configured size)
+
+with signed arithmetic, so a pool that was shrunk below its cells in use simply grants nothing until enough cells have come back.
+
+A decrease of ``POOL_SIZE`` applies to the fit check in the cycle the new value is seen. An increase is applied only in a cycle where every pool of the output, with its presented grant, is within its new configured size. Take an output with four pools of 512 cells, where class 1 holds 512 cells behind a stopped sink. Software writes ``POOL_SIZE[1]`` = 144 and then ``POOL_SIZE[0]`` = 880, which the register block accepts because the sizes sum to 2,048. Pool 0 keeps granting against 512 until class 1 is down to 144 cells, so the cells reserved at the output never pass 2,048.
+
+Choosing a grant
+----------------
+
+An output makes at most one grant per cycle, on ``m_grant_valid[class]`` with ``m_grant_input[class]``. In one cycle the rules apply in this order:
+
+#. Each pool picks one candidate input. A pool that holds an input takes it. Otherwise the candidates are the inputs with a head request, narrowed to those whose head uses the lowest-ranked short plane if any head does, and the pool takes the first of them in round-robin order from its pointer.
+#. The candidate fits when its length passes the check above. A pool whose candidate does not fit grants nothing and holds that input from the next cycle. The hold is not started in a cycle where the pool is presenting a grant of its own, because the plane ranks do not count that grant yet, and the pool tries again in the next cycle.
+#. Pacing: no grant is made in a cycle where the output's grant debt, counting the presented grant, is ``LMAX`` or more. The debt rises by each grant's length and falls by one every cycle, so grants average one cell per cycle with a burst allowance of ``LMAX``.
+#. Among the pools whose candidate fits, the class is picked by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and each grant takes its length off the class deficit. The class last granted keeps the turn while its deficit is positive, and the turn then passes in round-robin order to the next class with a positive deficit. When no such class is left, a new round adds the quantum to every class that can be granted, and a class with no request loses the credit it had left.
+#. The granted pool clears its hold and moves its pointer one past the granted input, and the grant is presented on the strobe in the next cycle.
+
+Reserved cells per plane are counted at the output as cells granted on the plane less cells returned from it (``m_ret_plane``). Planes are ranked by that count, 0 for the least reserved, and a plane is short when it trails the most reserved plane by ``LMAX`` / 2 cells or more. Preferring short planes is needed for long packets: with every input backlogged to output 0 with ``LMAX``-cell packets in one class, every flow's first packet goes to plane 0, and plain round robin would fill a 512-cell pool with plane-0 packets, so the output would run at a quarter of its rate.
+
+Pacing is there for the class shares. The output scheduler of a plane is round robin over inputs and blind to class, so when classes come from different inputs, the mix leaving the planes follows the mix of inputs and not the weights. With grants paced to the output rate, ``lpps_ecred`` becomes the point where the shares are decided.
+
+Returns
+-------
+
+``lpps_reseq`` returns one cell with ``m_ret_valid``, ``m_ret_class`` and ``m_ret_plane`` for every cell it reads out. The return is counted in the settled in-use count at the end of its cycle and is not seen by a fit check in the same cycle. A grant and a return of the same pool in one cycle both apply.
+
+Input scheduler
+===============
+
+Each input has one scheduler per plane. The scheduler of plane ``p`` decides in cycles with ``slot_phase`` = ``p`` and presents the decision in the next cycle. A VOQ (output, class) is eligible when ``m_voq_ready`` is set (cells queued and the head credited) and the scheduler holds a crosspoint credit for the output. Every scheduler starts with two credits per output.
+
+The scheduler first picks a class by deficit-weighted round robin with the ``ISCH_WEIGHT`` quantum, where every decision costs one cell. Within the class it picks an output by the quota dual-pointer round robin of the quota-based dual-pointer round-robin scheduling paper for CICQ switches, Section 3. Pointers and quota are kept per class, and the rule is:
+
+* The primary pointer stays on its VOQ while the quota is above 0. When the quota is 0, the primary pointer moves on to the next eligible VOQ in round-robin order, serves it, and loads the quota with half that VOQ's length in cells, rounded up. The length counts every queued cell, credited or not (``m_voq_cells``).
+* When the primary VOQ is eligible, it is served and the quota falls by one.
+* When the primary VOQ cannot send for any reason (no crosspoint credit, head not credited, empty), the secondary pointer serves the next eligible VOQ in round-robin order and moves one past it.
+* When the primary VOQ is empty, its quota is cleared, so the primary never parks on an empty VOQ.
+
+So no slot goes unused while any VOQ is eligible. As an example take uniform single-cell traffic: the primary moves to a VOQ holding one cell and gets a quota of 1, it sends that cell, and the VOQ is empty. Without the last two rules the primary would wait there, and the plane port would idle for many slots.
+
+The exact order, which the unit testbench's model follows, is this. In the cycle before its decision (``slot_phase`` = ``p - 1``) the scheduler samples ``m_voq_ready`` and ``m_voq_cells``, and a VOQ counts as eligible when it is ready and its output has a credit or a credit strobe arrives in that cycle. In the decision cycle:
+
+#. Every class whose primary VOQ showed 0 cells has its quota cleared.
+#. If no VOQ is eligible, no decision is made.
+#. The class stays on the current class while it has an eligible VOQ and its remaining quantum is above 0, and the remaining quantum falls by one. Otherwise the first class after it with an eligible VOQ is taken, and its remaining quantum is loaded with ``ISCH_WEIGHT`` less one. After reset the current class is the last one and the remaining quantum is 0.
+#. With a quota of 0, the primary pointer moves to the first eligible VOQ after it (the old primary comes last in that search), the cell is sent from there, and the quota becomes half that VOQ's length rounded up, counting the cell being sent.
+#. With a quota above 0 and the primary VOQ eligible, the primary VOQ sends and the quota falls by one.
+#. Otherwise the secondary pointer sends the first eligible VOQ at or after it and moves one past it.
+#. The crosspoint credit of the chosen output is taken. Credits reset to 2, and pointers and quotas to 0.
+
+An empty primary VOQ therefore moves the primary pointer in the next decision instead of handing the slot to the secondary pointer. The secondary pointer serves while the primary VOQ has cells but no crosspoint credit or no egress credit.
+
+Ordering, losslessness and deadlock
+===================================
+
+Sequence numbers are stamped per flow in dispatch order. Requests and grants go in sequence order, each plane carries a flow's copies in sequence order, and the resequencer releases only the expected sequence number ``E``. Every admitted copy therefore leaves exactly once and in order.
+
+Nothing is lost inside the fabric. Every copy in a plane or in the egress store owns reserved egress space, the crosspoints are credit-controlled, and the egress store never refuses a write.
+
+The resequencer cannot deadlock. The copy it waits for was granted before every later copy of its flow, so it is either in the egress store already or is a credited VOQ head that the input scheduler will send, since that scheduler serves every eligible VOQ. A pool that holds a large request grants nothing else in its class, and its cells in use only fall as cells are read out, so the held request fits once enough of them have come back. A paused class keeps its cells in its own pool and its uncredited copies in the input buffer, where admission limits it, so other classes and outputs keep flowing.
+
+A 12-bit sequence number does not alias. At the input, a credited head ``s`` is at most the pool size behind ``G``, because every copy between them holds at least one granted cell, and an uncredited copy is at most ``IBUF_CELLS`` - 1 ahead of ``G``. Both stay inside their half of the 4,096 values because no pool and no input buffer exceeds 2,048 cells. At the egress, the copies of a flow between ``E`` and ``G`` all hold pool cells, so at most 2,048 of them are present at once, and only equality with ``E`` is tested. The message model below shows that the bound is tight, because with a pool larger than half the sequence space the frontier test misreads a granted head.
+
+Memories
+========
+
+The table counts reads and writes per cycle for each port of the full build. Every array over 4,096 bits is a macro behind a RAM wrapper and carries SECDED, and no array sees more than one read and one write in a cycle. Arrays marked flops stay under 4,096 bits or need many ports. In the layout build most side tables fall under 4,096 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Size, full build
+     - Kind
+     - Reads per cycle
+     - Writes per cycle
+   * - Input cell store
+     - ``lpps_ibuf``
+     - 2 banks x 1,024 x 523
+     - single-port macros
+     - 1, the slot read
+     - 1, the ingress cell, in the other bank
+   * - Input free lists
+     - ``lpps_ibuf``
+     - 2 x 1,024 x 10
+     - 1R1W
+     - 1, allocation
+     - 1, the cell freed by the read
+   * - Input cell links
+     - ``lpps_ibuf``
+     - 2,048 x 11
+     - 1R1W
+     - 1, the read path walk
+     - 1, linking the new cell
+   * - Read counts (multicast)
+     - ``lpps_ibuf``
+     - 2,048 x 4
+     - 1R1W
+     - 1, at each cell read
+     - 1, the new count or 0
+   * - Descriptor free list
+     - ``lpps_ibuf``
+     - 2,048 x 11
+     - 1R1W
+     - 1, at dispatch
+     - 1, when a copy has left
+   * - Flow list links
+     - ``lpps_ibuf``
+     - 2,048 x 21
+     - 1R1W
+     - 1, requester pop
+     - 1, append after dispatch
+   * - VOQ list links
+     - ``lpps_ibuf``
+     - 2,048 x 49
+     - 1R1W
+     - 1, head pop
+     - 1, append after dispatch
+   * - List heads, VOQ counts, frontiers
+     - ``lpps_ibuf``
+     - 256 VOQs, 64 flows
+     - flops
+     - any
+     - any
+   * - Dispatcher groups
+     - ``lpps_disp``
+     - 64 x 48
+     - flops
+     - 1 group
+     - 1 group
+   * - Crosspoint buffers
+     - ``lpps_plane``
+     - 256 per plane x (8 x 128 + 2 x 39)
+     - flops
+     - 1 beat per output
+     - 1 beat per input
+   * - Request FIFOs and pools
+     - ``lpps_ecred``
+     - 64 x 4 x 10 per output
+     - flops
+     - any
+     - 1 per input
+   * - Egress cell store
+     - ``lpps_reasm``
+     - 2 banks x 1,024 x 523
+     - single-port macros
+     - 1, the resequencer read
+     - 1, the gearbox write, in the other bank
+   * - Egress free lists
+     - ``lpps_reasm``
+     - 2 x 1,024 x 10
+     - 1R1W
+     - 1, allocation
+     - 1, the cell freed by the read
+   * - Egress cell links
+     - ``lpps_reasm``
+     - 2,048 x 11
+     - 1R1W
+     - 1, the resequencer walk
+     - 1, linking the new cell
+   * - Reassembly contexts
+     - ``lpps_reasm``
+     - 256 x 49
+     - 1R1W
+     - 1, the plane in phase
+     - 1, the plane in phase
+   * - Completed-packet links
+     - ``lpps_reseq``
+     - 2,048 x 49
+     - 1R1W
+     - 1, head pop
+     - 1, append on done
+   * - Expected sequence numbers, list heads
+     - ``lpps_reseq``
+     - 64 x 12, 256 heads
+     - flops
+     - any
+     - any
+   * - Flow packet and byte counters
+     - next to ``lpps_reseq``
+     - 64 x 32 and 64 x 48 per output
+     - flops
+     - the register fetch
+     - 1, at each TLAST
+   * - Multicast groups
+     - ``lpps_csr``
+     - 64 x 16
+     - flops
+     - 1 per input
+     - 1 register write
+
+Sizes are data bits. Check bits are added where the array is a macro. The flow counters are split into two arrays so that each stays in flops, which lets reset clear them and lets a register fetch read them in any cycle.
+
+Errors
+======
+
+An errored packet is still delivered whole and in order, and no other packet is touched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Detected in
+     - Action
+   * - Single-bit error in a cell-store read
+     - ``lpps_ibuf``, ``lpps_reasm``
+     - corrected, counted, logged
+   * - Double-bit error in a cell-store read
+     - ``lpps_ibuf``, ``lpps_reasm``
+     - data passed on unchanged. At the input the header error bit is set on this and every later cell of the packet, and at the egress the read flags it. The packet is errored on its TLAST beat, counted and logged, and ``INT_STATUS.ECC_UNCORR`` is set.
+   * - Single-bit error in a side table
+     - the owning unit
+     - corrected, counted, logged
+   * - Double-bit error in a side table
+     - the owning unit
+     - counted, logged, ``INT_STATUS.FATAL``. A link or count that cannot be trusted cannot be contained to one packet, so the core must be reset.
+   * - Length mismatch
+     - ``lpps_ing``
+     - packet cut or ended early, ``m_cell_err`` set, errored at egress, counted
+   * - Malformed header
+     - ``lpps_ing``
+     - packet dropped and counted
+   * - Lossy admission refused
+     - ``lpps_ing``
+     - packet dropped and counted per input and class
+
+Each unit that detects a memory error reports the memory, port, address and syndrome to ``lpps_csr``, which keeps the counters and logs the first error since the log was last cleared.
+
+Plane drain
+===========
+
+Clearing a ``PLANE_EN`` bit stops new copies going to the plane from the dispatch cycle given in ``doc/interface.rst``. Copies already assigned to the plane still go through it, because their order and their egress space depend on it. The plane is drained when all of these hold:
+
+* no copy for the plane is in a dispatcher or on its way from the dispatcher to its VOQ,
+* no VOQ of the plane holds a cell at any input (ungranted copies included),
+* no cell is between an input buffer read and the plane input,
+* the plane reports ``m_empty`` (every crosspoint empty and no beat on its way to a gearbox).
+
+``PLANE_STATUS.DRAINED`` rises only while the plane is disabled and all four terms hold. Setting the enable bit again clears it, and the plane rejoins each group as described under `Dispatcher`_. In a build without drain all planes stay enabled.
+
+Reset
+=====
+
+There is one clock and one synchronous active-low reset, and every unit resets all of its control state. RAM contents are not cleared. Every entry is written before it is read, and the valid state (free list counters, list heads, counts) lives in flops, so no RAM is walked after reset. The free lists start as a never-used counter per bank plus a FIFO of returned cells, which lets ``m_buf_ready`` rise within the 16 cycles allowed for ``s_axis_tready``. The flow counters are flops and are cleared by reset. The port behaviour during and after reset is given in ``doc/interface.rst``.
+
+Protocol models
+===============
+
+The egress credit and resequencing protocol was model-checked in Murphi before its RTL, at the smallest size where requests collide. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. Each checker takes about 40 seconds on eight cores. ``make model`` is not part of CI.
+
+.. list-table:: Models and results
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - Checks
+     - States
+   * - ``model/ecred_msgs.m``
+     - two inputs, one output, two planes, one class, a 2-cell pool and a 2-cell input buffer per input, packets of one and two cells, a 2-bit sequence number, six packets per input
+     - per-flow delivery order, nothing lost or duplicated, reserved cells accounted for on every plane, egress store within the pool, a VOQ head credited exactly when granted, one head matching ``E``, no stuck state before the last packet is delivered
+     - 1,010,497, no error
+   * - ``model/grant_pipe.m``
+     - one output, two inputs, two classes, a 5-cell store, ``LMAX`` = 2, sizes 2 or 3
+     - reserved cells within the store, applied sizes within the store, no grant above the applied size, the held input is the only one granted, a head request passed at most once, every ready pool granted when the output grants nothing else, every limit at least ``LMAX``
+     - 181,936, no error
+
+In the message model every transfer is a message: requests, grant strobes, cells on each plane in FIFO order with any interleaving between planes, the egress store, the resequencer and the returns. A message that a state does not expect stops the check. A checker-only packet index, which never wraps, tells apart two copies with the same sequence number. The pipeline model steps one cycle at a time with the registers of ``lpps_ecred``: settled in-use counts, the presented grant, applied sizes, holds, pointers and the class pointer.
+
+Both models pass. The runs below, each with one rule changed, show which rules are needed, and each counterexample maps to a directed test.
+
+.. list-table:: Counterexamples
+   :header-rows: 1
+
+   * - Change
+     - Model finds
+     - Directed test
+   * - pool of 3 cells with a 2-bit sequence number
+     - three single-cell copies of one flow granted while the oldest waits at its VOQ head, which then reads as ungranted
+     - planned: ibuf unit, with a plane-0 VOQ head held back, grant its flow until ``G`` - ``s`` = 2048, and the head must stay ready
+   * - input buffer of 3 cells with a 2-bit sequence number
+     - three ungranted copies on two planes, and the newest reads as credited
+     - planned: ibuf unit, 2,048 ungranted single-cell copies of one flow over four planes, and no head may be ready before its grant
+   * - size increase applied at once
+     - pool 0 holds 3 cells, software shrinks it to 2 and grows pool 1 to 3, and pool 1 grants 3 cells: 6 cells in a 5-cell store
+     - ``ecred_poolmove``, ``top_pool_move``
+   * - fit check without the presented grant
+     - two back-to-back 2-cell grants in a 2-cell pool
+     - planned: ecred unit, two ``LMAX``-cell requests from different inputs in one cycle into an empty pool of ``LMAX`` cells, and only one is granted until cells return
+   * - no pointer hold
+     - a 2-cell head passed twice by single-cell requests
+     - ``ecred_hold``
+   * - decrease not seen by the fit check of its own cycle
+     - a grant above a size just lowered, with the store still safe
+     - planned: ecred unit, lower ``POOL_SIZE`` in the cycle before a request that fits only the old size reaches its FIFO head, and no grant is made
+
+These decisions came out of the models and are part of this specification: the fit check counts the presented grant and uses the smaller of the applied and configured sizes, an increase waits for every pool to be within its configured size, a pool whose candidate does not fit holds it, a grant strobe is assigned to the oldest ungranted copy of its flow, and no pool or input buffer exceeds half the sequence space. Starting a hold a cycle late after the pool's own grant, as ``lpps_ecred`` does, was also checked and keeps every property.
+
+The models leave out the following. The message model has one class, so it has no pacing or class arbitration, its planes are FIFOs with any delay and no crosspoint credits, the plane of each copy is chosen freely instead of by the dispatcher, and multicast and drain are absent. The pipeline model has request FIFOs of one entry, one request per cycle, no size write in a cycle with a request, a plain round robin over two classes in place of the DWRR and the pacing, and no plane preference. The message model does check the plane preference and the hold, in their untimed form.

@@ -1,0 +1,113 @@
+=============
+Design review
+=============
+
+The plan was reviewed twice before design work, by working concrete cases through it: ordinary traffic, operations that meet on the same state, full queues, errors, resets and mode changes in mid-operation, and every budget recomputed. Each fault found is listed below with its failing case, its severity, the fix as it now stands in ``doc/interface.rst`` and ``doc/architecture.rst``, and the test or run that covers it. A test not yet in ``dv/tests.list`` is marked planned.
+
+These budgets were recomputed and held: the crosspoint credit loop (a credit taken at decision t0 is usable at t0+8, and the next cell into the freed half is written three cycles after the old one has left), the 35-cycle unloaded latency against 48, one write and one read per cycle on the cell-store banks, and the 12-bit sequence number.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - critical
+     - At 64-byte line rate one input needs two writes per cycle on the reference-count table (set at allocation, decrement at read), two descriptor reads (requester and VOQ head) and two reads and two writes on one list-link table, all 1R1W. The input tops out near half a cell per cycle. A late decrement can also overwrite the count of a cell that was just reallocated, which leaks it.
+     - Unicast cells are freed when read. Multicast read counts start at 0 and are compared with the fan-out held in the descriptor, so allocation writes nothing. Each list kind has its own 1R1W link RAM whose entries carry the fields of that list's walker, with list heads in flops.
+     - ``top_perf_uniform``, the RAM wrapper checker ``dv/sva/lpps_ram_chk.sv``, planned: ibuf unit random run with its free-then-reallocate cover point
+   * - DR-2
+     - major
+     - Uniform single-cell traffic. The primary pointer moves to a one-cell VOQ, sends it with a quota of 1, and the VOQ is empty. The secondary pointer only ran on a crosspoint credit block, so the plane port idles for about 17 slots.
+     - The secondary pointer serves whenever the primary VOQ cannot send for any reason, and the quota is cleared when the primary VOQ empties.
+     - ``isch_onecell``, ``isch_uniform``, the work-conservation assertion in ``dv/sva/lpps_isch_chk.sv``, ``top_perf_uniform``
+   * - DR-3
+     - major
+     - Admission by class alone. Output 0 congested on lossy class 0 fills the class-0 occupancy to its threshold, and class-0 packets to the other 15 outputs are then refused at the same rate, so they get 7 to 37 percent of their offered load instead of 99. A lossless class with alpha 1/16 has a 128-cell threshold, so a 144-cell packet never fits and TREADY hangs.
+     - A dynamic threshold per (output, class) queue at each input. Lossless packets need only free cells, and their threshold drives pause only.
+     - ``top_admission``, ``top_isolation``
+   * - DR-4
+     - major
+     - A class pool smaller than a 144-cell packet keeps its pointer on that packet forever and stops the (output, class) for every input, and the layout build cannot give four pools 144 cells each. Shrinking a pool below its cells in use wraps an unsigned available count, which over-grants and overflows the egress store.
+     - The register block refuses a pool below ``LMAX`` and sizes that sum above ``EBUF_CELLS``. The available count is signed and a grant must fit in it. The layout build uses ``LMAX`` = 48.
+     - ``csr_errors``, ``top_registers``, ``ecred_shrink``, ``ecred_hold``, model ``grant_pipe``
+   * - DR-5
+     - critical
+     - The multicast group was read at admission and again at fan-out. If software rewrites the group from {1, 2} to {1, 2, 3} during a packet, a third copy reads cells that were already freed and reallocated, which corrupts another packet and the free list. A smaller group leaks cells.
+     - The destination bitmap is read once at the first beat and carried with the packet.
+     - planned: top-level test that rewrites a group during a packet and checks the copies against the bitmap at the first beat and the free count at the end
+   * - DR-6
+     - major
+     - The plan claimed that cells to any two planes differ by at most ``LMAX`` over any interval. From offsets (0, 0, 0, 144), 144 single cells go to plane 3, one cell to each of planes 0 to 2, then a 144-cell packet to plane 3. Over that interval plane 3 gets 288 cells and plane 0 one.
+     - The invariant is the identity of cells sent plus offset over the enabled planes, counted from reset, with a re-enabled plane rebased.
+     - ``disp_directed`` (this sequence, identity checked every cycle), ``disp_random``, the plane prediction of the top-level scoreboard, planned: formal proof of the identity with three planes and ``LMAX`` = 7
+   * - DR-7
+     - major
+     - Side tables in SRAM macros had no ECC. One flipped bit in a cell link walks a copy into another packet's cells and frees them early.
+     - SECDED on every side table that maps to a macro. A single-bit error is corrected and counted. A double-bit error sets the fatal status and the interrupt, and the core must be reset.
+     - planned: ibuf unit test that injects single-bit and double-bit errors into a link table read
+   * - DR-8
+     - major
+     - The same-group dispatcher update with forwarding chained argmax, subtract, minimum and subtract, about six 8-bit carry chains and 1.9 ns against 1.667 ns.
+     - The smallest enabled offset is 0 before an update, so renormalizing needs only the sign of (chosen offset - ``L``). Compares and candidate offsets are computed in parallel and then selected, about 0.9 ns.
+     - planned: synthesis and timing of the full design at 600 MHz, with the worst path of ``lpps_disp`` reported
+   * - DR-9
+     - minor
+     - The drained bit could rise while a copy for the plane was still in a dispatcher pipeline, or beats were still between a crosspoint and a gearbox.
+     - Both are terms of the drained condition.
+     - ``top_plane_drain``
+   * - DR-10
+     - minor
+     - With one stale bit per group, after plane 1 and then plane 3 are enabled again, the group cannot tell which planes still have to be raised. It either loses 144 cells of history or misses the largest offset.
+     - A stale bit per (group, plane).
+     - ``disp_directed`` (plane 1 then plane 3), ``disp_random``
+   * - DR-11
+     - minor
+     - Per-flow counters in a RAM macro survive reset, so a read in the first cycle after a reset in mid-traffic returns old counts.
+     - The counters are kept in flops and cleared by reset.
+     - ``top_reset`` (APB access in the first cycle after a reset under traffic), planned: a flow counter read in that cycle
+   * - DR-12
+     - minor
+     - In the class isolation case, pause stops a sender's class 1 to every output, so class-1 traffic to other outputs cannot reach 99 percent of what the sender wanted to send.
+     - Offered load is what the sources present at the ports, and class-1 traffic to other outputs is reported separately.
+     - ``top_isolation``
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R2-1
+     - critical
+     - A pool move overflows the egress buffer. With four pools of 512, class 1 holds 512 cells behind a stopped sink. Software shrinks pool 1 to 144 and grows pool 0 to 880, which sums to 2,048 and is accepted. Pool 0 then grants up to 880 while class 1 still holds 512, so 2,416 cells are reserved in a 2,048-cell store.
+     - A decrease applies at once. An increase applies only when every pool of the output is within its new configured size.
+     - model ``grant_pipe`` (applying the increase at once reproduces the overflow), ``ecred_poolmove``, ``top_pool_move``
+   * - R2-2
+     - critical
+     - Pause headroom was not reserved. Lossy traffic can take the last free cells of an input buffer, and a sender that obeys pause still has a lossless packet in flight. That packet finds no room and holds TREADY low, which stops the whole port for every class and output.
+     - Lossy admission sees only the free cells above a lossless reserve of ``LMAX`` plus the headroom of every lossless class.
+     - ``top_pause_headroom``
+   * - R2-3
+     - major
+     - Round-robin grants put long packets on one plane. With every input backlogged to output 0 with 144-cell packets in one class, every flow's first packet goes to plane 0. Round-robin grants fill a 512-cell pool with plane-0 copies, and output 0 runs at 25 percent.
+     - Grants prefer heads bound for a plane that trails the most reserved plane at the output by ``LMAX`` / 2 cells or more.
+     - ``ecred_balance``, ``top_plane_balance``
+   * - R2-4
+     - major
+     - An output does not keep its DWRR class shares when the classes come from different inputs. With weights 3:1 for classes 0 and 2, inputs 0 to 7 sending class 0 and inputs 8 to 15 class 2 to output 0, the plane output schedulers are round robin over inputs and deliver 50:50. The egress DWRR cannot raise class 0 above its arrival rate.
+     - An output's grants are paced to one cell per cycle with a burst allowance of ``LMAX``, and the class of each grant is picked by DWRR with the egress weights.
+     - ``ecred_shares``, ``top_class_shares``, ``top_isolation``

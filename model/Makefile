@@ -1,0 +1,45 @@
+# Murphi models of the egress credit protocol
+
+RUMUR      ?= rumur
+RUMURFLAGS ?= --colour off
+CC         ?= cc
+CFLAGS     ?= -O2 -mcx16
+BUILD      ?= ../build/model
+TIMEOUT    ?= 300
+
+MODELS := ecred_msgs grant_pipe
+
+.PHONY: all clean
+.SECONDARY:
+
+all: $(MODELS:%=$(BUILD)/%.pass)
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/%.c: %.m | $(BUILD)
+	$(RUMUR) $(RUMURFLAGS) --output $@ $<
+
+# Each input of the message model sends a fixed number of packets, so only
+# the last state may be stuck.
+$(BUILD)/ecred_msgs.c: RUMURFLAGS += --deadlock-detection stuck
+
+$(BUILD)/%.bin: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< -lpthread
+
+# The checker exits non-zero on an error, a deadlock or a failed liveness
+# property. A run past the timeout fails too.
+$(BUILD)/%.pass: $(BUILD)/%.bin
+	@echo "model: $*"
+	@rm -f $@
+	@if timeout $(TIMEOUT) $< >$(BUILD)/$*.log 2>&1 && grep -q "No error found" $(BUILD)/$*.log; then \
+	  grep -E "states, .* rules fired" $(BUILD)/$*.log | tail -n 1 | sed 's/^[[:space:]]*/model: $* /'; \
+	  touch $@; \
+	else \
+	  sed -n '/error trace for/,$$p' $(BUILD)/$*.log | tail -n 80; \
+	  echo "model: $* FAILED (log in $(BUILD)/$*.log)"; \
+	  exit 1; \
+	fi
+
+clean:
+	rm -rf $(BUILD)
