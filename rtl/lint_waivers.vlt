@@ -1,3 +1,9 @@
 `verilator_config
 // lpps_ing: PORT_INDEX is in the fixed port list but the ingress needs no port number
 lint_off -rule UNUSEDPARAM -file "*rtl/lpps_ing.v" -match "*PORT_INDEX*"
+// lpps_csr: APB4 protection attributes are ignored, every register is open to every access type
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_apb_pprot*"
+// lpps_csr: PWDATA bits 31:28 fall in no writable register field
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_apb_pwdata*"
+// lpps_csr: plane empty flags wait for the drained status, which also needs the dispatcher and VOQ idle flags
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_plane_empty*"

@@ -1,27 +1,161 @@
 // Buffered-crosspoint switching plane
+//
+// A NUM_PORTS x NUM_PORTS crossbar with a two-cell buffer at every crosspoint.
+// Each input writes a cell's four beats into the crosspoint named by the
+// header on beat 0, and each output scheduler reads one cell per slot from its
+// column, one beat behind the writer. A crosspoint credit goes back to the
+// input the cycle after its cell is taken.
 `include "lpps_defs.vh"
 
 module lpps_plane #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter PLANE_INDEX = 0
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire [`LPPS_PHASE_W-1:0]             slot_phase,
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [`LPPS_PHASE_W-1:0] slot_phase,
 
-    input  wire [NUM_PORTS-1:0]                 s_valid,
-    input  wire [NUM_PORTS-1:0]                 s_sop,
-    input  wire [NUM_PORTS*`LPPS_BEAT_W-1:0]    s_data,
-    input  wire [NUM_PORTS*`LPPS_HDR_W-1:0]     s_hdr,
+    input wire [             NUM_PORTS-1:0] s_valid,
+    input wire [             NUM_PORTS-1:0] s_sop,
+    input wire [NUM_PORTS*`LPPS_BEAT_W-1:0] s_data,
+    input wire [ NUM_PORTS*`LPPS_HDR_W-1:0] s_hdr,
 
-    output wire [NUM_PORTS*NUM_PORTS-1:0]       m_credit,
+    output wire [NUM_PORTS*NUM_PORTS-1:0] m_credit,
 
-    output wire [NUM_PORTS-1:0]                 m_valid,
-    output wire [NUM_PORTS-1:0]                 m_sop,
-    output wire [NUM_PORTS*`LPPS_BEAT_W-1:0]    m_data,
-    output wire [NUM_PORTS*`LPPS_HDR_W-1:0]     m_hdr,
+    output wire [             NUM_PORTS-1:0] m_valid,
+    output wire [             NUM_PORTS-1:0] m_sop,
+    output wire [NUM_PORTS*`LPPS_BEAT_W-1:0] m_data,
+    output wire [ NUM_PORTS*`LPPS_HDR_W-1:0] m_hdr,
 
-    output wire                                 m_empty
+    output wire m_empty
 );
+
+  localparam NP = NUM_PORTS;
+  localparam integer WRITE_FIRST_INT = (PLANE_INDEX + 3) % 4;
+  localparam integer READ_FIRST_INT = PLANE_INDEX % 4;
+  localparam [`LPPS_PHASE_W-1:0] WRITE_FIRST_PHASE = WRITE_FIRST_INT[`LPPS_PHASE_W-1:0];
+  localparam [`LPPS_PHASE_W-1:0] READ_FIRST_PHASE = READ_FIRST_INT[`LPPS_PHASE_W-1:0];
+
+  // Beat numbers follow the slot phase
+  wire [`LPPS_PHASE_W-1:0] write_beat;
+  wire [`LPPS_PHASE_W-1:0] read_beat;
+
+  assign write_beat = slot_phase - WRITE_FIRST_PHASE;
+  assign read_beat  = slot_phase - READ_FIRST_PHASE;
+
+  // Input header by port
+  wire [       `LPPS_HDR_W-1:0] input_hdr      [0:NP-1];
+
+  // Crosspoint state, index input*NP + output
+  wire [             NP*NP-1:0] xpoint_write;
+  wire [             NP*NP-1:0] xpoint_arrive;
+  wire [           2*NP*NP-1:0] xpoint_cells;
+  wire [             NP*NP-1:0] xpoint_take;
+  wire [             NP*NP-1:0] xpoint_done;
+  wire [NP*NP*`LPPS_BEAT_W-1:0] xpoint_data;
+  wire [ NP*NP*`LPPS_HDR_W-1:0] xpoint_hdr;
+  wire [             NP*NP-1:0] xpoint_held;
+
+  // Column views, index output*NP + input
+  wire [             NP*NP-1:0] column_request;
+  wire [             NP*NP-1:0] column_take;
+  wire [             NP*NP-1:0] column_done;
+  wire [             NP*NP-1:0] column_credit;
+  wire [NP*NP*`LPPS_BEAT_W-1:0] column_data;
+  wire [ NP*NP*`LPPS_HDR_W-1:0] column_hdr;
+  wire [                NP-1:0] output_idle;
+
+  genvar i;
+  genvar j;
+
+  // Write steering, one row per input
+  generate
+    for (i = 0; i < NP; i = i + 1) begin : g_row
+      wire [`LPPS_PORT_W-1:0] row_port;
+      wire [          NP-1:0] row_dest;
+      reg  [          NP-1:0] target_reg;
+
+      assign input_hdr[i] = s_hdr[i*`LPPS_HDR_W+:`LPPS_HDR_W];
+      assign row_port = input_hdr[i][`LPPS_HDR_DEST];
+
+      for (j = 0; j < NP; j = j + 1) begin : g_dest
+        assign row_dest[j] = (row_port == j);
+      end
+
+      // Beats 1 to 3 follow the destination of beat 0
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          target_reg <= {NP{1'b0}};
+        end else if (s_valid[i] && s_sop[i]) begin
+          target_reg <= row_dest;
+        end
+      end
+
+      assign xpoint_write[i*NP+:NP]  = {NP{s_valid[i]}} & (s_sop[i] ? row_dest : target_reg);
+      assign xpoint_arrive[i*NP+:NP] = {NP{s_valid[i] && s_sop[i]}} & row_dest;
+    end
+  endgenerate
+
+  // Crosspoints
+  generate
+    for (i = 0; i < NP; i = i + 1) begin : g_in
+      for (j = 0; j < NP; j = j + 1) begin : g_out
+        lpps_xpoint u_xpoint (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .s_valid  (xpoint_write[i*NP+j]),
+            .s_sop    (s_sop[i]),
+            .s_beat   (write_beat),
+            .s_data   (s_data[i*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
+            .s_hdr    (input_hdr[i]),
+            .read_take(xpoint_take[i*NP+j]),
+            .read_done(xpoint_done[i*NP+j]),
+            .read_beat(read_beat),
+            .m_data   (xpoint_data[(i*NP+j)*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
+            .m_hdr    (xpoint_hdr[(i*NP+j)*`LPPS_HDR_W+:`LPPS_HDR_W]),
+            .m_cells  (xpoint_cells[(i*NP+j)*2+:2])
+        );
+
+        assign xpoint_held[i*NP+j] = |xpoint_cells[(i*NP+j)*2+:2];
+
+        // Transpose between row and column order
+        assign column_request[j*NP+i] = xpoint_held[i*NP+j] || xpoint_arrive[i*NP+j];
+        assign xpoint_take[i*NP+j] = column_take[j*NP+i];
+        assign xpoint_done[i*NP+j] = column_done[j*NP+i];
+        assign m_credit[i*NP+j] = column_credit[j*NP+i];
+        assign column_data[(j*NP+i)*`LPPS_BEAT_W+:`LPPS_BEAT_W] =
+            xpoint_data[(i*NP+j)*`LPPS_BEAT_W+:`LPPS_BEAT_W];
+        assign column_hdr[(j*NP+i)*`LPPS_HDR_W+:`LPPS_HDR_W] =
+            xpoint_hdr[(i*NP+j)*`LPPS_HDR_W+:`LPPS_HDR_W];
+      end
+    end
+  endgenerate
+
+  // Output schedulers
+  generate
+    for (j = 0; j < NP; j = j + 1) begin : g_osch
+      lpps_osch #(
+          .NUM_PORTS  (NP),
+          .PLANE_INDEX(PLANE_INDEX)
+      ) u_osch (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .slot_phase(slot_phase),
+          .s_request (column_request[j*NP+:NP]),
+          .s_data    (column_data[j*NP*`LPPS_BEAT_W+:NP*`LPPS_BEAT_W]),
+          .s_hdr     (column_hdr[j*NP*`LPPS_HDR_W+:NP*`LPPS_HDR_W]),
+          .m_take    (column_take[j*NP+:NP]),
+          .m_done    (column_done[j*NP+:NP]),
+          .m_credit  (column_credit[j*NP+:NP]),
+          .m_valid   (m_valid[j]),
+          .m_sop     (m_sop[j]),
+          .m_data    (m_data[j*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
+          .m_hdr     (m_hdr[j*`LPPS_HDR_W+:`LPPS_HDR_W]),
+          .m_idle    (output_idle[j])
+      );
+    end
+  endgenerate
+
+  assign m_empty = !(|xpoint_held) && (&output_idle);
 
 endmodule

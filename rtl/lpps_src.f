@@ -10,6 +10,8 @@ rtl/lpps_ing.v
 rtl/lpps_ibuf.v
 rtl/lpps_disp.v
 rtl/lpps_isch.v
+rtl/lpps_xpoint.v
+rtl/lpps_osch.v
 rtl/lpps_plane.v
 rtl/lpps_ecred.v
 rtl/lpps_reasm.v

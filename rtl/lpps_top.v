@@ -488,6 +488,7 @@ module lpps_top #(
       .NUM_PORTS  (NP),
       .NUM_PLANES (NK),
       .NUM_CLASSES(NC),
+      .IBUF_CELLS (IBUF_CELLS),
       .EBUF_CELLS (EBUF_CELLS),
       .LMAX       (LMAX)
   ) u_csr (

@@ -48,10 +48,18 @@ module lpps_plane_chk #(
     return int'(xpoint_cells[2*pair+:2]);
   endfunction
 
-  function automatic int header_dest(int port);
+  function automatic int header_dest(logic [NP*`LPPS_HDR_W-1:0] headers, int port);
     hdr_t hdr;
-    hdr = s_hdr[port*`LPPS_HDR_W+:`LPPS_HDR_W];
+    hdr = headers[port*`LPPS_HDR_W+:`LPPS_HDR_W];
     return int'(hdr[`LPPS_HDR_DEST]);
+  endfunction
+
+  function automatic logic [NP-1:0] column_credit(logic [PAIRS-1:0] credit, int target);
+    logic [NP-1:0] column;
+    for (int source = 0; source < NP; source++) begin
+      column[source] = credit[source*NP+target];
+    end
+    return column;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -79,7 +87,7 @@ module lpps_plane_chk #(
         if (s_valid[port]) begin
           automatic int target = input_target[port];
           if (s_sop[port]) begin
-            target = header_dest(port);
+            target = header_dest(s_hdr, port);
             input_target[port] <= target;
             input_left[port] <= 3;
             if (target < NP) begin
@@ -100,7 +108,7 @@ module lpps_plane_chk #(
         for (int target = 0; target < NP; target++) begin
           automatic int pair = source * NP + target;
           automatic int delta = 0;
-          if (s_valid[source] && s_sop[source] && header_dest(source) == target) begin
+          if (s_valid[source] && s_sop[source] && header_dest(s_hdr, source) == target) begin
             delta++;
           end
           if (m_credit[pair]) begin
@@ -160,7 +168,7 @@ module lpps_plane_chk #(
     for (int pair = 0; pair < PAIRS; pair++) begin
       automatic int source = pair / NP;
       automatic int target = pair % NP;
-      automatic logic arrive = s_valid[source] && s_sop[source] && header_dest(source) == target;
+      automatic logic arrive = s_valid[source] && s_sop[source] && header_dest(s_hdr, source) == target;
       occupancy_ok[pair] = pair_cells(pair) <= 2;
       write_ok[pair] = !arrive || pair_cells(pair) < 2;
       conservation_ok[pair] = outstanding[pair] <= 2 &&
@@ -205,8 +213,8 @@ module lpps_plane_chk #(
 
     a_input_dest :
     assert property (@(posedge clk) disable iff (!rst_n)
-        s_valid[port] && s_sop[port] |-> header_dest(port) < NP)
-    else $error("lpps_plane: input %0d cell for output %0d", port, header_dest(port));
+        s_valid[port] && s_sop[port] |-> header_dest(s_hdr, port) < NP)
+    else $error("lpps_plane: input %0d cell for output %0d", port, header_dest(s_hdr, port));
 
     a_input_group :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -235,22 +243,14 @@ module lpps_plane_chk #(
 
     a_credit_with_cell :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0(column_credit(port)))
+        $onehot0(column_credit(m_credit, port)))
     else $error("lpps_plane: output %0d returned two credits at once", port);
 
     a_credit_at_sop :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (column_credit(port) != '0) == (m_valid[port] && m_sop[port]))
+        (column_credit(m_credit, port) != '0) == (m_valid[port] && m_sop[port]))
     else $error("lpps_plane: output %0d credit not beside beat 0", port);
   end
-
-  function automatic logic [NP-1:0] column_credit(int target);
-    logic [NP-1:0] credit;
-    for (int source = 0; source < NP; source++) begin
-      credit[source] = m_credit[source*NP+target];
-    end
-    return credit;
-  endfunction
 
 endmodule
 

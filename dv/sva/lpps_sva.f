@@ -6,3 +6,5 @@ dv/sva/lpps_ecred_chk.sv
 dv/sva/lpps_isch_chk.sv
 dv/sva/lpps_ing_chk.sv
 dv/sva/lpps_disp_chk.sv
+dv/sva/lpps_plane_chk.sv
+dv/sva/lpps_csr_chk.sv

@@ -1,0 +1,199 @@
+// Checker for lpps_csr
+`include "lpps_defs.vh"
+
+module lpps_csr_chk #(
+    parameter int NUM_PORTS   = 16,
+    parameter int NUM_PLANES  = 4,
+    parameter int NUM_CLASSES = 4
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  s_apb_psel,
+    input logic                                  s_apb_penable,
+    input logic                                  s_apb_pwrite,
+    input logic [                          11:0] s_apb_paddr,
+    input logic [                          31:0] s_apb_pwdata,
+    input logic [                          31:0] s_apb_prdata,
+    input logic                                  s_apb_pready,
+    input logic                                  s_apb_pslverr,
+    input logic [                NUM_PLANES-1:0] cfg_plane_enable,
+    input logic [  NUM_CLASSES*`LPPS_CNT_W-1:0]  cfg_pool_size,
+    input logic [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_isch_weight,
+    input logic [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_reseq_weight,
+    input logic [               NUM_CLASSES-1:0] cfg_lossless,
+    input logic [ NUM_CLASSES*`LPPS_ALPHA_W-1:0] cfg_alpha,
+    input logic [  NUM_CLASSES*`LPPS_CNT_W-1:0]  cfg_headroom,
+    input logic [                 NUM_PORTS-1:0] s_drop_valid,
+    input logic [   NUM_PORTS*`LPPS_CLASS_W-1:0] s_drop_class,
+    input logic [                 NUM_PORTS-1:0] s_malformed_valid,
+    input logic [                 NUM_PORTS-1:0] s_lenerr_valid,
+    input logic                                  irq,
+    input logic [                           5:0] int_status_reg,
+    input logic [                           5:0] int_enable_reg,
+    input logic [   NUM_PORTS*NUM_CLASSES*32-1:0] drop_count,
+    input logic [              NUM_PORTS*32-1:0] malformed_count,
+    input logic [              NUM_PORTS*32-1:0] lenerr_count
+);
+
+  localparam int NP = NUM_PORTS;
+  localparam int NC = NUM_CLASSES;
+  localparam int COUNTERS = NP * NC + 2 * NP;
+
+  logic access;
+  logic good_write;
+  logic [COUNTERS-1:0] cleared;
+  logic [COUNTERS*32-1:0] counters;
+  logic [COUNTERS-1:0] counter_event;
+
+  assign access = s_apb_psel && s_apb_penable;
+  assign good_write = access && s_apb_pwrite && !s_apb_pslverr;
+  assign counters = {lenerr_count, malformed_count, drop_count};
+
+  // Counter written by the access of this cycle, from the address alone
+  always_comb begin
+    cleared = '0;
+    if (good_write && s_apb_paddr[1:0] == 2'b00) begin
+      if (s_apb_paddr[11:8] == 4'h1 && int'(s_apb_paddr[7:4]) < NP) begin
+        cleared[int'(s_apb_paddr[7:4])*NC+int'(s_apb_paddr[3:2])] = 1'b1;
+      end
+      if (s_apb_paddr[11:6] == 6'h08 && int'(s_apb_paddr[5:2]) < NP) begin
+        cleared[NP*NC+int'(s_apb_paddr[5:2])] = 1'b1;
+      end
+      if (s_apb_paddr[11:6] == 6'h09 && int'(s_apb_paddr[5:2]) < NP) begin
+        cleared[NP*NC+NP+int'(s_apb_paddr[5:2])] = 1'b1;
+      end
+    end
+    for (int port = 0; port < NP; port++) begin
+      for (int class_index = 0; class_index < NC; class_index++) begin
+        counter_event[port*NC+class_index] = s_drop_valid[port] &&
+            int'(s_drop_class[port*`LPPS_CLASS_W+:`LPPS_CLASS_W]) == class_index;
+      end
+      counter_event[NP*NC+port] = s_malformed_valid[port];
+      counter_event[NP*NC+NP+port] = s_lenerr_valid[port];
+    end
+  end
+
+  // Each counter moves by one event, saturates, and falls only when cleared
+  logic [COUNTERS-1:0] counter_ok;
+  logic [COUNTERS*32-1:0] counters_before;
+  logic [COUNTERS-1:0] cleared_before;
+  logic [COUNTERS-1:0] event_before;
+  logic armed;
+
+  always_ff @(posedge clk) begin
+    counters_before <= counters;
+    cleared_before <= cleared;
+    event_before <= counter_event;
+    armed <= rst_n;
+  end
+
+  always_comb begin
+    for (int index = 0; index < COUNTERS; index++) begin
+      automatic logic [31:0] previous = counters_before[index*32+:32];
+      automatic logic [31:0] current = counters[index*32+:32];
+      automatic logic [31:0] expected;
+      if (cleared_before[index]) begin
+        expected = {31'd0, event_before[index]};
+      end else if (event_before[index] && previous != '1) begin
+        expected = previous + 1;
+      end else begin
+        expected = previous;
+      end
+      counter_ok[index] = (current == expected);
+    end
+  end
+
+  a_counters :
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> &counter_ok)
+  else $error("lpps_csr: counter update wrong (%b)", ~counter_ok);
+
+  // APB response
+  a_pready :
+  assert property (@(posedge clk) s_apb_pready === 1'b1)
+  else $error("lpps_csr: pready low");
+
+  a_reset_response :
+  assert property (@(posedge clk) !rst_n |-> s_apb_prdata == '0 && !s_apb_pslverr)
+  else $error("lpps_csr: response during reset");
+
+  a_idle_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !access |-> s_apb_prdata == '0 && !s_apb_pslverr)
+  else $error("lpps_csr: response outside an access phase");
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({s_apb_prdata, s_apb_pslverr, irq, cfg_plane_enable, cfg_pool_size,
+                   cfg_isch_weight, cfg_reseq_weight, cfg_lossless, cfg_alpha, cfg_headroom}))
+  else $error("lpps_csr: output is X");
+
+  // APB protocol of the host
+  a_enable_with_select :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel)
+  else $error("lpps_csr: penable without psel");
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable)
+  else $error("lpps_csr: setup phase not followed by an access phase");
+
+  a_stable_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable |=> $stable(s_apb_paddr) && $stable(s_apb_pwrite) &&
+      (!s_apb_pwrite || $stable(s_apb_pwdata)))
+  else $error("lpps_csr: address or data changed in the access phase");
+
+  // Interrupt
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq == |(int_status_reg & int_enable_reg))
+  else $error("lpps_csr: irq %b with status %b enable %b", irq, int_status_reg, int_enable_reg);
+
+  a_status_cleared_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && (($past(int_status_reg) & ~int_status_reg) != '0) |->
+      $past(good_write && s_apb_paddr == 12'h060))
+  else $error("lpps_csr: interrupt status fell without a clearing write");
+
+  // Configuration moves only on a write that was accepted
+  a_config_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && !$stable({cfg_plane_enable, cfg_pool_size, cfg_isch_weight, cfg_reseq_weight,
+                         cfg_lossless, cfg_alpha, cfg_headroom}) |-> $past(good_write))
+  else $error("lpps_csr: configuration changed without a write");
+
+endmodule
+
+bind lpps_csr lpps_csr_chk #(
+    .NUM_PORTS  (NUM_PORTS),
+    .NUM_PLANES (NUM_PLANES),
+    .NUM_CLASSES(NUM_CLASSES)
+) u_csr_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pwrite     (s_apb_pwrite),
+    .s_apb_paddr      (s_apb_paddr),
+    .s_apb_pwdata     (s_apb_pwdata),
+    .s_apb_prdata     (s_apb_prdata),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .cfg_plane_enable (cfg_plane_enable),
+    .cfg_pool_size    (cfg_pool_size),
+    .cfg_isch_weight  (cfg_isch_weight),
+    .cfg_reseq_weight (cfg_reseq_weight),
+    .cfg_lossless     (cfg_lossless),
+    .cfg_alpha        (cfg_alpha),
+    .cfg_headroom     (cfg_headroom),
+    .s_drop_valid     (s_drop_valid),
+    .s_drop_class     (s_drop_class),
+    .s_malformed_valid(s_malformed_valid),
+    .s_lenerr_valid   (s_lenerr_valid),
+    .irq              (irq),
+    .int_status_reg   (int_status_reg),
+    .int_enable_reg   (int_enable_reg),
+    .drop_count       (drop_count),
+    .malformed_count  (malformed_count),
+    .lenerr_count     (lenerr_count)
+);

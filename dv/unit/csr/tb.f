@@ -1,0 +1,3 @@
+dv/sva/lpps_csr_chk.sv
+dv/unit/csr/lpps_csr_tb_pkg.sv
+dv/unit/csr/lpps_csr_tb.sv

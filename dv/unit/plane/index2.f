@@ -1,0 +1,1 @@
++define+LPPS_TB_PLANE_INDEX=2

@@ -1,0 +1,463 @@
+// Plane testbench
+`include "lpps_defs.vh"
+
+`ifndef LPPS_TB_PLANE_INDEX
+`define LPPS_TB_PLANE_INDEX 0
+`endif
+
+module lpps_plane_tb;
+
+  import lpps_plane_tb_pkg::*;
+
+  localparam int NP = `LPPS_NUM_PORTS;
+  localparam int PLANE_INDEX = `LPPS_TB_PLANE_INDEX;
+  localparam int CREDITS = 2;
+  localparam int DECIDE_PHASE = PLANE_INDEX % 4;
+  localparam int ENTER_PHASE = (PLANE_INDEX + 3) % 4;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic [     `LPPS_PHASE_W-1:0] slot_phase;
+  logic [                NP-1:0] s_valid;
+  logic [                NP-1:0] s_sop;
+  logic [   NP*`LPPS_BEAT_W-1:0] s_data;
+  logic [    NP*`LPPS_HDR_W-1:0] s_hdr;
+  logic [             NP*NP-1:0] m_credit;
+  logic [                NP-1:0] m_valid;
+  logic [                NP-1:0] m_sop;
+  logic [   NP*`LPPS_BEAT_W-1:0] m_data;
+  logic [    NP*`LPPS_HDR_W-1:0] m_hdr;
+  logic                          m_empty;
+
+  always #5 clk = !clk;
+
+  lpps_slot_phase u_slot_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_phase(slot_phase)
+  );
+
+  lpps_plane #(
+      .NUM_PORTS  (NP),
+      .PLANE_INDEX(PLANE_INDEX)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_phase(slot_phase),
+      .s_valid   (s_valid),
+      .s_sop     (s_sop),
+      .s_data    (s_data),
+      .s_hdr     (s_hdr),
+      .m_credit  (m_credit),
+      .m_valid   (m_valid),
+      .m_sop     (m_sop),
+      .m_data    (m_data),
+      .m_hdr     (m_hdr),
+      .m_empty   (m_empty)
+  );
+
+  // Test state
+  string       test_name;
+  int          cycle;
+  int          errors;
+  int          next_id;
+  plane_model  model;
+
+  // Input side: VOQs, crosspoint credits and the cell on each plane input
+  plane_cell   voq            [NP][NP][$];
+  int          credits        [NP][NP];
+  int          in_flight      [NP][NP];
+  int          outstanding    [NP][NP];
+  int          isch_pointer   [NP];
+  plane_cell   launch         [NP];
+  plane_cell   driving        [NP];
+  int          driving_beat   [NP];
+
+  // Delivery record
+  int          generated      [NP][NP];
+  int          delivered      [NP][NP];
+  int          lost           [NP][NP];
+  int          sop_cycles     [NP][$];
+  int          sop_sources    [NP][$];
+
+  // Traffic settings
+  real         load           [NP];
+  int          dest_weight    [NP][NP];
+  int          cells_left     [NP];
+
+  task automatic fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic plane_cell new_cell(int source, int target);
+    plane_cell item = new(source, target, next_id);
+    next_id++;
+    if (!item.randomize()) begin
+      $fatal(1, "cell randomize failed");
+    end
+    generated[source][target]++;
+    return item;
+  endfunction
+
+  function automatic int pick_dest(int source);
+    int total = 0;
+    int draw;
+    for (int target = 0; target < NP; target++) total += dest_weight[source][target];
+    draw = $urandom_range(total - 1);
+    for (int target = 0; target < NP; target++) begin
+      if (draw < dest_weight[source][target]) return target;
+      draw -= dest_weight[source][target];
+    end
+    return NP - 1;
+  endfunction
+
+  // Input scheduler of one input: round robin over the outputs that have a
+  // cell and a credit, once per slot in the decision phase
+  function automatic void isch_decide(int source);
+    for (int offset = 0; offset < NP; offset++) begin
+      int target = (isch_pointer[source] + offset) % NP;
+      if (voq[source][target].size() > 0 && credits[source][target] > 0) begin
+        launch[source] = voq[source][target].pop_front();
+        credits[source][target]--;
+        in_flight[source][target]++;
+        isch_pointer[source] = (target + 1) % NP;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void clear_inputs();
+    s_valid = '0;
+    s_sop   = '0;
+    s_data  = '0;
+    s_hdr   = '0;
+  endfunction
+
+  // Cells inside the plane are lost on reset, the VOQs stay. A cell still
+  // being driven is already counted by the model.
+  function automatic void drop_plane_state();
+    for (int source = 0; source < NP; source++) begin
+      if (launch[source] != null) lost[source][launch[source].target]++;
+      launch[source]  = null;
+      driving[source] = null;
+      for (int target = 0; target < NP; target++) begin
+        lost[source][target] += model.cells(source, target);
+        credits[source][target] = CREDITS;
+        in_flight[source][target] = 0;
+        outstanding[source][target] = 0;
+      end
+    end
+    for (int target = 0; target < NP; target++) begin
+      int beat_index;
+      plane_cell item = model.expected(target, beat_index);
+      if (item != null) lost[item.source][target]++;
+    end
+    model.reset();
+  endfunction
+
+  // Outputs of this cycle against the model
+  task automatic check_outputs();
+    logic [NP*NP-1:0] credit_expected = '0;
+    plane_cell finished[$];
+
+    for (int source = 0; source < NP; source++) begin
+      for (int target = 0; target < NP; target++) begin
+        int seen = int'(dut.xpoint_cells[2*(source*NP+target)+:2]);
+        if (seen != model.cells(source, target)) begin
+          fail($sformatf("crosspoint (%0d, %0d) holds %0d cells, model %0d", source, target,
+                         seen, model.cells(source, target)));
+        end
+      end
+    end
+
+    if (m_empty !== model.empty()) begin
+      fail($sformatf("m_empty %b, model %b", m_empty, model.empty()));
+    end
+
+    for (int target = 0; target < NP; target++) begin
+      int beat_index;
+      plane_cell item = model.expected(target, beat_index);
+      if (item == null) begin
+        if (m_valid[target] !== 1'b0) fail($sformatf("output %0d valid while idle", target));
+      end else begin
+        if (m_valid[target] !== 1'b1 || m_sop[target] !== (beat_index == 0)) begin
+          fail($sformatf("output %0d valid %b sop %b, expected beat %0d of cell %0d", target,
+                         m_valid[target], m_sop[target], beat_index, item.id));
+        end
+        if (m_data[target*`LPPS_BEAT_W+:`LPPS_BEAT_W] !== item.beat(beat_index)) begin
+          fail($sformatf("output %0d beat %0d of cell %0d (input %0d) data mismatch", target,
+                         beat_index, item.id, item.source));
+        end
+        if (beat_index == 0) begin
+          if (m_hdr[target*`LPPS_HDR_W+:`LPPS_HDR_W] !== item.header()) begin
+            fail($sformatf("output %0d header %h, expected %h", target,
+                           m_hdr[target*`LPPS_HDR_W+:`LPPS_HDR_W], item.header()));
+          end
+          credit_expected[item.source*NP+target] = 1'b1;
+          sop_cycles[target].push_back(cycle);
+          sop_sources[target].push_back(item.source);
+        end
+      end
+    end
+
+    if (m_credit !== credit_expected) begin
+      fail($sformatf("m_credit %h, expected %h", m_credit, credit_expected));
+    end
+
+    model.advance(finished);
+    foreach (finished[index]) begin
+      delivered[finished[index].source][finished[index].target]++;
+    end
+  endtask
+
+  // Credits held + cells on their way + cells in the crosspoint = 2
+  task automatic check_credits();
+    for (int source = 0; source < NP; source++) begin
+      for (int target = 0; target < NP; target++) begin
+        int total = credits[source][target] + in_flight[source][target] +
+            outstanding[source][target];
+        if (total != CREDITS || outstanding[source][target] < 0) begin
+          fail($sformatf("credits of (%0d, %0d): %0d held, %0d in flight, %0d in crosspoint",
+                         source, target, credits[source][target], in_flight[source][target],
+                         outstanding[source][target]));
+        end
+      end
+    end
+  endtask
+
+  task automatic take_credits();
+    for (int source = 0; source < NP; source++) begin
+      for (int target = 0; target < NP; target++) begin
+        if (m_credit[source*NP+target]) begin
+          credits[source][target]++;
+          outstanding[source][target]--;
+        end
+      end
+    end
+  endtask
+
+  // Next cycle's plane inputs
+  task automatic drive_inputs();
+    clear_inputs();
+    for (int source = 0; source < NP; source++) begin
+      if (driving[source] == null && launch[source] != null && slot_phase == ENTER_PHASE) begin
+        driving[source] = launch[source];
+        driving_beat[source] = 0;
+        launch[source] = null;
+        in_flight[source][driving[source].target]--;
+        outstanding[source][driving[source].target]++;
+        model.arrive(driving[source]);
+      end
+      if (driving[source] != null) begin
+        s_valid[source] = 1'b1;
+        s_sop[source] = (driving_beat[source] == 0);
+        s_data[source*`LPPS_BEAT_W+:`LPPS_BEAT_W] = driving[source].beat(driving_beat[source]);
+        if (driving_beat[source] == 0) begin
+          s_hdr[source*`LPPS_HDR_W+:`LPPS_HDR_W] = driving[source].header();
+        end
+        driving_beat[source]++;
+        if (driving_beat[source] == `LPPS_BEATS_PER_CELL) driving[source] = null;
+      end
+    end
+  endtask
+
+  // New cells, one chance per input per slot
+  task automatic generate_traffic();
+    for (int source = 0; source < NP; source++) begin
+      if (cells_left[source] > 0 && $urandom_range(999) < int'(load[source] * 1000.0)) begin
+        int target = pick_dest(source);
+        voq[source][target].push_back(new_cell(source, target));
+        cells_left[source]--;
+      end
+    end
+  endtask
+
+  function automatic bit traffic_done();
+    for (int source = 0; source < NP; source++) begin
+      if (cells_left[source] > 0 || launch[source] != null || driving[source] != null) return 0;
+      for (int target = 0; target < NP; target++) begin
+        if (voq[source][target].size() > 0) return 0;
+      end
+    end
+    return model.empty();
+  endfunction
+
+  // One clock of the environment, run at the falling edge
+  task automatic step(bit make_traffic);
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+    if (!rst_n) begin
+      clear_inputs();
+      return;
+    end
+    check_outputs();
+    if (slot_phase == DECIDE_PHASE) begin
+      model.decide();
+      if (make_traffic) generate_traffic();
+      for (int source = 0; source < NP; source++) begin
+        if (launch[source] == null) isch_decide(source);
+      end
+    end
+    take_credits();
+    check_credits();
+    drive_inputs();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n = 1'b0;
+    clear_inputs();
+    drop_plane_state();
+    repeat (cycles) step(0);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run_until_done(bit make_traffic);
+    while (!traffic_done()) step(make_traffic);
+    repeat (8) step(0);
+  endtask
+
+  // Test setups
+  task automatic setup_uniform(real offered, int cells_per_input);
+    for (int source = 0; source < NP; source++) begin
+      load[source] = offered;
+      cells_left[source] = cells_per_input;
+      for (int target = 0; target < NP; target++) dest_weight[source][target] = 1;
+    end
+  endtask
+
+  task automatic setup_random(int cells_per_input);
+    int preferred;
+    for (int source = 0; source < NP; source++) begin
+      load[source] = real'($urandom_range(20, 100)) / 100.0;
+      cells_left[source] = cells_per_input;
+      for (int target = 0; target < NP; target++) begin
+        dest_weight[source][target] = $urandom_range(0, 8);
+      end
+      preferred = $urandom_range(NP - 1);
+      dest_weight[source][preferred] += 1;
+    end
+  endtask
+
+  task automatic fill_voq(int source, int target, int count);
+    repeat (count) voq[source][target].push_back(new_cell(source, target));
+  endtask
+
+  // One cell per slot leaves every output that has a cell waiting
+  task automatic check_no_gap(int target, int first, int last);
+    for (int index = first + 1; index <= last && index < sop_cycles[target].size(); index++) begin
+      if (sop_cycles[target][index] - sop_cycles[target][index-1] != 4) begin
+        fail($sformatf("output %0d idle between cells %0d and %0d (cycles %0d and %0d)", target,
+                       index - 1, index, sop_cycles[target][index-1], sop_cycles[target][index]));
+      end
+    end
+  endtask
+
+  task automatic test_pair();
+    int source = $urandom_range(NP - 1);
+    int target = $urandom_range(NP - 1);
+    int count = 200;
+    $display("pair: input %0d to output %0d, %0d cells", source, target, count);
+    fill_voq(source, target, count);
+    run_until_done(0);
+    if (sop_cycles[target].size() != count) fail("pair: cells missing");
+    check_no_gap(target, 0, count - 1);
+  endtask
+
+  task automatic test_column();
+    int target = $urandom_range(NP - 1);
+    int count = 40;
+    $display("column: every input to output %0d, %0d cells each", target, count);
+    for (int source = 0; source < NP; source++) fill_voq(source, target, count);
+    run_until_done(0);
+    check_no_gap(target, 0, NP * count - 1);
+    for (int index = 1; index < sop_sources[target].size(); index++) begin
+      if (sop_sources[target][index] != (sop_sources[target][index-1] + 1) % NP) begin
+        fail($sformatf("column: input %0d served after input %0d", sop_sources[target][index],
+                       sop_sources[target][index-1]));
+      end
+    end
+  endtask
+
+  task automatic test_random();
+    setup_random(NP > 4 ? 150 : 400);
+    run_until_done(1);
+  endtask
+
+  task automatic test_full_load();
+    setup_uniform(1.0, NP > 4 ? 150 : 400);
+    run_until_done(1);
+  endtask
+
+  task automatic test_reset();
+    setup_uniform(0.9, NP > 4 ? 120 : 300);
+    repeat ($urandom_range(300, 600)) step(1);
+    apply_reset($urandom_range(2, 5));
+    if (m_empty !== 1'b1) fail("plane not empty after reset");
+    if (m_valid !== '0 || m_credit !== '0) fail("outputs active after reset");
+    repeat ($urandom_range(100, 300)) step(1);
+    apply_reset(2);
+    run_until_done(1);
+  endtask
+
+  // Final accounting: every cell delivered exactly once
+  task automatic check_delivery();
+    for (int source = 0; source < NP; source++) begin
+      for (int target = 0; target < NP; target++) begin
+        if (delivered[source][target] + lost[source][target] != generated[source][target]) begin
+          fail($sformatf("(%0d, %0d): %0d generated, %0d delivered, %0d lost at reset", source,
+                         target, generated[source][target], delivered[source][target],
+                         lost[source][target]));
+        end
+        if (credits[source][target] != CREDITS) begin
+          fail($sformatf("(%0d, %0d): %0d credits at the end", source, target,
+                         credits[source][target]));
+        end
+      end
+    end
+    if (m_empty !== 1'b1) fail("plane not empty at the end");
+  endtask
+
+  initial begin
+    int total;
+    model = new(NP);
+    for (int source = 0; source < NP; source++) begin
+      for (int target = 0; target < NP; target++) begin
+        credits[source][target] = CREDITS;
+      end
+    end
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    $display("lpps_plane_tb: test %s, %0d ports, plane %0d", test_name, NP, PLANE_INDEX);
+
+    clear_inputs();
+    rst_n = 1'b0;
+    repeat (3) step(0);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "pair": test_pair();
+      "column": test_column();
+      "random": test_random();
+      "full_load": test_full_load();
+      "reset": test_reset();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    check_delivery();
+    total = 0;
+    foreach (delivered[source, target]) total += delivered[source][target];
+    $display("%0d cells delivered in %0d cycles", total, cycle);
+    if (errors == 0 && total > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
