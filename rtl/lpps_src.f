@@ -14,7 +14,12 @@ rtl/lpps_xpoint.v
 rtl/lpps_osch.v
 rtl/lpps_plane.v
 rtl/lpps_ecred.v
+rtl/lpps_reasm_table.v
+rtl/lpps_reasm_free.v
 rtl/lpps_reasm.v
+rtl/lpps_reseq_lists.v
+rtl/lpps_reseq_sched.v
+rtl/lpps_reseq_out.v
 rtl/lpps_reseq.v
 rtl/lpps_csr.v
 rtl/lpps_top.v

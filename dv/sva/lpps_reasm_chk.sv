@@ -1,0 +1,168 @@
+// Checker for lpps_reasm
+`include "lpps_defs.vh"
+
+module lpps_reasm_chk #(
+    parameter int NUM_PLANES = 4,
+    parameter int EBUF_CELLS = 2048,
+    parameter int EBUF_AW    = $clog2(EBUF_CELLS),
+    parameter int PORT_INDEX = 0
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [         `LPPS_PHASE_W-1:0] slot_phase,
+    input logic [            NUM_PLANES-1:0] s_valid,
+    input logic [            NUM_PLANES-1:0] s_sop,
+    input logic [NUM_PLANES*`LPPS_HDR_W-1:0] s_hdr,
+    input logic [            NUM_PLANES-1:0] gear_complete,
+    input logic                              write_valid,
+    input logic [         `LPPS_PLANE_W-1:0] write_plane,
+    input logic                              write_bank,
+    input logic [               EBUF_AW-1:0] write_addr,
+    input logic [                       1:0] free_valid,
+    input logic [             2*EBUF_AW-1:0] free_count,
+    input logic                              s_rd_valid,
+    input logic                              s_rd_ready,
+    input logic [               EBUF_AW-1:0] s_rd_addr,
+    input logic                              m_rd_data_valid,
+    input logic                              m_done_valid,
+    input logic [               EBUF_AW-1:0] m_done_head,
+    input logic [           `LPPS_LEN_W-1:0] m_done_len
+);
+
+  logic read_take;
+
+  assign read_take = s_rd_valid && s_rd_ready;
+
+  // Plane ports
+  for (genvar p = 0; p < NUM_PLANES; p++) begin : g_plane
+    logic [`LPPS_HDR_W-1:0] hdr;
+
+    assign hdr = s_hdr[p*`LPPS_HDR_W+:`LPPS_HDR_W];
+
+    a_sop_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_valid[p] && s_sop[p] |-> slot_phase == `LPPS_PHASE_W'(p + 1))
+    else $error("lpps_reasm: plane %0d cell started in phase %0d", p, slot_phase);
+
+    a_four_beats :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_valid[p] && s_sop[p] |=> (s_valid[p] && !s_sop[p]) [* 3])
+    else $error("lpps_reasm: plane %0d cell is not four consecutive beats", p);
+
+    a_header_known :
+    assert property (@(posedge clk) disable iff (!rst_n) s_valid[p] && s_sop[p] |-> !$isunknown(
+        hdr
+    ))
+    else $error("lpps_reasm: plane %0d header has X bits", p);
+
+    a_dest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_valid[p] && s_sop[p] |-> 32'(hdr[`LPPS_HDR_DEST]) == PORT_INDEX)
+    else $error("lpps_reasm: plane %0d cell for output %0d", p, hdr[`LPPS_HDR_DEST]);
+  end
+
+  // One write per cycle, in its plane's phase
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (gear_complete & ~(NUM_PLANES'(1) << write_plane)) == '0)
+  else $error("lpps_reasm: cell completed outside its write phase (%b)", gear_complete);
+
+  a_free_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> free_valid != 2'b00)
+  else $error("lpps_reasm: no free cell for an arriving cell");
+
+  a_write_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> free_valid[write_bank])
+  else $error("lpps_reasm: write steered to bank %0d with no free cell", write_bank);
+
+  // Reads
+  a_yield_only_for_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rd_valid && !s_rd_ready |-> write_valid && (write_bank == s_rd_addr[EBUF_AW-1]))
+  else $error("lpps_reasm: read refused with no write on its bank");
+
+  a_bank_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_take && write_valid |-> write_bank != s_rd_addr[EBUF_AW-1])
+  else $error("lpps_reasm: read and write on bank %0d in one cycle", write_bank);
+
+  a_read_known :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid |-> !$isunknown(s_rd_addr))
+  else $error("lpps_reasm: read address has X bits");
+
+  a_data_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_data_valid == $past(read_take, 2))
+  else $error("lpps_reasm: read data not two cycles after the read");
+
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_done_valid |-> !$isunknown(
+      {m_done_head, m_done_len}
+  ) && (m_done_len != '0))
+  else $error("lpps_reasm: done strobe with unknown or zero fields");
+
+  // Cell ownership: every cell is free or holds exactly one stored cell
+  bit allocated[EBUF_CELLS];
+  int in_use;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (allocated[i]) allocated[i] <= 1'b0;
+      in_use <= 0;
+    end else begin
+      if (read_take) begin
+        a_read_allocated :
+        assert (allocated[s_rd_addr])
+        else $error("lpps_reasm: read of free cell %0d", s_rd_addr);
+      end
+      if (write_valid) begin
+        a_write_free :
+        assert (!allocated[write_addr])
+        else $error("lpps_reasm: cell %0d allocated twice", write_addr);
+      end
+      if (read_take) allocated[s_rd_addr] <= 1'b0;
+      if (write_valid) allocated[write_addr] <= 1'b1;
+      in_use <= in_use + int'(write_valid) - int'(read_take);
+    end
+  end
+
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(free_count[0+:EBUF_AW]) + 32'(free_count[EBUF_AW+:EBUF_AW]) + in_use == EBUF_CELLS)
+  else
+    $error(
+        "lpps_reasm: free %0d + %0d and %0d in use do not add up to %0d",
+        free_count[0+:EBUF_AW],
+        free_count[EBUF_AW+:EBUF_AW],
+        in_use,
+        EBUF_CELLS
+    );
+
+endmodule
+
+bind lpps_reasm lpps_reasm_chk #(
+    .NUM_PLANES(NUM_PLANES),
+    .EBUF_CELLS(EBUF_CELLS),
+    .EBUF_AW   (EBUF_AW),
+    .PORT_INDEX(PORT_INDEX)
+) u_reasm_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_phase     (slot_phase),
+    .s_valid        (s_valid),
+    .s_sop          (s_sop),
+    .s_hdr          (s_hdr),
+    .gear_complete  (gear_complete),
+    .write_valid    (write_valid),
+    .write_plane    (write_plane),
+    .write_bank     (write_bank),
+    .write_addr     (write_addr),
+    .free_valid     (free_valid),
+    .free_count     (free_count),
+    .s_rd_valid     (s_rd_valid),
+    .s_rd_ready     (s_rd_ready),
+    .s_rd_addr      (s_rd_addr),
+    .m_rd_data_valid(m_rd_data_valid),
+    .m_done_valid   (m_done_valid),
+    .m_done_head    (m_done_head),
+    .m_done_len     (m_done_len)
+);

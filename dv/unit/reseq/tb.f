@@ -1,0 +1,1 @@
+dv/unit/reseq/tb_lpps_egress.sv

@@ -1,0 +1,773 @@
+// Testbench of the egress pair, fed from four plane streams
+`include "lpps_defs.vh"
+
+// One packet copy as the planes carry it to this output
+class egress_packet;
+  int unsigned         id;
+  int                  src;
+  int                  cls;
+  int                  seq;
+  int                  plane;
+  int                  len;
+  bit          [  5:0] bcnt;
+  bit                  hdr_err         [];
+  bit          [511:0] data            [];
+  bit                  ecc_double;
+  int                  last_beat_cycle;
+  longint              first_out_cycle;
+  bit                  delivered;
+
+  function new(int unsigned id, int src, int cls, int len, int bcnt, int err_rate);
+    this.id    = id;
+    this.src   = src;
+    this.cls   = cls;
+    this.len   = len;
+    this.bcnt  = bcnt[5:0];
+    ecc_double = 1'b0;
+    delivered  = 1'b0;
+    hdr_err    = new[len];
+    data       = new[len];
+    foreach (data[c]) begin
+      for (int word = 0; word < 16; word++) data[c][word*32+:32] = $urandom;
+      hdr_err[c] = ($urandom_range(999) < err_rate);
+    end
+  endfunction
+
+  function bit errored();
+    errored = ecc_double;
+    foreach (hdr_err[c]) errored |= hdr_err[c];
+  endfunction
+endclass
+
+module tb_lpps_egress;
+
+  localparam int NP = `LPPS_NUM_PORTS;
+  localparam int NK = `LPPS_NUM_PLANES;
+  localparam int NC = `LPPS_NUM_CLASSES;
+  localparam int NF = NP * NC;
+  localparam int EBUF = `LPPS_EBUF_CELLS;
+  localparam int LMAX = `LPPS_LMAX;
+  localparam int AW = $clog2(EBUF);
+  localparam int BEAT_W = `LPPS_BEAT_W;
+  localparam int HDR_W = `LPPS_HDR_W;
+  localparam int CELL_W = `LPPS_CELL_W;
+  localparam int CODE_W = `LPPS_CELL_CODE_W;
+  localparam int WEIGHT_W = `LPPS_WEIGHT_W;
+  localparam int PORT_INDEX = 3;
+
+  // Packets picked before XOFF that may still start: two queued for readout
+  // and four single cells in the output FIFO or on their way to it.
+  localparam int XOFF_SLACK = 6;
+
+  // Unloaded cycles from beat 3 of a single-cell packet to its first beat out
+  localparam int LATENCY_LIMIT = 7;
+
+  // Settings
+  string                      test_name;
+  int                         planes_used;
+  int                         packets_per_class;
+  int                         len_max;
+  int                         ready_pct;
+  int                         err_rate;
+  int                         ecc_rate;
+  int                         idle_pct;
+  int                         srcs_used;
+  int                         classes_used;
+  int                         plane_policy_rr;
+  int                         pool_cells;
+  int                         max_cycles;
+  int                         weight            [NC];
+  int                         weight_unit;
+  int                         window;
+  int                         stall_cycles;
+
+  // Clock, reset and cycle count
+  logic                       clk;
+  logic                       rst_n;
+  longint                     cycle;
+  logic   [`LPPS_PHASE_W-1:0] slot_phase;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  lpps_slot_phase u_slot_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_phase(slot_phase)
+  );
+
+  // Plane ports
+  logic                 plane_valid[NK];
+  logic                 plane_sop  [NK];
+  logic [   BEAT_W-1:0] plane_data [NK];
+  logic [    HDR_W-1:0] plane_hdr  [NK];
+  logic [       NK-1:0] s_valid;
+  logic [       NK-1:0] s_sop;
+  logic [NK*BEAT_W-1:0] s_data;
+  logic [ NK*HDR_W-1:0] s_hdr;
+
+  for (genvar p = 0; p < NK; p++) begin : g_plane_bus
+    assign s_valid[p]               = plane_valid[p];
+    assign s_sop[p]                 = plane_sop[p];
+    assign s_data[p*BEAT_W+:BEAT_W] = plane_data[p];
+    assign s_hdr[p*HDR_W+:HDR_W]    = plane_hdr[p];
+  end
+
+  // Between the two units
+  logic                         done_valid;
+  logic [    `LPPS_PLANE_W-1:0] done_plane;
+  logic [     `LPPS_PORT_W-1:0] done_src;
+  logic [    `LPPS_CLASS_W-1:0] done_class;
+  logic [      `LPPS_SEQ_W-1:0] done_seq;
+  logic [               AW-1:0] done_head;
+  logic [      `LPPS_LEN_W-1:0] done_len;
+  logic [     `LPPS_BCNT_W-1:0] done_bcnt;
+  logic                         done_err;
+  logic                         rd_valid;
+  logic                         rd_ready;
+  logic [               AW-1:0] rd_addr;
+  logic [               AW-1:0] rd_next;
+  logic                         rd_data_valid;
+  logic [           CELL_W-1:0] rd_data;
+  logic                         rd_data_err;
+
+  // Egress port
+  logic                         m_axis_tvalid;
+  logic                         m_axis_tready;
+  logic [           CELL_W-1:0] m_axis_tdata;
+  logic [     `LPPS_KEEP_W-1:0] m_axis_tkeep;
+  logic                         m_axis_tlast;
+  logic [`LPPS_TUSER_OUT_W-1:0] m_axis_tuser;
+  logic [               NC-1:0] xoff;
+  logic [      NC*WEIGHT_W-1:0] cfg_weight;
+  logic                         ret_valid;
+  logic [    `LPPS_CLASS_W-1:0] ret_class;
+  logic [    `LPPS_PLANE_W-1:0] ret_plane;
+
+  lpps_reasm #(
+      .NUM_PORTS  (NP),
+      .NUM_PLANES (NK),
+      .NUM_CLASSES(NC),
+      .EBUF_CELLS (EBUF),
+      .PORT_INDEX (PORT_INDEX)
+  ) u_reasm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_phase     (slot_phase),
+      .s_valid        (s_valid),
+      .s_sop          (s_sop),
+      .s_data         (s_data),
+      .s_hdr          (s_hdr),
+      .m_done_valid   (done_valid),
+      .m_done_plane   (done_plane),
+      .m_done_src     (done_src),
+      .m_done_class   (done_class),
+      .m_done_seq     (done_seq),
+      .m_done_head    (done_head),
+      .m_done_len     (done_len),
+      .m_done_bcnt    (done_bcnt),
+      .m_done_err     (done_err),
+      .s_rd_valid     (rd_valid),
+      .s_rd_ready     (rd_ready),
+      .s_rd_addr      (rd_addr),
+      .m_rd_next      (rd_next),
+      .m_rd_data_valid(rd_data_valid),
+      .m_rd_data      (rd_data),
+      .m_rd_data_err  (rd_data_err)
+  );
+
+  lpps_reseq #(
+      .NUM_PORTS  (NP),
+      .NUM_PLANES (NK),
+      .NUM_CLASSES(NC),
+      .EBUF_CELLS (EBUF),
+      .PORT_INDEX (PORT_INDEX)
+  ) u_reseq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_weight     (cfg_weight),
+      .s_done_valid   (done_valid),
+      .s_done_plane   (done_plane),
+      .s_done_src     (done_src),
+      .s_done_class   (done_class),
+      .s_done_seq     (done_seq),
+      .s_done_head    (done_head),
+      .s_done_len     (done_len),
+      .s_done_bcnt    (done_bcnt),
+      .s_done_err     (done_err),
+      .m_rd_valid     (rd_valid),
+      .m_rd_ready     (rd_ready),
+      .m_rd_addr      (rd_addr),
+      .s_rd_next      (rd_next),
+      .s_rd_data_valid(rd_data_valid),
+      .s_rd_data      (rd_data),
+      .s_rd_data_err  (rd_data_err),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .s_xoff         (xoff),
+      .m_ret_valid    (ret_valid),
+      .m_ret_class    (ret_class),
+      .m_ret_plane    (ret_plane)
+  );
+
+  // Model state
+  egress_packet plane_queue        [NK] [NF] [$];
+  int           plane_cell         [NK] [NF];
+  egress_packet expected           [NF] [ $];
+  int           next_seq           [NF];
+  int           next_plane         [NF];
+  int           pool_used          [NC];
+  int           generated          [NC];
+  int           generated_cells    [NC] [NK];
+  int           returned_cells     [NC] [NK];
+  int unsigned  next_id;
+  int           packets_sent;
+  bit           generating;
+  int           errors;
+
+  // Delivery state
+  egress_packet current;
+  int           current_beat;
+  int           delivered;
+  int           window_cells       [NC];
+  bit           measuring;
+  bit           bcnt_seen          [64];
+  int           errored_seen;
+  int           ecc_double_done;
+
+  // XOFF bookkeeping
+  bit           xoff_held          [NC];
+  int           starts_in_xoff     [NC];
+  int           xoff_episodes;
+  int           max_starts_in_xoff;
+  egress_packet caught_packet;
+
+  // Cycle in which the beat now on the port was first offered
+  longint       offer_cycle;
+  bit           offer_waiting;
+
+  int           read_yields;
+
+  // Back-to-back run
+  int           run_length;
+  int           best_run;
+  longint       last_beat_cycle;
+
+  function automatic int flow_of(int src, int cls);
+    return cls * NP + src;
+  endfunction
+
+  function automatic logic [HDR_W-1:0] cell_header(egress_packet pkt, int index);
+    logic [HDR_W-1:0] hdr;
+    hdr                  = '0;
+    hdr[`LPPS_HDR_DEST]  = PORT_INDEX;
+    hdr[`LPPS_HDR_SRC]   = pkt.src;
+    hdr[`LPPS_HDR_CLASS] = pkt.cls;
+    hdr[`LPPS_HDR_SEQ]   = pkt.seq;
+    hdr[`LPPS_HDR_FIRST] = (index == 0);
+    hdr[`LPPS_HDR_LAST]  = (index == pkt.len - 1);
+    hdr[`LPPS_HDR_LEN]   = pkt.len;
+    hdr[`LPPS_HDR_BCNT]  = pkt.bcnt;
+    hdr[`LPPS_HDR_ERR]   = pkt.hdr_err[index];
+    return hdr;
+  endfunction
+
+  function automatic logic [63:0] keep_of(int bcnt);
+    logic [63:0] keep;
+    for (int b = 0; b < 64; b++) keep[b] = (b <= bcnt);
+    return keep;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $error("%s", message);
+  endtask
+
+  // Generation: one process per class, reserving pool space in sequence order
+  task automatic generate_class(int cls);
+    egress_packet pkt;
+    int src;
+    int len;
+    int flow;
+    int plane;
+    while (generating && (generated[cls] < packets_per_class)) begin
+      src = $urandom_range(srcs_used - 1);
+      len = $urandom_range(len_max, 1);
+      pkt = new(next_id, src, cls, len, $urandom_range(63), err_rate);
+      next_id++;
+      while (pool_used[cls] + len > pool_cells) @(negedge clk);
+      pool_used[cls] += len;
+      flow = flow_of(src, cls);
+      if (plane_policy_rr != 0) begin
+        plane            = next_plane[flow];
+        next_plane[flow] = (next_plane[flow] + 1) % planes_used;
+      end else begin
+        plane = $urandom_range(planes_used - 1);
+      end
+      pkt.plane = plane;
+      pkt.seq = next_seq[flow];
+      next_seq[flow] = (next_seq[flow] + 1) % 4096;
+      expected[flow].push_back(pkt);
+      plane_queue[plane][flow].push_back(pkt);
+      generated[cls]++;
+      generated_cells[cls][plane] += len;
+      @(negedge clk);
+    end
+  endtask
+
+  // Memory errors are put into the code word of a cell in its write cycle,
+  // the cycle after its beat 3. The write cycles of the planes never overlap,
+  // so one request at a time is pending.
+  int                        inject_kind;
+  longint                    inject_cycle;
+  egress_packet              inject_pkt;
+  int                        inject_index;
+  logic         [CODE_W-1:0] inject_code;
+
+  initial begin
+    int first_bit;
+    int second_bit;
+    bit forced;
+    inject_kind = 0;
+    forced      = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (forced) begin
+        release u_reasm.write_code;
+        forced = 1'b0;
+      end
+      if ((inject_kind != 0) && (inject_cycle == cycle)) begin
+        first_bit   = $urandom_range(CODE_W - 1);
+        second_bit  = (first_bit + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
+        inject_code = u_reasm.write_code;
+        inject_code[first_bit] ^= 1'b1;
+        if (inject_kind == 2) begin
+          // An uncorrectable cell leaves the egress as it was stored
+          inject_code[second_bit] ^= 1'b1;
+          if (first_bit < CELL_W) inject_pkt.data[inject_index][first_bit] ^= 1'b1;
+          if (second_bit < CELL_W) inject_pkt.data[inject_index][second_bit] ^= 1'b1;
+          inject_pkt.ecc_double = 1'b1;
+        end
+        force u_reasm.write_code = inject_code;
+        forced      = 1'b1;
+        inject_kind = 0;
+      end
+    end
+  end
+
+  // One plane port: a cell in four beats, beat 0 in phase p + 1
+  task automatic drive_plane(int p);
+    egress_packet pkt;
+    int           beat;
+    int           index;
+    int           flow;
+    int           candidates[$];
+    beat = 0;
+    forever begin
+      @(negedge clk);
+      plane_valid[p] = 1'b0;
+      plane_sop[p]   = 1'b0;
+      plane_data[p]  = 'x;
+      plane_hdr[p]   = 'x;
+      if (beat != 0) begin
+        plane_valid[p] = 1'b1;
+        plane_data[p]  = pkt.data[index][beat*BEAT_W+:BEAT_W];
+        if (beat == 3) begin
+          if (index == pkt.len - 1) begin
+            pkt.last_beat_cycle = int'(cycle);
+            packets_sent++;
+          end
+          if ($urandom_range(999) < ecc_rate) begin
+            inject_kind  = $urandom_range(2, 1);
+            inject_cycle = cycle + 1;
+            inject_pkt   = pkt;
+            inject_index = index;
+          end
+        end
+        beat = (beat + 1) % 4;
+      end else if (rst_n && (slot_phase == 2'((p + 1) % 4)) && ($urandom_range(
+              99
+          ) >= idle_pct)) begin
+        candidates.delete();
+        for (int f = 0; f < NF; f++) begin
+          if (plane_queue[p][f].size() != 0) candidates.push_back(f);
+        end
+        if (candidates.size() != 0) begin
+          flow           = candidates[$urandom_range(candidates.size()-1)];
+          pkt            = plane_queue[p][flow][0];
+          index          = plane_cell[p][flow];
+          plane_valid[p] = 1'b1;
+          plane_sop[p]   = 1'b1;
+          plane_data[p]  = pkt.data[index][0+:BEAT_W];
+          plane_hdr[p]   = cell_header(pkt, index);
+          beat           = 1;
+          if (index == pkt.len - 1) begin
+            void'(plane_queue[p][flow].pop_front());
+            plane_cell[p][flow] = 0;
+          end else begin
+            plane_cell[p][flow] = index + 1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Egress port checks
+  task automatic check_beat();
+    int                src;
+    int                cls;
+    int                flow;
+    bit                last;
+    logic [      63:0] keep;
+    logic [CELL_W-1:0] mask;
+    src = int'(m_axis_tuser[`LPPS_TUO_SRC]);
+    cls = int'(m_axis_tuser[`LPPS_TUO_CLASS]);
+    if (current == null) begin
+      flow = flow_of(src, cls);
+      if ((src >= NP) || (expected[flow].size() == 0)) begin
+        fail($sformatf("packet from src %0d class %0d that was not expected", src, cls));
+        return;
+      end
+      current                 = expected[flow].pop_front();
+      current_beat            = 0;
+      current.first_out_cycle = offer_cycle;
+      if (xoff_held[cls]) begin
+        starts_in_xoff[cls]++;
+        if (starts_in_xoff[cls] > max_starts_in_xoff) max_starts_in_xoff = starts_in_xoff[cls];
+        if (starts_in_xoff[cls] > XOFF_SLACK) begin
+          fail($sformatf(
+               "class %0d packet %0d started %0d packets into XOFF",
+               cls,
+               current.id,
+               starts_in_xoff[cls]
+               ));
+        end
+      end
+      if ((last_beat_cycle == cycle - 1) && (current.len == 1)) begin
+        run_length++;
+      end else begin
+        run_length = 1;
+      end
+      if (run_length > best_run) best_run = run_length;
+    end
+    if ((src != current.src) || (cls != current.cls)) begin
+      fail($sformatf(
+           "beat %0d of packet %0d: TUSER src %0d class %0d, expected %0d %0d",
+           current_beat,
+           current.id,
+           src,
+           cls,
+           current.src,
+           current.cls
+           ));
+    end
+    last = (current_beat == current.len - 1);
+    keep = last ? keep_of(current.bcnt) : '1;
+    if (m_axis_tlast !== last) begin
+      fail($sformatf("packet %0d beat %0d: TLAST %b", current.id, current_beat, m_axis_tlast));
+    end
+    if (m_axis_tkeep !== keep) begin
+      fail(
+          $sformatf(
+          "packet %0d beat %0d: TKEEP %h, expected %h", current.id, current_beat, m_axis_tkeep, keep
+          ));
+    end
+    for (int b = 0; b < 64; b++) mask[b*8+:8] = {8{keep[b]}};
+    if (((m_axis_tdata ^ current.data[current_beat]) & mask) != '0) begin
+      fail($sformatf(
+           "packet %0d (src %0d class %0d seq %0d) beat %0d: data mismatch",
+           current.id,
+           current.src,
+           current.cls,
+           current.seq,
+           current_beat
+           ));
+    end
+    if (m_axis_tuser[`LPPS_TUO_ERR] !== (last && current.errored())) begin
+      fail($sformatf(
+           "packet %0d beat %0d: error flag %b, expected %b",
+           current.id,
+           current_beat,
+           m_axis_tuser[`LPPS_TUO_ERR],
+           last && current.errored()
+           ));
+    end
+    if (m_axis_tuser[`LPPS_TUSER_OUT_W-1] !== 1'b0) begin
+      fail($sformatf("packet %0d: reserved TUSER bit set", current.id));
+    end
+    if (measuring) window_cells[cls]++;
+    last_beat_cycle = cycle;
+    current_beat++;
+    if (last) begin
+      bcnt_seen[current.bcnt] = 1'b1;
+      if (current.errored()) errored_seen++;
+      if (current.ecc_double) ecc_double_done++;
+      delivered++;
+      current.delivered = 1'b1;
+      current = null;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_axis_tvalid && !offer_waiting) offer_cycle = cycle;
+      offer_waiting = m_axis_tvalid && !m_axis_tready;
+      if (m_axis_tvalid && m_axis_tready) check_beat();
+      if (rd_valid && !rd_ready) read_yields++;
+      if (ret_valid) begin
+        returned_cells[ret_class][ret_plane]++;
+        pool_used[ret_class]--;
+        if (pool_used[ret_class] < 0)
+          fail($sformatf("class %0d returned more than it used", ret_class));
+      end
+    end
+  end
+
+  // Sink readiness, with long stalls that let the egress buffer fill up
+  initial begin
+    int stalled;
+    m_axis_tready = 1'b0;
+    stalled       = 0;
+    forever begin
+      @(negedge clk);
+      if ((stall_cycles != 0) && (stalled == 0) && ($urandom_range(4 * stall_cycles) == 0)) begin
+        stalled = stall_cycles;
+      end
+      if (stalled != 0) stalled--;
+      m_axis_tready = (stalled == 0) && ($urandom_range(99) < ready_pct);
+    end
+  end
+
+  // XOFF episodes, each raised while a packet of the class is on the port
+  task automatic run_xoff();
+    int cls;
+    int hold;
+    forever begin
+      repeat ($urandom_range(600, 200)) @(negedge clk);
+      if (!generating) return;
+      cls = $urandom_range(classes_used - 1);
+      while ((current == null) || (current.cls != cls) || (current_beat == 0)) begin
+        @(negedge clk);
+        if (!generating) return;
+      end
+      caught_packet       = current;
+      xoff[cls]           = 1'b1;
+      xoff_held[cls]      = 1'b1;
+      starts_in_xoff[cls] = 0;
+      hold                = $urandom_range(900, 400);
+      repeat (hold) @(negedge clk);
+      if (current == caught_packet) begin
+        fail($sformatf("packet %0d in progress at XOFF did not finish", caught_packet.id));
+      end
+      xoff[cls]      = 1'b0;
+      xoff_held[cls] = 1'b0;
+      xoff_episodes++;
+    end
+  endtask
+
+  // Unloaded latency of one single-cell packet
+  task automatic measure_latency();
+    egress_packet pkt;
+    int flow;
+    pkt = new(next_id, 0, 0, 1, 0, 0);
+    next_id++;
+    flow = flow_of(0, 0);
+    pkt.plane = 0;
+    pkt.seq = next_seq[flow];
+    next_seq[flow]++;
+    pool_used[0]++;
+    generated_cells[0][0]++;
+    expected[flow].push_back(pkt);
+    plane_queue[0][flow].push_back(pkt);
+    while (!pkt.delivered) @(negedge clk);
+    $display("unloaded latency: beat 3 in cycle %0d, first beat out in cycle %0d",
+             pkt.last_beat_cycle, pkt.first_out_cycle);
+    if (pkt.first_out_cycle - pkt.last_beat_cycle > LATENCY_LIMIT) begin
+      fail($sformatf(
+           "unloaded latency %0d cycles, limit %0d",
+           pkt.first_out_cycle - pkt.last_beat_cycle,
+           LATENCY_LIMIT
+           ));
+    end
+  endtask
+
+  // Back-to-back: build a backlog with TREADY low, then release it
+  task automatic run_back_to_back();
+    int backlog;
+    backlog   = packets_per_class;
+    ready_pct = 0;
+    while (packets_sent < backlog) @(negedge clk);
+    repeat (20) @(negedge clk);
+    ready_pct = 100;
+    while (delivered < backlog) @(negedge clk);
+    $display("back-to-back: %0d single-cell packets in consecutive cycles", best_run);
+    if (best_run < backlog) begin
+      fail($sformatf("longest back-to-back run %0d packets, expected %0d", best_run, backlog));
+    end
+  endtask
+
+  // DWRR: shares while every class is backlogged behind a slow sink
+  task automatic run_dwrr();
+    int  total;
+    int  weight_sum;
+    real share;
+    real target;
+    repeat (3000) @(negedge clk);
+    measuring = 1'b1;
+    repeat (window) @(negedge clk);
+    measuring = 1'b0;
+    generating = 1'b0;
+    ready_pct = 100;
+    total = 0;
+    weight_sum = 0;
+    for (int c = 0; c < NC; c++) begin
+      total += window_cells[c];
+      weight_sum += weight[c];
+    end
+    for (int c = 0; c < NC; c++) begin
+      share  = real'(window_cells[c]) / real'(total);
+      target = real'(weight[c]) / real'(weight_sum);
+      $display("class %0d: weight %0d, %0d cells, share %.4f, target %.4f", c, weight[c],
+               window_cells[c], share, target);
+      if ((share < target * 0.95) || (share > target * 1.05)) begin
+        fail($sformatf("class %0d share %.4f outside 5%% of %.4f", c, share, target));
+      end
+    end
+  endtask
+
+  // Settings
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("planes=%d", planes_used)) planes_used = NK;
+    if (!$value$plusargs("packets=%d", packets_per_class)) packets_per_class = 500;
+    if (!$value$plusargs("len_max=%d", len_max)) len_max = LMAX;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("err_rate=%d", err_rate)) err_rate = 0;
+    if (!$value$plusargs("ecc_rate=%d", ecc_rate)) ecc_rate = 0;
+    if (!$value$plusargs("idle_pct=%d", idle_pct)) idle_pct = 10;
+    if (!$value$plusargs("srcs=%d", srcs_used)) srcs_used = NP;
+    if (!$value$plusargs("classes=%d", classes_used)) classes_used = NC;
+    if (!$value$plusargs("plane_rr=%d", plane_policy_rr)) plane_policy_rr = 0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("weight_unit=%d", weight_unit)) weight_unit = 8;
+    if (!$value$plusargs("window=%d", window)) window = 20000;
+    if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 0;
+    pool_cells = EBUF / classes_used;
+    for (int c = 0; c < NC; c++) begin
+      if (test_name == "dwrr") weight[c] = weight_unit * (c + 1);
+      else weight[c] = LMAX;
+      cfg_weight[c*WEIGHT_W+:WEIGHT_W] = weight[c];
+    end
+  end
+
+  // Watchdog
+  initial begin
+    #1;
+    while (cycle < max_cycles) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles, %0d packets delivered", cycle, delivered);
+    $fatal(1, "watchdog");
+  end
+
+  // Main sequence
+  initial begin
+    int total;
+    int pending;
+    cycle      = 0;
+    rst_n      = 1'b0;
+    xoff       = '0;
+    errors     = 0;
+    generating = 1'b1;
+    for (int p = 0; p < NK; p++) begin
+      plane_valid[p] = 1'b0;
+      plane_sop[p]   = 1'b0;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    $display("%s: %0d ports, %0d cells, LMAX %0d, %0d planes, %0d classes, %0d packets each",
+             test_name, NP, EBUF, LMAX, planes_used, classes_used, packets_per_class);
+
+    for (int p = 0; p < NK; p++) begin
+      automatic int plane = p;
+      fork
+        drive_plane(plane);
+      join_none
+    end
+
+    if (test_name != "b2b") measure_latency();
+
+    for (int c = 0; c < classes_used; c++) begin
+      automatic int cls = c;
+      fork
+        generate_class(cls);
+      join_none
+    end
+    if (test_name == "xoff") begin
+      fork
+        run_xoff();
+      join_none
+    end
+
+    if (test_name == "b2b") run_back_to_back();
+    if (test_name == "dwrr") run_dwrr();
+
+    // Drain
+    do begin
+      @(negedge clk);
+      total = 0;
+      for (int c = 0; c < NC; c++) total += generated[c];
+      pending = 0;
+      for (int f = 0; f < NF; f++) pending += expected[f].size();
+      if (current != null) pending++;
+    end while ((generating && (total < classes_used * packets_per_class)) || (pending != 0));
+    generating = 1'b0;
+    xoff = '0;
+    for (int c = 0; c < NC; c++) xoff_held[c] = 1'b0;
+    repeat (50) @(negedge clk);
+
+    // Final checks
+    for (int c = 0; c < NC; c++) begin
+      if (pool_used[c] != 0)
+        fail($sformatf("class %0d: %0d pool cells never returned", c, pool_used[c]));
+      for (int p = 0; p < NK; p++) begin
+        if (returned_cells[c][p] != generated_cells[c][p]) begin
+          fail($sformatf(
+               "class %0d plane %0d: %0d cells returned, %0d sent",
+               c,
+               p,
+               returned_cells[c][p],
+               generated_cells[c][p]
+               ));
+        end
+      end
+    end
+    if (u_reasm.g_bank[0].u_free.count + u_reasm.g_bank[1].u_free.count != EBUF) begin
+      fail("egress buffer not empty at the end");
+    end
+    if (m_axis_tvalid) fail("beat left over at the end");
+    if ((test_name == "random") && (len_max == LMAX)) begin
+      foreach (bcnt_seen[b])
+      if (!bcnt_seen[b]) fail($sformatf("byte count %0d never delivered", b + 1));
+    end
+    if ((err_rate != 0) && (errored_seen == 0)) fail("no errored packet was delivered");
+    if ((ecc_rate != 0) && (ecc_double_done == 0)) fail("no double-bit error was delivered");
+    if ((test_name == "xoff") && (xoff_episodes == 0)) fail("no XOFF episode ran");
+    if ((stall_cycles != 0) && (read_yields == 0)) fail("no read ever yielded to a write");
+    $display("%0d packets delivered, %0d errored, %0d with a double-bit error", delivered,
+             errored_seen, ecc_double_done);
+    $display("%0d XOFF episodes, at most %0d packets started in one, %0d reads refused",
+             xoff_episodes, max_starts_in_xoff, read_yields);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

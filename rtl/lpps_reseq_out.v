@@ -1,0 +1,231 @@
+// Egress readout and AXI4-Stream master of one output
+`include "lpps_defs.vh"
+
+// Picked packets wait in a two-entry queue, the head being the packet under
+// readout. We read one cell per cycle, the first from the packet's head
+// address and the others from the link returned for the previous read. Reads
+// are only issued while the output FIFO has room for every cell still on its
+// way, so m_axis_tready backpressure never drops or repeats a beat.
+module lpps_reseq_out #(
+    parameter EBUF_AW = 11
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                     s_pick_valid,
+    output wire                     s_pick_ready,
+    input  wire [      EBUF_AW-1:0] s_pick_head,
+    input  wire [  `LPPS_LEN_W-1:0] s_pick_len,
+    input  wire [ `LPPS_BCNT_W-1:0] s_pick_bcnt,
+    input  wire                     s_pick_err,
+    input  wire [ `LPPS_PORT_W-1:0] s_pick_src,
+    input  wire [`LPPS_CLASS_W-1:0] s_pick_class,
+    input  wire [`LPPS_PLANE_W-1:0] s_pick_plane,
+
+    output wire                    m_rd_valid,
+    input  wire                    m_rd_ready,
+    output wire [     EBUF_AW-1:0] m_rd_addr,
+    input  wire [     EBUF_AW-1:0] s_rd_next,
+    input  wire                    s_rd_data_valid,
+    input  wire [`LPPS_CELL_W-1:0] s_rd_data,
+    input  wire                    s_rd_data_err,
+
+    output wire                         m_axis_tvalid,
+    input  wire                         m_axis_tready,
+    output wire [     `LPPS_CELL_W-1:0] m_axis_tdata,
+    output wire [     `LPPS_KEEP_W-1:0] m_axis_tkeep,
+    output wire                         m_axis_tlast,
+    output wire [`LPPS_TUSER_OUT_W-1:0] m_axis_tuser,
+
+    output wire                     m_ret_valid,
+    output wire [`LPPS_CLASS_W-1:0] m_ret_class,
+    output wire [`LPPS_PLANE_W-1:0] m_ret_plane
+);
+
+  localparam LEN_W = `LPPS_LEN_W;
+  localparam BCNT_W = `LPPS_BCNT_W;
+  localparam PORT_W = `LPPS_PORT_W;
+  localparam CLASS_W = `LPPS_CLASS_W;
+  localparam PLANE_W = `LPPS_PLANE_W;
+  localparam CELL_W = `LPPS_CELL_W;
+  localparam KEEP_W = `LPPS_KEEP_W;
+  localparam TUSER_W = `LPPS_TUSER_OUT_W;
+
+  localparam PICK_DEPTH = 2;
+  localparam PICK_W = EBUF_AW + LEN_W + BCNT_W + 1 + PORT_W + CLASS_W + PLANE_W;
+
+  // Cells between the read and the output port: two in flight, the rest queued
+  localparam OUT_DEPTH = 4;
+  localparam OUT_CW = $clog2(OUT_DEPTH + 1);
+  localparam OUT_W = TUSER_W + 1 + KEEP_W + CELL_W;
+  localparam [OUT_CW-1:0] OUT_LIMIT = OUT_DEPTH;
+
+  // Beat metadata carried alongside the read
+  localparam META_W = 1 + BCNT_W + 1 + PORT_W + CLASS_W;
+
+  genvar byte_index;
+
+  // Pick queue
+  wire               pkt_valid;
+  wire               pkt_done;
+  wire [ PICK_W-1:0] pkt;
+  wire [EBUF_AW-1:0] pkt_head;
+  wire [  LEN_W-1:0] pkt_len;
+  wire [ BCNT_W-1:0] pkt_bcnt;
+  wire               pkt_err;
+  wire [ PORT_W-1:0] pkt_src;
+  wire [CLASS_W-1:0] pkt_class;
+  wire [PLANE_W-1:0] pkt_plane;
+  wire [        1:0] unused_pick_count;
+  wire [ PICK_W-1:0] pick_entry;
+
+  assign pick_entry = {
+    s_pick_head, s_pick_len, s_pick_bcnt, s_pick_err, s_pick_src, s_pick_class, s_pick_plane
+  };
+
+  lpps_fifo #(
+      .DEPTH(PICK_DEPTH),
+      .WIDTH(PICK_W)
+  ) u_pick_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_pick_valid),
+      .s_ready(s_pick_ready),
+      .s_data (pick_entry),
+      .m_valid(pkt_valid),
+      .m_ready(pkt_done),
+      .m_data (pkt),
+      .count  (unused_pick_count)
+  );
+
+  assign {pkt_head, pkt_len, pkt_bcnt, pkt_err, pkt_src, pkt_class, pkt_plane} = pkt;
+
+  // Cell reads
+  reg  [ LEN_W-1:0] cells_read_reg;
+  reg               read_d1_reg;
+  reg               read_d2_reg;
+  reg  [META_W-1:0] meta_d1_reg;
+  reg  [META_W-1:0] meta_d2_reg;
+  wire [OUT_CW-1:0] out_count;
+  wire [OUT_CW-1:0] out_committed;
+  wire              first_read;
+  wire              last_read;
+  wire              read_take;
+
+  assign out_committed = out_count + {{(OUT_CW - 1) {1'b0}}, read_d1_reg} +
+      {{(OUT_CW - 1) {1'b0}}, read_d2_reg};
+  assign first_read = (cells_read_reg == {LEN_W{1'b0}});
+  assign last_read = (cells_read_reg + 1'b1 == pkt_len);
+
+  assign m_rd_valid = pkt_valid && (out_committed < OUT_LIMIT);
+  assign m_rd_addr = first_read ? pkt_head : s_rd_next;
+  assign read_take = m_rd_valid && m_rd_ready;
+  assign pkt_done = read_take && last_read;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cells_read_reg <= {LEN_W{1'b0}};
+      read_d1_reg    <= 1'b0;
+      read_d2_reg    <= 1'b0;
+    end else begin
+      if (read_take) begin
+        cells_read_reg <= last_read ? {LEN_W{1'b0}} : cells_read_reg + 1'b1;
+      end
+      read_d1_reg <= read_take;
+      read_d2_reg <= read_d1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    meta_d1_reg <= {last_read, pkt_bcnt, pkt_err, pkt_src, pkt_class};
+    meta_d2_reg <= meta_d1_reg;
+  end
+
+  // Beat assembly
+  wire               meta_last;
+  wire [ BCNT_W-1:0] meta_bcnt;
+  wire               meta_err;
+  wire [ PORT_W-1:0] meta_src;
+  wire [CLASS_W-1:0] meta_class;
+  reg                err_run_reg;
+  wire               beat_err;
+  wire [ KEEP_W-1:0] last_keep;
+  wire [ KEEP_W-1:0] beat_keep;
+  wire [TUSER_W-1:0] beat_user;
+  wire [  OUT_W-1:0] out_entry;
+  wire [  OUT_W-1:0] out_head;
+  wire               unused_out_ready;
+
+  assign {meta_last, meta_bcnt, meta_err, meta_src, meta_class} = meta_d2_reg;
+
+  // An uncorrectable cell anywhere in the packet marks its last beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_run_reg <= 1'b0;
+    end else if (s_rd_data_valid) begin
+      err_run_reg <= !meta_last && (err_run_reg || s_rd_data_err);
+    end
+  end
+
+  assign beat_err = meta_last && (meta_err || err_run_reg || s_rd_data_err);
+
+  generate
+    for (byte_index = 1; byte_index < KEEP_W; byte_index = byte_index + 1) begin : g_keep
+      localparam [BCNT_W-1:0] BYTE = byte_index;
+      assign last_keep[byte_index] = (BYTE <= meta_bcnt);
+    end
+  endgenerate
+
+  assign last_keep[0] = 1'b1;
+  assign beat_keep = meta_last ? last_keep : {KEEP_W{1'b1}};
+
+  assign beat_user[`LPPS_TUO_SRC] = meta_src;
+  assign beat_user[`LPPS_TUO_CLASS] = meta_class;
+  assign beat_user[`LPPS_TUO_ERR] = beat_err;
+  assign beat_user[TUSER_W-1] = 1'b0;
+
+  assign out_entry = {beat_user, meta_last, beat_keep, s_rd_data};
+
+  // Output FIFO; a read only goes out with room reserved for its cell
+  lpps_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(OUT_W)
+  ) u_out_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_rd_data_valid),
+      .s_ready(unused_out_ready),
+      .s_data (out_entry),
+      .m_valid(m_axis_tvalid),
+      .m_ready(m_axis_tready),
+      .m_data (out_head),
+      .count  (out_count)
+  );
+
+  assign {m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata} = out_head;
+
+  // Pool return, one per cell read
+  reg               ret_valid_reg;
+  reg [CLASS_W-1:0] ret_class_reg;
+  reg [PLANE_W-1:0] ret_plane_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ret_valid_reg <= 1'b0;
+    end else begin
+      ret_valid_reg <= read_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_take) begin
+      ret_class_reg <= pkt_class;
+      ret_plane_reg <= pkt_plane;
+    end
+  end
+
+  assign m_ret_valid = ret_valid_reg;
+  assign m_ret_class = ret_class_reg;
+  assign m_ret_plane = ret_plane_reg;
+
+endmodule
