@@ -333,6 +333,19 @@ module lpps_ecred_tb;
     end
   endtask
 
+  // One packet straight into an input's backlog, requested in this cycle when
+  // its FIFO has room
+  task automatic offer(int port, int class_index, int len);
+    backlog_len[port][class_index].push_back(len);
+    backlog_plane[port][class_index].push_back(dispatch(port, class_index, len));
+  endtask
+
+  function automatic longint class_grants(int class_index);
+    longint total = 0;
+    for (int port = 0; port < NUM_PORTS; port++) total += grant_count[port][class_index];
+    return total;
+  endfunction
+
   task automatic drive_config();
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       cfg_pool_size[class_index*CNT_W+:CNT_W] <= CNT_W'(pool_size[class_index]);
@@ -455,8 +468,24 @@ module lpps_ecred_tb;
   endtask
 
   // Scenarios
+  localparam int ROUND_CYCLES = 2000;
+  localparam int HOLD_WINDOW = 200;
   int input_split;
   int max_len;
+
+  // Directed rounds
+  int rounds_done;
+  bit round_active;
+  int round_len;
+  int first_port;
+  int second_port;
+  longint round_grants;
+  longint first_grants;
+  longint second_grants;
+  bit filler_ahead;
+  int request_phase;
+  int cut_phase;
+  bit overflow_reported;
 
   task automatic setup();
     sink_percent = 100;
@@ -516,6 +545,24 @@ module lpps_ecred_tb;
         if (!$value$plusargs("max_len=%d", max_len)) max_len = LMAX;
         for (int port = 0; port < NUM_PORTS; port++) add_packets(port, 0, 100000, max_len, max_len);
         measure_start = 2000;
+      end
+      // Pairs of equal requests from two inputs in one cycle into an empty
+      // pool of LMAX cells, sink stopped until the hold window ends. Rounds
+      // alternate LMAX with LMAX / 2 + 1 cells, because pacing alone keeps
+      // two LMAX grants a cycle apart and only the shorter pair needs the
+      // presented grant in the fit check.
+      "fit_presented": begin
+        sink_percent = 0;
+        pool_size[0] = LMAX;
+      end
+      // Pool 0 cut from 2 LMAX to LMAX just as an LMAX request reaches its
+      // FIFO head, with LMAX / 2 cells already granted
+      "shrink_race": begin
+        sink_percent = 0;
+        pool_size[0] = 2 * LMAX;
+        for (int class_index = 1; class_index < NUM_CLASSES; class_index++) begin
+          pool_size[class_index] = (EBUF_CELLS - 2 * LMAX) / (NUM_CLASSES - 1);
+        end
       end
       "random": begin
         sink_percent = $urandom_range(40, 100);
@@ -614,6 +661,139 @@ module lpps_ecred_tb;
           end
         end
       end
+      "fit_presented": begin
+        int phase = int'(cycle % ROUND_CYCLES);
+
+        if (in_use[0] > pool_size[0] && !overflow_reported) begin
+          $error("fit_presented: class 0 holds %0d cells in a pool of %0d", in_use[0],
+                 pool_size[0]);
+          overflow_reported = 1;
+          errors++;
+        end
+
+        // Two requests in one cycle
+        if (phase == 0 && cycle + ROUND_CYCLES <= run_cycles) begin
+          if (in_use[0] != 0) begin
+            $error("fit_presented: class 0 holds %0d cells at the start of a round", in_use[0]);
+            errors++;
+          end
+          round_active = 1;
+          overflow_reported = 0;
+          round_len = (rounds_done % 2 == 0) ? LMAX : LMAX / 2 + 1;
+          first_port = rounds_done % NUM_PORTS;
+          second_port = (first_port + NUM_PORTS / 2 + 1) % NUM_PORTS;
+          round_grants = class_grants(0);
+          first_grants = grant_count[first_port][0];
+          second_grants = grant_count[second_port][0];
+          offer(first_port, 0, round_len);
+          offer(second_port, 0, round_len);
+        end
+
+        // One grant while nothing has come back
+        if (round_active && phase == HOLD_WINDOW) begin
+          longint granted = class_grants(0) - round_grants;
+          $display("fit_presented: %0d-cell requests from inputs %0d and %0d, %0d granted",
+                   round_len, first_port, second_port, granted);
+          if (granted != 1) begin
+            $error("fit_presented: %0d grants of %0d cells into an empty %0d-cell pool, expected 1",
+                   granted, round_len, pool_size[0]);
+            errors++;
+          end
+          sink_percent = 100;
+        end
+
+        // Second grant once the cells are back
+        if (round_active && phase == ROUND_CYCLES - 1) begin
+          if (grant_count[first_port][0] != first_grants + 1 ||
+              grant_count[second_port][0] != second_grants + 1) begin
+            $error("fit_presented: inputs %0d and %0d granted %0d and %0d times, expected 1 each",
+                   first_port, second_port, grant_count[first_port][0] - first_grants,
+                   grant_count[second_port][0] - second_grants);
+            errors++;
+          end
+          if (in_use[0] != 0) begin
+            $error("fit_presented: class 0 still holds %0d cells at the end of a round", in_use[0]);
+            errors++;
+          end
+          sink_percent = 0;
+          round_active = 0;
+          rounds_done++;
+        end
+      end
+      "shrink_race": begin
+        int phase = int'(cycle % ROUND_CYCLES);
+        int offer_phase = LMAX + 20;
+
+        // The limit of the fit check is never above the configured size
+        if (in_use[0] > pool_size[0] && !overflow_reported) begin
+          $error("shrink_race: class 0 holds %0d cells in a pool of %0d", in_use[0],
+                 pool_size[0]);
+          overflow_reported = 1;
+          errors++;
+        end
+
+        // Restore the size, then either grant the filler now or queue it just
+        // ahead of the large request
+        if (phase == 0 && cycle + ROUND_CYCLES <= run_cycles) begin
+          if (in_use[0] != 0) begin
+            $error("shrink_race: class 0 holds %0d cells at the start of a round", in_use[0]);
+            errors++;
+          end
+          round_active = 1;
+          overflow_reported = 0;
+          pool_size[0] = 2 * LMAX;
+          filler_ahead = (rounds_done / 2) % 2 != 0;
+          first_port = rounds_done % NUM_PORTS;
+          second_port = filler_ahead ? first_port : (first_port + 1) % NUM_PORTS;
+          request_phase = offer_phase + (filler_ahead ? 1 : 0);
+          cut_phase = request_phase + rounds_done % 2;
+          if (!filler_ahead) offer(first_port, 0, LMAX / 2);
+        end
+
+        // The LMAX request is on the port in request_phase and at its head
+        // in the next cycle
+        if (round_active && phase == offer_phase) begin
+          round_grants = class_grants(0);
+          if (filler_ahead) offer(first_port, 0, LMAX / 2);
+          offer(second_port, 0, LMAX);
+        end
+
+        // Size cut
+        if (round_active && phase == cut_phase) begin
+          pool_size[0] = LMAX;
+          $display("shrink_race: pool 0 cut to %0d %s input %0d's request reaches its head (%s)",
+                   LMAX, (cut_phase == request_phase) ? "the cycle before" : "in the cycle",
+                   second_port, filler_ahead ? "filler just ahead" : "filler settled");
+        end
+
+        // Nothing but the filler while the sink is stopped
+        if (round_active && phase == cut_phase + HOLD_WINDOW) begin
+          longint granted = class_grants(0) - round_grants;
+          longint expected = filler_ahead ? 1 : 0;
+          if (granted != expected) begin
+            $error("shrink_race: %0d grants with the sink stopped, expected %0d", granted, expected);
+            errors++;
+          end
+          sink_percent = 100;
+        end
+
+        // The large request goes through once the filler is back
+        if (round_active && phase == ROUND_CYCLES - 1) begin
+          longint granted = class_grants(0) - round_grants;
+          longint expected = filler_ahead ? 2 : 1;
+          if (granted != expected) begin
+            $error("shrink_race: %0d grants in the round, expected %0d", granted, expected);
+            errors++;
+          end
+          if (in_use[0] != 0) begin
+            $error("shrink_race: class 0 still holds %0d cells at the end of a round", in_use[0]);
+            errors++;
+          end
+          sink_percent = 0;
+          round_active = 0;
+          rounds_done++;
+        end
+      end
       "random": begin
         if (cycle % 997 == 0) begin
           random_pool_sizes();
@@ -694,6 +874,20 @@ module lpps_ecred_tb;
           errors++;
         end
       end
+      "fit_presented": begin
+        $display("fit_presented: %0d rounds", rounds_done);
+        if (rounds_done < 2) begin
+          $error("fit_presented: %0d rounds run, both lengths need at least 2", rounds_done);
+          errors++;
+        end
+      end
+      "shrink_race": begin
+        $display("shrink_race: %0d rounds", rounds_done);
+        if (rounds_done < 4) begin
+          $error("shrink_race: %0d rounds run, the four cases need at least 4", rounds_done);
+          errors++;
+        end
+      end
       default: ;
     endcase
   endtask
@@ -735,6 +929,8 @@ module lpps_ecred_tb;
       request_percent[port] = 100;
     end
     ret_valid_now = 0;
+    rounds_done = 0;
+    round_active = 0;
 
     setup();
     $display("ecred %s: %0d ports, LMAX %0d, pools %p, weights %p", test_name, NUM_PORTS, LMAX,
