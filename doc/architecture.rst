@@ -577,13 +577,13 @@ Both models pass. The runs below, each with one rule changed, show which rules a
      - ``ecred_poolmove``, ``top_pool_move``
    * - fit check without the presented grant
      - two back-to-back 2-cell grants in a 2-cell pool
-     - planned: ecred unit, two ``LMAX``-cell requests from different inputs in one cycle into an empty pool of ``LMAX`` cells, and only one is granted until cells return
+     - ``ecred_fit_presented``: two equal requests from different inputs in one cycle into an empty pool of ``LMAX`` cells, only one granted until cells return (pairs of ``LMAX`` / 2 + 1 cells, because pacing alone already separates two ``LMAX`` grants)
    * - no pointer hold
      - a 2-cell head passed twice by single-cell requests
      - ``ecred_hold``
    * - decrease not seen by the fit check of its own cycle
      - a grant above a size just lowered, with the store still safe
-     - planned: ecred unit, lower ``POOL_SIZE`` in the cycle before a request that fits only the old size reaches its FIFO head, and no grant is made
+     - ``ecred_shrink_race``: the pool is cut in the cycle before and in the cycle a request that fits only the old size reaches its FIFO head, and no grant goes above the new size
 
 These decisions came out of the models and are part of this specification: the fit check counts the presented grant and uses the smaller of the applied and configured sizes, an increase waits for every pool to be within its configured size, a pool whose candidate does not fit holds it, a grant strobe is assigned to the oldest ungranted copy of its flow, and no pool or input buffer exceeds half the sequence space. Starting a hold a cycle late after the pool's own grant, as ``lpps_ecred`` does, was also checked and keeps every property.
 
