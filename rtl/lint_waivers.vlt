@@ -4,6 +4,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lpps_ing.v" -match "*PORT_INDEX*"
 // The egress units take PORT_INDEX like every per-port unit, for the bound checkers only
 lint_off -rule UNUSEDPARAM -file "*rtl/lpps_reasm.v" -match "*PORT_INDEX*"
 lint_off -rule UNUSEDPARAM -file "*rtl/lpps_reseq.v" -match "*PORT_INDEX*"
+// lpps_ibuf takes LMAX with the common unit parameters, but none of its structures depend on it
+lint_off -rule UNUSEDPARAM -file "*rtl/lpps_ibuf.v" -match "*LMAX*"
 // lpps_csr: APB4 protection attributes are ignored, every register is open to every access type
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_apb_pprot*"
 // lpps_csr: PWDATA bits 31:28 fall in no writable register field

@@ -7,6 +7,13 @@ rtl/lib/lpps_secded_dec.v
 rtl/lib/lpps_rr_arb.v
 rtl/lib/lpps_fifo.v
 rtl/lpps_ing.v
+rtl/lpps_ibuf_ecc_ram.v
+rtl/lpps_ibuf_free_pool.v
+rtl/lpps_ibuf_cell_store.v
+rtl/lpps_ibuf_write.v
+rtl/lpps_ibuf_request.v
+rtl/lpps_ibuf_voq.v
+rtl/lpps_ibuf_read.v
 rtl/lpps_ibuf.v
 rtl/lpps_disp.v
 rtl/lpps_isch.v

@@ -8,5 +8,6 @@ dv/sva/lpps_ing_chk.sv
 dv/sva/lpps_disp_chk.sv
 dv/sva/lpps_plane_chk.sv
 dv/sva/lpps_csr_chk.sv
+dv/sva/lpps_ibuf_chk.sv
 dv/sva/lpps_reasm_chk.sv
 dv/sva/lpps_reseq_chk.sv

@@ -1,0 +1,6 @@
+dv/sva/lpps_ram_chk.sv
+dv/sva/lpps_fifo_chk.sv
+dv/sva/lpps_rr_arb_chk.sv
+dv/sva/lpps_lib_binds.sv
+dv/sva/lpps_ibuf_chk.sv
+dv/unit/ibuf/tb_lpps_ibuf.sv

@@ -1,0 +1,113 @@
+// Input buffer side table, SECDED protected when it maps to a macro
+
+module lpps_ibuf_ecc_ram #(
+    parameter DEPTH = 2048,
+    parameter WIDTH = 16,
+    parameter AW    = $clog2(DEPTH)
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             rd_en,
+    input  wire [   AW-1:0] rd_addr,
+    output wire [WIDTH-1:0] rd_data,
+    output wire             rd_err_single,
+    output wire             rd_err_double,
+    input  wire             wr_en,
+    input  wire [   AW-1:0] wr_addr,
+    input  wire [WIDTH-1:0] wr_data
+);
+
+  localparam MAX_FLOP_BITS = 4096;
+
+  // Extended Hamming check bits for a data width
+  function integer check_width;
+    input integer data_width;
+    integer hamming;
+    begin
+      hamming = 1;
+      while ((1 << hamming) < data_width + hamming + 1) begin
+        hamming = hamming + 1;
+      end
+      check_width = hamming + 1;
+    end
+  endfunction
+
+  generate
+    if (DEPTH * WIDTH > MAX_FLOP_BITS) begin : g_ecc
+      localparam ECC_W = check_width(WIDTH);
+      localparam CODE_W = WIDTH + ECC_W;
+
+      wire [CODE_W-1:0] write_code;
+      wire [CODE_W-1:0] read_code;
+      wire [ ECC_W-1:0] unused_syndrome;
+      wire              err_single;
+      wire              err_double;
+      reg               read_done_reg;
+
+      lpps_secded_enc #(
+          .DATA_W(WIDTH),
+          .ECC_W (ECC_W)
+      ) u_enc (
+          .data(wr_data),
+          .code(write_code)
+      );
+
+      lpps_ram_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(CODE_W)
+      ) u_ram (
+          .clk    (clk),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(read_code),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(write_code)
+      );
+
+      lpps_secded_dec #(
+          .DATA_W(WIDTH),
+          .ECC_W (ECC_W)
+      ) u_dec (
+          .code      (read_code),
+          .data      (rd_data),
+          .syndrome  (unused_syndrome),
+          .err_single(err_single),
+          .err_double(err_double)
+      );
+
+      // The held word decodes the same way every cycle, so we flag it once
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          read_done_reg <= 1'b0;
+        end else begin
+          read_done_reg <= rd_en;
+        end
+      end
+
+      assign rd_err_single = read_done_reg && err_single;
+      assign rd_err_double = read_done_reg && err_double;
+
+    end else begin : g_plain
+      lpps_ram_1r1w #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_ram (
+          .clk    (clk),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(rd_data),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data)
+      );
+
+      wire unused_reset;
+
+      assign unused_reset  = rst_n;
+      assign rd_err_single = 1'b0;
+      assign rd_err_double = 1'b0;
+    end
+  endgenerate
+
+endmodule

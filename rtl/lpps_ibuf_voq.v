@@ -1,0 +1,380 @@
+// Virtual output queues of the input buffer
+//
+// Each VOQ (plane, output, class) is a list of descriptors in sequence order.
+// The head descriptor's fields, the tail, the cell count and a credited flag
+// sit in flops, and the VOQ link RAM holds, for each descriptor, the fields of
+// its successor. A scheduler decision reads the head in the cycle it arrives
+// and starts the RAM reads for the next cell and, at the last cell, for the
+// next descriptor, which are written back one cycle later. The head is
+// credited once the flow's frontier has passed its sequence number.
+`include "lpps_defs.vh"
+
+module lpps_ibuf_voq #(
+    parameter NUM_PORTS   = `LPPS_NUM_PORTS,
+    parameter NUM_PLANES  = `LPPS_NUM_PLANES,
+    parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
+    parameter IBUF_CELLS  = `LPPS_IBUF_CELLS,
+    parameter IBUF_AW     = $clog2(IBUF_CELLS),
+    parameter NUM_FLOWS   = NUM_PORTS * NUM_CLASSES,
+    parameter NUM_VOQS    = NUM_PLANES * NUM_FLOWS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                     s_append_valid,
+    input wire [`LPPS_PLANE_W-1:0] s_append_plane,
+    input wire [ `LPPS_PORT_W-1:0] s_append_dest,
+    input wire [`LPPS_CLASS_W-1:0] s_append_class,
+    input wire [  `LPPS_SEQ_W-1:0] s_append_seq,
+    input wire [      IBUF_AW-1:0] s_append_desc,
+    input wire [      IBUF_AW-1:0] s_append_cell,
+    input wire [  `LPPS_LEN_W-1:0] s_append_len,
+    input wire [ `LPPS_BCNT_W-1:0] s_append_bcnt,
+    input wire                     s_append_err,
+    input wire [ `LPPS_PORT_W-1:0] s_append_fanout,
+
+    input wire [            NUM_FLOWS-1:0] s_grant,
+    input wire [NUM_FLOWS*`LPPS_SEQ_W-1:0] s_frontier,
+
+    output wire [                NUM_VOQS-1:0] m_voq_ready,
+    output wire [    NUM_VOQS*`LPPS_CNT_W-1:0] m_voq_cells,
+    input  wire [              NUM_PLANES-1:0] s_sched_valid,
+    input  wire [ NUM_PLANES*`LPPS_PORT_W-1:0] s_sched_dest,
+    input  wire [NUM_PLANES*`LPPS_CLASS_W-1:0] s_sched_class,
+
+    output wire                     m_read_valid,
+    output wire [`LPPS_PLANE_W-1:0] m_read_plane,
+    output wire [ `LPPS_PORT_W-1:0] m_read_dest,
+    output wire [`LPPS_CLASS_W-1:0] m_read_class,
+    output wire [      IBUF_AW-1:0] m_read_cell,
+    output wire                     m_read_link,
+    output wire [  `LPPS_SEQ_W-1:0] m_read_seq,
+    output wire [  `LPPS_LEN_W-1:0] m_read_len,
+    output wire [ `LPPS_BCNT_W-1:0] m_read_bcnt,
+    output wire                     m_read_first,
+    output wire                     m_read_last,
+    output wire                     m_read_err,
+    output wire [      IBUF_AW-1:0] m_read_desc,
+    output wire [ `LPPS_PORT_W-1:0] m_read_fanout,
+
+    input wire [IBUF_AW-1:0] s_read_next,
+    input wire               s_read_bad,
+
+    output wire link_err_single,
+    output wire link_err_double
+);
+
+  localparam PORT_W = `LPPS_PORT_W;
+  localparam PLANE_W = `LPPS_PLANE_W;
+  localparam CLASS_W = `LPPS_CLASS_W;
+  localparam LEN_W = `LPPS_LEN_W;
+  localparam SEQ_W = `LPPS_SEQ_W;
+  localparam BCNT_W = `LPPS_BCNT_W;
+  localparam CNT_W = `LPPS_CNT_W;
+  localparam FANOUT_W = `LPPS_PORT_W;
+  localparam FLOW_W = $clog2(NUM_FLOWS);
+  localparam DEST_W = FLOW_W - CLASS_W;
+  localparam VOQ_W = $clog2(NUM_VOQS);
+  localparam [LEN_W-1:0] ONE_CELL = 1;
+  localparam [CNT_W-1:0] ONE_COUNT = 1;
+
+  // Link entry: the successor's {desc, first cell, len, seq, bcnt, err, fanout}
+  localparam LINK_W = 2 * IBUF_AW + LEN_W + SEQ_W + BCNT_W + 1 + FANOUT_W;
+
+  // (G - s) mod 2^SEQ_W in [1, 2^(SEQ_W-1)]
+  function credited;
+    input [SEQ_W-1:0] frontier;
+    input [SEQ_W-1:0] seq;
+    reg [SEQ_W-1:0] distance;
+    begin
+      distance = frontier - seq;
+      credited = (distance != {SEQ_W{1'b0}}) &&
+          (!distance[SEQ_W-1] || (distance[SEQ_W-2:0] == {(SEQ_W - 1) {1'b0}}));
+    end
+  endfunction
+
+  wire                            dec_valid;
+  reg     [          PLANE_W-1:0] dec_plane;
+  reg     [           PORT_W-1:0] dec_dest;
+  reg     [          CLASS_W-1:0] dec_class;
+  wire    [            VOQ_W-1:0] dec_voq;
+  wire    [            CNT_W-1:0] dec_cells;
+  wire    [            LEN_W-1:0] dec_left;
+  wire    [            LEN_W-1:0] dec_len;
+  wire                            dec_pop;
+  wire                            dec_more;
+  wire    [            CNT_W-1:0] dec_cells_next;
+  wire    [            LEN_W-1:0] dec_left_next;
+
+  wire    [            VOQ_W-1:0] app_voq;
+  wire    [           FLOW_W-1:0] app_flow;
+  wire    [            CNT_W-1:0] app_cells;
+  wire    [          IBUF_AW-1:0] app_tail;
+  wire                            same_voq;
+  wire                            app_direct;
+  wire    [            CNT_W-1:0] app_cells_next;
+  wire    [            SEQ_W-1:0] app_frontier_next;
+  wire                            app_credited;
+
+  reg                             load_valid_reg;
+  reg                             step_valid_reg;
+  reg     [            VOQ_W-1:0] stage_voq_reg;
+  wire    [           FLOW_W-1:0] stage_flow;
+  wire    [            SEQ_W-1:0] stage_frontier_next;
+  wire                            load_credited;
+
+  wire    [           LINK_W-1:0] link_rd_data;
+  wire    [          IBUF_AW-1:0] link_desc;
+  wire    [          IBUF_AW-1:0] link_cell;
+  wire    [            LEN_W-1:0] link_len;
+  wire    [            SEQ_W-1:0] link_seq;
+  wire    [           BCNT_W-1:0] link_bcnt;
+  wire                            link_err;
+  wire    [         FANOUT_W-1:0] link_fanout;
+
+  wire    [   NUM_VOQS*CNT_W-1:0] cells_flat;
+  wire    [ NUM_VOQS*IBUF_AW-1:0] tail_flat;
+  wire    [ NUM_VOQS*IBUF_AW-1:0] desc_flat;
+  wire    [ NUM_VOQS*IBUF_AW-1:0] cell_flat;
+  wire    [   NUM_VOQS*LEN_W-1:0] left_flat;
+  wire    [   NUM_VOQS*LEN_W-1:0] len_flat;
+  wire    [   NUM_VOQS*SEQ_W-1:0] seq_flat;
+  wire    [  NUM_VOQS*BCNT_W-1:0] bcnt_flat;
+  wire    [         NUM_VOQS-1:0] err_flat;
+  wire    [         NUM_VOQS-1:0] bad_flat;
+  wire    [NUM_VOQS*FANOUT_W-1:0] fanout_flat;
+
+  // Decision of the plane whose slot it is
+  integer                         plane;
+  always @(*) begin
+    dec_plane = {PLANE_W{1'b0}};
+    dec_dest  = {PORT_W{1'b0}};
+    dec_class = {CLASS_W{1'b0}};
+    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin
+      if (s_sched_valid[plane]) begin
+        dec_plane = dec_plane | plane[PLANE_W-1:0];
+        dec_dest  = dec_dest | s_sched_dest[plane*PORT_W+:PORT_W];
+        dec_class = dec_class | s_sched_class[plane*CLASS_W+:CLASS_W];
+      end
+    end
+  end
+
+  assign dec_valid = |s_sched_valid;
+  assign dec_voq = {dec_plane, dec_dest[DEST_W-1:0], dec_class};
+  assign dec_cells = cells_flat[dec_voq*CNT_W+:CNT_W];
+  assign dec_left = left_flat[dec_voq*LEN_W+:LEN_W];
+  assign dec_len = len_flat[dec_voq*LEN_W+:LEN_W];
+  assign dec_pop = (dec_left == ONE_CELL);
+  assign dec_more = (dec_cells != {{(CNT_W - LEN_W) {1'b0}}, dec_left});
+  assign dec_cells_next = dec_cells - ONE_COUNT;
+  assign dec_left_next = dec_left - ONE_CELL;
+
+  assign m_read_valid = dec_valid;
+  assign m_read_plane = dec_plane;
+  assign m_read_dest = dec_dest;
+  assign m_read_class = dec_class;
+  assign m_read_cell = cell_flat[dec_voq*IBUF_AW+:IBUF_AW];
+  assign m_read_link = !dec_pop;
+  assign m_read_seq = seq_flat[dec_voq*SEQ_W+:SEQ_W];
+  assign m_read_len = dec_len;
+  assign m_read_bcnt = bcnt_flat[dec_voq*BCNT_W+:BCNT_W];
+  assign m_read_first = (dec_left == dec_len);
+  assign m_read_last = dec_pop;
+  assign m_read_err = err_flat[dec_voq] || bad_flat[dec_voq];
+  assign m_read_desc = desc_flat[dec_voq*IBUF_AW+:IBUF_AW];
+  assign m_read_fanout = fanout_flat[dec_voq*FANOUT_W+:FANOUT_W];
+
+  // Append
+  assign app_voq = {s_append_plane, s_append_dest[DEST_W-1:0], s_append_class};
+  assign app_flow = app_voq[FLOW_W-1:0];
+  assign app_cells = cells_flat[app_voq*CNT_W+:CNT_W];
+  assign app_tail = tail_flat[app_voq*IBUF_AW+:IBUF_AW];
+  assign same_voq = s_append_valid && dec_valid && (app_voq == dec_voq);
+
+  // An empty VOQ, or one whose last cell is read now, takes the copy as its head
+  assign app_direct = (app_cells == {CNT_W{1'b0}}) || (same_voq && (app_cells == ONE_COUNT));
+  assign app_cells_next = app_cells + {{(CNT_W - LEN_W) {1'b0}}, s_append_len} -
+      {{(CNT_W - 1) {1'b0}}, same_voq};
+
+  assign app_frontier_next = s_frontier[app_flow*SEQ_W+:SEQ_W] +
+      {{(SEQ_W - 1) {1'b0}}, s_grant[app_flow]};
+  assign app_credited = credited(app_frontier_next, s_append_seq);
+
+  generate
+    if (DEST_W < PORT_W) begin : g_unused_dest
+      wire unused_dest_bits;
+      assign unused_dest_bits = |{s_append_dest[PORT_W-1:DEST_W], dec_dest[PORT_W-1:DEST_W]};
+    end
+  endgenerate
+
+  // Links
+  lpps_ibuf_ecc_ram #(
+      .DEPTH(IBUF_CELLS),
+      .WIDTH(LINK_W)
+  ) u_link_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(dec_valid && dec_pop && dec_more),
+      .rd_addr(m_read_desc),
+      .rd_data(link_rd_data),
+      .rd_err_single(link_err_single),
+      .rd_err_double(link_err_double),
+      .wr_en(s_append_valid && !app_direct),
+      .wr_addr(app_tail),
+      .wr_data({
+        s_append_desc,
+        s_append_cell,
+        s_append_len,
+        s_append_seq,
+        s_append_bcnt,
+        s_append_err,
+        s_append_fanout
+      })
+  );
+
+  assign {link_desc, link_cell, link_len, link_seq, link_bcnt, link_err, link_fanout} = link_rd_data;
+
+  // Write-back stage, one cycle after the decision
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid_reg <= 1'b0;
+      step_valid_reg <= 1'b0;
+    end else begin
+      load_valid_reg <= dec_valid && dec_pop && dec_more;
+      step_valid_reg <= dec_valid && !dec_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    stage_voq_reg <= dec_voq;
+  end
+
+  assign stage_flow = stage_voq_reg[FLOW_W-1:0];
+  assign stage_frontier_next = s_frontier[stage_flow*SEQ_W+:SEQ_W] +
+      {{(SEQ_W - 1) {1'b0}}, s_grant[stage_flow]};
+  assign load_credited = credited(stage_frontier_next, link_seq);
+
+  // Per-VOQ state
+  genvar voq;
+  generate
+    for (voq = 0; voq < NUM_VOQS; voq = voq + 1) begin : g_voq
+      localparam [VOQ_W-1:0] VOQ_INDEX = voq;
+      localparam FLOW = voq % NUM_FLOWS;
+
+      reg  [   CNT_W-1:0] cells_reg;
+      reg  [ IBUF_AW-1:0] tail_reg;
+      reg  [ IBUF_AW-1:0] desc_reg;
+      reg  [ IBUF_AW-1:0] cell_reg;
+      reg  [   LEN_W-1:0] left_reg;
+      reg  [   LEN_W-1:0] len_reg;
+      reg  [   SEQ_W-1:0] seq_reg;
+      reg  [  BCNT_W-1:0] bcnt_reg;
+      reg                 err_reg;
+      reg                 bad_reg;
+      reg  [FANOUT_W-1:0] fanout_reg;
+      reg                 credited_reg;
+
+      wire                app_hit;
+      wire                dec_hit;
+      wire                dec_step;
+      wire                dec_last;
+      wire                stage_hit;
+      wire                load_app;
+      wire                load_link;
+      wire                grant_hit;
+
+      // We tell a last-cell read from this VOQ's own count, not from the decision mux, to keep the
+      // mux off the enable path
+      assign app_hit = s_append_valid && (app_voq == VOQ_INDEX);
+      assign dec_hit = dec_valid && (dec_voq == VOQ_INDEX);
+      assign dec_last = dec_hit && (left_reg == ONE_CELL);
+      assign dec_step = dec_hit && (left_reg != ONE_CELL);
+      assign stage_hit = (stage_voq_reg == VOQ_INDEX);
+      assign load_app = app_hit && app_direct;
+      assign load_link = load_valid_reg && stage_hit;
+
+      // The grant that moves the frontier past the head's sequence number
+      assign grant_hit = s_grant[FLOW] && (cells_reg != {CNT_W{1'b0}}) &&
+          (s_frontier[FLOW*SEQ_W+:SEQ_W] == seq_reg);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          cells_reg    <= {CNT_W{1'b0}};
+          credited_reg <= 1'b0;
+          bad_reg      <= 1'b0;
+        end else begin
+          if (app_hit) begin
+            cells_reg <= app_cells_next;
+          end else if (dec_hit) begin
+            cells_reg <= dec_cells_next;
+          end
+
+          if (load_app) begin
+            credited_reg <= app_credited;
+          end else if (load_link) begin
+            credited_reg <= load_credited;
+          end else if (dec_last) begin
+            credited_reg <= 1'b0;
+          end else if (grant_hit) begin
+            credited_reg <= 1'b1;
+          end
+
+          if (load_app || load_link) begin
+            bad_reg <= 1'b0;
+          end else if (step_valid_reg && stage_hit) begin
+            bad_reg <= bad_reg || s_read_bad;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (app_hit) begin
+          tail_reg <= s_append_desc;
+        end
+
+        if (load_app) begin
+          desc_reg   <= s_append_desc;
+          cell_reg   <= s_append_cell;
+          left_reg   <= s_append_len;
+          len_reg    <= s_append_len;
+          seq_reg    <= s_append_seq;
+          bcnt_reg   <= s_append_bcnt;
+          err_reg    <= s_append_err;
+          fanout_reg <= s_append_fanout;
+        end else if (load_link) begin
+          desc_reg   <= link_desc;
+          cell_reg   <= link_cell;
+          left_reg   <= link_len;
+          len_reg    <= link_len;
+          seq_reg    <= link_seq;
+          bcnt_reg   <= link_bcnt;
+          err_reg    <= link_err;
+          fanout_reg <= link_fanout;
+        end else begin
+          if (dec_step) begin
+            left_reg <= dec_left_next;
+          end
+          if (step_valid_reg && stage_hit) begin
+            cell_reg <= s_read_next;
+          end
+        end
+      end
+
+      assign m_voq_ready[voq] = (cells_reg != {CNT_W{1'b0}}) && credited_reg;
+      assign m_voq_cells[voq*CNT_W+:CNT_W] = cells_reg;
+
+      assign cells_flat[voq*CNT_W+:CNT_W] = cells_reg;
+      assign tail_flat[voq*IBUF_AW+:IBUF_AW] = tail_reg;
+      assign desc_flat[voq*IBUF_AW+:IBUF_AW] = desc_reg;
+      assign cell_flat[voq*IBUF_AW+:IBUF_AW] = cell_reg;
+      assign left_flat[voq*LEN_W+:LEN_W] = left_reg;
+      assign len_flat[voq*LEN_W+:LEN_W] = len_reg;
+      assign seq_flat[voq*SEQ_W+:SEQ_W] = seq_reg;
+      assign bcnt_flat[voq*BCNT_W+:BCNT_W] = bcnt_reg;
+      assign err_flat[voq] = err_reg;
+      assign bad_flat[voq] = bad_reg;
+      assign fanout_flat[voq*FANOUT_W+:FANOUT_W] = fanout_reg;
+    end
+  endgenerate
+
+endmodule
