@@ -32,5 +32,14 @@ elab:
 model:
 	@$(MAKE) -C model
 
+# Synthesis, not in CI. UNITS names modules to build alone at the build's sizes.
+.PHONY: synth synth-layout
+
+synth:
+	@$(SYNTH_RUN) rtl/lpps.f $(UNITS)
+
+synth-layout:
+	@$(SYNTH_RUN) rtl/lpps_layout.f $(UNITS)
+
 clean:
 	rm -rf build
