@@ -3,8 +3,9 @@
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
+include dv/top/perf.mk
 
-BUILDS      := rtl/lpps.f rtl/lpps_layout.f
+BUILDS      := rtl/lpps.f rtl/lpps_layout.f rtl/lpps_nomcast.f rtl/lpps_nodrain.f rtl/lpps_noflowstats.f
 LINT_WAIVE  := rtl/lint_waivers.vlt
 TESTS       ?= .
 

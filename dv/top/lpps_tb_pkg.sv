@@ -1,0 +1,46 @@
+// Classes of the top-level testbench
+`include "lpps_defs.vh"
+
+package lpps_tb_pkg;
+
+  localparam int NUM_PORTS = `LPPS_NUM_PORTS;
+  localparam int NUM_PLANES = `LPPS_NUM_PLANES;
+  localparam int NUM_CLASSES = `LPPS_NUM_CLASSES;
+  localparam int NUM_GROUPS = `LPPS_NUM_GROUPS;
+  localparam int IBUF_CELLS = `LPPS_IBUF_CELLS;
+  localparam int EBUF_CELLS = `LPPS_EBUF_CELLS;
+  localparam int LMAX = `LPPS_LMAX;
+  localparam int SEQ_MOD = 4096;
+  localparam int CELL_W = `LPPS_CELL_W;
+  localparam int KEEP_W = `LPPS_KEEP_W;
+  localparam int HDR_W = `LPPS_HDR_W;
+  localparam int TUSER_IN_W = `LPPS_TUSER_IN_W;
+  localparam int TUSER_OUT_W = `LPPS_TUSER_OUT_W;
+
+`ifdef LPPS_NO_MCAST
+  localparam bit HAS_MCAST = 0;
+`else
+  localparam bit HAS_MCAST = 1;
+`endif
+`ifdef LPPS_NO_DRAIN
+  localparam bit HAS_DRAIN = 0;
+`else
+  localparam bit HAS_DRAIN = 1;
+`endif
+`ifdef LPPS_NO_FLOWSTATS
+  localparam bit HAS_FLOWSTATS = 0;
+`else
+  localparam bit HAS_FLOWSTATS = 1;
+`endif
+
+  typedef logic [CELL_W-1:0] cell_t;
+  typedef logic [KEEP_W-1:0] keep_t;
+
+  `include "lpps_tb_packet.svh"
+  `include "lpps_tb_scoreboard.svh"
+  `include "lpps_tb_source.svh"
+  `include "lpps_tb_sink.svh"
+  `include "lpps_tb_model.svh"
+  `include "lpps_tb_env.svh"
+
+endpackage

@@ -1,0 +1,294 @@
+// Egress scoreboard and measured figures
+
+function automatic cell_t keep_bits(keep_t keep);
+  cell_t bits;
+  for (int b = 0; b < KEEP_W; b++) bits[b*8+:8] = {8{keep[b]}};
+  return bits;
+endfunction
+
+class lpps_stats;
+  longint window_start;
+  longint window_end = -1;
+  longint offered[NUM_PORTS][NUM_PORTS][NUM_CLASSES];
+  longint delivered[NUM_PORTS][NUM_PORTS][NUM_CLASSES];
+  longint out_cells[NUM_PORTS][NUM_CLASSES];
+
+  longint latency_count;
+  longint latency_sum;
+  longint latency_max;
+
+  longint voq_origin;
+  longint voq_window[$];
+  real voq_sum[$];
+
+  function void open_window(longint from, longint stop = -1);
+    window_start = from;
+    window_end   = stop;
+    foreach (offered[i, j, c]) begin
+      offered[i][j][c]   = 0;
+      delivered[i][j][c] = 0;
+    end
+    foreach (out_cells[j, c]) out_cells[j][c] = 0;
+    latency_count = 0;
+    latency_sum   = 0;
+    latency_max   = 0;
+  endfunction
+
+  function bit in_window(longint cycle);
+    return cycle >= window_start && (window_end < 0 || cycle < window_end);
+  endfunction
+
+  function void set_voq_windows(longint origin, longint ends[$]);
+    voq_origin = origin;
+    voq_window = ends;
+    voq_sum.delete();
+    foreach (ends[k]) voq_sum.push_back(0.0);
+  endfunction
+
+  function void sample_voq(longint cycle, longint cells);
+    foreach (voq_window[k])
+    if (cycle >= voq_origin && cycle < voq_origin + voq_window[k]) voq_sum[k] += cells;
+  endfunction
+
+  function real voq_mean(int k);
+    return voq_sum[k] / voq_window[k] / NUM_PORTS;
+  endfunction
+
+  function longint sum_offered(int src = -1, int dest = -1, int cls = -1);
+    longint total = 0;
+    foreach (offered[i, j, c])
+    if ((src < 0 || i == src) && (dest < 0 || j == dest) && (cls < 0 || c == cls))
+      total += offered[i][j][c];
+    return total;
+  endfunction
+
+  function longint sum_delivered(int src = -1, int dest = -1, int cls = -1);
+    longint total = 0;
+    foreach (delivered[i, j, c])
+    if ((src < 0 || i == src) && (dest < 0 || j == dest) && (cls < 0 || c == cls))
+      total += delivered[i][j][c];
+    return total;
+  endfunction
+endclass
+
+class lpps_scoreboard;
+  lpps_stats stats;
+  lpps_copy expected[NUM_PORTS][NUM_PORTS][NUM_CLASSES][$];
+  longint outstanding;
+  longint checked;
+  longint reserved[NUM_PORTS];
+  longint reserved_max[NUM_PORTS];
+
+  // Egress state per output
+  lpps_copy current[NUM_PORTS];
+  bit stray[NUM_PORTS];
+  int beat[NUM_PORTS];
+  bit held[NUM_PORTS];
+  bit in_packet[NUM_PORTS];
+  cell_t held_data[NUM_PORTS];
+  keep_t held_keep[NUM_PORTS];
+  bit held_last[NUM_PORTS];
+  logic [TUSER_OUT_W-1:0] held_user[NUM_PORTS];
+  longint beat_start[NUM_PORTS];
+  longint last_beat_cycle[NUM_PORTS];
+  longint gaps[NUM_PORTS];
+
+  string errors[$];
+
+  function new(lpps_stats stats);
+    this.stats = stats;
+  endfunction
+
+  function void error(string text);
+    errors.push_back(text);
+  endfunction
+
+  function void add(lpps_copy copy);
+    expected[copy.packet.src][copy.dest][copy.packet.cls].push_back(copy);
+    outstanding++;
+  endfunction
+
+  function void reached_plane(lpps_copy copy);
+    copy.planes_reached = 1;
+    reserved[copy.dest] += copy.packet.stored_cells;
+    if (reserved[copy.dest] > reserved_max[copy.dest])
+      reserved_max[copy.dest] = reserved[copy.dest];
+  endfunction
+
+  function longint pending_at(int dest);
+    longint total = 0;
+    for (int i = 0; i < NUM_PORTS; i++)
+    for (int c = 0; c < NUM_CLASSES; c++) total += expected[i][dest][c].size();
+    return total + (current[dest] != null);
+  endfunction
+
+  longint xoff_rise[NUM_PORTS*NUM_CLASSES];
+  int xoff_starts[NUM_PORTS][NUM_CLASSES];
+
+  function void egress(longint cycle, int port, bit valid, bit ready, cell_t data, keep_t keep,
+                       bit last, logic [TUSER_OUT_W-1:0] user, logic [NUM_CLASSES-1:0] xoff_before);
+    int src, cls;
+
+    // Handshake rules
+    if (held[port]) begin
+      if (!valid)
+        error($sformatf("out %0d cycle %0d: tvalid fell before the beat was taken", port, cycle));
+      else if (data !== held_data[port] || keep !== held_keep[port] || last !== held_last[port] ||
+               user !== held_user[port])
+        error($sformatf("out %0d cycle %0d: beat changed while waiting for tready", port, cycle));
+    end
+    // Two packets chosen before m_xoff rose may still start
+    for (int c = 0; c < NUM_CLASSES; c++) if (!xoff_before[c]) xoff_starts[port][c] = 0;
+    if (valid && !held[port]) begin
+      beat_start[port] = cycle;
+      cls = user[`LPPS_TUO_CLASS];
+      if (!in_packet[port] && xoff_before[cls] && ++xoff_starts[port][cls] > 2)
+        error($sformatf(
+              "out %0d cycle %0d: class %0d packet %0d started under m_xoff, high since cycle %0d",
+              port,
+              cycle,
+              cls,
+              xoff_starts[port][cls],
+              xoff_rise[port*NUM_CLASSES+cls]
+              ));
+    end
+    held[port] = valid && !ready;
+    held_data[port] = data;
+    held_keep[port] = keep;
+    held_last[port] = last;
+    held_user[port] = user;
+    if (!(valid && ready)) return;
+
+    src = user[`LPPS_TUO_SRC];
+    cls = user[`LPPS_TUO_CLASS];
+    if (!in_packet[port]) begin
+      in_packet[port] = 1;
+      beat[port] = 0;
+      stray[port] = 0;
+      if (src >= NUM_PORTS || expected[src][port][cls].size() == 0) begin
+        error($sformatf(
+              "out %0d cycle %0d: packet from in %0d class %0d (id %0d) was not expected",
+              port,
+              cycle,
+              src,
+              cls,
+              data[31:0]
+              ));
+        stray[port] = 1;
+      end else begin
+        current[port] = expected[src][port][cls].pop_front();
+        if (keep[3:0] == 4'hF && data[31:0] != current[port].packet.id)
+          error($sformatf(
+                "out %0d cycle %0d: packet id %0d arrived where %s was due",
+                port,
+                cycle,
+                data[31:0],
+                current[port].describe()
+                ));
+        if (current[port].packet.t_first >= 0 && stats.in_window(cycle)) begin
+          longint latency;
+          latency = beat_start[port] - current[port].packet.t_first;
+          stats.latency_count++;
+          stats.latency_sum += latency;
+          if (latency > stats.latency_max) stats.latency_max = latency;
+        end
+      end
+    end
+    if (last_beat_cycle[port] >= 0 && last_beat_cycle[port] != cycle - 1 && stats.in_window(cycle))
+      gaps[port]++;
+    last_beat_cycle[port] = cycle;
+
+    if (!stray[port]) check_beat(cycle, port, data, keep, last, user);
+    beat[port]++;
+    if (last) begin
+      in_packet[port] = 0;
+      if (current[port] != null) begin
+        if (current[port].planes_reached) reserved[port] -= current[port].packet.stored_cells;
+        outstanding--;
+        checked++;
+        current[port] = null;
+      end
+    end
+  endfunction
+
+  function void check_beat(longint cycle, int port, cell_t data, keep_t keep, bit last,
+                           logic [TUSER_OUT_W-1:0] user);
+    lpps_copy copy;
+    lpps_packet packet;
+    int n;
+    bit final_beat;
+    keep_t want_keep;
+    copy = current[port];
+    packet = copy.packet;
+    n = beat[port];
+    final_beat = (n == packet.stored_cells - 1);
+    want_keep = final_beat ? keep_mask(packet.stored_bytes) : '1;
+
+    if (n >= packet.stored_cells) begin
+      error($sformatf(
+            "out %0d cycle %0d: beat %0d of %s is past its %0d stored cells",
+            port,
+            cycle,
+            n,
+            copy.describe(),
+            packet.stored_cells
+            ));
+      return;
+    end
+    if (last != final_beat)
+      error($sformatf(
+            "out %0d cycle %0d: tlast %0d on beat %0d of %s (%0d stored cells)",
+            port,
+            cycle,
+            last,
+            n,
+            copy.describe(),
+            packet.stored_cells
+            ));
+    if (keep !== want_keep)
+      error($sformatf(
+            "out %0d cycle %0d: tkeep %h on beat %0d of %s, expected %h",
+            port,
+            cycle,
+            keep,
+            n,
+            copy.describe(),
+            want_keep
+            ));
+    if (((data ^ cell_pattern(packet.id, n)) & keep_bits(want_keep)) != 0)
+      error($sformatf(
+            "out %0d cycle %0d: data of beat %0d of %s differ (seen id %0d beat %0d)",
+            port,
+            cycle,
+            n,
+            copy.describe(),
+            data[31:0],
+            data[63:32]
+            ));
+    if (user[`LPPS_TUO_ERR] != (final_beat && packet.errored) || user[7] != 0)
+      error($sformatf(
+            "out %0d cycle %0d: tuser %h on beat %0d of %s (errored %0d)",
+            port,
+            cycle,
+            user,
+            n,
+            copy.describe(),
+            packet.errored
+            ));
+
+    if (stats.in_window(packet.t_arrival)) stats.delivered[packet.src][port][packet.cls]++;
+    if (stats.in_window(cycle)) stats.out_cells[port][packet.cls]++;
+  endfunction
+
+  function void clear();
+    foreach (expected[i, j, c]) expected[i][j][c].delete();
+    foreach (current[j]) begin
+      current[j] = null;
+      held[j] = 0;
+      in_packet[j] = 0;
+      last_beat_cycle[j] = -1;
+      reserved[j] = 0;
+    end
+    outstanding = 0;
+  endfunction
+endclass

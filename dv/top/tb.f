@@ -1,0 +1,3 @@
++incdir+dv/top
+dv/top/lpps_tb_pkg.sv
+dv/top/lpps_tb.sv
