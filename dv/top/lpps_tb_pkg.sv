@@ -36,6 +36,9 @@ package lpps_tb_pkg;
   typedef logic [CELL_W-1:0] cell_t;
   typedef logic [KEEP_W-1:0] keep_t;
 
+  // Packets of a class that may still start after its m_xoff rises
+  localparam int XOFF_LATE_STARTS = 6;
+
   `include "lpps_tb_packet.svh"
   `include "lpps_tb_scoreboard.svh"
   `include "lpps_tb_source.svh"

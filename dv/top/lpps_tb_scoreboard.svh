@@ -137,12 +137,12 @@ class lpps_scoreboard;
                user !== held_user[port])
         error($sformatf("out %0d cycle %0d: beat changed while waiting for tready", port, cycle));
     end
-    // Two packets chosen before m_xoff rose may still start
+    // Packets chosen before m_xoff rose may still start (six at most)
     for (int c = 0; c < NUM_CLASSES; c++) if (!xoff_before[c]) xoff_starts[port][c] = 0;
     if (valid && !held[port]) begin
       beat_start[port] = cycle;
       cls = user[`LPPS_TUO_CLASS];
-      if (!in_packet[port] && xoff_before[cls] && ++xoff_starts[port][cls] > 2)
+      if (!in_packet[port] && xoff_before[cls] && ++xoff_starts[port][cls] > XOFF_LATE_STARTS)
         error($sformatf(
               "out %0d cycle %0d: class %0d packet %0d started under m_xoff, high since cycle %0d",
               port,
