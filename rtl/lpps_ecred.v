@@ -5,9 +5,11 @@
 // grant is paced to one cell per cycle with a burst allowance of LMAX, the
 // class is picked by deficit-weighted round robin, and the input within the
 // class by round robin that holds on a head that does not fit yet and, when
-// a plane has fallen behind the others, prefers heads bound for it. Every counter the decision reads is
-// kept as a settled register plus the grant being presented, so the loop from
-// one grant to the next closes through a single adder stage.
+// a plane has fallen behind the others, prefers heads bound for it. A class
+// that has the turn but waits for its own pool to drain keeps the turn. Every
+// counter the decision reads is kept as a settled register plus the grant
+// being presented, so the loop from one grant to the next closes through a
+// single adder stage.
 `include "lpps_defs.vh"
 
 module lpps_ecred #(
@@ -59,7 +61,10 @@ module lpps_ecred #(
   localparam [NUM_CLASSES-1:0] CLASS_ONE = 1;
   localparam [DEBT_W-1:0] DEBT_ONE = 1;
   localparam [DEBT_W-1:0] DEBT_LIMIT = LMAX;
-  localparam integer SHORT_GAP_INT = LMAX / 2;
+  localparam DRAIN_W = $clog2(8 * LMAX + 1);
+  localparam [DRAIN_W-1:0] DRAIN_START = 8 * LMAX;
+  localparam [DRAIN_W-1:0] DRAIN_ONE = 1;
+  localparam integer SHORT_GAP_INT = LMAX / 4;
   localparam [ROOM_W-1:0] SHORT_GAP = SHORT_GAP_INT[ROOM_W-1:0];
 
   // Zero extension into the signed working width
@@ -160,11 +165,18 @@ module lpps_ecred #(
   wire [               DEBT_W-1:0] debt_now;
   wire                             pace_open;
 
+  reg  [  NUM_CLASSES*DRAIN_W-1:0] drain_reg;
+  reg  [  NUM_CLASSES*DRAIN_W-1:0] drain_next;
+  wire [          NUM_CLASSES-1:0] draining;
+  wire [          NUM_CLASSES-1:0] waiting;
+  wire [          NUM_CLASSES-1:0] active;
+
   wire [          NUM_CLASSES-1:0] eligible;
   wire [          NUM_CLASSES-1:0] serve_set;
   wire [          NUM_CLASSES-1:0] refill_set;
   wire                             serving;
   wire                             new_round;
+  wire [             CLASS_IW-1:0] turn_class;
   wire                             grant_any;
   wire [             CLASS_IW-1:0] grant_class;
   wire [          NUM_CLASSES-1:0] class_grant;
@@ -319,29 +331,38 @@ module lpps_ecred #(
   assign debt_now = debt_reg + {{(DEBT_W - LEN_W) {1'b0}}, pending_len};
   assign pace_open = (debt_now < DEBT_LIMIT);
 
-  // Class choice
+  // Class choice. A class whose head does not fit keeps its turn while its
+  // pool is still returning cells, and we grant nothing until the head fits.
+  // Once the pools fill, skipping it would hand every grant to whichever
+  // pool just got a cell back, so the shares would follow the class-blind
+  // round robin of the planes. A pool with no return for 8 * LMAX cycles
+  // (a paused class) gives up its turn.
   assign eligible = choice_valid & choice_fits;
-  assign serve_set = eligible & deficit_positive;
-  assign refill_set = eligible & refill_positive;
+  assign waiting = choice_valid & ~choice_fits & draining;
+  assign active = eligible | waiting;
+  assign serve_set = active & deficit_positive;
+  assign refill_set = active & refill_positive;
   assign serving = pace_open && (|serve_set);
-  assign new_round = pace_open && !(|serve_set) && (|eligible);
-  assign grant_any = serving || (new_round && (|refill_set));
-  assign grant_class = serving ? first_class_from(
+  assign new_round = pace_open && !(|serve_set) && (|active);
+  assign turn_class = serving ? first_class_from(
       serve_set, class_reg
   ) : first_class_from(
       refill_set, (class_reg == LAST_CLASS) ? {CLASS_IW{1'b0}} : class_reg + 1'b1
   );
+  assign grant_any = (serving || (new_round && (|refill_set))) && eligible[turn_class];
+  assign grant_class = turn_class;
   assign class_grant = grant_any ? (CLASS_ONE << grant_class) : {NUM_CLASSES{1'b0}};
 
   // Deficits: a new round adds the quantum to every class that can be
-  // granted. A class whose head waits for pool space keeps its deficit, and
-  // a class with no request at all drops its credit but not its debt.
+  // granted or is waiting on its draining pool. A class whose head waits
+  // for pool space keeps its deficit, and a class with no request at all
+  // drops its credit but not its debt.
   integer deficit_class;
   always @(*) begin
     deficit_next = deficit_now;
     if (new_round) begin
       for (deficit_class = 0; deficit_class < NUM_CLASSES; deficit_class = deficit_class + 1) begin
-        if (eligible[deficit_class]) begin
+        if (active[deficit_class]) begin
           deficit_next[deficit_class*DEFICIT_W+:DEFICIT_W] =
               $signed(deficit_now[deficit_class*DEFICIT_W+:DEFICIT_W]) +
               $signed({2'b00, cfg_weight[deficit_class*WEIGHT_W+:WEIGHT_W]});
@@ -382,8 +403,24 @@ module lpps_ecred #(
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_return
       localparam [`LPPS_CLASS_W-1:0] CLASS_CODE = class_index;
       assign class_returned[class_index] = s_ret_valid && (s_ret_class == CLASS_CODE);
+      assign draining[class_index] = |drain_reg[class_index*DRAIN_W+:DRAIN_W];
     end
   endgenerate
+
+  // Recent returns per pool
+  integer drain_class;
+  always @(*) begin
+    for (drain_class = 0; drain_class < NUM_CLASSES; drain_class = drain_class + 1) begin
+      if (class_returned[drain_class]) begin
+        drain_next[drain_class*DRAIN_W+:DRAIN_W] = DRAIN_START;
+      end else if (draining[drain_class]) begin
+        drain_next[drain_class*DRAIN_W+:DRAIN_W] = drain_reg[drain_class*DRAIN_W+:DRAIN_W] -
+            DRAIN_ONE;
+      end else begin
+        drain_next[drain_class*DRAIN_W+:DRAIN_W] = {DRAIN_W{1'b0}};
+      end
+    end
+  end
 
   always @(*) begin
     for (pool_class = 0; pool_class < NUM_CLASSES; pool_class = pool_class + 1) begin
@@ -405,8 +442,10 @@ module lpps_ecred #(
   // Reserved cells per plane and their rank, 0 for the least reserved.
   // Equal counts share a rank, so the input round robin treats them alike.
   // A plane is short when it trails the most reserved plane by SHORT_GAP
-  // cells or more, and only short planes are preferred, to avoid bending
-  // the input round robin over small differences.
+  // cells or more, and only short planes are preferred. With LMAX / 2 long
+  // copies pile up on one plane, since every flow steps through the planes
+  // in the same order and the heads tend to share a plane. A margin much
+  // below LMAX / 4 bends the input round robin on short packets.
   integer plane;
   integer other_plane;
   reg [NUM_PLANES*ROOM_W-1:0] reserved_sum;
@@ -461,6 +500,7 @@ module lpps_ecred #(
       class_reg       <= LAST_CLASS;
       deficit_reg     <= {(NUM_CLASSES * DEFICIT_W) {1'b0}};
       debt_reg        <= {DEBT_W{1'b0}};
+      drain_reg       <= {(NUM_CLASSES * DRAIN_W) {1'b0}};
     end else begin
       grant_valid_reg <= class_grant;
       if (grant_any) begin
@@ -478,6 +518,7 @@ module lpps_ecred #(
       hold_reg     <= hold_next;
       held_reg     <= held_next;
       deficit_reg  <= deficit_next;
+      drain_reg    <= drain_next;
       debt_reg     <= debt_now - ((debt_now != {DEBT_W{1'b0}}) ? DEBT_ONE : {DEBT_W{1'b0}});
     end
   end

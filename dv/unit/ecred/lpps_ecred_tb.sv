@@ -7,7 +7,7 @@ package lpps_ecred_tb_pkg;
   localparam int NUM_PLANES = `LPPS_NUM_PLANES;
   localparam int NUM_CLASSES = `LPPS_NUM_CLASSES;
   localparam int LMAX = `LPPS_LMAX;
-  localparam int SHORT_GAP = LMAX / 2;
+  localparam int SHORT_GAP = LMAX / 4;
 
   // Cycle model of the grant arbiter of one output. step() is given what the
   // ports carried in one cycle and returns the grant decided in that cycle,
@@ -22,6 +22,7 @@ package lpps_ecred_tb_pkg;
     int deficit[NUM_CLASSES];
     int last_class;
     int debt;
+    int drain[NUM_CLASSES];
     bit hold[NUM_CLASSES];
     int held[NUM_CLASSES];
     int pointer[NUM_CLASSES];
@@ -36,6 +37,7 @@ package lpps_ecred_tb_pkg;
         in_use[class_index] = 0;
         applied[class_index] = 0;
         deficit[class_index] = 0;
+        drain[class_index] = 0;
         hold[class_index] = 0;
         held[class_index] = 0;
         pointer[class_index] = 0;
@@ -60,7 +62,8 @@ package lpps_ecred_tb_pkg;
       int choice[NUM_CLASSES];
       bit fits[NUM_CLASSES];
       bit eligible[NUM_CLASSES];
-      bit any_eligible = 0;
+      bit active[NUM_CLASSES];
+      bit any_active = 0;
       bit all_within = 1;
       int grant_len = 0;
 
@@ -97,33 +100,38 @@ package lpps_ecred_tb_pkg;
           fits[class_index] = (in_use[class_index] + len <= limit);
         end
         eligible[class_index] = (choice[class_index] >= 0) && fits[class_index];
-        if (eligible[class_index]) any_eligible = 1;
+        active[class_index] = eligible[class_index] ||
+            (choice[class_index] >= 0 && drain[class_index] > 0);
+        if (active[class_index]) any_active = 1;
       end
 
-      // Class by DWRR with overdraft, paced by the debt
+      // Class by DWRR with overdraft, paced by the debt. A class waiting for
+      // its pool to drain takes its turn and grants nothing.
       grant_class = -1;
       grant_input = -1;
       if (debt < LMAX) begin
+        int turn = -1;
         for (int offset = 0; offset < NUM_CLASSES; offset++) begin
           int class_index = (last_class + offset) % NUM_CLASSES;
-          if (eligible[class_index] && deficit[class_index] > 0) begin
-            grant_class = class_index;
+          if (active[class_index] && deficit[class_index] > 0) begin
+            turn = class_index;
             break;
           end
         end
-        if (grant_class < 0 && any_eligible) begin
+        if (turn < 0 && any_active) begin
           for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-            if (eligible[class_index]) deficit[class_index] += weight[class_index];
+            if (active[class_index]) deficit[class_index] += weight[class_index];
             else if (choice[class_index] < 0 && deficit[class_index] > 0) deficit[class_index] = 0;
           end
           for (int offset = 1; offset <= NUM_CLASSES; offset++) begin
             int class_index = (last_class + offset) % NUM_CLASSES;
-            if (eligible[class_index] && deficit[class_index] > 0) begin
-              grant_class = class_index;
+            if (active[class_index] && deficit[class_index] > 0) begin
+              turn = class_index;
               break;
             end
           end
         end
+        if (turn >= 0 && eligible[turn]) grant_class = turn;
       end
 
       // Hold on a head that does not fit, except right after the class's own
@@ -166,6 +174,10 @@ package lpps_ecred_tb_pkg;
       debt = debt - ((debt > 0) ? 1 : 0) + grant_len;
       previous_grant = grant_class;
       if (ret_valid) in_use[ret_class]--;
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (ret_valid && ret_class == class_index) drain[class_index] = 8 * LMAX;
+        else if (drain[class_index] > 0) drain[class_index]--;
+      end
 
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (req_valid[port]) begin
