@@ -303,10 +303,11 @@ An output makes at most one grant per cycle, on ``m_grant_valid[class]`` with ``
 #. Each pool picks one candidate input. A pool that holds an input takes it. Otherwise the candidates are the inputs with a head request, narrowed to those whose head uses the lowest-ranked short plane if any head does, and the pool takes the first of them in round-robin order from its pointer.
 #. The candidate fits when its length passes the check above. A pool whose candidate does not fit grants nothing and holds that input from the next cycle. The hold is not started in a cycle where the pool is presenting a grant of its own, because the plane ranks do not count that grant yet, and the pool tries again in the next cycle.
 #. Pacing: no grant is made in a cycle where the output's grant debt, counting the presented grant, is ``LMAX`` or more. The debt rises by each grant's length and falls by one every cycle, so grants average one cell per cycle with a burst allowance of ``LMAX``.
+#. A pool that has the turn but whose candidate does not fit keeps the turn, and the output grants nothing, as long as the pool has returned a cell within the last 8 x ``LMAX`` cycles. Such a pool also takes its quantum in a new round. A pool with no recent return (a class stopped by XOFF) gives up the turn, so the other classes keep flowing. Without this rule the pools fill when the output delivers less than one cell per cycle, and every grant then goes to whichever pool has just had a cell returned, which follows the planes' class-blind round robin over inputs instead of the weights.
 #. Among the pools whose candidate fits, the class is picked by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and each grant takes its length off the class deficit. The class last granted keeps the turn while its deficit is positive, and the turn then passes in round-robin order to the next class with a positive deficit. When no such class is left, a new round adds the quantum to every class that can be granted, and a class with no request loses the credit it had left.
 #. The granted pool clears its hold and moves its pointer one past the granted input, and the grant is presented on the strobe in the next cycle.
 
-Reserved cells per plane are counted at the output as cells granted on the plane less cells returned from it (``m_ret_plane``). Planes are ranked by that count, 0 for the least reserved, and a plane is short when it trails the most reserved plane by ``LMAX`` / 2 cells or more. Preferring short planes is needed for long packets: with every input backlogged to output 0 with ``LMAX``-cell packets in one class, every flow's first packet goes to plane 0, and plain round robin would fill a 512-cell pool with plane-0 packets, so the output would run at a quarter of its rate.
+Reserved cells per plane are counted at the output as cells granted on the plane less cells returned from it (``m_ret_plane``). Planes are ranked by that count, 0 for the least reserved, and a plane is short when it trails the most reserved plane by ``LMAX`` / 4 cells or more. Preferring short planes is needed for long packets: with every input backlogged to output 0 with ``LMAX``-cell packets in one class, every flow's first packet goes to plane 0, and plain round robin would fill a 512-cell pool with plane-0 packets, so the output would run at a quarter of its rate.
 
 Pacing is there for the class shares. The output scheduler of a plane is round robin over inputs and blind to class, so when classes come from different inputs, the mix leaving the planes follows the mix of inputs and not the weights. With grants paced to the output rate, ``lpps_ecred`` becomes the point where the shares are decided.
 
@@ -386,10 +387,16 @@ The table counts reads and writes per cycle for each port of the full build. Eve
      - 1, linking the new cell
    * - Read counts (multicast)
      - ``lpps_ibuf``
-     - 2,048 x 4
-     - 1R1W
+     - 2 banks x 1,024 x 4
+     - flops, 1R1W each
      - 1, at each cell read
-     - 1, the new count or 0
+     - 1, the new count, or 0 at a cell's first use after reset
+   * - Dispatch offer queue
+     - ``lpps_ibuf``
+     - 2,048 x 45 (256 x 30 in the layout build)
+     - 1R1W, with a four-entry flop queue in front of the dispatcher
+     - 1, toward the dispatcher
+     - 1, the stored packet
    * - Descriptor free list
      - ``lpps_ibuf``
      - 2,048 x 11

@@ -179,6 +179,8 @@ When the first beat of a packet of ``L`` declared cells is accepted, the packet 
 
 ``R`` is the lossless reserve: ``LMAX`` plus the sum of ``CLASS_CFG.HEADROOM`` over the lossless classes, or 0 when no class is lossless. Lossy traffic cannot use the reserve, so a sender that obeys pause always finds room for the packets it has in flight. ``alpha_c`` is ``2^(ALPHA - 4)``: code 0 is 1/16, code 4 is 1 and code 7 is 8. The product is taken as a shift of ``F_lossy`` and truncated.
 
+Descriptors. Every packet copy needs a descriptor, and an input has ``IBUF_CELLS`` of them. Each (output, class) queue keeps a copy count: it rises by one for each copy of a packet at the packet's last stored cell, and when a cell leaves the queue it is cut to the queue's cells that do not belong to the packet still arriving, so it never falls below the copies actually queued. A packet needs the sum of the copy counts plus its own number of copies to be at most ``IBUF_CELLS``. A lossless packet waits for this, and a lossy packet is dropped. The rule never binds for unicast traffic, because every copy then holds at least one cell.
+
 On admission ``F`` drops by ``L`` and ``Q[j][c]`` rises by ``L``. A short packet gives back ``L - k`` to both at its ``tlast``. A cell gives back one to ``Q`` of its (output, class) when it leaves for a plane, and one to ``F`` when its buffer cell is free again (for multicast, after its last copy left).
 
 Pause. For a lossless class ``c`` the pause threshold is ``P_c = alpha_c * F_lossy - HEADROOM_c``, or 0 if that is negative. ``s_pause[c]`` of an input rises when any ``Q[j][c]`` of the input is above ``P_c``, and falls when every ``Q[j][c]`` is at most ``P_c / 2``. Pause is a request to the sender and never drops or blocks anything by itself. ``s_pause`` of a lossy class is always low.
@@ -222,7 +224,7 @@ Every admitted packet copy leaves exactly once at its output, with its cells in 
 
 ``m_axis_tkeep`` is all ones on every beat but the last, where it holds the stored byte count contiguous from byte 0. Bytes outside ``tkeep`` are undefined. A packet is errored when its length did not match, or when a cell of it was read with an uncorrectable memory error.
 
-The output picks among classes that are not under ``m_xoff`` by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and among inputs of a class round robin. ``m_xoff[c]`` high in cycle ``t`` stops the choice of new packets of class ``c`` from cycle ``t + 1``. A packet already started is finished, and at most two further packets of the class that were chosen before ``t + 1`` can still start after ``t``, because the egress keeps two chosen packets queued ahead of its output register. A receiver must keep room for them.
+The output picks among classes that are not under ``m_xoff`` by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and among inputs of a class round robin. ``m_xoff[c]`` high in cycle ``t`` stops the choice of new packets of class ``c`` from cycle ``t + 1``. A packet already started is finished, and at most six further packets of the class that were chosen before ``t + 1`` can still start after ``t``: two chosen packets wait ahead of the cell read, and the four-cell output buffer can hold the cells of up to four more single-cell packets. A receiver must keep room for them.
 
 Egress space and credits
 ------------------------
@@ -278,7 +280,7 @@ Registers are 32 bits wide at word addresses. ``s_apb_pready`` is always high, s
      - ``PLANE_STATUS``
      - RO
      - 0xF0
-     - [3:0] drained, [7:4] enabled
+     - [3:0] drained, [7:4] enabled. Drained bit ``p`` reads 1 in a cycle when ``PLANE_EN[p]`` read 0 in each of the four cycles before it and plane ``p`` was idle in the last of them.
    * - 0x020 + 4c
      - ``CLASS_CFG[c]``
      - RW
@@ -313,22 +315,22 @@ Registers are 32 bits wide at word addresses. ``s_apb_pready`` is always high, s
      - ``ECC_CORR_COUNT``
      - RC
      - 0
-     - [31:0] corrected single-bit errors, all memories
+     - [31:0] corrected single-bit errors, all memories. Every error of a cycle counts, also in the cycle of a clearing write.
    * - 0x074
      - ``ECC_UNCORR_COUNT``
      - RC
      - 0
-     - [31:0] uncorrectable errors, all memories
+     - [31:0] uncorrectable errors, all memories, counted like ``ECC_CORR_COUNT``
    * - 0x080
      - ``ERRLOG0``
      - RC
      - 0
-     - [0] valid, [3:1] kind, [4] egress side, [11:8] port, [27:16] address
+     - [0] valid, [3:1] kind (0 cell corrected, 1 cell uncorrectable, 2 table corrected, 3 table uncorrectable), [4] egress side, [11:8] port, [27:16] address (the cell for a cell store, the entry for a table)
    * - 0x084
      - ``ERRLOG1``
      - RO
      - 0
-     - [10:0] syndrome
+     - [10:0] syndrome, cleared together with ``ERRLOG0``
    * - 0x100 + 4(4i + c)
      - ``DROP_COUNT[i][c]``
      - RC
@@ -348,7 +350,7 @@ Registers are 32 bits wide at word addresses. ``s_apb_pready`` is always high, s
      - ``FLOW_SEL``
      - RW
      - 0
-     - [3:0] input, [7:4] output, [9:8] class; a write starts a fetch
+     - [3:0] input, [7:4] output, [9:8] class; a write starts a fetch, and a port number of ``NUM_PORTS`` or above fetches zeros
    * - 0x304
      - ``FLOW_STATUS``
      - RO
@@ -377,13 +379,13 @@ Registers are 32 bits wide at word addresses. ``s_apb_pready`` is always high, s
 
 Access kinds: RO is read only, RW read and write, W1C clears the bits written as 1, and RC is read only with any write clearing the whole register.
 
-When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, ``MCAST_GROUP`` for packets whose first beat is accepted in cycle ``t + 2`` or later, and ``POOL_SIZE`` increases as given under `Egress space and credits`_.
+When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, and ``POOL_SIZE`` increases as given under `Egress space and credits`_.
 
 Counters and events meeting an access. Counters saturate at all ones. A read returns the value before any increment of the same cycle. A clearing write in the same cycle as an increment leaves the counter at 1, so no event is lost. A ``INT_STATUS`` bit written with 1 in the same cycle as a new event of that bit stays set. ``ERRLOG0`` and ``ERRLOG1`` capture the first error after reset or after the last clearing write of ``ERRLOG0``. When two errors arrive in the same cycle, the one from the lower port number is logged, ingress before egress.
 
 Flow statistics. After a write to ``FLOW_SEL``, ``FLOW_STATUS.BUSY`` is high until ``FLOW_PKTS`` and ``FLOW_BYTES`` hold a snapshot of the selected flow, at most 8 cycles. The counters count packets and bytes as their ``tlast`` beat leaves the egress. Reset clears every flow counter.
 
-Multicast. A multicast packet is copied to every output of its group's bitmap read at its first beat, excluding no port (a packet can be sent back to its own input port). Each copy is a separate packet of the flow (input, output, class) and takes that flow's next sequence number.
+Multicast. A multicast packet is copied to every output of its group's bitmap read in the cycle its first beat is accepted, excluding no port (a packet can be sent back to its own input port). Each copy is a separate packet of the flow (input, output, class) and takes that flow's next sequence number. The copies are dispatched one per cycle, lowest output first, and each is a dispatch of its own at the observation point.
 
 Interrupt. ``irq`` is the OR of ``INT_STATUS & INT_ENABLE``. LENERR, MALFORMED, ECC_CORR and ECC_UNCORR are set by the events named. FATAL is set by an uncorrectable error in a control table of a buffer, after which the core must be reset. DRAINED is set when a ``PLANE_STATUS.DRAINED`` bit rises.
 

@@ -10,5 +10,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lpps_ibuf.v" -match "*LMAX*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_apb_pprot*"
 // lpps_csr: PWDATA bits 31:28 fall in no writable register field
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_apb_pwdata*"
-// lpps_csr: plane empty flags wait for the drained status, which also needs the dispatcher and VOQ idle flags
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_plane_empty*"

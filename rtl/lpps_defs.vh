@@ -75,4 +75,17 @@
 `define LPPS_ALPHA_W 3
 `define LPPS_CNT_W 12
 
+// Memory error reports
+`define LPPS_ERR_KIND_W 2
+`define LPPS_ERR_CELL_CORR 2'd0
+`define LPPS_ERR_CELL_UNCORR 2'd1
+`define LPPS_ERR_TABLE_CORR 2'd2
+`define LPPS_ERR_TABLE_UNCORR 2'd3
+`define LPPS_ERR_ADDR_W 12
+`define LPPS_ERR_SYN_W 11
+
+// Flow statistics
+`define LPPS_STAT_PKTS_W 32
+`define LPPS_STAT_BYTES_W 48
+
 `endif

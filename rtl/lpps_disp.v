@@ -8,7 +8,8 @@
 // when the offset would go negative the shortfall is added to the other
 // enabled planes instead. We read the group when the request is taken, update
 // it in the next cycle with a bypass for a copy of the same group right
-// behind, and register the result two cycles after the request.
+// behind, and register the result two cycles after the request. A multicast
+// request takes one copy per handshake, for the lowest destination it lists.
 module lpps_disp #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_PLANES  = `LPPS_NUM_PLANES,
@@ -27,13 +28,17 @@ module lpps_disp #(
     input  wire [`LPPS_CLASS_W-1:0] s_req_class,
     input  wire [  `LPPS_LEN_W-1:0] s_req_len,
     input  wire [        TAG_W-1:0] s_req_tag,
+    input  wire                     s_req_mcast,
+    input  wire [    NUM_PORTS-1:0] s_req_dests,
 
     output wire                     m_res_valid,
     output wire [ `LPPS_PORT_W-1:0] m_res_dest,
     output wire [`LPPS_CLASS_W-1:0] m_res_class,
     output wire [`LPPS_PLANE_W-1:0] m_res_plane,
     output wire [  `LPPS_SEQ_W-1:0] m_res_seq,
-    output wire [        TAG_W-1:0] m_res_tag
+    output wire [        TAG_W-1:0] m_res_tag,
+
+    output wire [NUM_PLANES-1:0] m_plane_busy
 );
 
   localparam NUM_GROUPS = NUM_PORTS * NUM_CLASSES;
@@ -78,6 +83,7 @@ module lpps_disp #(
   reg  [        TAG_W-1:0] res_tag_reg;
 
   wire                     take;
+  reg  [ `LPPS_PORT_W-1:0] req_dest;
   wire [      GROUP_W-1:0] req_group;
   wire [      GROUP_W-1:0] upd_group;
   wire                     bypass;
@@ -103,9 +109,32 @@ module lpps_disp #(
   wire [        SEQ_W-1:0] seq_next;
 
   // Request side
+`ifdef LPPS_NO_MCAST
+  always @(*) begin
+    req_dest = s_req_dest;
+  end
+
+  wire unused_multicast;
+  assign unused_multicast = |{1'b0, s_req_mcast, s_req_dests};
+`else
+  integer port;
+
+  always @(*) begin
+    req_dest = s_req_dest;
+    if (s_req_mcast) begin
+      req_dest = {`LPPS_PORT_W{1'b0}};
+      for (port = NUM_PORTS - 1; port >= 0; port = port - 1) begin
+        if (s_req_dests[port]) begin
+          req_dest = port[`LPPS_PORT_W-1:0];
+        end
+      end
+    end
+  end
+`endif
+
   assign s_req_ready = |enable_reg;
   assign take        = s_req_valid && s_req_ready;
-  assign req_group   = {s_req_dest[DEST_W-1:0], s_req_class};
+  assign req_group   = {req_dest[DEST_W-1:0], s_req_class};
 
   // Group read, bypassed when the copy ahead updates the same group
   assign upd_group   = {upd_dest_reg[DEST_W-1:0], upd_class_reg};
@@ -126,7 +155,7 @@ module lpps_disp #(
 
   always @(posedge clk) begin
     if (take) begin
-      upd_dest_reg   <= s_req_dest;
+      upd_dest_reg   <= req_dest;
       upd_class_reg  <= s_req_class;
       upd_len_reg    <= s_req_len[OFFSET_W-1:0];
       upd_tag_reg    <= s_req_tag;
@@ -275,6 +304,16 @@ module lpps_disp #(
   assign m_res_plane = res_plane_reg;
   assign m_res_seq   = res_seq_reg;
   assign m_res_tag   = res_tag_reg;
+
+  // Drain status, from the plane choice to the result
+  generate
+    for (p = 0; p < NUM_PLANES; p = p + 1) begin : g_busy
+      localparam [PLANE_W-1:0] PLANE_INDEX = p;
+
+      assign m_plane_busy[p] = (upd_valid_reg && chosen[p]) ||
+          (res_valid_reg && (res_plane_reg == PLANE_INDEX));
+    end
+  endgenerate
 
   // Length bits above LMAX
   wire unused_len_bits;

@@ -1,9 +1,10 @@
 // Per-input shared cell buffer
 //
 // Cells are written one per cycle into two single-port banks and chained per
-// packet, and each stored packet is offered to the dispatcher. The dispatched
-// copy is appended to its flow list, which the egress credit requester walks
-// in sequence order, and to its VOQ, which the plane schedulers read from.
+// packet, and each stored packet is offered to the dispatcher once per
+// destination. Every dispatched copy is appended to its flow list, which the
+// egress credit requester walks in sequence order, and to its VOQ, which the
+// plane schedulers read from. The copies of a multicast packet share its cells.
 `include "lpps_defs.vh"
 
 module lpps_ibuf #(
@@ -29,6 +30,8 @@ module lpps_ibuf #(
     input  wire [  `LPPS_LEN_W-1:0] s_cell_len,
     input  wire [ `LPPS_BCNT_W-1:0] s_cell_bcnt,
     input  wire                     s_cell_err,
+    input  wire                     s_cell_mcast,
+    input  wire [    NUM_PORTS-1:0] s_cell_dests,
 
     output wire                     m_buf_ready,
     output wire                     m_leave_valid,
@@ -42,6 +45,8 @@ module lpps_ibuf #(
     output wire [`LPPS_CLASS_W-1:0] m_disp_class,
     output wire [  `LPPS_LEN_W-1:0] m_disp_len,
     output wire [      IBUF_AW-1:0] m_disp_tag,
+    output wire                     m_disp_mcast,
+    output wire [    NUM_PORTS-1:0] m_disp_dests,
     input  wire                     s_disp_valid,
     input  wire [ `LPPS_PORT_W-1:0] s_disp_dest,
     input  wire [`LPPS_CLASS_W-1:0] s_disp_class,
@@ -65,7 +70,15 @@ module lpps_ibuf #(
     output wire [             NUM_PLANES-1:0] m_plane_valid,
     output wire [             NUM_PLANES-1:0] m_plane_sop,
     output wire [NUM_PLANES*`LPPS_BEAT_W-1:0] m_plane_data,
-    output wire [ NUM_PLANES*`LPPS_HDR_W-1:0] m_plane_hdr
+    output wire [ NUM_PLANES*`LPPS_HDR_W-1:0] m_plane_hdr,
+
+    output wire [      NUM_PLANES-1:0] m_plane_busy,
+    output wire [                 1:0] m_ecc_corr,
+    output wire [                 1:0] m_ecc_uncorr,
+    output wire                        m_ecc_log_valid,
+    output wire [`LPPS_ERR_KIND_W-1:0] m_ecc_log_kind,
+    output wire [`LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
+    output wire [ `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome
 );
 
   localparam PORT_W = `LPPS_PORT_W;
@@ -74,8 +87,12 @@ module lpps_ibuf #(
   localparam LEN_W = `LPPS_LEN_W;
   localparam SEQ_W = `LPPS_SEQ_W;
   localparam BCNT_W = `LPPS_BCNT_W;
+  localparam CNT_W = `LPPS_CNT_W;
+  localparam SYN_W = `LPPS_ERR_SYN_W;
+  localparam KIND_W = `LPPS_ERR_KIND_W;
+  localparam ADDR_W = `LPPS_ERR_ADDR_W;
   localparam NUM_FLOWS = NUM_PORTS * NUM_CLASSES;
-  localparam ERR_CNT_W = 16;
+  localparam NUM_TABLE_UNITS = 4;
 
   // Write side to cell store
   wire                         store_valid;
@@ -114,8 +131,11 @@ module lpps_ibuf #(
   wire [          IBUF_AW-1:0] read_desc;
   wire [           PORT_W-1:0] read_fanout;
   wire [     `LPPS_CELL_W-1:0] read_data;
+  wire                         read_free;
   wire                         read_err_single;
   wire                         read_err_double;
+  wire [          IBUF_AW-1:0] read_err_cell;
+  wire [            SYN_W-1:0] read_err_syndrome;
   wire [          IBUF_AW-1:0] read_next;
 
   // Returns to the pools
@@ -126,105 +146,109 @@ module lpps_ibuf #(
   // Flow state
   wire [  NUM_FLOWS*SEQ_W-1:0] frontier;
 
-  // Status and errors
+  // Status and side-table errors, by unit: cell store, write side, flow lists, VOQs
   wire                         pool_ready;
   wire                         desc_ready;
-  wire                         store_err_single;
-  wire                         store_err_double;
-  wire                         desc_err_single;
-  wire                         desc_err_double;
-  wire                         flow_err_single;
-  wire                         flow_err_double;
-  wire                         voq_err_single;
-  wire                         voq_err_double;
-  wire                         table_err_single;
-  wire                         table_err_double;
+  wire [       NUM_PLANES-1:0] pipe_busy;
+  wire [  NUM_TABLE_UNITS-1:0] unit_err_single;
+  wire [  NUM_TABLE_UNITS-1:0] unit_err_double;
+  wire [          IBUF_AW-1:0] unit_err_addr     [0:NUM_TABLE_UNITS-1];
+  wire [            SYN_W-1:0] unit_err_syndrome [0:NUM_TABLE_UNITS-1];
 
   reg                          buf_ready_reg;
-  reg  [        ERR_CNT_W-1:0] cell_corrected_reg;
-  reg  [        ERR_CNT_W-1:0] cell_uncorrected_reg;
-  reg  [        ERR_CNT_W-1:0] table_corrected_reg;
-  reg  [        ERR_CNT_W-1:0] table_uncorrected_reg;
 
   // Ingress cells and dispatch offer
   lpps_ibuf_write #(
+      .NUM_PORTS (NUM_PORTS),
       .IBUF_CELLS(IBUF_CELLS),
       .IBUF_AW   (IBUF_AW)
   ) u_write (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .buf_ready        (buf_ready_reg),
-      .s_cell_valid     (s_cell_valid),
-      .s_cell_ready     (s_cell_ready),
-      .s_cell_data      (s_cell_data),
-      .s_cell_first     (s_cell_first),
-      .s_cell_last      (s_cell_last),
-      .s_cell_dest      (s_cell_dest),
-      .s_cell_class     (s_cell_class),
-      .s_cell_len       (s_cell_len),
-      .s_cell_bcnt      (s_cell_bcnt),
-      .s_cell_err       (s_cell_err),
-      .m_store_valid    (store_valid),
-      .m_store_accept   (store_accept),
-      .m_store_code     (store_code),
-      .m_store_link     (store_link),
-      .m_store_link_from(store_link_from),
-      .m_store_cell     (store_cell),
-      .m_disp_valid     (m_disp_valid),
-      .m_disp_ready     (m_disp_ready),
-      .m_disp_dest      (m_disp_dest),
-      .m_disp_class     (m_disp_class),
-      .m_disp_len       (m_disp_len),
-      .m_disp_tag       (m_disp_tag),
-      .s_disp_valid     (s_disp_valid),
-      .s_disp_dest      (s_disp_dest),
-      .s_disp_class     (s_disp_class),
-      .s_disp_plane     (s_disp_plane),
-      .s_disp_seq       (s_disp_seq),
-      .s_disp_tag       (s_disp_tag),
-      .m_append_valid   (append_valid),
-      .m_append_plane   (append_plane),
-      .m_append_dest    (append_dest),
-      .m_append_class   (append_class),
-      .m_append_seq     (append_seq),
-      .m_append_desc    (append_desc),
-      .m_append_cell    (append_cell),
-      .m_append_len     (append_len),
-      .m_append_bcnt    (append_bcnt),
-      .m_append_err     (append_err),
-      .m_append_fanout  (append_fanout),
-      .s_desc_free_valid(desc_free_valid),
-      .s_desc_free      (desc_free),
-      .desc_ready       (desc_ready),
-      .desc_err_single  (desc_err_single),
-      .desc_err_double  (desc_err_double)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .buf_ready         (buf_ready_reg),
+      .s_cell_valid      (s_cell_valid),
+      .s_cell_ready      (s_cell_ready),
+      .s_cell_data       (s_cell_data),
+      .s_cell_first      (s_cell_first),
+      .s_cell_last       (s_cell_last),
+      .s_cell_dest       (s_cell_dest),
+      .s_cell_class      (s_cell_class),
+      .s_cell_len        (s_cell_len),
+      .s_cell_bcnt       (s_cell_bcnt),
+      .s_cell_err        (s_cell_err),
+      .s_cell_mcast      (s_cell_mcast),
+      .s_cell_dests      (s_cell_dests),
+      .m_store_valid     (store_valid),
+      .m_store_accept    (store_accept),
+      .m_store_code      (store_code),
+      .m_store_link      (store_link),
+      .m_store_link_from (store_link_from),
+      .m_store_cell      (store_cell),
+      .m_disp_valid      (m_disp_valid),
+      .m_disp_ready      (m_disp_ready),
+      .m_disp_dest       (m_disp_dest),
+      .m_disp_class      (m_disp_class),
+      .m_disp_len        (m_disp_len),
+      .m_disp_tag        (m_disp_tag),
+      .m_disp_mcast      (m_disp_mcast),
+      .m_disp_dests      (m_disp_dests),
+      .s_disp_valid      (s_disp_valid),
+      .s_disp_dest       (s_disp_dest),
+      .s_disp_class      (s_disp_class),
+      .s_disp_plane      (s_disp_plane),
+      .s_disp_seq        (s_disp_seq),
+      .s_disp_tag        (s_disp_tag),
+      .m_append_valid    (append_valid),
+      .m_append_plane    (append_plane),
+      .m_append_dest     (append_dest),
+      .m_append_class    (append_class),
+      .m_append_seq      (append_seq),
+      .m_append_desc     (append_desc),
+      .m_append_cell     (append_cell),
+      .m_append_len      (append_len),
+      .m_append_bcnt     (append_bcnt),
+      .m_append_err      (append_err),
+      .m_append_fanout   (append_fanout),
+      .s_desc_free_valid (desc_free_valid),
+      .s_desc_free       (desc_free),
+      .desc_ready        (desc_ready),
+      .table_err_single  (unit_err_single[1]),
+      .table_err_double  (unit_err_double[1]),
+      .table_err_addr    (unit_err_addr[1]),
+      .table_err_syndrome(unit_err_syndrome[1])
   );
 
-  // Cells, cell links and bank free pools
+  // Cells, cell links, read counts and bank free pools
   lpps_ibuf_cell_store #(
       .IBUF_CELLS(IBUF_CELLS),
       .IBUF_AW   (IBUF_AW)
   ) u_cell_store (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_write_valid    (store_valid),
-      .s_write_accept   (store_accept),
-      .s_write_code     (store_code),
-      .s_write_link     (store_link),
-      .s_write_link_from(store_link_from),
-      .m_write_cell     (store_cell),
-      .s_read_valid     (read_valid),
-      .s_read_cell      (read_cell),
-      .s_read_link      (read_link),
-      .m_read_data      (read_data),
-      .m_read_err_single(read_err_single),
-      .m_read_err_double(read_err_double),
-      .m_read_next      (read_next),
-      .s_free_valid     (m_free_valid),
-      .s_free_cell      (free_cell),
-      .pool_ready       (pool_ready),
-      .table_err_single (store_err_single),
-      .table_err_double (store_err_double)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_write_valid      (store_valid),
+      .s_write_accept     (store_accept),
+      .s_write_code       (store_code),
+      .s_write_link       (store_link),
+      .s_write_link_from  (store_link_from),
+      .m_write_cell       (store_cell),
+      .s_read_valid       (read_valid),
+      .s_read_cell        (read_cell),
+      .s_read_link        (read_link),
+      .s_read_fanout      (read_fanout),
+      .m_read_data        (read_data),
+      .m_read_free        (read_free),
+      .m_read_err_single  (read_err_single),
+      .m_read_err_double  (read_err_double),
+      .m_read_err_cell    (read_err_cell),
+      .m_read_err_syndrome(read_err_syndrome),
+      .m_read_next        (read_next),
+      .s_free_valid       (m_free_valid),
+      .s_free_cell        (free_cell),
+      .pool_ready         (pool_ready),
+      .table_err_single   (unit_err_single[0]),
+      .table_err_double   (unit_err_double[0]),
+      .table_err_addr     (unit_err_addr[0]),
+      .table_err_syndrome (unit_err_syndrome[0])
   );
 
   // Flow lists and credit requests
@@ -234,23 +258,25 @@ module lpps_ibuf #(
       .IBUF_CELLS (IBUF_CELLS),
       .IBUF_AW    (IBUF_AW)
   ) u_request (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_append_valid (append_valid),
-      .s_append_dest  (append_dest),
-      .s_append_class (append_class),
-      .s_append_plane (append_plane),
-      .s_append_desc  (append_desc),
-      .s_append_len   (append_len),
-      .m_req_valid    (m_req_valid),
-      .m_req_dest     (m_req_dest),
-      .m_req_class    (m_req_class),
-      .m_req_len      (m_req_len),
-      .m_req_plane    (m_req_plane),
-      .s_grant        (s_grant),
-      .m_frontier     (frontier),
-      .link_err_single(flow_err_single),
-      .link_err_double(flow_err_double)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_append_valid   (append_valid),
+      .s_append_dest    (append_dest),
+      .s_append_class   (append_class),
+      .s_append_plane   (append_plane),
+      .s_append_desc    (append_desc),
+      .s_append_len     (append_len),
+      .m_req_valid      (m_req_valid),
+      .m_req_dest       (m_req_dest),
+      .m_req_class      (m_req_class),
+      .m_req_len        (m_req_len),
+      .m_req_plane      (m_req_plane),
+      .s_grant          (s_grant),
+      .m_frontier       (frontier),
+      .link_err_single  (unit_err_single[2]),
+      .link_err_double  (unit_err_double[2]),
+      .link_err_addr    (unit_err_addr[2]),
+      .link_err_syndrome(unit_err_syndrome[2])
   );
 
   // VOQ lists and decisions
@@ -261,44 +287,46 @@ module lpps_ibuf #(
       .IBUF_CELLS (IBUF_CELLS),
       .IBUF_AW    (IBUF_AW)
   ) u_voq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_append_valid (append_valid),
-      .s_append_plane (append_plane),
-      .s_append_dest  (append_dest),
-      .s_append_class (append_class),
-      .s_append_seq   (append_seq),
-      .s_append_desc  (append_desc),
-      .s_append_cell  (append_cell),
-      .s_append_len   (append_len),
-      .s_append_bcnt  (append_bcnt),
-      .s_append_err   (append_err),
-      .s_append_fanout(append_fanout),
-      .s_grant        (s_grant),
-      .s_frontier     (frontier),
-      .m_voq_ready    (m_voq_ready),
-      .m_voq_cells    (m_voq_cells),
-      .s_sched_valid  (s_sched_valid),
-      .s_sched_dest   (s_sched_dest),
-      .s_sched_class  (s_sched_class),
-      .m_read_valid   (read_valid),
-      .m_read_plane   (read_plane),
-      .m_read_dest    (read_dest),
-      .m_read_class   (read_class),
-      .m_read_cell    (read_cell),
-      .m_read_link    (read_link),
-      .m_read_seq     (read_seq),
-      .m_read_len     (read_len),
-      .m_read_bcnt    (read_bcnt),
-      .m_read_first   (read_first),
-      .m_read_last    (read_last),
-      .m_read_err     (read_err),
-      .m_read_desc    (read_desc),
-      .m_read_fanout  (read_fanout),
-      .s_read_next    (read_next),
-      .s_read_bad     (read_err_double),
-      .link_err_single(voq_err_single),
-      .link_err_double(voq_err_double)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_append_valid   (append_valid),
+      .s_append_plane   (append_plane),
+      .s_append_dest    (append_dest),
+      .s_append_class   (append_class),
+      .s_append_seq     (append_seq),
+      .s_append_desc    (append_desc),
+      .s_append_cell    (append_cell),
+      .s_append_len     (append_len),
+      .s_append_bcnt    (append_bcnt),
+      .s_append_err     (append_err),
+      .s_append_fanout  (append_fanout),
+      .s_grant          (s_grant),
+      .s_frontier       (frontier),
+      .m_voq_ready      (m_voq_ready),
+      .m_voq_cells      (m_voq_cells),
+      .s_sched_valid    (s_sched_valid),
+      .s_sched_dest     (s_sched_dest),
+      .s_sched_class    (s_sched_class),
+      .m_read_valid     (read_valid),
+      .m_read_plane     (read_plane),
+      .m_read_dest      (read_dest),
+      .m_read_class     (read_class),
+      .m_read_cell      (read_cell),
+      .m_read_link      (read_link),
+      .m_read_seq       (read_seq),
+      .m_read_len       (read_len),
+      .m_read_bcnt      (read_bcnt),
+      .m_read_first     (read_first),
+      .m_read_last      (read_last),
+      .m_read_err       (read_err),
+      .m_read_desc      (read_desc),
+      .m_read_fanout    (read_fanout),
+      .s_read_next      (read_next),
+      .s_read_bad       (read_err_double),
+      .link_err_single  (unit_err_single[3]),
+      .link_err_double  (unit_err_double[3]),
+      .link_err_addr    (unit_err_addr[3]),
+      .link_err_syndrome(unit_err_syndrome[3])
   );
 
   // Read pipeline and plane ports
@@ -322,9 +350,9 @@ module lpps_ibuf #(
       .s_read_last      (read_last),
       .s_read_err       (read_err),
       .s_read_desc      (read_desc),
-      .s_read_fanout    (read_fanout),
       .s_data           (read_data),
       .s_data_bad       (read_err_double),
+      .s_cell_free      (read_free),
       .m_plane_valid    (m_plane_valid),
       .m_plane_sop      (m_plane_sop),
       .m_plane_data     (m_plane_data),
@@ -335,7 +363,8 @@ module lpps_ibuf #(
       .m_free_valid     (m_free_valid),
       .m_free_cell      (free_cell),
       .m_desc_free_valid(desc_free_valid),
-      .m_desc_free      (desc_free)
+      .m_desc_free      (desc_free),
+      .m_plane_busy     (pipe_busy)
   );
 
   // Ready once every free pool holds an index
@@ -349,32 +378,100 @@ module lpps_ibuf #(
 
   assign m_buf_ready = buf_ready_reg;
 
-  // Memory error counts, kept for the register block
-  assign table_err_single = store_err_single || desc_err_single || flow_err_single ||
-      voq_err_single;
-  assign table_err_double = store_err_double || desc_err_double || flow_err_double ||
-      voq_err_double;
+  // Drain status. A copy counts here from its append, in the cycle of its
+  // dispatch result, until the last beat of its last cell leaves the serializer.
+  genvar plane;
+  generate
+    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_busy
+      localparam [PLANE_W-1:0] PLANE_INDEX = plane;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cell_corrected_reg <= {ERR_CNT_W{1'b0}};
-      cell_uncorrected_reg <= {ERR_CNT_W{1'b0}};
-      table_corrected_reg <= {ERR_CNT_W{1'b0}};
-      table_uncorrected_reg <= {ERR_CNT_W{1'b0}};
-    end else begin
-      if (read_err_single && !(&cell_corrected_reg)) begin
-        cell_corrected_reg <= cell_corrected_reg + 1'b1;
+      assign m_plane_busy[plane] = (|m_voq_cells[plane*NUM_FLOWS*CNT_W+:NUM_FLOWS*CNT_W]) ||
+          (append_valid && (append_plane == PLANE_INDEX)) || pipe_busy[plane];
+    end
+  endgenerate
+
+  // Memory error reports, registered. The log takes one event per cycle:
+  // uncorrectable before corrected, a side table before the cell store.
+  reg                   table_single;
+  reg                   table_double;
+  reg     [IBUF_AW-1:0] table_addr;
+  reg     [  SYN_W-1:0] table_syndrome;
+  reg                   log_valid_next;
+  reg     [ KIND_W-1:0] log_kind_next;
+  reg     [IBUF_AW-1:0] log_addr_next;
+  reg     [  SYN_W-1:0] log_syndrome_next;
+  reg     [        1:0] ecc_corr_reg;
+  reg     [        1:0] ecc_uncorr_reg;
+  reg                   log_valid_reg;
+  reg     [ KIND_W-1:0] log_kind_reg;
+  reg     [IBUF_AW-1:0] log_addr_reg;
+  reg     [  SYN_W-1:0] log_syndrome_reg;
+  integer               unit;
+
+  always @(*) begin
+    table_single   = |unit_err_single;
+    table_double   = |unit_err_double;
+    table_addr     = {IBUF_AW{1'b0}};
+    table_syndrome = {SYN_W{1'b0}};
+    for (unit = NUM_TABLE_UNITS - 1; unit >= 0; unit = unit - 1) begin
+      if (unit_err_single[unit] && !table_double) begin
+        table_addr     = unit_err_addr[unit];
+        table_syndrome = unit_err_syndrome[unit];
       end
-      if (read_err_double && !(&cell_uncorrected_reg)) begin
-        cell_uncorrected_reg <= cell_uncorrected_reg + 1'b1;
-      end
-      if (table_err_single && !(&table_corrected_reg)) begin
-        table_corrected_reg <= table_corrected_reg + 1'b1;
-      end
-      if (table_err_double && !(&table_uncorrected_reg)) begin
-        table_uncorrected_reg <= table_uncorrected_reg + 1'b1;
+    end
+    for (unit = NUM_TABLE_UNITS - 1; unit >= 0; unit = unit - 1) begin
+      if (unit_err_double[unit]) begin
+        table_addr     = unit_err_addr[unit];
+        table_syndrome = unit_err_syndrome[unit];
       end
     end
   end
+
+  always @(*) begin
+    log_valid_next    = 1'b1;
+    log_kind_next     = `LPPS_ERR_CELL_CORR;
+    log_addr_next     = read_err_cell;
+    log_syndrome_next = read_err_syndrome;
+    if (table_double) begin
+      log_kind_next     = `LPPS_ERR_TABLE_UNCORR;
+      log_addr_next     = table_addr;
+      log_syndrome_next = table_syndrome;
+    end else if (read_err_double) begin
+      log_kind_next = `LPPS_ERR_CELL_UNCORR;
+    end else if (table_single) begin
+      log_kind_next     = `LPPS_ERR_TABLE_CORR;
+      log_addr_next     = table_addr;
+      log_syndrome_next = table_syndrome;
+    end else if (!read_err_single) begin
+      log_valid_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_corr_reg   <= 2'b00;
+      ecc_uncorr_reg <= 2'b00;
+      log_valid_reg  <= 1'b0;
+    end else begin
+      ecc_corr_reg   <= {table_single, read_err_single};
+      ecc_uncorr_reg <= {table_double, read_err_double};
+      log_valid_reg  <= log_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (log_valid_next) begin
+      log_kind_reg     <= log_kind_next;
+      log_addr_reg     <= log_addr_next;
+      log_syndrome_reg <= log_syndrome_next;
+    end
+  end
+
+  assign m_ecc_corr         = ecc_corr_reg;
+  assign m_ecc_uncorr       = ecc_uncorr_reg;
+  assign m_ecc_log_valid    = log_valid_reg;
+  assign m_ecc_log_kind     = log_kind_reg;
+  assign m_ecc_log_addr     = {{(ADDR_W - IBUF_AW) {1'b0}}, log_addr_reg};
+  assign m_ecc_log_syndrome = log_syndrome_reg;
 
 endmodule

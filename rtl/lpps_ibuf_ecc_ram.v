@@ -1,20 +1,23 @@
 // Input buffer side table, SECDED protected when it maps to a macro
+`include "lpps_defs.vh"
 
 module lpps_ibuf_ecc_ram #(
     parameter DEPTH = 2048,
     parameter WIDTH = 16,
     parameter AW    = $clog2(DEPTH)
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             rd_en,
-    input  wire [   AW-1:0] rd_addr,
-    output wire [WIDTH-1:0] rd_data,
-    output wire             rd_err_single,
-    output wire             rd_err_double,
-    input  wire             wr_en,
-    input  wire [   AW-1:0] wr_addr,
-    input  wire [WIDTH-1:0] wr_data
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       rd_en,
+    input  wire [             AW-1:0] rd_addr,
+    output wire [          WIDTH-1:0] rd_data,
+    output wire                       rd_err_single,
+    output wire                       rd_err_double,
+    output wire [             AW-1:0] rd_err_addr,
+    output wire [`LPPS_ERR_SYN_W-1:0] rd_err_syndrome,
+    input  wire                       wr_en,
+    input  wire [             AW-1:0] wr_addr,
+    input  wire [          WIDTH-1:0] wr_data
 );
 
   localparam MAX_FLOP_BITS = 4096;
@@ -39,10 +42,11 @@ module lpps_ibuf_ecc_ram #(
 
       wire [CODE_W-1:0] write_code;
       wire [CODE_W-1:0] read_code;
-      wire [ ECC_W-1:0] unused_syndrome;
+      wire [ ECC_W-1:0] syndrome;
       wire              err_single;
       wire              err_double;
       reg               read_done_reg;
+      reg  [    AW-1:0] read_addr_reg;
 
       lpps_secded_enc #(
           .DATA_W(WIDTH),
@@ -71,7 +75,7 @@ module lpps_ibuf_ecc_ram #(
       ) u_dec (
           .code      (read_code),
           .data      (rd_data),
-          .syndrome  (unused_syndrome),
+          .syndrome  (syndrome),
           .err_single(err_single),
           .err_double(err_double)
       );
@@ -85,8 +89,16 @@ module lpps_ibuf_ecc_ram #(
         end
       end
 
-      assign rd_err_single = read_done_reg && err_single;
-      assign rd_err_double = read_done_reg && err_double;
+      always @(posedge clk) begin
+        if (rd_en) begin
+          read_addr_reg <= rd_addr;
+        end
+      end
+
+      assign rd_err_single   = read_done_reg && err_single;
+      assign rd_err_double   = read_done_reg && err_double;
+      assign rd_err_addr     = read_addr_reg;
+      assign rd_err_syndrome = {{(`LPPS_ERR_SYN_W - ECC_W) {1'b0}}, syndrome};
 
     end else begin : g_plain
       lpps_ram_1r1w #(
@@ -104,9 +116,11 @@ module lpps_ibuf_ecc_ram #(
 
       wire unused_reset;
 
-      assign unused_reset  = rst_n;
-      assign rd_err_single = 1'b0;
-      assign rd_err_double = 1'b0;
+      assign unused_reset    = rst_n;
+      assign rd_err_single   = 1'b0;
+      assign rd_err_double   = 1'b0;
+      assign rd_err_addr     = {AW{1'b0}};
+      assign rd_err_syndrome = {`LPPS_ERR_SYN_W{1'b0}};
     end
   endgenerate
 

@@ -1,26 +1,32 @@
 // Pool of free indices for the input buffer
+`include "lpps_defs.vh"
+
 //
 // After reset every index is handed out once by a never-used counter, so the
 // pool is usable within two cycles and no RAM is walked. Returned indices go to
 // a FIFO in a side-table RAM and come back through a four-entry prefetch queue
 // that always holds the next index in flops. A returned index goes straight to
 // the queue when the RAM FIFO is idle, so it can be handed out again in the
-// next cycle.
+// next cycle. Each queued index carries a flag that tells whether it comes
+// from the never-used counter.
 module lpps_ibuf_free_pool #(
     parameter COUNT = 1024,
     parameter IW    = $clog2(COUNT),
     parameter CW    = $clog2(COUNT + 1)
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    output wire          head_valid,
-    output wire [IW-1:0] head_index,
-    input  wire          alloc,
-    input  wire          free_valid,
-    input  wire [IW-1:0] free_index,
-    output wire [CW-1:0] free_count,
-    output wire          err_single,
-    output wire          err_double
+    input  wire                       clk,
+    input  wire                       rst_n,
+    output wire                       head_valid,
+    output wire [             IW-1:0] head_index,
+    output wire                       head_fresh,
+    input  wire                       alloc,
+    input  wire                       free_valid,
+    input  wire [             IW-1:0] free_index,
+    output wire [             CW-1:0] free_count,
+    output wire                       err_single,
+    output wire                       err_double,
+    output wire [             IW-1:0] err_addr,
+    output wire [`LPPS_ERR_SYN_W-1:0] err_syndrome
 );
 
   localparam QUEUE_DEPTH = 4;
@@ -32,28 +38,29 @@ module lpps_ibuf_free_pool #(
   localparam integer LAST = COUNT - 1;
   localparam [IW-1:0] LAST_INDEX = LAST[IW-1:0];
 
-  reg  [ IW-1:0] queue_reg        [0:QUEUE_DEPTH-1];
-  reg  [QPW-1:0] queue_wr_ptr_reg;
-  reg  [QPW-1:0] queue_rd_ptr_reg;
-  reg  [QCW-1:0] queue_count_reg;
-  reg  [ CW-1:0] fresh_reg;
-  reg  [ IW-1:0] fifo_wr_ptr_reg;
-  reg  [ IW-1:0] fifo_rd_ptr_reg;
-  reg  [ CW-1:0] fifo_count_reg;
-  reg            inflight_reg;
-  reg  [ CW-1:0] free_count_reg;
+  reg  [         IW-1:0] queue_reg        [0:QUEUE_DEPTH-1];
+  reg  [QUEUE_DEPTH-1:0] queue_fresh_reg;
+  reg  [        QPW-1:0] queue_wr_ptr_reg;
+  reg  [        QPW-1:0] queue_rd_ptr_reg;
+  reg  [        QCW-1:0] queue_count_reg;
+  reg  [         CW-1:0] fresh_reg;
+  reg  [         IW-1:0] fifo_wr_ptr_reg;
+  reg  [         IW-1:0] fifo_rd_ptr_reg;
+  reg  [         CW-1:0] fifo_count_reg;
+  reg                    inflight_reg;
+  reg  [         CW-1:0] free_count_reg;
 
-  wire           pop;
-  wire           queue_room;
-  wire           fifo_idle;
-  wire           bypass;
-  wire           fresh_push;
-  wire           push;
-  wire [ IW-1:0] push_index;
-  wire [ IW-1:0] fifo_rd_data;
-  wire           fifo_write;
-  wire           fifo_read;
-  wire [QCW-1:0] queue_count_next;
+  wire                   pop;
+  wire                   queue_room;
+  wire                   fifo_idle;
+  wire                   bypass;
+  wire                   fresh_push;
+  wire                   push;
+  wire [         IW-1:0] push_index;
+  wire [         IW-1:0] fifo_rd_data;
+  wire                   fifo_write;
+  wire                   fifo_read;
+  wire [        QCW-1:0] queue_count_next;
 
   // Queue sources, one push per cycle
   assign pop = alloc && head_valid;
@@ -111,6 +118,7 @@ module lpps_ibuf_free_pool #(
   always @(posedge clk) begin
     if (push) begin
       queue_reg[queue_wr_ptr_reg] <= push_index;
+      queue_fresh_reg[queue_wr_ptr_reg] <= fresh_push;
     end
   end
 
@@ -119,20 +127,23 @@ module lpps_ibuf_free_pool #(
       .DEPTH(COUNT),
       .WIDTH(IW)
   ) u_fifo_ram (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_en        (fifo_read),
-      .rd_addr      (fifo_rd_ptr_reg),
-      .rd_data      (fifo_rd_data),
-      .rd_err_single(err_single),
-      .rd_err_double(err_double),
-      .wr_en        (fifo_write),
-      .wr_addr      (fifo_wr_ptr_reg),
-      .wr_data      (free_index)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_en          (fifo_read),
+      .rd_addr        (fifo_rd_ptr_reg),
+      .rd_data        (fifo_rd_data),
+      .rd_err_single  (err_single),
+      .rd_err_double  (err_double),
+      .rd_err_addr    (err_addr),
+      .rd_err_syndrome(err_syndrome),
+      .wr_en          (fifo_write),
+      .wr_addr        (fifo_wr_ptr_reg),
+      .wr_data        (free_index)
   );
 
   assign head_valid = (queue_count_reg != {QCW{1'b0}});
   assign head_index = queue_reg[queue_rd_ptr_reg];
+  assign head_fresh = queue_fresh_reg[queue_rd_ptr_reg];
   assign free_count = free_count_reg;
 
 endmodule

@@ -3,8 +3,8 @@
 // The header of the cell read for a decision is carried one cycle beside the
 // RAM access, then the corrected cell and its header are loaded into the
 // serializer of the decision's plane, which sends four 128-bit beats. The
-// leave and free strobes come with beat 0, when the cell and, after its last
-// cell, the descriptor go back to their pools.
+// leave and free strobes come with beat 0, when the cell (after its last
+// reader) and, after its last cell, the descriptor go back to their pools.
 `include "lpps_defs.vh"
 
 module lpps_ibuf_read #(
@@ -28,10 +28,10 @@ module lpps_ibuf_read #(
     input wire                     s_read_last,
     input wire                     s_read_err,
     input wire [      IBUF_AW-1:0] s_read_desc,
-    input wire [ `LPPS_PORT_W-1:0] s_read_fanout,
 
     input wire [`LPPS_CELL_W-1:0] s_data,
     input wire                    s_data_bad,
+    input wire                    s_cell_free,
 
     output wire [             NUM_PLANES-1:0] m_plane_valid,
     output wire [             NUM_PLANES-1:0] m_plane_sop,
@@ -44,7 +44,9 @@ module lpps_ibuf_read #(
     output wire                     m_free_valid,
     output wire [      IBUF_AW-1:0] m_free_cell,
     output wire                     m_desc_free_valid,
-    output wire [      IBUF_AW-1:0] m_desc_free
+    output wire [      IBUF_AW-1:0] m_desc_free,
+
+    output wire [NUM_PLANES-1:0] m_plane_busy
 );
 
   localparam PORT_W = `LPPS_PORT_W;
@@ -55,13 +57,11 @@ module lpps_ibuf_read #(
   localparam HDR_W = `LPPS_HDR_W;
   localparam BEATS = `LPPS_BEATS_PER_CELL;
   localparam [PORT_W-1:0] SOURCE = PORT_INDEX;
-  localparam [PORT_W-1:0] LAST_COPY = {PORT_W{1'b0}};
 
   reg                data_valid_reg;
   reg  [PLANE_W-1:0] data_plane_reg;
   reg  [  HDR_W-1:0] data_hdr_reg;
   reg  [IBUF_AW-1:0] data_cell_reg;
-  reg                data_free_reg;
   reg                data_pop_reg;
   reg  [IBUF_AW-1:0] data_desc_reg;
 
@@ -69,7 +69,6 @@ module lpps_ibuf_read #(
   reg  [ PORT_W-1:0] leave_dest_reg;
   reg  [CLASS_W-1:0] leave_class_reg;
   reg  [IBUF_AW-1:0] leave_cell_reg;
-  reg                leave_free_reg;
   reg                leave_pop_reg;
   reg  [IBUF_AW-1:0] leave_desc_reg;
 
@@ -101,7 +100,6 @@ module lpps_ibuf_read #(
       data_plane_reg <= s_read_plane;
       data_hdr_reg   <= read_hdr;
       data_cell_reg  <= s_read_cell;
-      data_free_reg  <= (s_read_fanout == LAST_COPY);
       data_pop_reg   <= s_read_last;
       data_desc_reg  <= s_read_desc;
     end
@@ -127,7 +125,6 @@ module lpps_ibuf_read #(
       leave_dest_reg  <= data_hdr_reg[`LPPS_HDR_DEST];
       leave_class_reg <= data_hdr_reg[`LPPS_HDR_CLASS];
       leave_cell_reg  <= data_cell_reg;
-      leave_free_reg  <= data_free_reg;
       leave_pop_reg   <= data_pop_reg;
       leave_desc_reg  <= data_desc_reg;
     end
@@ -136,7 +133,7 @@ module lpps_ibuf_read #(
   assign m_leave_valid     = leave_valid_reg;
   assign m_leave_dest      = leave_dest_reg;
   assign m_leave_class     = leave_class_reg;
-  assign m_free_valid      = leave_valid_reg && leave_free_reg;
+  assign m_free_valid      = leave_valid_reg && s_cell_free;
   assign m_free_cell       = leave_cell_reg;
   assign m_desc_free_valid = leave_valid_reg && leave_pop_reg;
   assign m_desc_free       = leave_desc_reg;
@@ -174,6 +171,7 @@ module lpps_ibuf_read #(
       end
 
       assign m_plane_valid[plane] = |beat_reg;
+      assign m_plane_busy[plane] = (data_valid_reg && (data_plane_reg == PLANE_INDEX)) || (|beat_reg);
       assign m_plane_sop[plane] = beat_reg[0];
       assign m_plane_data[plane*BEAT_W+:BEAT_W] = shift_reg[BEAT_W-1:0];
       assign m_plane_hdr[plane*HDR_W+:HDR_W] = hdr_reg;

@@ -35,7 +35,9 @@ module lpps_ibuf_request #(
 
     output wire [NUM_FLOWS*`LPPS_SEQ_W-1:0] m_frontier,
     output wire                             link_err_single,
-    output wire                             link_err_double
+    output wire                             link_err_double,
+    output wire [              IBUF_AW-1:0] link_err_addr,
+    output wire [      `LPPS_ERR_SYN_W-1:0] link_err_syndrome
 );
 
   localparam PORT_W = `LPPS_PORT_W;
@@ -158,16 +160,18 @@ module lpps_ibuf_request #(
       .DEPTH(IBUF_CELLS),
       .WIDTH(LINK_W)
   ) u_link_ram (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_en        (pick_valid && pick_more),
-      .rd_addr      (pick_desc),
-      .rd_data      (link_rd_data),
-      .rd_err_single(link_err_single),
-      .rd_err_double(link_err_double),
-      .wr_en        (s_append_valid && !append_direct),
-      .wr_addr      (append_tail),
-      .wr_data      ({s_append_desc, s_append_len, s_append_plane})
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_en          (pick_valid && pick_more),
+      .rd_addr        (pick_desc),
+      .rd_data        (link_rd_data),
+      .rd_err_single  (link_err_single),
+      .rd_err_double  (link_err_double),
+      .rd_err_addr    (link_err_addr),
+      .rd_err_syndrome(link_err_syndrome),
+      .wr_en          (s_append_valid && !append_direct),
+      .wr_addr        (append_tail),
+      .wr_data        ({s_append_desc, s_append_len, s_append_plane})
   );
 
   assign {link_desc, link_len, link_plane} = link_rd_data;

@@ -60,8 +60,10 @@ module lpps_ibuf_voq #(
     input wire [IBUF_AW-1:0] s_read_next,
     input wire               s_read_bad,
 
-    output wire link_err_single,
-    output wire link_err_double
+    output wire                       link_err_single,
+    output wire                       link_err_double,
+    output wire [        IBUF_AW-1:0] link_err_addr,
+    output wire [`LPPS_ERR_SYN_W-1:0] link_err_syndrome
 );
 
   localparam PORT_W = `LPPS_PORT_W;
@@ -78,8 +80,13 @@ module lpps_ibuf_voq #(
   localparam [LEN_W-1:0] ONE_CELL = 1;
   localparam [CNT_W-1:0] ONE_COUNT = 1;
 
-  // Link entry: the successor's {desc, first cell, len, seq, bcnt, err, fanout}
+  // Link entry: the successor's {desc, first cell, len, seq, bcnt, err} and,
+  // with multicast, its fan-out
+`ifdef LPPS_NO_MCAST
+  localparam LINK_W = 2 * IBUF_AW + LEN_W + SEQ_W + BCNT_W + 1;
+`else
   localparam LINK_W = 2 * IBUF_AW + LEN_W + SEQ_W + BCNT_W + 1 + FANOUT_W;
+`endif
 
   // (G - s) mod 2^SEQ_W in [1, 2^(SEQ_W-1)]
   function credited;
@@ -124,6 +131,7 @@ module lpps_ibuf_voq #(
   wire                            load_credited;
 
   wire    [           LINK_W-1:0] link_rd_data;
+  wire    [           LINK_W-1:0] link_wr_data;
   wire    [          IBUF_AW-1:0] link_desc;
   wire    [          IBUF_AW-1:0] link_cell;
   wire    [            LEN_W-1:0] link_len;
@@ -219,20 +227,31 @@ module lpps_ibuf_voq #(
       .rd_data(link_rd_data),
       .rd_err_single(link_err_single),
       .rd_err_double(link_err_double),
+      .rd_err_addr(link_err_addr),
+      .rd_err_syndrome(link_err_syndrome),
       .wr_en(s_append_valid && !app_direct),
       .wr_addr(app_tail),
-      .wr_data({
-        s_append_desc,
-        s_append_cell,
-        s_append_len,
-        s_append_seq,
-        s_append_bcnt,
-        s_append_err,
-        s_append_fanout
-      })
+      .wr_data(link_wr_data)
   );
 
+`ifdef LPPS_NO_MCAST
+  assign link_wr_data = {
+    s_append_desc, s_append_cell, s_append_len, s_append_seq, s_append_bcnt, s_append_err
+  };
+  assign {link_desc, link_cell, link_len, link_seq, link_bcnt, link_err} = link_rd_data;
+  assign link_fanout = {FANOUT_W{1'b0}};
+`else
+  assign link_wr_data = {
+    s_append_desc,
+    s_append_cell,
+    s_append_len,
+    s_append_seq,
+    s_append_bcnt,
+    s_append_err,
+    s_append_fanout
+  };
   assign {link_desc, link_cell, link_len, link_seq, link_bcnt, link_err, link_fanout} = link_rd_data;
+`endif
 
   // Write-back stage, one cycle after the decision
   always @(posedge clk) begin

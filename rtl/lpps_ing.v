@@ -2,12 +2,12 @@
 `include "lpps_defs.vh"
 
 // We register every beat and decide a packet in the cycle after its first
-// beat. Malformed packets and refused lossy packets are discarded at full
-// rate, and a lossless packet that does not fit holds TREADY low until it
-// does. The decision sees the free count and the per-(output, class)
-// occupancies after every earlier packet and every leave or free up to the
-// first beat's cycle. Stored cells reach the input buffer through a small
-// FIFO that rides out its bank stalls.
+// beat, against the free count and the occupancy of every destination. A
+// multicast packet takes its destination bitmap from the group table at its
+// first beat and keeps it. Malformed packets and refused lossy packets are
+// discarded at full rate, and a lossless packet that does not fit holds TREADY
+// low until it does. Stored cells reach the input buffer through a small FIFO
+// that rides out its bank stalls.
 module lpps_ing #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
@@ -36,6 +36,8 @@ module lpps_ing #(
     output wire [  `LPPS_LEN_W-1:0] m_cell_len,
     output wire [ `LPPS_BCNT_W-1:0] m_cell_bcnt,
     output wire                     m_cell_err,
+    output wire                     m_cell_mcast,
+    output wire [    NUM_PORTS-1:0] m_cell_dests,
 
     input wire                     s_buf_ready,
     input wire                     s_leave_valid,
@@ -43,9 +45,10 @@ module lpps_ing #(
     input wire [`LPPS_CLASS_W-1:0] s_leave_class,
     input wire                     s_free_valid,
 
-    input wire [              NUM_CLASSES-1:0] cfg_lossless,
-    input wire [NUM_CLASSES*`LPPS_ALPHA_W-1:0] cfg_alpha,
-    input wire [  NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_headroom,
+    input wire [               NUM_CLASSES-1:0] cfg_lossless,
+    input wire [ NUM_CLASSES*`LPPS_ALPHA_W-1:0] cfg_alpha,
+    input wire [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_headroom,
+    input wire [`LPPS_NUM_GROUPS*NUM_PORTS-1:0] cfg_mcast_group,
 
     output wire                     m_drop_valid,
     output wire [`LPPS_CLASS_W-1:0] m_drop_class,
@@ -76,7 +79,11 @@ module lpps_ing #(
   // Line rate needs two entries, and the other two absorb bank stalls
   localparam FIFO_DEPTH = 4;
   localparam FIFO_CW = $clog2(FIFO_DEPTH + 1);
+`ifdef LPPS_NO_MCAST
   localparam CELL_INFO_W = 1 + 1 + PORT_W + CLASS_W + LEN_W + BCNT_W + 1;
+`else
+  localparam CELL_INFO_W = 1 + 1 + PORT_W + CLASS_W + LEN_W + BCNT_W + 1 + 1 + NUM_PORTS;
+`endif
   localparam FIFO_W = CELL_W + CELL_INFO_W;
 
   localparam [CNT_W-1:0] FREE_RESET = IBUF_CELLS;
@@ -85,6 +92,7 @@ module lpps_ing #(
   localparam [BCNT_W-1:0] BCNT_FULL = {BCNT_W{1'b1}};
   localparam [LEN_W-1:0] ONE_CELL = 1;
   localparam [WIDE_W-1:0] LMAX_WIDE = LMAX;
+  localparam [NUM_PORTS-1:0] PORT_ZERO = 1;
 
   integer                           bit_index;
   integer                           class_index;
@@ -110,6 +118,8 @@ module lpps_ing #(
   reg     [            CLASS_W-1:0] hdr_class_reg;
   reg     [              LEN_W-1:0] hdr_len_reg;
   reg                               hdr_mcast_reg;
+  reg     [          NUM_PORTS-1:0] hdr_dests_reg;
+  reg     [          NUM_PORTS-1:0] hdr_dests_next;
   reg                               in_packet_reg;
   reg                               waiting_reg;
   reg     [             BCNT_W-1:0] keep_bcnt;
@@ -120,6 +130,8 @@ module lpps_ing #(
   reg     [            CLASS_W-1:0] pkt_class_reg;
   reg     [              LEN_W-1:0] pkt_count_reg;
   reg     [              LEN_W-1:0] pkt_remaining_reg;
+  reg                               pkt_mcast_reg;
+  reg     [          NUM_PORTS-1:0] pkt_dests_reg;
 
   // Admission counters
   reg     [              CNT_W-1:0] free_reg;
@@ -151,9 +163,6 @@ module lpps_ing #(
   wire    [             FIFO_W-1:0] fifo_in;
   wire    [             FIFO_W-1:0] fifo_out;
 
-  wire    [            QUEUE_W-1:0] hdr_queue;
-  wire    [            QUEUE_W-1:0] pkt_queue;
-  wire    [            QUEUE_W-1:0] target_queue;
   wire    [            QUEUE_W-1:0] leave_queue;
   wire                              malformed;
   wire                              lossless;
@@ -164,8 +173,7 @@ module lpps_ing #(
   wire    [             DIFF_W-1:0] free_margin;
   wire    [             WIDE_W-1:0] free_lossy;
   wire    [             WIDE_W-1:0] hdr_threshold;
-  wire    [              CNT_W-1:0] target_count;
-  wire    [             WIDE_W-1:0] target_sum;
+  wire                              desc_fits;
 
   wire                              first_event;
   wire                              admit_event;
@@ -186,12 +194,13 @@ module lpps_ing #(
 
   wire    [              CNT_W-1:0] free_base;
   wire    [              CNT_W-1:0] free_next;
-  wire                              leave_on_target;
   wire    [              CNT_W-1:0] leave_count;
-  wire    [              CNT_W-1:0] target_admitted;
-  wire    [              CNT_W-1:0] target_released;
-  wire    [              CNT_W-1:0] target_next;
   wire                              target_write;
+  wire    [            CLASS_W-1:0] target_class;
+  wire    [          NUM_PORTS-1:0] target_dests;
+  wire    [          NUM_PORTS-1:0] target_fits;
+  wire    [    NUM_PORTS*CNT_W-1:0] target_next;
+  wire                              packet_end;
 
   // Settings
   always @(*) begin
@@ -253,6 +262,22 @@ module lpps_ing #(
     end
   end
 
+  // Destinations, read once at the first beat. A unicast packet gets the bit
+  // of its output, and none when the output is outside the build.
+`ifdef LPPS_NO_MCAST
+  always @(*) begin
+    hdr_dests_next = PORT_ZERO << s_axis_tuser[`LPPS_TUI_DEST];
+  end
+`else
+  always @(*) begin
+    if (s_axis_tuser[`LPPS_TUI_MCAST]) begin
+      hdr_dests_next = cfg_mcast_group[s_axis_tuser[`LPPS_TUI_GROUP]*NUM_PORTS+:NUM_PORTS];
+    end else begin
+      hdr_dests_next = PORT_ZERO << s_axis_tuser[`LPPS_TUI_DEST];
+    end
+  end
+`endif
+
   always @(posedge clk) begin
     if (accept) begin
       beat_first_reg <= !in_packet_reg;
@@ -264,16 +289,19 @@ module lpps_ing #(
         hdr_class_reg <= s_axis_tuser[`LPPS_TUI_CLASS];
         hdr_len_reg   <= s_axis_tuser[`LPPS_TUI_LEN];
         hdr_mcast_reg <= s_axis_tuser[`LPPS_TUI_MCAST];
+        hdr_dests_reg <= hdr_dests_next;
       end
     end
   end
 
-  // Header decision. Multicast is not built yet, so a multicast header is
-  // malformed in every build.
-  assign hdr_queue = {hdr_dest_reg[DEST_W-1:0], hdr_class_reg};
-  assign pkt_queue = {pkt_dest_reg[DEST_W-1:0], pkt_class_reg};
+  // Header decision
+`ifdef LPPS_NO_MCAST
   assign malformed = (hdr_len_reg == {LEN_W{1'b0}}) || (hdr_len_reg > LEN_MAX) ||
       ({1'b0, hdr_dest_reg} >= PORT_LIMIT) || hdr_mcast_reg;
+`else
+  assign malformed = (hdr_len_reg == {LEN_W{1'b0}}) || (hdr_len_reg > LEN_MAX) ||
+      (hdr_mcast_reg ? (hdr_dests_reg == {NUM_PORTS{1'b0}}) : ({1'b0, hdr_dest_reg} >= PORT_LIMIT));
+`endif
   // A packet that has started to wait stays lossless, so a settings write
   // cannot turn it into a drop.
   assign lossless = lossless_reg[hdr_class_reg] || waiting_reg;
@@ -284,15 +312,38 @@ module lpps_ing #(
   assign free_lossy = free_margin[DIFF_W-1] ? {WIDE_W{1'b0}} : free_margin[WIDE_W-1:0];
   assign hdr_threshold = scaled(free_lossy, hdr_alpha);
 
-  assign target_queue = beat_first_reg ? hdr_queue : pkt_queue;
-  assign target_count = queue_reg[target_queue];
-  assign target_sum = {{(WIDE_W - CNT_W) {1'b0}}, target_count} +
-      {{(WIDE_W - LEN_W) {1'b0}}, hdr_len_reg};
-  assign lossy_fits = ({{(WIDE_W - LEN_W) {1'b0}}, hdr_len_reg} <= free_lossy) &&
-      (target_sum <= hdr_threshold);
+  // Per destination, the queue of the packet's class. A first beat checks and
+  // reserves in the queues of its header, a later beat releases in those of
+  // its packet.
+  assign target_class = beat_first_reg ? hdr_class_reg : pkt_class_reg;
+  assign target_dests = beat_first_reg ? hdr_dests_reg : pkt_dests_reg;
 
-  assign admit = lossless ? fits : lossy_fits;
-  assign hold = beat_valid_reg && beat_first_reg && !malformed && lossless && !fits;
+  genvar dest;
+  generate
+    for (dest = 0; dest < NUM_PORTS; dest = dest + 1) begin : g_target
+      localparam [DEST_W-1:0] DEST_INDEX = dest;
+
+      wire [ CNT_W-1:0] count;
+      wire [WIDE_W-1:0] sum;
+      wire              leave_here;
+
+      assign count = queue_reg[{DEST_INDEX, target_class}];
+      assign sum = {{(WIDE_W - CNT_W) {1'b0}}, count} + {{(WIDE_W - LEN_W) {1'b0}}, hdr_len_reg};
+      assign target_fits[dest] = !hdr_dests_reg[dest] || (sum <= hdr_threshold);
+
+      // Only a queue of the packet can take a reservation or a release, and
+      // only the leaving queue can drop by one
+      assign leave_here = s_leave_valid && (leave_queue == {DEST_INDEX, target_class});
+      assign target_next[dest*CNT_W+:CNT_W] = (beat_first_reg ?
+          count + {{(CNT_W - LEN_W) {1'b0}}, reserve_cells} :
+          count - {{(CNT_W - LEN_W) {1'b0}}, release_cells}) - {{(CNT_W - 1) {1'b0}}, leave_here};
+    end
+  endgenerate
+
+  assign lossy_fits = ({{(WIDE_W - LEN_W) {1'b0}}, hdr_len_reg} <= free_lossy) && (&target_fits);
+
+  assign admit = desc_fits && (lossless ? fits : lossy_fits);
+  assign hold = beat_valid_reg && beat_first_reg && !malformed && lossless && !(fits && desc_fits);
   assign advance = beat_valid_reg && !hold;
 
   // Beat outcome
@@ -310,7 +361,7 @@ module lpps_ing #(
   assign cell_last = beat_last_reg || cut_long;
   assign cell_len = beat_first_reg ? ONE_CELL : pkt_count_reg + 1'b1;
   assign cell_bcnt = cut_long ? BCNT_FULL : beat_bcnt_reg;
-  assign cell_dest = beat_first_reg ? hdr_dest_reg : pkt_dest_reg;
+  assign cell_dest = beat_first_reg ? (hdr_mcast_reg ? {PORT_W{1'b0}} : hdr_dest_reg) : pkt_dest_reg;
   assign cell_class = beat_first_reg ? hdr_class_reg : pkt_class_reg;
 
   // A packet ending on its first beat reserves its one cell right away
@@ -330,7 +381,9 @@ module lpps_ing #(
 
   always @(posedge clk) begin
     if (first_event) begin
-      pkt_dest_reg      <= hdr_dest_reg;
+      pkt_dest_reg      <= hdr_mcast_reg ? {PORT_W{1'b0}} : hdr_dest_reg;
+      pkt_mcast_reg     <= hdr_mcast_reg;
+      pkt_dests_reg     <= hdr_dests_reg;
       pkt_class_reg     <= hdr_class_reg;
       pkt_count_reg     <= ONE_CELL;
       pkt_remaining_reg <= hdr_len_reg - 1'b1;
@@ -340,7 +393,9 @@ module lpps_ing #(
     end
   end
 
-  // Cell FIFO
+  // Cell FIFO. The last cell of a unicast packet names its output in the
+  // bitmap as well.
+`ifdef LPPS_NO_MCAST
   assign fifo_in = {
     beat_data_reg,
     beat_first_reg,
@@ -351,6 +406,26 @@ module lpps_ing #(
     cell_bcnt,
     cut_long || ended_short
   };
+
+  assign m_cell_mcast = 1'b0;
+  assign m_cell_dests = {NUM_PORTS{1'b0}};
+
+  wire unused_packet_kind;
+  assign unused_packet_kind = pkt_mcast_reg;
+`else
+  assign fifo_in = {
+    beat_data_reg,
+    beat_first_reg,
+    cell_last,
+    cell_dest,
+    cell_class,
+    cell_len,
+    cell_bcnt,
+    cut_long || ended_short,
+    beat_first_reg ? hdr_mcast_reg : pkt_mcast_reg,
+    target_dests
+  };
+`endif
 
   lpps_fifo #(
       .DEPTH(FIFO_DEPTH),
@@ -367,6 +442,7 @@ module lpps_ing #(
       .count  (fifo_count)
   );
 
+`ifdef LPPS_NO_MCAST
   assign {m_cell_data,
           m_cell_first,
           m_cell_last,
@@ -375,6 +451,18 @@ module lpps_ing #(
           m_cell_len,
           m_cell_bcnt,
           m_cell_err} = fifo_out;
+`else
+  assign {m_cell_data,
+          m_cell_first,
+          m_cell_last,
+          m_cell_dest,
+          m_cell_class,
+          m_cell_len,
+          m_cell_bcnt,
+          m_cell_err,
+          m_cell_mcast,
+          m_cell_dests} = fifo_out;
+`endif
 
   // Free count. Admission and release never come in one cycle, so both
   // candidates are built beside the base and picked late.
@@ -382,17 +470,10 @@ module lpps_ing #(
   assign free_next = admit_event ? free_base - {{(CNT_W - LEN_W) {1'b0}}, reserve_cells} :
       release_event ? free_base + {{(CNT_W - LEN_W) {1'b0}}, release_cells} : free_base;
 
-  // Occupancies. Only the queue of the beat can take a reservation or a
-  // release, and only the leaving queue can drop by one.
+  // Occupancies
   assign leave_queue = {s_leave_dest[DEST_W-1:0], s_leave_class};
-  assign leave_on_target = s_leave_valid && (leave_queue == target_queue);
   assign leave_count = queue_reg[leave_queue] - 1'b1;
-  assign target_admitted = target_count + {{(CNT_W - LEN_W) {1'b0}}, reserve_cells} -
-      {{(CNT_W - 1) {1'b0}}, leave_on_target};
-  assign target_released = target_count - {{(CNT_W - LEN_W) {1'b0}}, release_cells} -
-      {{(CNT_W - 1) {1'b0}}, leave_on_target};
   assign target_write = admit_event || release_event;
-  assign target_next = beat_first_reg ? target_admitted : target_released;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -403,14 +484,107 @@ module lpps_ing #(
     end else begin
       free_reg <= free_next;
       for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
-        if (target_write && (target_queue == queue[QUEUE_W-1:0])) begin
-          queue_reg[queue] <= target_next;
+        if (target_write && (queue[CLASS_W-1:0] == target_class) &&
+            target_dests[queue/NUM_CLASSES]) begin
+          queue_reg[queue] <= target_next[(queue/NUM_CLASSES)*CNT_W+:CNT_W];
         end else if (s_leave_valid && (leave_queue == queue[QUEUE_W-1:0])) begin
           queue_reg[queue] <= leave_count;
         end
       end
     end
   end
+
+  // The packet's last stored cell, where its copies start to need descriptors
+  assign packet_end = stored && cell_last;
+
+`ifdef LPPS_NO_MCAST
+  // A unicast packet holds at least one cell per descriptor
+  assign desc_fits = 1'b1;
+
+  wire unused_packet_end;
+  assign unused_packet_end = packet_end;
+`else
+  // Descriptors. A queued copy holds one of the input buffer's IBUF_CELLS
+  // descriptors until its last cell leaves, which we cannot see. So we bound
+  // the copies of each queue by its cells outside the packet being received,
+  // because a queued copy still holds a cell, and keep per queue the slack of
+  // that bound: cells less copies counted. A packet end adds its stored cells
+  // and one copy to each of its queues, and a leave takes a cell, or a copy
+  // as well when the slack is already 0. The copies counted over all queues
+  // are never below the descriptors in use, and a packet is admitted only when
+  // they leave room for all its copies.
+  localparam FANOUT_W = PORT_W + 1;
+  localparam [CNT_W-1:0] DESC_COUNT = IBUF_CELLS;
+
+  reg     [   CNT_W-1:0] slack_reg      [0:NUM_QUEUES-1];
+  reg     [   CNT_W-1:0] desc_room_reg;
+  reg     [FANOUT_W-1:0] hdr_fanout;
+  reg     [FANOUT_W-1:0] pkt_fanout_reg;
+  wire    [FANOUT_W-1:0] end_copies;
+  wire    [   CNT_W-1:0] end_slack      [ 0:NUM_PORTS-1];
+  wire                   leave_targeted;
+  wire                   leave_trim;
+  integer                copy_port;
+
+  always @(*) begin
+    hdr_fanout = {FANOUT_W{1'b0}};
+    for (copy_port = 0; copy_port < NUM_PORTS; copy_port = copy_port + 1) begin
+      hdr_fanout = hdr_fanout + {{(FANOUT_W - 1) {1'b0}}, hdr_dests_reg[copy_port]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first_event) begin
+      pkt_fanout_reg <= hdr_fanout;
+    end
+  end
+
+  assign desc_fits = ({{(CNT_W - FANOUT_W) {1'b0}}, hdr_fanout} <= desc_room_reg);
+  assign end_copies = beat_first_reg ? hdr_fanout : pkt_fanout_reg;
+
+  // A leave on a queue that the packet end of the same cycle grows by one
+  // cell only cannot take the new copy back, and with more cells it takes none
+  assign leave_targeted = (s_leave_class == target_class) && target_dests[s_leave_dest[DEST_W-1:0]];
+  assign leave_trim = s_leave_valid && (slack_reg[leave_queue] == {CNT_W{1'b0}}) &&
+      !(packet_end && leave_targeted && (cell_len != ONE_CELL));
+
+  generate
+    for (dest = 0; dest < NUM_PORTS; dest = dest + 1) begin : g_slack
+      localparam [DEST_W-1:0] DEST_INDEX = dest;
+
+      assign end_slack[dest] = slack_reg[{DEST_INDEX, target_class}] +
+          {{(CNT_W - LEN_W) {1'b0}}, cell_len} - 1'b1;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_room_reg <= DESC_COUNT;
+      for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+        slack_reg[queue] <= {CNT_W{1'b0}};
+      end
+    end else begin
+      desc_room_reg <= desc_room_reg + {{(CNT_W - 1) {1'b0}}, leave_trim} -
+          (packet_end ? {{(CNT_W - FANOUT_W) {1'b0}}, end_copies} : {CNT_W{1'b0}});
+      for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+        if (s_leave_valid && (leave_queue == queue[QUEUE_W-1:0])) begin
+          slack_reg[queue] <= slack_left((packet_end && leave_targeted) ?
+                                         end_slack[queue/NUM_CLASSES] : slack_reg[queue]);
+        end else if (packet_end && (queue[CLASS_W-1:0] == target_class) &&
+                     target_dests[queue/NUM_CLASSES]) begin
+          slack_reg[queue] <= end_slack[queue/NUM_CLASSES];
+        end
+      end
+    end
+  end
+
+  function [CNT_W-1:0] slack_left;
+    input [CNT_W-1:0] slack;
+    begin
+      slack_left = (slack == {CNT_W{1'b0}}) ? {CNT_W{1'b0}} : slack - 1'b1;
+    end
+  endfunction
+`endif
 
   // Pause with hysteresis, from the counters of the cycle before
   always @(*) begin
@@ -484,6 +658,6 @@ module lpps_ing #(
   endfunction
 
   wire unused_ok;
-  assign unused_ok = |{1'b0, fifo_ready, s_leave_dest, s_axis_tuser};
+  assign unused_ok = |{1'b0, fifo_ready, s_leave_dest, s_axis_tuser, cfg_mcast_group};
 
 endmodule

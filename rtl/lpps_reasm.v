@@ -40,7 +40,15 @@ module lpps_reasm #(
     output wire [     EBUF_AW-1:0] m_rd_next,
     output wire                    m_rd_data_valid,
     output wire [`LPPS_CELL_W-1:0] m_rd_data,
-    output wire                    m_rd_data_err
+    output wire                    m_rd_data_err,
+
+    output wire [      NUM_PLANES-1:0] m_plane_busy,
+    output wire [                 1:0] m_ecc_corr,
+    output wire [                 1:0] m_ecc_uncorr,
+    output wire                        m_ecc_log_valid,
+    output wire [`LPPS_ERR_KIND_W-1:0] m_ecc_log_kind,
+    output wire [`LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
+    output wire [ `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome
 );
 
   localparam BEAT_W = `LPPS_BEAT_W;
@@ -56,6 +64,9 @@ module lpps_reasm #(
   localparam CONTEXTS = NUM_PLANES * NUM_PORTS * NUM_CLASSES;
   localparam CONTEXT_AW = PLANE_W + SRC_W + CLASS_W;
   localparam CONTEXT_W = 2 * EBUF_AW + 1;
+  localparam KIND_W = `LPPS_ERR_KIND_W;
+  localparam ERR_ADDR_W = `LPPS_ERR_ADDR_W;
+  localparam SYN_W = `LPPS_ERR_SYN_W;
 
   genvar p;
   genvar b;
@@ -66,6 +77,7 @@ module lpps_reasm #(
   wire [           NUM_PLANES-1:0] gear_tail;
   wire [NUM_PLANES*CONTEXT_AW-1:0] gear_context;
   wire [           NUM_PLANES-1:0] gear_complete;
+  wire [           NUM_PLANES-1:0] gear_busy;
 
   generate
     for (p = 0; p < NUM_PLANES; p = p + 1) begin : g_gearbox
@@ -106,6 +118,7 @@ module lpps_reasm #(
       assign gear_cell[p*CELL_W+:CELL_W] = cell_reg;
       assign gear_hdr[p*HDR_W+:HDR_W] = hdr_reg;
       assign gear_complete[p] = complete_reg;
+      assign gear_busy[p] = (beat_reg != 2'd0) || complete_reg;
 
       assign src = hdr_reg[`LPPS_HDR_SRC];
       assign gear_context[p*CONTEXT_AW+:CONTEXT_AW] = {
@@ -157,6 +170,10 @@ module lpps_reasm #(
   wire [          1:0] free_valid;
   wire [2*BANK_AW-1:0] free_addr;
   wire [2*EBUF_AW-1:0] free_count;
+  wire [          1:0] ring_single;
+  wire [          1:0] ring_double;
+  wire [2*BANK_AW-1:0] ring_addr;
+  wire [  2*SYN_W-1:0] ring_syndrome;
   wire                 other_free;
   wire                 spare_bank;
   wire                 write_bank;
@@ -204,14 +221,18 @@ module lpps_reasm #(
       lpps_reasm_free #(
           .CELLS(BANK_CELLS)
       ) u_free (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .m_valid(free_valid[b]),
-          .m_ready(bank_write),
-          .m_addr (free_addr[b*BANK_AW+:BANK_AW]),
-          .s_valid(bank_read),
-          .s_addr (read_index),
-          .count  (free_count[b*EBUF_AW+:EBUF_AW])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .m_valid       (free_valid[b]),
+          .m_ready       (bank_write),
+          .m_addr        (free_addr[b*BANK_AW+:BANK_AW]),
+          .s_valid       (bank_read),
+          .s_addr        (read_index),
+          .count         (free_count[b*EBUF_AW+:EBUF_AW]),
+          .m_err_single  (ring_single[b]),
+          .m_err_double  (ring_double[b]),
+          .m_err_addr    (ring_addr[b*BANK_AW+:BANK_AW]),
+          .m_err_syndrome(ring_syndrome[b*SYN_W+:SYN_W])
       );
     end
   endgenerate
@@ -227,10 +248,12 @@ module lpps_reasm #(
   wire                  context_err;
   wire [   EBUF_AW-1:0] packet_head;
   wire                  packet_err;
-  wire                  unused_context_single;
-  wire                  unused_context_double;
-  wire                  unused_link_single;
-  wire                  unused_link_double;
+  wire                  context_single;
+  wire                  context_double;
+  wire [     SYN_W-1:0] context_syndrome;
+  wire                  link_single;
+  wire                  link_double;
+  wire [     SYN_W-1:0] link_syndrome;
   reg                   context_wr_valid_reg;
   reg  [CONTEXT_AW-1:0] context_wr_addr_reg;
   reg  [ CONTEXT_W-1:0] context_wr_data_reg;
@@ -271,8 +294,9 @@ module lpps_reasm #(
       .rd_en        (gear_tail[tail_plane]),
       .rd_addr      (context_rd_addr),
       .rd_data      (context_rd_data),
-      .rd_err_single(unused_context_single),
-      .rd_err_double(unused_context_double),
+      .rd_err_single(context_single),
+      .rd_err_double(context_double),
+      .rd_syndrome  (context_syndrome),
       .wr_en        (context_wr_valid_reg),
       .wr_addr      (context_wr_addr_reg),
       .wr_data      (context_wr_data_reg)
@@ -286,8 +310,9 @@ module lpps_reasm #(
       .rd_en        (read_take),
       .rd_addr      (s_rd_addr),
       .rd_data      (m_rd_next),
-      .rd_err_single(unused_link_single),
-      .rd_err_double(unused_link_double),
+      .rd_err_single(link_single),
+      .rd_err_double(link_double),
+      .rd_syndrome  (link_syndrome),
       .wr_en        (link_wr_valid_reg),
       .wr_addr      (link_wr_addr_reg),
       .wr_data      (link_wr_data_reg)
@@ -343,15 +368,16 @@ module lpps_reasm #(
   // Read data. We register the code word as it comes out of the bank and
   // correct it in the next cycle, because the macro access and the decoder
   // do not fit in one cycle together.
-  reg               read_done_reg;
-  reg               read_bank_reg;
-  reg               rd_data_valid_reg;
-  reg  [CODE_W-1:0] read_code_reg;
-  wire [CODE_W-1:0] read_code;
-  wire              unused_cell_single;
-  wire [ ECC_W-1:0] unused_cell_syndrome;
+  reg                read_done_reg;
+  reg                rd_data_valid_reg;
+  reg  [EBUF_AW-1:0] read_addr_reg;
+  reg  [EBUF_AW-1:0] cell_addr_reg;
+  reg  [ CODE_W-1:0] read_code_reg;
+  wire [ CODE_W-1:0] read_code;
+  wire               cell_single;
+  wire [  ECC_W-1:0] cell_syndrome;
 
-  assign read_code = bank_rdata[read_bank_reg*CODE_W+:CODE_W];
+  assign read_code = bank_rdata[read_addr_reg[EBUF_AW-1]*CODE_W+:CODE_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -365,10 +391,11 @@ module lpps_reasm #(
 
   always @(posedge clk) begin
     if (read_take) begin
-      read_bank_reg <= read_bank;
+      read_addr_reg <= s_rd_addr;
     end
     if (read_done_reg) begin
       read_code_reg <= read_code;
+      cell_addr_reg <= read_addr_reg;
     end
   end
 
@@ -378,11 +405,208 @@ module lpps_reasm #(
   ) u_cell_dec (
       .code      (read_code_reg),
       .data      (m_rd_data),
-      .syndrome  (unused_cell_syndrome),
-      .err_single(unused_cell_single),
+      .syndrome  (cell_syndrome),
+      .err_single(cell_single),
       .err_double(m_rd_data_err)
   );
 
   assign m_rd_data_valid = rd_data_valid_reg;
+
+  // The link of the last cell of a packet is never written, so its word can
+  // be anything from an earlier packet or from power-up. We keep a last-cell
+  // flag per cell and drop the link flags of those reads. Both ports of the
+  // flag array are registered to keep the write address and the read address
+  // off its 2048-way decode and mux. A cell is read at least two cycles after
+  // its write, so the late write is always in place.
+  wire               read_last;
+  reg                last_wr_valid_reg;
+  reg  [EBUF_AW-1:0] last_wr_addr_reg;
+  reg                last_wr_data_reg;
+  reg                link_single_reg;
+  reg                link_double_reg;
+  reg  [  SYN_W-1:0] link_syndrome_reg;
+  reg  [EBUF_AW-1:0] link_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_wr_valid_reg <= 1'b0;
+    end else begin
+      last_wr_valid_reg <= write_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_valid) begin
+      last_wr_addr_reg <= write_addr;
+      last_wr_data_reg <= write_last;
+    end
+  end
+
+  lpps_ram_1r1w #(
+      .DEPTH(EBUF_CELLS),
+      .WIDTH(1)
+  ) u_last (
+      .clk    (clk),
+      .rd_en  (read_done_reg),
+      .rd_addr(read_addr_reg),
+      .rd_data(read_last),
+      .wr_en  (last_wr_valid_reg),
+      .wr_addr(last_wr_addr_reg),
+      .wr_data(last_wr_data_reg)
+  );
+
+  always @(posedge clk) begin
+    if (read_done_reg) begin
+      link_single_reg   <= link_single;
+      link_double_reg   <= link_double;
+      link_syndrome_reg <= link_syndrome;
+      link_addr_reg     <= read_addr_reg;
+    end
+  end
+
+  // Memory error reports. Context flags come in the write cycle of the cell
+  // whose tail read the context, and only count when that cell is not the
+  // first of its packet, because the first cell ignores the context. The
+  // context and ring flags are registered before they are ranked, because
+  // they come straight out of a decoder.
+  localparam TABLES = 4;
+
+  wire    [       CONTEXT_AW-1:0] write_context;
+  wire    [           TABLES-1:0] table_single;
+  wire    [           TABLES-1:0] table_double;
+  wire    [           TABLES-1:0] table_hit;
+  wire    [TABLES*ERR_ADDR_W-1:0] table_addrs;
+  wire    [     TABLES*SYN_W-1:0] table_syndromes;
+  reg     [       ERR_ADDR_W-1:0] table_addr;
+  reg     [            SYN_W-1:0] table_syndrome;
+  wire                            context_used;
+  wire                            link_used;
+  wire                            cell_corr;
+  wire                            cell_uncorr;
+  wire                            table_corr;
+  wire                            table_uncorr;
+  reg                             context_single_reg;
+  reg                             context_double_reg;
+  reg     [            SYN_W-1:0] context_syndrome_reg;
+  reg     [       CONTEXT_AW-1:0] context_addr_reg;
+  reg     [                  1:0] ring_single_reg;
+  reg     [                  1:0] ring_double_reg;
+  reg     [          2*SYN_W-1:0] ring_syndrome_reg;
+  reg     [        2*BANK_AW-1:0] ring_addr_reg;
+  integer                         table_index;
+
+  assign write_context = gear_context[write_plane*CONTEXT_AW+:CONTEXT_AW];
+  assign context_used = write_valid && !write_first;
+  assign link_used = rd_data_valid_reg && !read_last;
+  assign cell_corr = rd_data_valid_reg && cell_single;
+  assign cell_uncorr = rd_data_valid_reg && m_rd_data_err;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      context_single_reg <= 1'b0;
+      context_double_reg <= 1'b0;
+      ring_single_reg    <= 2'b00;
+      ring_double_reg    <= 2'b00;
+    end else begin
+      context_single_reg <= context_used && context_single;
+      context_double_reg <= context_used && context_double;
+      ring_single_reg    <= ring_single;
+      ring_double_reg    <= ring_double;
+    end
+  end
+
+  always @(posedge clk) begin
+    context_syndrome_reg <= context_syndrome;
+    context_addr_reg     <= write_context;
+    ring_syndrome_reg    <= ring_syndrome;
+    ring_addr_reg        <= ring_addr;
+  end
+
+  // Tables by priority: contexts, cell links, then the free rings of both banks
+  assign table_single = {ring_single_reg, link_used && link_single_reg, context_single_reg};
+  assign table_double = {ring_double_reg, link_used && link_double_reg, context_double_reg};
+  assign table_corr = |table_single;
+  assign table_uncorr = |table_double;
+  assign table_hit = table_uncorr ? table_double : table_single;
+
+  assign table_addrs = {
+    {(ERR_ADDR_W - BANK_AW) {1'b0}},
+    ring_addr_reg[BANK_AW+:BANK_AW],
+    {(ERR_ADDR_W - BANK_AW) {1'b0}},
+    ring_addr_reg[0+:BANK_AW],
+    {(ERR_ADDR_W - EBUF_AW) {1'b0}},
+    link_addr_reg,
+    {(ERR_ADDR_W - CONTEXT_AW) {1'b0}},
+    context_addr_reg
+  };
+  assign table_syndromes = {ring_syndrome_reg, link_syndrome_reg, context_syndrome_reg};
+
+  always @(*) begin
+    table_addr     = {ERR_ADDR_W{1'b0}};
+    table_syndrome = {SYN_W{1'b0}};
+    for (table_index = TABLES - 1; table_index >= 0; table_index = table_index - 1) begin
+      if (table_hit[table_index]) begin
+        table_addr     = table_addrs[table_index*ERR_ADDR_W+:ERR_ADDR_W];
+        table_syndrome = table_syndromes[table_index*SYN_W+:SYN_W];
+      end
+    end
+  end
+
+  // One event is logged per cycle: uncorrectable before corrected, and a
+  // table before a cell of the same kind
+  reg [    KIND_W-1:0] event_kind;
+  reg [ERR_ADDR_W-1:0] event_addr;
+  reg [     SYN_W-1:0] event_syndrome;
+
+  always @(*) begin
+    if (table_uncorr) begin
+      event_kind     = `LPPS_ERR_TABLE_UNCORR;
+      event_addr     = table_addr;
+      event_syndrome = table_syndrome;
+    end else if (cell_uncorr || !table_corr) begin
+      event_kind     = cell_uncorr ? `LPPS_ERR_CELL_UNCORR : `LPPS_ERR_CELL_CORR;
+      event_addr     = {{(ERR_ADDR_W - EBUF_AW) {1'b0}}, cell_addr_reg};
+      event_syndrome = {{(SYN_W - ECC_W) {1'b0}}, cell_syndrome};
+    end else begin
+      event_kind     = `LPPS_ERR_TABLE_CORR;
+      event_addr     = table_addr;
+      event_syndrome = table_syndrome;
+    end
+  end
+
+  reg [           1:0] ecc_corr_reg;
+  reg [           1:0] ecc_uncorr_reg;
+  reg                  log_valid_reg;
+  reg [    KIND_W-1:0] log_kind_reg;
+  reg [ERR_ADDR_W-1:0] log_addr_reg;
+  reg [     SYN_W-1:0] log_syndrome_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_corr_reg     <= 2'b00;
+      ecc_uncorr_reg   <= 2'b00;
+      log_valid_reg    <= 1'b0;
+      log_kind_reg     <= {KIND_W{1'b0}};
+      log_addr_reg     <= {ERR_ADDR_W{1'b0}};
+      log_syndrome_reg <= {SYN_W{1'b0}};
+    end else begin
+      ecc_corr_reg   <= {table_corr, cell_corr};
+      ecc_uncorr_reg <= {table_uncorr, cell_uncorr};
+      log_valid_reg  <= cell_corr || cell_uncorr || table_corr || table_uncorr;
+      if (cell_corr || cell_uncorr || table_corr || table_uncorr) begin
+        log_kind_reg     <= event_kind;
+        log_addr_reg     <= event_addr;
+        log_syndrome_reg <= event_syndrome;
+      end
+    end
+  end
+
+  assign m_plane_busy       = gear_busy;
+  assign m_ecc_corr         = ecc_corr_reg;
+  assign m_ecc_uncorr       = ecc_uncorr_reg;
+  assign m_ecc_log_valid    = log_valid_reg;
+  assign m_ecc_log_kind     = log_kind_reg;
+  assign m_ecc_log_addr     = log_addr_reg;
+  assign m_ecc_log_syndrome = log_syndrome_reg;
 
 endmodule

@@ -1,4 +1,5 @@
 // Free-cell list of one egress cell-store bank
+`include "lpps_defs.vh"
 
 // Free cells are handed out from a two-entry queue in flops. After reset the
 // queue is filled from a counter that walks the cells never used, so the
@@ -18,7 +19,12 @@ module lpps_reasm_free #(
     input wire          s_valid,
     input wire [AW-1:0] s_addr,
 
-    output wire [AW:0] count
+    output wire [AW:0] count,
+
+    output wire                       m_err_single,
+    output wire                       m_err_double,
+    output wire [             AW-1:0] m_err_addr,
+    output wire [`LPPS_ERR_SYN_W-1:0] m_err_syndrome
 );
 
   localparam CW = AW + 1;
@@ -50,8 +56,9 @@ module lpps_reasm_free #(
   wire [AW-1:0] fill_addr;
   wire          ring_read;
   wire [AW-1:0] ring_data;
-  wire          unused_ring_single;
-  wire          unused_ring_double;
+  wire          ring_single;
+  wire          ring_double;
+  reg  [AW-1:0] ring_index_reg;
 
   assign take = m_valid && m_ready;
   assign fresh_left = (fresh_reg != ALL_CELLS);
@@ -103,6 +110,12 @@ module lpps_reasm_free #(
     end
   end
 
+  always @(posedge clk) begin
+    if (ring_read) begin
+      ring_index_reg <= ring_read_reg;
+    end
+  end
+
   // Queue entries
   always @(posedge clk) begin
     if (take && (queue_count_reg == QUEUE_DEPTH)) begin
@@ -124,15 +137,21 @@ module lpps_reasm_free #(
       .rd_en        (ring_read),
       .rd_addr      (ring_read_reg),
       .rd_data      (ring_data),
-      .rd_err_single(unused_ring_single),
-      .rd_err_double(unused_ring_double),
+      .rd_err_single(ring_single),
+      .rd_err_double(ring_double),
+      .rd_syndrome  (m_err_syndrome),
       .wr_en        (push_valid_reg),
       .wr_addr      (ring_write_reg),
       .wr_data      (push_addr_reg)
   );
 
   assign m_valid = (queue_count_reg != 2'd0);
-  assign m_addr  = queue_head_reg;
-  assign count   = count_reg;
+  assign m_addr = queue_head_reg;
+  assign count = count_reg;
+
+  // The ring flags hold with the read data, so they count in the refill cycle only
+  assign m_err_single = ring_pending_reg && ring_single;
+  assign m_err_double = ring_pending_reg && ring_double;
+  assign m_err_addr = ring_index_reg;
 
 endmodule

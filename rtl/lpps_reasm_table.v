@@ -1,9 +1,10 @@
 // Egress side table, one read and one write port
+`include "lpps_defs.vh"
 
 // A 1R1W RAM whose words carry SECDED check bits when the table is large
 // enough to map to a register file macro, and none when it stays in flops.
-// Read data is corrected and comes with the decoder flags in the cycle after
-// the read, and is held until the next read.
+// Read data is corrected and comes with the decoder flags and syndrome in the
+// cycle after the read, and is held until the next read.
 module lpps_reasm_table #(
     parameter DEPTH = 2048,
     parameter WIDTH = 11,
@@ -11,11 +12,12 @@ module lpps_reasm_table #(
 ) (
     input wire clk,
 
-    input  wire             rd_en,
-    input  wire [   AW-1:0] rd_addr,
-    output wire [WIDTH-1:0] rd_data,
-    output wire             rd_err_single,
-    output wire             rd_err_double,
+    input  wire                       rd_en,
+    input  wire [             AW-1:0] rd_addr,
+    output wire [          WIDTH-1:0] rd_data,
+    output wire                       rd_err_single,
+    output wire                       rd_err_double,
+    output wire [`LPPS_ERR_SYN_W-1:0] rd_syndrome,
 
     input wire             wr_en,
     input wire [   AW-1:0] wr_addr,
@@ -45,7 +47,7 @@ module lpps_reasm_table #(
 
       wire [CODE_W-1:0] write_code;
       wire [CODE_W-1:0] read_code;
-      wire [ ECC_W-1:0] unused_syndrome;
+      wire [ ECC_W-1:0] syndrome;
 
       lpps_secded_enc #(
           .DATA_W(WIDTH),
@@ -74,10 +76,12 @@ module lpps_reasm_table #(
       ) u_dec (
           .code      (read_code),
           .data      (rd_data),
-          .syndrome  (unused_syndrome),
+          .syndrome  (syndrome),
           .err_single(rd_err_single),
           .err_double(rd_err_double)
       );
+
+      assign rd_syndrome = {{(`LPPS_ERR_SYN_W - ECC_W) {1'b0}}, syndrome};
 
     end else begin : g_plain
       lpps_ram_1r1w #(
@@ -95,6 +99,7 @@ module lpps_reasm_table #(
 
       assign rd_err_single = 1'b0;
       assign rd_err_double = 1'b0;
+      assign rd_syndrome   = {`LPPS_ERR_SYN_W{1'b0}};
     end
   endgenerate
 

@@ -6,6 +6,7 @@
 // heads of its four plane lists. A scheduler picks one ready packet per cycle
 // by class DWRR and input round robin, and the readout walks its cell links
 // into the AXI4-Stream master, returning pool space as each cell is read.
+// Packets and bytes leaving are counted per flow for the register block.
 module lpps_reseq #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_PLANES  = `LPPS_NUM_PLANES,
@@ -47,7 +48,12 @@ module lpps_reseq #(
 
     output wire                     m_ret_valid,
     output wire [`LPPS_CLASS_W-1:0] m_ret_class,
-    output wire [`LPPS_PLANE_W-1:0] m_ret_plane
+    output wire [`LPPS_PLANE_W-1:0] m_ret_plane,
+
+    input  wire [      `LPPS_PORT_W-1:0] s_stat_input,
+    input  wire [     `LPPS_CLASS_W-1:0] s_stat_class,
+    output wire [ `LPPS_STAT_PKTS_W-1:0] m_stat_pkts,
+    output wire [`LPPS_STAT_BYTES_W-1:0] m_stat_bytes
 );
 
   localparam NUM_FLOWS = NUM_PORTS * NUM_CLASSES;
@@ -142,5 +148,148 @@ module lpps_reseq #(
       .m_ret_class    (m_ret_class),
       .m_ret_plane    (m_ret_plane)
   );
+
+`ifdef LPPS_NO_FLOWSTATS
+  wire unused_stat_select;
+
+  assign m_stat_pkts        = {`LPPS_STAT_PKTS_W{1'b0}};
+  assign m_stat_bytes       = {`LPPS_STAT_BYTES_W{1'b0}};
+  assign unused_stat_select = |{s_stat_input, s_stat_class};
+`else
+  // Flow statistics, counted as the TLAST beat is taken. One adder is shared
+  // by every flow because at most one packet ends per cycle.
+  localparam PKTS_W = `LPPS_STAT_PKTS_W;
+  localparam BYTES_W = `LPPS_STAT_BYTES_W;
+  localparam LEN_W = `LPPS_LEN_W;
+  localparam BCNT_W = `LPPS_BCNT_W;
+  localparam KEEP_W = `LPPS_KEEP_W;
+  localparam SRC_W = $clog2(NUM_PORTS);
+  localparam FLOW_W = SRC_W + `LPPS_CLASS_W;
+  localparam PACKET_BYTES_W = LEN_W + BCNT_W + 1;
+
+  reg     [         LEN_W-1:0] beats_reg;
+  wire                         beat_take;
+  wire                         packet_end;
+  wire    [        KEEP_W-1:0] keep_edge;
+  reg     [        BCNT_W-1:0] last_bcnt;
+  wire    [PACKET_BYTES_W-1:0] packet_bytes;
+  wire    [  `LPPS_PORT_W-1:0] end_src;
+  wire    [        FLOW_W-1:0] end_flow;
+  integer                      byte_index;
+
+  assign beat_take  = m_axis_tvalid && m_axis_tready;
+  assign packet_end = beat_take && m_axis_tlast;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beats_reg <= {LEN_W{1'b0}};
+    end else if (beat_take) begin
+      beats_reg <= m_axis_tlast ? {LEN_W{1'b0}} : beats_reg + 1'b1;
+    end
+  end
+
+  // TKEEP of a last beat runs from byte 0 to the byte count, so its top edge
+  // gives the count without an adder
+  assign keep_edge = m_axis_tkeep & ~{1'b0, m_axis_tkeep[KEEP_W-1:1]};
+
+  always @(*) begin
+    last_bcnt = {BCNT_W{1'b0}};
+    for (byte_index = 0; byte_index < KEEP_W; byte_index = byte_index + 1) begin
+      if (keep_edge[byte_index]) begin
+        last_bcnt = last_bcnt | byte_index[BCNT_W-1:0];
+      end
+    end
+  end
+
+  assign packet_bytes = {1'b0, beats_reg, last_bcnt} + 1'b1;
+  assign end_src = m_axis_tuser[`LPPS_TUO_SRC];
+  assign end_flow = {m_axis_tuser[`LPPS_TUO_CLASS], end_src[SRC_W-1:0]};
+
+  generate
+    if (SRC_W < `LPPS_PORT_W) begin : g_narrow
+      wire [`LPPS_PORT_W-SRC_W-1:0] unused_end_src;
+      assign unused_end_src = end_src[`LPPS_PORT_W-1:SRC_W];
+    end
+  endgenerate
+
+  // The packet end is registered before the counters, which keeps the output
+  // FIFO's read mux off the shared adder. Two ends of one flow in a row still
+  // add up, because the second reads the counter that the first has written.
+  reg                      count_valid_reg;
+  reg [        FLOW_W-1:0] count_flow_reg;
+  reg [PACKET_BYTES_W-1:0] count_bytes_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_valid_reg <= 1'b0;
+    end else begin
+      count_valid_reg <= packet_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (packet_end) begin
+      count_flow_reg  <= end_flow;
+      count_bytes_reg <= packet_bytes;
+    end
+  end
+
+  // Counters, flattened by flow = class * NUM_PORTS + input
+  wire [ NUM_FLOWS*PKTS_W-1:0] flow_pkts;
+  wire [NUM_FLOWS*BYTES_W-1:0] flow_bytes;
+  wire [             PKTS_W:0] pkts_sum;
+  wire [            BYTES_W:0] bytes_sum;
+  wire [           PKTS_W-1:0] pkts_next;
+  wire [          BYTES_W-1:0] bytes_next;
+  genvar f;
+
+  assign pkts_sum = {1'b0, flow_pkts[count_flow_reg*PKTS_W+:PKTS_W]} + 1'b1;
+  assign bytes_sum = {1'b0, flow_bytes[count_flow_reg*BYTES_W+:BYTES_W]} +
+      {{(BYTES_W + 1 - PACKET_BYTES_W) {1'b0}}, count_bytes_reg};
+  assign pkts_next = pkts_sum[PKTS_W] ? {PKTS_W{1'b1}} : pkts_sum[PKTS_W-1:0];
+  assign bytes_next = bytes_sum[BYTES_W] ? {BYTES_W{1'b1}} : bytes_sum[BYTES_W-1:0];
+
+  generate
+    for (f = 0; f < NUM_FLOWS; f = f + 1) begin : g_stat
+      reg [ PKTS_W-1:0] pkts_reg;
+      reg [BYTES_W-1:0] bytes_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pkts_reg  <= {PKTS_W{1'b0}};
+          bytes_reg <= {BYTES_W{1'b0}};
+        end else if (count_valid_reg && (count_flow_reg == f)) begin
+          pkts_reg  <= pkts_next;
+          bytes_reg <= bytes_next;
+        end
+      end
+
+      assign flow_pkts[f*PKTS_W+:PKTS_W]    = pkts_reg;
+      assign flow_bytes[f*BYTES_W+:BYTES_W] = bytes_reg;
+    end
+  endgenerate
+
+  // Selected flow, registered; a select past the last input reads zero
+  reg  [ PKTS_W-1:0] stat_pkts_reg;
+  reg  [BYTES_W-1:0] stat_bytes_reg;
+  wire               stat_in_build;
+  wire [ FLOW_W-1:0] stat_flow;
+
+  assign stat_in_build = ({28'd0, s_stat_input} < NUM_PORTS);
+  assign stat_flow = {s_stat_class, s_stat_input[SRC_W-1:0]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_pkts_reg  <= {PKTS_W{1'b0}};
+      stat_bytes_reg <= {BYTES_W{1'b0}};
+    end else begin
+      stat_pkts_reg  <= stat_in_build ? flow_pkts[stat_flow*PKTS_W+:PKTS_W] : {PKTS_W{1'b0}};
+      stat_bytes_reg <= stat_in_build ? flow_bytes[stat_flow*BYTES_W+:BYTES_W] : {BYTES_W{1'b0}};
+    end
+  end
+
+  assign m_stat_pkts  = stat_pkts_reg;
+  assign m_stat_bytes = stat_bytes_reg;
+`endif
 
 endmodule

@@ -89,6 +89,7 @@ module lpps_reseq_lists #(
   wire                        refill_more;
   wire                        unused_link_single;
   wire                        unused_link_double;
+  wire [ `LPPS_ERR_SYN_W-1:0] unused_link_syndrome;
 
   assign done_context = {s_done_plane, s_done_class, s_done_src[SRC_W-1:0]};
   assign done_desc    = {s_done_head, s_done_seq, s_done_len, s_done_bcnt, s_done_err};
@@ -352,6 +353,7 @@ module lpps_reseq_lists #(
       .rd_data      (refill_desc),
       .rd_err_single(unused_link_single),
       .rd_err_double(unused_link_double),
+      .rd_syndrome  (unused_link_syndrome),
       .wr_en        (s_done_valid && done_linked),
       .wr_addr      (done_tail),
       .wr_data      (done_desc)

@@ -51,15 +51,6 @@ module lpps_top #(
   localparam NK = NUM_PLANES;
   localparam NC = NUM_CLASSES;
 
-  // Slot phase
-  wire [`LPPS_PHASE_W-1:0] slot_phase;
-
-  lpps_slot_phase u_slot_phase (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .slot_phase(slot_phase)
-  );
-
   // Configuration
   wire [NK-1:0]                    cfg_plane_enable;
   wire [NC*CNT_W-1:0]              cfg_pool_size;
@@ -68,6 +59,38 @@ module lpps_top #(
   wire [NC-1:0]                    cfg_lossless;
   wire [NC*`LPPS_ALPHA_W-1:0]      cfg_alpha;
   wire [NC*CNT_W-1:0]              cfg_headroom;
+  wire [`LPPS_NUM_GROUPS*NP-1:0]   cfg_mcast_group;
+
+  // Multicast destinations
+  wire [NP-1:0]                    cell_mcast;
+  wire [NP*NP-1:0]                 cell_dests;
+  wire [NP-1:0]                    disp_req_mcast;
+  wire [NP*NP-1:0]                 disp_req_dests;
+
+  // Drain status, index port*NK + plane
+  wire [NP*NK-1:0]                 disp_busy;
+  wire [NP*NK-1:0]                 ibuf_busy;
+  wire [NP*NK-1:0]                 reasm_busy;
+
+  // Memory error reports, by input buffer and output buffer
+  wire [NP*2-1:0]                  ibuf_ecc_corr;
+  wire [NP*2-1:0]                  ibuf_ecc_uncorr;
+  wire [NP-1:0]                    ibuf_ecc_log_valid;
+  wire [NP*`LPPS_ERR_KIND_W-1:0]   ibuf_ecc_log_kind;
+  wire [NP*`LPPS_ERR_ADDR_W-1:0]   ibuf_ecc_log_addr;
+  wire [NP*`LPPS_ERR_SYN_W-1:0]    ibuf_ecc_log_syndrome;
+  wire [NP*2-1:0]                  ebuf_ecc_corr;
+  wire [NP*2-1:0]                  ebuf_ecc_uncorr;
+  wire [NP-1:0]                    ebuf_ecc_log_valid;
+  wire [NP*`LPPS_ERR_KIND_W-1:0]   ebuf_ecc_log_kind;
+  wire [NP*`LPPS_ERR_ADDR_W-1:0]   ebuf_ecc_log_addr;
+  wire [NP*`LPPS_ERR_SYN_W-1:0]    ebuf_ecc_log_syndrome;
+
+  // Flow statistics
+  wire [`LPPS_PORT_W-1:0]          stat_input;
+  wire [`LPPS_CLASS_W-1:0]         stat_class;
+  wire [NP*`LPPS_STAT_PKTS_W-1:0]  stat_pkts;
+  wire [NP*`LPPS_STAT_BYTES_W-1:0] stat_bytes;
 
   // Ingress events
   wire [NP-1:0]                    ing_drop_valid;
@@ -193,8 +216,18 @@ module lpps_top #(
   endgenerate
 
   // Ingress side, one slice per input
+  // Every slice keeps its own copy of the slot phase so that one register
+  // does not fan out across the whole core. All copies leave reset together.
   generate
     for (i = 0; i < NP; i = i + 1) begin : g_in
+      wire [`LPPS_PHASE_W-1:0] slot_phase;
+
+      lpps_slot_phase u_slot_phase (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .slot_phase(slot_phase)
+      );
+
       lpps_ing #(
           .NUM_PORTS  (NP),
           .NUM_CLASSES(NC),
@@ -221,6 +254,8 @@ module lpps_top #(
           .m_cell_len         (cell_len[i*`LPPS_LEN_W+:`LPPS_LEN_W]),
           .m_cell_bcnt        (cell_bcnt[i*`LPPS_BCNT_W+:`LPPS_BCNT_W]),
           .m_cell_err         (cell_err[i]),
+          .m_cell_mcast       (cell_mcast[i]),
+          .m_cell_dests       (cell_dests[i*NP+:NP]),
           .s_buf_ready        (buf_ready[i]),
           .s_leave_valid      (leave_valid[i]),
           .s_leave_dest       (leave_dest[i*`LPPS_PORT_W+:`LPPS_PORT_W]),
@@ -229,6 +264,7 @@ module lpps_top #(
           .cfg_lossless       (cfg_lossless),
           .cfg_alpha          (cfg_alpha),
           .cfg_headroom       (cfg_headroom),
+          .cfg_mcast_group    (cfg_mcast_group),
           .m_drop_valid       (ing_drop_valid[i]),
           .m_drop_class       (ing_drop_class[i*`LPPS_CLASS_W+:`LPPS_CLASS_W]),
           .m_malformed_valid  (ing_malformed_valid[i]),
@@ -255,6 +291,8 @@ module lpps_top #(
           .s_cell_len     (cell_len[i*`LPPS_LEN_W+:`LPPS_LEN_W]),
           .s_cell_bcnt    (cell_bcnt[i*`LPPS_BCNT_W+:`LPPS_BCNT_W]),
           .s_cell_err     (cell_err[i]),
+          .s_cell_mcast   (cell_mcast[i]),
+          .s_cell_dests   (cell_dests[i*NP+:NP]),
           .m_buf_ready    (buf_ready[i]),
           .m_leave_valid  (leave_valid[i]),
           .m_leave_dest   (leave_dest[i*`LPPS_PORT_W+:`LPPS_PORT_W]),
@@ -266,6 +304,8 @@ module lpps_top #(
           .m_disp_class   (disp_req_class[i*`LPPS_CLASS_W+:`LPPS_CLASS_W]),
           .m_disp_len     (disp_req_len[i*`LPPS_LEN_W+:`LPPS_LEN_W]),
           .m_disp_tag     (disp_req_tag[i*IBUF_AW+:IBUF_AW]),
+          .m_disp_mcast   (disp_req_mcast[i]),
+          .m_disp_dests   (disp_req_dests[i*NP+:NP]),
           .s_disp_valid   (disp_res_valid[i]),
           .s_disp_dest    (disp_res_dest[i*`LPPS_PORT_W+:`LPPS_PORT_W]),
           .s_disp_class   (disp_res_class[i*`LPPS_CLASS_W+:`LPPS_CLASS_W]),
@@ -286,7 +326,14 @@ module lpps_top #(
           .m_plane_valid  (ibuf_plane_valid[i*NK+:NK]),
           .m_plane_sop    (ibuf_plane_sop[i*NK+:NK]),
           .m_plane_data   (ibuf_plane_data[i*NK*`LPPS_BEAT_W+:NK*`LPPS_BEAT_W]),
-          .m_plane_hdr    (ibuf_plane_hdr[i*NK*`LPPS_HDR_W+:NK*`LPPS_HDR_W])
+          .m_plane_hdr    (ibuf_plane_hdr[i*NK*`LPPS_HDR_W+:NK*`LPPS_HDR_W]),
+          .m_plane_busy   (ibuf_busy[i*NK+:NK]),
+          .m_ecc_corr     (ibuf_ecc_corr[i*2+:2]),
+          .m_ecc_uncorr   (ibuf_ecc_uncorr[i*2+:2]),
+          .m_ecc_log_valid(ibuf_ecc_log_valid[i]),
+          .m_ecc_log_kind (ibuf_ecc_log_kind[i*`LPPS_ERR_KIND_W+:`LPPS_ERR_KIND_W]),
+          .m_ecc_log_addr (ibuf_ecc_log_addr[i*`LPPS_ERR_ADDR_W+:`LPPS_ERR_ADDR_W]),
+          .m_ecc_log_syndrome(ibuf_ecc_log_syndrome[i*`LPPS_ERR_SYN_W+:`LPPS_ERR_SYN_W])
       );
 
       lpps_disp #(
@@ -305,12 +352,15 @@ module lpps_top #(
           .s_req_class      (disp_req_class[i*`LPPS_CLASS_W+:`LPPS_CLASS_W]),
           .s_req_len        (disp_req_len[i*`LPPS_LEN_W+:`LPPS_LEN_W]),
           .s_req_tag        (disp_req_tag[i*IBUF_AW+:IBUF_AW]),
+          .s_req_mcast      (disp_req_mcast[i]),
+          .s_req_dests      (disp_req_dests[i*NP+:NP]),
           .m_res_valid      (disp_res_valid[i]),
           .m_res_dest       (disp_res_dest[i*`LPPS_PORT_W+:`LPPS_PORT_W]),
           .m_res_class      (disp_res_class[i*`LPPS_CLASS_W+:`LPPS_CLASS_W]),
           .m_res_plane      (disp_res_plane[i*`LPPS_PLANE_W+:`LPPS_PLANE_W]),
           .m_res_seq        (disp_res_seq[i*`LPPS_SEQ_W+:`LPPS_SEQ_W]),
-          .m_res_tag        (disp_res_tag[i*IBUF_AW+:IBUF_AW])
+          .m_res_tag        (disp_res_tag[i*IBUF_AW+:IBUF_AW]),
+          .m_plane_busy     (disp_busy[i*NK+:NK])
       );
 
       for (k = 0; k < NK; k = k + 1) begin : g_sched
@@ -345,6 +395,14 @@ module lpps_top #(
   // Switching planes
   generate
     for (k = 0; k < NK; k = k + 1) begin : g_plane
+      wire [`LPPS_PHASE_W-1:0] slot_phase;
+
+      lpps_slot_phase u_slot_phase (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .slot_phase(slot_phase)
+      );
+
       lpps_plane #(
           .NUM_PORTS  (NP),
           .PLANE_INDEX(k)
@@ -369,6 +427,14 @@ module lpps_top #(
   // Egress side, one slice per output
   generate
     for (j = 0; j < NP; j = j + 1) begin : g_out
+      wire [`LPPS_PHASE_W-1:0] slot_phase;
+
+      lpps_slot_phase u_slot_phase (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .slot_phase(slot_phase)
+      );
+
       wire [NK-1:0]                  eg_valid;
       wire [NK-1:0]                  eg_sop;
       wire [NK*`LPPS_BEAT_W-1:0]     eg_data;
@@ -440,7 +506,14 @@ module lpps_top #(
           .m_rd_next      (rd_next[j*$clog2(EBUF_CELLS)+:$clog2(EBUF_CELLS)]),
           .m_rd_data_valid(rd_data_valid[j]),
           .m_rd_data      (rd_data[j*`LPPS_CELL_W+:`LPPS_CELL_W]),
-          .m_rd_data_err  (rd_data_err[j])
+          .m_rd_data_err  (rd_data_err[j]),
+          .m_plane_busy   (reasm_busy[j*NK+:NK]),
+          .m_ecc_corr     (ebuf_ecc_corr[j*2+:2]),
+          .m_ecc_uncorr   (ebuf_ecc_uncorr[j*2+:2]),
+          .m_ecc_log_valid(ebuf_ecc_log_valid[j]),
+          .m_ecc_log_kind (ebuf_ecc_log_kind[j*`LPPS_ERR_KIND_W+:`LPPS_ERR_KIND_W]),
+          .m_ecc_log_addr (ebuf_ecc_log_addr[j*`LPPS_ERR_ADDR_W+:`LPPS_ERR_ADDR_W]),
+          .m_ecc_log_syndrome(ebuf_ecc_log_syndrome[j*`LPPS_ERR_SYN_W+:`LPPS_ERR_SYN_W])
       );
 
       lpps_reseq #(
@@ -478,7 +551,11 @@ module lpps_top #(
           .s_xoff         (m_xoff[j*NC+:NC]),
           .m_ret_valid    (ret_valid[j]),
           .m_ret_class    (ret_class[j*`LPPS_CLASS_W+:`LPPS_CLASS_W]),
-          .m_ret_plane    (ret_plane[j*`LPPS_PLANE_W+:`LPPS_PLANE_W])
+          .m_ret_plane    (ret_plane[j*`LPPS_PLANE_W+:`LPPS_PLANE_W]),
+          .s_stat_input   (stat_input),
+          .s_stat_class   (stat_class),
+          .m_stat_pkts    (stat_pkts[j*`LPPS_STAT_PKTS_W+:`LPPS_STAT_PKTS_W]),
+          .m_stat_bytes   (stat_bytes[j*`LPPS_STAT_BYTES_W+:`LPPS_STAT_BYTES_W])
       );
     end
   endgenerate
@@ -511,6 +588,26 @@ module lpps_top #(
       .cfg_lossless       (cfg_lossless),
       .cfg_alpha          (cfg_alpha),
       .cfg_headroom       (cfg_headroom),
+      .cfg_mcast_group    (cfg_mcast_group),
+      .m_stat_input       (stat_input),
+      .m_stat_class       (stat_class),
+      .s_stat_pkts        (stat_pkts),
+      .s_stat_bytes       (stat_bytes),
+      .s_disp_busy        (disp_busy),
+      .s_ibuf_busy        (ibuf_busy),
+      .s_reasm_busy       (reasm_busy),
+      .s_ibuf_ecc_corr    (ibuf_ecc_corr),
+      .s_ibuf_ecc_uncorr  (ibuf_ecc_uncorr),
+      .s_ibuf_ecc_log_valid(ibuf_ecc_log_valid),
+      .s_ibuf_ecc_log_kind(ibuf_ecc_log_kind),
+      .s_ibuf_ecc_log_addr(ibuf_ecc_log_addr),
+      .s_ibuf_ecc_log_syndrome(ibuf_ecc_log_syndrome),
+      .s_ebuf_ecc_corr    (ebuf_ecc_corr),
+      .s_ebuf_ecc_uncorr  (ebuf_ecc_uncorr),
+      .s_ebuf_ecc_log_valid(ebuf_ecc_log_valid),
+      .s_ebuf_ecc_log_kind(ebuf_ecc_log_kind),
+      .s_ebuf_ecc_log_addr(ebuf_ecc_log_addr),
+      .s_ebuf_ecc_log_syndrome(ebuf_ecc_log_syndrome),
       .s_plane_empty      (plane_empty),
       .s_drop_valid       (ing_drop_valid),
       .s_drop_class       (ing_drop_class),

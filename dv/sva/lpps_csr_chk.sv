@@ -17,12 +17,21 @@ module lpps_csr_chk #(
     input logic                                  s_apb_pready,
     input logic                                  s_apb_pslverr,
     input logic [                NUM_PLANES-1:0] cfg_plane_enable,
-    input logic [  NUM_CLASSES*`LPPS_CNT_W-1:0]  cfg_pool_size,
+    input logic [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_size,
     input logic [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_isch_weight,
     input logic [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_reseq_weight,
     input logic [               NUM_CLASSES-1:0] cfg_lossless,
     input logic [ NUM_CLASSES*`LPPS_ALPHA_W-1:0] cfg_alpha,
-    input logic [  NUM_CLASSES*`LPPS_CNT_W-1:0]  cfg_headroom,
+    input logic [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_headroom,
+    input logic [`LPPS_NUM_GROUPS*NUM_PORTS-1:0] cfg_mcast_group,
+    input logic [              `LPPS_PORT_W-1:0] m_stat_input,
+    input logic [             `LPPS_CLASS_W-1:0] m_stat_class,
+    input logic [               NUM_PORTS*2-1:0] s_ibuf_ecc_corr,
+    input logic [               NUM_PORTS*2-1:0] s_ibuf_ecc_uncorr,
+    input logic [               NUM_PORTS*2-1:0] s_ebuf_ecc_corr,
+    input logic [               NUM_PORTS*2-1:0] s_ebuf_ecc_uncorr,
+    input logic [                 NUM_PORTS-1:0] s_ibuf_ecc_log_valid,
+    input logic [                 NUM_PORTS-1:0] s_ebuf_ecc_log_valid,
     input logic [                 NUM_PORTS-1:0] s_drop_valid,
     input logic [   NUM_PORTS*`LPPS_CLASS_W-1:0] s_drop_class,
     input logic [                 NUM_PORTS-1:0] s_malformed_valid,
@@ -30,9 +39,15 @@ module lpps_csr_chk #(
     input logic                                  irq,
     input logic [                           5:0] int_status_reg,
     input logic [                           5:0] int_enable_reg,
-    input logic [   NUM_PORTS*NUM_CLASSES*32-1:0] drop_count,
+    input logic [  NUM_PORTS*NUM_CLASSES*32-1:0] drop_count,
     input logic [              NUM_PORTS*32-1:0] malformed_count,
-    input logic [              NUM_PORTS*32-1:0] lenerr_count
+    input logic [              NUM_PORTS*32-1:0] lenerr_count,
+    input logic [                          31:0] ecc_corr_count_reg,
+    input logic [                          31:0] ecc_uncorr_count_reg,
+    input logic                                  errlog_valid_reg,
+    input logic [                          31:0] errlog_value,
+    input logic [                NUM_PLANES-1:0] drained,
+    input logic [                          31:0] flow_status_value
 );
 
   localparam int NP = NUM_PORTS;
@@ -107,6 +122,77 @@ module lpps_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) armed |-> &counter_ok)
   else $error("lpps_csr: counter update wrong (%b)", ~counter_ok);
 
+  // Memory error counters add every strobe of a cycle, one cycle after the
+  // strobes because the reports are registered on their way in
+  logic [31:0] ecc_corr_before;
+  logic [31:0] ecc_uncorr_before;
+  int          corr_events_staged;
+  int          uncorr_events_staged;
+  int          corr_events_before;
+  int          uncorr_events_before;
+  logic        corr_cleared_before;
+  logic        uncorr_cleared_before;
+  logic        log_staged;
+  logic        log_staged_before;
+  logic        errlog_valid_before;
+  logic        errlog_cleared_before;
+  logic [31:0] errlog_value_before;
+
+  always_ff @(posedge clk) begin
+    corr_events_staged    <= rst_n ? $countones({s_ibuf_ecc_corr, s_ebuf_ecc_corr}) : 0;
+    uncorr_events_staged  <= rst_n ? $countones({s_ibuf_ecc_uncorr, s_ebuf_ecc_uncorr}) : 0;
+    log_staged            <= rst_n && |{s_ibuf_ecc_log_valid, s_ebuf_ecc_log_valid};
+    ecc_corr_before       <= ecc_corr_count_reg;
+    ecc_uncorr_before     <= ecc_uncorr_count_reg;
+    corr_events_before    <= corr_events_staged;
+    uncorr_events_before  <= uncorr_events_staged;
+    corr_cleared_before   <= good_write && s_apb_paddr == 12'h070;
+    uncorr_cleared_before <= good_write && s_apb_paddr == 12'h074;
+    log_staged_before     <= log_staged;
+    errlog_valid_before   <= errlog_valid_reg;
+    errlog_cleared_before <= good_write && s_apb_paddr == 12'h080;
+    errlog_value_before   <= errlog_value;
+  end
+
+  function automatic logic [31:0] add_saturated(logic [31:0] count, int events);
+    longint sum = longint'(count) + longint'(events);
+    return (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(sum);
+  endfunction
+
+  logic ecc_counts_ok;
+
+  always_comb begin
+    ecc_counts_ok = (ecc_corr_count_reg == (corr_cleared_before ? 32'(corr_events_before) :
+        add_saturated(ecc_corr_before, corr_events_before))) &&
+        (ecc_uncorr_count_reg == (uncorr_cleared_before ? 32'(uncorr_events_before) :
+                                  add_saturated(ecc_uncorr_before, uncorr_events_before)));
+  end
+
+  a_ecc_counters :
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> ecc_counts_ok)
+  else $error("lpps_csr: memory error counters do not add up the strobes");
+
+  // The error log holds its first error until a clearing write
+  a_errlog_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && errlog_valid_before && !errlog_cleared_before |-> errlog_value == errlog_value_before)
+  else $error("lpps_csr: error log changed without a clearing write");
+
+  a_errlog_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && !errlog_valid_before && log_staged_before |-> errlog_valid_reg)
+  else $error("lpps_csr: empty error log missed an error");
+
+  // Drain and flow fetch
+  a_drained_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) (drained & cfg_plane_enable) == '0)
+  else $error("lpps_csr: enabled plane reads drained (%b, %b)", drained, cfg_plane_enable);
+
+  a_fetch_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_status_value[0] [* 8] |=> !flow_status_value[0])
+  else $error("lpps_csr: flow fetch busy for more than 8 cycles");
+
   // APB response
   a_pready :
   assert property (@(posedge clk) s_apb_pready === 1'b1)
@@ -122,9 +208,23 @@ module lpps_csr_chk #(
   else $error("lpps_csr: response outside an access phase");
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({s_apb_prdata, s_apb_pslverr, irq, cfg_plane_enable, cfg_pool_size,
-                   cfg_isch_weight, cfg_reseq_weight, cfg_lossless, cfg_alpha, cfg_headroom}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        s_apb_prdata,
+        s_apb_pslverr,
+        irq,
+        cfg_plane_enable,
+        cfg_pool_size,
+        cfg_isch_weight,
+        cfg_reseq_weight,
+        cfg_lossless,
+        cfg_alpha,
+        cfg_headroom,
+        cfg_mcast_group,
+        m_stat_input,
+        m_stat_class
+      }
+  ))
   else $error("lpps_csr: output is X");
 
   // APB protocol of the host
@@ -138,28 +238,37 @@ module lpps_csr_chk #(
   else $error("lpps_csr: setup phase not followed by an access phase");
 
   a_stable_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_psel && !s_apb_penable |=> $stable(s_apb_paddr) && $stable(s_apb_pwrite) &&
-      (!s_apb_pwrite || $stable(s_apb_pwdata)))
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_penable |=> $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && (!s_apb_pwrite || $stable(
+      s_apb_pwdata
+  )))
   else $error("lpps_csr: address or data changed in the access phase");
 
   // Interrupt
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      irq == |(int_status_reg & int_enable_reg))
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status_reg & int_enable_reg))
   else $error("lpps_csr: irq %b with status %b enable %b", irq, int_status_reg, int_enable_reg);
 
   a_status_cleared_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      armed && (($past(int_status_reg) & ~int_status_reg) != '0) |->
-      $past(good_write && s_apb_paddr == 12'h060))
+  assert property (@(posedge clk) disable iff (!rst_n) armed && (($past(
+      int_status_reg
+  ) & ~int_status_reg) != '0) |-> $past(
+      good_write && s_apb_paddr == 12'h060
+  ))
   else $error("lpps_csr: interrupt status fell without a clearing write");
 
   // Configuration moves only on a write that was accepted
   a_config_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      armed && !$stable({cfg_plane_enable, cfg_pool_size, cfg_isch_weight, cfg_reseq_weight,
-                         cfg_lossless, cfg_alpha, cfg_headroom}) |-> $past(good_write))
+  assert property (@(posedge clk) disable iff (!rst_n) armed && !$stable(
+      {cfg_plane_enable, cfg_pool_size, cfg_isch_weight, cfg_reseq_weight,
+                         cfg_lossless, cfg_alpha, cfg_headroom, cfg_mcast_group, m_stat_input,
+                         m_stat_class}
+  ) |-> $past(
+      good_write
+  ))
   else $error("lpps_csr: configuration changed without a write");
 
 endmodule
@@ -169,31 +278,53 @@ bind lpps_csr lpps_csr_chk #(
     .NUM_PLANES (NUM_PLANES),
     .NUM_CLASSES(NUM_CLASSES)
 ) u_csr_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .s_apb_psel       (s_apb_psel),
-    .s_apb_penable    (s_apb_penable),
-    .s_apb_pwrite     (s_apb_pwrite),
-    .s_apb_paddr      (s_apb_paddr),
-    .s_apb_pwdata     (s_apb_pwdata),
-    .s_apb_prdata     (s_apb_prdata),
-    .s_apb_pready     (s_apb_pready),
-    .s_apb_pslverr    (s_apb_pslverr),
-    .cfg_plane_enable (cfg_plane_enable),
-    .cfg_pool_size    (cfg_pool_size),
-    .cfg_isch_weight  (cfg_isch_weight),
-    .cfg_reseq_weight (cfg_reseq_weight),
-    .cfg_lossless     (cfg_lossless),
-    .cfg_alpha        (cfg_alpha),
-    .cfg_headroom     (cfg_headroom),
-    .s_drop_valid     (s_drop_valid),
-    .s_drop_class     (s_drop_class),
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwdata(s_apb_pwdata),
+    .s_apb_prdata(s_apb_prdata),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .cfg_plane_enable(cfg_plane_enable),
+    .cfg_pool_size(cfg_pool_size),
+    .cfg_isch_weight(cfg_isch_weight),
+    .cfg_reseq_weight(cfg_reseq_weight),
+    .cfg_lossless(cfg_lossless),
+    .cfg_alpha(cfg_alpha),
+    .cfg_headroom(cfg_headroom),
+    .cfg_mcast_group(cfg_mcast_group),
+    .m_stat_input(m_stat_input),
+    .m_stat_class(m_stat_class),
+    .s_ibuf_ecc_corr(s_ibuf_ecc_corr),
+    .s_ibuf_ecc_uncorr(s_ibuf_ecc_uncorr),
+    .s_ebuf_ecc_corr(s_ebuf_ecc_corr),
+    .s_ebuf_ecc_uncorr(s_ebuf_ecc_uncorr),
+    .s_ibuf_ecc_log_valid(s_ibuf_ecc_log_valid),
+    .s_ebuf_ecc_log_valid(s_ebuf_ecc_log_valid),
+    .s_drop_valid(s_drop_valid),
+    .s_drop_class(s_drop_class),
     .s_malformed_valid(s_malformed_valid),
-    .s_lenerr_valid   (s_lenerr_valid),
-    .irq              (irq),
-    .int_status_reg   (int_status_reg),
-    .int_enable_reg   (int_enable_reg),
-    .drop_count       (drop_count),
-    .malformed_count  (malformed_count),
-    .lenerr_count     (lenerr_count)
+    .s_lenerr_valid(s_lenerr_valid),
+    .irq(irq),
+    .int_status_reg(int_status_reg),
+    .int_enable_reg(int_enable_reg),
+    .drop_count(drop_count),
+    .malformed_count(malformed_count),
+    .lenerr_count(lenerr_count),
+    .ecc_corr_count_reg(ecc_corr_count_reg),
+    .ecc_uncorr_count_reg(ecc_uncorr_count_reg),
+    .errlog_valid_reg(errlog_valid_reg),
+    .errlog_value({
+      errlog_addr_reg,
+      errlog_port_reg,
+      errlog_egress_reg,
+      errlog_kind_reg,
+      errlog_syndrome_reg,
+      errlog_valid_reg
+    }),
+    .drained(drained),
+    .flow_status_value(flow_status_value)
 );

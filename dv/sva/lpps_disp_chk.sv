@@ -1,4 +1,5 @@
 // Checker for lpps_disp
+`include "lpps_defs.vh"
 
 module lpps_disp_chk #(
     parameter int NUM_PORTS   = 16,
@@ -17,12 +18,15 @@ module lpps_disp_chk #(
     input logic [                    1:0] s_req_class,
     input logic [                    7:0] s_req_len,
     input logic [              TAG_W-1:0] s_req_tag,
+    input logic                           s_req_mcast,
+    input logic [          NUM_PORTS-1:0] s_req_dests,
     input logic                           m_res_valid,
     input logic [                    3:0] m_res_dest,
     input logic [                    1:0] m_res_class,
     input logic [                    1:0] m_res_plane,
     input logic [                   11:0] m_res_seq,
     input logic [              TAG_W-1:0] m_res_tag,
+    input logic [         NUM_PLANES-1:0] m_plane_busy,
     // Update stage
     input logic                           upd_valid,
     input logic [NUM_PLANES*OFFSET_W-1:0] upd_offset,
@@ -41,6 +45,7 @@ module lpps_disp_chk #(
   } copy_t;
 
   logic                   take;
+  logic  [           3:0] req_dest;
   logic  [NUM_PLANES-1:0] enable_seen;
   copy_t                  copy_now;
   copy_t                  copy_upd;
@@ -63,13 +68,25 @@ module lpps_disp_chk #(
 
   assign take = s_req_valid && s_req_ready;
 
+  // A multicast request stands for its lowest listed destination
   always_comb begin
-    copy_now.dest     = s_req_dest;
+    req_dest = s_req_dest;
+`ifndef LPPS_NO_MCAST
+    if (s_req_mcast) begin
+      for (int dest = NUM_PORTS - 1; dest >= 0; dest--) begin
+        if (s_req_dests[dest]) req_dest = 4'(dest);
+      end
+    end
+`endif
+  end
+
+  always_comb begin
+    copy_now.dest     = req_dest;
     copy_now.class_id = s_req_class;
     copy_now.len      = s_req_len;
     copy_now.tag      = s_req_tag;
     copy_now.enable   = enable_seen;
-    copy_now.rejoin   = stale[group_of(s_req_dest, s_req_class)] & enable_seen;
+    copy_now.rejoin   = stale[group_of(req_dest, s_req_class)] & enable_seen;
   end
 
   // Request side
@@ -89,8 +106,34 @@ module lpps_disp_chk #(
   else $error("lpps_disp: request length %0d outside [1, %0d]", s_req_len, LMAX);
 
   a_req_dest_range :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> 32'(s_req_dest) < NUM_PORTS)
-  else $error("lpps_disp: request destination %0d outside the build", s_req_dest);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> 32'(req_dest) < NUM_PORTS)
+  else $error("lpps_disp: request destination %0d outside the build", req_dest);
+
+`ifndef LPPS_NO_MCAST
+  a_mcast_dests :
+  assert property (@(posedge clk) disable iff (!rst_n) take && s_req_mcast |-> s_req_dests != '0)
+  else $error("lpps_disp: multicast request with no destination");
+`endif
+
+  // Drain status covers a copy from its plane choice to its result, and
+  // nothing else
+  a_busy_result :
+  assert property (@(posedge clk) disable iff (!rst_n) m_res_valid |-> m_plane_busy[m_res_plane])
+  else $error("lpps_disp: result for plane %0d with busy %b", m_res_plane, m_plane_busy);
+
+  a_busy_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) m_res_valid |-> ($past(
+      m_plane_busy
+  ) & (NUM_PLANES'(1) << m_res_plane)) != '0)
+  else $error("lpps_disp: plane %0d not busy while its copy was updated", m_res_plane);
+
+  a_busy_explained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_plane_busy & ~(m_res_valid ? NUM_PLANES'(1) << m_res_plane : '0)) != '0 |->
+          upd_valid && $onehot(
+      m_plane_busy & ~(m_res_valid ? NUM_PLANES'(1) << m_res_plane : '0)
+  ))
+  else $error("lpps_disp: plane busy %b with no copy for it", m_plane_busy);
 
   // Ready is low exactly while every plane is disabled for this cycle's copies
   a_ready_rule :
@@ -173,7 +216,7 @@ module lpps_disp_chk #(
       // A plane disabled in this cycle is stale in every group, and the group
       // taken now keeps exactly the planes its copy could not use.
       for (int group = 0; group < NUM_GROUPS; group++) begin
-        if (take && group == group_of(s_req_dest, s_req_class)) begin
+        if (take && group == group_of(req_dest, s_req_class)) begin
           stale[group] <= ~enable_seen;
         end else begin
           stale[group] <= stale[group] | ~enable_seen;
@@ -316,12 +359,15 @@ bind lpps_disp lpps_disp_chk #(
     .s_req_class     (s_req_class),
     .s_req_len       (s_req_len),
     .s_req_tag       (s_req_tag),
+    .s_req_mcast     (s_req_mcast),
+    .s_req_dests     (s_req_dests),
     .m_res_valid     (m_res_valid),
     .m_res_dest      (m_res_dest),
     .m_res_class     (m_res_class),
     .m_res_plane     (m_res_plane),
     .m_res_seq       (m_res_seq),
     .m_res_tag       (m_res_tag),
+    .m_plane_busy    (m_plane_busy),
     .upd_valid       (upd_valid_reg),
     .upd_offset      (upd_offset_reg),
     .offset_next     (offset_next)

@@ -30,6 +30,8 @@ module lpps_ibuf_chk #(
     input logic [`LPPS_CLASS_W-1:0]                 m_disp_class,
     input logic [`LPPS_LEN_W-1:0]                   m_disp_len,
     input logic [IBUF_AW-1:0]                       m_disp_tag,
+    input logic                                     m_disp_mcast,
+    input logic [NUM_PORTS-1:0]                     m_disp_dests,
     input logic                                     s_disp_valid,
     input logic [`LPPS_PORT_W-1:0]                  s_disp_dest,
     input logic [`LPPS_CLASS_W-1:0]                 s_disp_class,
@@ -48,6 +50,11 @@ module lpps_ibuf_chk #(
 
     input logic [NUM_PLANES-1:0]                    m_plane_valid,
     input logic [NUM_PLANES-1:0]                    m_plane_sop,
+    input logic [NUM_PLANES-1:0]                    m_plane_busy,
+    input logic [1:0]                               m_ecc_corr,
+    input logic [1:0]                               m_ecc_uncorr,
+    input logic                                     m_ecc_log_valid,
+    input logic [`LPPS_ERR_KIND_W-1:0]              m_ecc_log_kind,
 
     input logic                                     store_accept,
     input logic [IBUF_AW-1:0]                       store_cell,
@@ -63,7 +70,10 @@ module lpps_ibuf_chk #(
     input logic [2*BANK_CW-1:0]                     bank_free_count,
     input logic                                     desc_head_valid,
     input logic                                     desc_alloc,
-    input logic [DESC_CW-1:0]                       desc_free_count
+    input logic [DESC_CW-1:0]                       desc_free_count,
+    input logic [DESC_CW-1:0]                       offer_count,
+    input logic [1:0]                               count_update,
+    input logic [1:0]                               count_clear
 );
 
   localparam int NUM_FLOWS = NUM_PORTS * NUM_CLASSES;
@@ -103,8 +113,24 @@ module lpps_ibuf_chk #(
   a_disp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_disp_valid && !m_disp_ready |=> m_disp_valid &&
-      $stable({m_disp_dest, m_disp_class, m_disp_len, m_disp_tag}))
+      $stable({m_disp_dest, m_disp_class, m_disp_len, m_disp_tag, m_disp_mcast, m_disp_dests}))
   else $error("lpps_ibuf: dispatch offer changed before it was taken");
+
+`ifndef LPPS_NO_MCAST
+  // A multicast offer names its lowest remaining destination, and the next
+  // offer after a copy that was not the last has that destination removed
+  a_mcast_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_disp_valid && m_disp_mcast |-> m_disp_dests != '0 &&
+          m_disp_dests[m_disp_dest] && (m_disp_dests & ((NUM_PORTS'(1) << m_disp_dest) - 1'b1)) == '0)
+  else $error("lpps_ibuf: multicast offer for %0d with destinations %b", m_disp_dest, m_disp_dests);
+
+  a_mcast_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_disp_valid && m_disp_ready && m_disp_mcast && !$onehot(m_disp_dests) |=>
+          m_disp_valid && m_disp_mcast && m_disp_dests == ($past(m_disp_dests) & ~(NUM_PORTS'(1) << $past(m_disp_dest))))
+  else $error("lpps_ibuf: multicast fan-out did not go on with the remaining destinations");
+`endif
 
   a_buf_ready_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) m_buf_ready |=> m_buf_ready)
@@ -114,9 +140,39 @@ module lpps_ibuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 16 |-> m_buf_ready)
   else $error("lpps_ibuf: m_buf_ready still low 16 cycles after reset");
 
-  a_leave_is_free :
-  assert property (@(posedge clk) disable iff (!rst_n) m_leave_valid == m_free_valid)
-  else $error("lpps_ibuf: leave and free strobes differ for a unicast cell");
+  // A buffer cell is freed only with the leave of a copy cell
+  a_free_with_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) m_free_valid |-> m_leave_valid)
+  else $error("lpps_ibuf: buffer cell freed with no cell leaving");
+
+  // The offer queue holds at most one entry per buffer cell
+  a_offer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(offer_count) <= IBUF_CELLS)
+  else $error("lpps_ibuf: offer queue holds %0d packets", offer_count);
+
+  // A read count is written by its update or by the clearing of a new cell,
+  // never by both in one cycle
+  a_count_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) (count_update & count_clear) == 2'b00)
+  else $error("lpps_ibuf: read count update %b and clear %b collide", count_update, count_clear);
+
+  // Drain status covers a serializer at work
+  a_busy_serializer :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_plane_valid & ~m_plane_busy) == '0)
+  else $error("lpps_ibuf: plane beats %b while busy %b", m_plane_valid, m_plane_busy);
+
+  // Error reports: one log entry in a cycle with any report, uncorrectable first
+  a_log_with_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ecc_log_valid == (|{m_ecc_corr, m_ecc_uncorr}))
+  else $error("lpps_ibuf: log valid %b with reports %b/%b", m_ecc_log_valid, m_ecc_corr, m_ecc_uncorr);
+
+  a_log_priority :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ecc_log_valid |-> m_ecc_log_kind == (m_ecc_uncorr[1] ? `LPPS_ERR_TABLE_UNCORR :
+          m_ecc_uncorr[0] ? `LPPS_ERR_CELL_UNCORR : m_ecc_corr[1] ? `LPPS_ERR_TABLE_CORR :
+          `LPPS_ERR_CELL_CORR))
+  else $error("lpps_ibuf: log kind %0d with reports %b/%b", m_ecc_log_kind, m_ecc_corr, m_ecc_uncorr);
 
   // One read per cycle, and one decision per plane per slot
   a_one_decision :
@@ -335,6 +391,8 @@ bind lpps_ibuf lpps_ibuf_chk #(
     .m_disp_class   (m_disp_class),
     .m_disp_len     (m_disp_len),
     .m_disp_tag     (m_disp_tag),
+    .m_disp_mcast   (m_disp_mcast),
+    .m_disp_dests   (m_disp_dests),
     .s_disp_valid   (s_disp_valid),
     .s_disp_dest    (s_disp_dest),
     .s_disp_class   (s_disp_class),
@@ -350,6 +408,11 @@ bind lpps_ibuf lpps_ibuf_chk #(
     .s_sched_class  (s_sched_class),
     .m_plane_valid  (m_plane_valid),
     .m_plane_sop    (m_plane_sop),
+    .m_plane_busy   (m_plane_busy),
+    .m_ecc_corr     (m_ecc_corr),
+    .m_ecc_uncorr   (m_ecc_uncorr),
+    .m_ecc_log_valid(m_ecc_log_valid),
+    .m_ecc_log_kind (m_ecc_log_kind),
     .store_accept   (store_accept),
     .store_cell     (store_cell),
     .free_cell      (free_cell),
@@ -363,6 +426,14 @@ bind lpps_ibuf lpps_ibuf_chk #(
     .bank_head_valid({u_cell_store.g_bank[1].u_pool.head_valid, u_cell_store.g_bank[0].u_pool.head_valid}),
     .bank_free_count(u_cell_store.bank_free_count),
     .desc_head_valid(u_write.u_desc_pool.head_valid),
-    .desc_alloc     (u_write.packet_done),
-    .desc_free_count(u_write.u_desc_pool.free_count)
+    .desc_alloc     (u_write.handshake),
+    .desc_free_count(u_write.u_desc_pool.free_count),
+    .offer_count    (u_write.offer_count_reg + u_write.prefetch_count),
+`ifdef LPPS_NO_MCAST
+    .count_update   (2'b00),
+    .count_clear    (2'b00)
+`else
+    .count_update   ({u_cell_store.g_count[1].updating, u_cell_store.g_count[0].updating}),
+    .count_clear    ({u_cell_store.g_count[1].clearing, u_cell_store.g_count[0].clearing})
+`endif
 );

@@ -1,4 +1,5 @@
 // Checker for lpps_ing
+`include "lpps_defs.vh"
 
 module lpps_ing_chk #(
     parameter int NUM_PORTS   = 16,
@@ -26,6 +27,8 @@ module lpps_ing_chk #(
     input logic [            7:0] m_cell_len,
     input logic [            5:0] m_cell_bcnt,
     input logic                   m_cell_err,
+    input logic                   m_cell_mcast,
+    input logic [  NUM_PORTS-1:0] m_cell_dests,
     input logic                   s_buf_ready,
     input logic                   s_leave_valid,
     input logic [            3:0] s_leave_dest,
@@ -40,7 +43,10 @@ module lpps_ing_chk #(
     input logic                   cell_fifo_ready,
     input logic [NUM_CLASSES-1:0] lossless,
     input logic [      CNT_W-1:0] free_count,
-    input logic [      CNT_W-1:0] queue_count      [NUM_PORTS*NUM_CLASSES]
+    input logic [      CNT_W-1:0] queue_count      [NUM_PORTS*NUM_CLASSES],
+    input logic                   admit_multicast,
+    input logic [      CNT_W-1:0] desc_room,
+    input logic [      CNT_W-1:0] slack            [NUM_PORTS*NUM_CLASSES]
 );
 
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
@@ -49,6 +55,7 @@ module lpps_ing_chk #(
   logic buf_ready_seen;
   logic [NUM_CLASSES-1:0] lossless_before;
   logic cell_open;
+  logic multicast_seen;
   int cell_count;
   int occupied;
 
@@ -105,10 +112,21 @@ module lpps_ing_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cell_take |-> 32'(m_cell_dest) < NUM_PORTS)
   else $error("lpps_ing: cell for destination %0d outside the build", m_cell_dest);
 
-  // Counters. Unicast cells leave and are freed together, so every cell is
-  // either free or counted in exactly one queue.
-  a_counts_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) + occupied == IBUF_CELLS)
+  // Counters. Every buffer cell in use is counted in at least one queue, and
+  // in exactly one while no multicast packet has been admitted since reset.
+  a_counts_cover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(free_count) + occupied >= IBUF_CELLS && int'(free_count) <= IBUF_CELLS)
+  else $error("lpps_ing: free %0d plus queued %0d is below %0d", free_count, occupied, IBUF_CELLS);
+
+  a_counts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occupied <= NUM_PORTS * (IBUF_CELLS - int'(free_count)))
+  else $error("lpps_ing: %0d queued cells in %0d buffer cells", occupied, IBUF_CELLS - free_count);
+
+  a_counts_unicast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !multicast_seen |-> int'(free_count) + occupied == IBUF_CELLS)
   else $error("lpps_ing: free %0d plus queued %0d is not %0d", free_count, occupied, IBUF_CELLS);
 
   a_leave_counted :
@@ -117,9 +135,49 @@ module lpps_ing_chk #(
   else
     $error("lpps_ing: cell left queue (%0d, %0d), which holds none", s_leave_dest, s_leave_class);
 
-  a_leave_free_together :
-  assert property (@(posedge clk) disable iff (!rst_n) s_leave_valid == s_free_valid)
-  else $error("lpps_ing: leave %b and free %b apart", s_leave_valid, s_free_valid);
+  // A buffer cell is freed with the leave of its last copy
+  a_free_with_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) s_free_valid |-> s_leave_valid)
+  else $error("lpps_ing: buffer cell freed with no cell leaving");
+
+  a_leave_free_unicast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !multicast_seen |-> s_leave_valid == s_free_valid)
+  else
+    $error("lpps_ing: leave %b and free %b apart with unicast only", s_leave_valid, s_free_valid);
+
+  // Descriptor room: the copies counted stay within the pool and within the
+  // queued cells, and no queue's slack is above its cells
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(desc_room) <= IBUF_CELLS && IBUF_CELLS - int'(desc_room) <= occupied)
+  else $error("lpps_ing: descriptor room %0d with %0d queued cells", desc_room, occupied);
+
+  generate
+    for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
+      a_slack_within_cells :
+      assert property (@(posedge clk) disable iff (!rst_n) slack[queue] <= queue_count[queue])
+      else
+        $error(
+            "lpps_ing: queue %0d has slack %0d over %0d cells",
+            queue,
+            slack[queue],
+            queue_count[queue]
+        );
+    end
+  endgenerate
+
+  // Destinations on the last cell
+  a_dests_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_take && m_cell_last && !m_cell_mcast |-> m_cell_dests == '0 ||
+          m_cell_dests == (NUM_PORTS'(1) << m_cell_dest))
+  else $error("lpps_ing: unicast cell for %0d carries bitmap %b", m_cell_dest, m_cell_dests);
+
+  a_mcast_dests :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_take && m_cell_last && m_cell_mcast |-> m_cell_dests != '0)
+  else $error("lpps_ing: multicast cell with an empty bitmap");
 
   // Events
   a_events_known :
@@ -144,8 +202,10 @@ module lpps_ing_chk #(
       buf_ready_seen <= 1'b0;
       cell_open      <= 1'b0;
       cell_count     <= 0;
+      multicast_seen <= 1'b0;
     end else begin
       if (s_buf_ready) buf_ready_seen <= 1'b1;
+      if (admit_multicast) multicast_seen <= 1'b1;
       if (cell_take) begin
         a_first_opens :
         assert (m_cell_first == !cell_open)
@@ -195,6 +255,8 @@ bind lpps_ing lpps_ing_chk #(
     .m_cell_len       (m_cell_len),
     .m_cell_bcnt      (m_cell_bcnt),
     .m_cell_err       (m_cell_err),
+    .m_cell_mcast     (m_cell_mcast),
+    .m_cell_dests     (m_cell_dests),
     .s_buf_ready      (s_buf_ready),
     .s_leave_valid    (s_leave_valid),
     .s_leave_dest     (s_leave_dest),
@@ -208,5 +270,14 @@ bind lpps_ing lpps_ing_chk #(
     .cell_fifo_ready  (fifo_ready),
     .lossless         (lossless_reg),
     .free_count       (free_reg),
-    .queue_count      (queue_reg)
+    .queue_count      (queue_reg),
+`ifdef LPPS_NO_MCAST
+    .admit_multicast  (1'b0),
+    .desc_room        (CNT_W'(IBUF_CELLS)),
+    .slack            ('{default: '0})
+`else
+    .admit_multicast  (admit_event && hdr_mcast_reg),
+    .desc_room        (desc_room_reg),
+    .slack            (slack_reg)
+`endif
 );

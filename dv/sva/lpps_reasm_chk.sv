@@ -26,7 +26,14 @@ module lpps_reasm_chk #(
     input logic                              m_rd_data_valid,
     input logic                              m_done_valid,
     input logic [               EBUF_AW-1:0] m_done_head,
-    input logic [           `LPPS_LEN_W-1:0] m_done_len
+    input logic [           `LPPS_LEN_W-1:0] m_done_len,
+    input logic [            NUM_PLANES-1:0] m_plane_busy,
+    input logic [                       1:0] m_ecc_corr,
+    input logic [                       1:0] m_ecc_uncorr,
+    input logic                              m_ecc_log_valid,
+    input logic [      `LPPS_ERR_KIND_W-1:0] m_ecc_log_kind,
+    input logic [      `LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
+    input logic [       `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome
 );
 
   logic read_take;
@@ -100,20 +107,61 @@ module lpps_reasm_chk #(
   ) && (m_done_len != '0))
   else $error("lpps_reasm: done strobe with unknown or zero fields");
 
+  // Drain status and memory error reports
+  a_busy_until_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (gear_complete & ~m_plane_busy) == '0)
+  else $error("lpps_reasm: completed cell waits for its write with the plane idle");
+
+  a_reports_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {m_plane_busy, m_ecc_corr, m_ecc_uncorr, m_ecc_log_valid}
+  ) && (!m_ecc_log_valid || !$isunknown(
+      {m_ecc_log_kind, m_ecc_log_addr, m_ecc_log_syndrome}
+  )))
+  else $error("lpps_reasm: busy flag or memory error report has X bits");
+
+  a_log_with_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ecc_log_valid == |{m_ecc_corr, m_ecc_uncorr})
+  else $error("lpps_reasm: logged error and strobes disagree");
+
+  a_log_worst_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ecc_log_valid |-> m_ecc_log_kind == (m_ecc_uncorr[1] ? `LPPS_ERR_TABLE_UNCORR :
+      m_ecc_uncorr[0] ? `LPPS_ERR_CELL_UNCORR : m_ecc_corr[1] ? `LPPS_ERR_TABLE_CORR :
+      `LPPS_ERR_CELL_CORR))
+  else $error("lpps_reasm: logged kind %0d is not the worst of the cycle", m_ecc_log_kind);
+
   // Cell ownership: every cell is free or holds exactly one stored cell
   bit allocated[EBUF_CELLS];
   int in_use;
 
+  // The last-cell flag of a cell is written a cycle late, which needs every
+  // read at least two cycles after the cell's write
+  int written_at[EBUF_CELLS];
+  int cycle_count;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       foreach (allocated[i]) allocated[i] <= 1'b0;
-      in_use <= 0;
+      in_use      <= 0;
+      cycle_count <= 0;
     end else begin
+      cycle_count <= cycle_count + 1;
       if (read_take) begin
         a_read_allocated :
         assert (allocated[s_rd_addr])
         else $error("lpps_reasm: read of free cell %0d", s_rd_addr);
+        a_read_after_write :
+        assert (cycle_count - written_at[s_rd_addr] >= 2)
+        else
+          $error(
+              "lpps_reasm: cell %0d read %0d cycles after its write",
+              s_rd_addr,
+              cycle_count - written_at[s_rd_addr]
+          );
       end
+      if (write_valid) written_at[write_addr] <= cycle_count;
       if (write_valid) begin
         a_write_free :
         assert (!allocated[write_addr])
@@ -145,24 +193,31 @@ bind lpps_reasm lpps_reasm_chk #(
     .EBUF_AW   (EBUF_AW),
     .PORT_INDEX(PORT_INDEX)
 ) u_reasm_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .slot_phase     (slot_phase),
-    .s_valid        (s_valid),
-    .s_sop          (s_sop),
-    .s_hdr          (s_hdr),
-    .gear_complete  (gear_complete),
-    .write_valid    (write_valid),
-    .write_plane    (write_plane),
-    .write_bank     (write_bank),
-    .write_addr     (write_addr),
-    .free_valid     (free_valid),
-    .free_count     (free_count),
-    .s_rd_valid     (s_rd_valid),
-    .s_rd_ready     (s_rd_ready),
-    .s_rd_addr      (s_rd_addr),
-    .m_rd_data_valid(m_rd_data_valid),
-    .m_done_valid   (m_done_valid),
-    .m_done_head    (m_done_head),
-    .m_done_len     (m_done_len)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .slot_phase        (slot_phase),
+    .s_valid           (s_valid),
+    .s_sop             (s_sop),
+    .s_hdr             (s_hdr),
+    .gear_complete     (gear_complete),
+    .write_valid       (write_valid),
+    .write_plane       (write_plane),
+    .write_bank        (write_bank),
+    .write_addr        (write_addr),
+    .free_valid        (free_valid),
+    .free_count        (free_count),
+    .s_rd_valid        (s_rd_valid),
+    .s_rd_ready        (s_rd_ready),
+    .s_rd_addr         (s_rd_addr),
+    .m_rd_data_valid   (m_rd_data_valid),
+    .m_done_valid      (m_done_valid),
+    .m_done_head       (m_done_head),
+    .m_done_len        (m_done_len),
+    .m_plane_busy      (m_plane_busy),
+    .m_ecc_corr        (m_ecc_corr),
+    .m_ecc_uncorr      (m_ecc_uncorr),
+    .m_ecc_log_valid   (m_ecc_log_valid),
+    .m_ecc_log_kind    (m_ecc_log_kind),
+    .m_ecc_log_addr    (m_ecc_log_addr),
+    .m_ecc_log_syndrome(m_ecc_log_syndrome)
 );

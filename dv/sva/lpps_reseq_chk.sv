@@ -36,7 +36,11 @@ module lpps_reseq_chk #(
     input logic [         `LPPS_KEEP_W-1:0] m_axis_tkeep,
     input logic                             m_axis_tlast,
     input logic [    `LPPS_TUSER_OUT_W-1:0] m_axis_tuser,
-    input logic                             m_ret_valid
+    input logic                             m_ret_valid,
+    input logic [         `LPPS_PORT_W-1:0] s_stat_input,
+    input logic [        `LPPS_CLASS_W-1:0] s_stat_class,
+    input logic [    `LPPS_STAT_PKTS_W-1:0] m_stat_pkts,
+    input logic [   `LPPS_STAT_BYTES_W-1:0] m_stat_bytes
 );
 
   localparam int SEQ_MOD = 1 << `LPPS_SEQ_W;
@@ -109,6 +113,74 @@ module lpps_reseq_chk #(
   a_pick_xoff :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !xoff_before[pick_class])
   else $error("lpps_reseq: class %0d picked after XOFF", pick_class);
+
+  // Flow statistics against packets seen leaving, by flow class * NUM_PORTS + input.
+  // A packet counts from the second cycle after its TLAST beat, and the
+  // registered select shows the counters as they were in the cycle before.
+  localparam longint PKTS_MAX = 64'hFFFF_FFFF;
+  localparam longint BYTES_MAX = 64'hFFFF_FFFF_FFFF;
+
+  longint                          pkts_seen      [NUM_FLOWS];
+  longint                          bytes_seen     [NUM_FLOWS];
+  int                              beats_before;
+  logic                            pending_valid;
+  int                              pending_flow;
+  longint                          pending_bytes;
+  logic   [ `LPPS_STAT_PKTS_W-1:0] pkts_expected;
+  logic   [`LPPS_STAT_BYTES_W-1:0] bytes_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (pkts_seen[f]) begin
+        pkts_seen[f]  <= 0;
+        bytes_seen[f] <= 0;
+      end
+      beats_before   <= 0;
+      pending_valid  <= 1'b0;
+      pkts_expected  <= '0;
+      bytes_expected <= '0;
+    end else begin
+`ifdef LPPS_NO_FLOWSTATS
+      pkts_expected  <= '0;
+      bytes_expected <= '0;
+`else
+      if (int'(s_stat_input) < NUM_PORTS) begin
+        pkts_expected <=
+            pkts_seen[int'(s_stat_class)*NUM_PORTS+int'(s_stat_input)][`LPPS_STAT_PKTS_W-1:0];
+        bytes_expected <=
+            bytes_seen[int'(s_stat_class)*NUM_PORTS+int'(s_stat_input)][`LPPS_STAT_BYTES_W-1:0];
+      end else begin
+        pkts_expected  <= '0;
+        bytes_expected <= '0;
+      end
+`endif
+      if (pending_valid) begin
+        pkts_seen[pending_flow] <= (pkts_seen[pending_flow] < PKTS_MAX) ?
+            pkts_seen[pending_flow] + 1 : PKTS_MAX;
+        bytes_seen[pending_flow] <= (bytes_seen[pending_flow] + pending_bytes < BYTES_MAX) ?
+            bytes_seen[pending_flow] + pending_bytes : BYTES_MAX;
+      end
+      pending_valid <= m_axis_tvalid && m_axis_tready && m_axis_tlast;
+      pending_flow <= int'(m_axis_tuser[`LPPS_TUO_CLASS]) * NUM_PORTS +
+          int'(m_axis_tuser[`LPPS_TUO_SRC]);
+      pending_bytes <= 64 * beats_before + $countones(m_axis_tkeep);
+      if (m_axis_tvalid && m_axis_tready) begin
+        beats_before <= m_axis_tlast ? 0 : beats_before + 1;
+      end
+    end
+  end
+
+  a_flow_stats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_stat_pkts == pkts_expected && m_stat_bytes == bytes_expected)
+  else
+    $error(
+        "lpps_reseq: flow counters %0d packets %0d bytes, expected %0d and %0d",
+        m_stat_pkts,
+        m_stat_bytes,
+        pkts_expected,
+        bytes_expected
+    );
 
   // Sequence order against the descriptors seen on the done strobe
   int seq_of  [EBUF_CELLS];
@@ -190,5 +262,9 @@ bind lpps_reseq lpps_reseq_chk #(
     .m_axis_tkeep   (m_axis_tkeep),
     .m_axis_tlast   (m_axis_tlast),
     .m_axis_tuser   (m_axis_tuser),
-    .m_ret_valid    (m_ret_valid)
+    .m_ret_valid    (m_ret_valid),
+    .s_stat_input   (s_stat_input),
+    .s_stat_class   (s_stat_class),
+    .m_stat_pkts    (m_stat_pkts),
+    .m_stat_bytes   (m_stat_bytes)
 );

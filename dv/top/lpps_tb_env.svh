@@ -262,7 +262,6 @@ class lpps_env;
     entry.addr = request.addr;
     entry.value = value;
     entry.from = request.t_done + 1;
-    if (request.addr >= ADDR_MCAST_GROUP) entry.from = request.t_done + 2;
     pending.push_back(entry);
     if (request.addr == ADDR_PLANE_EN) settings.set_planes(request.t_done + 2, value[3:0]);
   endfunction

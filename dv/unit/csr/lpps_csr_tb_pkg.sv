@@ -15,13 +15,29 @@ package lpps_csr_tb_pkg;
   localparam bit [11:0] POOL_SIZE = 12'h050;
   localparam bit [11:0] INT_STATUS = 12'h060;
   localparam bit [11:0] INT_ENABLE = 12'h064;
+  localparam bit [11:0] ECC_CORR_COUNT = 12'h070;
+  localparam bit [11:0] ECC_UNCORR_COUNT = 12'h074;
+  localparam bit [11:0] ERRLOG0 = 12'h080;
+  localparam bit [11:0] ERRLOG1 = 12'h084;
   localparam bit [11:0] DROP_COUNT = 12'h100;
   localparam bit [11:0] MALFORMED_COUNT = 12'h200;
   localparam bit [11:0] LENERR_COUNT = 12'h240;
+  localparam bit [11:0] FLOW_SEL = 12'h300;
+  localparam bit [11:0] FLOW_STATUS = 12'h304;
+  localparam bit [11:0] FLOW_PKTS = 12'h308;
+  localparam bit [11:0] FLOW_BYTES_LO = 12'h30C;
+  localparam bit [11:0] FLOW_BYTES_HI = 12'h310;
+  localparam bit [11:0] MCAST_GROUP = 12'h400;
+
+  localparam int NUM_GROUPS = `LPPS_NUM_GROUPS;
 
   // Interrupt bits
   localparam int INT_LENERR = 0;
   localparam int INT_MALFORMED = 1;
+  localparam int INT_ECC_CORR = 2;
+  localparam int INT_ECC_UNCORR = 3;
+  localparam int INT_FATAL = 4;
+  localparam int INT_DRAINED = 5;
 
   typedef enum {
     KIND_NONE,
@@ -31,9 +47,117 @@ package lpps_csr_tb_pkg;
     KIND_RC
   } access_kind_e;
 
+  // Inputs of the register block in one cycle, apart from APB
+  class csr_cycle;
+    int num_ports;
+    bit [31:0] drop_valid;
+    bit [1:0] drop_class[];
+    bit [31:0] malformed;
+    bit [31:0] lenerr;
+
+    // Memory error reports: [0] cell, [1] table, per buffer
+    bit [1:0] ibuf_corr[];
+    bit [1:0] ibuf_uncorr[];
+    bit [1:0] ebuf_corr[];
+    bit [1:0] ebuf_uncorr[];
+    bit ibuf_log_valid[];
+    bit ebuf_log_valid[];
+    bit [1:0] ibuf_log_kind[];
+    bit [1:0] ebuf_log_kind[];
+    bit [11:0] ibuf_log_addr[];
+    bit [11:0] ebuf_log_addr[];
+    bit [10:0] ibuf_log_syndrome[];
+    bit [10:0] ebuf_log_syndrome[];
+
+    // Drain inputs, by port and plane
+    bit [3:0] disp_busy[];
+    bit [3:0] ibuf_busy[];
+    bit [3:0] reasm_busy[];
+    bit [3:0] plane_empty;
+
+    function new(int num_ports);
+      this.num_ports = num_ports;
+      drop_class = new[num_ports];
+      ibuf_corr = new[num_ports];
+      ibuf_uncorr = new[num_ports];
+      ebuf_corr = new[num_ports];
+      ebuf_uncorr = new[num_ports];
+      ibuf_log_valid = new[num_ports];
+      ebuf_log_valid = new[num_ports];
+      ibuf_log_kind = new[num_ports];
+      ebuf_log_kind = new[num_ports];
+      ibuf_log_addr = new[num_ports];
+      ebuf_log_addr = new[num_ports];
+      ibuf_log_syndrome = new[num_ports];
+      ebuf_log_syndrome = new[num_ports];
+      disp_busy = new[num_ports];
+      ibuf_busy = new[num_ports];
+      reasm_busy = new[num_ports];
+      clear();
+    endfunction
+
+    function void clear();
+      drop_valid = 0;
+      malformed = 0;
+      lenerr = 0;
+      plane_empty = 4'hF;
+      for (int port = 0; port < num_ports; port++) begin
+        drop_class[port] = 0;
+        ibuf_corr[port] = 0;
+        ibuf_uncorr[port] = 0;
+        ebuf_corr[port] = 0;
+        ebuf_uncorr[port] = 0;
+        ibuf_log_valid[port] = 0;
+        ebuf_log_valid[port] = 0;
+        ibuf_log_kind[port] = 0;
+        ebuf_log_kind[port] = 0;
+        ibuf_log_addr[port] = 0;
+        ebuf_log_addr[port] = 0;
+        ibuf_log_syndrome[port] = 0;
+        ebuf_log_syndrome[port] = 0;
+        disp_busy[port] = 0;
+        ibuf_busy[port] = 0;
+        reasm_busy[port] = 0;
+      end
+    endfunction
+
+    // Counter events, memory errors and busy flags, each at its own rate in percent
+    function void randomize_inputs(int event_percent, int ecc_percent, int busy_percent);
+      for (int port = 0; port < num_ports; port++) begin
+        drop_valid[port] = $urandom_range(99) < event_percent;
+        drop_class[port] = 2'($urandom_range(3));
+        malformed[port] = $urandom_range(99) < event_percent / 2;
+        lenerr[port] = $urandom_range(99) < event_percent / 2;
+        for (int kind = 0; kind < 2; kind++) begin
+          ibuf_corr[port][kind] = $urandom_range(999) < 10 * ecc_percent;
+          ibuf_uncorr[port][kind] = $urandom_range(999) < 3 * ecc_percent;
+          ebuf_corr[port][kind] = $urandom_range(999) < 10 * ecc_percent;
+          ebuf_uncorr[port][kind] = $urandom_range(999) < 3 * ecc_percent;
+        end
+        ibuf_log_valid[port] = (ibuf_corr[port] | ibuf_uncorr[port]) != 0;
+        ebuf_log_valid[port] = (ebuf_corr[port] | ebuf_uncorr[port]) != 0;
+        ibuf_log_kind[port] = 2'($urandom());
+        ebuf_log_kind[port] = 2'($urandom());
+        ibuf_log_addr[port] = 12'($urandom());
+        ebuf_log_addr[port] = 12'($urandom());
+        ibuf_log_syndrome[port] = 11'($urandom());
+        ebuf_log_syndrome[port] = 11'($urandom());
+        for (int plane = 0; plane < 4; plane++) begin
+          disp_busy[port][plane] = $urandom_range(999) < 10 * busy_percent / num_ports;
+          ibuf_busy[port][plane] = $urandom_range(999) < 10 * busy_percent / num_ports;
+          reasm_busy[port][plane] = $urandom_range(999) < 10 * busy_percent / num_ports;
+        end
+      end
+      for (int plane = 0; plane < 4; plane++) begin
+        plane_empty[plane] = $urandom_range(99) >= busy_percent;
+      end
+    endfunction
+  endclass
+
   // One build of the register block, as the register table describes it
   class csr_model;
     int num_ports;
+    int num_planes;
     int lmax;
     int ibuf_cells;
     int ebuf_cells;
@@ -54,9 +178,39 @@ package lpps_csr_tb_pkg;
     bit [31:0] malformed_count[];
     bit [31:0] lenerr_count[];
 
+    // Memory errors
+    bit [31:0] ecc_corr_count;
+    bit [31:0] ecc_uncorr_count;
+    bit log_valid;
+    bit [1:0] log_kind;
+    bit log_egress;
+    bit [3:0] log_port;
+    bit [11:0] log_addr;
+    bit [10:0] log_syndrome;
+
+    // Memory error reports are registered on their way in, so they count
+    // one cycle after their strobes
+    csr_cycle ecc_staged;
+
+    // Drain: PLANE_EN as it was at the start of the cycle, and how many
+    // cycles in a row up to the last one each enable has been low
+    bit [3:0] plane_enable_before;
+    int enable_low_cycles[4];
+    bit [3:0] drained;
+
+    // Flow statistics: the select, a fetch in its two stages, the snapshot
+    bit [9:0] flow_sel;
+    bit flow_written;
+    bit [1:0] fetch_stage;
+    bit [31:0] flow_pkts;
+    bit [47:0] flow_bytes;
+
+    bit [15:0] mcast_group[NUM_GROUPS];
+
     function new(int num_ports, int lmax, int ibuf_cells, int ebuf_cells, bit has_mcast,
                  bit has_drain, bit has_flowstats);
       this.num_ports = num_ports;
+      this.num_planes = 4;
       this.lmax = lmax;
       this.ibuf_cells = ibuf_cells;
       this.ebuf_cells = ebuf_cells;
@@ -71,6 +225,7 @@ package lpps_csr_tb_pkg;
 
     function void reset();
       plane_enable = 4'hF;
+      plane_enable_before = 4'hF;
       for (int c = 0; c < 4; c++) begin
         lossless[c] = 0;
         alpha[c] = 4;
@@ -78,6 +233,7 @@ package lpps_csr_tb_pkg;
         isch_weight[c] = 16'(lmax);
         reseq_weight[c] = 16'(lmax);
         pool_size[c] = 12'(ebuf_cells / 4);
+        enable_low_cycles[c] = 0;
       end
       int_status = 0;
       int_enable = 6'h3B;
@@ -86,6 +242,26 @@ package lpps_csr_tb_pkg;
         malformed_count[port] = 0;
         lenerr_count[port] = 0;
       end
+      ecc_corr_count = 0;
+      ecc_uncorr_count = 0;
+      ecc_staged = null;
+      clear_log();
+      drained = 0;
+      flow_sel = 0;
+      flow_written = 0;
+      fetch_stage = 0;
+      flow_pkts = 0;
+      flow_bytes = 0;
+      foreach (mcast_group[g]) mcast_group[g] = 0;
+    endfunction
+
+    function void clear_log();
+      log_valid = 0;
+      log_kind = 0;
+      log_egress = 0;
+      log_port = 0;
+      log_addr = 0;
+      log_syndrome = 0;
     endfunction
 
     function bit [31:0] build_value();
@@ -102,10 +278,14 @@ package lpps_csr_tb_pkg;
       class_index = int'(address[3:2]);
       if (address[1:0] != 0) return KIND_NONE;
       case (address)
-        ID, BUILD, LIMITS, PLANE_STATUS: return KIND_RO;
+        ID, BUILD, LIMITS, PLANE_STATUS, ERRLOG1: return KIND_RO;
         PLANE_EN: return has_drain ? KIND_RW : KIND_RO;
         INT_STATUS: return KIND_W1C;
         INT_ENABLE: return KIND_RW;
+        ECC_CORR_COUNT, ECC_UNCORR_COUNT, ERRLOG0: return KIND_RC;
+        FLOW_SEL: return has_flowstats ? KIND_RW : KIND_NONE;
+        FLOW_STATUS, FLOW_PKTS, FLOW_BYTES_LO, FLOW_BYTES_HI:
+        return has_flowstats ? KIND_RO : KIND_NONE;
         default: ;
       endcase
       if (address[11:4] inside {8'h02, 8'h03, 8'h04, 8'h05}) return KIND_RW;
@@ -116,6 +296,10 @@ package lpps_csr_tb_pkg;
       if (address[11:7] == 5'b00100) begin
         port = int'(address[5:2]);
         return (port < num_ports) ? KIND_RC : KIND_NONE;
+      end
+      if (address[11:8] == 4'h4) begin
+        port = int'(address[7:2]);
+        return has_mcast ? KIND_RW : KIND_NONE;
       end
       return KIND_NONE;
     endfunction
@@ -130,9 +314,18 @@ package lpps_csr_tb_pkg;
         BUILD: return build_value();
         LIMITS: return limits_value();
         PLANE_EN: return {28'd0, plane_enable};
-        PLANE_STATUS: return {24'd0, plane_enable, 4'd0};
+        PLANE_STATUS: return {24'd0, plane_enable, drained};
         INT_STATUS: return {26'd0, int_status};
         INT_ENABLE: return {26'd0, int_enable};
+        ECC_CORR_COUNT: return ecc_corr_count;
+        ECC_UNCORR_COUNT: return ecc_uncorr_count;
+        ERRLOG0: return {4'd0, log_addr, 4'd0, log_port, 3'd0, log_egress, 1'b0, log_kind, log_valid};
+        ERRLOG1: return {21'd0, log_syndrome};
+        FLOW_SEL: return {22'd0, flow_sel};
+        FLOW_STATUS: return {31'd0, fetch_stage != 0};
+        FLOW_PKTS: return flow_pkts;
+        FLOW_BYTES_LO: return flow_bytes[31:0];
+        FLOW_BYTES_HI: return {16'd0, flow_bytes[47:32]};
         default: ;
       endcase
       case (address[11:4])
@@ -143,6 +336,7 @@ package lpps_csr_tb_pkg;
         default: ;
       endcase
       if (address[11:8] == 4'h1) return drop_count[port][c];
+      if (address[11:8] == 4'h4) return {16'd0, mcast_group[port]};
       if (address[11:6] == 6'h08) return malformed_count[port];
       return lenerr_count[port];
     endfunction
@@ -163,6 +357,11 @@ package lpps_csr_tb_pkg;
       return result;
     endfunction
 
+    // Start of a cycle, before its access
+    function void start_cycle();
+      plane_enable_before = plane_enable;
+    endfunction
+
     // Access phase of a write: the error, and the write applied when there is none
     function bit write(bit [11:0] address, bit [31:0] data, bit [3:0] strobe);
       int port;
@@ -172,7 +371,10 @@ package lpps_csr_tb_pkg;
       int others = 0;
       if (kind == KIND_NONE || kind == KIND_RO) return 1;
       if (kind == KIND_RC) begin
-        if (address[11:8] == 4'h1) drop_count[port][c] = 0;
+        if (address == ECC_CORR_COUNT) ecc_corr_count = 0;
+        else if (address == ECC_UNCORR_COUNT) ecc_uncorr_count = 0;
+        else if (address == ERRLOG0) clear_log();
+        else if (address[11:8] == 4'h1) drop_count[port][c] = 0;
         else if (address[11:6] == 6'h08) malformed_count[port] = 0;
         else lenerr_count[port] = 0;
         return 0;
@@ -190,8 +392,17 @@ package lpps_csr_tb_pkg;
           int_enable = merged[5:0];
           return 0;
         end
+        FLOW_SEL: begin
+          flow_sel = merged[9:0];
+          flow_written = 1;
+          return 0;
+        end
         default: ;
       endcase
+      if (address[11:8] == 4'h4) begin
+        mcast_group[port] = merged[15:0] & 16'((32'd1 << num_ports) - 1);
+        return 0;
+      end
       case (address[11:4])
         8'h02: begin
           lossless[c] = merged[0];
@@ -217,21 +428,105 @@ package lpps_csr_tb_pkg;
       return 0;
     endfunction
 
-    // Events at the end of the cycle, after the access
-    function void events(bit [31:0] drop_valid, bit [1:0] drop_class[], bit [31:0] malformed,
-                         bit [31:0] lenerr);
+    static function bit [31:0] add_saturated(bit [31:0] count, int events);
+      longint sum = longint'(count) + longint'(events);
+      return (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(sum);
+    endfunction
+
+    function void apply_memory_errors(csr_cycle in);
+      int corr = 0;
+      int uncorr = 0;
+      bit cell_uncorr = 0;
+      bit table_uncorr = 0;
       for (int port = 0; port < num_ports; port++) begin
-        if (drop_valid[port] && drop_count[port][drop_class[port]] != '1) begin
-          drop_count[port][drop_class[port]]++;
+        for (int kind = 0; kind < 2; kind++) begin
+          corr += int'(in.ibuf_corr[port][kind]) + int'(in.ebuf_corr[port][kind]);
+          uncorr += int'(in.ibuf_uncorr[port][kind]) + int'(in.ebuf_uncorr[port][kind]);
         end
-        if (malformed[port]) begin
+        cell_uncorr |= in.ibuf_uncorr[port][0] | in.ebuf_uncorr[port][0];
+        table_uncorr |= in.ibuf_uncorr[port][1] | in.ebuf_uncorr[port][1];
+      end
+      ecc_corr_count = add_saturated(ecc_corr_count, corr);
+      ecc_uncorr_count = add_saturated(ecc_uncorr_count, uncorr);
+      if (corr != 0) int_status[INT_ECC_CORR] = 1;
+      if (cell_uncorr) int_status[INT_ECC_UNCORR] = 1;
+      if (table_uncorr) int_status[INT_FATAL] = 1;
+
+      // First error since the log was cleared, lowest port first, input before output
+      for (int port = 0; port < num_ports && !log_valid; port++) begin
+        if (in.ibuf_log_valid[port]) begin
+          log_valid = 1;
+          log_kind = in.ibuf_log_kind[port];
+          log_egress = 0;
+          log_port = 4'(port);
+          log_addr = in.ibuf_log_addr[port];
+          log_syndrome = in.ibuf_log_syndrome[port];
+        end else if (in.ebuf_log_valid[port]) begin
+          log_valid = 1;
+          log_kind = in.ebuf_log_kind[port];
+          log_egress = 1;
+          log_port = 4'(port);
+          log_addr = in.ebuf_log_addr[port];
+          log_syndrome = in.ebuf_log_syndrome[port];
+        end
+      end
+    endfunction
+
+    // Events at the end of the cycle, after the access. stat_pkts and
+    // stat_bytes are the flow counters the resequencers present this cycle.
+    function void events(csr_cycle in, bit [31:0] stat_pkts[], bit [47:0] stat_bytes[]);
+      bit [3:0] drained_now;
+
+      // Packet event counters
+      for (int port = 0; port < num_ports; port++) begin
+        if (in.drop_valid[port] && drop_count[port][in.drop_class[port]] != '1) begin
+          drop_count[port][in.drop_class[port]]++;
+        end
+        if (in.malformed[port]) begin
           int_status[INT_MALFORMED] = 1;
           if (malformed_count[port] != '1) malformed_count[port]++;
         end
-        if (lenerr[port]) begin
+        if (in.lenerr[port]) begin
           int_status[INT_LENERR] = 1;
           if (lenerr_count[port] != '1) lenerr_count[port]++;
         end
+      end
+
+      // Memory errors of the previous cycle, counted one by one
+      if (ecc_staged != null) apply_memory_errors(ecc_staged);
+      ecc_staged = in;
+
+      // Drain: a plane reads drained from the cycle after one in which it was
+      // idle everywhere and its enable had been low for four cycles
+      drained_now = 0;
+      for (int plane = 0; plane < num_planes && has_drain; plane++) begin
+        bit idle = in.plane_empty[plane];
+        for (int port = 0; port < num_ports; port++) begin
+          if (in.disp_busy[port][plane] || in.ibuf_busy[port][plane] ||
+              in.reasm_busy[port][plane]) begin
+            idle = 0;
+          end
+        end
+        if (plane_enable_before[plane]) begin
+          enable_low_cycles[plane] = 0;
+        end else begin
+          enable_low_cycles[plane]++;
+        end
+        drained_now[plane] = idle && enable_low_cycles[plane] >= 4 && !plane_enable[plane];
+      end
+      if ((drained_now & ~drained) != 0) int_status[INT_DRAINED] = 1;
+      drained = drained_now;
+
+      // Flow fetch: the select reaches the resequencers in the cycle after
+      // the write and their counters come back one cycle later
+      if (has_flowstats) begin
+        if (fetch_stage[1]) begin
+          int output_index = int'(flow_sel[7:4]);
+          flow_pkts  = (output_index < num_ports) ? stat_pkts[output_index] : 0;
+          flow_bytes = (output_index < num_ports) ? stat_bytes[output_index] : 0;
+        end
+        fetch_stage  = {fetch_stage[0], flow_written};
+        flow_written = 0;
       end
     endfunction
 

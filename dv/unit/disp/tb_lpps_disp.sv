@@ -22,12 +22,15 @@ module tb_lpps_disp;
   logic [           1:0] s_req_class;
   logic [           7:0] s_req_len;
   logic [     TAG_W-1:0] s_req_tag;
+  logic                  s_req_mcast;
+  logic [ NUM_PORTS-1:0] s_req_dests;
   logic                  m_res_valid;
   logic [           3:0] m_res_dest;
   logic [           1:0] m_res_class;
   logic [           1:0] m_res_plane;
   logic [          11:0] m_res_seq;
   logic [     TAG_W-1:0] m_res_tag;
+  logic [NUM_PLANES-1:0] m_plane_busy;
 
   lpps_disp #(
       .NUM_PORTS  (NUM_PORTS),
@@ -45,12 +48,15 @@ module tb_lpps_disp;
       .s_req_class     (s_req_class),
       .s_req_len       (s_req_len),
       .s_req_tag       (s_req_tag),
+      .s_req_mcast     (s_req_mcast),
+      .s_req_dests     (s_req_dests),
       .m_res_valid     (m_res_valid),
       .m_res_dest      (m_res_dest),
       .m_res_class     (m_res_class),
       .m_res_plane     (m_res_plane),
       .m_res_seq       (m_res_seq),
-      .m_res_tag       (m_res_tag)
+      .m_res_tag       (m_res_tag),
+      .m_plane_busy    (m_plane_busy)
   );
 
   initial clk = 1'b0;
@@ -86,6 +92,10 @@ module tb_lpps_disp;
   int                       same_group_back_to_back;
   int                       last_take_group;
   int                       last_take_cycle;
+  int                       multicast_copies;
+  int                       full_fanouts;
+  int                       busy_checks;
+  bit                       multicast_on;
 
   // Identity is checked on the design's stored offsets every cycle while
   // this is set, using the cells seen in its results.
@@ -185,7 +195,15 @@ module tb_lpps_disp;
     return plane;
   endfunction
 
-  // Stimulus driven on the falling edge
+  function automatic int lowest_dest(logic [NUM_PORTS-1:0] dests);
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      if (dests[dest]) return dest;
+    end
+    return -1;
+  endfunction
+
+  // Stimulus driven on the falling edge. The destination bitmap of a unicast
+  // request is noise, which the dispatcher must ignore.
   task automatic request(input int dest, input int class_id, input int len);
     @(negedge clk);
     s_req_valid = 1'b1;
@@ -193,13 +211,40 @@ module tb_lpps_disp;
     s_req_class = 2'(class_id);
     s_req_len   = 8'(len);
     s_req_tag   = TAG_W'($urandom);
+    s_req_mcast = 1'b0;
+    s_req_dests = NUM_PORTS'($urandom);
     @(posedge clk);
     while (!s_req_ready) @(posedge clk);
+  endtask
+
+  // A multicast packet as the input buffer offers it: one handshake per copy,
+  // with the destinations still to go. The unicast destination is noise.
+  task automatic request_multicast(input logic [NUM_PORTS-1:0] dests, input int class_id,
+                                   input int len);
+    logic [NUM_PORTS-1:0] remaining;
+    logic [    TAG_W-1:0] tag;
+    remaining = dests;
+    tag = TAG_W'($urandom);
+    if (remaining == '1) full_fanouts++;
+    while (remaining != '0) begin
+      @(negedge clk);
+      s_req_valid = 1'b1;
+      s_req_dest  = 4'($urandom);
+      s_req_class = 2'(class_id);
+      s_req_len   = 8'(len);
+      s_req_tag   = tag;
+      s_req_mcast = 1'b1;
+      s_req_dests = remaining;
+      @(posedge clk);
+      while (!s_req_ready) @(posedge clk);
+      remaining &= remaining - 1'b1;
+    end
   endtask
 
   task automatic idle(input int cycles);
     @(negedge clk);
     s_req_valid = 1'b0;
+    s_req_mcast = 1'b0;
     repeat (cycles) @(posedge clk);
   endtask
 
@@ -228,6 +273,22 @@ module tb_lpps_disp;
         fail($sformatf("s_req_ready %b with enables %b", s_req_ready, enable_now));
       end
       if (s_req_valid && !s_req_ready) waits_all_disabled++;
+
+      // Drain status: the plane of a copy in its update cycle and in its result cycle
+      begin
+        logic [NUM_PLANES-1:0] busy_expected;
+        busy_expected = '0;
+        foreach (expected[n]) begin
+          if (expected[n].cycle == cycle || expected[n].cycle == cycle + 1) begin
+            busy_expected[expected[n].plane] = 1'b1;
+          end
+        end
+        if (m_plane_busy !== busy_expected) begin
+          fail($sformatf(
+               "cycle %0d: m_plane_busy %b, expected %b", cycle, m_plane_busy, busy_expected));
+        end
+        if (busy_expected != '0) busy_checks++;
+      end
 
       // Results due now
       if (expected.size() != 0 && expected[0].cycle == cycle) begin
@@ -276,7 +337,10 @@ module tb_lpps_disp;
       if (s_req_valid && s_req_ready) begin
         result_t want;
         int group;
-        group = group_of(int'(s_req_dest), int'(s_req_class));
+        int dest;
+        dest  = s_req_mcast ? lowest_dest(s_req_dests) : int'(s_req_dest);
+        group = group_of(dest, int'(s_req_class));
+        if (s_req_mcast) multicast_copies++;
         if (group == last_take_group && last_take_cycle == cycle - 1) same_group_back_to_back++;
         last_take_group = group;
         last_take_cycle = cycle;
@@ -458,6 +522,61 @@ module tb_lpps_disp;
     identity_every_cycle = 1'b0;
   endtask
 
+  // Fan-out order and sequence numbers per destination. Copies leave lowest
+  // destination first, one per cycle, and each (dest, class) keeps its own
+  // sequence, also against unicast packets of the same groups.
+  task automatic multicast_directed();
+    int order[$];
+    fork
+      begin
+        request_multicast(NUM_PORTS'(16'hA5A5), 1, 3);
+        request_multicast('1, 1, 1);
+        request(2, 1, 5);
+        request_multicast(NUM_PORTS'(16'h0006), 1, LMAX);
+        request_multicast(NUM_PORTS'(16'h0001), 2, 1);
+        request(0, 2, 1);
+        idle(1);
+      end
+      begin
+        repeat (2) @(posedge clk);
+        while (order.size() < $countones(
+            NUM_PORTS'(16'hA5A5)
+        ) + NUM_PORTS) begin
+          @(posedge clk);
+          if (m_res_valid) order.push_back(int'(m_res_dest));
+        end
+      end
+    join
+    drain();
+    for (int n = 1; n < order.size(); n++) begin
+      if (order[n] <= order[n-1] && n != $countones(NUM_PORTS'(16'hA5A5))) begin
+        fail($sformatf("fan-out order: copy %0d to %0d after %0d", n, order[n], order[n-1]));
+      end
+    end
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      if (seq[group_of(
+              dest, 1
+          )] != 1 + int'(NUM_PORTS'(16'hA5A5) >> dest & 1) + int'(dest == 2) +
+              int'(dest == 1 || dest == 2)) begin
+        fail($sformatf("group (%0d, 1) took %0d sequence numbers", dest, seq[group_of(dest, 1)]));
+      end
+    end
+
+    // Every plane off while a fan-out is half done
+    fork
+      request_multicast('1, 3, 7);
+      begin
+        repeat (5) @(posedge clk);
+        set_enable(4'b0000);
+        repeat (10) @(posedge clk);
+        set_enable(4'b0110);
+        repeat (10) @(posedge clk);
+        set_enable(4'b1111);
+      end
+    join
+    drain();
+  endtask
+
   // Random groups, lengths and enables, with enable writes at least two
   // cycles apart as the register bus allows.
   task automatic random_traffic(input int cycles);
@@ -481,7 +600,14 @@ module tb_lpps_disp;
               1: len = LMAX;
               default: len = $urandom_range(1, LMAX);
             endcase
-            request(group / NUM_CLASSES, group % NUM_CLASSES, len);
+            if (multicast_on && $urandom_range(9) == 0) begin
+              logic [NUM_PORTS-1:0] dests;
+              dests = ($urandom_range(4) == 0) ? '1 : NUM_PORTS'($urandom);
+              if (dests == '0) dests[group/NUM_CLASSES] = 1'b1;
+              request_multicast(dests, group % NUM_CLASSES, len);
+            end else begin
+              request(group / NUM_CLASSES, group % NUM_CLASSES, len);
+            end
           end else begin
             idle(1);
           end
@@ -512,6 +638,9 @@ module tb_lpps_disp;
     s_req_class          = '0;
     s_req_len            = '0;
     s_req_tag            = '0;
+    s_req_mcast          = 1'b0;
+    s_req_dests          = '0;
+    multicast_on         = 1'b0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "directed";
 
     repeat (3) @(posedge clk);
@@ -532,6 +661,20 @@ module tb_lpps_disp;
              same_group_back_to_back
              ));
       end
+    end else if (scenario == "multicast") begin
+      multicast_directed();
+      multicast_on = 1'b1;
+      random_traffic(20000);
+      if (multicast_copies < 2000 || full_fanouts < 20 || rejoins < 10 ||
+          same_group_back_to_back < 100) begin
+        fail($sformatf(
+             "cases not reached: multicast copies %0d, full fan-outs %0d, rejoins %0d, back to back %0d",
+             multicast_copies,
+             full_fanouts,
+             rejoins,
+             same_group_back_to_back
+             ));
+      end
     end else begin
       random_traffic(30000);
       if (rejoins < 20 || waits_all_disabled == 0 || same_group_back_to_back < 100) begin
@@ -545,10 +688,11 @@ module tb_lpps_disp;
     end
     if (expected.size() != 0) fail($sformatf("%0d results never came", expected.size()));
 
+    if (busy_checks == 0) fail("drain status never checked with a copy in flight");
     $display(
-        "disp %s: %0d copies, at LMAX %0d, wraps %0d, rejoins %0d (double %0d), waits %0d, back to back %0d",
-        scenario, copies, offset_at_lmax, seq_wraps, rejoins, double_rejoins, waits_all_disabled,
-        same_group_back_to_back);
+        "disp %s: %0d copies (%0d multicast), at LMAX %0d, wraps %0d, rejoins %0d (double %0d), waits %0d, back to back %0d",
+        scenario, copies, multicast_copies, offset_at_lmax, seq_wraps, rejoins, double_rejoins,
+        waits_all_disabled, same_group_back_to_back);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

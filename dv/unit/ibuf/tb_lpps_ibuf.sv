@@ -1,6 +1,17 @@
 // Unit testbench for lpps_ibuf
 `include "lpps_defs.vh"
 
+// Reads of each cell of a packet, shared by its copies
+class ibuf_reads;
+  int count[];
+
+  function new(int cells);
+    count = new[cells];
+    foreach (count[n]) count[n] = 0;
+  endfunction
+endclass
+
+// A stored packet, and after dispatch one copy of it for one destination
 class ibuf_packet;
   rand int unsigned dest;
   rand int unsigned cls;
@@ -14,6 +25,10 @@ class ibuf_packet;
   int unsigned len;
   bit err;
   bit [`LPPS_CELL_W-1:0] cells[];
+  bit mcast;
+  int dests;
+  int fanout;
+  ibuf_reads reads;
 
   // Filled in as the copy moves through the buffer
   int id;
@@ -48,11 +63,33 @@ class ibuf_packet;
       len = 1 + size % lmax;
     end
     err = (err_pick < 5);
+    mcast = 1'b0;
+    dests = 1 << dest;
+    fanout = 1;
     fill();
+  endfunction
+
+  // The copy for one destination, sharing the read counts
+  function ibuf_packet copy_to(int copy_dest);
+    ibuf_packet copy;
+    copy = new(num_ports, lmax);
+    copy.dest = copy_dest;
+    copy.cls = cls;
+    copy.bcnt = bcnt;
+    copy.len = len;
+    copy.err = err;
+    copy.cells = cells;
+    copy.mcast = mcast;
+    copy.dests = dests;
+    copy.fanout = fanout;
+    copy.reads = reads;
+    copy.id = id;
+    return copy;
   endfunction
 
   function void fill();
     cells = new[len];
+    reads = new(len);
     foreach (cells[i]) begin
       for (int word = 0; word < `LPPS_CELL_W / 32; word++) begin
         cells[i][word*32+:32] = $urandom;
@@ -96,6 +133,8 @@ module tb_lpps_ibuf;
   logic [           `LPPS_LEN_W-1:0]    s_cell_len;
   logic [          `LPPS_BCNT_W-1:0]    s_cell_bcnt;
   logic                                 s_cell_err;
+  logic                                 s_cell_mcast;
+  logic [             NUM_PORTS-1:0]    s_cell_dests;
   logic                                 m_buf_ready;
   logic                                 m_leave_valid;
   logic [                PORT_W-1:0]    m_leave_dest;
@@ -107,6 +146,8 @@ module tb_lpps_ibuf;
   logic [               CLASS_W-1:0]    m_disp_class;
   logic [           `LPPS_LEN_W-1:0]    m_disp_len;
   logic [               IBUF_AW-1:0]    m_disp_tag;
+  logic                                 m_disp_mcast;
+  logic [             NUM_PORTS-1:0]    m_disp_dests;
   logic                                 s_disp_valid;
   logic [                PORT_W-1:0]    s_disp_dest;
   logic [               CLASS_W-1:0]    s_disp_class;
@@ -128,6 +169,13 @@ module tb_lpps_ibuf;
   logic [            NUM_PLANES-1:0]    m_plane_sop;
   logic [     NUM_PLANES*BEAT_W-1:0]    m_plane_data;
   logic [      NUM_PLANES*HDR_W-1:0]    m_plane_hdr;
+  logic [            NUM_PLANES-1:0]    m_plane_busy;
+  logic [                       1:0]    m_ecc_corr;
+  logic [                       1:0]    m_ecc_uncorr;
+  logic                                 m_ecc_log_valid;
+  logic [      `LPPS_ERR_KIND_W-1:0]    m_ecc_log_kind;
+  logic [      `LPPS_ERR_ADDR_W-1:0]    m_ecc_log_addr;
+  logic [       `LPPS_ERR_SYN_W-1:0]    m_ecc_log_syndrome;
 
   lpps_ibuf #(
       .NUM_PORTS  (NUM_PORTS),
@@ -149,6 +197,8 @@ module tb_lpps_ibuf;
       .s_cell_len   (s_cell_len),
       .s_cell_bcnt  (s_cell_bcnt),
       .s_cell_err   (s_cell_err),
+      .s_cell_mcast (s_cell_mcast),
+      .s_cell_dests (s_cell_dests),
       .m_buf_ready  (m_buf_ready),
       .m_leave_valid(m_leave_valid),
       .m_leave_dest (m_leave_dest),
@@ -160,6 +210,8 @@ module tb_lpps_ibuf;
       .m_disp_class (m_disp_class),
       .m_disp_len   (m_disp_len),
       .m_disp_tag   (m_disp_tag),
+      .m_disp_mcast (m_disp_mcast),
+      .m_disp_dests (m_disp_dests),
       .s_disp_valid (s_disp_valid),
       .s_disp_dest  (s_disp_dest),
       .s_disp_class (s_disp_class),
@@ -180,7 +232,14 @@ module tb_lpps_ibuf;
       .m_plane_valid(m_plane_valid),
       .m_plane_sop  (m_plane_sop),
       .m_plane_data (m_plane_data),
-      .m_plane_hdr  (m_plane_hdr)
+      .m_plane_hdr  (m_plane_hdr),
+      .m_plane_busy (m_plane_busy),
+      .m_ecc_corr   (m_ecc_corr),
+      .m_ecc_uncorr (m_ecc_uncorr),
+      .m_ecc_log_valid(m_ecc_log_valid),
+      .m_ecc_log_kind (m_ecc_log_kind),
+      .m_ecc_log_addr (m_ecc_log_addr),
+      .m_ecc_log_syndrome(m_ecc_log_syndrome)
   );
 
   always #5 clk = ~clk;
@@ -206,12 +265,16 @@ module tb_lpps_ibuf;
   int          ecc_period;
   int          table_ecc_period;
   int          reset_period;
+  int          mcast_pct;
+  int          fanout_max;
 
   // Model state
   longint      cyc;
   longint      reset_release;
   int          errors;
   int          free_cells;
+  int          live_copies;
+  int          offer_sent;
   int          generated;
   int          delivered_cells;
   ibuf_packet  cur_packet;
@@ -244,7 +307,25 @@ module tb_lpps_ibuf;
     longint cycle;
     int dest;
     int cls;
+    bit free;
   } expect_leave_t;
+
+  // Memory error reports, due two cycles after the read they come from
+  typedef struct {
+    longint cycle;
+    int kind;
+    int addr;
+    int syndrome;
+  } expect_report_t;
+
+  expect_report_t report_expect [$];
+
+  // Read addresses at the RAM ports, and the last cell read
+  int          read_cell_seen;
+  int          link_addr_seen [3];
+  ibuf_reads   last_read_packet;
+  int          last_read_cell;
+  longint      last_read_cycle;
 
   expect_cell_t  plane_expect [NUM_PLANES][$];
   expect_leave_t leave_expect [$];
@@ -271,6 +352,18 @@ module tb_lpps_ibuf;
   int          cov_req_limit;
   int          cov_unloaded;
   int          cov_early_offer;
+  int          cov_mcast_packets;
+  int          cov_mcast_copies;
+  int          cov_full_fanout;
+  int          cov_split_free;
+  int          cov_count_bypass;
+  int          cov_busy_checks;
+  int          cov_cell_reports;
+  int          cov_table_reports;
+  int          cov_table_corr;
+  int          cov_cell_corr;
+  int          cov_cell_uncorr;
+  int          cov_offer_depth;
 
   function automatic int voq_index(int plane, int dest, int cls);
     return (plane * NUM_PORTS + dest) * NUM_CLASSES + cls;
@@ -306,6 +399,9 @@ module tb_lpps_ibuf;
     cur_cell = 0;
     offer_q.delete();
     free_cells = IBUF_CELLS;
+    live_copies = 0;
+    offer_sent = 0;
+    report_expect.delete();
     disp_new = null;
     disp_old = null;
     disp_result = null;
@@ -343,6 +439,8 @@ module tb_lpps_ibuf;
     s_cell_len   <= `LPPS_LEN_W'(cur_packet.len);
     s_cell_bcnt  <= `LPPS_BCNT_W'(cur_packet.bcnt);
     s_cell_err   <= cur_packet.err;
+    s_cell_mcast <= cur_packet.mcast;
+    s_cell_dests <= NUM_PORTS'(cur_packet.dests);
   endtask
 
   task automatic idle_inputs();
@@ -355,6 +453,8 @@ module tb_lpps_ibuf;
     s_cell_len    <= '0;
     s_cell_bcnt   <= '0;
     s_cell_err    <= 1'b0;
+    s_cell_mcast  <= 1'b0;
+    s_cell_dests  <= '0;
     m_disp_ready  <= 1'b0;
     s_disp_valid  <= 1'b0;
     s_disp_dest   <= '0;
@@ -375,12 +475,28 @@ module tb_lpps_ibuf;
       $fatal(1, "packet randomization failed");
     end
     if (one_flow) begin
-      packet.dest = 1;
-      packet.cls  = 2;
+      packet.dest  = 1;
+      packet.dests = 2;
+      packet.cls   = 2;
     end
     if (single_cells && packet.len != 1) begin
       packet.len = 1;
       packet.fill();
+    end
+
+    // A multicast packet lists its outputs in the bitmap, and its own
+    // destination field is noise
+    if ($urandom_range(99, 0) < mcast_pct) begin
+      packet.mcast = 1'b1;
+      if ($urandom_range(7, 0) == 0) begin
+        packet.dests = (1 << NUM_PORTS) - 1;
+      end else begin
+        packet.dests = 0;
+        repeat ($urandom_range(fanout_max, 1)) packet.dests |= 1 << $urandom_range(NUM_PORTS - 1, 0);
+      end
+      if (one_flow) packet.dests = packet.dests | 2;
+      packet.fanout = $countones(packet.dests);
+      packet.dest = $urandom_range(15, 0);
     end
     packet.id = generated;
     generated++;
@@ -404,6 +520,29 @@ module tb_lpps_ibuf;
 
   // Outputs seen in this cycle against the model of earlier cycles
   task automatic check_outputs();
+    // Drain status: queued cells of the plane, a copy being appended to it and
+    // its cells from the read to the last beat
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      bit busy;
+      busy = s_disp_valid && (disp_result.plane == plane);
+      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+        if (voq_count[plane * NUM_FLOWS + flow] != 0) begin
+          busy = 1'b1;
+        end
+      end
+      for (int n = 0; n < plane_expect[plane].size(); n++) begin
+        if (plane_expect[plane][n].start - 1 <= cyc && cyc <= plane_expect[plane][n].start + 3) begin
+          busy = 1'b1;
+        end
+      end
+      if (m_plane_busy[plane] !== busy) begin
+        fail($sformatf("plane %0d busy %b, expected %b", plane, m_plane_busy[plane], busy));
+      end
+      if (busy) begin
+        cov_busy_checks++;
+      end
+    end
+
     for (int voq = 0; voq < NUM_VOQS; voq++) begin
       if (m_voq_ready[voq] !== model_ready(voq)) begin
         fail($sformatf("VOQ %0d ready %b, expected %b", voq, m_voq_ready[voq], model_ready(voq)));
@@ -441,18 +580,74 @@ module tb_lpps_ibuf;
       end
     end
 
+    // A buffer cell is freed with the leave of its last reader
     if (leave_expect.size() != 0 && leave_expect[0].cycle == cyc) begin
       if (m_leave_valid !== 1'b1 || m_leave_dest !== PORT_W'(leave_expect[0].dest) ||
-          m_leave_class !== CLASS_W'(leave_expect[0].cls)) begin
-        fail($sformatf("leave %b %0d/%0d, expected %0d/%0d", m_leave_valid, m_leave_dest,
-                       m_leave_class, leave_expect[0].dest, leave_expect[0].cls));
+          m_leave_class !== CLASS_W'(leave_expect[0].cls) ||
+          m_free_valid !== leave_expect[0].free) begin
+        fail($sformatf("leave %b %0d/%0d free %b, expected %0d/%0d free %b", m_leave_valid,
+                       m_leave_dest, m_leave_class, m_free_valid, leave_expect[0].dest,
+                       leave_expect[0].cls, leave_expect[0].free));
+      end
+      if (!leave_expect[0].free) begin
+        cov_split_free++;
       end
       void'(leave_expect.pop_front());
-    end else if (m_leave_valid !== 1'b0) begin
-      fail("leave strobe with no cell sent");
+    end else if (m_leave_valid !== 1'b0 || m_free_valid !== 1'b0) begin
+      fail("leave or free strobe with no cell sent");
     end
-    if (m_free_valid !== m_leave_valid) begin
-      fail("free and leave strobes differ for unicast");
+
+    // Memory error reports: the strobes, and one log entry per cycle with an
+    // uncorrectable error first and a side table before the cell store
+    if (m_ecc_log_valid !== (|{m_ecc_corr, m_ecc_uncorr})) begin
+      fail($sformatf("log valid %b with corrected %b uncorrectable %b", m_ecc_log_valid,
+                     m_ecc_corr, m_ecc_uncorr));
+    end else if (m_ecc_log_valid) begin
+      int kind;
+      kind = m_ecc_uncorr[1] ? `LPPS_ERR_TABLE_UNCORR : m_ecc_uncorr[0] ? `LPPS_ERR_CELL_UNCORR :
+          m_ecc_corr[1] ? `LPPS_ERR_TABLE_CORR : `LPPS_ERR_CELL_CORR;
+      if (int'(m_ecc_log_kind) != kind) begin
+        fail($sformatf("log kind %0d, expected %0d", m_ecc_log_kind, kind));
+      end
+    end
+    if (m_ecc_corr[1]) begin
+      cov_table_corr++;
+    end
+    if (m_ecc_uncorr[1]) begin
+      fail("uncorrectable side-table error reported");
+    end
+    while (report_expect.size() != 0 && report_expect[0].cycle < cyc) begin
+      void'(report_expect.pop_front());
+    end
+    begin
+      bit cell_corr;
+      bit cell_uncorr;
+      cell_corr = 1'b0;
+      cell_uncorr = 1'b0;
+      foreach (report_expect[n]) begin
+        if (report_expect[n].cycle == cyc) begin
+          if (report_expect[n].kind == `LPPS_ERR_CELL_CORR) cell_corr = 1'b1;
+          if (report_expect[n].kind == `LPPS_ERR_CELL_UNCORR) cell_uncorr = 1'b1;
+          if (m_ecc_log_valid && int'(m_ecc_log_kind) == report_expect[n].kind) begin
+            if (int'(m_ecc_log_addr) != report_expect[n].addr ||
+                int'(m_ecc_log_syndrome) != report_expect[n].syndrome) begin
+              fail($sformatf("log kind %0d address %0h syndrome %0h, expected %0h %0h",
+                             m_ecc_log_kind, m_ecc_log_addr, m_ecc_log_syndrome,
+                             report_expect[n].addr, report_expect[n].syndrome));
+            end else if (report_expect[n].kind <= `LPPS_ERR_CELL_UNCORR) begin
+              cov_cell_reports++;
+            end else begin
+              cov_table_reports++;
+            end
+          end
+        end
+      end
+      if (m_ecc_corr[0] !== cell_corr || m_ecc_uncorr[0] !== cell_uncorr) begin
+        fail($sformatf("cell store reports %b/%b, expected %b/%b", m_ecc_corr[0],
+                       m_ecc_uncorr[0], cell_corr, cell_uncorr));
+      end
+      cov_cell_corr += m_ecc_corr[0];
+      cov_cell_uncorr += m_ecc_uncorr[0];
     end
 
     if (m_disp_valid === 1'b1 && offer_q.size() == 0) begin
@@ -473,15 +668,34 @@ module tb_lpps_ibuf;
       cov_backpressure++;
     end
 
-    // Dispatch handshake, answered two cycles later by the stand-in dispatcher
+    // Dispatch handshake, one per copy and lowest destination first, answered
+    // two cycles later by the stand-in dispatcher
     if (m_disp_valid && m_disp_ready) begin
+      ibuf_packet stored;
       ibuf_packet packet;
       int flow;
-      packet = offer_q.pop_front();
+      int remaining;
+      int copy_dest;
+      stored = offer_q[0];
+      remaining = stored.dests & ~offer_sent;
+      copy_dest = 0;
+      while (!remaining[copy_dest]) copy_dest++;
+      packet = stored.copy_to(copy_dest);
+      if ((remaining & ~(1 << copy_dest)) == 0) begin
+        void'(offer_q.pop_front());
+        offer_sent = 0;
+      end else begin
+        offer_sent |= 1 << copy_dest;
+      end
       if (m_disp_dest !== PORT_W'(packet.dest) || m_disp_class !== CLASS_W'(packet.cls) ||
-          m_disp_len !== `LPPS_LEN_W'(packet.len)) begin
-        fail($sformatf("offer %0d/%0d len %0d, expected packet %0d %0d/%0d len %0d", m_disp_dest,
-                       m_disp_class, m_disp_len, packet.id, packet.dest, packet.cls, packet.len));
+          m_disp_len !== `LPPS_LEN_W'(packet.len) || m_disp_mcast !== packet.mcast ||
+          (packet.mcast && m_disp_dests !== NUM_PORTS'(remaining))) begin
+        fail($sformatf("offer %0d/%0d len %0d mcast %b dests %b, expected packet %0d %0d/%0d len %0d mcast %b dests %b",
+                       m_disp_dest, m_disp_class, m_disp_len, m_disp_mcast, m_disp_dests, packet.id,
+                       packet.dest, packet.cls, packet.len, packet.mcast, NUM_PORTS'(remaining)));
+      end
+      if (packet.mcast) begin
+        cov_mcast_copies++;
       end
       flow = flow_index(packet.dest, packet.cls);
       packet.tag = int'(m_disp_tag);
@@ -621,13 +835,30 @@ module tb_lpps_ibuf;
         if ($countones(flip) == 2) begin
           expected.data = expected.data ^ flip[`LPPS_CELL_W-1:0];
         end
+        if (flip != '0) begin
+          report_expect.push_back('{cyc + 2,
+                                    ($countones(flip) == 2) ? `LPPS_ERR_CELL_UNCORR : `LPPS_ERR_CELL_CORR,
+                                    read_cell_seen, cell_syndrome(flip)});
+        end
         plane_expect[plane].push_back(expected);
-        leave_expect.push_back('{cyc + 2, dest, cls});
+
+        // The last of the copies to read a cell frees it
+        packet.reads.count[packet.sent]++;
+        leave_expect.push_back('{cyc + 2, dest, cls,
+                                 packet.reads.count[packet.sent] == packet.fanout});
+        if (packet.mcast && last_read_packet == packet.reads && last_read_cell == packet.sent &&
+            last_read_cycle == cyc - 1) begin
+          cov_count_bypass++;
+        end
+        last_read_packet = packet.reads;
+        last_read_cell = packet.sent;
+        last_read_cycle = cyc;
         packet.sent++;
         voq_count[voq]--;
         if (packet.sent == packet.len) begin
           void'(voq_q[voq].pop_front());
           blackout[voq] = cyc + 1;
+          live_copies--;
         end
         delivered_cells++;
         xp_credit[plane][dest]--;
@@ -641,6 +872,55 @@ module tb_lpps_ibuf;
     end
   endtask
 
+  // Syndrome of a cell read with one or two code bits flipped: the Hamming
+  // position of each flipped bit, and the word parity on top
+  function automatic int code_position(int code_bit, int data_width, int check_width);
+    int position;
+    int data_bit;
+    if (code_bit == data_width + check_width - 1) begin
+      return 0;
+    end
+    if (code_bit >= data_width) begin
+      return 1 << (code_bit - data_width);
+    end
+    data_bit = 0;
+    for (position = 3; ; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        if (data_bit == code_bit) begin
+          return position;
+        end
+        data_bit++;
+      end
+    end
+  endfunction
+
+  function automatic int cell_syndrome(logic [CODE_W-1:0] flip);
+    int syndrome;
+    syndrome = 0;
+    for (int code_bit = 0; code_bit < CODE_W; code_bit++) begin
+      if (flip[code_bit]) begin
+        syndrome ^= code_position(code_bit, `LPPS_CELL_W, `LPPS_CELL_ECC_W);
+      end
+    end
+    return syndrome | (($countones(flip) % 2) << (`LPPS_CELL_ECC_W - 1));
+  endfunction
+
+  // Check bits of a side table, the smallest extended Hamming code for its width
+  function automatic int table_check_width(int data_width);
+    int hamming;
+    hamming = 1;
+    while ((1 << hamming) < data_width + hamming + 1) begin
+      hamming++;
+    end
+    return hamming + 1;
+  endfunction
+
+  function automatic int table_syndrome(int data_bit, int data_width);
+    int check_width;
+    check_width = table_check_width(data_width);
+    return code_position(data_bit, data_width, check_width) | (1 << (check_width - 1));
+  endfunction
+
   // Inputs for the next cycle
   task automatic drive_inputs();
     int plane;
@@ -652,11 +932,19 @@ module tb_lpps_ibuf;
         if (next_packet == null && generated < total_packets) begin
           next_packet = new_packet();
         end
-        if (next_packet != null && next_packet.len <= free_cells) begin
+        if (next_packet != null && next_packet.len <= free_cells &&
+            live_copies + next_packet.fanout <= IBUF_CELLS) begin
           cur_packet = next_packet;
           next_packet = null;
           cur_cell = 0;
           free_cells -= cur_packet.len;
+          live_copies += cur_packet.fanout;
+          if (cur_packet.mcast) begin
+            cov_mcast_packets++;
+          end
+          if (cur_packet.fanout == NUM_PORTS) begin
+            cov_full_fanout++;
+          end
         end
       end
       if (cur_packet != null && $urandom_range(99, 0) >= cell_gap_pct) begin
@@ -721,6 +1009,19 @@ module tb_lpps_ibuf;
     end
   endtask
 
+  // Read addresses at the RAM ports, for the error reports
+  always @(negedge clk) begin
+    if (dut.u_cell_store.g_bank[0].u_ram.en && !dut.u_cell_store.g_bank[0].u_ram.we) begin
+      read_cell_seen = int'(dut.u_cell_store.g_bank[0].u_ram.addr) * 2;
+    end
+    if (dut.u_cell_store.g_bank[1].u_ram.en && !dut.u_cell_store.g_bank[1].u_ram.we) begin
+      read_cell_seen = int'(dut.u_cell_store.g_bank[1].u_ram.addr) * 2 + 1;
+    end
+    link_addr_seen[0] = int'(dut.u_cell_store.u_link_ram.rd_addr);
+    link_addr_seen[1] = int'(dut.u_request.u_link_ram.rd_addr);
+    link_addr_seen[2] = int'(dut.u_voq.u_link_ram.rd_addr);
+  end
+
   // Free-and-reallocate coverage from the buffer's own strobes
   logic            free_seen;
   logic [IBUF_AW-1:0] free_seen_cell;
@@ -740,6 +1041,9 @@ module tb_lpps_ibuf;
       if (dut.store_valid && !dut.store_accept) begin
         cov_bank_wait++;
       end
+      if (dut.u_write.offer_count_reg > cov_offer_depth) begin
+        cov_offer_depth = dut.u_write.offer_count_reg;
+      end
     end
   end
 
@@ -756,6 +1060,7 @@ module tb_lpps_ibuf;
         cur_packet = new_packet();
         cur_cell = 0;
         free_cells -= cur_packet.len;
+        live_copies += cur_packet.fanout;
         drive_cell();
       end
     end else begin
@@ -809,25 +1114,37 @@ module tb_lpps_ibuf;
     endcase
     table_forced = -1;
     if (rst_n && table_ecc_period != 0 && $urandom_range(table_ecc_period - 1, 0) == 0) begin
-      table_flip = 64'd1 << $urandom_range(9, 0);
+      int flip_bit;
+      int width;
+      bit reading;
+      flip_bit = $urandom_range(9, 0);
+      table_flip = 64'd1 << flip_bit;
       table_forced = $urandom_range(2, 0);
       case (table_forced)
         0: begin
           force dut.u_cell_store.u_link_ram.g_ecc.read_code =
               dut.u_cell_store.u_link_ram.g_ecc.u_ram.g_macros.row_rdata ^ table_flip;
-          cov_table_errors += dut.u_cell_store.u_link_ram.g_ecc.read_done_reg;
+          reading = dut.u_cell_store.u_link_ram.g_ecc.read_done_reg;
+          width = $bits(dut.u_cell_store.u_link_ram.wr_data);
         end
         1: begin
           force dut.u_request.u_link_ram.g_ecc.read_code =
               dut.u_request.u_link_ram.g_ecc.u_ram.g_macros.row_rdata ^ table_flip;
-          cov_table_errors += dut.u_request.u_link_ram.g_ecc.read_done_reg;
+          reading = dut.u_request.u_link_ram.g_ecc.read_done_reg;
+          width = $bits(dut.u_request.u_link_ram.wr_data);
         end
         default: begin
           force dut.u_voq.u_link_ram.g_ecc.read_code =
               dut.u_voq.u_link_ram.g_ecc.u_ram.g_macros.row_rdata ^ table_flip;
-          cov_table_errors += dut.u_voq.u_link_ram.g_ecc.read_done_reg;
+          reading = dut.u_voq.u_link_ram.g_ecc.read_done_reg;
+          width = $bits(dut.u_voq.u_link_ram.wr_data);
         end
       endcase
+      if (reading) begin
+        cov_table_errors++;
+        report_expect.push_back('{cyc + 1, `LPPS_ERR_TABLE_CORR, link_addr_seen[table_forced],
+                                  table_syndrome(flip_bit, width)});
+      end
     end
 `endif
   end
@@ -890,16 +1207,16 @@ module tb_lpps_ibuf;
     if (dut.u_write.u_desc_pool.free_count !== IBUF_CELLS) begin
       fail("descriptor pool not back to full");
     end
-    if (dut.cell_corrected_reg !== cov_singles || dut.cell_uncorrected_reg !== cov_doubles) begin
-      fail($sformatf("cell ECC counts %0d/%0d, injected %0d/%0d", dut.cell_corrected_reg,
-                     dut.cell_uncorrected_reg, cov_singles, cov_doubles));
+    if (cov_cell_corr != cov_singles || cov_cell_uncorr != cov_doubles) begin
+      fail($sformatf("cell store reports %0d/%0d, injected %0d/%0d", cov_cell_corr,
+                     cov_cell_uncorr, cov_singles, cov_doubles));
     end
-    if (dut.table_uncorrected_reg !== 0) begin
-      fail("uncorrectable side-table error counted");
-    end
-    if (dut.table_corrected_reg !== cov_table_errors) begin
-      fail($sformatf("side-table corrections %0d, injected into reads %0d", dut.table_corrected_reg,
+    if (cov_table_corr != cov_table_errors) begin
+      fail($sformatf("side-table corrections %0d, injected into reads %0d", cov_table_corr,
                      cov_table_errors));
+    end
+    if (live_copies != 0 || offer_q.size() != 0) begin
+      fail($sformatf("%0d copies and %0d packets still in the model", live_copies, offer_q.size()));
     end
   endtask
 
@@ -927,9 +1244,27 @@ module tb_lpps_ibuf;
     ecc_period = 0;
     table_ecc_period = 0;
     reset_period = 0;
+    mcast_pct = 0;
+    fanout_max = 4;
 
     case (test_name)
       "random": ;
+      "mcast": begin
+        mcast_pct = 40;
+        fanout_max = NUM_PORTS;
+      end
+      "mcast_same": begin
+        // Copies of one cell on consecutive planes read it in consecutive cycles
+        mcast_pct = 100;
+        fanout_max = 3;
+        single_cells = 1'b1;
+        slot_rule = 1'b1;
+        cell_gap_pct = 30;
+        disp_stall_pct = 0;
+        grant_delay_max = 1;
+        sched_idle_pct = 0;
+        credit_delay_max = 0;
+      end
       "bank": begin
         single_cells = 1'b1;
         cell_gap_pct = 0;
@@ -981,14 +1316,19 @@ module tb_lpps_ibuf;
         total_packets = (IBUF_CELLS > 256) ? 2000 : 1500;
         ecc_period = 20;
         table_ecc_period = (IBUF_CELLS > 256) ? 8 : 0;
+        mcast_pct = 20;
       end
       "reset": begin
         reset_period = 3000;
         early_cells = 1'b1;
+        mcast_pct = 20;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("PACKETS=%d", total_packets));
+`ifdef LPPS_NO_MCAST
+    mcast_pct = 0;
+`endif
 
     cyc = 0;
     errors = 0;
@@ -1016,15 +1356,23 @@ module tb_lpps_ibuf;
     $display("test %s: %0d packets, %0d cells sent, %0d cycles", test_name, total_packets,
              delivered_cells, cyc);
     require("read and write in one cycle", cov_rw_cycles, 100);
+    require("plane busy", cov_busy_checks, 100);
+    if (mcast_pct != 0) begin
+      require("multicast packets", cov_mcast_packets, 100);
+      require("multicast copies", cov_mcast_copies, 200);
+      require("cells kept for later copies", cov_split_free, 100);
+    end
     case (test_name)
       "random": require("unloaded requests", cov_unloaded, 20);
+      "mcast": require("copies to every output", cov_full_fanout, 5);
+      "mcast_same": require("one cell read in consecutive cycles", cov_count_bypass, 20);
       "bank": begin
         require("writes waiting for a bank", cov_bank_wait, 100);
+        require("cells held back", cov_backpressure, 1);
         require("free then reallocate", cov_realloc, 50);
       end
       "busy": begin
         require("writes waiting for a bank", cov_bank_wait, 1);
-        require("cells held back", cov_backpressure, 1);
         require("ready VOQs without a crosspoint credit", cov_ready_wait, 100);
       end
       "voq_same": begin
@@ -1037,12 +1385,14 @@ module tb_lpps_ibuf;
         require("requests at the limit", cov_req_limit, 10);
         require("sequence wrap", cov_seq_wrap, 1);
       end
-      "disp_hold": require("cells held back", cov_backpressure, 100);
+      "disp_hold": require("packets waiting in the offer memory", cov_offer_depth, 20);
       "ecc": begin
         require("single-bit errors", cov_singles, 10);
         require("double-bit errors", cov_doubles, 10);
+        require("cell errors logged", cov_cell_reports, 10);
         if (IBUF_CELLS > 256) begin
           require("side-table errors on reads", cov_table_errors, 10);
+          require("side-table errors logged", cov_table_reports, 5);
         end
       end
       "reset": begin

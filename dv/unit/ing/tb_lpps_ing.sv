@@ -1,6 +1,29 @@
 // lpps_ing against a cycle model of admission, events and pause
 `include "lpps_defs.vh"
 
+// A stored packet at the input buffer stand-in: copies left per cell
+class ing_stored_packet;
+  int len;
+  int copies_left[];
+
+  function new(int cells, int copies);
+    len = cells;
+    copies_left = new[cells];
+    foreach (copies_left[n]) copies_left[n] = copies;
+  endfunction
+endclass
+
+// One copy waiting to leave, cell by cell
+class ing_copy;
+  ing_stored_packet packet;
+  int next_cell;
+
+  function new(ing_stored_packet stored);
+    packet = stored;
+    next_cell = 0;
+  endfunction
+endclass
+
 module tb_lpps_ing;
 
   localparam int NUM_PORTS = `LPPS_NUM_PORTS;
@@ -10,39 +33,48 @@ module tb_lpps_ing;
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
   localparam int CNT_W = `LPPS_CNT_W;
   localparam int ALPHA_W = `LPPS_ALPHA_W;
-  localparam int MAX_CYCLES = 400000;
+  localparam int NUM_GROUPS = `LPPS_NUM_GROUPS;
+  localparam int MAX_CYCLES = 600000;
+`ifdef LPPS_NO_MCAST
+  localparam bit HAS_MCAST = 1'b0;
+`else
+  localparam bit HAS_MCAST = 1'b1;
+`endif
 
-  logic                           clk;
-  logic                           rst_n;
-  logic                           s_axis_tvalid;
-  logic                           s_axis_tready;
-  logic [                  511:0] s_axis_tdata;
-  logic [                   63:0] s_axis_tkeep;
-  logic                           s_axis_tlast;
-  logic [                   23:0] s_axis_tuser;
-  logic [        NUM_CLASSES-1:0] s_pause;
-  logic                           m_cell_valid;
-  logic                           m_cell_ready;
-  logic [                  511:0] m_cell_data;
-  logic                           m_cell_first;
-  logic                           m_cell_last;
-  logic [                    3:0] m_cell_dest;
-  logic [                    1:0] m_cell_class;
-  logic [                    7:0] m_cell_len;
-  logic [                    5:0] m_cell_bcnt;
-  logic                           m_cell_err;
-  logic                           s_buf_ready;
-  logic                           s_leave_valid;
-  logic [                    3:0] s_leave_dest;
-  logic [                    1:0] s_leave_class;
-  logic                           s_free_valid;
-  logic [        NUM_CLASSES-1:0] cfg_lossless;
-  logic [NUM_CLASSES*ALPHA_W-1:0] cfg_alpha;
-  logic [  NUM_CLASSES*CNT_W-1:0] cfg_headroom;
-  logic                           m_drop_valid;
-  logic [                    1:0] m_drop_class;
-  logic                           m_malformed_valid;
-  logic                           m_lenerr_valid;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            s_axis_tvalid;
+  logic                            s_axis_tready;
+  logic [                   511:0] s_axis_tdata;
+  logic [                    63:0] s_axis_tkeep;
+  logic                            s_axis_tlast;
+  logic [                    23:0] s_axis_tuser;
+  logic [         NUM_CLASSES-1:0] s_pause;
+  logic                            m_cell_valid;
+  logic                            m_cell_ready;
+  logic [                   511:0] m_cell_data;
+  logic                            m_cell_first;
+  logic                            m_cell_last;
+  logic [                     3:0] m_cell_dest;
+  logic [                     1:0] m_cell_class;
+  logic [                     7:0] m_cell_len;
+  logic [                     5:0] m_cell_bcnt;
+  logic                            m_cell_err;
+  logic                            m_cell_mcast;
+  logic [           NUM_PORTS-1:0] m_cell_dests;
+  logic                            s_buf_ready;
+  logic                            s_leave_valid;
+  logic [                     3:0] s_leave_dest;
+  logic [                     1:0] s_leave_class;
+  logic                            s_free_valid;
+  logic [         NUM_CLASSES-1:0] cfg_lossless;
+  logic [ NUM_CLASSES*ALPHA_W-1:0] cfg_alpha;
+  logic [   NUM_CLASSES*CNT_W-1:0] cfg_headroom;
+  logic [NUM_GROUPS*NUM_PORTS-1:0] cfg_mcast_group;
+  logic                            m_drop_valid;
+  logic [                     1:0] m_drop_class;
+  logic                            m_malformed_valid;
+  logic                            m_lenerr_valid;
 
   lpps_ing #(
       .NUM_PORTS  (NUM_PORTS),
@@ -70,6 +102,8 @@ module tb_lpps_ing;
       .m_cell_len       (m_cell_len),
       .m_cell_bcnt      (m_cell_bcnt),
       .m_cell_err       (m_cell_err),
+      .m_cell_mcast     (m_cell_mcast),
+      .m_cell_dests     (m_cell_dests),
       .s_buf_ready      (s_buf_ready),
       .s_leave_valid    (s_leave_valid),
       .s_leave_dest     (s_leave_dest),
@@ -78,6 +112,7 @@ module tb_lpps_ing;
       .cfg_lossless     (cfg_lossless),
       .cfg_alpha        (cfg_alpha),
       .cfg_headroom     (cfg_headroom),
+      .cfg_mcast_group  (cfg_mcast_group),
       .m_drop_valid     (m_drop_valid),
       .m_drop_class     (m_drop_class),
       .m_malformed_valid(m_malformed_valid),
@@ -96,68 +131,88 @@ module tb_lpps_ing;
     int           len;
     int           bcnt;
     logic         err;
+    logic         mcast;
+    int           dests;
   } cell_t;
 
   // Traffic settings of the current phase
-  int                      gap_percent;
-  int                      one_cell_percent;
-  int                      max_len_percent;
-  int                      short_percent;
-  int                      long_percent;
-  int                      malformed_percent;
-  int                      stall_percent;
-  int                      drain_percent;
-  int                      class_mask;
-  bit                      running;
-  bit                      churn;
-  bit                      draining;
-  bit                      sender_done;
+  int                        gap_percent;
+  int                        one_cell_percent;
+  int                        max_len_percent;
+  int                        short_percent;
+  int                        long_percent;
+  int                        malformed_percent;
+  int                        stall_percent;
+  int                        drain_percent;
+  int                        class_mask;
+  int                        mcast_percent;
+  int                        len_limit;
+  int                        group_churn;
+  bit                        running;
+  bit                        churn;
+  bit                        draining;
+  bit                        sender_done;
 
   // Model
-  int                      cycle;
-  int                      errors;
-  int                      free_cells;
-  int                      queue_cells         [NUM_QUEUES];
-  int                      leavable            [NUM_QUEUES];
-  cell_t                   expected_cells      [         $];
-  int                      drop_due            [int];
-  bit                      malformed_due       [int];
-  bit                      lenerr_due          [int];
-  logic  [NUM_CLASSES-1:0] pause_due           [int];
-  logic  [NUM_CLASSES-1:0] pause_model;
+  int                        cycle;
+  int                        errors;
+  int                        free_cells;
+  int                        queue_cells         [NUM_QUEUES];
+  int                        leavable            [NUM_QUEUES];
+  ing_copy                   copies_waiting      [NUM_QUEUES] [$];
+  int                        copy_bound          [NUM_QUEUES];
+  int                        copy_total;
+  cell_t                     expected_cells      [         $];
+  int                        drop_due            [int];
+  bit                        malformed_due       [int];
+  bit                        lenerr_due          [int];
+  logic    [NUM_CLASSES-1:0] pause_due           [int];
+  logic    [NUM_CLASSES-1:0] pause_model;
 
   // Packet as it arrives
-  bit                      rx_open;
-  bit                      rx_store;
-  bit                      rx_pending;
-  int                      rx_dest;
-  int                      rx_class;
-  int                      rx_len;
-  int                      rx_count;
-  logic  [          511:0] rx_first_data;
-  int                      rx_first_bcnt;
-  bit                      rx_first_last;
-  bit                      hold_expected;
-  int                      last_stall_cycle;
-  int                      buf_ready_cycle;
+  bit                        rx_open;
+  bit                        rx_store;
+  bit                        rx_pending;
+  int                        rx_dest;
+  int                        rx_class;
+  int                        rx_len;
+  int                        rx_count;
+  bit                        rx_mcast;
+  int                        rx_group;
+  int                        rx_dests;
+  bit                        rx_active;
+  logic    [          511:0] rx_first_data;
+  int                        rx_first_bcnt;
+  bit                        rx_first_last;
+  bit                        hold_expected;
+  int                        last_stall_cycle;
+  int                        buf_ready_cycle;
 
   // Coverage
-  int                      packets;
-  int                      admitted;
-  int                      drops;
-  int                      malformed_seen;
-  int                      short_seen;
-  int                      long_seen;
-  int                      short_first;
-  int                      long_first;
-  int                      flips_while_waiting;
-  int                      waits;
-  int                      wait_cycles;
-  int                      pause_rises;
-  int                      pause_falls;
-  int                      room_stalls;
-  int                      one_cell_runs;
-  int                      line_rate_checks;
+  int                        packets;
+  int                        admitted;
+  int                        drops;
+  int                        malformed_seen;
+  int                        short_seen;
+  int                        long_seen;
+  int                        short_first;
+  int                        long_first;
+  int                        flips_while_waiting;
+  int                        waits;
+  int                        wait_cycles;
+  int                        pause_rises;
+  int                        pause_falls;
+  int                        room_stalls;
+  int                        one_cell_runs;
+  int                        line_rate_checks;
+  int                        multicast_admitted;
+  int                        multicast_drops;
+  int                        multicast_empty;
+  int                        descriptor_waits;
+  int                        descriptor_drops;
+  int                        bound_trims;
+  int                        group_rewrites;
+  int                        split_frees;
 
   function automatic void fail(input string text);
     errors++;
@@ -195,9 +250,54 @@ module tb_lpps_ing;
     return dest * NUM_CLASSES + class_id;
   endfunction
 
-  function automatic void reserve(int queue, int cells);
+  function automatic int fanout_of(int dests);
+    return $countones(dests);
+  endfunction
+
+  // Cells of every destination queue of the packet being received
+  function automatic void reserve(int cells);
     free_cells -= cells;
-    queue_cells[queue] += cells;
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      if (rx_dests[dest]) queue_cells[queue_of(dest, rx_class)] += cells;
+    end
+  endfunction
+
+  function automatic void release_cells(int cells);
+    free_cells += cells;
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      if (rx_dests[dest]) queue_cells[queue_of(dest, rx_class)] -= cells;
+    end
+  endfunction
+
+  // Copy counts for descriptors: a packet's copies count from its last stored
+  // cell, and a leave cuts the count back to the queue's cells outside the
+  // packet still being received
+  function automatic void count_copies();
+    for (int dest = 0; dest < NUM_PORTS; dest++) begin
+      if (rx_dests[dest]) copy_bound[queue_of(dest, rx_class)]++;
+    end
+    copy_total += fanout_of(rx_dests);
+  endfunction
+
+  function automatic void trim_copies(int queue);
+    int settled;
+    settled = queue_cells[queue];
+    if (rx_active && queue % NUM_CLASSES == rx_class && rx_dests[queue/NUM_CLASSES]) begin
+      settled -= rx_len;
+    end
+    if (copy_bound[queue] > settled) begin
+      copy_total -= copy_bound[queue] - settled;
+      copy_bound[queue] = settled;
+      bound_trims++;
+    end
+  endfunction
+
+  function automatic bit descriptors_fit();
+    return !HAS_MCAST || copy_total + fanout_of(rx_dests) <= IBUF_CELLS;
+  endfunction
+
+  function automatic int group_of_table(int group);
+    return int'(cfg_mcast_group[group*NUM_PORTS+:NUM_PORTS]);
   endfunction
 
   // One stored cell of the packet; the cell is the last when the packet
@@ -218,6 +318,8 @@ module tb_lpps_ing;
     expected_cell.len      = rx_count;
     expected_cell.bcnt     = cut ? 63 : bcnt;
     expected_cell.err      = cut || short_end;
+    expected_cell.mcast    = rx_mcast;
+    expected_cell.dests    = rx_dests;
     expected_cells.push_back(expected_cell);
     if (cut || short_end) begin
       lenerr_due[decided+2] = 1'b1;
@@ -226,18 +328,21 @@ module tb_lpps_ing;
       if (rx_count == 1 && cut) long_first++;
       if (rx_count == 1 && short_end) short_first++;
     end
-    if (short_end) begin
-      free_cells += rx_len - rx_count;
-      queue_cells[queue_of(rx_dest, rx_class)] -= rx_len - rx_count;
-    end
+    if (short_end) release_cells(rx_len - rx_count);
     if (cut) rx_store = 1'b0;
+    if (cut || last) begin
+      rx_active = 1'b0;
+      if (HAS_MCAST) count_copies();
+    end
   endfunction
 
   function automatic void admit_pending(int decided);
     admitted++;
+    if (rx_mcast) multicast_admitted++;
     rx_pending = 1'b0;
     rx_store   = 1'b1;
-    reserve(queue_of(rx_dest, rx_class), rx_len);
+    rx_active  = 1'b1;
+    reserve(rx_len);
     expect_cell(rx_first_data, rx_first_bcnt, rx_first_last, decided);
   endfunction
 
@@ -263,9 +368,12 @@ module tb_lpps_ing;
 
   task automatic model_reset();
     free_cells = IBUF_CELLS;
+    copy_total = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       queue_cells[q] = 0;
       leavable[q]    = 0;
+      copy_bound[q]  = 0;
+      copies_waiting[q].delete();
     end
     expected_cells.delete();
     drop_due.delete();
@@ -276,6 +384,7 @@ module tb_lpps_ing;
     rx_open       = 1'b0;
     rx_store      = 1'b0;
     rx_pending    = 1'b0;
+    rx_active     = 1'b0;
     hold_expected = 1'b0;
   endtask
 
@@ -346,6 +455,16 @@ module tb_lpps_ing;
         end else begin
           cell_t want;
           want = expected_cells.pop_front();
+          if (want.last && (m_cell_mcast !== (HAS_MCAST && want.mcast) || (HAS_MCAST &&
+                            int'(m_cell_dests) != want.dests))) begin
+            fail($sformatf(
+                 "last cell mcast %b dests %b, expected %b %b",
+                 m_cell_mcast,
+                 m_cell_dests,
+                 want.mcast,
+                 NUM_PORTS'(want.dests)
+                 ));
+          end
           if (m_cell_data !== want.data || m_cell_first !== want.first ||
               m_cell_last !== want.last || m_cell_err !== (want.last && want.err)) begin
             fail($sformatf(
@@ -374,15 +493,27 @@ module tb_lpps_ing;
                  want.bcnt
                  ));
           end
-          if (want.last) leavable[queue_of(want.dest, want.class_id)] += want.len;
+          if (want.last) begin
+            ing_stored_packet stored;
+            stored = new(want.len, fanout_of(want.dests));
+            for (int dest = 0; dest < NUM_PORTS; dest++) begin
+              if (want.dests[dest]) begin
+                ing_copy copy;
+                copy = new(stored);
+                copies_waiting[queue_of(dest, want.class_id)].push_back(copy);
+                leavable[queue_of(dest, want.class_id)] += want.len;
+              end
+            end
+          end
         end
       end
 
       // Leaves and frees of this cycle count for this cycle's decision
       if (s_leave_valid) begin
-        free_cells++;
         queue_cells[queue_of(int'(s_leave_dest), int'(s_leave_class))]--;
+        if (HAS_MCAST) trim_copies(queue_of(int'(s_leave_dest), int'(s_leave_class)));
       end
+      if (s_free_valid) free_cells++;
 
       pause_model = pause_step(pause_model);
       pause_due[cycle+2] = pause_model;
@@ -392,7 +523,7 @@ module tb_lpps_ing;
       end
 
       // A lossless packet waiting from an earlier cycle
-      if (rx_pending && int'(rx_len) <= free_cells) begin
+      if (rx_pending && int'(rx_len) <= free_cells && descriptors_fit()) begin
         admit_pending(cycle);
       end
 
@@ -400,32 +531,53 @@ module tb_lpps_ing;
       if (s_axis_tvalid && s_axis_tready) begin
         if (!rx_open) begin
           packets++;
-          rx_dest       = int'(s_axis_tuser[`LPPS_TUI_DEST]);
-          rx_class      = int'(s_axis_tuser[`LPPS_TUI_CLASS]);
-          rx_len        = int'(s_axis_tuser[`LPPS_TUI_LEN]);
-          rx_count      = 0;
-          rx_store      = 1'b0;
+          rx_dest = int'(s_axis_tuser[`LPPS_TUI_DEST]);
+          rx_class = int'(s_axis_tuser[`LPPS_TUI_CLASS]);
+          rx_len = int'(s_axis_tuser[`LPPS_TUI_LEN]);
+          rx_count = 0;
+          rx_store = 1'b0;
           rx_first_data = s_axis_tdata;
           rx_first_bcnt = bcnt_of(s_axis_tkeep);
           rx_first_last = s_axis_tlast;
-          if (rx_len == 0 || rx_len > LMAX || rx_dest >= NUM_PORTS ||
-              s_axis_tuser[`LPPS_TUI_MCAST]) begin
+          rx_mcast = s_axis_tuser[`LPPS_TUI_MCAST];
+          rx_group = int'(s_axis_tuser[`LPPS_TUI_GROUP]);
+          rx_dests = rx_mcast ? group_of_table(int'(s_axis_tuser[`LPPS_TUI_GROUP])) :
+              ((rx_dest < NUM_PORTS) ? 1 << rx_dest : 0);
+          if (rx_mcast) rx_dest = 0;
+          if (rx_len == 0 || rx_len > LMAX || (!rx_mcast && rx_dest >= NUM_PORTS) ||
+              (rx_mcast && (!HAS_MCAST || rx_dests == 0))) begin
             malformed_seen++;
+            if (rx_mcast && HAS_MCAST && rx_dests == 0) multicast_empty++;
             malformed_due[cycle+2] = 1'b1;
           end else if (cfg_lossless[rx_class]) begin
             rx_pending = 1'b1;
-            if (rx_len <= free_cells) admit_pending(cycle);
-            else waits++;
-          end else if (rx_len <= free_lossy() && queue_cells[queue_of(
-                  rx_dest, rx_class
-              )] + rx_len <= scale(
-                  free_lossy(), rx_class
-              )) begin
-            rx_pending = 1'b1;
-            admit_pending(cycle);
+            if (rx_len <= free_cells && descriptors_fit()) begin
+              admit_pending(cycle);
+            end else begin
+              waits++;
+              if (rx_len <= free_cells) descriptor_waits++;
+            end
           end else begin
-            drops++;
-            drop_due[cycle+2] = rx_class;
+            bit fits;
+            fits = rx_len <= free_lossy();
+            for (int dest = 0; dest < NUM_PORTS; dest++) begin
+              if (rx_dests[dest] && queue_cells[queue_of(
+                      dest, rx_class
+                  )] + rx_len > scale(
+                      free_lossy(), rx_class
+                  )) begin
+                fits = 1'b0;
+              end
+            end
+            if (fits && descriptors_fit()) begin
+              rx_pending = 1'b1;
+              admit_pending(cycle);
+            end else begin
+              drops++;
+              if (rx_mcast) multicast_drops++;
+              if (fits) descriptor_drops++;
+              drop_due[cycle+2] = rx_class;
+            end
           end
         end else if (rx_store) begin
           expect_cell(s_axis_tdata, bcnt_of(s_axis_tkeep), s_axis_tlast, cycle);
@@ -459,7 +611,7 @@ module tb_lpps_ing;
     kind = $urandom_range(99);
     if (kind < one_cell_percent) len = 1;
     else if (kind < one_cell_percent + max_len_percent) len = LMAX;
-    else len = $urandom_range(1, LMAX);
+    else len = $urandom_range(1, len_limit);
     beats = len;
     user  = 24'($urandom);
     kind  = $urandom_range(99);
@@ -482,7 +634,13 @@ module tb_lpps_ing;
       if ($urandom_range(3) == 0) len = 1;
       beats = len + $urandom_range(1, 5);
     end
-    if (kind >= malformed_percent) user[`LPPS_TUI_MCAST] = 1'b0;
+    if (kind >= malformed_percent) begin
+      user[`LPPS_TUI_MCAST] = 1'b0;
+      if ($urandom_range(99) < mcast_percent) begin
+        user[`LPPS_TUI_MCAST] = 1'b1;
+        user[`LPPS_TUI_GROUP] = 6'($urandom_range(7));
+      end
+    end
     user[`LPPS_TUI_DEST]  = 4'(dest);
     user[`LPPS_TUI_CLASS] = 2'(class_id);
     user[`LPPS_TUI_LEN]   = 8'(len);
@@ -520,7 +678,8 @@ module tb_lpps_ing;
     sender_done = 1'b1;
   endtask
 
-  // Input buffer side: stalls and cells leaving for the planes
+  // Input buffer side: stalls and copy cells leaving for the planes. A
+  // buffer cell is freed with the leave of its last copy.
   task automatic buffer_side();
     while (draining) begin
       @(negedge clk);
@@ -533,12 +692,20 @@ module tb_lpps_ing;
         for (int n = 0; n < NUM_QUEUES; n++) begin
           int q;
           q = (start + n) % NUM_QUEUES;
-          if (leavable[q] > 0) begin
-            leavable[q]--;
+          if (copies_waiting[q].size() > 0) begin
+            ing_copy copy;
+            int pick;
+            pick = $urandom_range(copies_waiting[q].size() - 1);
+            copy = copies_waiting[q][pick];
+            copy.packet.copies_left[copy.next_cell]--;
             s_leave_valid = 1'b1;
-            s_free_valid  = 1'b1;
+            s_free_valid  = (copy.packet.copies_left[copy.next_cell] == 0);
+            if (!s_free_valid) split_frees++;
             s_leave_dest  = 4'(q / NUM_CLASSES);
             s_leave_class = 2'(q % NUM_CLASSES);
+            leavable[q]--;
+            copy.next_cell++;
+            if (copy.next_cell == copy.packet.len) copies_waiting[q].delete(pick);
             break;
           end
         end
@@ -548,6 +715,26 @@ module tb_lpps_ing;
     m_cell_ready  = 1'b1;
     s_leave_valid = 1'b0;
     s_free_valid  = 1'b0;
+  endtask
+
+  // Group table: groups 0 to 5 random, group 6 every output, group 7 empty
+  task automatic set_groups();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      cfg_mcast_group[g*NUM_PORTS+:NUM_PORTS] = '0;
+    end
+    for (int g = 0; g < 6; g++) cfg_mcast_group[g*NUM_PORTS+:NUM_PORTS] = NUM_PORTS'($urandom);
+    cfg_mcast_group[6*NUM_PORTS+:NUM_PORTS] = '1;
+  endtask
+
+  // Rewrites the group of a multicast packet while it is being received
+  task automatic rewrite_groups();
+    while (running) begin
+      @(negedge clk);
+      if (rx_open && rx_mcast && rx_group < 8 && $urandom_range(99) < group_churn) begin
+        cfg_mcast_group[rx_group*NUM_PORTS+:NUM_PORTS] = NUM_PORTS'($urandom);
+        group_rewrites++;
+      end
+    end
   endtask
 
   task automatic set_class(int class_id, bit lossless, int alpha, int headroom);
@@ -566,6 +753,9 @@ module tb_lpps_ing;
     stall_percent     = 0;
     drain_percent     = 100;
     class_mask        = 4'b1111;
+    mcast_percent     = 0;
+    group_churn       = 0;
+    len_limit         = LMAX;
   endtask
 
   // Runs traffic for a number of cycles, then lets the input buffer drain
@@ -580,6 +770,7 @@ module tb_lpps_ing;
     fork
       sender();
       buffer_side();
+      rewrite_groups();
       while (churn && running) begin
         repeat ($urandom_range(20, 300)) @(negedge clk);
         set_class($urandom_range(NUM_CLASSES - 1), $urandom_range(2) == 0, $urandom_range(7),
@@ -639,6 +830,7 @@ module tb_lpps_ing;
     cfg_lossless     = '0;
     cfg_alpha        = '0;
     cfg_headroom     = '0;
+    set_groups();
     for (int c = 0; c < NUM_CLASSES; c++) set_class(c, 1'b0, 7, 0);
     traffic_defaults();
 
@@ -721,11 +913,50 @@ module tb_lpps_ing;
     short_percent = 10;
     phase("stalls", 3000);
 
+    // Multicast at line rate, with the group of a packet rewritten while it
+    // arrives. Its copies follow the bitmap of its first beat.
+    traffic_defaults();
+    for (int c = 0; c < NUM_CLASSES; c++) set_class(c, 1'b0, 7, 0);
+    mcast_percent    = 40;
+    group_churn      = 10;
+    short_percent    = 10;
+    long_percent     = 10;
+    one_cell_percent = 50;
+    max_len_percent  = 2;
+    len_limit        = 8;
+    phase("multicast", 5000);
+
+    // Per-destination admission: lossy classes under a slow drain
+    traffic_defaults();
+    for (int c = 0; c < NUM_CLASSES; c++) set_class(c, 1'b0, $urandom_range(2, 5), 0);
+    mcast_percent    = 40;
+    drain_percent    = 30;
+    one_cell_percent = 50;
+    max_len_percent  = 2;
+    len_limit        = 8;
+    phase("multicast lossy", 5000);
+    drain_percent = 100;
+    phase("multicast drain", 1000);
+
+    // Descriptors run short before cells do: single cells to every output
+    traffic_defaults();
+    for (int g = 0; g < 8; g++) cfg_mcast_group[g*NUM_PORTS+:NUM_PORTS] = '1;
+    for (int c = 0; c < NUM_CLASSES; c++) set_class(c, 1'b0, 7, 0);
+    set_class(1, 1'b1, 7, 0);
+    one_cell_percent = 100;
+    mcast_percent    = 100;
+    drain_percent    = 40;
+    phase("descriptors", 5000);
+    set_groups();
+
     // Everything at once, settings changing under traffic
     traffic_defaults();
     malformed_percent = 5;
     short_percent     = 10;
     long_percent      = 10;
+    mcast_percent     = 15;
+    group_churn       = 3;
+    len_limit         = 40;
     churn             = 1'b1;
     for (int round = 0; round < 6; round++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -735,6 +966,22 @@ module tb_lpps_ing;
       drain_percent = $urandom_range(10, 100);
       gap_percent   = $urandom_range(30);
       phase("mixed", 2000);
+    end
+
+    if (HAS_MCAST && (multicast_admitted < 500 || multicast_drops == 0 || multicast_empty == 0 ||
+                      descriptor_waits == 0 || descriptor_drops == 0 || bound_trims == 0 ||
+                      group_rewrites < 20 || split_frees < 500)) begin
+      fail($sformatf(
+           "multicast cases not reached: admitted %0d, drops %0d, empty groups %0d, descriptor waits %0d, descriptor drops %0d, trims %0d, group rewrites %0d, split frees %0d",
+           multicast_admitted,
+           multicast_drops,
+           multicast_empty,
+           descriptor_waits,
+           descriptor_drops,
+           bound_trims,
+           group_rewrites,
+           split_frees
+           ));
     end
 
     if (drops == 0 || malformed_seen == 0 || short_seen == 0 || long_seen == 0 || waits == 0 ||
@@ -759,6 +1006,12 @@ module tb_lpps_ing;
     if (int'(u_dut.free_reg) != IBUF_CELLS) begin
       fail($sformatf("free count %0d at the end", u_dut.free_reg));
     end
+    if (copy_total != 0) fail($sformatf("model copy count %0d at the end", copy_total));
+`ifndef LPPS_NO_MCAST
+    if (u_dut.desc_room_reg != IBUF_CELLS) begin
+      fail($sformatf("descriptor room %0d at the end", u_dut.desc_room_reg));
+    end
+`endif
 
     finish();
   end
@@ -768,6 +1021,10 @@ module tb_lpps_ing;
         "ing: packets %0d, admitted %0d, drops %0d, malformed %0d, short %0d, long %0d, waits %0d (%0d cycles), pause up %0d down %0d, room stalls %0d, one-cell %0d, line-rate cycles %0d",
         packets, admitted, drops, malformed_seen, short_seen, long_seen, waits, wait_cycles,
         pause_rises, pause_falls, room_stalls, one_cell_runs, line_rate_checks);
+    $display(
+        "ing multicast: admitted %0d, drops %0d, empty groups %0d, descriptor waits %0d, descriptor drops %0d, trims %0d, group rewrites %0d, split frees %0d",
+        multicast_admitted, multicast_drops, multicast_empty, descriptor_waits, descriptor_drops,
+        bound_trims, group_rewrites, split_frees);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

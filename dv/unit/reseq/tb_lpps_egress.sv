@@ -39,6 +39,23 @@ class egress_packet;
   endfunction
 endclass
 
+// A memory error the output buffer must report when it reads the word back
+class ecc_report;
+  int kind;
+  int address;
+  int syndrome;
+  bit optional;
+  string memory;
+
+  function new(int kind, int address, int syndrome, bit optional, string memory);
+    this.kind     = kind;
+    this.address  = address;
+    this.syndrome = syndrome;
+    this.optional = optional;
+    this.memory   = memory;
+  endfunction
+endclass
+
 module tb_lpps_egress;
 
   localparam int NP = `LPPS_NUM_PORTS;
@@ -54,6 +71,13 @@ module tb_lpps_egress;
   localparam int CODE_W = `LPPS_CELL_CODE_W;
   localparam int WEIGHT_W = `LPPS_WEIGHT_W;
   localparam int PORT_INDEX = 3;
+`ifdef LPPS_NO_FLOWSTATS
+  localparam bit HAS_FLOWSTATS = 0;
+`else
+  localparam bit HAS_FLOWSTATS = 1;
+`endif
+  localparam longint PKTS_MAX = 64'hFFFF_FFFF;
+  localparam longint BYTES_MAX = 64'hFFFF_FFFF_FFFF;
 
   // Packets picked before XOFF that may still start: two queued for readout
   // and four single cells in the output FIFO or on their way to it.
@@ -80,6 +104,8 @@ module tb_lpps_egress;
   int                         weight_unit;
   int                         window;
   int                         stall_cycles;
+  int                         table_ecc_rate;
+  int                         stat_preload;
 
   // Clock, reset and cycle count
   logic                       clk;
@@ -148,6 +174,21 @@ module tb_lpps_egress;
   logic [    `LPPS_CLASS_W-1:0] ret_class;
   logic [    `LPPS_PLANE_W-1:0] ret_plane;
 
+  // Reports of the output buffer
+  logic [               NK-1:0] plane_busy;
+  logic [                  1:0] ecc_corr;
+  logic [                  1:0] ecc_uncorr;
+  logic                         ecc_log_valid;
+  logic [ `LPPS_ERR_KIND_W-1:0] ecc_log_kind;
+  logic [ `LPPS_ERR_ADDR_W-1:0] ecc_log_addr;
+  logic [  `LPPS_ERR_SYN_W-1:0] ecc_log_syndrome;
+
+  // Flow statistics
+  logic [     `LPPS_PORT_W-1:0] stat_input;
+  logic [    `LPPS_CLASS_W-1:0] stat_class;
+  logic [`LPPS_STAT_PKTS_W-1:0] stat_pkts;
+  logic [`LPPS_STAT_BYTES_W-1:0] stat_bytes;
+
   lpps_reasm #(
       .NUM_PORTS  (NP),
       .NUM_PLANES (NK),
@@ -177,7 +218,14 @@ module tb_lpps_egress;
       .m_rd_next      (rd_next),
       .m_rd_data_valid(rd_data_valid),
       .m_rd_data      (rd_data),
-      .m_rd_data_err  (rd_data_err)
+      .m_rd_data_err  (rd_data_err),
+      .m_plane_busy   (plane_busy),
+      .m_ecc_corr     (ecc_corr),
+      .m_ecc_uncorr   (ecc_uncorr),
+      .m_ecc_log_valid(ecc_log_valid),
+      .m_ecc_log_kind (ecc_log_kind),
+      .m_ecc_log_addr (ecc_log_addr),
+      .m_ecc_log_syndrome(ecc_log_syndrome)
   );
 
   lpps_reseq #(
@@ -215,7 +263,11 @@ module tb_lpps_egress;
       .s_xoff         (xoff),
       .m_ret_valid    (ret_valid),
       .m_ret_class    (ret_class),
-      .m_ret_plane    (ret_plane)
+      .m_ret_plane    (ret_plane),
+      .s_stat_input   (stat_input),
+      .s_stat_class   (stat_class),
+      .m_stat_pkts    (stat_pkts),
+      .m_stat_bytes   (stat_bytes)
   );
 
   // Model state
@@ -331,13 +383,45 @@ module tb_lpps_egress;
   egress_packet              inject_pkt;
   int                        inject_index;
   logic         [CODE_W-1:0] inject_code;
+  int                        forced_kind;
+  int                        forced_syndrome;
+  bit                        forced_pending;
+
+  // Reports still expected, and cycles where several reports met in one log
+  ecc_report                 expected_reports[$];
+  int                        merged_reports;
+  int                        reports_seen     [4];
+  int                        table_injections;
+
+  // Syndrome of flipped code bits in the extended Hamming code of the RTL's
+  // encoder: data bits fill the positions that are not powers of two, check
+  // bit k is at position 2^k and the parity bit at position 0. The top
+  // syndrome bit is the parity error.
+  function automatic int code_position(int code_bit, int data_w, int ecc_w);
+    int data_bit;
+    if (code_bit == data_w + ecc_w - 1) return 0;
+    if (code_bit >= data_w) return 1 << (code_bit - data_w);
+    data_bit = 0;
+    for (int position = 3; ; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        if (data_bit == code_bit) return position;
+        data_bit++;
+      end
+    end
+  endfunction
+
+  function automatic int flip_syndrome(int first_bit, int second_bit, int data_w, int ecc_w);
+    if (second_bit < 0) return (1 << (ecc_w - 1)) | code_position(first_bit, data_w, ecc_w);
+    return code_position(first_bit, data_w, ecc_w) ^ code_position(second_bit, data_w, ecc_w);
+  endfunction
 
   initial begin
     int first_bit;
     int second_bit;
     bit forced;
-    inject_kind = 0;
-    forced      = 1'b0;
+    inject_kind    = 0;
+    forced         = 1'b0;
+    forced_pending = 1'b0;
     forever begin
       @(negedge clk);
       if (forced) begin
@@ -355,10 +439,128 @@ module tb_lpps_egress;
           if (first_bit < CELL_W) inject_pkt.data[inject_index][first_bit] ^= 1'b1;
           if (second_bit < CELL_W) inject_pkt.data[inject_index][second_bit] ^= 1'b1;
           inject_pkt.ecc_double = 1'b1;
+          forced_kind = `LPPS_ERR_CELL_UNCORR;
+          forced_syndrome = flip_syndrome(first_bit, second_bit, CELL_W, CODE_W - CELL_W);
+        end else begin
+          forced_kind = `LPPS_ERR_CELL_CORR;
+          forced_syndrome = flip_syndrome(first_bit, -1, CELL_W, CODE_W - CELL_W);
         end
         force u_reasm.write_code = inject_code;
-        forced      = 1'b1;
-        inject_kind = 0;
+        forced         = 1'b1;
+        forced_pending = 1'b1;
+        inject_kind    = 0;
+      end
+    end
+  end
+
+  // The cell's address is known at the write
+  always @(posedge clk) begin
+    ecc_report report;
+    if (forced_pending) begin
+      if (!u_reasm.write_valid) fail("memory error put into a cycle with no cell write");
+      report = new(forced_kind, int'(u_reasm.write_addr), forced_syndrome, 1'b0, "cell store");
+      expected_reports.push_back(report);
+      forced_pending = 1'b0;
+    end
+  end
+
+`ifndef LPPS_LAYOUT
+  // Side tables carry SECDED in the full build only. A double error flips
+  // two check bits, so the word is still read right and traffic goes on.
+  // Words of the free rings are only read once the bank has handed out
+  // every cell that was never used, so their reports may not come.
+  task automatic table_flip(input int code_w, input int data_w, output int first_bit,
+                            output int second_bit, output int kind);
+    kind = ($urandom_range(1) == 1) ? `LPPS_ERR_TABLE_UNCORR : `LPPS_ERR_TABLE_CORR;
+    if (kind == `LPPS_ERR_TABLE_UNCORR) begin
+      first_bit  = data_w + $urandom_range(code_w - data_w - 1);
+      second_bit = data_w + (first_bit - data_w + 1 + $urandom_range(code_w - data_w - 2)) %
+          (code_w - data_w);
+    end else begin
+      first_bit  = $urandom_range(code_w - 1);
+      second_bit = -1;
+    end
+  endtask
+
+  `define TB_TABLE_INJECT(NAME, TABLE, WRITE, ADDRESS, OPTIONAL)                              \
+  initial begin : g_inject_``NAME                                                            \
+    int first_bit;                                                                           \
+    int second_bit;                                                                          \
+    int kind;                                                                                \
+    int code_w;                                                                              \
+    int data_w;                                                                              \
+    bit forced;                                                                              \
+    ecc_report report;                                                                       \
+    logic [63:0] code;                                                                       \
+    code_w = $bits(TABLE.g_ecc.write_code);                                                  \
+    data_w = $bits(TABLE.wr_data);                                                           \
+    code = '0;                                                                               \
+    forced = 1'b0;                                                                           \
+    forever begin                                                                            \
+      @(negedge clk);                                                                        \
+      if (forced) begin                                                                      \
+        release TABLE.g_ecc.write_code;                                                      \
+        forced = 1'b0;                                                                       \
+      end                                                                                    \
+      if (rst_n && generating && WRITE && ($urandom_range(999) < table_ecc_rate)) begin      \
+        table_flip(code_w, data_w, first_bit, second_bit, kind);                             \
+        code = TABLE.g_ecc.write_code;                                                       \
+        code[first_bit] ^= 1'b1;                                                             \
+        if (second_bit >= 0) code[second_bit] ^= 1'b1;                                       \
+        force TABLE.g_ecc.write_code = code;                                                 \
+        forced = 1'b1;                                                                       \
+        table_injections++;                                                                  \
+        report = new(kind, int'(ADDRESS), flip_syndrome(first_bit, second_bit, data_w,       \
+                                                        code_w - data_w), OPTIONAL, `"NAME`");\
+        expected_reports.push_back(report);                                                  \
+      end                                                                                    \
+    end                                                                                      \
+  end
+
+  `TB_TABLE_INJECT(context, u_reasm.u_context, u_reasm.context_wr_valid_reg,
+                   u_reasm.context_wr_addr_reg, 1'b0)
+  `TB_TABLE_INJECT(link, u_reasm.u_link, u_reasm.link_wr_valid_reg, u_reasm.link_wr_addr_reg,
+                   1'b0)
+  `TB_TABLE_INJECT(ring0, u_reasm.g_bank[0].u_free.u_ring, u_reasm.g_bank[0].u_free.push_valid_reg,
+                   u_reasm.g_bank[0].u_free.ring_write_reg, 1'b1)
+  `TB_TABLE_INJECT(ring1, u_reasm.g_bank[1].u_free.u_ring, u_reasm.g_bank[1].u_free.push_valid_reg,
+                   u_reasm.g_bank[1].u_free.ring_write_reg, 1'b1)
+  `undef TB_TABLE_INJECT
+`endif
+
+  // Reports against the expected list: the strobes agree with the log, and
+  // the log names a word that was corrupted
+  always @(posedge clk) begin
+    int expected_kind;
+    int strobes;
+    int found;
+    if (rst_n) begin
+      strobes = int'(ecc_corr[0]) + int'(ecc_corr[1]) + int'(ecc_uncorr[0]) + int'(ecc_uncorr[1]);
+      if (ecc_log_valid !== (strobes != 0)) begin
+        fail($sformatf("log valid %b with strobes %b %b", ecc_log_valid, ecc_uncorr, ecc_corr));
+      end
+      if (ecc_log_valid === 1'b1) begin
+        expected_kind = ecc_uncorr[1] ? `LPPS_ERR_TABLE_UNCORR : ecc_uncorr[0] ?
+            `LPPS_ERR_CELL_UNCORR : ecc_corr[1] ? `LPPS_ERR_TABLE_CORR : `LPPS_ERR_CELL_CORR;
+        if (int'(ecc_log_kind) != expected_kind) begin
+          fail($sformatf("log kind %0d with strobes %b %b", ecc_log_kind, ecc_uncorr, ecc_corr));
+        end
+        reports_seen[ecc_log_kind]++;
+        merged_reports += strobes - 1;
+        found = -1;
+        foreach (expected_reports[index]) begin
+          if ((found < 0) && (expected_reports[index].kind == int'(ecc_log_kind)) &&
+              (expected_reports[index].address == int'(ecc_log_addr)) &&
+              (expected_reports[index].syndrome == int'(ecc_log_syndrome))) begin
+            found = index;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("report of kind %0d at %0d with syndrome %h matches no injected error",
+                         ecc_log_kind, ecc_log_addr, ecc_log_syndrome));
+        end else begin
+          expected_reports.delete(found);
+        end
       end
     end
   end
@@ -510,14 +712,101 @@ module tb_lpps_egress;
       bcnt_seen[current.bcnt] = 1'b1;
       if (current.errored()) errored_seen++;
       if (current.ecc_double) ecc_double_done++;
+      stat_pending = current;
       delivered++;
       current.delivered = 1'b1;
       current = null;
     end
   endtask
 
+  // Flow statistics: every counter of the output in the model, and the
+  // select moved at random. A packet counts from the second cycle after its
+  // TLAST beat, and the unit shows the counters of one cycle's select in the
+  // next cycle.
+  longint       stat_pkts_model    [NF];
+  longint       stat_bytes_model   [NF];
+  logic   [`LPPS_STAT_PKTS_W-1:0] stat_pkts_expected;
+  logic   [`LPPS_STAT_BYTES_W-1:0] stat_bytes_expected;
+  int           stat_checks;
+  bit           stat_sweep;
+  egress_packet stat_pending;
+
+  task automatic check_stats();
+    int source;
+    int flow;
+    if ((stat_pkts !== stat_pkts_expected) || (stat_bytes !== stat_bytes_expected)) begin
+      fail($sformatf("flow counters %0d packets %0d bytes, expected %0d and %0d", stat_pkts,
+                     stat_bytes, stat_pkts_expected, stat_bytes_expected));
+    end
+    stat_checks++;
+    source = int'(stat_input);
+    flow = flow_of(source % NP, int'(stat_class));
+    if (HAS_FLOWSTATS && (source < NP)) begin
+      stat_pkts_expected  = stat_pkts_model[flow][`LPPS_STAT_PKTS_W-1:0];
+      stat_bytes_expected = stat_bytes_model[flow][`LPPS_STAT_BYTES_W-1:0];
+    end else begin
+      stat_pkts_expected  = '0;
+      stat_bytes_expected = '0;
+    end
+  endtask
+
+  function automatic void count_packet(egress_packet pkt);
+    int flow = flow_of(pkt.src, pkt.cls);
+    stat_pkts_model[flow] = (stat_pkts_model[flow] < PKTS_MAX) ? stat_pkts_model[flow] + 1 :
+        PKTS_MAX;
+    stat_bytes_model[flow] += longint'(64 * (pkt.len - 1) + int'(pkt.bcnt) + 1);
+    if (stat_bytes_model[flow] > BYTES_MAX) stat_bytes_model[flow] = BYTES_MAX;
+  endfunction
+
+  initial begin
+    stat_input = '0;
+    stat_class = '0;
+    forever begin
+      @(negedge clk);
+      if (!stat_sweep) begin
+        stat_input = ($urandom_range(3) == 0) ? `LPPS_PORT_W'($urandom()) :
+            `LPPS_PORT_W'($urandom_range(NP - 1));
+        stat_class = `LPPS_CLASS_W'($urandom());
+      end
+    end
+  end
+
+  // Gearbox busy flags: high while a plane holds beats of an unfinished
+  // cell, and in the cycle after beat 3, when the cell is written
+  int gear_beats[NK];
+  bit gear_written[NK];
+
+  always @(posedge clk) begin
+    bit expected;
+    if (!rst_n) begin
+      foreach (gear_beats[p]) begin
+        gear_beats[p]   = 0;
+        gear_written[p] = 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < NK; p++) begin
+        expected = (gear_beats[p] != 0) || gear_written[p];
+        if (plane_busy[p] !== expected) begin
+          fail($sformatf("plane %0d busy %b after %0d beats, expected %b", p, plane_busy[p],
+                         gear_beats[p], expected));
+        end
+        gear_written[p] = 1'b0;
+        if (s_valid[p]) begin
+          gear_beats[p] = s_sop[p] ? 1 : gear_beats[p] + 1;
+          if (gear_beats[p] == 4) begin
+            gear_beats[p]   = 0;
+            gear_written[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
+      check_stats();
+      if (stat_pending != null) count_packet(stat_pending);
+      stat_pending = null;
       if (m_axis_tvalid && !offer_waiting) offer_cycle = cycle;
       offer_waiting = m_axis_tvalid && !m_axis_tready;
       if (m_axis_tvalid && m_axis_tready) check_beat();
@@ -643,6 +932,30 @@ module tb_lpps_egress;
     end
   endtask
 
+  // Counters close to saturation, on flow (input c, class c) of every class.
+  // The bound checker counts from reset, so its check is left to this bench.
+  task automatic preload_stats();
+`ifndef LPPS_NO_FLOWSTATS
+    $assertoff(0, u_reseq.u_reseq_chk.a_flow_stats);
+    u_reseq.g_stat[0].pkts_reg = 32'hFFFF_FFFE;
+    u_reseq.g_stat[0].bytes_reg = 48'hFFFF_FFFF_FFFF;
+    u_reseq.g_stat[NP+1].pkts_reg = 32'hFFFF_FFFD;
+    u_reseq.g_stat[NP+1].bytes_reg = 48'hFFFF_FFFF_EC78;
+    u_reseq.g_stat[2*NP+2].pkts_reg = 32'hFFFF_FFFC;
+    u_reseq.g_stat[2*NP+2].bytes_reg = 48'hFFFF_FFFF_0000;
+    u_reseq.g_stat[3*NP+3].pkts_reg = 32'hFFFF_FFFB;
+    u_reseq.g_stat[3*NP+3].bytes_reg = 48'hFFFF_FFF0_0000;
+    stat_pkts_model[0] = 64'hFFFF_FFFE;
+    stat_bytes_model[0] = 64'hFFFF_FFFF_FFFF;
+    stat_pkts_model[NP+1] = 64'hFFFF_FFFD;
+    stat_bytes_model[NP+1] = 64'hFFFF_FFFF_EC78;
+    stat_pkts_model[2*NP+2] = 64'hFFFF_FFFC;
+    stat_bytes_model[2*NP+2] = 64'hFFFF_FFFF_0000;
+    stat_pkts_model[3*NP+3] = 64'hFFFF_FFFB;
+    stat_bytes_model[3*NP+3] = 64'hFFFF_FFF0_0000;
+`endif
+  endtask
+
   // Settings
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -660,6 +973,8 @@ module tb_lpps_egress;
     if (!$value$plusargs("weight_unit=%d", weight_unit)) weight_unit = 8;
     if (!$value$plusargs("window=%d", window)) window = 20000;
     if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 0;
+    if (!$value$plusargs("table_ecc_rate=%d", table_ecc_rate)) table_ecc_rate = 0;
+    if (!$value$plusargs("stat_preload=%d", stat_preload)) stat_preload = 0;
     pool_cells = EBUF / classes_used;
     for (int c = 0; c < NC; c++) begin
       if (test_name == "dwrr") weight[c] = weight_unit * (c + 1);
@@ -689,9 +1004,17 @@ module tb_lpps_egress;
       plane_valid[p] = 1'b0;
       plane_sop[p]   = 1'b0;
     end
+    stat_sweep = 1'b0;
+    stat_pkts_expected = '0;
+    stat_bytes_expected = '0;
+    foreach (stat_pkts_model[f]) begin
+      stat_pkts_model[f]  = 0;
+      stat_bytes_model[f] = 0;
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
+    if (stat_preload != 0) preload_stats();
     $display("%s: %0d ports, %0d cells, LMAX %0d, %0d planes, %0d classes, %0d packets each",
              test_name, NP, EBUF, LMAX, planes_used, classes_used, packets_per_class);
 
@@ -733,7 +1056,37 @@ module tb_lpps_egress;
     for (int c = 0; c < NC; c++) xoff_held[c] = 1'b0;
     repeat (50) @(negedge clk);
 
+    // Every flow counter once more
+    stat_sweep = 1'b1;
+    for (int source = 0; source < 16; source++) begin
+      for (int c = 0; c < NC; c++) begin
+        stat_input = `LPPS_PORT_W'(source);
+        stat_class = `LPPS_CLASS_W'(c);
+        @(negedge clk);
+      end
+    end
+    @(negedge clk);
+
     // Final checks
+    foreach (expected_reports[index]) begin
+      if (!expected_reports[index].optional) begin
+        if (merged_reports > 0) begin
+          merged_reports--;
+        end else begin
+          fail($sformatf("no report of the %s error at %0d (kind %0d)",
+                         expected_reports[index].memory, expected_reports[index].address,
+                         expected_reports[index].kind));
+        end
+      end
+    end
+    if ((ecc_rate != 0) && (reports_seen[`LPPS_ERR_CELL_CORR] == 0 ||
+                            reports_seen[`LPPS_ERR_CELL_UNCORR] == 0)) begin
+      fail("cell store errors were put in but not both kinds were reported");
+    end
+    if ((table_injections != 0) && (reports_seen[`LPPS_ERR_TABLE_CORR] == 0 ||
+                                     reports_seen[`LPPS_ERR_TABLE_UNCORR] == 0)) begin
+      fail("side table errors were put in but not both kinds were reported");
+    end
     for (int c = 0; c < NC; c++) begin
       if (pool_used[c] != 0)
         fail($sformatf("class %0d: %0d pool cells never returned", c, pool_used[c]));
@@ -763,6 +1116,11 @@ module tb_lpps_egress;
     if ((stall_cycles != 0) && (read_yields == 0)) fail("no read ever yielded to a write");
     $display("%0d packets delivered, %0d errored, %0d with a double-bit error", delivered,
              errored_seen, ecc_double_done);
+    $display("memory error reports: %0d cell corrected, %0d cell uncorrectable, %0d table corrected, %0d table uncorrectable, %0d table errors put in",
+             reports_seen[`LPPS_ERR_CELL_CORR], reports_seen[`LPPS_ERR_CELL_UNCORR],
+             reports_seen[`LPPS_ERR_TABLE_CORR], reports_seen[`LPPS_ERR_TABLE_UNCORR],
+             table_injections);
+    $display("%0d flow counter checks", stat_checks);
     $display("%0d XOFF episodes, at most %0d packets started in one, %0d reads refused",
              xoff_episodes, max_starts_in_xoff, read_yields);
     if (errors == 0) $display("TEST PASSED");

@@ -1,0 +1,1 @@
++define+LPPS_NO_MCAST

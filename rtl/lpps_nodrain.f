@@ -1,0 +1,3 @@
++define+LPPS_NO_DRAIN
++incdir+rtl
+-f rtl/lpps_src.f
