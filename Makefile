@@ -44,3 +44,10 @@ synth-layout:
 
 clean:
 	rm -rf build
+
+# Mutation run over dv/mutants/mutants.tsv
+.PHONY: mutants
+
+mutants: UNITS ?= .
+mutants:
+	@bash dv/mutants/run.sh $(SIM_RUN) '$(UNITS)'

@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of rtl/ and runs its tests.
+# Usage: run.sh SIM_RUN [UNIT_PATTERN]
+# A mutant is killed when one of its tests fails in the simulator (a check,
+# an assertion or the testbench's cycle watchdog). A build error or a
+# wall-clock time-out is not a kill.
+set -u
+sim_run=$1
+pattern=${2:-.}
+table=dv/mutants/mutants.tsv
+root=$(pwd)
+work=build/mutants
+mkdir -p "$work"
+
+run_mutant() {
+  local root=$1 sim_run=$2 id=$3 path=$4 line=$5 unit=$6 old=$7 new=$8 tests=$9
+  local dir=$root/build/mutants/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$root/rtl" "$dir/rtl"
+  ln -s "$root/dv" "$dir/dv"
+  ln -s "$root/tools" "$dir/tools"
+  if ! python3 "$root/dv/mutants/apply.py" "$dir/$path" "$line" "$old" "$new"; then
+    echo "STALE    $id $path:$line no longer holds the drawn text"
+    return
+  fi
+  local test spec top seed lists extra log rc
+  for test in ${tests//,/ }; do
+    spec=$(grep -E "^$test\s" "$root/dv/tests.list" | head -1)
+    if [ -z "$spec" ]; then
+      echo "NOTEST   $id $unit ($test is not in dv/tests.list)"
+      return
+    fi
+    read -r _ top seed lists extra <<<"$spec"
+    log=$dir/$test.log
+    (cd "$dir" && SIM_CACHE=$dir/cache timeout "${MUTANT_TIMEOUT:-900}" "$root/$sim_run" "$log" "$top" "$seed" "$lists" $extra)
+    rc=$?
+    if [ "$rc" -eq 124 ]; then
+      echo "TIMEOUT  $id $unit ($test, wall clock, not a kill)"
+      return
+    fi
+    if grep -qiE "syntax error|is not declared|elaboration error|cannot find|unknown module" "$log"; then
+      echo "NOBUILD  $id $unit"
+      return
+    fi
+    if ! grep -q "TEST PASSED" "$log" || grep -q "TEST FAILED" "$log" || [ "$rc" -ne 0 ]; then
+      echo "KILLED   $id $unit ($test)"
+      rm -rf "$dir/rtl" "$dir/cache"
+      return
+    fi
+  done
+  if grep -qE "^$id\s" "$root/dv/mutants/waivers.txt" 2>/dev/null; then
+    echo "WAIVED   $id $unit"
+  else
+    echo "SURVIVED $id $unit ($tests)"
+  fi
+}
+export -f run_mutant
+
+grep -E '^M[0-9]' "$table" | awk -F'\t' -v p="$pattern" '$5 ~ p' \
+  | while IFS=$'\t' read -r id path line kind unit old new tests; do
+      printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$root" "$sim_run" "$id" "$path" "$line" "$unit" "$old" "$new" "$tests" ""
+    done \
+  | xargs -0 -n 10 -P "${JOBS:-$(nproc)}" bash -c 'run_mutant "$0" "$@"' \
+  | sort -k2 >"$work/results.txt"
+
+cat "$work/results.txt"
+killed=$(grep -c '^KILLED' "$work/results.txt")
+waived=$(grep -c '^WAIVED' "$work/results.txt")
+other=$(grep -vcE '^(KILLED|WAIVED)' "$work/results.txt")
+total=$((killed + waived + other))
+echo "mutants: $total run, $killed killed, $waived waived, $other not killed"
+[ "$total" -gt 0 ] && [ "$other" -eq 0 ]
