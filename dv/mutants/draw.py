@@ -8,23 +8,26 @@ import subprocess
 import sys
 
 OPERATORS = [
-    ("==", "!="),
-    ("!=", "=="),
-    ("&&", "||"),
-    ("||", "&&"),
-    (" < ", " <= "),
-    (" > ", " >= "),
-    (" <= ", " < "),
-    (" >= ", " > "),
-    (" + ", " - "),
-    (" - ", " + "),
-    ("1'b1", "1'b0"),
-    ("1'b0", "1'b1"),
-    (" & ", " | "),
-    (" | ", " & "),
-    ("!", ""),
-    ("~", ""),
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" <= ", " < "),
+    (r" >= ", " > "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"!(?!=)", ""),
+    (r"~", ""),
 ]
+
+# A non-blocking assignment keeps its arrow
+ASSIGNMENT = re.compile(r"^\s*[A-Za-z_][\w\[\]:+\-*. ]*<=")
 
 UNIT_TESTS = [
     ("lpps_ing", "ing_random,ing_random_layout"),
@@ -56,7 +59,10 @@ def candidates(path):
             if not line.strip() or SKIP.match(line):
                 continue
             code = line.split("//")[0]
-            ops = [(old, new) for old, new in OPERATORS if old in code]
+            body = code
+            if ASSIGNMENT.match(code):
+                body = code[code.index("<=") + 2:]
+            ops = [(old, new) for old, new in OPERATORS if re.search(old, body)]
             if not ops:
                 continue
             kind = "control" if CONTROL.search(code) else "data"
@@ -79,6 +85,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, default=-1)
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -98,7 +105,7 @@ def main():
                     next_id = max(next_id, int(fields[0][1:]) + 1)
 
     rng = random.Random(args.seed)
-    half = args.count // 2
+    half = args.count // 2 if args.control < 0 else args.control
     picked = []
     for kind, count in (("control", half), ("data", args.count - half)):
         names = sorted(k for k, v in keys.items() if v[3] == kind and k not in taken)
@@ -109,7 +116,11 @@ def main():
             path, number, line, kind, ops = keys[key]
             old, new = rng.choice(ops)
             code = line.split("//")[0]
-            mutated = code.replace(old, new, 1) + line[len(code):]
+            if ASSIGNMENT.match(code):
+                split = code.index("<=") + 2
+                mutated = code[:split] + re.sub(old, new, code[split:], count=1) + line[len(code):]
+            else:
+                mutated = re.sub(old, new, code, count=1) + line[len(code):]
             unit = os.path.basename(path).split(".")[0]
             tests = next((t for prefix, t in UNIT_TESTS if unit.startswith(prefix)), "-")
             handle.write(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{unit}\t"
