@@ -377,6 +377,8 @@ Registers are 32 bits wide at word addresses. ``s_apb_pready`` is always high, s
      - 0
      - [15:0] destination bitmap of group ``g``
 
+In a build without multicast the ``MCAST_GROUP`` addresses are outside the map, and in a build without flow statistics the ``FLOW_SEL`` to ``FLOW_BYTES_HI`` addresses are.
+
 Access kinds: RO is read only, RW read and write, W1C clears the bits written as 1, and RC is read only with any write clearing the whole register.
 
 When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, and ``POOL_SIZE`` increases as given under `Egress space and credits`_.

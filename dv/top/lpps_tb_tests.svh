@@ -658,8 +658,12 @@ task automatic test_registers();
   set_class(2, 0, 4);
   apb_write(ADDR_ISCH_WEIGHT + 4, 32'hABCD_1234, 4'b0011);
   apb_expect(ADDR_ISCH_WEIGHT + 4, 32'h1234, "ISCH_WEIGHT[1]");
-  apb_write(ADDR_MCAST_GROUP + 4 * 63, 32'h1234_5678);
-  apb_expect(ADDR_MCAST_GROUP + 4 * 63, 32'h5678, "MCAST_GROUP[63]");
+  if (HAS_MCAST) begin
+    apb_write(ADDR_MCAST_GROUP + 4 * 63, 32'h1234_5678);
+    apb_expect(ADDR_MCAST_GROUP + 4 * 63, 32'h5678, "MCAST_GROUP[63]");
+  end else begin
+    apb_write_refused(ADDR_MCAST_GROUP + 4 * 63, 32'h1234_5678);
+  end
 
   // Refused writes leave the value
   apb_write_refused(ADDR_ID, 0);
