@@ -13,13 +13,21 @@ TESTS       ?= .
 
 all: lint test elab
 
+# Each build is linted in its own job; a job's output is printed when all are done
 lint:
-	@set -e; for f in $(BUILDS); do \
-	  echo "lint: verilator $$f"; \
-	  verilator --lint-only -Wall --top-module lpps_top $(LINT_WAIVE) -f $$f; \
-	  echo "lint: slang $$f"; \
-	  slang --top lpps_top -q -f $$f; \
-	done
+	@mkdir -p build/lint; pids=""; \
+	for f in $(BUILDS); do \
+	  name=$$(basename $$f .f); \
+	  ( verilator --lint-only -Wall --top-module lpps_top $(LINT_WAIVE) -f $$f \
+	    && slang --top lpps_top -q -f $$f ) >build/lint/$$name.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	status=0; set -- $(BUILDS); \
+	for pid in $$pids; do \
+	  name=$$(basename $$1 .f); shift; \
+	  if wait $$pid; then echo "lint: $$name clean"; else echo "lint: $$name FAILED"; cat build/lint/$$name.log; status=1; fi; \
+	done; \
+	exit $$status
 
 test:
 	@bash dv/run_tests.sh $(SIM_RUN) '$(TESTS)'

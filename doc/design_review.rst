@@ -104,10 +104,10 @@ Second review
    * - R2-3
      - major
      - Round-robin grants put long packets on one plane. With every input backlogged to output 0 with 144-cell packets in one class, every flow's first packet goes to plane 0. Round-robin grants fill a 512-cell pool with plane-0 copies, and output 0 runs at 25 percent.
-     - Grants prefer heads bound for a plane that trails the most reserved plane at the output by ``LMAX`` / 2 cells or more.
-     - ``ecred_balance``, ``top_plane_balance``
+     - Grants prefer heads bound for a plane that trails the most reserved plane at the output by ``LMAX`` / 4 cells or more. This spreads the three copies that a 512-cell pool holds over three planes, and the output rose from 0.466 to 0.658 cells per cycle. Line rate is still missed with the default pool, because a 144-cell copy holds its pool space for about 720 cycles, which bounds one class near 0.66. Open, in the known issues.
+     - ``ecred_balance``, ``top_plane_balance`` (fails, listed)
    * - R2-4
      - major
      - An output does not keep its DWRR class shares when the classes come from different inputs. With weights 3:1 for classes 0 and 2, inputs 0 to 7 sending class 0 and inputs 8 to 15 class 2 to output 0, the plane output schedulers are round robin over inputs and deliver 50:50. The egress DWRR cannot raise class 0 above its arrival rate.
-     - An output's grants are paced to one cell per cycle with a burst allowance of ``LMAX``, and the class of each grant is picked by DWRR with the egress weights.
+     - An output's grants are paced to one cell per cycle with a burst allowance of ``LMAX``, and the class of each grant is picked by DWRR with the egress weights. A class that has the turn keeps it while its pool is still returning cells, so filled pools do not hand the shares back to the planes' round robin.
      - ``ecred_shares``, ``top_class_shares``, ``top_isolation``
