@@ -267,6 +267,8 @@ module tb_lpps_ibuf;
   int          reset_period;
   int          mcast_pct;
   int          fanout_max;
+  bit          hold_head;
+  bit          block_grants;
 
   // Model state
   longint      cyc;
@@ -296,6 +298,10 @@ module tb_lpps_ibuf;
   ibuf_packet  disp_old;
   ibuf_packet  disp_result;
   ibuf_packet  next_packet;
+  int          granted      [NUM_FLOWS];
+  int          held_voq;
+  bit          holding;
+  bit          grants_blocked;
 
   typedef struct {
     longint start;
@@ -364,6 +370,9 @@ module tb_lpps_ibuf;
   int          cov_cell_corr;
   int          cov_cell_uncorr;
   int          cov_offer_depth;
+  int          cov_held_ready;
+  int          cov_held_half;
+  int          cov_ungranted_max;
 
   function automatic int voq_index(int plane, int dest, int cls);
     return (plane * NUM_PORTS + dest) * NUM_CLASSES + cls;
@@ -410,6 +419,7 @@ module tb_lpps_ibuf;
       req_q[flow].delete();
       grant_at[flow].delete();
       frontier[flow] = '0;
+      granted[flow] = 0;
       next_seq[flow] = '0;
       next_plane[flow] = flow % NUM_PLANES;
       outstanding[flow] = 0;
@@ -655,6 +665,51 @@ module tb_lpps_ibuf;
     end
   endtask
 
+  // Heads at the two edges of the credit window. Sequence numbers are compared
+  // unwrapped here, which holds because these scenarios stay below 4096 copies.
+  task automatic check_credit_window();
+    int flow;
+    flow = flow_index(1, 2);
+
+    // Held head on plane 0
+    if (hold_head && holding && voq_q[held_voq].size() != 0 &&
+        granted[flow] > voq_q[held_voq][0].seq) begin
+      if (m_voq_ready[held_voq] !== 1'b1) begin
+        fail($sformatf("held head seq %0d not ready after %0d grants", voq_q[held_voq][0].seq,
+                       granted[flow]));
+      end
+      cov_held_ready++;
+      if (granted[flow] - voq_q[held_voq][0].seq == `LPPS_SEQ_HALF) begin
+        cov_held_half++;
+        if (cov_held_half == 16) begin
+          holding = 1'b0;
+        end
+      end
+    end
+
+    // Ungranted copies on every plane
+    if (block_grants) begin
+      int queued;
+      queued = 0;
+      for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        int voq;
+        voq = voq_index(plane, 1, 2);
+        queued += voq_q[voq].size();
+        if (m_voq_ready[voq] === 1'b1 && voq_q[voq].size() != 0 &&
+            voq_q[voq][0].seq >= granted[flow]) begin
+          fail($sformatf("VOQ %0d head seq %0d ready after %0d grants", voq, voq_q[voq][0].seq,
+                         granted[flow]));
+        end
+      end
+      if (grants_blocked && queued > cov_ungranted_max) begin
+        cov_ungranted_max = queued;
+      end
+      if (queued == `LPPS_SEQ_HALF) begin
+        grants_blocked = 1'b0;
+      end
+    end
+  endtask
+
   // Events of this cycle, applied to the model
   task automatic apply_events();
     // Ingress
@@ -707,6 +762,8 @@ module tb_lpps_ibuf;
       if (slot_rule) begin
         // The plane whose decision is presented in the cycle of the result
         packet.plane = int'((cyc + 1 - reset_release) % NUM_PLANES);
+      end else if (hold_head) begin
+        packet.plane = (packet.seq == 0) ? 0 : 1 + packet.seq % (NUM_PLANES - 1);
       end else begin
         packet.plane = next_plane[flow];
         next_plane[flow] = (next_plane[flow] + 1) % NUM_PLANES;
@@ -780,6 +837,7 @@ module tb_lpps_ibuf;
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
       if (s_grant[flow]) begin
         frontier[flow]++;
+        granted[flow]++;
         outstanding[flow]--;
       end
     end
@@ -969,8 +1027,9 @@ module tb_lpps_ibuf;
 
     // Egress grants, in request order per flow
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      s_grant[flow] <= (grant_at[flow].size() != 0) && (grant_at[flow][0] <= cyc + 1);
-      if (grant_at[flow].size() != 0 && grant_at[flow][0] <= cyc + 1) begin
+      s_grant[flow] <= !grants_blocked && (grant_at[flow].size() != 0) &&
+          (grant_at[flow][0] <= cyc + 1);
+      if (!grants_blocked && grant_at[flow].size() != 0 && grant_at[flow][0] <= cyc + 1) begin
         void'(grant_at[flow].pop_front());
       end
     end
@@ -993,6 +1052,9 @@ module tb_lpps_ibuf;
       for (int flow = 0; flow < NUM_FLOWS; flow++) begin
         int voq;
         voq = plane * NUM_FLOWS + flow;
+        if (holding && voq == held_voq) begin
+          continue;
+        end
         if (m_voq_ready[voq] && xp_credit[plane][flow / NUM_CLASSES] > 0) begin
           choices.push_back(voq);
         end else if (m_voq_ready[voq]) begin
@@ -1080,6 +1142,7 @@ module tb_lpps_ibuf;
         cov_early_offer++;
       end
       check_outputs();
+      check_credit_window();
       apply_events();
       drive_inputs();
     end
@@ -1246,6 +1309,8 @@ module tb_lpps_ibuf;
     reset_period = 0;
     mcast_pct = 0;
     fanout_max = 4;
+    hold_head = 1'b0;
+    block_grants = 1'b0;
 
     case (test_name)
       "random": ;
@@ -1307,6 +1372,20 @@ module tb_lpps_ibuf;
         credit_delay_max = 0;
         total_packets = 4500;
       end
+      "seq_half": begin
+        // One flow, its first copy held on plane 0 until 2048 grants have passed it
+        one_flow = 1'b1;
+        single_cells = 1'b1;
+        hold_head = 1'b1;
+        total_packets = `LPPS_SEQ_HALF;
+      end
+      "seq_ungranted": begin
+        // Fill the buffer with one flow before its first grant, then drain it with more behind
+        one_flow = 1'b1;
+        single_cells = 1'b1;
+        block_grants = 1'b1;
+        total_packets = 3000;
+      end
       "disp_hold": begin
         cell_gap_pct = 0;
         disp_hold_period = 1500;
@@ -1326,6 +1405,12 @@ module tb_lpps_ibuf;
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("PACKETS=%d", total_packets));
+    held_voq = voq_index(0, 1, 2);
+    holding = hold_head;
+    grants_blocked = block_grants;
+    if (block_grants && IBUF_CELLS < `LPPS_SEQ_HALF) begin
+      $fatal(1, "test %s needs a buffer of %0d cells", test_name, `LPPS_SEQ_HALF);
+    end
 `ifdef LPPS_NO_MCAST
     mcast_pct = 0;
 `endif
@@ -1385,6 +1470,11 @@ module tb_lpps_ibuf;
         require("requests at the limit", cov_req_limit, 10);
         require("sequence wrap", cov_seq_wrap, 1);
       end
+      "seq_half": begin
+        require("held head ready after its grant", cov_held_ready, 1000);
+        require("held head at 2048 grants", cov_held_half, 16);
+      end
+      "seq_ungranted": require("ungranted copies queued", cov_ungranted_max, `LPPS_SEQ_HALF);
       "disp_hold": require("packets waiting in the offer memory", cov_offer_depth, 20);
       "ecc": begin
         require("single-bit errors", cov_singles, 10);
