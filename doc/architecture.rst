@@ -575,10 +575,10 @@ Both models pass. The runs below, each with one rule changed, show which rules a
      - Directed test
    * - pool of 3 cells with a 2-bit sequence number
      - three single-cell copies of one flow granted while the oldest waits at its VOQ head, which then reads as ungranted
-     - planned: ibuf unit, with a plane-0 VOQ head held back, grant its flow until ``G`` - ``s`` = 2048, and the head must stay ready
+     - ``ibuf_seq_half_granted``: a plane-0 VOQ head held back while its flow is granted until ``G`` - ``s`` = 2048, and the head stays ready
    * - input buffer of 3 cells with a 2-bit sequence number
      - three ungranted copies on two planes, and the newest reads as credited
-     - planned: ibuf unit, 2,048 ungranted single-cell copies of one flow over four planes, and no head may be ready before its grant
+     - ``ibuf_seq_ungranted``: 2,048 ungranted single-cell copies of one flow over four planes, and no head is ready before its grant
    * - size increase applied at once
      - pool 0 holds 3 cells, software shrinks it to 2 and grows pool 1 to 3, and pool 1 grants 3 cells: 6 cells in a 5-cell store
      - ``ecred_poolmove``, ``top_pool_move``
