@@ -22,7 +22,7 @@ First review
      - critical
      - At 64-byte line rate one input needs two writes per cycle on the reference-count table (set at allocation, decrement at read), two descriptor reads (requester and VOQ head) and two reads and two writes on one list-link table, all 1R1W. The input tops out near half a cell per cycle. A late decrement can also overwrite the count of a cell that was just reallocated, which leaks it.
      - Unicast cells are freed when read. Multicast read counts start at 0 and are compared with the fan-out held in the descriptor, so allocation writes nothing. Each list kind has its own 1R1W link RAM whose entries carry the fields of that list's walker, with list heads in flops.
-     - ``top_perf_uniform``, the RAM wrapper checker ``dv/sva/lpps_ram_chk.sv``, planned: ibuf unit random run with its free-then-reallocate cover point
+     - ``top_perf_uniform``, the RAM wrapper checker ``dv/sva/lpps_ram_chk.sv``, ``ibuf_bank_full`` (a cell freed and reallocated in consecutive cycles, 196 times)
    * - DR-2
      - major
      - Uniform single-cell traffic. The primary pointer moves to a one-cell VOQ, sends it with a quota of 1, and the VOQ is empty. The secondary pointer only ran on a crosspoint credit block, so the plane port idles for about 17 slots.
@@ -42,22 +42,22 @@ First review
      - critical
      - The multicast group was read at admission and again at fan-out. If software rewrites the group from {1, 2} to {1, 2, 3} during a packet, a third copy reads cells that were already freed and reallocated, which corrupts another packet and the free list. A smaller group leaks cells.
      - The destination bitmap is read once at the first beat and carried with the packet.
-     - planned: top-level test that rewrites a group during a packet and checks the copies against the bitmap at the first beat and the free count at the end
+     - ``ing_random`` (groups rewritten while their packets arrive, fan-out checked against the bitmap at the first beat), ``ibuf_mcast`` (free count back to full at the end), ``top_multicast``. Planned: a top-level test that rewrites a group during a packet.
    * - DR-6
      - major
      - The plan claimed that cells to any two planes differ by at most ``LMAX`` over any interval. From offsets (0, 0, 0, 144), 144 single cells go to plane 3, one cell to each of planes 0 to 2, then a 144-cell packet to plane 3. Over that interval plane 3 gets 288 cells and plane 0 one.
      - The invariant is the identity of cells sent plus offset over the enabled planes, counted from reset, with a re-enabled plane rebased.
-     - ``disp_directed`` (this sequence, identity checked every cycle), ``disp_random``, the plane prediction of the top-level scoreboard, planned: formal proof of the identity with three planes and ``LMAX`` = 7
+     - ``disp_directed`` (this sequence, identity checked every cycle), ``disp_random``, the plane prediction of the top-level scoreboard, the same identity as a bound assertion in ``dv/sva/lpps_disp_chk.sv`` in every test. Planned: formal proof of the identity with three planes and ``LMAX`` = 7, not built yet.
    * - DR-7
      - major
      - Side tables in SRAM macros had no ECC. One flipped bit in a cell link walks a copy into another packet's cells and frees them early.
      - SECDED on every side table that maps to a macro. A single-bit error is corrected and counted. A double-bit error sets the fatal status and the interrupt, and the core must be reset.
-     - planned: ibuf unit test that injects single-bit and double-bit errors into a link table read
+     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``. Planned: double-bit errors into an input-buffer link table.
    * - DR-8
      - major
      - The same-group dispatcher update with forwarding chained argmax, subtract, minimum and subtract, about six 8-bit carry chains and 1.9 ns against 1.667 ns.
      - The smallest enabled offset is 0 before an update, so renormalizing needs only the sign of (chosen offset - ``L``). Compares and candidate offsets are computed in parallel and then selected, about 0.9 ns.
-     - planned: synthesis and timing of the full design at 600 MHz, with the worst path of ``lpps_disp`` reported
+     - ``make synth UNITS=lpps_disp``: the same-group update loop has 349 ps of slack before buffering (``doc/implementation.rst``). The full core has not been synthesized in one run.
    * - DR-9
      - minor
      - The drained bit could rise while a copy for the plane was still in a dispatcher pipeline, or beats were still between a crosspoint and a gearbox.
@@ -72,7 +72,7 @@ First review
      - minor
      - Per-flow counters in a RAM macro survive reset, so a read in the first cycle after a reset in mid-traffic returns old counts.
      - The counters are kept in flops and cleared by reset.
-     - ``top_reset`` (APB access in the first cycle after a reset under traffic), planned: a flow counter read in that cycle
+     - ``top_reset`` (APB access in the first cycle after a reset under traffic), ``top_registers`` (flow counters read after reset). Planned: a flow counter read in the first cycle after a reset under traffic.
    * - DR-12
      - minor
      - In the class isolation case, pause stops a sender's class 1 to every output, so class-1 traffic to other outputs cannot reach 99 percent of what the sender wanted to send.
