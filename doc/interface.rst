@@ -229,9 +229,20 @@ The output picks among classes that are not under ``m_xoff`` by deficit-weighted
 Egress space and credits
 ------------------------
 
-A packet copy enters a plane only after its output has reserved buffer space for all its cells in the pool of its class. Pool sizes are set in ``POOL_SIZE``. Each pool grants in sequence order per flow and round robin over inputs, and a grant is given only when the pool's available cells (size less cells in use) cover the whole copy. A pool's cells are returned one at a time as the egress reads them out. An output's grants in total are paced to one cell per cycle and shared between its backlogged classes in the ``RESEQ_WEIGHT`` ratio, so the class shares hold even when the classes arrive from different inputs.
+A packet copy enters a plane only after its output has reserved buffer space for all its cells. The egress store of an output (``EBUF_CELLS`` cells) is shared by the four classes. Each class ``c`` has a guaranteed minimum ``POOL_MIN[c]`` and a cap ``POOL_CAP[c]``. We call the cells granted to a class and not yet returned its cells in use, ``used[c]``, and the larger of ``used[c]`` and the applied minimum its claim. A grant of a copy of ``L`` cells to class ``c`` fits when both hold:
 
-A decrease of ``POOL_SIZE`` takes effect at once. An increase takes effect at an output only when no pool of that output holds more cells in use than its new configured size, so the cells reserved at an output never exceed ``EBUF_CELLS``.
+* ``used[c] + L`` is at most ``POOL_CAP[c]``.
+* The four claims, with ``used[c] + L`` in place of ``used[c]``, sum to at most ``EBUF_CELLS``.
+
+So every class can always reach its minimum, and the space that an idle class leaves above the minimums can be used by the others. For example, with the reset values of the full build and classes 1 to 3 idle, class 0 can hold 2,048 - 3 x 144 = 1,616 cells, which is also its cap.
+
+Grants follow the flow's sequence order and go round robin over inputs within a class. A copy that does not fit keeps its place, so a 144-cell copy is not starved by short ones. Cells are returned one at a time as the egress reads them out. A grant decided in cycle ``t`` is counted in ``used`` from ``t + 1``, and a return in cycle ``t`` is counted from ``t + 1``. An output's grants in total are paced to one cell per cycle and shared between its backlogged classes in the ``RESEQ_WEIGHT`` ratio, so the class shares hold even when the classes arrive from different inputs.
+
+Changes in service. A lower ``POOL_MIN`` and any change of ``POOL_CAP`` act from the cycle after the write. A cap below a class's cells in use stops grants to that class until enough cells have been returned. A higher ``POOL_MIN`` is first pending. It is applied at an output in a cycle in which that output makes no grant decision, and only when the four claims computed with every pending minimum of that output sum to at most ``EBUF_CELLS``. All pending raises of an output are applied together. So the claims of an output never exceed ``EBUF_CELLS``, which a bound assertion checks in every cycle. A raise can wait indefinitely while the other classes hold the space, and software reads back the register value, not the applied one.
+
+Choosing minimums and caps. A copy holds its cells from its grant, through its wait in the VOQ and its crossing of a plane at a quarter of the port rate, until its last cell is read out, so a class that is to carry ``r`` cells per cycle needs about ``r`` times that hold time in use. One class of 144-cell copies alone needs about 4 x 144 = 576 cells just to keep the four planes busy, and more under load. The reset values give each class ``LMAX`` as its minimum and ``EBUF_CELLS - 3 x LMAX`` as its cap, so any one class alone reaches line rate with ``LMAX`` packets and every class can still take one ``LMAX`` copy. A class that can be paused by ``m_xoff`` grows to its cap and keeps it while paused, so its cap decides what the other classes keep. Set the cap of such a class to ``EBUF_CELLS`` less what the other classes need at their shares. With classes 0, 2 and 3 sharing one output at weights 2:1:1 and a hold time near 330 cycles, class 0 needs about 0.5 x 330 = 165 cells and the others about 83 each, so a cap of 1,024 for the paused class leaves them ample room while the default cap of 1,616 leaves class 0 only its 144-cell minimum.
+
+In the layout build (``EBUF_CELLS`` = 256, ``LMAX`` = 48) the reset cap is 256 - 3 x 48 = 112 cells. One class of 48-cell copies needs about 4 x 48 = 192 cells for line rate, which cannot be given while the other three minimums of 48 are kept, so that build does not reach line rate with one class of ``LMAX`` packets. This is a property of the layout build's sizes.
 
 Reset
 -----
@@ -241,12 +252,12 @@ Reset
 * ``s_axis_tready`` is low while ``rst_n`` is low and rises no later than 16 cycles after the first cycle with ``rst_n`` high. A beat offered before then is not accepted.
 * ``m_axis_tvalid`` and ``irq`` are low during reset and in the first cycle after it.
 * ``s_pause`` is low during reset.
-* The APB slave answers from the first cycle with ``rst_n`` high, with ``s_apb_pready`` high. During reset ``s_apb_pready`` is high and ``s_apb_prdata`` is 0, and writes are ignored.
+* ``s_apb_pready`` is low while ``rst_n`` is low and in the first cycle after it, and high from the second cycle on, so no access completes during reset. An access whose setup or access phase falls in reset or in the first cycle after it completes in the second cycle with ``rst_n`` high. It then acts on the reset register file: a read returns the reset value, and a write takes effect like any other write. An access whose setup phase is in the first cycle after reset completes in the second, with no wait state.
 
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. ``s_apb_pready`` is always high, so every access takes exactly two cycles. Reads of reserved bits return 0, and writes to them are ignored. Byte lanes with ``s_apb_pstrb`` low keep their value. ``s_apb_pslverr`` is raised, and the write has no effect, for an address outside the map, a write to a read-only register, and the value checks listed in the table. Reads never fail inside the map.
+Registers are 32 bits wide at word addresses. Outside reset ``s_apb_pready`` is always high, so every access takes exactly two cycles. Reads of reserved bits return 0, and writes to them are ignored. Byte lanes with ``s_apb_pstrb`` low keep their value. ``s_apb_pslverr`` is raised, and the write has no effect, for an address outside the map, a write to a read-only register, and the value checks listed in the table. Reads never fail inside the map.
 
 .. list-table::
    :header-rows: 1
@@ -297,10 +308,10 @@ Registers are 32 bits wide at word addresses. ``s_apb_pready`` is always high, s
      - ``LMAX``
      - [15:0] egress quantum in cells; 0 is refused
    * - 0x050 + 4c
-     - ``POOL_SIZE[c]``
+     - ``POOL_MIN[c]``
      - RW
-     - ``EBUF_CELLS`` / 4
-     - [11:0] egress pool size in cells; refused below ``LMAX`` or when the four sizes would sum above ``EBUF_CELLS``
+     - ``LMAX``
+     - [11:0] guaranteed egress cells of class ``c``; refused below ``LMAX``, above ``POOL_CAP[c]``, or when the four minimums would sum above ``EBUF_CELLS``
    * - 0x060
      - ``INT_STATUS``
      - W1C
@@ -330,7 +341,12 @@ Registers are 32 bits wide at word addresses. ``s_apb_pready`` is always high, s
      - ``ERRLOG1``
      - RO
      - 0
-     - [10:0] syndrome, cleared together with ``ERRLOG0``
+     - [10:0] syndrome, [15:12] table (0 for a cell store, codes below), cleared together with ``ERRLOG0``
+   * - 0x090 + 4c
+     - ``POOL_CAP[c]``
+     - RW
+     - ``EBUF_CELLS - 3 x LMAX``
+     - [11:0] most egress cells class ``c`` may hold; refused below ``POOL_MIN[c]`` or above ``EBUF_CELLS``
    * - 0x100 + 4(4i + c)
      - ``DROP_COUNT[i][c]``
      - RC
@@ -381,9 +397,53 @@ In a build without multicast the ``MCAST_GROUP`` addresses are outside the map, 
 
 Access kinds: RO is read only, RW read and write, W1C clears the bits written as 1, and RC is read only with any write clearing the whole register.
 
-When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, and ``POOL_SIZE`` increases as given under `Egress space and credits`_.
+When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, and ``POOL_MIN`` increases as given under `Egress space and credits`_. A write that is refused changes nothing.
 
-Counters and events meeting an access. Counters saturate at all ones. A read returns the value before any increment of the same cycle. A clearing write in the same cycle as an increment leaves the counter at 1, so no event is lost. A ``INT_STATUS`` bit written with 1 in the same cycle as a new event of that bit stays set. ``ERRLOG0`` and ``ERRLOG1`` capture the first error after reset or after the last clearing write of ``ERRLOG0``. When two errors arrive in the same cycle, the one from the lower port number is logged, ingress before egress.
+Pool writes are checked against the register values, one register per write, so software raises a cap before the minimum under it, and lowers one class's minimum before raising another's.
+
+Counters and events meeting an access. Counters saturate at all ones. A read returns the value before any increment of the same cycle. A clearing write in the same cycle as an increment leaves the counter at 1, so no event is lost. A ``INT_STATUS`` bit written with 1 in the same cycle as a new event of that bit stays set. ``ERRLOG0`` and ``ERRLOG1`` capture the first error after reset or after the last clearing write of ``ERRLOG0``. When two errors arrive in the same cycle, the one from the lower port number is logged, ingress before egress, and at one egress port the output buffer before the resequencer's packet links.
+
+.. list-table:: Table codes in ``ERRLOG1``
+   :header-rows: 1
+
+   * - Code
+     - Side
+     - Table
+   * - 0
+     - either
+     - cell store
+   * - 1
+     - ingress
+     - cell links
+   * - 2
+     - ingress
+     - multicast read counts
+   * - 3
+     - ingress
+     - ring of freed cells
+   * - 4
+     - ingress
+     - flow list links
+   * - 5
+     - ingress
+     - VOQ list links
+   * - 6
+     - ingress
+     - copies waiting for dispatch
+   * - 8
+     - egress
+     - reassembly contexts
+   * - 9
+     - egress
+     - egress cell links
+   * - 10
+     - egress
+     - ring of freed egress cells
+   * - 11
+     - egress
+     - resequencer completed-packet links
+
+A table that fits in flops at a build's size has no check bits and reports nothing.
 
 Flow statistics. After a write to ``FLOW_SEL``, ``FLOW_STATUS.BUSY`` is high until ``FLOW_PKTS`` and ``FLOW_BYTES`` hold a snapshot of the selected flow, at most 8 cycles. The counters count packets and bytes as their ``tlast`` beat leaves the egress. Reset clears every flow counter.
 

@@ -61,6 +61,8 @@ A request on ``m_req_valid`` in cycle ``t`` is in its FIFO from ``t + 1`` and ca
 
 ``lpps_reseq`` returns one cell of pool space with ``m_ret_valid``, ``m_ret_class`` and ``m_ret_plane`` (the plane the cell came through) for each cell it reads out.
 
+``lpps_ecred`` takes ``cfg_pool_min`` and ``cfg_pool_cap`` (12 bits per class) from the register block as written. It applies lower minimums and every cap from the next cycle and holds a raised minimum back as the interface specification states.
+
 Input buffer and input schedulers
 ---------------------------------
 
@@ -103,3 +105,8 @@ Output buffer and resequencer
 ``lpps_reasm`` strobes ``m_done_valid`` once for each packet whose last cell has been written, with the plane, source, class, sequence number, first cell address, length, byte count and error flag. Per (plane, source, class) the packets come in sequence order.
 
 ``lpps_reseq`` reads cells through ``m_rd_valid``/``m_rd_ready`` with ``m_rd_addr``. A read is taken in a cycle where both are high. ``s_rd_next``, the link to the next cell of the packet, is valid in the cycle after the read is taken, so the next read of the same packet can be issued then. ``s_rd_data_valid`` with the corrected ``s_rd_data`` and ``s_rd_data_err`` (uncorrectable) come two cycles after the read is taken. The output buffer frees the cell when the read is taken. ``m_rd_ready`` is low only in a cycle where the write of an arriving cell has to use the bank being read.
+
+Memory error reports
+--------------------
+
+Each input buffer and each output buffer reports its memory errors with ``m_ecc_corr`` and ``m_ecc_uncorr`` (bit 0 for the cell store, bit 1 for any side table, every bit a one-cycle strobe per error) and one logged event per cycle on ``m_ecc_log_valid`` with kind, address, syndrome and ``m_ecc_log_table`` (the table codes of ``ERRLOG1``). ``lpps_reseq`` reports its completed-packet link table the same way with one-bit ``m_ecc_corr`` and ``m_ecc_uncorr``, and its log event carries no kind or table because both are fixed (table, code 11). The register block counts every strobe of a cycle, and logs by the priority order of the interface specification.

@@ -31,7 +31,8 @@ module lpps_csr #(
     output wire        s_apb_pslverr,
 
     output wire [                NUM_PLANES-1:0] cfg_plane_enable,
-    output wire [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_size,
+    output wire [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_min,
+    output wire [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_cap,
     output wire [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_isch_weight,
     output wire [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_reseq_weight,
     output wire [               NUM_CLASSES-1:0] cfg_lossless,
@@ -54,12 +55,19 @@ module lpps_csr #(
     input wire [NUM_PORTS*`LPPS_ERR_KIND_W-1:0] s_ibuf_ecc_log_kind,
     input wire [NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_ibuf_ecc_log_addr,
     input wire [ NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_ibuf_ecc_log_syndrome,
+    input wire [NUM_PORTS*`LPPS_ERR_TABLE_W-1:0] s_ibuf_ecc_log_table,
     input wire [               NUM_PORTS*2-1:0] s_ebuf_ecc_corr,
     input wire [               NUM_PORTS*2-1:0] s_ebuf_ecc_uncorr,
     input wire [                 NUM_PORTS-1:0] s_ebuf_ecc_log_valid,
     input wire [NUM_PORTS*`LPPS_ERR_KIND_W-1:0] s_ebuf_ecc_log_kind,
     input wire [NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_ebuf_ecc_log_addr,
     input wire [ NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_ebuf_ecc_log_syndrome,
+    input wire [NUM_PORTS*`LPPS_ERR_TABLE_W-1:0] s_ebuf_ecc_log_table,
+    input wire [                 NUM_PORTS-1:0] s_eseq_ecc_corr,
+    input wire [                 NUM_PORTS-1:0] s_eseq_ecc_uncorr,
+    input wire [                 NUM_PORTS-1:0] s_eseq_ecc_log_valid,
+    input wire [NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_eseq_ecc_log_addr,
+    input wire [ NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_eseq_ecc_log_syndrome,
 
     input wire [             NUM_PLANES-1:0] s_plane_empty,
     input wire [              NUM_PORTS-1:0] s_drop_valid,
@@ -896,7 +904,8 @@ module lpps_csr #(
   assign irq              = irq_reg;
 
   // Configuration outputs
-  assign cfg_pool_size    = pool_size_reg;
+  assign cfg_pool_cap     = pool_size_reg;
+  assign cfg_pool_min     = {NC{POOL_MIN}};
   assign cfg_isch_weight  = isch_weight_reg;
   assign cfg_reseq_weight = reseq_weight_reg;
   assign cfg_lossless     = lossless_reg;

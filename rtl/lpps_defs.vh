@@ -84,6 +84,20 @@
 `define LPPS_ERR_ADDR_W 12
 `define LPPS_ERR_SYN_W 11
 
+// Side tables named in the error log, 0 for a cell store
+`define LPPS_ERR_TABLE_W 4
+`define LPPS_TABLE_NONE 4'd0
+`define LPPS_TABLE_CELL_LINK 4'd1
+`define LPPS_TABLE_READ_COUNT 4'd2
+`define LPPS_TABLE_FREE_RING 4'd3
+`define LPPS_TABLE_FLOW_LINK 4'd4
+`define LPPS_TABLE_VOQ_LINK 4'd5
+`define LPPS_TABLE_OFFER 4'd6
+`define LPPS_TABLE_CONTEXT 4'd8
+`define LPPS_TABLE_EGRESS_LINK 4'd9
+`define LPPS_TABLE_EGRESS_FREE 4'd10
+`define LPPS_TABLE_PACKET_LINK 4'd11
+
 // Flow statistics
 `define LPPS_STAT_PKTS_W 32
 `define LPPS_STAT_BYTES_W 48

@@ -22,7 +22,8 @@ module lpps_ecred #(
     input wire clk,
     input wire rst_n,
 
-    input wire [NUM_CLASSES*`LPPS_CNT_W-1:0]    cfg_pool_size,
+    input wire [NUM_CLASSES*`LPPS_CNT_W-1:0]    cfg_pool_min,
+    input wire [NUM_CLASSES*`LPPS_CNT_W-1:0]    cfg_pool_cap,
     input wire [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_weight,
 
     input wire [NUM_PORTS-1:0] s_req_valid,
@@ -249,7 +250,7 @@ module lpps_ecred #(
 
       assign class_pending = grant_valid_reg[class_index] ? grant_len_reg : {LEN_W{1'b0}};
       assign room = room_reg[class_index*ROOM_W+:ROOM_W];
-      assign size = widen_size(cfg_pool_size[class_index*CNT_W+:CNT_W]);
+      assign size = widen_size(cfg_pool_cap[class_index*CNT_W+:CNT_W]);
       assign used = widen_use(used_reg[class_index*USE_W+:USE_W]);
       assign pending = widen_len(class_pending);
 
@@ -429,8 +430,8 @@ module lpps_ecred #(
           {{(ROOM_W - 1) {1'b0}}, class_returned[pool_class]};
       used_next[pool_class*USE_W+:USE_W] = used_sum[USE_W-1:0];
       if (all_within ||
-          (cfg_pool_size[pool_class*CNT_W+:CNT_W] <= applied_reg[pool_class*CNT_W+:CNT_W])) begin
-        applied_next[pool_class*CNT_W+:CNT_W] = cfg_pool_size[pool_class*CNT_W+:CNT_W];
+          (cfg_pool_cap[pool_class*CNT_W+:CNT_W] <= applied_reg[pool_class*CNT_W+:CNT_W])) begin
+        applied_next[pool_class*CNT_W+:CNT_W] = cfg_pool_cap[pool_class*CNT_W+:CNT_W];
       end else begin
         applied_next[pool_class*CNT_W+:CNT_W] = applied_reg[pool_class*CNT_W+:CNT_W];
       end

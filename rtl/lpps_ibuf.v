@@ -78,7 +78,8 @@ module lpps_ibuf #(
     output wire                        m_ecc_log_valid,
     output wire [`LPPS_ERR_KIND_W-1:0] m_ecc_log_kind,
     output wire [`LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
-    output wire [ `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome
+    output wire [ `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome,
+    output wire [`LPPS_ERR_TABLE_W-1:0] m_ecc_log_table
 );
 
   localparam PORT_W = `LPPS_PORT_W;
@@ -473,5 +474,6 @@ module lpps_ibuf #(
   assign m_ecc_log_kind     = log_kind_reg;
   assign m_ecc_log_addr     = {{(ADDR_W - IBUF_AW) {1'b0}}, log_addr_reg};
   assign m_ecc_log_syndrome = log_syndrome_reg;
+  assign m_ecc_log_table    = `LPPS_TABLE_NONE;
 
 endmodule

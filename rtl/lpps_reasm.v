@@ -48,7 +48,8 @@ module lpps_reasm #(
     output wire                        m_ecc_log_valid,
     output wire [`LPPS_ERR_KIND_W-1:0] m_ecc_log_kind,
     output wire [`LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
-    output wire [ `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome
+    output wire [ `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome,
+    output wire [`LPPS_ERR_TABLE_W-1:0] m_ecc_log_table
 );
 
   localparam BEAT_W = `LPPS_BEAT_W;
@@ -608,5 +609,6 @@ module lpps_reasm #(
   assign m_ecc_log_kind     = log_kind_reg;
   assign m_ecc_log_addr     = log_addr_reg;
   assign m_ecc_log_syndrome = log_syndrome_reg;
+  assign m_ecc_log_table    = `LPPS_TABLE_NONE;
 
 endmodule

@@ -53,7 +53,13 @@ module lpps_reseq #(
     input  wire [      `LPPS_PORT_W-1:0] s_stat_input,
     input  wire [     `LPPS_CLASS_W-1:0] s_stat_class,
     output wire [ `LPPS_STAT_PKTS_W-1:0] m_stat_pkts,
-    output wire [`LPPS_STAT_BYTES_W-1:0] m_stat_bytes
+    output wire [`LPPS_STAT_BYTES_W-1:0] m_stat_bytes,
+
+    output wire                        m_ecc_corr,
+    output wire                        m_ecc_uncorr,
+    output wire                        m_ecc_log_valid,
+    output wire [`LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
+    output wire [ `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome
 );
 
   localparam NUM_FLOWS = NUM_PORTS * NUM_CLASSES;
@@ -291,5 +297,11 @@ module lpps_reseq #(
   assign m_stat_pkts  = stat_pkts_reg;
   assign m_stat_bytes = stat_bytes_reg;
 `endif
+
+  assign m_ecc_corr         = 1'b0;
+  assign m_ecc_uncorr       = 1'b0;
+  assign m_ecc_log_valid    = 1'b0;
+  assign m_ecc_log_addr     = {`LPPS_ERR_ADDR_W{1'b0}};
+  assign m_ecc_log_syndrome = {`LPPS_ERR_SYN_W{1'b0}};
 
 endmodule

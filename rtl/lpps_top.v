@@ -53,7 +53,8 @@ module lpps_top #(
 
   // Configuration
   wire [NK-1:0]                    cfg_plane_enable;
-  wire [NC*CNT_W-1:0]              cfg_pool_size;
+  wire [NC*CNT_W-1:0]              cfg_pool_min;
+  wire [NC*CNT_W-1:0]              cfg_pool_cap;
   wire [NC*`LPPS_WEIGHT_W-1:0]     cfg_isch_weight;
   wire [NC*`LPPS_WEIGHT_W-1:0]     cfg_reseq_weight;
   wire [NC-1:0]                    cfg_lossless;
@@ -79,12 +80,19 @@ module lpps_top #(
   wire [NP*`LPPS_ERR_KIND_W-1:0]   ibuf_ecc_log_kind;
   wire [NP*`LPPS_ERR_ADDR_W-1:0]   ibuf_ecc_log_addr;
   wire [NP*`LPPS_ERR_SYN_W-1:0]    ibuf_ecc_log_syndrome;
+  wire [NP*`LPPS_ERR_TABLE_W-1:0]  ibuf_ecc_log_table;
   wire [NP*2-1:0]                  ebuf_ecc_corr;
   wire [NP*2-1:0]                  ebuf_ecc_uncorr;
   wire [NP-1:0]                    ebuf_ecc_log_valid;
   wire [NP*`LPPS_ERR_KIND_W-1:0]   ebuf_ecc_log_kind;
   wire [NP*`LPPS_ERR_ADDR_W-1:0]   ebuf_ecc_log_addr;
   wire [NP*`LPPS_ERR_SYN_W-1:0]    ebuf_ecc_log_syndrome;
+  wire [NP*`LPPS_ERR_TABLE_W-1:0]  ebuf_ecc_log_table;
+  wire [NP-1:0]                    eseq_ecc_corr;
+  wire [NP-1:0]                    eseq_ecc_uncorr;
+  wire [NP-1:0]                    eseq_ecc_log_valid;
+  wire [NP*`LPPS_ERR_ADDR_W-1:0]   eseq_ecc_log_addr;
+  wire [NP*`LPPS_ERR_SYN_W-1:0]    eseq_ecc_log_syndrome;
 
   // Flow statistics
   wire [`LPPS_PORT_W-1:0]          stat_input;
@@ -333,7 +341,8 @@ module lpps_top #(
           .m_ecc_log_valid(ibuf_ecc_log_valid[i]),
           .m_ecc_log_kind (ibuf_ecc_log_kind[i*`LPPS_ERR_KIND_W+:`LPPS_ERR_KIND_W]),
           .m_ecc_log_addr (ibuf_ecc_log_addr[i*`LPPS_ERR_ADDR_W+:`LPPS_ERR_ADDR_W]),
-          .m_ecc_log_syndrome(ibuf_ecc_log_syndrome[i*`LPPS_ERR_SYN_W+:`LPPS_ERR_SYN_W])
+          .m_ecc_log_syndrome(ibuf_ecc_log_syndrome[i*`LPPS_ERR_SYN_W+:`LPPS_ERR_SYN_W]),
+          .m_ecc_log_table(ibuf_ecc_log_table[i*`LPPS_ERR_TABLE_W+:`LPPS_ERR_TABLE_W])
       );
 
       lpps_disp #(
@@ -464,7 +473,8 @@ module lpps_top #(
       ) u_ecred (
           .clk          (clk),
           .rst_n        (rst_n),
-          .cfg_pool_size(cfg_pool_size),
+          .cfg_pool_min (cfg_pool_min),
+          .cfg_pool_cap (cfg_pool_cap),
           .cfg_weight   (cfg_reseq_weight),
           .s_req_valid  (eg_req_valid),
           .s_req_class  (req_class),
@@ -513,7 +523,8 @@ module lpps_top #(
           .m_ecc_log_valid(ebuf_ecc_log_valid[j]),
           .m_ecc_log_kind (ebuf_ecc_log_kind[j*`LPPS_ERR_KIND_W+:`LPPS_ERR_KIND_W]),
           .m_ecc_log_addr (ebuf_ecc_log_addr[j*`LPPS_ERR_ADDR_W+:`LPPS_ERR_ADDR_W]),
-          .m_ecc_log_syndrome(ebuf_ecc_log_syndrome[j*`LPPS_ERR_SYN_W+:`LPPS_ERR_SYN_W])
+          .m_ecc_log_syndrome(ebuf_ecc_log_syndrome[j*`LPPS_ERR_SYN_W+:`LPPS_ERR_SYN_W]),
+          .m_ecc_log_table(ebuf_ecc_log_table[j*`LPPS_ERR_TABLE_W+:`LPPS_ERR_TABLE_W])
       );
 
       lpps_reseq #(
@@ -555,7 +566,12 @@ module lpps_top #(
           .s_stat_input   (stat_input),
           .s_stat_class   (stat_class),
           .m_stat_pkts    (stat_pkts[j*`LPPS_STAT_PKTS_W+:`LPPS_STAT_PKTS_W]),
-          .m_stat_bytes   (stat_bytes[j*`LPPS_STAT_BYTES_W+:`LPPS_STAT_BYTES_W])
+          .m_stat_bytes   (stat_bytes[j*`LPPS_STAT_BYTES_W+:`LPPS_STAT_BYTES_W]),
+          .m_ecc_corr     (eseq_ecc_corr[j]),
+          .m_ecc_uncorr   (eseq_ecc_uncorr[j]),
+          .m_ecc_log_valid(eseq_ecc_log_valid[j]),
+          .m_ecc_log_addr (eseq_ecc_log_addr[j*`LPPS_ERR_ADDR_W+:`LPPS_ERR_ADDR_W]),
+          .m_ecc_log_syndrome(eseq_ecc_log_syndrome[j*`LPPS_ERR_SYN_W+:`LPPS_ERR_SYN_W])
       );
     end
   endgenerate
@@ -582,7 +598,8 @@ module lpps_top #(
       .s_apb_pready       (s_apb_pready),
       .s_apb_pslverr      (s_apb_pslverr),
       .cfg_plane_enable   (cfg_plane_enable),
-      .cfg_pool_size      (cfg_pool_size),
+      .cfg_pool_min       (cfg_pool_min),
+      .cfg_pool_cap       (cfg_pool_cap),
       .cfg_isch_weight    (cfg_isch_weight),
       .cfg_reseq_weight   (cfg_reseq_weight),
       .cfg_lossless       (cfg_lossless),
@@ -602,12 +619,19 @@ module lpps_top #(
       .s_ibuf_ecc_log_kind(ibuf_ecc_log_kind),
       .s_ibuf_ecc_log_addr(ibuf_ecc_log_addr),
       .s_ibuf_ecc_log_syndrome(ibuf_ecc_log_syndrome),
+      .s_ibuf_ecc_log_table(ibuf_ecc_log_table),
       .s_ebuf_ecc_corr    (ebuf_ecc_corr),
       .s_ebuf_ecc_uncorr  (ebuf_ecc_uncorr),
       .s_ebuf_ecc_log_valid(ebuf_ecc_log_valid),
       .s_ebuf_ecc_log_kind(ebuf_ecc_log_kind),
       .s_ebuf_ecc_log_addr(ebuf_ecc_log_addr),
       .s_ebuf_ecc_log_syndrome(ebuf_ecc_log_syndrome),
+      .s_ebuf_ecc_log_table(ebuf_ecc_log_table),
+      .s_eseq_ecc_corr    (eseq_ecc_corr),
+      .s_eseq_ecc_uncorr  (eseq_ecc_uncorr),
+      .s_eseq_ecc_log_valid(eseq_ecc_log_valid),
+      .s_eseq_ecc_log_addr(eseq_ecc_log_addr),
+      .s_eseq_ecc_log_syndrome(eseq_ecc_log_syndrome),
       .s_plane_empty      (plane_empty),
       .s_drop_valid       (ing_drop_valid),
       .s_drop_class       (ing_drop_class),

@@ -289,7 +289,7 @@ bind lpps_csr lpps_csr_chk #(
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
     .cfg_plane_enable(cfg_plane_enable),
-    .cfg_pool_size(cfg_pool_size),
+    .cfg_pool_size(cfg_pool_cap),
     .cfg_isch_weight(cfg_isch_weight),
     .cfg_reseq_weight(cfg_reseq_weight),
     .cfg_lossless(cfg_lossless),

@@ -186,7 +186,7 @@ bind lpps_ecred lpps_ecred_chk #(
 ) u_ecred_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .cfg_pool_size(cfg_pool_size),
+    .cfg_pool_size(cfg_pool_cap),
     .s_req_valid  (s_req_valid),
     .s_req_class  (s_req_class),
     .s_req_len    (s_req_len),

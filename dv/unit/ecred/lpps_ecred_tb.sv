@@ -228,7 +228,8 @@ module lpps_ecred_tb;
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_pool_size(cfg_pool_size),
+      .cfg_pool_cap (cfg_pool_size),
+      .cfg_pool_min ({NUM_CLASSES{CNT_W'(LMAX)}}),
       .cfg_weight   (cfg_weight),
       .s_req_valid  (s_req_valid),
       .s_req_class  (s_req_class),
