@@ -8,13 +8,14 @@ localparam int ADDR_PLANE_STATUS = 'h014;
 localparam int ADDR_CLASS_CFG = 'h020;
 localparam int ADDR_ISCH_WEIGHT = 'h030;
 localparam int ADDR_RESEQ_WEIGHT = 'h040;
-localparam int ADDR_POOL_SIZE = 'h050;
+localparam int ADDR_POOL_MIN = 'h050;
 localparam int ADDR_INT_STATUS = 'h060;
 localparam int ADDR_INT_ENABLE = 'h064;
 localparam int ADDR_ECC_CORR = 'h070;
 localparam int ADDR_ECC_UNCORR = 'h074;
 localparam int ADDR_ERRLOG0 = 'h080;
 localparam int ADDR_ERRLOG1 = 'h084;
+localparam int ADDR_POOL_CAP = 'h090;
 localparam int ADDR_DROP_COUNT = 'h100;
 localparam int ADDR_MALFORMED_COUNT = 'h200;
 localparam int ADDR_LENERR_COUNT = 'h240;
@@ -168,7 +169,8 @@ class lpps_env;
       mirror[ADDR_CLASS_CFG+4*c] = {4'h0, 12'(2 * LMAX), 12'h0, 3'd4, 1'b0};
       mirror[ADDR_ISCH_WEIGHT+4*c] = LMAX;
       mirror[ADDR_RESEQ_WEIGHT+4*c] = LMAX;
-      mirror[ADDR_POOL_SIZE+4*c] = EBUF_CELLS / 4;
+      mirror[ADDR_POOL_MIN+4*c] = LMAX;
+      mirror[ADDR_POOL_CAP+4*c] = EBUF_CELLS - 3 * LMAX;
     end
     mirror[ADDR_INT_ENABLE] = 'h3B;
     mirror[ADDR_FLOW_SEL]   = 0;
@@ -183,14 +185,15 @@ class lpps_env;
   function longint field_mask(int addr);
     if (addr[1:0] != 0) return -2;
     if (!HAS_FLOWSTATS && addr >= ADDR_FLOW_SEL && addr <= ADDR_FLOW_BYTES_HI) return -2;
-    if (!HAS_MCAST && addr >= ADDR_MCAST_GROUP && addr < ADDR_MCAST_GROUP + 4 * NUM_GROUPS) return -2;
+    if (!HAS_MCAST && addr >= ADDR_MCAST_GROUP && addr < ADDR_MCAST_GROUP + 4 * NUM_GROUPS)
+      return -2;
     if (addr == ADDR_ID || addr == ADDR_BUILD || addr == ADDR_LIMITS || addr == ADDR_PLANE_STATUS ||
         addr == ADDR_ERRLOG1 || (addr >= ADDR_FLOW_STATUS && addr <= ADDR_FLOW_BYTES_HI))
       return -1;
     if (addr == ADDR_PLANE_EN) return HAS_DRAIN ? 'hF : 0;
     if (addr >= ADDR_CLASS_CFG && addr < ADDR_CLASS_CFG + 16) return 'h0FFF_000F;
     if (addr >= ADDR_ISCH_WEIGHT && addr < ADDR_RESEQ_WEIGHT + 16) return 'hFFFF;
-    if (addr >= ADDR_POOL_SIZE && addr < ADDR_POOL_SIZE + 16) return 'hFFF;
+    if (is_pool_min(addr) || is_pool_cap(addr)) return 'hFFF;
     if (addr == ADDR_INT_STATUS || addr == ADDR_INT_ENABLE) return 'h3F;
     if (addr == ADDR_ECC_CORR || addr == ADDR_ECC_UNCORR || addr == ADDR_ERRLOG0)
       return 'hFFFF_FFFF;
@@ -201,6 +204,14 @@ class lpps_env;
     if (addr == ADDR_FLOW_SEL) return 'h3FF;
     if (addr >= ADDR_MCAST_GROUP && addr < ADDR_MCAST_GROUP + 4 * NUM_GROUPS) return 'hFFFF;
     return -2;
+  endfunction
+
+  function bit is_pool_min(int addr);
+    return addr >= ADDR_POOL_MIN && addr < ADDR_POOL_MIN + 4 * NUM_CLASSES;
+  endfunction
+
+  function bit is_pool_cap(int addr);
+    return addr >= ADDR_POOL_CAP && addr < ADDR_POOL_CAP + 4 * NUM_CLASSES;
   endfunction
 
   function logic [31:0] merge(int addr, logic [31:0] data, logic [3:0] strb);
@@ -218,13 +229,18 @@ class lpps_env;
     if (mask < 0) return 1;
     value = merge(addr, data, strb);
     if ((addr >= ADDR_ISCH_WEIGHT && addr < ADDR_RESEQ_WEIGHT + 16) && value[15:0] == 0) return 1;
-    if (addr >= ADDR_POOL_SIZE && addr < ADDR_POOL_SIZE + 16) begin
+
+    // Pool writes are checked against the register values, one register at a time
+    if (is_pool_min(addr)) begin
       int total;
-      if (value < LMAX) return 1;
+      if (value < LMAX || value > mirror[addr-ADDR_POOL_MIN+ADDR_POOL_CAP]) return 1;
       total = 0;
       for (int c = 0; c < NUM_CLASSES; c++)
-      total += (ADDR_POOL_SIZE + 4 * c == addr) ? value : mirror[ADDR_POOL_SIZE+4*c];
+      total += (ADDR_POOL_MIN + 4 * c == addr) ? value : mirror[ADDR_POOL_MIN+4*c];
       if (total > EBUF_CELLS) return 1;
+    end
+    if (is_pool_cap(addr)) begin
+      if (value < mirror[addr-ADDR_POOL_CAP+ADDR_POOL_MIN] || value > EBUF_CELLS) return 1;
     end
     return 0;
   endfunction
@@ -291,6 +307,10 @@ class lpps_env;
         settings.alpha_code[c] = entry.value[3:1];
         settings.headroom[c]   = entry.value[27:16];
         foreach (model[k]) model[k].dirty = 1;
+      end else if (is_pool_min(entry.addr)) begin
+        board.set_min(c, entry.value);
+      end else if (is_pool_cap(entry.addr)) begin
+        board.set_cap(c, entry.value);
       end else if (entry.addr >= ADDR_MCAST_GROUP) begin
         settings.group_map[(entry.addr-ADDR_MCAST_GROUP)/4] = entry.value[15:0];
       end
@@ -368,7 +388,7 @@ class lpps_env;
                 "trace %0d: plane %0d input %0d header %h", cycle, p, i, pin_hdr[index*HDR_W+:HDR_W]
             );
           copy = model[i].departed(cycle, p, pin_hdr[index*HDR_W+:HDR_W]);
-          if (copy != null) board.reached_plane(copy);
+          if (copy != null) board.reached_plane(copy, cycle);
         end
       end
     end
@@ -526,6 +546,7 @@ class lpps_env;
       drain_model_errors();
       if (length_error_total() != lenerr_before) int_status[INT_LENERR] = 1;
       observe_egress();
+      board.check_space(cycle);
       drain_model_errors();
       stats.sample_voq(cycle, voq_cells);
       if (stall_limit > 0 && board.outstanding > 0 && cycle - last_progress > stall_limit) begin

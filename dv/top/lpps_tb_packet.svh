@@ -97,6 +97,7 @@ class lpps_copy;
   int seq;
   int plane = -1;
   longint t_dispatch = -1;
+  longint t_plane = -1;
   int cells_sent;
   int beats_out;
   bit planes_reached;

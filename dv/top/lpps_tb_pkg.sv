@@ -39,6 +39,9 @@ package lpps_tb_pkg;
   // Packets of a class that may still start after its m_xoff rises
   localparam int XOFF_LATE_STARTS = 6;
 
+  // Cells the egress may have read into its output buffer ahead of tready
+  localparam int EGRESS_READ_AHEAD = 4;
+
   `include "lpps_tb_packet.svh"
   `include "lpps_tb_scoreboard.svh"
   `include "lpps_tb_source.svh"

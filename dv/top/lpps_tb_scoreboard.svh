@@ -76,8 +76,15 @@ class lpps_scoreboard;
   lpps_copy expected[NUM_PORTS][NUM_PORTS][NUM_CLASSES][$];
   longint outstanding;
   longint checked;
-  longint reserved[NUM_PORTS];
-  longint reserved_max[NUM_PORTS];
+
+  // Egress space per output and class, bounded from the ports and observation points
+  longint used_low[NUM_PORTS][NUM_CLASSES];
+  longint used_high[NUM_PORTS][NUM_CLASSES];
+  longint used_peak[NUM_PORTS][NUM_CLASSES];
+  longint claims_peak[NUM_PORTS];
+  int min_low[NUM_CLASSES];
+  int cap[NUM_CLASSES];
+  bit cap_armed[NUM_PORTS][NUM_CLASSES];
 
   // Egress state per output
   lpps_copy current[NUM_PORTS];
@@ -106,13 +113,71 @@ class lpps_scoreboard;
   function void add(lpps_copy copy);
     expected[copy.packet.src][copy.dest][copy.packet.cls].push_back(copy);
     outstanding++;
+    used_high[copy.dest][copy.packet.cls] += copy.packet.declared_len;
   endfunction
 
-  function void reached_plane(lpps_copy copy);
+  // A copy holds its cells from before its first cell enters a plane
+  function void reached_plane(lpps_copy copy, longint cycle);
+    int cls;
+    cls = copy.packet.cls;
     copy.planes_reached = 1;
-    reserved[copy.dest] += copy.packet.stored_cells;
-    if (reserved[copy.dest] > reserved_max[copy.dest])
-      reserved_max[copy.dest] = reserved[copy.dest];
+    copy.t_plane = cycle;
+    used_low[copy.dest][cls] += copy.packet.stored_cells;
+    if (used_low[copy.dest][cls] > used_peak[copy.dest][cls])
+      used_peak[copy.dest][cls] = used_low[copy.dest][cls];
+  endfunction
+
+  function void set_min(int cls, int value);
+    if (value < min_low[cls]) min_low[cls] = value;
+  endfunction
+
+  function void set_cap(int cls, int value);
+    if (value < cap[cls]) foreach (cap_armed[j]) cap_armed[j][cls] = 0;
+    cap[cls] = value;
+  endfunction
+
+  function longint claims(int port);
+    longint total = 0;
+    for (int c = 0; c < NUM_CLASSES; c++)
+    total += (used_low[port][c] > min_low[c]) ? used_low[port][c] : min_low[c];
+    return total;
+  endfunction
+
+  // Claims within the store and cells within the cap, once a cycle. Cells read
+  // into the output buffer may already be returned, so the bounds allow for them.
+  function void check_space(longint cycle);
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      longint total;
+      total = claims(j);
+      if (total > claims_peak[j]) claims_peak[j] = total;
+      if (total > EBUF_CELLS + EGRESS_READ_AHEAD)
+        error($sformatf(
+              "out %0d cycle %0d: claims %0d above EBUF_CELLS (in use %0d %0d %0d %0d, minimums %0d %0d %0d %0d)",
+              j,
+              cycle,
+              total,
+              used_low[j][0],
+              used_low[j][1],
+              used_low[j][2],
+              used_low[j][3],
+              min_low[0],
+              min_low[1],
+              min_low[2],
+              min_low[3]
+              ));
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (!cap_armed[j][c] && used_high[j][c] <= cap[c]) cap_armed[j][c] = 1;
+        if (cap_armed[j][c] && used_low[j][c] > cap[c] + EGRESS_READ_AHEAD)
+          error($sformatf(
+                "out %0d cycle %0d: class %0d holds %0d cells, above POOL_CAP %0d",
+                j,
+                cycle,
+                c,
+                used_low[j][c],
+                cap[c]
+                ));
+      end
+    end
   endfunction
 
   function longint pending_at(int dest);
@@ -198,12 +263,16 @@ class lpps_scoreboard;
       gaps[port]++;
     last_beat_cycle[port] = cycle;
 
-    if (!stray[port]) check_beat(cycle, port, data, keep, last, user);
+    if (!stray[port]) begin
+      check_beat(cycle, port, data, keep, last, user);
+      if (current[port].planes_reached) used_low[port][current[port].packet.cls]--;
+      used_high[port][current[port].packet.cls]--;
+    end
     beat[port]++;
     if (last) begin
       in_packet[port] = 0;
       if (current[port] != null) begin
-        if (current[port].planes_reached) reserved[port] -= current[port].packet.stored_cells;
+        used_high[port][current[port].packet.cls] -= current[port].packet.declared_len - beat[port];
         outstanding--;
         checked++;
         current[port] = null;
@@ -287,7 +356,17 @@ class lpps_scoreboard;
       held[j] = 0;
       in_packet[j] = 0;
       last_beat_cycle[j] = -1;
-      reserved[j] = 0;
+      claims_peak[j] = 0;
+    end
+    foreach (used_low[j, c]) begin
+      used_low[j][c]  = 0;
+      used_high[j][c] = 0;
+      used_peak[j][c] = 0;
+      cap_armed[j][c] = 1;
+    end
+    foreach (cap[c]) begin
+      min_low[c] = LMAX;
+      cap[c] = EBUF_CELLS - 3 * LMAX;
     end
     outstanding = 0;
   endfunction

@@ -477,8 +477,13 @@ task automatic test_pause_headroom();
   if (env.tready_low_max[0] > LMAX) env.fail("s_axis_tready stayed low on the paused input");
 endtask
 
+function automatic void report_space(int port, string when);
+  $display("figure: output %0d %s: cells in use %0d, %0d, %0d, %0d, claims %0d", port, when,
+           env.board.used_low[port][0], env.board.used_low[port][1], env.board.used_low[port][2],
+           env.board.used_low[port][3], env.board.claims(port));
+endfunction
+
 task automatic test_pool_move();
-  logic [31:0] data;
   foreach (env.source[i]) begin
     if (i >= 8) continue;
     uniform_classes(i);
@@ -488,23 +493,246 @@ task automatic test_pool_move();
   env.sink[0].stopped = 1;
   env.stall_limit = 0;
   wait_cycles(6000);
-  $display("figure: cells reserved at output 0 with the sink stopped %0d", env.board.reserved[0]);
+  report_space(0, "with the sink stopped");
 
-  // Move pool space from class 1 to class 0 while class 1 holds its cells
-  apb_write(ADDR_POOL_SIZE + 4, LMAX);
-  apb_write(ADDR_POOL_SIZE, EBUF_CELLS / 2 - LMAX);
+  // Space moves from class 1 to class 0 while every class holds its cells
+  apb_write(ADDR_POOL_CAP + 4, LMAX);
+  apb_write(ADDR_POOL_CAP, EBUF_CELLS);
+  apb_write(ADDR_POOL_MIN, EBUF_CELLS / 2);
+  apb_write(ADDR_POOL_CAP + 12, 2 * LMAX);
   wait_cycles(4000);
+  report_space(0, "after the move, sink stopped");
   env.sink[0].stopped = 0;
   env.stall_limit = 20000;
   wait_cycles(4000);
+  report_space(0, "after 4,000 cycles with the sink running");
+  if (env.board.used_low[0][1] > LMAX + EGRESS_READ_AHEAD)
+    env.fail(
+        $sformatf(
+        "class 1 still holds %0d cells at output 0, above its lowered cap", env.board.used_low[0][1]
+        ));
+
+  // Minimum moves from class 0 to class 2, caps back to their reset values
+  env.sink[0].stopped = 1;
+  env.stall_limit = 0;
+  wait_cycles(3000);
+  report_space(0, "with the sink stopped again");
+  apb_write(ADDR_POOL_MIN, LMAX);
+  apb_write(ADDR_POOL_MIN + 8, EBUF_CELLS / 4);
+  apb_write(ADDR_POOL_CAP, EBUF_CELLS - 3 * LMAX);
+  apb_write(ADDR_POOL_CAP + 4, EBUF_CELLS - 3 * LMAX);
+  apb_write(ADDR_POOL_CAP + 12, EBUF_CELLS - 3 * LMAX);
+  wait_cycles(3000);
+  report_space(0, "after the second move, sink stopped");
+  env.sink[0].stopped = 0;
+  env.stall_limit = 20000;
+  wait_cycles(3000);
   stop_traffic();
   wait_delivered(100000);
-  $display("figure: most cells reserved at output 0 %0d (limit %0d)", env.board.reserved_max[0],
-           EBUF_CELLS);
-  if (env.board.reserved_max[0] > EBUF_CELLS)
+  $display(
+      "figure: most claims at output 0 %0d (limit %0d), most cells in use per class %0d, %0d, %0d, %0d",
+      env.board.claims_peak[0], EBUF_CELLS, env.board.used_peak[0][0], env.board.used_peak[0][1],
+      env.board.used_peak[0][2], env.board.used_peak[0][3]);
+  foreach (env.mirror[addr])
+    if (env.is_pool_min(addr) || env.is_pool_cap(addr)) apb_expect(addr, env.mirror[addr], "pool");
+endtask
+
+// Class 1 holds its cap at output 0 behind m_xoff while class 0 single cells take
+// every cell returned. Class 2's LMAX copies must still fit within its minimum.
+task automatic test_starvation();
+  lpps_packet heads[$];
+  longint start;
+  int cap, count, filler;
+  cap = EBUF_CELLS - 3 * LMAX;
+  count = 6;
+  filler = NUM_PORTS - 1;
+  apb_write_refused(ADDR_POOL_MIN + 8, 0);
+  set_class(1, 1, 4);
+  env.sink[0].xoff_forced[1] = 1;
+  for (int i = 0; i < filler; i++) begin
+    env.source[i].set_dest_model(DEST_FIXED, 0.0, 0);
+    env.source[i].class_weight[0] = 1.0;
+    env.source[i].class_weight[1] = (i > 0 && i <= NUM_PORTS / 2) ? 1.0 : 0.0;
+    env.source[i].class_len[0] = 1;
+    start_traffic(i, (i > 0 && i <= NUM_PORTS / 2) ? 0.3 : 0.05, LEN_MIX);
+  end
+
+  start = env.cycle;
+  while (env.board.used_low[0][1] < cap - LMAX && env.cycle - start < 20000) @(ticked);
+  report_space(0, "before the LMAX packets");
+  if (env.board.used_low[0][1] < cap - LMAX)
     env.fail($sformatf(
-             "%0d cells reserved at output 0, more than EBUF_CELLS", env.board.reserved_max[0]));
-  apb_expect(ADDR_POOL_SIZE, EBUF_CELLS / 2 - LMAX, "POOL_SIZE[0]");
+             "class 1 holds only %0d cells at output 0 after %0d cycles, the test needs its cap",
+             env.board.used_low[0][1],
+             env.cycle - start
+             ));
+
+  start = env.cycle;
+  repeat (count) heads.push_back(send(filler, 0, 2, LMAX));
+  while (env.board.expected[filler][0][2].size() > 0 && env.cycle - start < 40 * count * LMAX)
+    @(ticked);
+  report_space(0, "after the LMAX packets");
+  $display(
+      "figure: %0d class 2 packets of %0d cells, %0d delivered in %0d cycles with class 1 at its cap",
+      count, LMAX, count - env.board.expected[filler][0][2].size(), env.cycle - start);
+  if (env.board.expected[filler][0][2].size() > 0)
+    env.fail($sformatf(
+             "%0d class 2 packets of LMAX cells not delivered while class 1 holds its cap",
+             env.board.expected[filler][0][2].size()
+             ));
+  if (env.stats.out_cells[0][1] != 0) env.fail("class 1 left output 0 under m_xoff");
+endtask
+
+// The output's claims are at the store size when class 1's last copy is granted and a
+// raise of POOL_MIN[2] is written. A trial per completion cycle of the write, then two
+// raises at once.
+function automatic lpps_copy copy_of(lpps_packet packet, int dest);
+  lpps_copy copy;
+  for (int k = 0; k < env.board.expected[packet.src][dest][packet.cls].size(); k++) begin
+    copy = env.board.expected[packet.src][dest][packet.cls][k];
+    if (copy.packet == packet) return copy;
+  end
+  return null;
+endfunction
+
+task automatic core_reset();
+  foreach (env.source[i]) begin
+    env.source[i].generating = 0;
+    foreach (env.source[i].queue[c]) env.source[i].queue[c].delete();
+    env.source[i].queued = 0;
+  end
+  env.request_reset(4);
+  wait_cycles(6);
+  while (!env.rst_before) @(ticked);
+  while (env.tready_seen != '1 && env.cycle < env.t_release + 20) @(ticked);
+endtask
+
+task automatic hold_class1(int cells);
+  longint start;
+  int left, k;
+  left = cells;
+  k = 0;
+  while (left > 0) begin
+    int len;
+    len = (left > LMAX) ? LMAX : left;
+    void'(send(k % (NUM_PORTS - 1) + 1, 0, 1, len));
+    left -= len;
+    k++;
+  end
+  start = env.cycle;
+  while (env.board.used_low[0][1] < cells && env.cycle - start < 4 * cells + 4000) @(ticked);
+  if (env.board.used_low[0][1] != cells)
+    env.fail($sformatf(
+             "class 1 holds %0d cells at output 0, expected %0d", env.board.used_low[0][1], cells));
+endtask
+
+task automatic test_min_raise();
+  int cap, head, fill, raised, trials;
+  longint first, last, offset;
+  cap = EBUF_CELLS - 3 * LMAX;
+  head = LMAX * 25 / 36;
+  fill = cap - head;
+  raised = LMAX + head;
+  env.stall_limit = 0;
+  first = -1;
+  last = -1;
+  trials = 1;
+
+  for (int trial = 0; trial < trials; trial++) begin
+    lpps_packet packet;
+    lpps_copy copy;
+    lpps_apb_request request;
+    longint start;
+    bit settled;
+    env.sink[0].xoff_forced = '1;
+    hold_class1(fill);
+
+    // Class 1's last copy, and the raise
+    packet = send(0, 0, 1, head);
+    while (packet.t_first < 0) @(ticked);
+    if (trial == 0) begin
+      copy = copy_of(packet, 0);
+      while (copy != null && copy.t_plane < 0) @(ticked);
+      if (copy == null) begin
+        env.fail("class 1's last copy is not expected at output 0");
+        break;
+      end
+      first  = copy.t_dispatch - packet.t_first - 3;
+      last   = copy.t_plane - packet.t_first + 1;
+      trials = 2 + last - first;
+      if (trials > 41) trials = 41;
+      $display(
+          "figure: class 1 copy of %0d cells dispatched %0d and on its plane %0d cycles after its first beat",
+          head, copy.t_dispatch - packet.t_first, copy.t_plane - packet.t_first);
+    end else begin
+      while (env.cycle < packet.t_first + first + trial - 1 - 3) @(ticked);
+    end
+    request = env.apb_start(1, ADDR_POOL_MIN + 8, raised);
+    while (!request.done) @(ticked);
+    offset = request.t_done - packet.t_first;
+
+    // Classes 0, 2 and 3 ask for space; one of the raise and the grant waits
+    void'(send(NUM_PORTS - 1, 0, 2, LMAX));
+    void'(send(NUM_PORTS - 1, 0, 2, head));
+    void'(send(NUM_PORTS - 2, 0, 0, LMAX));
+    void'(send(NUM_PORTS - 3, 0, 3, LMAX));
+    start   = env.cycle;
+    settled = 0;
+    while (!settled && env.cycle - start < 8 * raised + 4000) begin
+      @(ticked);
+      settled = env.board.used_low[0][0] == LMAX && env.board.used_low[0][3] == LMAX &&
+          ((env.board.used_low[0][1] == cap && env.board.used_low[0][2] == LMAX) ||
+           (env.board.used_low[0][1] == fill && env.board.used_low[0][2] == raised));
+    end
+    wait_cycles(500);
+    $display(
+        "figure: trial %0d, raise written %0d cycles after the first beat: cells in use %0d, %0d, %0d, %0d, most claims %0d",
+        trial, offset, env.board.used_low[0][0], env.board.used_low[0][1],
+        env.board.used_low[0][2], env.board.used_low[0][3], env.board.claims_peak[0]);
+    if (!settled)
+      env.fail($sformatf(
+               "trial %0d: neither class 1's copy nor the raised minimum took effect, or a class stayed below its minimum",
+               trial
+               ));
+    core_reset();
+  end
+  $display(
+      "figure: raises written from %0d to %0d cycles after the first beat of class 1's last copy",
+      first, first + trials - 2);
+
+  // Two raises that fit alone but not together, while class 0 flows
+  env.sink[0].xoff_forced = 4'b1110;
+  hold_class1(fill);
+  env.source[0].set_dest_model(DEST_FIXED, 0.0, 0);
+  start_traffic(0, 0.5, LEN_ONE);
+  wait_cycles(1000);
+  begin
+    lpps_apb_request request[2];
+    longint start, carried;
+    request[0] = env.apb_start(1, ADDR_POOL_MIN + 8, raised);
+    request[1] = env.apb_start(1, ADDR_POOL_MIN + 12, raised);
+    while (!request[1].done) @(ticked);
+    void'(send(NUM_PORTS - 1, 0, 2, LMAX));
+    void'(send(NUM_PORTS - 1, 0, 2, head));
+    void'(send(NUM_PORTS - 2, 0, 3, LMAX));
+    void'(send(NUM_PORTS - 2, 0, 3, head));
+    carried = env.stats.out_cells[0][0];
+    start   = env.cycle;
+    while (env.board.used_low[0][2] + env.board.used_low[0][3] < 2 * LMAX + head &&
+           env.cycle - start < 8 * raised + 4000)
+    @(ticked);
+    wait_cycles(1000);
+    report_space(0, "after two raises");
+    $display("figure: class 0 carried %0d cells at output 0 in the %0d cycles after the raises",
+             env.stats.out_cells[0][0] - carried, env.cycle - start);
+    if (env.board.used_low[0][2] < LMAX || env.board.used_low[0][3] < LMAX ||
+        env.board.used_low[0][2] + env.board.used_low[0][3] != 2 * LMAX + head)
+      env.fail("classes 2 and 3 did not get their minimums and the spare cells after two raises");
+    if (env.stats.out_cells[0][0] - carried < 100)
+      env.fail("class 0 stopped at output 0 after two raises");
+  end
+  stop_traffic();
+  env.stall_limit = 20000;
 endtask
 
 task automatic test_plane_balance();
@@ -553,6 +781,9 @@ task automatic test_isolation();
   weight = '{2 * LMAX, LMAX, LMAX, LMAX};
   set_class(1, 1, 4);
   foreach (weight[c]) apb_write(ADDR_RESEQ_WEIGHT + 4 * c, weight[c]);
+
+  // A paused class keeps what it holds, so its cap is chosen with the weights
+  apb_write(ADDR_POOL_CAP + 4, EBUF_CELLS / 2);
   foreach (env.source[i]) begin
     uniform_classes(i);
     foreach (env.source[i].dest_weight[j])
@@ -573,7 +804,9 @@ task automatic test_isolation();
   end
   class1_offered   = env.stats.sum_offered(-1, -1, 1) - env.stats.sum_offered(-1, 0, 1);
   class1_delivered = env.stats.sum_delivered(-1, -1, 1) - env.stats.sum_delivered(-1, 0, 1);
-  $display("figure: class 1 of output 0 paused for %0d cycles", run_cycles);
+  $display(
+      "figure: class 1 of output 0 paused for %0d cycles, %0d cells in use at the end, %0d at most (cap %0d)",
+      run_cycles, env.board.used_low[0][1], env.board.used_peak[0][1], EBUF_CELLS / 2);
   $display("figure: other outputs, classes 0, 2, 3: delivered/offered %.4f (%0d of %0d cells)",
            ratio(delivered, offered), delivered, offered);
   $display("figure: other outputs, class 1 (held by pause at the senders): delivered/offered %.4f",
@@ -597,7 +830,8 @@ endtask
 task automatic test_perf();
   longint warm, offered, delivered;
   longint windows[$];
-  real mean, previous;
+  real means[4];
+  bit growing;
   warm = run_cycles / 10;
   windows = '{run_cycles / 8, run_cycles / 4, run_cycles / 2, run_cycles};
   foreach (env.source[i]) begin
@@ -616,25 +850,67 @@ task automatic test_perf();
 
   offered   = env.stats.sum_offered();
   delivered = env.stats.sum_delivered();
-  $display("figure: %s traffic at load %.2f, run length %0d cycles (%s run)", traffic_model,
-           run_load, run_cycles, (run_cycles >= 200000) ? "full" : "short");
+  $display("figure: %s traffic at load %.2f, run length %0d cycles", traffic_model, run_load,
+           run_cycles);
   $display("figure: delivered/offered after %0d cycles of warm-up %.4f (%0d of %0d cells)", warm,
            ratio(delivered, offered), delivered, offered);
   if (ratio(delivered, offered) < 0.99) env.fail("delivered load below 99% of offered");
-  previous = -1.0;
-  foreach (windows[k]) begin
-    mean = env.stats.voq_mean(k);
-    $display("figure: mean VOQ occupancy over [0, %0d] is %.2f cells per input", windows[k], mean);
-    if (previous >= 0.0 && mean > previous * 1.1 + 2.0)
-      env.fail($sformatf("VOQ occupancy grows from %.2f to %.2f cells", previous, mean));
-    previous = mean;
+
+  // Stability test of the quota-based dual-pointer round-robin paper, Section 3: the load
+  // is unstable when the mean VOQ occupancy grows from each window to the next.
+  growing = 1;
+  foreach (means[k]) begin
+    means[k] = env.stats.voq_mean(k);
+    if (k > 0 && !(means[k] > means[k-1])) growing = 0;
   end
+  $display(
+      "figure: mean VOQ occupancy per input over [0, %0d], [0, %0d], [0, %0d], [0, %0d]: %.2f, %.2f, %.2f, %.2f cells (%s)",
+      windows[0], windows[1], windows[2], windows[3], means[0], means[1], means[2], means[3],
+      growing ? "grows in every window, unstable" : "stable");
+  if (growing) env.fail("mean VOQ occupancy grows across every window");
+endtask
+
+// Egress pool registers, each write checked against the other registers' values
+task automatic pool_writes();
+  int cap_reset;
+  cap_reset = EBUF_CELLS - 3 * LMAX;
+  apb_write_refused(ADDR_POOL_MIN, 0);
+  apb_write_refused(ADDR_POOL_MIN + 4, LMAX - 1);
+  apb_write_refused(ADDR_POOL_CAP + 12, LMAX - 1);
+  apb_write_refused(ADDR_POOL_CAP + 12, EBUF_CELLS + 1);
+  apb_write(ADDR_POOL_CAP + 8, 2 * LMAX);
+  apb_write_refused(ADDR_POOL_MIN + 8, 2 * LMAX + 1);
+  apb_write(ADDR_POOL_MIN + 8, 2 * LMAX);
+  apb_write_refused(ADDR_POOL_CAP + 8, 2 * LMAX - 1);
+  apb_write(ADDR_POOL_MIN + 8, LMAX);
+  apb_expect(ADDR_POOL_MIN, LMAX, "after refused writes");
+  apb_expect(ADDR_POOL_CAP + 12, cap_reset, "after refused writes");
+
+  // Cap first, then the minimum under it, up to a full store of minimums
+  apb_write(ADDR_POOL_CAP, 32'h0000_1000 | EBUF_CELLS);
+  apb_expect(ADDR_POOL_CAP, EBUF_CELLS, "with a reserved bit written");
+  apb_write(ADDR_POOL_MIN, cap_reset);
+  apb_write_refused(ADDR_POOL_MIN + 4, LMAX + 1);
+  apb_write_refused(ADDR_POOL_CAP, cap_reset - 1);
+
+  // A minimum moves only after it was lowered elsewhere
+  apb_write_refused(ADDR_POOL_MIN + 4, cap_reset);
+  apb_write(ADDR_POOL_MIN, LMAX);
+  apb_write(ADDR_POOL_MIN + 4, cap_reset);
+  apb_write_refused(ADDR_POOL_CAP + 4, cap_reset - 1);
+  apb_write(ADDR_POOL_CAP + 4, EBUF_CELLS);
+
+  // Byte lanes: the merged value is checked
+  apb_write(ADDR_POOL_CAP + 8, 32'hFFFF_FF00 | (cap_reset - 1), 4'b0001);
+  apb_write_refused(ADDR_POOL_MIN + 12, 32'h0000_0000, 4'b0001);
+  apb_expect(ADDR_POOL_CAP + 8, env.mirror[ADDR_POOL_CAP+8], "after a strobed write");
+  apb_expect(ADDR_POOL_MIN + 12, LMAX, "after a refused strobed write");
 endtask
 
 task automatic test_registers();
   logic [31:0] data;
   int build;
-  int outside[] = '{'h00C, 'h018, 'h090, 'h3FC, 'h500, 'hFFC};
+  int outside[] = '{'h00C, 'h018, 'h0A0, 'h3FC, 'h500, 'hFFC};
   build = NUM_PORTS | (NUM_PLANES << 8) | (NUM_CLASSES << 12) | (HAS_MCAST << 16) |
       (HAS_DRAIN << 17) | (HAS_FLOWSTATS << 18) | (1 << 24);
 
@@ -669,13 +945,8 @@ task automatic test_registers();
   apb_write_refused(ADDR_ID, 0);
   apb_write_refused(ADDR_ISCH_WEIGHT + 4, 0);
   apb_write_refused(ADDR_RESEQ_WEIGHT, 32'hFFFF_0000);
-  apb_write_refused(ADDR_POOL_SIZE, LMAX - 1);
-  apb_write_refused(ADDR_POOL_SIZE, EBUF_CELLS / 4 + 1);
   apb_expect(ADDR_ISCH_WEIGHT + 4, 32'h1234, "after a refused write");
-  apb_expect(ADDR_POOL_SIZE, EBUF_CELLS / 4, "after refused writes");
-  apb_write(ADDR_POOL_SIZE + 12, LMAX);
-  apb_write(ADDR_POOL_SIZE, EBUF_CELLS / 2 - LMAX);
-  apb_expect(ADDR_POOL_SIZE, EBUF_CELLS / 2 - LMAX, "after moving pool space");
+  pool_writes();
   foreach (env.mirror[addr]) apb_expect(addr, env.mirror[addr], "after writes");
   foreach (outside[k]) begin
     apb_write_refused(outside[k], 32'h1);
@@ -780,6 +1051,8 @@ initial begin
     "admission":      test_admission();
     "pause_headroom": test_pause_headroom();
     "pool_move":      test_pool_move();
+    "starvation":     test_starvation();
+    "min_raise":      test_min_raise();
     "plane_balance":  test_plane_balance();
     "class_shares":   test_class_shares();
     "isolation":      test_isolation();
