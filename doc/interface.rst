@@ -420,7 +420,7 @@ Counters and events meeting an access. Counters saturate at all ones. A read ret
      - multicast read counts
    * - 3
      - ingress
-     - ring of freed cells
+     - ring of freed cells or freed descriptors
    * - 4
      - ingress
      - flow list links

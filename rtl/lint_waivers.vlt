@@ -10,3 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lpps_ibuf.v" -match "*LMAX*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_apb_pprot*"
 // lpps_csr: PWDATA bits 31:28 fall in no writable register field
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_apb_pwdata*"
+// The egress side tables report errors with their own addresses, so the table's read address output stays open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lpps_reasm.v" -match "*rd_err_addr*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lpps_reasm_free.v" -match "*rd_err_addr*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/lpps_reseq_lists.v" -match "*rd_err_addr*"

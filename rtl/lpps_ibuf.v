@@ -92,6 +92,7 @@ module lpps_ibuf #(
   localparam SYN_W = `LPPS_ERR_SYN_W;
   localparam KIND_W = `LPPS_ERR_KIND_W;
   localparam ADDR_W = `LPPS_ERR_ADDR_W;
+  localparam TABLE_W = `LPPS_ERR_TABLE_W;
   localparam NUM_FLOWS = NUM_PORTS * NUM_CLASSES;
   localparam NUM_TABLE_UNITS = 4;
 
@@ -155,6 +156,7 @@ module lpps_ibuf #(
   wire [  NUM_TABLE_UNITS-1:0] unit_err_double;
   wire [          IBUF_AW-1:0] unit_err_addr     [0:NUM_TABLE_UNITS-1];
   wire [            SYN_W-1:0] unit_err_syndrome [0:NUM_TABLE_UNITS-1];
+  wire [          TABLE_W-1:0] unit_err_table    [0:NUM_TABLE_UNITS-1];
 
   reg                          buf_ready_reg;
 
@@ -216,7 +218,8 @@ module lpps_ibuf #(
       .table_err_single  (unit_err_single[1]),
       .table_err_double  (unit_err_double[1]),
       .table_err_addr    (unit_err_addr[1]),
-      .table_err_syndrome(unit_err_syndrome[1])
+      .table_err_syndrome(unit_err_syndrome[1]),
+      .table_err_table   (unit_err_table[1])
   );
 
   // Cells, cell links, read counts and bank free pools
@@ -249,7 +252,8 @@ module lpps_ibuf #(
       .table_err_single   (unit_err_single[0]),
       .table_err_double   (unit_err_double[0]),
       .table_err_addr     (unit_err_addr[0]),
-      .table_err_syndrome (unit_err_syndrome[0])
+      .table_err_syndrome (unit_err_syndrome[0]),
+      .table_err_table    (unit_err_table[0])
   );
 
   // Flow lists and credit requests
@@ -330,6 +334,9 @@ module lpps_ibuf #(
       .link_err_syndrome(unit_err_syndrome[3])
   );
 
+  assign unit_err_table[2] = `LPPS_TABLE_FLOW_LINK;
+  assign unit_err_table[3] = `LPPS_TABLE_VOQ_LINK;
+
   // Read pipeline and plane ports
   lpps_ibuf_read #(
       .NUM_PLANES(NUM_PLANES),
@@ -397,16 +404,19 @@ module lpps_ibuf #(
   reg                   table_double;
   reg     [IBUF_AW-1:0] table_addr;
   reg     [  SYN_W-1:0] table_syndrome;
+  reg     [TABLE_W-1:0] table_code;
   reg                   log_valid_next;
   reg     [ KIND_W-1:0] log_kind_next;
   reg     [IBUF_AW-1:0] log_addr_next;
   reg     [  SYN_W-1:0] log_syndrome_next;
+  reg     [TABLE_W-1:0] log_table_next;
   reg     [        1:0] ecc_corr_reg;
   reg     [        1:0] ecc_uncorr_reg;
   reg                   log_valid_reg;
   reg     [ KIND_W-1:0] log_kind_reg;
   reg     [IBUF_AW-1:0] log_addr_reg;
   reg     [  SYN_W-1:0] log_syndrome_reg;
+  reg     [TABLE_W-1:0] log_table_reg;
   integer               unit;
 
   always @(*) begin
@@ -414,16 +424,19 @@ module lpps_ibuf #(
     table_double   = |unit_err_double;
     table_addr     = {IBUF_AW{1'b0}};
     table_syndrome = {SYN_W{1'b0}};
+    table_code     = `LPPS_TABLE_NONE;
     for (unit = NUM_TABLE_UNITS - 1; unit >= 0; unit = unit - 1) begin
       if (unit_err_single[unit] && !table_double) begin
         table_addr     = unit_err_addr[unit];
         table_syndrome = unit_err_syndrome[unit];
+        table_code     = unit_err_table[unit];
       end
     end
     for (unit = NUM_TABLE_UNITS - 1; unit >= 0; unit = unit - 1) begin
       if (unit_err_double[unit]) begin
         table_addr     = unit_err_addr[unit];
         table_syndrome = unit_err_syndrome[unit];
+        table_code     = unit_err_table[unit];
       end
     end
   end
@@ -433,16 +446,19 @@ module lpps_ibuf #(
     log_kind_next     = `LPPS_ERR_CELL_CORR;
     log_addr_next     = read_err_cell;
     log_syndrome_next = read_err_syndrome;
+    log_table_next    = `LPPS_TABLE_NONE;
     if (table_double) begin
       log_kind_next     = `LPPS_ERR_TABLE_UNCORR;
       log_addr_next     = table_addr;
       log_syndrome_next = table_syndrome;
+      log_table_next    = table_code;
     end else if (read_err_double) begin
       log_kind_next = `LPPS_ERR_CELL_UNCORR;
     end else if (table_single) begin
       log_kind_next     = `LPPS_ERR_TABLE_CORR;
       log_addr_next     = table_addr;
       log_syndrome_next = table_syndrome;
+      log_table_next    = table_code;
     end else if (!read_err_single) begin
       log_valid_next = 1'b0;
     end
@@ -465,6 +481,7 @@ module lpps_ibuf #(
       log_kind_reg     <= log_kind_next;
       log_addr_reg     <= log_addr_next;
       log_syndrome_reg <= log_syndrome_next;
+      log_table_reg    <= log_table_next;
     end
   end
 
@@ -474,6 +491,6 @@ module lpps_ibuf #(
   assign m_ecc_log_kind     = log_kind_reg;
   assign m_ecc_log_addr     = {{(ADDR_W - IBUF_AW) {1'b0}}, log_addr_reg};
   assign m_ecc_log_syndrome = log_syndrome_reg;
-  assign m_ecc_log_table    = `LPPS_TABLE_NONE;
+  assign m_ecc_log_table    = log_table_reg;
 
 endmodule

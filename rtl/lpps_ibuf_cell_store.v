@@ -41,8 +41,9 @@ module lpps_ibuf_cell_store #(
     output wire                       pool_ready,
     output wire                       table_err_single,
     output wire                       table_err_double,
-    output wire [        IBUF_AW-1:0] table_err_addr,
-    output wire [`LPPS_ERR_SYN_W-1:0] table_err_syndrome
+    output wire [          IBUF_AW-1:0] table_err_addr,
+    output wire [  `LPPS_ERR_SYN_W-1:0] table_err_syndrome,
+    output wire [`LPPS_ERR_TABLE_W-1:0] table_err_table
 );
 
   localparam NUM_BANKS = 2;
@@ -182,9 +183,10 @@ module lpps_ibuf_cell_store #(
   assign m_read_err_syndrome = read_syndrome;
 
   // Cell links
-  lpps_ibuf_ecc_ram #(
-      .DEPTH(IBUF_CELLS),
-      .WIDTH(IBUF_AW)
+  lpps_ecc_table #(
+      .DEPTH     (IBUF_CELLS),
+      .WIDTH     (IBUF_AW),
+      .READ_FLAGS(1)
   ) u_link_ram (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -297,9 +299,10 @@ module lpps_ibuf_cell_store #(
       assign updating = counted && (count_cell_reg[0] == bank);
       assign clearing = fresh_valid_reg[1] && (fresh_bank_reg[1] == bank);
 
-      lpps_ibuf_ecc_ram #(
-          .DEPTH(BANK_CELLS),
-          .WIDTH(FANOUT_W)
+      lpps_ecc_table #(
+          .DEPTH     (BANK_CELLS),
+          .WIDTH     (FANOUT_W),
+          .READ_FLAGS(1)
       ) u_count_ram (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -321,13 +324,16 @@ module lpps_ibuf_cell_store #(
   // Side-table errors, reported one at a time: uncorrectable first, then the
   // link table, the free lists and the read counts in that order
   localparam NUM_TABLES = 5;
+  localparam TABLE_W = `LPPS_ERR_TABLE_W;
 
   wire    [NUM_TABLES-1:0] source_single;
   wire    [NUM_TABLES-1:0] source_double;
   wire    [   IBUF_AW-1:0] source_addr     [0:NUM_TABLES-1];
   wire    [     SYN_W-1:0] source_syndrome [0:NUM_TABLES-1];
+  wire    [   TABLE_W-1:0] source_table    [0:NUM_TABLES-1];
   reg     [   IBUF_AW-1:0] report_addr;
   reg     [     SYN_W-1:0] report_syndrome;
+  reg     [   TABLE_W-1:0] report_table;
   integer                  table_index;
 
   assign source_single = {count_err_single, pool_err_single, link_err_single};
@@ -342,20 +348,28 @@ module lpps_ibuf_cell_store #(
   assign source_syndrome[2] = pool_err_syndrome[1];
   assign source_syndrome[3] = count_err_syndrome[0];
   assign source_syndrome[4] = count_err_syndrome[1];
+  assign source_table[0] = `LPPS_TABLE_CELL_LINK;
+  assign source_table[1] = `LPPS_TABLE_FREE_RING;
+  assign source_table[2] = `LPPS_TABLE_FREE_RING;
+  assign source_table[3] = `LPPS_TABLE_READ_COUNT;
+  assign source_table[4] = `LPPS_TABLE_READ_COUNT;
 
   always @(*) begin
     report_addr     = {IBUF_AW{1'b0}};
     report_syndrome = {SYN_W{1'b0}};
+    report_table    = `LPPS_TABLE_NONE;
     for (table_index = NUM_TABLES - 1; table_index >= 0; table_index = table_index - 1) begin
       if (source_single[table_index] && (source_double == {NUM_TABLES{1'b0}})) begin
         report_addr     = source_addr[table_index];
         report_syndrome = source_syndrome[table_index];
+        report_table    = source_table[table_index];
       end
     end
     for (table_index = NUM_TABLES - 1; table_index >= 0; table_index = table_index - 1) begin
       if (source_double[table_index]) begin
         report_addr     = source_addr[table_index];
         report_syndrome = source_syndrome[table_index];
+        report_table    = source_table[table_index];
       end
     end
   end
@@ -364,5 +378,6 @@ module lpps_ibuf_cell_store #(
   assign table_err_double   = |source_double;
   assign table_err_addr     = report_addr;
   assign table_err_syndrome = report_syndrome;
+  assign table_err_table    = report_table;
 
 endmodule

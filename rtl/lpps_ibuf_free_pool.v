@@ -123,9 +123,10 @@ module lpps_ibuf_free_pool #(
   end
 
   // Returned indices
-  lpps_ibuf_ecc_ram #(
-      .DEPTH(COUNT),
-      .WIDTH(IW)
+  lpps_ecc_table #(
+      .DEPTH     (COUNT),
+      .WIDTH     (IW),
+      .READ_FLAGS(1)
   ) u_fifo_ram (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -156,9 +156,10 @@ module lpps_ibuf_request #(
   assign pick_count_next = pick_count - ONE_ENTRY;
 
   // Links
-  lpps_ibuf_ecc_ram #(
-      .DEPTH(IBUF_CELLS),
-      .WIDTH(LINK_W)
+  lpps_ecc_table #(
+      .DEPTH     (IBUF_CELLS),
+      .WIDTH     (LINK_W),
+      .READ_FLAGS(1)
   ) u_link_ram (
       .clk            (clk),
       .rst_n          (rst_n),

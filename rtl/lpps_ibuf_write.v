@@ -70,8 +70,9 @@ module lpps_ibuf_write #(
     output wire                       desc_ready,
     output wire                       table_err_single,
     output wire                       table_err_double,
-    output wire [        IBUF_AW-1:0] table_err_addr,
-    output wire [`LPPS_ERR_SYN_W-1:0] table_err_syndrome
+    output wire [          IBUF_AW-1:0] table_err_addr,
+    output wire [  `LPPS_ERR_SYN_W-1:0] table_err_syndrome,
+    output wire [`LPPS_ERR_TABLE_W-1:0] table_err_table
 );
 
   localparam CODE_W = `LPPS_CELL_CODE_W;
@@ -163,6 +164,7 @@ module lpps_ibuf_write #(
   wire                   offer_err_double;
   wire [    IBUF_AW-1:0] offer_err_addr;
   wire [      SYN_W-1:0] offer_err_syndrome;
+  wire                   desc_reported;
 
   reg  [    IBUF_AW-1:0] first_cell_reg;
   reg  [    IBUF_AW-1:0] prev_cell_reg;
@@ -300,9 +302,10 @@ module lpps_ibuf_write #(
     end
   end
 
-  lpps_ibuf_ecc_ram #(
-      .DEPTH(IBUF_CELLS),
-      .WIDTH(OFFER_W)
+  lpps_ecc_table #(
+      .DEPTH     (IBUF_CELLS),
+      .WIDTH     (OFFER_W),
+      .READ_FLAGS(1)
   ) u_offer_ram (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -441,9 +444,9 @@ module lpps_ibuf_write #(
   // Side-table errors, uncorrectable first, then the descriptor list
   assign table_err_single = desc_err_single || offer_err_single;
   assign table_err_double = desc_err_double || offer_err_double;
-  assign table_err_addr = (desc_err_double || (desc_err_single && !offer_err_double)) ?
-      desc_err_addr : offer_err_addr;
-  assign table_err_syndrome = (desc_err_double || (desc_err_single && !offer_err_double)) ?
-      desc_err_syndrome : offer_err_syndrome;
+  assign desc_reported = desc_err_double || (desc_err_single && !offer_err_double);
+  assign table_err_addr = desc_reported ? desc_err_addr : offer_err_addr;
+  assign table_err_syndrome = desc_reported ? desc_err_syndrome : offer_err_syndrome;
+  assign table_err_table = desc_reported ? `LPPS_TABLE_FREE_RING : `LPPS_TABLE_OFFER;
 
 endmodule

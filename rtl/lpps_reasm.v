@@ -287,36 +287,40 @@ module lpps_reasm #(
     end
   end
 
-  lpps_reasm_table #(
+  lpps_ecc_table #(
       .DEPTH(CONTEXTS),
       .WIDTH(CONTEXT_W)
   ) u_context (
-      .clk          (clk),
-      .rd_en        (gear_tail[tail_plane]),
-      .rd_addr      (context_rd_addr),
-      .rd_data      (context_rd_data),
-      .rd_err_single(context_single),
-      .rd_err_double(context_double),
-      .rd_syndrome  (context_syndrome),
-      .wr_en        (context_wr_valid_reg),
-      .wr_addr      (context_wr_addr_reg),
-      .wr_data      (context_wr_data_reg)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_en          (gear_tail[tail_plane]),
+      .rd_addr        (context_rd_addr),
+      .rd_data        (context_rd_data),
+      .rd_err_single  (context_single),
+      .rd_err_double  (context_double),
+      .rd_err_addr    (),
+      .rd_err_syndrome(context_syndrome),
+      .wr_en          (context_wr_valid_reg),
+      .wr_addr        (context_wr_addr_reg),
+      .wr_data        (context_wr_data_reg)
   );
 
-  lpps_reasm_table #(
+  lpps_ecc_table #(
       .DEPTH(EBUF_CELLS),
       .WIDTH(EBUF_AW)
   ) u_link (
-      .clk          (clk),
-      .rd_en        (read_take),
-      .rd_addr      (s_rd_addr),
-      .rd_data      (m_rd_next),
-      .rd_err_single(link_single),
-      .rd_err_double(link_double),
-      .rd_syndrome  (link_syndrome),
-      .wr_en        (link_wr_valid_reg),
-      .wr_addr      (link_wr_addr_reg),
-      .wr_data      (link_wr_data_reg)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_en          (read_take),
+      .rd_addr        (s_rd_addr),
+      .rd_data        (m_rd_next),
+      .rd_err_single  (link_single),
+      .rd_err_double  (link_double),
+      .rd_err_addr    (),
+      .rd_err_syndrome(link_syndrome),
+      .wr_en          (link_wr_valid_reg),
+      .wr_addr        (link_wr_addr_reg),
+      .wr_data        (link_wr_data_reg)
   );
 
   // Done strobe

@@ -129,20 +129,22 @@ module lpps_reasm_free #(
   end
 
   // Ring of freed cells
-  lpps_reasm_table #(
+  lpps_ecc_table #(
       .DEPTH(CELLS),
       .WIDTH(AW)
   ) u_ring (
-      .clk          (clk),
-      .rd_en        (ring_read),
-      .rd_addr      (ring_read_reg),
-      .rd_data      (ring_data),
-      .rd_err_single(ring_single),
-      .rd_err_double(ring_double),
-      .rd_syndrome  (m_err_syndrome),
-      .wr_en        (push_valid_reg),
-      .wr_addr      (ring_write_reg),
-      .wr_data      (push_addr_reg)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_en          (ring_read),
+      .rd_addr        (ring_read_reg),
+      .rd_data        (ring_data),
+      .rd_err_single  (ring_single),
+      .rd_err_double  (ring_double),
+      .rd_err_addr    (),
+      .rd_err_syndrome(m_err_syndrome),
+      .wr_en          (push_valid_reg),
+      .wr_addr        (ring_write_reg),
+      .wr_data        (push_addr_reg)
   );
 
   assign m_valid = (queue_count_reg != 2'd0);

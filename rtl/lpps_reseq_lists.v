@@ -343,20 +343,22 @@ module lpps_reseq_lists #(
       (s_done_valid && (done_context == refill_context_reg));
 
   // Packet links
-  lpps_reasm_table #(
+  lpps_ecc_table #(
       .DEPTH(EBUF_CELLS),
       .WIDTH(DESC_W)
   ) u_link (
-      .clk          (clk),
-      .rd_en        (refill_request_reg),
-      .rd_addr      (refill_request_addr_reg),
-      .rd_data      (refill_desc),
-      .rd_err_single(unused_link_single),
-      .rd_err_double(unused_link_double),
-      .rd_syndrome  (unused_link_syndrome),
-      .wr_en        (s_done_valid && done_linked),
-      .wr_addr      (done_tail),
-      .wr_data      (done_desc)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_en          (refill_request_reg),
+      .rd_addr        (refill_request_addr_reg),
+      .rd_data        (refill_desc),
+      .rd_err_single  (unused_link_single),
+      .rd_err_double  (unused_link_double),
+      .rd_err_addr    (),
+      .rd_err_syndrome(unused_link_syndrome),
+      .wr_en          (s_done_valid && done_linked),
+      .wr_addr        (done_tail),
+      .wr_data        (done_desc)
   );
 
 endmodule

@@ -4,10 +4,10 @@ rtl/lib/lpps_ram_sp.v
 rtl/lib/lpps_ram_1r1w.v
 rtl/lib/lpps_secded_enc.v
 rtl/lib/lpps_secded_dec.v
+rtl/lib/lpps_ecc_table.v
 rtl/lib/lpps_rr_arb.v
 rtl/lib/lpps_fifo.v
 rtl/lpps_ing.v
-rtl/lpps_ibuf_ecc_ram.v
 rtl/lpps_ibuf_free_pool.v
 rtl/lpps_ibuf_cell_store.v
 rtl/lpps_ibuf_write.v
@@ -21,7 +21,6 @@ rtl/lpps_xpoint.v
 rtl/lpps_osch.v
 rtl/lpps_plane.v
 rtl/lpps_ecred.v
-rtl/lpps_reasm_table.v
 rtl/lpps_reasm_free.v
 rtl/lpps_reasm.v
 rtl/lpps_reseq_lists.v

@@ -176,6 +176,7 @@ module tb_lpps_ibuf;
   logic [      `LPPS_ERR_KIND_W-1:0]    m_ecc_log_kind;
   logic [      `LPPS_ERR_ADDR_W-1:0]    m_ecc_log_addr;
   logic [       `LPPS_ERR_SYN_W-1:0]    m_ecc_log_syndrome;
+  logic [     `LPPS_ERR_TABLE_W-1:0]    m_ecc_log_table;
 
   lpps_ibuf #(
       .NUM_PORTS  (NUM_PORTS),
@@ -239,7 +240,8 @@ module tb_lpps_ibuf;
       .m_ecc_log_valid(m_ecc_log_valid),
       .m_ecc_log_kind (m_ecc_log_kind),
       .m_ecc_log_addr (m_ecc_log_addr),
-      .m_ecc_log_syndrome(m_ecc_log_syndrome)
+      .m_ecc_log_syndrome(m_ecc_log_syndrome),
+      .m_ecc_log_table(m_ecc_log_table)
   );
 
   always #5 clk = ~clk;
@@ -322,9 +324,13 @@ module tb_lpps_ibuf;
     int kind;
     int addr;
     int syndrome;
+    int table_code;
   } expect_report_t;
 
   expect_report_t report_expect [$];
+
+  // Table codes of the cell, flow and VOQ link tables, from the interface specification
+  localparam int LINK_TABLE_CODE [3] = '{1, 4, 5};
 
   // Read addresses at the RAM ports, and the last cell read
   int          read_cell_seen;
@@ -640,10 +646,12 @@ module tb_lpps_ibuf;
           if (report_expect[n].kind == `LPPS_ERR_CELL_UNCORR) cell_uncorr = 1'b1;
           if (m_ecc_log_valid && int'(m_ecc_log_kind) == report_expect[n].kind) begin
             if (int'(m_ecc_log_addr) != report_expect[n].addr ||
-                int'(m_ecc_log_syndrome) != report_expect[n].syndrome) begin
-              fail($sformatf("log kind %0d address %0h syndrome %0h, expected %0h %0h",
-                             m_ecc_log_kind, m_ecc_log_addr, m_ecc_log_syndrome,
-                             report_expect[n].addr, report_expect[n].syndrome));
+                int'(m_ecc_log_syndrome) != report_expect[n].syndrome ||
+                int'(m_ecc_log_table) != report_expect[n].table_code) begin
+              fail($sformatf("log kind %0d address %0h syndrome %0h table %0d, expected %0h %0h %0d",
+                             m_ecc_log_kind, m_ecc_log_addr, m_ecc_log_syndrome, m_ecc_log_table,
+                             report_expect[n].addr, report_expect[n].syndrome,
+                             report_expect[n].table_code));
             end else if (report_expect[n].kind <= `LPPS_ERR_CELL_UNCORR) begin
               cov_cell_reports++;
             end else begin
@@ -896,7 +904,7 @@ module tb_lpps_ibuf;
         if (flip != '0) begin
           report_expect.push_back('{cyc + 2,
                                     ($countones(flip) == 2) ? `LPPS_ERR_CELL_UNCORR : `LPPS_ERR_CELL_CORR,
-                                    read_cell_seen, cell_syndrome(flip)});
+                                    read_cell_seen, cell_syndrome(flip), 0});
         end
         plane_expect[plane].push_back(expected);
 
@@ -1206,7 +1214,7 @@ module tb_lpps_ibuf;
       if (reading) begin
         cov_table_errors++;
         report_expect.push_back('{cyc + 1, `LPPS_ERR_TABLE_CORR, link_addr_seen[table_forced],
-                                  table_syndrome(flip_bit, width)});
+                                  table_syndrome(flip_bit, width), LINK_TABLE_CODE[table_forced]});
       end
     end
 `endif

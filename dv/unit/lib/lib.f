@@ -3,6 +3,7 @@ rtl/lib/lpps_ram_sp.v
 rtl/lib/lpps_ram_1r1w.v
 rtl/lib/lpps_secded_enc.v
 rtl/lib/lpps_secded_dec.v
+rtl/lib/lpps_ecc_table.v
 rtl/lib/lpps_rr_arb.v
 rtl/lib/lpps_fifo.v
 -f rtl/lpps_macros.f

@@ -1,28 +1,34 @@
-// Egress side table, one read and one write port
+// SECDED protected side table, one read and one write port
 `include "lpps_defs.vh"
 
 // A 1R1W RAM whose words carry SECDED check bits when the table is large
 // enough to map to a register file macro, and none when it stays in flops.
-// Read data is corrected and comes with the decoder flags and syndrome in the
-// cycle after the read, and is held until the next read.
-module lpps_reasm_table #(
-    parameter DEPTH = 2048,
-    parameter WIDTH = 11,
-    parameter AW    = $clog2(DEPTH)
+// Read data is corrected in the cycle after the read and held until the next
+// read. With READ_FLAGS set, the flags are raised only in the cycle after a
+// read, so a held word is reported once, together with the address it came from.
+module lpps_ecc_table #(
+    parameter DEPTH      = 2048,
+    parameter WIDTH      = 16,
+    parameter READ_FLAGS = 0,
+    parameter AW         = $clog2(DEPTH)
 ) (
     input wire clk,
+    input wire rst_n,
 
     input  wire                       rd_en,
     input  wire [             AW-1:0] rd_addr,
     output wire [          WIDTH-1:0] rd_data,
     output wire                       rd_err_single,
     output wire                       rd_err_double,
-    output wire [`LPPS_ERR_SYN_W-1:0] rd_syndrome,
+    output wire [             AW-1:0] rd_err_addr,
+    output wire [`LPPS_ERR_SYN_W-1:0] rd_err_syndrome,
 
     input wire             wr_en,
     input wire [   AW-1:0] wr_addr,
     input wire [WIDTH-1:0] wr_data
 );
+
+  localparam MAX_FLOP_BITS = 4096;
 
   // Check bits of an extended Hamming code over a word
   function integer secded_width;
@@ -37,17 +43,18 @@ module lpps_reasm_table #(
     end
   endfunction
 
-  localparam MAX_FLOP_BITS = 4096;
-  localparam USE_ECC = (DEPTH * WIDTH > MAX_FLOP_BITS);
-  localparam ECC_W = secded_width(WIDTH);
-
   generate
-    if (USE_ECC) begin : g_ecc
+    if (DEPTH * WIDTH > MAX_FLOP_BITS) begin : g_ecc
+      localparam ECC_W = secded_width(WIDTH);
       localparam CODE_W = WIDTH + ECC_W;
 
       wire [CODE_W-1:0] write_code;
       wire [CODE_W-1:0] read_code;
       wire [ ECC_W-1:0] syndrome;
+      wire              err_single;
+      wire              err_double;
+      reg               read_done_reg;
+      reg  [    AW-1:0] read_addr_reg;
 
       lpps_secded_enc #(
           .DATA_W(WIDTH),
@@ -77,11 +84,38 @@ module lpps_reasm_table #(
           .code      (read_code),
           .data      (rd_data),
           .syndrome  (syndrome),
-          .err_single(rd_err_single),
-          .err_double(rd_err_double)
+          .err_single(err_single),
+          .err_double(err_double)
       );
 
-      assign rd_syndrome = {{(`LPPS_ERR_SYN_W - ECC_W) {1'b0}}, syndrome};
+      // Read tracking
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          read_done_reg <= 1'b0;
+        end else begin
+          read_done_reg <= rd_en;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rd_en) begin
+          read_addr_reg <= rd_addr;
+        end
+      end
+
+      if (READ_FLAGS != 0) begin : g_read_flags
+        assign rd_err_single = read_done_reg && err_single;
+        assign rd_err_double = read_done_reg && err_double;
+      end else begin : g_held_flags
+        wire unused_read_done;
+
+        assign unused_read_done = read_done_reg;
+        assign rd_err_single = err_single;
+        assign rd_err_double = err_double;
+      end
+
+      assign rd_err_addr     = read_addr_reg;
+      assign rd_err_syndrome = {{(`LPPS_ERR_SYN_W - ECC_W) {1'b0}}, syndrome};
 
     end else begin : g_plain
       lpps_ram_1r1w #(
@@ -97,9 +131,13 @@ module lpps_reasm_table #(
           .wr_data(wr_data)
       );
 
-      assign rd_err_single = 1'b0;
-      assign rd_err_double = 1'b0;
-      assign rd_syndrome   = {`LPPS_ERR_SYN_W{1'b0}};
+      wire unused_reset;
+
+      assign unused_reset    = rst_n;
+      assign rd_err_single   = 1'b0;
+      assign rd_err_double   = 1'b0;
+      assign rd_err_addr     = {AW{1'b0}};
+      assign rd_err_syndrome = {`LPPS_ERR_SYN_W{1'b0}};
     end
   endgenerate
 
