@@ -481,6 +481,8 @@ Errors
 
 No other packet is touched by an error.
 
+After an uncorrectable error in the resequencer's packet links, that output starts no further packet until reset. It still finishes the packets it chose before the error, at most seven, and a packet already started leaves whole.
+
 Observation points
 ------------------
 

@@ -42,18 +42,19 @@ module lpps_reasm #(
     output wire [`LPPS_CELL_W-1:0] m_rd_data,
     output wire                    m_rd_data_err,
 
-    output wire [      NUM_PLANES-1:0] m_plane_busy,
-    output wire [                 1:0] m_ecc_corr,
-    output wire [                 1:0] m_ecc_uncorr,
-    output wire                        m_ecc_log_valid,
-    output wire [`LPPS_ERR_KIND_W-1:0] m_ecc_log_kind,
-    output wire [`LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
-    output wire [ `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome,
+    output wire [       NUM_PLANES-1:0] m_plane_busy,
+    output wire [                  1:0] m_ecc_corr,
+    output wire [                  1:0] m_ecc_uncorr,
+    output wire                         m_ecc_log_valid,
+    output wire [ `LPPS_ERR_KIND_W-1:0] m_ecc_log_kind,
+    output wire [ `LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
+    output wire [  `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome,
     output wire [`LPPS_ERR_TABLE_W-1:0] m_ecc_log_table
 );
 
   localparam BEAT_W = `LPPS_BEAT_W;
   localparam CELL_W = `LPPS_CELL_W;
+  localparam HEAD_BEATS_W = CELL_W - BEAT_W;
   localparam HDR_W = `LPPS_HDR_W;
   localparam ECC_W = `LPPS_CELL_ECC_W;
   localparam CODE_W = `LPPS_CELL_CODE_W;
@@ -73,17 +74,17 @@ module lpps_reasm #(
   genvar b;
 
   // Gearboxes, flattened by plane
-  wire [    NUM_PLANES*CELL_W-1:0] gear_cell;
-  wire [     NUM_PLANES*HDR_W-1:0] gear_hdr;
-  wire [           NUM_PLANES-1:0] gear_tail;
-  wire [NUM_PLANES*CONTEXT_AW-1:0] gear_context;
-  wire [           NUM_PLANES-1:0] gear_complete;
-  wire [           NUM_PLANES-1:0] gear_busy;
+  wire [NUM_PLANES*HEAD_BEATS_W-1:0] gear_cell;
+  wire [       NUM_PLANES*HDR_W-1:0] gear_hdr;
+  wire [             NUM_PLANES-1:0] gear_tail;
+  wire [  NUM_PLANES*CONTEXT_AW-1:0] gear_context;
+  wire [             NUM_PLANES-1:0] gear_complete;
+  wire [             NUM_PLANES-1:0] gear_busy;
 
   generate
     for (p = 0; p < NUM_PLANES; p = p + 1) begin : g_gearbox
       reg  [             1:0] beat_reg;
-      reg  [      CELL_W-1:0] cell_reg;
+      reg  [HEAD_BEATS_W-1:0] cell_reg;
       reg  [       HDR_W-1:0] hdr_reg;
       reg                     complete_reg;
       wire [             1:0] slot;
@@ -109,14 +110,19 @@ module lpps_reasm #(
 
       always @(posedge clk) begin
         if (s_valid[p]) begin
-          cell_reg[slot*BEAT_W+:BEAT_W] <= beat;
+          case (slot)
+            2'd0: cell_reg[0*BEAT_W+:BEAT_W] <= beat;
+            2'd1: cell_reg[1*BEAT_W+:BEAT_W] <= beat;
+            2'd2: cell_reg[2*BEAT_W+:BEAT_W] <= beat;
+            default: ;
+          endcase
         end
         if (s_valid[p] && s_sop[p]) begin
           hdr_reg <= s_hdr[p*HDR_W+:HDR_W];
         end
       end
 
-      assign gear_cell[p*CELL_W+:CELL_W] = cell_reg;
+      assign gear_cell[p*HEAD_BEATS_W+:HEAD_BEATS_W] = cell_reg;
       assign gear_hdr[p*HDR_W+:HDR_W] = hdr_reg;
       assign gear_complete[p] = complete_reg;
       assign gear_busy[p] = (beat_reg != 2'd0) || complete_reg;
@@ -140,18 +146,36 @@ module lpps_reasm #(
   assign tail_plane  = slot_phase;
   assign write_plane = slot_phase - 1'b1;
 
-  // Write stage
-  wire              write_valid;
-  wire [CELL_W-1:0] write_cell;
-  wire [ HDR_W-1:0] write_hdr;
-  wire              write_first;
-  wire              write_last;
-  wire              write_err;
-  wire [CODE_W-1:0] write_code;
+  // Write stage. The cell is picked from its gearbox as beat 3 arrives and
+  // registered, so the phase select and the plane mux stay out of the path
+  // through the SECDED encoder into the macro write data.
+  wire                  tail_valid;
+  wire                  write_valid;
+  wire [    CELL_W-1:0] write_cell;
+  wire [     HDR_W-1:0] write_hdr;
+  wire                  write_first;
+  wire                  write_last;
+  wire                  write_err;
+  wire [    CODE_W-1:0] write_code;
+  reg  [    CELL_W-1:0] write_cell_reg;
+  reg  [     HDR_W-1:0] write_hdr_reg;
+  reg  [CONTEXT_AW-1:0] write_context_reg;
+
+  assign tail_valid = gear_tail[tail_plane];
+
+  always @(posedge clk) begin
+    if (tail_valid) begin
+      write_cell_reg <= {
+        s_data[tail_plane*BEAT_W+:BEAT_W], gear_cell[tail_plane*HEAD_BEATS_W+:HEAD_BEATS_W]
+      };
+      write_hdr_reg <= gear_hdr[tail_plane*HDR_W+:HDR_W];
+      write_context_reg <= gear_context[tail_plane*CONTEXT_AW+:CONTEXT_AW];
+    end
+  end
 
   assign write_valid = gear_complete[write_plane];
-  assign write_cell  = gear_cell[write_plane*CELL_W+:CELL_W];
-  assign write_hdr   = gear_hdr[write_plane*HDR_W+:HDR_W];
+  assign write_cell  = write_cell_reg;
+  assign write_hdr   = write_hdr_reg;
   assign write_first = write_hdr[`LPPS_HDR_FIRST];
   assign write_last  = write_hdr[`LPPS_HDR_LAST];
   assign write_err   = write_hdr[`LPPS_HDR_ERR];
@@ -280,7 +304,7 @@ module lpps_reasm #(
 
   always @(posedge clk) begin
     if (write_valid) begin
-      context_wr_addr_reg <= gear_context[write_plane*CONTEXT_AW+:CONTEXT_AW];
+      context_wr_addr_reg <= write_context_reg;
       context_wr_data_reg <= {packet_err, write_addr, packet_head};
       link_wr_addr_reg    <= context_last;
       link_wr_data_reg    <= write_addr;
@@ -292,7 +316,7 @@ module lpps_reasm #(
       .WIDTH(CONTEXT_W)
   ) u_context (
       .clk          (clk),
-      .rd_en        (gear_tail[tail_plane]),
+      .rd_en        (tail_valid),
       .rd_addr      (context_rd_addr),
       .rd_data      (context_rd_data),
       .rd_err_single(context_single),
@@ -471,6 +495,7 @@ module lpps_reasm #(
   // context and ring flags are registered before they are ranked, because
   // they come straight out of a decoder.
   localparam TABLES = 4;
+  localparam TABLE_W = `LPPS_ERR_TABLE_W;
 
   wire    [       CONTEXT_AW-1:0] write_context;
   wire    [           TABLES-1:0] table_single;
@@ -478,8 +503,10 @@ module lpps_reasm #(
   wire    [           TABLES-1:0] table_hit;
   wire    [TABLES*ERR_ADDR_W-1:0] table_addrs;
   wire    [     TABLES*SYN_W-1:0] table_syndromes;
+  wire    [   TABLES*TABLE_W-1:0] table_codes;
   reg     [       ERR_ADDR_W-1:0] table_addr;
   reg     [            SYN_W-1:0] table_syndrome;
+  reg     [          TABLE_W-1:0] table_code;
   wire                            context_used;
   wire                            link_used;
   wire                            cell_corr;
@@ -496,7 +523,7 @@ module lpps_reasm #(
   reg     [        2*BANK_AW-1:0] ring_addr_reg;
   integer                         table_index;
 
-  assign write_context = gear_context[write_plane*CONTEXT_AW+:CONTEXT_AW];
+  assign write_context = write_context_reg;
   assign context_used = write_valid && !write_first;
   assign link_used = rd_data_valid_reg && !read_last;
   assign cell_corr = rd_data_valid_reg && cell_single;
@@ -541,14 +568,19 @@ module lpps_reasm #(
     context_addr_reg
   };
   assign table_syndromes = {ring_syndrome_reg, link_syndrome_reg, context_syndrome_reg};
+  assign table_codes = {
+    `LPPS_TABLE_EGRESS_FREE, `LPPS_TABLE_EGRESS_FREE, `LPPS_TABLE_EGRESS_LINK, `LPPS_TABLE_CONTEXT
+  };
 
   always @(*) begin
     table_addr     = {ERR_ADDR_W{1'b0}};
     table_syndrome = {SYN_W{1'b0}};
+    table_code     = `LPPS_TABLE_NONE;
     for (table_index = TABLES - 1; table_index >= 0; table_index = table_index - 1) begin
       if (table_hit[table_index]) begin
         table_addr     = table_addrs[table_index*ERR_ADDR_W+:ERR_ADDR_W];
         table_syndrome = table_syndromes[table_index*SYN_W+:SYN_W];
+        table_code     = table_codes[table_index*TABLE_W+:TABLE_W];
       end
     end
   end
@@ -558,20 +590,24 @@ module lpps_reasm #(
   reg [    KIND_W-1:0] event_kind;
   reg [ERR_ADDR_W-1:0] event_addr;
   reg [     SYN_W-1:0] event_syndrome;
+  reg [   TABLE_W-1:0] event_table;
 
   always @(*) begin
     if (table_uncorr) begin
       event_kind     = `LPPS_ERR_TABLE_UNCORR;
       event_addr     = table_addr;
       event_syndrome = table_syndrome;
+      event_table    = table_code;
     end else if (cell_uncorr || !table_corr) begin
       event_kind     = cell_uncorr ? `LPPS_ERR_CELL_UNCORR : `LPPS_ERR_CELL_CORR;
       event_addr     = {{(ERR_ADDR_W - EBUF_AW) {1'b0}}, cell_addr_reg};
       event_syndrome = {{(SYN_W - ECC_W) {1'b0}}, cell_syndrome};
+      event_table    = `LPPS_TABLE_NONE;
     end else begin
       event_kind     = `LPPS_ERR_TABLE_CORR;
       event_addr     = table_addr;
       event_syndrome = table_syndrome;
+      event_table    = table_code;
     end
   end
 
@@ -581,6 +617,7 @@ module lpps_reasm #(
   reg [    KIND_W-1:0] log_kind_reg;
   reg [ERR_ADDR_W-1:0] log_addr_reg;
   reg [     SYN_W-1:0] log_syndrome_reg;
+  reg [   TABLE_W-1:0] log_table_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -590,6 +627,7 @@ module lpps_reasm #(
       log_kind_reg     <= {KIND_W{1'b0}};
       log_addr_reg     <= {ERR_ADDR_W{1'b0}};
       log_syndrome_reg <= {SYN_W{1'b0}};
+      log_table_reg    <= `LPPS_TABLE_NONE;
     end else begin
       ecc_corr_reg   <= {table_corr, cell_corr};
       ecc_uncorr_reg <= {table_uncorr, cell_uncorr};
@@ -598,6 +636,7 @@ module lpps_reasm #(
         log_kind_reg     <= event_kind;
         log_addr_reg     <= event_addr;
         log_syndrome_reg <= event_syndrome;
+        log_table_reg    <= event_table;
       end
     end
   end
@@ -609,6 +648,6 @@ module lpps_reasm #(
   assign m_ecc_log_kind     = log_kind_reg;
   assign m_ecc_log_addr     = log_addr_reg;
   assign m_ecc_log_syndrome = log_syndrome_reg;
-  assign m_ecc_log_table    = `LPPS_TABLE_NONE;
+  assign m_ecc_log_table    = log_table_reg;
 
 endmodule

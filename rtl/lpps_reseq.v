@@ -84,26 +84,31 @@ module lpps_reseq #(
       .EBUF_CELLS (EBUF_CELLS),
       .EBUF_AW    (EBUF_AW)
   ) u_lists (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_done_valid(s_done_valid),
-      .s_done_plane(s_done_plane),
-      .s_done_src  (s_done_src),
-      .s_done_class(s_done_class),
-      .s_done_seq  (s_done_seq),
-      .s_done_head (s_done_head),
-      .s_done_len  (s_done_len),
-      .s_done_bcnt (s_done_bcnt),
-      .s_done_err  (s_done_err),
-      .m_ready     (flow_ready),
-      .m_flow_len  (flow_len),
-      .s_pick_valid(pick_valid),
-      .s_pick_flow (pick_flow),
-      .m_pick_plane(pick_plane),
-      .m_pick_head (pick_head),
-      .m_pick_len  (pick_len),
-      .m_pick_bcnt (pick_bcnt),
-      .m_pick_err  (pick_err)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_done_valid      (s_done_valid),
+      .s_done_plane      (s_done_plane),
+      .s_done_src        (s_done_src),
+      .s_done_class      (s_done_class),
+      .s_done_seq        (s_done_seq),
+      .s_done_head       (s_done_head),
+      .s_done_len        (s_done_len),
+      .s_done_bcnt       (s_done_bcnt),
+      .s_done_err        (s_done_err),
+      .m_ready           (flow_ready),
+      .m_flow_len        (flow_len),
+      .s_pick_valid      (pick_valid),
+      .s_pick_flow       (pick_flow),
+      .m_pick_plane      (pick_plane),
+      .m_pick_head       (pick_head),
+      .m_pick_len        (pick_len),
+      .m_pick_bcnt       (pick_bcnt),
+      .m_pick_err        (pick_err),
+      .m_ecc_corr        (m_ecc_corr),
+      .m_ecc_uncorr      (m_ecc_uncorr),
+      .m_ecc_log_valid   (m_ecc_log_valid),
+      .m_ecc_log_addr    (m_ecc_log_addr),
+      .m_ecc_log_syndrome(m_ecc_log_syndrome)
   );
 
   lpps_reseq_sched #(
@@ -297,11 +302,5 @@ module lpps_reseq #(
   assign m_stat_pkts  = stat_pkts_reg;
   assign m_stat_bytes = stat_bytes_reg;
 `endif
-
-  assign m_ecc_corr         = 1'b0;
-  assign m_ecc_uncorr       = 1'b0;
-  assign m_ecc_log_valid    = 1'b0;
-  assign m_ecc_log_addr     = {`LPPS_ERR_ADDR_W{1'b0}};
-  assign m_ecc_log_syndrome = {`LPPS_ERR_SYN_W{1'b0}};
 
 endmodule

@@ -37,7 +37,13 @@ module lpps_reseq_lists #(
     output wire [      EBUF_AW-1:0] m_pick_head,
     output wire [  `LPPS_LEN_W-1:0] m_pick_len,
     output wire [ `LPPS_BCNT_W-1:0] m_pick_bcnt,
-    output wire                     m_pick_err
+    output wire                     m_pick_err,
+
+    output wire                        m_ecc_corr,
+    output wire                        m_ecc_uncorr,
+    output wire                        m_ecc_log_valid,
+    output wire [`LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
+    output wire [ `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome
 );
 
   localparam PLANE_W = `LPPS_PLANE_W;
@@ -87,9 +93,13 @@ module lpps_reseq_lists #(
   wire [          DESC_W-1:0] refill_desc;
   wire [         EBUF_AW-1:0] refill_head;
   wire                        refill_more;
-  wire                        unused_link_single;
-  wire                        unused_link_double;
-  wire [ `LPPS_ERR_SYN_W-1:0] unused_link_syndrome;
+  reg  [         EBUF_AW-1:0] refill_addr_reg;
+  wire                        link_single;
+  wire                        link_double;
+  wire [ `LPPS_ERR_SYN_W-1:0] link_syndrome;
+
+  // Set by an uncorrectable packet link, cleared only by reset
+  reg                         stopped_reg;
 
   assign done_context = {s_done_plane, s_done_class, s_done_src[SRC_W-1:0]};
   assign done_desc    = {s_done_head, s_done_seq, s_done_len, s_done_bcnt, s_done_err};
@@ -249,10 +259,10 @@ module lpps_reseq_lists #(
           plane_reg    <= {PLANE_W{1'b0}};
         end else if (picked) begin
           expected_reg <= expected_next;
-          ready_reg    <= ready_next;
+          ready_reg    <= ready_next && !stopped_reg;
           plane_reg    <= plane_next;
         end else begin
-          ready_reg <= ready_now;
+          ready_reg <= ready_now && !stopped_reg;
           plane_reg <= plane_now;
         end
       end
@@ -333,6 +343,7 @@ module lpps_reseq_lists #(
     end
     if (refill_request_reg) begin
       refill_context_reg <= refill_request_context_reg;
+      refill_addr_reg    <= refill_request_addr_reg;
     end
   end
 
@@ -351,12 +362,52 @@ module lpps_reseq_lists #(
       .rd_en        (refill_request_reg),
       .rd_addr      (refill_request_addr_reg),
       .rd_data      (refill_desc),
-      .rd_err_single(unused_link_single),
-      .rd_err_double(unused_link_double),
-      .rd_syndrome  (unused_link_syndrome),
+      .rd_err_single(link_single),
+      .rd_err_double(link_double),
+      .rd_syndrome  (link_syndrome),
       .wr_en        (s_done_valid && done_linked),
       .wr_addr      (done_tail),
       .wr_data      (done_desc)
   );
+
+  // Link errors. A corrected link is loaded as usual. An uncorrectable one
+  // may carry a wrong head, length or sequence number, so we stop every flow
+  // from the cycle after and start no further packet until reset. Packets
+  // already picked still leave whole, and the corrupted head is never picked
+  // because its readiness is first registered while the stop is in force.
+  wire link_corrected;
+  wire link_failed;
+
+  assign link_corrected = refill_valid_reg && link_single;
+  assign link_failed    = refill_valid_reg && link_double;
+
+  reg                        ecc_corr_reg;
+  reg                        ecc_uncorr_reg;
+  reg [`LPPS_ERR_ADDR_W-1:0] log_addr_reg;
+  reg [ `LPPS_ERR_SYN_W-1:0] log_syndrome_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stopped_reg      <= 1'b0;
+      ecc_corr_reg     <= 1'b0;
+      ecc_uncorr_reg   <= 1'b0;
+      log_addr_reg     <= {`LPPS_ERR_ADDR_W{1'b0}};
+      log_syndrome_reg <= {`LPPS_ERR_SYN_W{1'b0}};
+    end else begin
+      stopped_reg    <= stopped_reg || link_failed;
+      ecc_corr_reg   <= link_corrected;
+      ecc_uncorr_reg <= link_failed;
+      if (link_corrected || link_failed) begin
+        log_addr_reg     <= {{(`LPPS_ERR_ADDR_W - EBUF_AW) {1'b0}}, refill_addr_reg};
+        log_syndrome_reg <= link_syndrome;
+      end
+    end
+  end
+
+  assign m_ecc_corr         = ecc_corr_reg;
+  assign m_ecc_uncorr       = ecc_uncorr_reg;
+  assign m_ecc_log_valid    = ecc_corr_reg || ecc_uncorr_reg;
+  assign m_ecc_log_addr     = log_addr_reg;
+  assign m_ecc_log_syndrome = log_syndrome_reg;
 
 endmodule

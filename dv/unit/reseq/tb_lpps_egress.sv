@@ -44,15 +44,17 @@ class ecc_report;
   int kind;
   int address;
   int syndrome;
+  int table_code;
   bit optional;
   string memory;
 
-  function new(int kind, int address, int syndrome, bit optional, string memory);
-    this.kind     = kind;
-    this.address  = address;
-    this.syndrome = syndrome;
-    this.optional = optional;
-    this.memory   = memory;
+  function new(int kind, int address, int syndrome, int table_code, bit optional, string memory);
+    this.kind       = kind;
+    this.address    = address;
+    this.syndrome   = syndrome;
+    this.table_code = table_code;
+    this.optional   = optional;
+    this.memory     = memory;
   endfunction
 endclass
 
@@ -182,6 +184,14 @@ module tb_lpps_egress;
   logic [ `LPPS_ERR_KIND_W-1:0] ecc_log_kind;
   logic [ `LPPS_ERR_ADDR_W-1:0] ecc_log_addr;
   logic [  `LPPS_ERR_SYN_W-1:0] ecc_log_syndrome;
+  logic [`LPPS_ERR_TABLE_W-1:0] ecc_log_table;
+
+  // Reports of the resequencer's packet links
+  logic                         link_corr;
+  logic                         link_uncorr;
+  logic                         link_log_valid;
+  logic [ `LPPS_ERR_ADDR_W-1:0] link_log_addr;
+  logic [  `LPPS_ERR_SYN_W-1:0] link_log_syndrome;
 
   // Flow statistics
   logic [     `LPPS_PORT_W-1:0] stat_input;
@@ -225,7 +235,8 @@ module tb_lpps_egress;
       .m_ecc_log_valid(ecc_log_valid),
       .m_ecc_log_kind (ecc_log_kind),
       .m_ecc_log_addr (ecc_log_addr),
-      .m_ecc_log_syndrome(ecc_log_syndrome)
+      .m_ecc_log_syndrome(ecc_log_syndrome),
+      .m_ecc_log_table(ecc_log_table)
   );
 
   lpps_reseq #(
@@ -267,7 +278,12 @@ module tb_lpps_egress;
       .s_stat_input   (stat_input),
       .s_stat_class   (stat_class),
       .m_stat_pkts    (stat_pkts),
-      .m_stat_bytes   (stat_bytes)
+      .m_stat_bytes   (stat_bytes),
+      .m_ecc_corr     (link_corr),
+      .m_ecc_uncorr   (link_uncorr),
+      .m_ecc_log_valid(link_log_valid),
+      .m_ecc_log_addr (link_log_addr),
+      .m_ecc_log_syndrome(link_log_syndrome)
   );
 
   // Model state
@@ -458,7 +474,8 @@ module tb_lpps_egress;
     ecc_report report;
     if (forced_pending) begin
       if (!u_reasm.write_valid) fail("memory error put into a cycle with no cell write");
-      report = new(forced_kind, int'(u_reasm.write_addr), forced_syndrome, 1'b0, "cell store");
+      report = new(forced_kind, int'(u_reasm.write_addr), forced_syndrome, `LPPS_TABLE_NONE, 1'b0,
+                   "cell store");
       expected_reports.push_back(report);
       forced_pending = 1'b0;
     end
@@ -482,7 +499,7 @@ module tb_lpps_egress;
     end
   endtask
 
-  `define TB_TABLE_INJECT(NAME, TABLE, WRITE, ADDRESS, OPTIONAL)                              \
+  `define TB_TABLE_INJECT(NAME, TABLE, WRITE, ADDRESS, CODE, OPTIONAL)                        \
   initial begin : g_inject_``NAME                                                            \
     int first_bit;                                                                           \
     int second_bit;                                                                          \
@@ -511,22 +528,117 @@ module tb_lpps_egress;
         forced = 1'b1;                                                                       \
         table_injections++;                                                                  \
         report = new(kind, int'(ADDRESS), flip_syndrome(first_bit, second_bit, data_w,       \
-                                                        code_w - data_w), OPTIONAL, `"NAME`");\
+                                                        code_w - data_w), CODE, OPTIONAL,     \
+                     `"NAME`");                                                              \
         expected_reports.push_back(report);                                                  \
       end                                                                                    \
     end                                                                                      \
   end
 
   `TB_TABLE_INJECT(context, u_reasm.u_context, u_reasm.context_wr_valid_reg,
-                   u_reasm.context_wr_addr_reg, 1'b0)
+                   u_reasm.context_wr_addr_reg, `LPPS_TABLE_CONTEXT, 1'b0)
   `TB_TABLE_INJECT(link, u_reasm.u_link, u_reasm.link_wr_valid_reg, u_reasm.link_wr_addr_reg,
-                   1'b0)
+                   `LPPS_TABLE_EGRESS_LINK, 1'b0)
   `TB_TABLE_INJECT(ring0, u_reasm.g_bank[0].u_free.u_ring, u_reasm.g_bank[0].u_free.push_valid_reg,
-                   u_reasm.g_bank[0].u_free.ring_write_reg, 1'b1)
+                   u_reasm.g_bank[0].u_free.ring_write_reg, `LPPS_TABLE_EGRESS_FREE, 1'b1)
   `TB_TABLE_INJECT(ring1, u_reasm.g_bank[1].u_free.u_ring, u_reasm.g_bank[1].u_free.push_valid_reg,
-                   u_reasm.g_bank[1].u_free.ring_write_reg, 1'b1)
+                   u_reasm.g_bank[1].u_free.ring_write_reg, `LPPS_TABLE_EGRESS_FREE, 1'b1)
   `undef TB_TABLE_INJECT
 `endif
+
+  // The resequencer's packet links carry SECDED in every build. A single
+  // error anywhere in a word is corrected and traffic goes on. The
+  // link_double run puts one double error into a word that will be read,
+  // after which the output must report it and start no further packet.
+  ecc_report link_reports     [$];
+  int        link_injections;
+  int        link_reports_seen[4];
+  int        link_after;
+  bit        link_double_armed;
+  longint    link_double_cycle;
+  bit        link_stopped;
+  longint    link_stop_cycle;
+  int        starts_after_stop;
+
+  initial begin : g_inject_packet_link
+    int first_bit;
+    int second_bit;
+    int kind;
+    int code_w;
+    int data_w;
+    bit forced;
+    ecc_report report;
+    logic [63:0] code;
+    code_w = $bits(u_reseq.u_lists.u_link.g_ecc.write_code);
+    data_w = $bits(u_reseq.u_lists.u_link.wr_data);
+    forced = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (forced) begin
+        release u_reseq.u_lists.u_link.g_ecc.write_code;
+        forced = 1'b0;
+      end
+      kind = -1;
+      if (rst_n && generating && u_reseq.u_lists.u_link.wr_en) begin
+        if (link_double_armed) begin
+          kind              = `LPPS_ERR_TABLE_UNCORR;
+          first_bit         = $urandom_range(code_w - 1);
+          second_bit        = (first_bit + 1 + $urandom_range(code_w - 2)) % code_w;
+          link_double_armed = 1'b0;
+          link_double_cycle = cycle;
+        end else if ((test_name != "link_double") && ($urandom_range(999) < table_ecc_rate)) begin
+          kind       = `LPPS_ERR_TABLE_CORR;
+          first_bit  = $urandom_range(code_w - 1);
+          second_bit = -1;
+        end
+      end
+      if (kind >= 0) begin
+        code = u_reseq.u_lists.u_link.g_ecc.write_code;
+        code[first_bit] ^= 1'b1;
+        if (second_bit >= 0) code[second_bit] ^= 1'b1;
+        force u_reseq.u_lists.u_link.g_ecc.write_code = code;
+        forced = 1'b1;
+        link_injections++;
+        report = new(kind, int'(u_reseq.u_lists.u_link.wr_addr),
+                     flip_syndrome(first_bit, second_bit, data_w, code_w - data_w),
+                     `LPPS_TABLE_PACKET_LINK, 1'b0, "packet link");
+        link_reports.push_back(report);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    int kind;
+    int found;
+    if (rst_n) begin
+      if ((link_log_valid !== (link_corr || link_uncorr)) || (link_corr && link_uncorr)) begin
+        fail($sformatf("packet link log valid %b with strobes %b %b", link_log_valid,
+                       link_uncorr, link_corr));
+      end
+      if (link_log_valid === 1'b1) begin
+        kind = link_uncorr ? `LPPS_ERR_TABLE_UNCORR : `LPPS_ERR_TABLE_CORR;
+        link_reports_seen[kind]++;
+        if (link_uncorr && !link_stopped) begin
+          link_stopped    = 1'b1;
+          link_stop_cycle = cycle;
+        end
+        found = -1;
+        foreach (link_reports[index]) begin
+          if ((found < 0) && (link_reports[index].kind == kind) &&
+              (link_reports[index].address == int'(link_log_addr)) &&
+              (link_reports[index].syndrome == int'(link_log_syndrome))) begin
+            found = index;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("packet link report of kind %0d at %0d with syndrome %h matches no injected error",
+                         kind, link_log_addr, link_log_syndrome));
+        end else begin
+          link_reports.delete(found);
+        end
+      end
+    end
+  end
 
   // Reports against the expected list: the strobes agree with the log, and
   // the log names a word that was corrupted
@@ -551,13 +663,15 @@ module tb_lpps_egress;
         foreach (expected_reports[index]) begin
           if ((found < 0) && (expected_reports[index].kind == int'(ecc_log_kind)) &&
               (expected_reports[index].address == int'(ecc_log_addr)) &&
-              (expected_reports[index].syndrome == int'(ecc_log_syndrome))) begin
+              (expected_reports[index].syndrome == int'(ecc_log_syndrome)) &&
+              (expected_reports[index].table_code == int'(ecc_log_table))) begin
             found = index;
           end
         end
         if (found < 0) begin
-          fail($sformatf("report of kind %0d at %0d with syndrome %h matches no injected error",
-                         ecc_log_kind, ecc_log_addr, ecc_log_syndrome));
+          fail($sformatf(
+               "report of kind %0d in table %0d at %0d with syndrome %h matches no injected error",
+               ecc_log_kind, ecc_log_table, ecc_log_addr, ecc_log_syndrome));
         end else begin
           expected_reports.delete(found);
         end
@@ -641,6 +755,7 @@ module tb_lpps_egress;
       current                 = expected[flow].pop_front();
       current_beat            = 0;
       current.first_out_cycle = offer_cycle;
+      if (link_stopped) starts_after_stop++;
       if (xoff_held[cls]) begin
         starts_in_xoff[cls]++;
         if (starts_in_xoff[cls] > max_starts_in_xoff) max_starts_in_xoff = starts_in_xoff[cls];
@@ -932,6 +1047,47 @@ module tb_lpps_egress;
     end
   endtask
 
+  // Uncorrectable packet link: one double error once link_after packets have
+  // left, then the report and a port that stays quiet with packets still
+  // waiting. Packets chosen before the stop may still start.
+  task automatic run_link_double();
+    int     quiet;
+    int     pending;
+    longint limit;
+    while (delivered < link_after) @(negedge clk);
+    link_double_armed = 1'b1;
+    while (link_double_armed) @(negedge clk);
+    limit = cycle + 20000;
+    while (!link_stopped && (cycle < limit)) @(negedge clk);
+    if (!link_stopped) begin
+      fail($sformatf("double error put into the packet link at cycle %0d was not reported",
+                     link_double_cycle));
+      return;
+    end
+    quiet = 0;
+    limit = cycle + 20000;
+    while ((quiet < 2000) && (cycle < limit)) begin
+      @(negedge clk);
+      quiet = m_axis_tvalid ? 0 : quiet + 1;
+    end
+    pending = 0;
+    for (int f = 0; f < NF; f++) pending += expected[f].size();
+    $display("link double error put in at cycle %0d, reported at %0d, %0d packets started after, %0d left waiting",
+             link_double_cycle, link_stop_cycle, starts_after_stop, pending);
+    if (quiet < 2000) fail("output still sending 20000 cycles after the uncorrectable link");
+    if (pending == 0) fail("every packet left, so the stop was not exercised");
+    if (starts_after_stop > XOFF_SLACK + 1) begin
+      fail($sformatf("%0d packets started after the uncorrectable link, at most %0d chosen before",
+                     starts_after_stop, XOFF_SLACK + 1));
+    end
+    if ((link_reports_seen[`LPPS_ERR_TABLE_UNCORR] != 1) ||
+        (link_reports_seen[`LPPS_ERR_TABLE_CORR] != 0)) begin
+      fail($sformatf("%0d uncorrectable and %0d corrected packet link reports, expected 1 and 0",
+                     link_reports_seen[`LPPS_ERR_TABLE_UNCORR],
+                     link_reports_seen[`LPPS_ERR_TABLE_CORR]));
+    end
+  endtask
+
   // Counters close to saturation, on flow (input c, class c) of every class.
   // The bound checker counts from reset, so its check is left to this bench.
   task automatic preload_stats();
@@ -975,6 +1131,7 @@ module tb_lpps_egress;
     if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 0;
     if (!$value$plusargs("table_ecc_rate=%d", table_ecc_rate)) table_ecc_rate = 0;
     if (!$value$plusargs("stat_preload=%d", stat_preload)) stat_preload = 0;
+    if (!$value$plusargs("link_after=%d", link_after)) link_after = 100;
     pool_cells = EBUF / classes_used;
     for (int c = 0; c < NC; c++) begin
       if (test_name == "dwrr") weight[c] = weight_unit * (c + 1);
@@ -1041,16 +1198,22 @@ module tb_lpps_egress;
 
     if (test_name == "b2b") run_back_to_back();
     if (test_name == "dwrr") run_dwrr();
+    if (test_name == "link_double") run_link_double();
 
-    // Drain
-    do begin
+    // Drain, unless the output has stopped
+    while (!link_stopped) begin
       @(negedge clk);
       total = 0;
       for (int c = 0; c < NC; c++) total += generated[c];
       pending = 0;
       for (int f = 0; f < NF; f++) pending += expected[f].size();
       if (current != null) pending++;
-    end while ((generating && (total < classes_used * packets_per_class)) || (pending != 0));
+      if (!(generating && (total < classes_used * packets_per_class)) && (pending == 0)) break;
+    end
+    if (link_stopped && (test_name != "link_double")) begin
+      fail($sformatf("output stopped by an uncorrectable packet link reported in cycle %0d",
+                     link_stop_cycle));
+    end
     generating = 1'b0;
     xoff = '0;
     for (int c = 0; c < NC; c++) xoff_held[c] = 1'b0;
@@ -1087,6 +1250,33 @@ module tb_lpps_egress;
                                      reports_seen[`LPPS_ERR_TABLE_UNCORR] == 0)) begin
       fail("side table errors were put in but not both kinds were reported");
     end
+    foreach (link_reports[index]) begin
+      fail($sformatf("no report of the packet link error at %0d (kind %0d)",
+                     link_reports[index].address, link_reports[index].kind));
+    end
+    if ((table_ecc_rate != 0) && (link_reports_seen[`LPPS_ERR_TABLE_CORR] == 0)) begin
+      fail("no corrected packet link error was reported");
+    end
+    if (!link_stopped) check_drained();
+    $display("%0d packets delivered, %0d errored, %0d with a double-bit error", delivered,
+             errored_seen, ecc_double_done);
+    $display("memory error reports: %0d cell corrected, %0d cell uncorrectable, %0d table corrected, %0d table uncorrectable, %0d table errors put in",
+             reports_seen[`LPPS_ERR_CELL_CORR], reports_seen[`LPPS_ERR_CELL_UNCORR],
+             reports_seen[`LPPS_ERR_TABLE_CORR], reports_seen[`LPPS_ERR_TABLE_UNCORR],
+             table_injections);
+    $display("packet link reports: %0d corrected, %0d uncorrectable, %0d errors put in",
+             link_reports_seen[`LPPS_ERR_TABLE_CORR], link_reports_seen[`LPPS_ERR_TABLE_UNCORR],
+             link_injections);
+    $display("%0d flow counter checks", stat_checks);
+    $display("%0d XOFF episodes, at most %0d packets started in one, %0d reads refused",
+             xoff_episodes, max_starts_in_xoff, read_yields);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // End state of a run that drained every packet
+  task automatic check_drained();
     for (int c = 0; c < NC; c++) begin
       if (pool_used[c] != 0)
         fail($sformatf("class %0d: %0d pool cells never returned", c, pool_used[c]));
@@ -1114,18 +1304,6 @@ module tb_lpps_egress;
     if ((ecc_rate != 0) && (ecc_double_done == 0)) fail("no double-bit error was delivered");
     if ((test_name == "xoff") && (xoff_episodes == 0)) fail("no XOFF episode ran");
     if ((stall_cycles != 0) && (read_yields == 0)) fail("no read ever yielded to a write");
-    $display("%0d packets delivered, %0d errored, %0d with a double-bit error", delivered,
-             errored_seen, ecc_double_done);
-    $display("memory error reports: %0d cell corrected, %0d cell uncorrectable, %0d table corrected, %0d table uncorrectable, %0d table errors put in",
-             reports_seen[`LPPS_ERR_CELL_CORR], reports_seen[`LPPS_ERR_CELL_UNCORR],
-             reports_seen[`LPPS_ERR_TABLE_CORR], reports_seen[`LPPS_ERR_TABLE_UNCORR],
-             table_injections);
-    $display("%0d flow counter checks", stat_checks);
-    $display("%0d XOFF episodes, at most %0d packets started in one, %0d reads refused",
-             xoff_episodes, max_starts_in_xoff, read_yields);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
-  end
+  endtask
 
 endmodule
