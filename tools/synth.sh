@@ -18,6 +18,7 @@ platform=${PLATFORM_DIR:-${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7}
 libdir=$platform/lib/NLDM
 lefdir=$platform/lef
 threads=${SYNTH_THREADS:-2}
+apart=${SYNTH_APART:-}
 sdc=syn/lpps.sdc
 build=build/synth/$(basename "$list" .f)
 
@@ -197,6 +198,9 @@ for top in "${tops[@]}"; do
   # the RTL. Buffer trees to register and macro data pins are built here
   # rather than left to layout, because the path reports below would else be
   # ruled by the unbuffered write buses of the RAM macros.
+  if [ -n "$apart" ]; then
+    echo "set_keep_hierarchy -ports {$apart}" >>"$dir/synth.tcl"
+  fi
   cat >>"$dir/synth.tcl" <<EOF
 read_rtl -top $top $(for d in "${includes[@]}"; do printf -- '-include {%s} ' "$d"; done)$(for d in "${defines[@]}"; do printf -- '-define {%s} ' "$d"; done)$(tcl_list "${sources[@]}")
 set_thread_count $threads
