@@ -1,15 +1,15 @@
 // Egress credit arbiter for one output
 //
 // Inputs ask for egress buffer space one packet copy at a time, and we grant
-// at most one copy per cycle when its class pool can hold all its cells. The
-// grant is paced to one cell per cycle with a burst allowance of LMAX, the
-// class is picked by deficit-weighted round robin, and the input within the
-// class by round robin that holds on a head that does not fit yet and, when
-// a plane has fallen behind the others, prefers heads bound for it. A class
-// that has the turn but waits for its own pool to drain keeps the turn. Every
-// counter the decision reads is kept as a settled register plus the grant
-// being presented, so the loop from one grant to the next closes through a
-// single adder stage.
+// at most one copy per cycle when its class stays under its cap and the
+// claims of the four classes stay within the shared store. The grant is
+// paced to one cell per cycle with a burst allowance of LMAX, the class is
+// picked by deficit-weighted round robin, and the input within the class by
+// round robin that holds on a head that does not fit yet and, when a plane
+// has fallen behind the others, prefers heads bound for it. A class that has
+// the turn but waits for its own cells to come back keeps the turn. The store
+// headrooms are settled registers less the grant being presented, so the
+// loop from one grant to the next closes through a single adder stage.
 `include "lpps_defs.vh"
 
 module lpps_ecred #(
@@ -52,7 +52,7 @@ module lpps_ecred #(
   localparam FIFO_CW = $clog2(FIFO_DEPTH + 1);
 
   // Signed widths with headroom for the intermediate sums
-  localparam ROOM_W = CNT_W + 2;
+  localparam ROOM_W = CNT_W + 3;
   localparam DEFICIT_W = WEIGHT_W + 2;
   localparam DEBT_W = LEN_W + 2;
 
@@ -80,13 +80,6 @@ module lpps_ecred #(
     input [LEN_W-1:0] value;
     begin
       widen_len = {{(ROOM_W - LEN_W) {1'b0}}, value};
-    end
-  endfunction
-
-  function [ROOM_W-1:0] widen_size;
-    input [CNT_W-1:0] value;
-    begin
-      widen_size = {{(ROOM_W - CNT_W) {1'b0}}, value};
     end
   endfunction
 
@@ -125,15 +118,9 @@ module lpps_ecred #(
   reg  [             PLANE_IW-1:0] grant_plane_reg;
   wire [                LEN_W-1:0] pending_len;
 
-  // Pools
-  reg  [    NUM_CLASSES*USE_W-1:0] used_reg;
-  reg  [    NUM_CLASSES*USE_W-1:0] used_next;
-  reg  [    NUM_CLASSES*CNT_W-1:0] applied_reg;
-  reg  [    NUM_CLASSES*CNT_W-1:0] applied_next;
-  reg  [   NUM_CLASSES*ROOM_W-1:0] room_reg;
-  reg  [   NUM_CLASSES*ROOM_W-1:0] room_next;
-  wire [          NUM_CLASSES-1:0] within_size;
-  wire                             all_within;
+  // Store headroom with the presented grant taken off
+  wire [   NUM_CLASSES*ROOM_W-1:0] cap_slack;
+  wire [   NUM_CLASSES*ROOM_W-1:0] store_slack;
 
   // Plane balance
   reg  [     NUM_PLANES*USE_W-1:0] reserved_reg;
@@ -143,6 +130,8 @@ module lpps_ecred #(
   reg  [           NUM_PLANES-1:0] short_reg;
   reg  [           NUM_PLANES-1:0] short_next;
   reg  [               ROOM_W-1:0] reserved_max;
+  reg                              ret_seen_reg;
+  reg  [             PLANE_IW-1:0] ret_plane_reg;
 
   // Input choice, per class
   reg  [          NUM_CLASSES-1:0] hold_reg;
@@ -230,12 +219,8 @@ module lpps_ecred #(
       localparam BASE = class_index * NUM_PORTS;
 
       wire [LEN_W-1:0] class_pending;
-      wire signed [ROOM_W-1:0] room;
-      wire signed [ROOM_W-1:0] size;
-      wire signed [ROOM_W-1:0] used;
-      wire signed [ROOM_W-1:0] pending;
-      wire signed [ROOM_W-1:0] slack_applied;
-      wire signed [ROOM_W-1:0] slack_config;
+      wire signed [ROOM_W-1:0] slack_cap;
+      wire signed [ROOM_W-1:0] slack_store;
       wire [NUM_PORTS-1:0] fits;
       reg [NUM_PORTS-1:0] candidates;
       reg [NUM_PORTS-1:0] tier_request;
@@ -249,19 +234,13 @@ module lpps_ecred #(
       wire signed [DEFICIT_W-1:0] deficit;
 
       assign class_pending = grant_valid_reg[class_index] ? grant_len_reg : {LEN_W{1'b0}};
-      assign room = room_reg[class_index*ROOM_W+:ROOM_W];
-      assign size = widen_size(cfg_pool_cap[class_index*CNT_W+:CNT_W]);
-      assign used = widen_use(used_reg[class_index*USE_W+:USE_W]);
-      assign pending = widen_len(class_pending);
-
-      // Room left after the grant in flight, against both sizes
-      assign slack_applied = room - pending;
-      assign slack_config = size - used - pending;
+      assign slack_cap = cap_slack[class_index*ROOM_W+:ROOM_W];
+      assign slack_store = store_slack[class_index*ROOM_W+:ROOM_W];
 
       for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_fit
         wire signed [ROOM_W-1:0] len_signed;
         assign len_signed = $signed(widen_len(head_len[(BASE+port)*LEN_W+:LEN_W]));
-        assign fits[port] = (len_signed <= slack_applied) && (len_signed <= slack_config);
+        assign fits[port] = (len_signed <= slack_cap) && (len_signed <= slack_store);
       end
 
       // Heads on the lowest ranked short plane that any head of the class
@@ -322,9 +301,6 @@ module lpps_ecred #(
       assign deficit_now[class_index*DEFICIT_W+:DEFICIT_W] = deficit;
       assign deficit_positive[class_index] = (deficit > 0);
       assign refill_positive[class_index] = (deficit + quantum > 0);
-
-      // Pool in use counting the grant in flight
-      assign within_size[class_index] = (used + pending <= size);
     end
   endgenerate
 
@@ -333,11 +309,11 @@ module lpps_ecred #(
   assign pace_open = (debt_now < DEBT_LIMIT);
 
   // Class choice. A class whose head does not fit keeps its turn while its
-  // pool is still returning cells, and we grant nothing until the head fits.
-  // Once the pools fill, skipping it would hand every grant to whichever
-  // pool just got a cell back, so the shares would follow the class-blind
-  // round robin of the planes. A pool with no return for 8 * LMAX cycles
-  // (a paused class) gives up its turn.
+  // own cells are still coming back, and we grant nothing until the head
+  // fits. Once the store fills, skipping it would hand every grant to
+  // whichever class just got a cell back, so the shares would follow the
+  // class-blind round robin of the planes. A class with no return for
+  // 8 * LMAX cycles (a paused class) gives up its turn.
   assign eligible = choice_valid & choice_fits;
   assign waiting = choice_valid & ~choice_fits & draining;
   assign active = eligible | waiting;
@@ -355,9 +331,9 @@ module lpps_ecred #(
   assign class_grant = grant_any ? (CLASS_ONE << grant_class) : {NUM_CLASSES{1'b0}};
 
   // Deficits: a new round adds the quantum to every class that can be
-  // granted or is waiting on its draining pool. A class whose head waits
-  // for pool space keeps its deficit, and a class with no request at all
-  // drops its credit but not its debt.
+  // granted or is waiting on its own returns. A class whose head waits for
+  // space keeps its deficit, and a class with no request at all drops its
+  // credit but not its debt.
   integer deficit_class;
   always @(*) begin
     deficit_next = deficit_now;
@@ -392,12 +368,27 @@ module lpps_ecred #(
     end
   end
 
-  // Pools: a decrease applies at once through the fit check against
-  // cfg_pool_size, an increase waits until every pool is within its new size
-  assign all_within = &within_size;
+  lpps_ecred_store #(
+      .NUM_CLASSES(NUM_CLASSES),
+      .EBUF_CELLS (EBUF_CELLS),
+      .LMAX       (LMAX),
+      .ROOM_W     (ROOM_W)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_pool_min(cfg_pool_min),
+      .cfg_pool_cap(cfg_pool_cap),
+      .grant_valid (grant_valid_reg),
+      .grant_len   (grant_len_reg),
+      .decide      (class_grant),
+      .choice_len  (choice_len),
+      .s_ret_valid (s_ret_valid),
+      .s_ret_class (s_ret_class),
+      .cap_slack   (cap_slack),
+      .store_slack (store_slack)
+  );
 
-  integer pool_class;
-  reg [ROOM_W-1:0] used_sum;
+  // Recent returns per class
   wire [NUM_CLASSES-1:0] class_returned;
 
   generate
@@ -408,7 +399,6 @@ module lpps_ecred #(
     end
   endgenerate
 
-  // Recent returns per pool
   integer drain_class;
   always @(*) begin
     for (drain_class = 0; drain_class < NUM_CLASSES; drain_class = drain_class + 1) begin
@@ -423,25 +413,10 @@ module lpps_ecred #(
     end
   end
 
-  always @(*) begin
-    for (pool_class = 0; pool_class < NUM_CLASSES; pool_class = pool_class + 1) begin
-      used_sum = widen_use(used_reg[pool_class*USE_W+:USE_W]) +
-          (grant_valid_reg[pool_class] ? widen_len(grant_len_reg) : {ROOM_W{1'b0}}) -
-          {{(ROOM_W - 1) {1'b0}}, class_returned[pool_class]};
-      used_next[pool_class*USE_W+:USE_W] = used_sum[USE_W-1:0];
-      if (all_within ||
-          (cfg_pool_cap[pool_class*CNT_W+:CNT_W] <= applied_reg[pool_class*CNT_W+:CNT_W])) begin
-        applied_next[pool_class*CNT_W+:CNT_W] = cfg_pool_cap[pool_class*CNT_W+:CNT_W];
-      end else begin
-        applied_next[pool_class*CNT_W+:CNT_W] = applied_reg[pool_class*CNT_W+:CNT_W];
-      end
-      room_next[pool_class*ROOM_W+:ROOM_W] = widen_size(applied_next[pool_class*CNT_W+:CNT_W]) -
-          used_sum;
-    end
-  end
-
   // Reserved cells per plane and their rank, 0 for the least reserved.
   // Equal counts share a rank, so the input round robin treats them alike.
+  // Returns are counted a cycle late, from a register, to keep the return
+  // port off the compare tree. The ranks only steer a preference.
   // A plane is short when it trails the most reserved plane by SHORT_GAP
   // cells or more, and only short planes are preferred. With LMAX / 2 long
   // copies pile up on one plane, since every flow steps through the planes
@@ -458,7 +433,7 @@ module lpps_ecred #(
     for (plane_index = 0; plane_index < NUM_PLANES; plane_index = plane_index + 1) begin : g_plane
       localparam [PLANE_IW-1:0] PLANE_CODE = plane_index;
       assign plane_granted[plane_index] = (grant_plane_reg == PLANE_CODE);
-      assign plane_returned[plane_index] = s_ret_valid && (s_ret_plane[PLANE_IW-1:0] == PLANE_CODE);
+      assign plane_returned[plane_index] = ret_seen_reg && (ret_plane_reg == PLANE_CODE);
     end
   endgenerate
 
@@ -490,9 +465,8 @@ module lpps_ecred #(
       grant_input_reg <= {PORT_IW{1'b0}};
       grant_len_reg   <= {LEN_W{1'b0}};
       grant_plane_reg <= {PLANE_IW{1'b0}};
-      used_reg        <= {(NUM_CLASSES * USE_W) {1'b0}};
-      applied_reg     <= {(NUM_CLASSES * CNT_W) {1'b0}};
-      room_reg        <= {(NUM_CLASSES * ROOM_W) {1'b0}};
+      ret_seen_reg    <= 1'b0;
+      ret_plane_reg   <= {PLANE_IW{1'b0}};
       reserved_reg    <= {(NUM_PLANES * USE_W) {1'b0}};
       rank_reg        <= {(NUM_PLANES * PLANE_IW) {1'b0}};
       short_reg       <= {NUM_PLANES{1'b0}};
@@ -510,9 +484,8 @@ module lpps_ecred #(
         grant_plane_reg <= choice_plane[grant_class*PLANE_IW+:PLANE_IW];
         class_reg       <= grant_class;
       end
-      used_reg     <= used_next;
-      applied_reg  <= applied_next;
-      room_reg     <= room_next;
+      ret_seen_reg  <= s_ret_valid;
+      ret_plane_reg <= s_ret_plane[PLANE_IW-1:0];
       reserved_reg <= reserved_next;
       rank_reg     <= rank_next;
       short_reg    <= short_next;

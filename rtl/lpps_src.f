@@ -20,6 +20,7 @@ rtl/lpps_isch.v
 rtl/lpps_xpoint.v
 rtl/lpps_osch.v
 rtl/lpps_plane.v
+rtl/lpps_ecred_store.v
 rtl/lpps_ecred.v
 rtl/lpps_reasm_table.v
 rtl/lpps_reasm_free.v
