@@ -432,7 +432,7 @@ module lpps_ecred #(
   generate
     for (plane_index = 0; plane_index < NUM_PLANES; plane_index = plane_index + 1) begin : g_plane
       localparam [PLANE_IW-1:0] PLANE_CODE = plane_index;
-      assign plane_granted[plane_index] = (grant_plane_reg == PLANE_CODE);
+      assign plane_granted[plane_index]  = (grant_plane_reg == PLANE_CODE);
       assign plane_returned[plane_index] = ret_seen_reg && (ret_plane_reg == PLANE_CODE);
     end
   endgenerate
@@ -486,14 +486,14 @@ module lpps_ecred #(
       end
       ret_seen_reg  <= s_ret_valid;
       ret_plane_reg <= s_ret_plane[PLANE_IW-1:0];
-      reserved_reg <= reserved_next;
-      rank_reg     <= rank_next;
-      short_reg    <= short_next;
-      hold_reg     <= hold_next;
-      held_reg     <= held_next;
-      deficit_reg  <= deficit_next;
-      drain_reg    <= drain_next;
-      debt_reg     <= debt_now - ((debt_now != {DEBT_W{1'b0}}) ? DEBT_ONE : {DEBT_W{1'b0}});
+      reserved_reg  <= reserved_next;
+      rank_reg      <= rank_next;
+      short_reg     <= short_next;
+      hold_reg      <= hold_next;
+      held_reg      <= held_next;
+      deficit_reg   <= deficit_next;
+      drain_reg     <= drain_next;
+      debt_reg      <= debt_now - ((debt_now != {DEBT_W{1'b0}}) ? DEBT_ONE : {DEBT_W{1'b0}});
     end
   end
 

@@ -23,7 +23,7 @@ module lpps_ecred_store #(
     input wire [NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_cap,
 
     input wire [NUM_CLASSES-1:0] grant_valid,
-    input wire [  `LPPS_LEN_W-1:0] grant_len,
+    input wire [`LPPS_LEN_W-1:0] grant_len,
 
     input wire [            NUM_CLASSES-1:0] decide,
     input wire [NUM_CLASSES*`LPPS_LEN_W-1:0] choice_len,
@@ -65,36 +65,36 @@ module lpps_ecred_store #(
   endfunction
 
   // Configuration as sampled, one cycle after the port
-  reg  [    NUM_CLASSES*CNT_W-1:0] min_reg;
-  reg  [    NUM_CLASSES*CNT_W-1:0] cap_reg;
+  reg  [ NUM_CLASSES*CNT_W-1:0] min_reg;
+  reg  [ NUM_CLASSES*CNT_W-1:0] cap_reg;
 
-  reg  [    NUM_CLASSES*USE_W-1:0] used_reg;
-  wire [    NUM_CLASSES*USE_W-1:0] used_next;
-  reg  [    NUM_CLASSES*CNT_W-1:0] applied_reg;
-  wire [    NUM_CLASSES*CNT_W-1:0] lowered;
-  reg  [   NUM_CLASSES*ROOM_W-1:0] cap_room_reg;
-  wire [   NUM_CLASSES*ROOM_W-1:0] cap_room_next;
-  reg  [   NUM_CLASSES*ROOM_W-1:0] store_room_reg;
-  wire [   NUM_CLASSES*ROOM_W-1:0] store_room_low;
-  wire [   NUM_CLASSES*ROOM_W-1:0] store_room_high;
-  reg  [                LEN_W-1:0] delta_reg;
-  wire [    NUM_CLASSES*LEN_W-1:0] delta_choice;
+  reg  [ NUM_CLASSES*USE_W-1:0] used_reg;
+  wire [ NUM_CLASSES*USE_W-1:0] used_next;
+  reg  [ NUM_CLASSES*CNT_W-1:0] applied_reg;
+  wire [ NUM_CLASSES*CNT_W-1:0] lowered;
+  reg  [NUM_CLASSES*ROOM_W-1:0] cap_room_reg;
+  wire [NUM_CLASSES*ROOM_W-1:0] cap_room_next;
+  reg  [NUM_CLASSES*ROOM_W-1:0] store_room_reg;
+  wire [NUM_CLASSES*ROOM_W-1:0] store_room_low;
+  wire [NUM_CLASSES*ROOM_W-1:0] store_room_high;
+  reg  [             LEN_W-1:0] delta_reg;
+  wire [ NUM_CLASSES*LEN_W-1:0] delta_choice;
 
   // Claims of the cycle, with the applied minimums as lowered and with
   // every pending minimum
-  wire [   NUM_CLASSES*ROOM_W-1:0] claim_low;
-  wire [   NUM_CLASSES*ROOM_W-1:0] claim_high;
-  wire [   NUM_CLASSES*ROOM_W-1:0] spare_low;
-  wire [   NUM_CLASSES*ROOM_W-1:0] spare_high;
-  wire [          NUM_CLASSES-1:0] above_low;
-  wire [          NUM_CLASSES-1:0] above_high;
-  wire [          NUM_CLASSES-1:0] returned;
-  reg  [               ROOM_W-1:0] total_low;
-  reg  [               ROOM_W-1:0] total_high;
-  wire                             raise_fits;
-  wire                             raise_apply;
+  wire [NUM_CLASSES*ROOM_W-1:0] claim_low;
+  wire [NUM_CLASSES*ROOM_W-1:0] claim_high;
+  wire [NUM_CLASSES*ROOM_W-1:0] spare_low;
+  wire [NUM_CLASSES*ROOM_W-1:0] spare_high;
+  wire [       NUM_CLASSES-1:0] above_low;
+  wire [       NUM_CLASSES-1:0] above_high;
+  wire [       NUM_CLASSES-1:0] returned;
+  reg  [            ROOM_W-1:0] total_low;
+  reg  [            ROOM_W-1:0] total_high;
+  wire                          raise_fits;
+  wire                          raise_apply;
 
-  wire                             presenting;
+  wire                          presenting;
 
   assign presenting = |grant_valid;
 
@@ -140,8 +140,9 @@ module lpps_ecred_store #(
       assign spare_high[class_index*ROOM_W+:ROOM_W] = above_high[class_index] ? {ROOM_W{1'b0}} :
           high_wide - used_now;
 
-      assign cap_room_next[class_index*ROOM_W+:ROOM_W] =
-          widen_count(cap_reg[class_index*CNT_W+:CNT_W]) - used_now + return_one;
+      assign cap_room_next[class_index*ROOM_W+:ROOM_W] = widen_count(
+          cap_reg[class_index*CNT_W+:CNT_W]
+      ) - used_now + return_one;
 
       // Claim growth of this class's candidate if it is granted now, for the
       // other classes' store room while it is presented. A decision cycle
@@ -153,8 +154,11 @@ module lpps_ecred_store #(
           overflow[LEN_W-1:0];
 
       // Slack for this cycle's fit check
-      assign taken = grant_valid[class_index] ? widen_len(grant_len) :
-          (presenting ? widen_len(delta_reg) : {ROOM_W{1'b0}});
+      assign taken = grant_valid[class_index] ? widen_len(
+          grant_len
+      ) : (presenting ? widen_len(
+          delta_reg
+      ) : {ROOM_W{1'b0}});
       assign cap_slack[class_index*ROOM_W+:ROOM_W] =
           cap_room_reg[class_index*ROOM_W+:ROOM_W] - in_flight;
       assign store_slack[class_index*ROOM_W+:ROOM_W] =

@@ -1,8 +1,10 @@
 // Checker for lpps_ecred
 
 // Shadow request queues per (class, input) are filled from s_req_* and
-// emptied by the grant strobes, so they give the length and plane of every
-// grant. The pool counts below are built from those and from s_ret_*.
+// emptied by the grant strobes, so they give the length of every grant. The
+// cells in use per class are built from those and from s_ret_*. A cap or a
+// lower minimum on the configuration ports governs the grant decisions from
+// two cycles later, and a decision is shown on the strobe a cycle after it.
 module lpps_ecred_chk #(
     parameter int NUM_PORTS   = 16,
     parameter int NUM_PLANES  = 4,
@@ -20,7 +22,8 @@ module lpps_ecred_chk #(
 ) (
     input logic                             clk,
     input logic                             rst_n,
-    input logic [   NUM_CLASSES*CNT_W-1:0]  cfg_pool_size,
+    input logic [   NUM_CLASSES*CNT_W-1:0]  cfg_pool_min,
+    input logic [   NUM_CLASSES*CNT_W-1:0]  cfg_pool_cap,
     input logic [           NUM_PORTS-1:0]  s_req_valid,
     input logic [   NUM_PORTS*CLASS_W-1:0]  s_req_class,
     input logic [     NUM_PORTS*LEN_W-1:0]  s_req_len,
@@ -37,31 +40,23 @@ module lpps_ecred_chk #(
   localparam int NUM_QUEUES = NUM_CLASSES * NUM_PORTS;
   localparam int SHADOW_DEPTH = 8;
 
+  localparam int CAP_DELAY = 3;
+
   int queue_len[NUM_QUEUES][SHADOW_DEPTH];
   int queue_count[NUM_QUEUES];
   int in_use[NUM_CLASSES];
-  int plane_reserved[NUM_PLANES];
   int debt;
-  int size_limit[NUM_CLASSES];
-  int size_limit_prev[NUM_CLASSES];
   int debt_prev;
   int strobe_len_prev;
   logic ret_valid_prev;
   logic [CLASS_W-1:0] ret_class_prev;
+  logic [NUM_CLASSES*CNT_W-1:0] cap_seen[CAP_DELAY];
+  logic [NUM_CLASSES*CNT_W-1:0] min_seen[2];
+  logic [APPLIED_W-1:0] applied_prev;
 
-  function automatic int effective_size(int class_index);
-    int config_size;
-    int applied_size;
-    config_size  = int'(cfg_pool_size[class_index*CNT_W+:CNT_W]);
-    applied_size = int'(applied[class_index*CNT_W+:CNT_W]);
-    return (config_size < applied_size) ? config_size : applied_size;
+  function automatic int field(logic [NUM_CLASSES*CNT_W-1:0] bus, int class_index);
+    return int'(bus[class_index*CNT_W+:CNT_W]);
   endfunction
-
-  always_comb begin
-    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      size_limit[class_index] = effective_size(class_index);
-    end
-  end
 
   always_ff @(posedge clk) begin
     int granted_len;
@@ -72,20 +67,21 @@ module lpps_ecred_chk #(
       end
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         in_use[class_index] <= 0;
-        size_limit_prev[class_index] <= 0;
-      end
-      for (int plane = 0; plane < NUM_PLANES; plane++) begin
-        plane_reserved[plane] <= 0;
       end
       debt <= 0;
+      // Reset values of the unit: no cap yet, every minimum at LMAX
+      for (int stage = 0; stage < CAP_DELAY; stage++) cap_seen[stage] <= '0;
+      min_seen[0] <= {NUM_CLASSES{CNT_W'(LMAX)}};
+      min_seen[1] <= {NUM_CLASSES{CNT_W'(LMAX)}};
+      applied_prev <= {NUM_CLASSES{CNT_W'(LMAX)}};
       debt_prev <= 0;
       strobe_len_prev <= 0;
       ret_valid_prev <= 1'b0;
       ret_class_prev <= '0;
     end else begin
       automatic int next_in_use[NUM_CLASSES] = in_use;
-      automatic int next_reserved[NUM_PLANES] = plane_reserved;
       automatic int next_count[NUM_QUEUES] = queue_count;
+      automatic int claims = 0;
       granted_len = 0;
 
       // At most one grant per output and cycle
@@ -109,14 +105,16 @@ module lpps_ecred_chk #(
                         class_index, input_index, grant_len, granted_len);
 
             // The decision was taken in the previous cycle, before that
-            // cycle's return and after its grant strobe
+            // cycle's return and after its grant strobe. A cap lowered below
+            // the cells in use only stops further grants.
             begin
               automatic int decided_in_use = in_use[class_index] +
                   int'(ret_valid_prev && (int'(ret_class_prev) == class_index));
-              a_pool_size :
-              assert (decided_in_use + granted_len <= size_limit_prev[class_index])
-              else $error("lpps_ecred: class %0d grant of %0d cells over its size %0d with %0d in use",
-                          class_index, granted_len, size_limit_prev[class_index], decided_in_use);
+              automatic int cap = field(cap_seen[CAP_DELAY-1], class_index);
+              a_pool_cap :
+              assert (decided_in_use + granted_len <= cap)
+              else $error("lpps_ecred: class %0d grant of %0d cells over its cap %0d with %0d in use",
+                          class_index, granted_len, cap, decided_in_use);
             end
 
             a_pacing :
@@ -156,18 +154,48 @@ module lpps_ecred_chk #(
         next_in_use[s_ret_class]--;
       end
 
+      // Cells in use of this cycle count the grant on the strobe and not
+      // this cycle's return
       total = 0;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        total += next_in_use[class_index];
+        automatic int used_now = in_use[class_index] +
+            (m_grant_valid[class_index] ? granted_len : 0);
+        automatic int minimum = field(applied, class_index);
+        total += used_now;
+        claims += (used_now > minimum) ? used_now : minimum;
       end
       a_buffer_total :
       assert (total <= EBUF_CELLS)
       else $error("lpps_ecred: %0d cells reserved, above the %0d of the buffer", total, EBUF_CELLS);
+      a_claims :
+      assert (claims <= EBUF_CELLS)
+      else $error("lpps_ecred: claims of %0d cells, above the %0d of the buffer", claims, EBUF_CELLS);
+
+      // Applied minimums: never above what the port showed two cycles ago,
+      // and raised only in a cycle whose decision granted nothing
+      begin
+        for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+          a_min_applied :
+          assert (field(applied, class_index) <= field(min_seen[1], class_index))
+          else $error("lpps_ecred: class %0d applies minimum %0d above the configured %0d",
+                      class_index, field(applied, class_index), field(min_seen[1], class_index));
+          if (field(applied, class_index) > field(applied_prev, class_index)) begin
+            a_raise_alone :
+            assert (m_grant_valid == '0)
+            else $error("lpps_ecred: class %0d minimum raised to %0d in a grant decision cycle",
+                        class_index, field(applied, class_index));
+          end
+        end
+      end
 
       queue_count <= next_count;
       in_use <= next_in_use;
       debt <= debt + granted_len - ((debt + granted_len) > 0 ? 1 : 0);
-      size_limit_prev <= size_limit;
+      cap_seen[0] <= cfg_pool_cap;
+      for (int stage = 1; stage < CAP_DELAY; stage++) cap_seen[stage] <= cap_seen[stage-1];
+      min_seen[0] <= cfg_pool_min;
+      min_seen[1] <= min_seen[0];
+      applied_prev <= applied;
       debt_prev <= debt;
       strobe_len_prev <= granted_len;
       ret_valid_prev <= s_ret_valid;
@@ -186,7 +214,8 @@ bind lpps_ecred lpps_ecred_chk #(
 ) u_ecred_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .cfg_pool_size(cfg_pool_cap),
+    .cfg_pool_min (cfg_pool_min),
+    .cfg_pool_cap (cfg_pool_cap),
     .s_req_valid  (s_req_valid),
     .s_req_class  (s_req_class),
     .s_req_len    (s_req_len),
@@ -196,6 +225,6 @@ bind lpps_ecred lpps_ecred_chk #(
     .s_ret_valid  (s_ret_valid),
     .s_ret_class  (s_ret_class),
     .s_ret_plane  (s_ret_plane),
-    .applied      (applied_reg),
+    .applied      (u_store.applied_reg),
     .grant_len    (grant_len_reg)
 );

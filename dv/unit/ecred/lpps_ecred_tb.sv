@@ -7,16 +7,22 @@ package lpps_ecred_tb_pkg;
   localparam int NUM_PLANES = `LPPS_NUM_PLANES;
   localparam int NUM_CLASSES = `LPPS_NUM_CLASSES;
   localparam int LMAX = `LPPS_LMAX;
+  localparam int EBUF_CELLS = `LPPS_EBUF_CELLS;
   localparam int SHORT_GAP = LMAX / 4;
 
   // Cycle model of the grant arbiter of one output. step() is given what the
   // ports carried in one cycle and returns the grant decided in that cycle,
-  // which the arbiter presents in the next.
+  // which the arbiter presents in the next. Caps and lower minimums on the
+  // ports govern the decisions two cycles later, and a raised minimum is
+  // first checked in the cycle after the port shows it.
   class ecred_model;
     int fifo_len[NUM_CLASSES][NUM_PORTS][$];
     int fifo_plane[NUM_CLASSES][NUM_PORTS][$];
     int in_use[NUM_CLASSES];
     int applied[NUM_CLASSES];
+    int wanted[NUM_CLASSES];
+    int cap_seen[NUM_CLASSES];
+    int cap_used[NUM_CLASSES];
     int reserved[NUM_PLANES];
     int ranking[NUM_PLANES];
     int deficit[NUM_CLASSES];
@@ -35,7 +41,10 @@ package lpps_ecred_tb_pkg;
     function void reset();
       foreach (in_use[class_index]) begin
         in_use[class_index] = 0;
-        applied[class_index] = 0;
+        applied[class_index] = LMAX;
+        wanted[class_index] = LMAX;
+        cap_seen[class_index] = 0;
+        cap_used[class_index] = 0;
         deficit[class_index] = 0;
         drain[class_index] = 0;
         hold[class_index] = 0;
@@ -55,16 +64,31 @@ package lpps_ecred_tb_pkg;
       debt = 0;
     endfunction
 
+    // Claims of the store with class c at the given cells in use
+    function int claims(int minimum[NUM_CLASSES], int class_index, int cells);
+      int total = 0;
+      for (int other = 0; other < NUM_CLASSES; other++) begin
+        int used = (other == class_index) ? cells : in_use[other];
+        total += (used > minimum[other]) ? used : minimum[other];
+      end
+      return total;
+    endfunction
+
+    function bit fit(int class_index, int len);
+      return (in_use[class_index] + len <= cap_used[class_index]) &&
+          (claims(applied, class_index, in_use[class_index] + len) <= EBUF_CELLS);
+    endfunction
+
     function bit step(bit req_valid[NUM_PORTS], int req_class[NUM_PORTS], int req_len[NUM_PORTS],
                       int req_plane[NUM_PORTS], bit ret_valid, int ret_class, int ret_plane,
-                      int size[NUM_CLASSES], int weight[NUM_CLASSES], output int grant_class,
-                      output int grant_input);
+                      int cap[NUM_CLASSES], int minimum[NUM_CLASSES], int weight[NUM_CLASSES],
+                      output int grant_class, output int grant_input);
       int choice[NUM_CLASSES];
       bit fits[NUM_CLASSES];
       bit eligible[NUM_CLASSES];
       bit active[NUM_CLASSES];
       bit any_active = 0;
-      bit all_within = 1;
+      bit raise_fits;
       int grant_len = 0;
 
       // Candidate head per class: the held input, or round robin over the
@@ -94,10 +118,7 @@ package lpps_ecred_tb_pkg;
           end
         end
         if (choice[class_index] >= 0) begin
-          int len = fifo_len[class_index][choice[class_index]][0];
-          int limit = (size[class_index] < applied[class_index]) ? size[class_index] :
-              applied[class_index];
-          fits[class_index] = (in_use[class_index] + len <= limit);
+          fits[class_index] = fit(class_index, fifo_len[class_index][choice[class_index]][0]);
         end
         eligible[class_index] = (choice[class_index] >= 0) && fits[class_index];
         active[class_index] = eligible[class_index] ||
@@ -146,19 +167,21 @@ package lpps_ecred_tb_pkg;
         end
       end
 
-      // Next cycle's plane ranking leaves out this cycle's grant
-      if (ret_valid) reserved[ret_plane]--;
+      // Next cycle's plane ranking leaves out this cycle's grant and return
       ranking = reserved;
+      if (ret_valid) reserved[ret_plane]--;
 
-      // Size increases wait until every pool is within its size
+      // Minimums for the next decision. A raise needs a cycle without a
+      // grant decision in which every pending minimum fits at once.
+      raise_fits = (grant_class < 0) && (claims(wanted, -1, 0) <= EBUF_CELLS);
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        if (in_use[class_index] > size[class_index]) all_within = 0;
-      end
-      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        if (all_within || size[class_index] <= applied[class_index]) begin
-          applied[class_index] = size[class_index];
+        if (raise_fits || wanted[class_index] < applied[class_index]) begin
+          applied[class_index] = wanted[class_index];
         end
       end
+      cap_used = cap_seen;
+      cap_seen = cap;
+      wanted = minimum;
 
       if (grant_class >= 0) begin
         int plane;
@@ -194,7 +217,6 @@ endpackage
 module lpps_ecred_tb;
   import lpps_ecred_tb_pkg::*;
 
-  localparam int EBUF_CELLS = `LPPS_EBUF_CELLS;
   localparam int CNT_W = `LPPS_CNT_W;
   localparam int WEIGHT_W = `LPPS_WEIGHT_W;
   localparam int LEN_W = `LPPS_LEN_W;
@@ -207,7 +229,8 @@ module lpps_ecred_tb;
 
   logic                               clk;
   logic                               rst_n;
-  logic [  NUM_CLASSES*CNT_W-1:0]     cfg_pool_size;
+  logic [  NUM_CLASSES*CNT_W-1:0]     cfg_pool_min;
+  logic [  NUM_CLASSES*CNT_W-1:0]     cfg_pool_cap;
   logic [NUM_CLASSES*WEIGHT_W-1:0]    cfg_weight;
   logic [          NUM_PORTS-1:0]     s_req_valid;
   logic [  NUM_PORTS*CLASS_W-1:0]     s_req_class;
@@ -228,8 +251,8 @@ module lpps_ecred_tb;
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg_pool_cap (cfg_pool_size),
-      .cfg_pool_min ({NUM_CLASSES{CNT_W'(LMAX)}}),
+      .cfg_pool_min (cfg_pool_min),
+      .cfg_pool_cap (cfg_pool_cap),
       .cfg_weight   (cfg_weight),
       .s_req_valid  (s_req_valid),
       .s_req_class  (s_req_class),
@@ -251,9 +274,12 @@ module lpps_ecred_tb;
   string test_name;
   int run_cycles;
   int reset_at;
-  int pool_size[NUM_CLASSES];
+  int pool_min[NUM_CLASSES];
+  int pool_cap[NUM_CLASSES];
   int weight[NUM_CLASSES];
   int sink_percent;
+  bit paused[NUM_CLASSES];
+  int release_left[NUM_CLASSES];
 
   // Inputs: packets not yet requested, and requests not yet granted, per flow
   int backlog_len[NUM_PORTS][NUM_CLASSES][$];
@@ -268,8 +294,9 @@ module lpps_ecred_tb;
   // the inputs like a crosspoint column, then the output buffer
   int plane_cells[NUM_PLANES][NUM_PORTS][$];
   int plane_turn[NUM_PLANES];
-  int buffer_class[$];
-  int buffer_plane[$];
+  int buffer_plane[NUM_CLASSES][$];
+  longint buffer_stamp[NUM_CLASSES][$];
+  longint stamp;
 
   // What the ports carried in the cycle that is ending
   bit req_valid_now[NUM_PORTS];
@@ -300,6 +327,9 @@ module lpps_ecred_tb;
   longint measured_returns;
   int grant_streak;
   int longest_streak;
+  longint returned_cells[NUM_CLASSES];
+  longint measured_grants[NUM_CLASSES];
+  bit overflow_reported;
 
   // Plane choice of the credit-based dispatch, per flow
   function automatic int dispatch(int port, int class_index, int len);
@@ -361,14 +391,17 @@ module lpps_ecred_tb;
 
   task automatic drive_config();
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      cfg_pool_size[class_index*CNT_W+:CNT_W] <= CNT_W'(pool_size[class_index]);
+      cfg_pool_min[class_index*CNT_W+:CNT_W] <= CNT_W'(pool_min[class_index]);
+      cfg_pool_cap[class_index*CNT_W+:CNT_W] <= CNT_W'(pool_cap[class_index]);
       cfg_weight[class_index*WEIGHT_W+:WEIGHT_W] <= WEIGHT_W'(weight[class_index]);
     end
   endtask
 
   // One cycle of the reference, the stand-ins and the checks
   task automatic step();
-    int size_now[NUM_CLASSES];
+    int cap_now[NUM_CLASSES];
+    int min_now[NUM_CLASSES];
+    int applied_now[NUM_CLASSES];
     int grant_class;
     int grant_input;
     bit grant_seen = 0;
@@ -385,13 +418,24 @@ module lpps_ecred_tb;
 
     // Reference for this cycle
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      size_now[class_index] = int'(cfg_pool_size[class_index*CNT_W+:CNT_W]);
+      cap_now[class_index] = int'(cfg_pool_cap[class_index*CNT_W+:CNT_W]);
+      min_now[class_index] = int'(cfg_pool_min[class_index*CNT_W+:CNT_W]);
     end
+    applied_now = model.applied;
     expect_valid = model.step(req_valid_now, req_class_now, req_len_now, req_plane_now,
-                              ret_valid_now, ret_class_now, ret_plane_now, size_now, weight,
-                              grant_class, grant_input);
+                              ret_valid_now, ret_class_now, ret_plane_now, cap_now, min_now,
+                              weight, grant_class, grant_input);
     expect_class = grant_class;
     expect_input = grant_input;
+
+    // Applied minimums of the cycle just decided
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (applied_min(class_index) != applied_now[class_index]) begin
+        $error("cycle %0d: class %0d applies minimum %0d, expected %0d", cycle, class_index,
+               applied_min(class_index), applied_now[class_index]);
+        errors++;
+      end
+    end
 
     // Grants reach the inputs and send the cells into the planes
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
@@ -410,7 +454,10 @@ module lpps_ecred_tb;
           cells_granted[class_index] += len;
           in_use[class_index] += len;
           if (in_use[class_index] > peak_in_use[class_index]) peak_in_use[class_index] = in_use[class_index];
-          if (cycle >= measure_start) measured_cells[class_index] += len;
+          if (cycle >= measure_start) begin
+            measured_cells[class_index] += len;
+            measured_grants[class_index]++;
+          end
           repeat (len) plane_cells[plane][port].push_back(class_index);
         end
       end
@@ -423,8 +470,15 @@ module lpps_ecred_tb;
     end
     if (ret_valid_now) begin
       in_use[ret_class_now]--;
+      returned_cells[ret_class_now]++;
       cells_returned++;
       if (cycle >= measure_start) measured_returns++;
+    end
+
+    if (claims_now() > EBUF_CELLS && !overflow_reported) begin
+      $error("cycle %0d: claims of %0d cells in a store of %0d", cycle, claims_now(), EBUF_CELLS);
+      overflow_reported = 1;
+      errors++;
     end
 
     scenario_events();
@@ -435,19 +489,34 @@ module lpps_ecred_tb;
         for (int turn = 0; turn < NUM_PORTS; turn++) begin
           int port = (plane_turn[plane] + turn) % NUM_PORTS;
           if (plane_cells[plane][port].size() > 0) begin
-            buffer_class.push_back(plane_cells[plane][port].pop_front());
-            buffer_plane.push_back(plane);
+            int class_index = plane_cells[plane][port].pop_front();
+            buffer_plane[class_index].push_back(plane);
+            buffer_stamp[class_index].push_back(stamp++);
             plane_turn[plane] = (port + 1) % NUM_PORTS;
             break;
           end
         end
       end
     end
+    // The sink reads the oldest cell of a class that is not paused. A paused
+    // class can be let through for a given number of cells.
     ret_valid_now = 0;
-    if (buffer_class.size() > 0 && $urandom_range(99) < sink_percent) begin
-      ret_valid_now = 1;
-      ret_class_now = buffer_class.pop_front();
-      ret_plane_now = buffer_plane.pop_front();
+    begin
+      int oldest = -1;
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (buffer_plane[class_index].size() > 0 &&
+            (!paused[class_index] || release_left[class_index] > 0) &&
+            (oldest < 0 || buffer_stamp[class_index][0] < buffer_stamp[oldest][0])) begin
+          oldest = class_index;
+        end
+      end
+      if (oldest >= 0 && $urandom_range(99) < sink_percent) begin
+        ret_valid_now = 1;
+        ret_class_now = oldest;
+        ret_plane_now = buffer_plane[oldest].pop_front();
+        void'(buffer_stamp[oldest].pop_front());
+        if (paused[oldest] && release_left[oldest] > 0) release_left[oldest]--;
+      end
     end
     s_ret_valid <= ret_valid_now;
     s_ret_class <= CLASS_W'(ret_valid_now ? ret_class_now : 0);
@@ -498,14 +567,28 @@ module lpps_ecred_tb;
   bit filler_ahead;
   int request_phase;
   int cut_phase;
-  bit overflow_reported;
+
+  // Shared store scenarios
+  localparam int RAISE_START = 3000;
+  localparam int RAISE_ROUND = 1000;
+  localparam int RAISE_WINDOW = 200;
+  localparam int RAISE_ROUNDS = 6;
+  int move_cells;
+  int raise_cells;
+  int raise_offset;
+  int raise_cycle;
+  longint full_grants;
+  longint returned_base;
 
   task automatic setup();
     sink_percent = 100;
     measure_start = 0;
-    foreach (pool_size[class_index]) begin
-      pool_size[class_index] = EBUF_CELLS / NUM_CLASSES;
+    foreach (pool_cap[class_index]) begin
+      pool_min[class_index] = LMAX;
+      pool_cap[class_index] = EBUF_CELLS - (NUM_CLASSES - 1) * LMAX;
       weight[class_index] = LMAX;
+      paused[class_index] = 0;
+      release_left[class_index] = 0;
     end
     case (test_name)
       // Every input backlogged with small packets in one class
@@ -516,24 +599,29 @@ module lpps_ecred_tb;
       // then from the other inputs, so that a pool of LMAX cells is seldom
       // empty and the other request FIFOs are often empty
       "hold": begin
-        pool_size[0] = LMAX;
+        pool_cap[0] = LMAX;
         add_packets(0, 0, 1000, LMAX, LMAX);
         for (int port = 1; port < NUM_PORTS; port++) begin
           add_packets(port, 0, 100000, 1, 1);
           request_percent[port] = 50 / NUM_PORTS;
         end
       end
-      // Fill class 0 with the sink stopped, then shrink it below its use
+      // Fill class 0 with the sink stopped, then cut its cap below its use
       "shrink": begin
         sink_percent = 0;
         for (int port = 0; port < NUM_PORTS; port++) add_packets(port, 0, 100000, 1, LMAX / 4);
       end
-      // Class 1 holds its whole pool with the sink stopped, then space moves
-      // from pool 1 to pool 0
+      // Class 1 holds its cap, which is also its minimum, with the sink
+      // stopped. Then the minimum and cap move from class 1 to class 0.
       "poolmove": begin
         sink_percent = 0;
+        move_cells = (EBUF_CELLS / 2 + (NUM_CLASSES - 1) * LMAX <= EBUF_CELLS) ? EBUF_CELLS / 2 :
+            EBUF_CELLS - (NUM_CLASSES - 1) * LMAX;
+        pool_min[1] = move_cells;
+        pool_cap[1] = move_cells;
+        pool_cap[0] = LMAX;
         for (int port = 0; port < NUM_PORTS; port++) begin
-          add_packets(port, 1, 100000, pool_size[1] / 4, pool_size[1] / 4);
+          add_packets(port, 1, 100000, move_cells / 8, move_cells / 8);
         end
       end
       // One flow of single cells
@@ -566,16 +654,41 @@ module lpps_ecred_tb;
       // presented grant in the fit check.
       "fit_presented": begin
         sink_percent = 0;
-        pool_size[0] = LMAX;
+        pool_cap[0] = LMAX;
       end
-      // Pool 0 cut from 2 LMAX to LMAX just as an LMAX request reaches its
-      // FIFO head, with LMAX / 2 cells already granted
+      // Cap of class 0 cut from 2 LMAX to LMAX just as an LMAX request
+      // reaches its FIFO head, with LMAX / 2 cells already granted
       "shrink_race": begin
         sink_percent = 0;
-        pool_size[0] = 2 * LMAX;
-        for (int class_index = 1; class_index < NUM_CLASSES; class_index++) begin
-          pool_size[class_index] = (EBUF_CELLS - 2 * LMAX) / (NUM_CLASSES - 1);
-        end
+        pool_cap[0] = 2 * LMAX;
+      end
+      // Class 1 fills its cap and is paused, so the claims fill the store.
+      // Then class 0 single cells from most inputs take every cell that
+      // comes back, and class 2 asks for LMAX packets from input 0. Class 2
+      // lives on its minimum.
+      "starve": begin
+        paused[1] = 1;
+        fill_class(1, pool_cap[1]);
+        measure_start = 4 * EBUF_CELLS;
+      end
+      // Class 1 paused a raise's size below its cap, so the claims are one
+      // raise short of the store. Rounds offer class 1 a head of that size
+      // and raise the minimum of class 2 by as much, a cycle before, in and
+      // after the cycle the head is decided.
+      "raise_grant": begin
+        paused[1] = 1;
+        raise_cells = (LMAX == 144) ? 100 : LMAX / 2;
+        fill_class(1, pool_cap[1] - raise_cells);
+        measure_start = 0;
+      end
+      // Class 1 paused at its cap fills the store. The minimums of classes 2
+      // and 3 are raised by R each, a register write apart, and class 1 then
+      // gives cells back one at a time: after R either raise alone would
+      // fit, but both apply together only after 2 R.
+      "raise_pair": begin
+        paused[1] = 1;
+        raise_cells = LMAX / 2;
+        fill_class(1, pool_cap[1]);
       end
       "random": begin
         sink_percent = $urandom_range(40, 100);
@@ -609,8 +722,10 @@ module lpps_ecred_tb;
     end
     foreach (plane_cells[plane, port]) plane_cells[plane][port].delete();
     foreach (plane_turn[plane]) plane_turn[plane] = 0;
-    buffer_class.delete();
-    buffer_plane.delete();
+    foreach (buffer_plane[class_index]) begin
+      buffer_plane[class_index].delete();
+      buffer_stamp[class_index].delete();
+    end
     foreach (in_use[class_index]) in_use[class_index] = 0;
     foreach (req_valid_now[port]) req_valid_now[port] = 0;
     ret_valid_now = 0;
@@ -623,13 +738,136 @@ module lpps_ecred_tb;
     $display("ecred %s: reset at cycle %0d", test_name, cycle);
   endtask
 
-  // Pool sizes that keep the sum within the buffer, every one at least LMAX
-  task automatic random_pool_sizes();
+  // Minimums and caps that the register block accepts: every minimum at
+  // least LMAX, their sum within the store, every cap between its minimum
+  // and the store
+  task automatic random_pools();
     int spare = EBUF_CELLS - NUM_CLASSES * LMAX;
-    foreach (pool_size[class_index]) begin
-      int extra = $urandom_range(0, spare);
-      pool_size[class_index] = LMAX + extra;
+    int order[NUM_CLASSES];
+    foreach (order[index]) order[index] = index;
+    order.shuffle();
+    foreach (order[index]) begin
+      int class_index = order[index];
+      int extra = ($urandom_range(3) == 0) ? $urandom_range(0, spare) : 0;
+      pool_min[class_index] = LMAX + extra;
       spare -= extra;
+      pool_cap[class_index] = $urandom_range(pool_min[class_index], EBUF_CELLS);
+    end
+  endtask
+
+  // Packets of one class from one input that add up to the given cells
+  task automatic fill_class(int class_index, int cells);
+    while (cells > 0) begin
+      int len = (cells > LMAX) ? LMAX : cells;
+      offer(NUM_PORTS - 1, class_index, len);
+      cells -= len;
+    end
+  endtask
+
+  function automatic int claims_now();
+    int total = 0;
+    foreach (in_use[class_index]) begin
+      total += (in_use[class_index] > model.applied[class_index]) ? in_use[class_index] :
+          model.applied[class_index];
+    end
+    return total;
+  endfunction
+
+  function automatic int applied_min(int class_index);
+    return int'(u_dut.u_store.applied_reg[class_index*CNT_W+:CNT_W]);
+  endfunction
+
+  // One round per offset of the raise against the head's request: the
+  // raise reaches the port a cycle before, with, or a cycle after it
+  task automatic raise_grant_events();
+    int phase;
+    if (cycle < RAISE_START || cycle >= RAISE_START + RAISE_ROUNDS * RAISE_ROUND) return;
+    phase = int'((cycle - RAISE_START) % RAISE_ROUND);
+
+    if (phase == 0) begin
+      raise_offset = rounds_done % 3 - 1;
+      raise_cycle = -1;
+      round_grants = class_grants(1);
+      if (in_use[1] != pool_cap[1] - raise_cells || applied_min(2) != LMAX) begin
+        $error("raise_grant: round starts with class 1 at %0d cells and minimum 2 at %0d",
+               in_use[1], applied_min(2));
+        errors++;
+      end
+    end
+
+    if (phase == 2) offer(NUM_PORTS - 1, 1, raise_cells);
+    if (phase == 2 + raise_offset) pool_min[2] = LMAX + raise_cells;
+
+    // A raise that meets the grant waits, one ahead of it takes the space
+    if (phase == RAISE_WINDOW) begin
+      longint granted = class_grants(1) - round_grants;
+      longint expect_granted = (raise_offset >= 0) ? 1 : 0;
+      int expect_min = (raise_offset >= 0) ? LMAX : LMAX + raise_cells;
+      $display("raise_grant: raise %s the %0d-cell head, %0d granted, minimum 2 at %0d, class 1 at %0d",
+               (raise_offset < 0) ? "a cycle before" : (raise_offset == 0) ? "with" : "a cycle after",
+               raise_cells, granted, applied_min(2), in_use[1]);
+      if (granted != expect_granted || applied_min(2) != expect_min) begin
+        $error("raise_grant: expected %0d grants and minimum 2 at %0d", expect_granted, expect_min);
+        errors++;
+      end
+      if (raise_offset < 0) begin
+        pool_min[2] = LMAX;
+      end else begin
+        returned_base = returned_cells[1];
+        release_left[1] = raise_cells;
+      end
+    end
+    if (phase == RAISE_WINDOW + 20 && raise_offset < 0) release_left[1] = raise_cells;
+
+    // A waiting raise applies once the head's cells are back
+    if (raise_offset >= 0 && raise_cycle < 0 && applied_min(2) > LMAX) begin
+      raise_cycle = int'(cycle);
+      $display("raise_grant: minimum 2 applied after %0d class 1 returns",
+               returned_cells[1] - returned_base);
+    end
+    if (phase == RAISE_ROUND - 200) begin
+      if (applied_min(2) != ((raise_offset >= 0) ? LMAX + raise_cells : LMAX)) begin
+        $error("raise_grant: minimum 2 at %0d at the end of the round", applied_min(2));
+        errors++;
+      end
+      pool_min[2] = LMAX;
+    end
+    if (phase == RAISE_ROUND - 1) rounds_done++;
+  endtask
+
+  task automatic raise_pair_events();
+    bit raised[2];
+    if (cycle == RAISE_START) begin
+      if (in_use[1] != pool_cap[1]) begin
+        $error("raise_pair: class 1 holds %0d cells, expected its cap %0d", in_use[1], pool_cap[1]);
+        errors++;
+      end
+      pool_min[2] = LMAX + raise_cells;
+    end
+    if (cycle == RAISE_START + 2) pool_min[3] = LMAX + raise_cells;
+    if (cycle == RAISE_START + 100) begin
+      returned_base = returned_cells[1];
+      release_left[1] = 3 * raise_cells;
+    end
+    if (cycle > RAISE_START) begin
+      raised[0] = applied_min(2) > LMAX;
+      raised[1] = applied_min(3) > LMAX;
+      if (raised[0] != raised[1] && !overflow_reported) begin
+        $error("raise_pair: cycle %0d, minimums %0d and %0d, one raise applied alone", cycle,
+               applied_min(2), applied_min(3));
+        overflow_reported = 1;
+        errors++;
+      end
+      if (raised[0] && raised[1] && raise_cycle < 0) begin
+        raise_cycle = int'(cycle);
+        $display("raise_pair: both minimums applied at cycle %0d after %0d class 1 returns", cycle,
+                 returned_cells[1] - returned_base);
+        // The application is seen here two cycles after its decision
+        if (returned_cells[1] - returned_base + 2 < 2 * raise_cells) begin
+          $error("raise_pair: applied before %0d cells came back", 2 * raise_cells);
+          errors++;
+        end
+      end
     end
   endtask
 
@@ -637,49 +875,48 @@ module lpps_ecred_tb;
     case (test_name)
       "shrink": begin
         if (cycle == 3000) begin
-          $display("shrink: class 0 holds %0d cells, pool cut to %0d", in_use[0], LMAX);
+          $display("shrink: class 0 holds %0d cells, cap cut to %0d", in_use[0], LMAX);
           if (in_use[0] <= LMAX) begin
-            $error("shrink: pool did not fill before the cut");
+            $error("shrink: class 0 did not fill before the cut");
             errors++;
           end
-          pool_size[0] = LMAX;
+          pool_cap[0] = LMAX;
         end
-        // The grant shown in the cut's first cycle was decided on the old size
-        if (cycle == 3001) peak_in_use[0] = in_use[0];
+        // Grants shown up to two cycles after the cut were decided on the old cap
+        if (cycle == 3003) peak_in_use[0] = in_use[0];
         if (cycle == 6000) sink_percent = 100;
-        if (cycle > 3001 && cycle < 6000 && in_use[0] > peak_in_use[0]) begin
+        if (cycle > 3003 && cycle < 6000 && in_use[0] > peak_in_use[0]) begin
           $error("shrink: class 0 grew to %0d cells after the cut", in_use[0]);
           errors++;
         end
       end
       "poolmove": begin
         if (cycle == 3000) begin
-          $display("poolmove: class 1 holds %0d cells, pool 1 cut to %0d, pool 0 raised to %0d",
-                   in_use[1], LMAX, 2 * pool_size[0] - LMAX);
-          if (in_use[1] != pool_size[1]) begin
-            $error("poolmove: class 1 holds %0d cells, expected its full pool", in_use[1]);
+          $display("poolmove: class 1 holds %0d cells, its minimum and cap cut to %0d, class 0 minimum raised to %0d",
+                   in_use[1], LMAX, move_cells);
+          if (in_use[1] != pool_cap[1]) begin
+            $error("poolmove: class 1 holds %0d cells, expected its cap %0d", in_use[1], pool_cap[1]);
             errors++;
           end
-          pool_size[0] = pool_size[0] + pool_size[1] - LMAX;
-          pool_size[1] = LMAX;
+          pool_min[1] = LMAX;
+          pool_cap[1] = LMAX;
+          pool_min[0] = move_cells;
+          pool_cap[0] = EBUF_CELLS - (NUM_CLASSES - 1) * LMAX;
           for (int port = 0; port < NUM_PORTS; port++) add_packets(port, 0, 100000, 1, LMAX);
         end
         if (cycle == 6000) sink_percent = 100;
-        if (cycle > 3000) begin
-          int old_size = EBUF_CELLS / NUM_CLASSES;
-          if (in_use[1] > LMAX && in_use[0] > old_size) begin
-            $error("poolmove: class 0 holds %0d cells while class 1 still holds %0d", in_use[0],
-                   in_use[1]);
-            errors++;
-          end
+        if (cycle > 3000 && raise_cycle < 0 && applied_min(0) == move_cells) begin
+          raise_cycle = int'(cycle);
+          $display("poolmove: class 0 minimum applied at cycle %0d, class 1 holds %0d cells",
+                   cycle, in_use[1]);
         end
       end
       "fit_presented": begin
         int phase = int'(cycle % ROUND_CYCLES);
 
-        if (in_use[0] > pool_size[0] && !overflow_reported) begin
-          $error("fit_presented: class 0 holds %0d cells in a pool of %0d", in_use[0],
-                 pool_size[0]);
+        if (in_use[0] > pool_cap[0] && !overflow_reported) begin
+          $error("fit_presented: class 0 holds %0d cells under a cap of %0d", in_use[0],
+                 pool_cap[0]);
           overflow_reported = 1;
           errors++;
         end
@@ -708,8 +945,8 @@ module lpps_ecred_tb;
           $display("fit_presented: %0d-cell requests from inputs %0d and %0d, %0d granted",
                    round_len, first_port, second_port, granted);
           if (granted != 1) begin
-            $error("fit_presented: %0d grants of %0d cells into an empty %0d-cell pool, expected 1",
-                   granted, round_len, pool_size[0]);
+            $error("fit_presented: %0d grants of %0d cells under an empty %0d-cell cap, expected 1",
+                   granted, round_len, pool_cap[0]);
             errors++;
           end
           sink_percent = 100;
@@ -737,10 +974,10 @@ module lpps_ecred_tb;
         int phase = int'(cycle % ROUND_CYCLES);
         int offer_phase = LMAX + 20;
 
-        // The limit of the fit check is never above the configured size
-        if (in_use[0] > pool_size[0] && !overflow_reported) begin
-          $error("shrink_race: class 0 holds %0d cells in a pool of %0d", in_use[0],
-                 pool_size[0]);
+        // Decisions from two cycles after the cut see the new cap
+        if (in_use[0] > pool_cap[0] && !overflow_reported) begin
+          $error("shrink_race: class 0 holds %0d cells under a cap of %0d", in_use[0],
+                 pool_cap[0]);
           overflow_reported = 1;
           errors++;
         end
@@ -754,12 +991,12 @@ module lpps_ecred_tb;
           end
           round_active = 1;
           overflow_reported = 0;
-          pool_size[0] = 2 * LMAX;
+          pool_cap[0] = 2 * LMAX;
           filler_ahead = (rounds_done / 2) % 2 != 0;
           first_port = rounds_done % NUM_PORTS;
           second_port = filler_ahead ? first_port : (first_port + 1) % NUM_PORTS;
           request_phase = offer_phase + (filler_ahead ? 1 : 0);
-          cut_phase = request_phase + rounds_done % 2;
+          cut_phase = request_phase - 2 + rounds_done % 2;
           if (!filler_ahead) offer(first_port, 0, LMAX / 2);
         end
 
@@ -771,11 +1008,12 @@ module lpps_ecred_tb;
           offer(second_port, 0, LMAX);
         end
 
-        // Size cut
+        // Cap cut, first seen by the decision in the cycle before or in the
+        // cycle the request reaches its head
         if (round_active && phase == cut_phase) begin
-          pool_size[0] = LMAX;
-          $display("shrink_race: pool 0 cut to %0d %s input %0d's request reaches its head (%s)",
-                   LMAX, (cut_phase == request_phase) ? "the cycle before" : "in the cycle",
+          pool_cap[0] = LMAX;
+          $display("shrink_race: cap 0 cut to %0d %s input %0d's request reaches its head (%s)",
+                   LMAX, (cut_phase == request_phase - 2) ? "the cycle before" : "in the cycle",
                    second_port, filler_ahead ? "filler just ahead" : "filler settled");
         end
 
@@ -809,11 +1047,25 @@ module lpps_ecred_tb;
       end
       "random": begin
         if (cycle % 997 == 0) begin
-          random_pool_sizes();
+          random_pools();
           foreach (weight[class_index]) weight[class_index] = $urandom_range(1, 3 * LMAX);
         end
-        if (cycle % 1500 == 0) sink_percent = $urandom_range(0, 100);
+        if (cycle % 1500 == 0) begin
+          sink_percent = $urandom_range(0, 100);
+          foreach (paused[class_index]) paused[class_index] = ($urandom_range(3) == 0);
+        end
       end
+      "starve": begin
+        if (cycle == 2 * EBUF_CELLS) begin
+          for (int port = 1; port < NUM_PORTS - 1; port++) add_packets(port, 0, 100000, 1, 1);
+          add_packets(0, 2, 100000, LMAX, LMAX);
+        end
+        if (cycle >= measure_start && m_grant_valid[2] && claims_now() == EBUF_CELLS) begin
+          full_grants++;
+        end
+      end
+      "raise_grant": raise_grant_events();
+      "raise_pair": raise_pair_events();
       default: ;
     endcase
   endtask
@@ -847,15 +1099,45 @@ module lpps_ecred_tb;
         $display("shrink: class 0 peaked at %0d cells after the cut, holds %0d at the end",
                  peak_in_use[0], in_use[0]);
         if (in_use[0] > LMAX) begin
-          $error("shrink: class 0 still above its new size at the end");
+          $error("shrink: class 0 still above its new cap at the end");
           errors++;
         end
       end
       "poolmove": begin
+        int room_while_held = EBUF_CELLS - move_cells - (NUM_CLASSES - 2) * LMAX;
         $display("poolmove: class 0 peaked at %0d cells, class 1 holds %0d at the end",
                  peak_in_use[0], in_use[1]);
-        if (peak_in_use[0] <= EBUF_CELLS / NUM_CLASSES) begin
-          $error("poolmove: the raised pool 0 was never used beyond its old size");
+        if (raise_cycle < 0) begin
+          $error("poolmove: the raised minimum of class 0 was never applied");
+          errors++;
+        end
+        if (peak_in_use[0] <= room_while_held) begin
+          $error("poolmove: class 0 never went above the %0d cells it had while class 1 held its cells",
+                 room_while_held);
+          errors++;
+        end
+      end
+      "starve": begin
+        longint expected = (run_cycles - measure_start) / (8 * LMAX);
+        $display("starve: class 2 granted %0d LMAX packets, %0d of them with the store fully claimed, class 0 %0d cells, class 1 holds %0d",
+                 measured_grants[2], full_grants, measured_cells[0], in_use[1]);
+        if (measured_grants[2] < expected || full_grants == 0 || measured_cells[0] == 0 ||
+            in_use[1] != pool_cap[1]) begin
+          $error("starve: expected at least %0d class 2 grants, some with a full store, while class 1 holds its cap %0d",
+                 expected, pool_cap[1]);
+          errors++;
+        end
+      end
+      "raise_grant": begin
+        $display("raise_grant: %0d rounds", rounds_done);
+        if (rounds_done < RAISE_ROUNDS) begin
+          $error("raise_grant: %0d rounds run, expected %0d", rounds_done, RAISE_ROUNDS);
+          errors++;
+        end
+      end
+      "raise_pair": begin
+        if (raise_cycle < 0) begin
+          $error("raise_pair: the raised minimums were never applied");
           errors++;
         end
       end
@@ -944,12 +1226,21 @@ module lpps_ecred_tb;
     ret_valid_now = 0;
     rounds_done = 0;
     round_active = 0;
+    overflow_reported = 0;
+    raise_cycle = -1;
+    full_grants = 0;
+    stamp = 0;
+    foreach (returned_cells[class_index]) begin
+      returned_cells[class_index] = 0;
+      measured_grants[class_index] = 0;
+    end
 
     setup();
-    $display("ecred %s: %0d ports, LMAX %0d, pools %p, weights %p", test_name, NUM_PORTS, LMAX,
-             pool_size, weight);
+    $display("ecred %s: %0d ports, LMAX %0d, minimums %p, caps %p, weights %p", test_name, NUM_PORTS,
+             LMAX, pool_min, pool_cap, weight);
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      cfg_pool_size[class_index*CNT_W+:CNT_W] = CNT_W'(pool_size[class_index]);
+      cfg_pool_min[class_index*CNT_W+:CNT_W] = CNT_W'(pool_min[class_index]);
+      cfg_pool_cap[class_index*CNT_W+:CNT_W] = CNT_W'(pool_cap[class_index]);
       cfg_weight[class_index*WEIGHT_W+:WEIGHT_W] = WEIGHT_W'(weight[class_index]);
     end
 
