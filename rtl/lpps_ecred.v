@@ -144,7 +144,9 @@ module lpps_ecred #(
   wire [    NUM_CLASSES*LEN_W-1:0] choice_len;
   wire [ NUM_CLASSES*PLANE_IW-1:0] choice_plane;
 
-  // Class DWRR and pacing
+  // Class DWRR and pacing. The weights are sampled on entry because they
+  // fan out to every class and reach the request FIFOs through the grant.
+  reg  [ NUM_CLASSES*WEIGHT_W-1:0] weight_reg;
   reg  [             CLASS_IW-1:0] class_reg;
   reg  [NUM_CLASSES*DEFICIT_W-1:0] deficit_reg;
   reg  [NUM_CLASSES*DEFICIT_W-1:0] deficit_next;
@@ -296,7 +298,7 @@ module lpps_ecred #(
 
       // Deficit with the grant in flight taken off
       assign deficit_reg_now = deficit_reg[class_index*DEFICIT_W+:DEFICIT_W];
-      assign quantum = {2'b00, cfg_weight[class_index*WEIGHT_W+:WEIGHT_W]};
+      assign quantum = {2'b00, weight_reg[class_index*WEIGHT_W+:WEIGHT_W]};
       assign deficit = deficit_reg_now - {{(DEFICIT_W - LEN_W) {1'b0}}, class_pending};
       assign deficit_now[class_index*DEFICIT_W+:DEFICIT_W] = deficit;
       assign deficit_positive[class_index] = (deficit > 0);
@@ -342,7 +344,7 @@ module lpps_ecred #(
         if (active[deficit_class]) begin
           deficit_next[deficit_class*DEFICIT_W+:DEFICIT_W] =
               $signed(deficit_now[deficit_class*DEFICIT_W+:DEFICIT_W]) +
-              $signed({2'b00, cfg_weight[deficit_class*WEIGHT_W+:WEIGHT_W]});
+              $signed({2'b00, weight_reg[deficit_class*WEIGHT_W+:WEIGHT_W]});
         end else if (!choice_valid[deficit_class] && !deficit_now[(deficit_class+1)*DEFICIT_W-1]) begin
           deficit_next[deficit_class*DEFICIT_W+:DEFICIT_W] = {DEFICIT_W{1'b0}};
         end
@@ -473,6 +475,7 @@ module lpps_ecred #(
       hold_reg        <= {NUM_CLASSES{1'b0}};
       held_reg        <= {(NUM_CLASSES * PORT_IW) {1'b0}};
       class_reg       <= LAST_CLASS;
+      weight_reg      <= {(NUM_CLASSES * WEIGHT_W) {1'b0}};
       deficit_reg     <= {(NUM_CLASSES * DEFICIT_W) {1'b0}};
       debt_reg        <= {DEBT_W{1'b0}};
       drain_reg       <= {(NUM_CLASSES * DRAIN_W) {1'b0}};
@@ -491,6 +494,7 @@ module lpps_ecred #(
       short_reg     <= short_next;
       hold_reg      <= hold_next;
       held_reg      <= held_next;
+      weight_reg    <= cfg_weight;
       deficit_reg   <= deficit_next;
       drain_reg     <= drain_next;
       debt_reg      <= debt_now - ((debt_now != {DEBT_W{1'b0}}) ? DEBT_ONE : {DEBT_W{1'b0}});

@@ -12,9 +12,9 @@ package lpps_ecred_tb_pkg;
 
   // Cycle model of the grant arbiter of one output. step() is given what the
   // ports carried in one cycle and returns the grant decided in that cycle,
-  // which the arbiter presents in the next. Caps and lower minimums on the
-  // ports govern the decisions two cycles later, and a raised minimum is
-  // first checked in the cycle after the port shows it.
+  // which the arbiter presents in the next. Weights govern the decisions a
+  // cycle after the port shows them, caps and lower minimums two cycles
+  // after, and a raised minimum is first checked in the cycle after.
   class ecred_model;
     int fifo_len[NUM_CLASSES][NUM_PORTS][$];
     int fifo_plane[NUM_CLASSES][NUM_PORTS][$];
@@ -23,6 +23,7 @@ package lpps_ecred_tb_pkg;
     int wanted[NUM_CLASSES];
     int cap_seen[NUM_CLASSES];
     int cap_used[NUM_CLASSES];
+    int weight_seen[NUM_CLASSES];
     int reserved[NUM_PLANES];
     int ranking[NUM_PLANES];
     int deficit[NUM_CLASSES];
@@ -45,6 +46,7 @@ package lpps_ecred_tb_pkg;
         wanted[class_index] = LMAX;
         cap_seen[class_index] = 0;
         cap_used[class_index] = 0;
+        weight_seen[class_index] = 0;
         deficit[class_index] = 0;
         drain[class_index] = 0;
         hold[class_index] = 0;
@@ -141,7 +143,7 @@ package lpps_ecred_tb_pkg;
         end
         if (turn < 0 && any_active) begin
           for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-            if (active[class_index]) deficit[class_index] += weight[class_index];
+            if (active[class_index]) deficit[class_index] += weight_seen[class_index];
             else if (choice[class_index] < 0 && deficit[class_index] > 0) deficit[class_index] = 0;
           end
           for (int offset = 1; offset <= NUM_CLASSES; offset++) begin
@@ -182,6 +184,7 @@ package lpps_ecred_tb_pkg;
       cap_used = cap_seen;
       cap_seen = cap;
       wanted = minimum;
+      weight_seen = weight;
 
       if (grant_class >= 0) begin
         int plane;
