@@ -3,9 +3,10 @@
 // Configuration, event and memory error counters, the error log, interrupt,
 // drain status, flow statistics fetch and multicast groups. We decode the
 // address in the APB setup phase and register it, so the access phase muxes
-// read data and applies writes from registered selects with PREADY always
-// high. A read returns the value before any event of its cycle, and a
-// clearing write that meets an event keeps the event.
+// read data and applies writes from registered selects. PREADY is low in reset
+// and in the cycle after it, and high otherwise. A read returns the value
+// before any event of its cycle, and a clearing write that meets an event
+// keeps the event.
 `include "lpps_defs.vh"
 
 module lpps_csr #(
@@ -49,25 +50,25 @@ module lpps_csr #(
     input wire [NUM_PORTS*NUM_PLANES-1:0] s_ibuf_busy,
     input wire [NUM_PORTS*NUM_PLANES-1:0] s_reasm_busy,
 
-    input wire [               NUM_PORTS*2-1:0] s_ibuf_ecc_corr,
-    input wire [               NUM_PORTS*2-1:0] s_ibuf_ecc_uncorr,
-    input wire [                 NUM_PORTS-1:0] s_ibuf_ecc_log_valid,
-    input wire [NUM_PORTS*`LPPS_ERR_KIND_W-1:0] s_ibuf_ecc_log_kind,
-    input wire [NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_ibuf_ecc_log_addr,
-    input wire [ NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_ibuf_ecc_log_syndrome,
+    input wire [                NUM_PORTS*2-1:0] s_ibuf_ecc_corr,
+    input wire [                NUM_PORTS*2-1:0] s_ibuf_ecc_uncorr,
+    input wire [                  NUM_PORTS-1:0] s_ibuf_ecc_log_valid,
+    input wire [ NUM_PORTS*`LPPS_ERR_KIND_W-1:0] s_ibuf_ecc_log_kind,
+    input wire [ NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_ibuf_ecc_log_addr,
+    input wire [  NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_ibuf_ecc_log_syndrome,
     input wire [NUM_PORTS*`LPPS_ERR_TABLE_W-1:0] s_ibuf_ecc_log_table,
-    input wire [               NUM_PORTS*2-1:0] s_ebuf_ecc_corr,
-    input wire [               NUM_PORTS*2-1:0] s_ebuf_ecc_uncorr,
-    input wire [                 NUM_PORTS-1:0] s_ebuf_ecc_log_valid,
-    input wire [NUM_PORTS*`LPPS_ERR_KIND_W-1:0] s_ebuf_ecc_log_kind,
-    input wire [NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_ebuf_ecc_log_addr,
-    input wire [ NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_ebuf_ecc_log_syndrome,
+    input wire [                NUM_PORTS*2-1:0] s_ebuf_ecc_corr,
+    input wire [                NUM_PORTS*2-1:0] s_ebuf_ecc_uncorr,
+    input wire [                  NUM_PORTS-1:0] s_ebuf_ecc_log_valid,
+    input wire [ NUM_PORTS*`LPPS_ERR_KIND_W-1:0] s_ebuf_ecc_log_kind,
+    input wire [ NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_ebuf_ecc_log_addr,
+    input wire [  NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_ebuf_ecc_log_syndrome,
     input wire [NUM_PORTS*`LPPS_ERR_TABLE_W-1:0] s_ebuf_ecc_log_table,
-    input wire [                 NUM_PORTS-1:0] s_eseq_ecc_corr,
-    input wire [                 NUM_PORTS-1:0] s_eseq_ecc_uncorr,
-    input wire [                 NUM_PORTS-1:0] s_eseq_ecc_log_valid,
-    input wire [NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_eseq_ecc_log_addr,
-    input wire [ NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_eseq_ecc_log_syndrome,
+    input wire [                  NUM_PORTS-1:0] s_eseq_ecc_corr,
+    input wire [                  NUM_PORTS-1:0] s_eseq_ecc_uncorr,
+    input wire [                  NUM_PORTS-1:0] s_eseq_ecc_log_valid,
+    input wire [ NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_eseq_ecc_log_addr,
+    input wire [  NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_eseq_ecc_log_syndrome,
 
     input wire [             NUM_PLANES-1:0] s_plane_empty,
     input wire [              NUM_PORTS-1:0] s_drop_valid,
@@ -92,8 +93,9 @@ module lpps_csr #(
   localparam SUM_W = CNT_W + 2;
   localparam PORT_IW = (NP > 1) ? $clog2(NP) : 1;
   localparam INT_W = 6;
-  localparam ERR_SOURCES = 2 * NP;
-  localparam EVENT_W = $clog2(4 * NP + 1);
+  localparam TABLE_W = `LPPS_ERR_TABLE_W;
+  localparam ERR_SOURCES = 3 * NP;
+  localparam EVENT_W = $clog2(5 * NP + 1);
 
   // Register addresses
   localparam [11:0] ADDR_ID = 12'h000;
@@ -113,11 +115,12 @@ module lpps_csr #(
   localparam [11:0] ADDR_FLOW_BYTES_LO = 12'h30C;
   localparam [11:0] ADDR_FLOW_BYTES_HI = 12'h310;
 
-  // Per-class blocks at 0x020, 0x030, 0x040 and 0x050, by paddr[11:4]
+  // Per-class blocks at 0x020 to 0x050 and 0x090, by paddr[11:4]
   localparam [7:0] BLOCK_CLASS_CFG = 8'h02;
   localparam [7:0] BLOCK_ISCH_WEIGHT = 8'h03;
   localparam [7:0] BLOCK_RESEQ_WEIGHT = 8'h04;
-  localparam [7:0] BLOCK_POOL_SIZE = 8'h05;
+  localparam [7:0] BLOCK_POOL_MIN = 8'h05;
+  localparam [7:0] BLOCK_POOL_CAP = 8'h09;
 
   // Arrays: DROP_COUNT at 0x100 and MCAST_GROUP at 0x400 by paddr[11:8],
   // MALFORMED_COUNT at 0x200 and LENERR_COUNT at 0x240 by paddr[11:6]
@@ -135,7 +138,7 @@ module lpps_csr #(
   localparam SEL_CLASS_CFG = 5;
   localparam SEL_ISCH_WEIGHT = 6;
   localparam SEL_RESEQ_WEIGHT = 7;
-  localparam SEL_POOL_SIZE = 8;
+  localparam SEL_POOL_MIN = 8;
   localparam SEL_INT_STATUS = 9;
   localparam SEL_INT_ENABLE = 10;
   localparam SEL_ECC_CORR_COUNT = 11;
@@ -151,7 +154,8 @@ module lpps_csr #(
   localparam SEL_FLOW_BYTES_LO = 21;
   localparam SEL_FLOW_BYTES_HI = 22;
   localparam SEL_MCAST_GROUP = 23;
-  localparam SEL_W = 24;
+  localparam SEL_POOL_CAP = 24;
+  localparam SEL_W = 25;
 
   // Interrupt bits
   localparam INT_LENERR = 0;
@@ -205,9 +209,10 @@ module lpps_csr #(
   localparam [CNT_W-1:0] HEADROOM_RESET = 2 * LMAX;
   localparam [ALPHA_W-1:0] ALPHA_RESET = 3'd4;
   localparam [WEIGHT_W-1:0] WEIGHT_RESET = LMAX;
-  localparam [CNT_W-1:0] POOL_RESET = EBUF_CELLS / 4;
+  localparam [CNT_W-1:0] POOL_MIN_RESET = LMAX;
+  localparam [CNT_W-1:0] POOL_CAP_RESET = EBUF_CELLS - 3 * LMAX;
   localparam [INT_W-1:0] INT_ENABLE_RESET = 6'h3B;
-  localparam [CNT_W-1:0] POOL_MIN = LMAX;
+  localparam [CNT_W-1:0] POOL_MIN_LOW = LMAX;
   localparam [SUM_W-1:0] POOL_TOTAL_MAX = EBUF_CELLS;
 
   reg  [             NC-1:0] lossless_reg;
@@ -215,7 +220,8 @@ module lpps_csr #(
   reg  [       NC*CNT_W-1:0] headroom_reg;
   reg  [    NC*WEIGHT_W-1:0] isch_weight_reg;
   reg  [    NC*WEIGHT_W-1:0] reseq_weight_reg;
-  reg  [       NC*CNT_W-1:0] pool_size_reg;
+  reg  [       NC*CNT_W-1:0] pool_min_reg;
+  reg  [       NC*CNT_W-1:0] pool_cap_reg;
   reg  [          INT_W-1:0] int_status_reg;
   reg  [          INT_W-1:0] int_enable_reg;
   reg                        irq_reg;
@@ -257,7 +263,8 @@ module lpps_csr #(
     select[SEL_CLASS_CFG] = class_in_build && (s_apb_paddr[11:4] == BLOCK_CLASS_CFG);
     select[SEL_ISCH_WEIGHT] = class_in_build && (s_apb_paddr[11:4] == BLOCK_ISCH_WEIGHT);
     select[SEL_RESEQ_WEIGHT] = class_in_build && (s_apb_paddr[11:4] == BLOCK_RESEQ_WEIGHT);
-    select[SEL_POOL_SIZE] = class_in_build && (s_apb_paddr[11:4] == BLOCK_POOL_SIZE);
+    select[SEL_POOL_MIN] = class_in_build && (s_apb_paddr[11:4] == BLOCK_POOL_MIN);
+    select[SEL_POOL_CAP] = class_in_build && (s_apb_paddr[11:4] == BLOCK_POOL_CAP);
     select[SEL_INT_STATUS] = (s_apb_paddr == ADDR_INT_STATUS);
     select[SEL_INT_ENABLE] = (s_apb_paddr == ADDR_INT_ENABLE);
     select[SEL_ECC_CORR_COUNT] = (s_apb_paddr == ADDR_ECC_CORR_COUNT);
@@ -308,18 +315,33 @@ module lpps_csr #(
     end
   end
 
-  // Access phase
+  // Access phase, held off during reset and in the first cycle after it
+  reg  ready_reg;
+  wire ready;
   wire access;
+  wire complete;
   wire write_access;
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg <= 1'b0;
+    end else begin
+      ready_reg <= 1'b1;
+    end
+  end
+
+  // The first reset cycle still holds the ready of before, so we mask it
+  assign ready        = ready_reg && rst_n;
   assign access       = s_apb_psel && s_apb_penable;
-  assign write_access = access && s_apb_pwrite;
+  assign complete     = access && ready;
+  assign write_access = complete && s_apb_pwrite;
 
   // Current values of the addressed class
   wire [31:0] class_cfg_value;
   wire [31:0] isch_weight_value;
   wire [31:0] reseq_weight_value;
-  wire [31:0] pool_size_value;
+  wire [31:0] pool_min_value;
+  wire [31:0] pool_cap_value;
 
   assign class_cfg_value = {
     4'd0,
@@ -330,7 +352,8 @@ module lpps_csr #(
   };
   assign isch_weight_value = {16'd0, isch_weight_reg[class_reg*WEIGHT_W+:WEIGHT_W]};
   assign reseq_weight_value = {16'd0, reseq_weight_reg[class_reg*WEIGHT_W+:WEIGHT_W]};
-  assign pool_size_value = {20'd0, pool_size_reg[class_reg*CNT_W+:CNT_W]};
+  assign pool_min_value = {20'd0, pool_min_reg[class_reg*CNT_W+:CNT_W]};
+  assign pool_cap_value = {20'd0, pool_cap_reg[class_reg*CNT_W+:CNT_W]};
 
   // Write data after the byte strobes, over the bits that hold a field
   wire [27:0] lane_mask = {
@@ -344,7 +367,9 @@ module lpps_csr #(
       ~lane_mask[WEIGHT_W-1:0]) | (s_apb_pwdata[WEIGHT_W-1:0] & lane_mask[WEIGHT_W-1:0]);
   wire [WEIGHT_W-1:0] reseq_weight_write = (reseq_weight_value[WEIGHT_W-1:0] &
       ~lane_mask[WEIGHT_W-1:0]) | (s_apb_pwdata[WEIGHT_W-1:0] & lane_mask[WEIGHT_W-1:0]);
-  wire [CNT_W-1:0] pool_new = (pool_size_value[CNT_W-1:0] & ~lane_mask[CNT_W-1:0]) |
+  wire [CNT_W-1:0] pool_min_write = (pool_min_value[CNT_W-1:0] & ~lane_mask[CNT_W-1:0]) |
+      (s_apb_pwdata[CNT_W-1:0] & lane_mask[CNT_W-1:0]);
+  wire [CNT_W-1:0] pool_cap_write = (pool_cap_value[CNT_W-1:0] & ~lane_mask[CNT_W-1:0]) |
       (s_apb_pwdata[CNT_W-1:0] & lane_mask[CNT_W-1:0]);
   wire [INT_W-1:0] int_enable_write = (int_enable_reg & ~lane_mask[INT_W-1:0]) |
       (s_apb_pwdata[INT_W-1:0] & lane_mask[INT_W-1:0]);
@@ -358,17 +383,23 @@ module lpps_csr #(
     pool_others = {SUM_W{1'b0}};
     for (pool_class = 0; pool_class < NC; pool_class = pool_class + 1) begin
       if (pool_class[1:0] != class_reg) begin
-        pool_others = pool_others + {2'b00, pool_size_reg[pool_class*CNT_W+:CNT_W]};
+        pool_others = pool_others + {2'b00, pool_min_reg[pool_class*CNT_W+:CNT_W]};
       end
     end
   end
 
-  wire pool_refused = (pool_new < POOL_MIN) || ((pool_others + {2'b00, pool_new}) > POOL_TOTAL_MAX);
+  wire pool_min_refused = (pool_min_write < POOL_MIN_LOW) ||
+      (pool_min_write > pool_cap_value[CNT_W-1:0]) ||
+      ((pool_others + {2'b00, pool_min_write}) > POOL_TOTAL_MAX);
+  wire pool_cap_refused = (pool_cap_write < pool_min_value[CNT_W-1:0]) ||
+      ({2'b00, pool_cap_write} > POOL_TOTAL_MAX);
   wire value_refused = (select_reg[SEL_ISCH_WEIGHT] && (isch_weight_write == 0)) ||
       (select_reg[SEL_RESEQ_WEIGHT] && (reseq_weight_write == 0)) ||
-      (select_reg[SEL_POOL_SIZE] && pool_refused);
+      (select_reg[SEL_POOL_MIN] && pool_min_refused) ||
+      (select_reg[SEL_POOL_CAP] && pool_cap_refused);
 
-  wire slave_error = access && (!in_map_reg || (s_apb_pwrite && (read_only_reg || value_refused)));
+  wire slave_error = complete &&
+      (!in_map_reg || (s_apb_pwrite && (read_only_reg || value_refused)));
 
   // Only weights and pool sizes have value checks, so every other register
   // takes its write from the registered decode alone. This keeps the check
@@ -389,7 +420,8 @@ module lpps_csr #(
           headroom_reg[c*CNT_W+:CNT_W] <= HEADROOM_RESET;
           isch_weight_reg[c*WEIGHT_W+:WEIGHT_W] <= WEIGHT_RESET;
           reseq_weight_reg[c*WEIGHT_W+:WEIGHT_W] <= WEIGHT_RESET;
-          pool_size_reg[c*CNT_W+:CNT_W] <= POOL_RESET;
+          pool_min_reg[c*CNT_W+:CNT_W] <= POOL_MIN_RESET;
+          pool_cap_reg[c*CNT_W+:CNT_W] <= POOL_CAP_RESET;
         end else begin
           if (class_write && select_reg[SEL_CLASS_CFG]) begin
             lossless_reg[c] <= class_flags_write[0];
@@ -402,8 +434,11 @@ module lpps_csr #(
           if (class_write && select_reg[SEL_RESEQ_WEIGHT]) begin
             reseq_weight_reg[c*WEIGHT_W+:WEIGHT_W] <= reseq_weight_write;
           end
-          if (class_write && select_reg[SEL_POOL_SIZE]) begin
-            pool_size_reg[c*CNT_W+:CNT_W] <= pool_new;
+          if (class_write && select_reg[SEL_POOL_MIN]) begin
+            pool_min_reg[c*CNT_W+:CNT_W] <= pool_min_write;
+          end
+          if (class_write && select_reg[SEL_POOL_CAP]) begin
+            pool_cap_reg[c*CNT_W+:CNT_W] <= pool_cap_write;
           end
         end
       end
@@ -507,11 +542,18 @@ module lpps_csr #(
           s_ebuf_ecc_uncorr[2*buffer+ECC_CELL];
       table_uncorr_event = table_uncorr_event || s_ibuf_ecc_uncorr[2*buffer+ECC_TABLE] ||
           s_ebuf_ecc_uncorr[2*buffer+ECC_TABLE];
+      corr_events = corr_events + {{(EVENT_W - 1) {1'b0}}, s_eseq_ecc_corr[buffer]};
+      uncorr_events = uncorr_events + {{(EVENT_W - 1) {1'b0}}, s_eseq_ecc_uncorr[buffer]};
+      table_uncorr_event = table_uncorr_event || s_eseq_ecc_uncorr[buffer];
     end
   end
 
-  // Error log sources in priority order: source 2i is input buffer i and
-  // source 2i + 1 output buffer i
+  // Error log sources in priority order: per port the input buffer, the
+  // output buffer, then the resequencer links
+  localparam SOURCE_IBUF = 0;
+  localparam SOURCE_EBUF = 1;
+  localparam SOURCE_ESEQ = 2;
+
   wire    [ERR_SOURCES-1:0] log_valid;
   wire    [ERR_SOURCES-1:0] log_first;
   reg     [     KIND_W-1:0] log_kind;
@@ -519,36 +561,52 @@ module lpps_csr #(
   reg     [            3:0] log_port;
   reg     [ ERR_ADDR_W-1:0] log_addr;
   reg     [      SYN_W-1:0] log_syndrome;
-  integer                   source;
+  reg     [    TABLE_W-1:0] log_table;
+  integer                   source_port;
 
   generate
     for (p = 0; p < NP; p = p + 1) begin : g_log_source
-      assign log_valid[2*p]   = s_ibuf_ecc_log_valid[p];
-      assign log_valid[2*p+1] = s_ebuf_ecc_log_valid[p];
+      assign log_valid[3*p+SOURCE_IBUF] = s_ibuf_ecc_log_valid[p];
+      assign log_valid[3*p+SOURCE_EBUF] = s_ebuf_ecc_log_valid[p];
+      assign log_valid[3*p+SOURCE_ESEQ] = s_eseq_ecc_log_valid[p];
     end
   endgenerate
 
   assign log_first = log_valid & ~(log_valid - 1'b1);
 
+  // The resequencer reports only table errors of one table, so its kind
+  // comes from its strobes and its table code is fixed
   always @(*) begin
     log_kind     = {KIND_W{1'b0}};
     log_egress   = 1'b0;
     log_port     = 4'd0;
     log_addr     = {ERR_ADDR_W{1'b0}};
     log_syndrome = {SYN_W{1'b0}};
-    for (source = 0; source < ERR_SOURCES; source = source + 1) begin
-      if (log_first[source]) begin
-        log_egress = log_egress | source[0];
-        log_port   = log_port | source[4:1];
-        if (source[0]) begin
-          log_kind = log_kind | s_ebuf_ecc_log_kind[(source>>1)*KIND_W+:KIND_W];
-          log_addr = log_addr | s_ebuf_ecc_log_addr[(source>>1)*ERR_ADDR_W+:ERR_ADDR_W];
-          log_syndrome = log_syndrome | s_ebuf_ecc_log_syndrome[(source>>1)*SYN_W+:SYN_W];
-        end else begin
-          log_kind = log_kind | s_ibuf_ecc_log_kind[(source>>1)*KIND_W+:KIND_W];
-          log_addr = log_addr | s_ibuf_ecc_log_addr[(source>>1)*ERR_ADDR_W+:ERR_ADDR_W];
-          log_syndrome = log_syndrome | s_ibuf_ecc_log_syndrome[(source>>1)*SYN_W+:SYN_W];
-        end
+    log_table    = {TABLE_W{1'b0}};
+    for (source_port = 0; source_port < NP; source_port = source_port + 1) begin
+      if (log_first[3*source_port+SOURCE_IBUF]) begin
+        log_port = log_port | source_port[3:0];
+        log_kind = log_kind | s_ibuf_ecc_log_kind[source_port*KIND_W+:KIND_W];
+        log_addr = log_addr | s_ibuf_ecc_log_addr[source_port*ERR_ADDR_W+:ERR_ADDR_W];
+        log_syndrome = log_syndrome | s_ibuf_ecc_log_syndrome[source_port*SYN_W+:SYN_W];
+        log_table = log_table | s_ibuf_ecc_log_table[source_port*TABLE_W+:TABLE_W];
+      end
+      if (log_first[3*source_port+SOURCE_EBUF]) begin
+        log_egress = 1'b1;
+        log_port = log_port | source_port[3:0];
+        log_kind = log_kind | s_ebuf_ecc_log_kind[source_port*KIND_W+:KIND_W];
+        log_addr = log_addr | s_ebuf_ecc_log_addr[source_port*ERR_ADDR_W+:ERR_ADDR_W];
+        log_syndrome = log_syndrome | s_ebuf_ecc_log_syndrome[source_port*SYN_W+:SYN_W];
+        log_table = log_table | s_ebuf_ecc_log_table[source_port*TABLE_W+:TABLE_W];
+      end
+      if (log_first[3*source_port+SOURCE_ESEQ]) begin
+        log_egress = 1'b1;
+        log_port = log_port | source_port[3:0];
+        log_kind = log_kind | (s_eseq_ecc_uncorr[source_port] ? `LPPS_ERR_TABLE_UNCORR :
+            `LPPS_ERR_TABLE_CORR);
+        log_addr = log_addr | s_eseq_ecc_log_addr[source_port*ERR_ADDR_W+:ERR_ADDR_W];
+        log_syndrome = log_syndrome | s_eseq_ecc_log_syndrome[source_port*SYN_W+:SYN_W];
+        log_table = log_table | `LPPS_TABLE_PACKET_LINK;
       end
     end
   end
@@ -563,6 +621,7 @@ module lpps_csr #(
   reg [           3:0] error_port_reg;
   reg [ERR_ADDR_W-1:0] error_addr_reg;
   reg [     SYN_W-1:0] error_syndrome_reg;
+  reg [   TABLE_W-1:0] error_table_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -586,6 +645,7 @@ module lpps_csr #(
     error_port_reg     <= log_port;
     error_addr_reg     <= log_addr;
     error_syndrome_reg <= log_syndrome;
+    error_table_reg    <= log_table;
   end
 
   // Memory error counters; a clearing write keeps the events of its cycle
@@ -629,6 +689,7 @@ module lpps_csr #(
   reg  [           3:0] errlog_port_reg;
   reg  [ERR_ADDR_W-1:0] errlog_addr_reg;
   reg  [     SYN_W-1:0] errlog_syndrome_reg;
+  reg  [   TABLE_W-1:0] errlog_table_reg;
   wire                  errlog_clear;
   wire                  errlog_load;
 
@@ -643,6 +704,7 @@ module lpps_csr #(
       errlog_port_reg     <= 4'd0;
       errlog_addr_reg     <= {ERR_ADDR_W{1'b0}};
       errlog_syndrome_reg <= {SYN_W{1'b0}};
+      errlog_table_reg    <= {TABLE_W{1'b0}};
     end else if (errlog_load) begin
       errlog_valid_reg    <= 1'b1;
       errlog_kind_reg     <= error_kind_reg;
@@ -650,6 +712,7 @@ module lpps_csr #(
       errlog_port_reg     <= error_port_reg;
       errlog_addr_reg     <= error_addr_reg;
       errlog_syndrome_reg <= error_syndrome_reg;
+      errlog_table_reg    <= error_table_reg;
     end
   end
 
@@ -861,7 +924,8 @@ module lpps_csr #(
     if (select_reg[SEL_CLASS_CFG]) read_data = class_cfg_value;
     if (select_reg[SEL_ISCH_WEIGHT]) read_data = isch_weight_value;
     if (select_reg[SEL_RESEQ_WEIGHT]) read_data = reseq_weight_value;
-    if (select_reg[SEL_POOL_SIZE]) read_data = pool_size_value;
+    if (select_reg[SEL_POOL_MIN]) read_data = pool_min_value;
+    if (select_reg[SEL_POOL_CAP]) read_data = pool_cap_value;
     if (select_reg[SEL_INT_STATUS]) read_data = {{(32 - INT_W) {1'b0}}, int_status_reg};
     if (select_reg[SEL_INT_ENABLE]) read_data = {{(32 - INT_W) {1'b0}}, int_enable_reg};
     if (select_reg[SEL_ECC_CORR_COUNT]) read_data = ecc_corr_count_reg;
@@ -879,7 +943,9 @@ module lpps_csr #(
         errlog_valid_reg
       };
     end
-    if (select_reg[SEL_ERRLOG1]) read_data = {{(32 - SYN_W) {1'b0}}, errlog_syndrome_reg};
+    if (select_reg[SEL_ERRLOG1]) begin
+      read_data = {16'd0, errlog_table_reg, {(12 - SYN_W) {1'b0}}, errlog_syndrome_reg};
+    end
     if (select_reg[SEL_DROP_COUNT]) begin
       read_data = drop_count[{drop_port_reg, class_reg}*COUNTER_W+:COUNTER_W];
     end
@@ -897,15 +963,14 @@ module lpps_csr #(
     if (select_reg[SEL_MCAST_GROUP]) read_data = mcast_group_value;
   end
 
-  // During reset the slave answers every access with zero and no error
-  assign s_apb_prdata     = (rst_n && access && !s_apb_pwrite) ? read_data : 32'd0;
-  assign s_apb_pready     = 1'b1;
-  assign s_apb_pslverr    = rst_n && slave_error;
+  assign s_apb_prdata     = (complete && !s_apb_pwrite) ? read_data : 32'd0;
+  assign s_apb_pready     = ready;
+  assign s_apb_pslverr    = slave_error;
   assign irq              = irq_reg;
 
   // Configuration outputs
-  assign cfg_pool_cap     = pool_size_reg;
-  assign cfg_pool_min     = {NC{POOL_MIN}};
+  assign cfg_pool_min     = pool_min_reg;
+  assign cfg_pool_cap     = pool_cap_reg;
   assign cfg_isch_weight  = isch_weight_reg;
   assign cfg_reseq_weight = reseq_weight_reg;
   assign cfg_lossless     = lossless_reg;

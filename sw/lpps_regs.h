@@ -11,13 +11,14 @@
 #define LPPS_REG_CLASS_CFG(c)         (0x020u + 4u * (unsigned)(c))
 #define LPPS_REG_ISCH_WEIGHT(c)       (0x030u + 4u * (unsigned)(c))
 #define LPPS_REG_RESEQ_WEIGHT(c)      (0x040u + 4u * (unsigned)(c))
-#define LPPS_REG_POOL_SIZE(c)         (0x050u + 4u * (unsigned)(c))
+#define LPPS_REG_POOL_MIN(c)          (0x050u + 4u * (unsigned)(c))
 #define LPPS_REG_INT_STATUS           0x060u
 #define LPPS_REG_INT_ENABLE           0x064u
 #define LPPS_REG_ECC_CORR_COUNT       0x070u
 #define LPPS_REG_ECC_UNCORR_COUNT     0x074u
 #define LPPS_REG_ERRLOG0              0x080u
 #define LPPS_REG_ERRLOG1              0x084u
+#define LPPS_REG_POOL_CAP(c)          (0x090u + 4u * (unsigned)(c))
 #define LPPS_REG_DROP_COUNT(i, c)     (0x100u + 4u * (4u * (unsigned)(i) + (unsigned)(c)))
 #define LPPS_REG_MALFORMED_COUNT(i)   (0x200u + 4u * (unsigned)(i))
 #define LPPS_REG_LENERR_COUNT(i)      (0x240u + 4u * (unsigned)(i))
@@ -83,9 +84,13 @@
 #define LPPS_WEIGHT_SHIFT             0u
 #define LPPS_WEIGHT_MASK              0x0000FFFFu
 
-/* POOL_SIZE, in cells */
-#define LPPS_POOL_SIZE_SHIFT          0u
-#define LPPS_POOL_SIZE_MASK           0x00000FFFu
+/* POOL_MIN and POOL_CAP, egress cells of a class. A write is checked
+ * against the current register values, so raise a cap before the minimum
+ * under it, and lower one minimum before raising another. */
+#define LPPS_POOL_MIN_SHIFT           0u
+#define LPPS_POOL_MIN_MASK            0x00000FFFu
+#define LPPS_POOL_CAP_SHIFT           0u
+#define LPPS_POOL_CAP_MASK            0x00000FFFu
 
 /* INT_STATUS and INT_ENABLE */
 #define LPPS_INT_LENERR               0x00000001u
@@ -115,6 +120,21 @@
 /* ERRLOG1 */
 #define LPPS_ERRLOG1_SYNDROME_SHIFT   0u
 #define LPPS_ERRLOG1_SYNDROME_MASK    0x000007FFu
+#define LPPS_ERRLOG1_TABLE_SHIFT      12u
+#define LPPS_ERRLOG1_TABLE_MASK       0x0000F000u
+
+/* ERRLOG1 table codes, 0 for a cell store */
+#define LPPS_TABLE_CELL_STORE         0u
+#define LPPS_TABLE_CELL_LINK          1u
+#define LPPS_TABLE_READ_COUNT         2u
+#define LPPS_TABLE_FREE_RING          3u
+#define LPPS_TABLE_FLOW_LINK          4u
+#define LPPS_TABLE_VOQ_LINK           5u
+#define LPPS_TABLE_OFFER              6u
+#define LPPS_TABLE_CONTEXT            8u
+#define LPPS_TABLE_EGRESS_LINK        9u
+#define LPPS_TABLE_EGRESS_FREE        10u
+#define LPPS_TABLE_PACKET_LINK        11u
 
 /* FLOW_SEL */
 #define LPPS_FLOW_SEL_INPUT_SHIFT     0u

@@ -17,7 +17,8 @@ module lpps_csr_chk #(
     input logic                                  s_apb_pready,
     input logic                                  s_apb_pslverr,
     input logic [                NUM_PLANES-1:0] cfg_plane_enable,
-    input logic [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_size,
+    input logic [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_min,
+    input logic [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_cap,
     input logic [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_isch_weight,
     input logic [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_reseq_weight,
     input logic [               NUM_CLASSES-1:0] cfg_lossless,
@@ -32,6 +33,9 @@ module lpps_csr_chk #(
     input logic [               NUM_PORTS*2-1:0] s_ebuf_ecc_uncorr,
     input logic [                 NUM_PORTS-1:0] s_ibuf_ecc_log_valid,
     input logic [                 NUM_PORTS-1:0] s_ebuf_ecc_log_valid,
+    input logic [                 NUM_PORTS-1:0] s_eseq_ecc_corr,
+    input logic [                 NUM_PORTS-1:0] s_eseq_ecc_uncorr,
+    input logic [                 NUM_PORTS-1:0] s_eseq_ecc_log_valid,
     input logic [                 NUM_PORTS-1:0] s_drop_valid,
     input logic [   NUM_PORTS*`LPPS_CLASS_W-1:0] s_drop_class,
     input logic [                 NUM_PORTS-1:0] s_malformed_valid,
@@ -45,7 +49,7 @@ module lpps_csr_chk #(
     input logic [                          31:0] ecc_corr_count_reg,
     input logic [                          31:0] ecc_uncorr_count_reg,
     input logic                                  errlog_valid_reg,
-    input logic [                          31:0] errlog_value,
+    input logic [                          63:0] errlog_value,
     input logic [                NUM_PLANES-1:0] drained,
     input logic [                          31:0] flow_status_value
 );
@@ -61,7 +65,7 @@ module lpps_csr_chk #(
   logic [COUNTERS-1:0] counter_event;
 
   assign access = s_apb_psel && s_apb_penable;
-  assign good_write = access && s_apb_pwrite && !s_apb_pslverr;
+  assign good_write = access && s_apb_pready && s_apb_pwrite && !s_apb_pslverr;
   assign counters = {lenerr_count, malformed_count, drop_count};
 
   // Counter written by the access of this cycle, from the address alone
@@ -136,12 +140,14 @@ module lpps_csr_chk #(
   logic        log_staged_before;
   logic        errlog_valid_before;
   logic        errlog_cleared_before;
-  logic [31:0] errlog_value_before;
+  logic [63:0] errlog_value_before;
 
   always_ff @(posedge clk) begin
-    corr_events_staged    <= rst_n ? $countones({s_ibuf_ecc_corr, s_ebuf_ecc_corr}) : 0;
-    uncorr_events_staged  <= rst_n ? $countones({s_ibuf_ecc_uncorr, s_ebuf_ecc_uncorr}) : 0;
-    log_staged            <= rst_n && |{s_ibuf_ecc_log_valid, s_ebuf_ecc_log_valid};
+    corr_events_staged <= rst_n ?
+        $countones({s_ibuf_ecc_corr, s_ebuf_ecc_corr, s_eseq_ecc_corr}) : 0;
+    uncorr_events_staged <= rst_n ?
+        $countones({s_ibuf_ecc_uncorr, s_ebuf_ecc_uncorr, s_eseq_ecc_uncorr}) : 0;
+    log_staged <= rst_n && |{s_ibuf_ecc_log_valid, s_ebuf_ecc_log_valid, s_eseq_ecc_log_valid};
     ecc_corr_before       <= ecc_corr_count_reg;
     ecc_uncorr_before     <= ecc_uncorr_count_reg;
     corr_events_before    <= corr_events_staged;
@@ -193,14 +199,26 @@ module lpps_csr_chk #(
       flow_status_value[0] [* 8] |=> !flow_status_value[0])
   else $error("lpps_csr: flow fetch busy for more than 8 cycles");
 
-  // APB response
+  // APB response: ready from the second cycle after reset
+  logic rst_n_before;
+
+  always_ff @(posedge clk) rst_n_before <= rst_n;
+
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> s_apb_pready === 1'b0)
+  else $error("lpps_csr: pready high in reset");
+
+  a_pready_after_reset :
+  assert property (@(posedge clk) rst_n && !rst_n_before |-> s_apb_pready === 1'b0)
+  else $error("lpps_csr: pready high in the first cycle after reset");
+
   a_pready :
-  assert property (@(posedge clk) s_apb_pready === 1'b1)
-  else $error("lpps_csr: pready low");
+  assert property (@(posedge clk) rst_n && rst_n_before |-> s_apb_pready === 1'b1)
+  else $error("lpps_csr: pready low out of reset");
 
   a_reset_response :
-  assert property (@(posedge clk) !rst_n |-> s_apb_prdata == '0 && !s_apb_pslverr)
-  else $error("lpps_csr: response during reset");
+  assert property (@(posedge clk) !s_apb_pready |-> s_apb_prdata == '0 && !s_apb_pslverr)
+  else $error("lpps_csr: response without pready");
 
   a_idle_response :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -214,7 +232,8 @@ module lpps_csr_chk #(
         s_apb_pslverr,
         irq,
         cfg_plane_enable,
-        cfg_pool_size,
+        cfg_pool_min,
+        cfg_pool_cap,
         cfg_isch_weight,
         cfg_reseq_weight,
         cfg_lossless,
@@ -247,6 +266,17 @@ module lpps_csr_chk #(
   )))
   else $error("lpps_csr: address or data changed in the access phase");
 
+  a_wait_held :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !s_apb_pready |=> s_apb_psel &&
+      s_apb_penable && $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && (!s_apb_pwrite || $stable(
+      s_apb_pwdata
+  )))
+  else $error("lpps_csr: access phase given up or changed in a wait state");
+
   // Interrupt
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status_reg & int_enable_reg))
@@ -263,7 +293,7 @@ module lpps_csr_chk #(
   // Configuration moves only on a write that was accepted
   a_config_written :
   assert property (@(posedge clk) disable iff (!rst_n) armed && !$stable(
-      {cfg_plane_enable, cfg_pool_size, cfg_isch_weight, cfg_reseq_weight,
+      {cfg_plane_enable, cfg_pool_min, cfg_pool_cap, cfg_isch_weight, cfg_reseq_weight,
                          cfg_lossless, cfg_alpha, cfg_headroom, cfg_mcast_group, m_stat_input,
                          m_stat_class}
   ) |-> $past(
@@ -289,7 +319,8 @@ bind lpps_csr lpps_csr_chk #(
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
     .cfg_plane_enable(cfg_plane_enable),
-    .cfg_pool_size(cfg_pool_cap),
+    .cfg_pool_min(cfg_pool_min),
+    .cfg_pool_cap(cfg_pool_cap),
     .cfg_isch_weight(cfg_isch_weight),
     .cfg_reseq_weight(cfg_reseq_weight),
     .cfg_lossless(cfg_lossless),
@@ -304,6 +335,9 @@ bind lpps_csr lpps_csr_chk #(
     .s_ebuf_ecc_uncorr(s_ebuf_ecc_uncorr),
     .s_ibuf_ecc_log_valid(s_ibuf_ecc_log_valid),
     .s_ebuf_ecc_log_valid(s_ebuf_ecc_log_valid),
+    .s_eseq_ecc_corr(s_eseq_ecc_corr),
+    .s_eseq_ecc_uncorr(s_eseq_ecc_uncorr),
+    .s_eseq_ecc_log_valid(s_eseq_ecc_log_valid),
     .s_drop_valid(s_drop_valid),
     .s_drop_class(s_drop_class),
     .s_malformed_valid(s_malformed_valid),
@@ -323,6 +357,7 @@ bind lpps_csr lpps_csr_chk #(
       errlog_egress_reg,
       errlog_kind_reg,
       errlog_syndrome_reg,
+      errlog_table_reg,
       errlog_valid_reg
     }),
     .drained(drained),

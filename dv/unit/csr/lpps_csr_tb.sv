@@ -17,6 +17,7 @@ module lpps_csr_tb;
   localparam int KIND_W = `LPPS_ERR_KIND_W;
   localparam int ERR_ADDR_W = `LPPS_ERR_ADDR_W;
   localparam int SYN_W = `LPPS_ERR_SYN_W;
+  localparam int TABLE_W = `LPPS_ERR_TABLE_W;
   localparam int WATCHDOG_CYCLES = 200000;
 `ifdef LPPS_NO_MCAST
   localparam bit HAS_MCAST = 0;
@@ -47,7 +48,8 @@ module lpps_csr_tb;
   logic                               s_apb_pready;
   logic                               s_apb_pslverr;
   logic [                     NK-1:0] cfg_plane_enable;
-  logic [        NC*`LPPS_CNT_W-1:0]  cfg_pool_size;
+  logic [        NC*`LPPS_CNT_W-1:0]  cfg_pool_min;
+  logic [        NC*`LPPS_CNT_W-1:0]  cfg_pool_cap;
   logic [     NC*`LPPS_WEIGHT_W-1:0]  cfg_isch_weight;
   logic [     NC*`LPPS_WEIGHT_W-1:0]  cfg_reseq_weight;
   logic [                     NC-1:0] cfg_lossless;
@@ -73,6 +75,13 @@ module lpps_csr_tb;
   logic [              NP*KIND_W-1:0] s_ebuf_ecc_log_kind;
   logic [          NP*ERR_ADDR_W-1:0] s_ebuf_ecc_log_addr;
   logic [               NP*SYN_W-1:0] s_ebuf_ecc_log_syndrome;
+  logic [             NP*TABLE_W-1:0] s_ibuf_ecc_log_table;
+  logic [             NP*TABLE_W-1:0] s_ebuf_ecc_log_table;
+  logic [                     NP-1:0] s_eseq_ecc_corr;
+  logic [                     NP-1:0] s_eseq_ecc_uncorr;
+  logic [                     NP-1:0] s_eseq_ecc_log_valid;
+  logic [          NP*ERR_ADDR_W-1:0] s_eseq_ecc_log_addr;
+  logic [               NP*SYN_W-1:0] s_eseq_ecc_log_syndrome;
   logic [                     NK-1:0] s_plane_empty;
   logic [                     NP-1:0] s_drop_valid;
   logic [      NP*`LPPS_CLASS_W-1:0]  s_drop_class;
@@ -102,8 +111,8 @@ module lpps_csr_tb;
       .s_apb_pready           (s_apb_pready),
       .s_apb_pslverr          (s_apb_pslverr),
       .cfg_plane_enable       (cfg_plane_enable),
-      .cfg_pool_cap           (cfg_pool_size),
-      .cfg_pool_min           (),
+      .cfg_pool_min           (cfg_pool_min),
+      .cfg_pool_cap           (cfg_pool_cap),
       .cfg_isch_weight        (cfg_isch_weight),
       .cfg_reseq_weight       (cfg_reseq_weight),
       .cfg_lossless           (cfg_lossless),
@@ -129,6 +138,13 @@ module lpps_csr_tb;
       .s_ebuf_ecc_log_kind    (s_ebuf_ecc_log_kind),
       .s_ebuf_ecc_log_addr    (s_ebuf_ecc_log_addr),
       .s_ebuf_ecc_log_syndrome(s_ebuf_ecc_log_syndrome),
+      .s_ibuf_ecc_log_table   (s_ibuf_ecc_log_table),
+      .s_ebuf_ecc_log_table   (s_ebuf_ecc_log_table),
+      .s_eseq_ecc_corr        (s_eseq_ecc_corr),
+      .s_eseq_ecc_uncorr      (s_eseq_ecc_uncorr),
+      .s_eseq_ecc_log_valid   (s_eseq_ecc_log_valid),
+      .s_eseq_ecc_log_addr    (s_eseq_ecc_log_addr),
+      .s_eseq_ecc_log_syndrome(s_eseq_ecc_log_syndrome),
       .s_plane_empty          (s_plane_empty),
       .s_drop_valid           (s_drop_valid),
       .s_drop_class           (s_drop_class),
@@ -146,6 +162,8 @@ module lpps_csr_tb;
     bit [31:0] read_data;
     bit error;
     bit done;
+    int done_after_reset;
+    int done_cycle;
 
     function new();
       super.new(NP);
@@ -168,6 +186,8 @@ module lpps_csr_tb;
   int         gap_max;
   int         gap_left;
   int         reset_left;
+  int         cycles_out_of_reset;
+  bit         apb_wait;
   int         event_percent;
   int         ecc_percent;
   int         busy_percent;
@@ -232,6 +252,13 @@ module lpps_csr_tb;
       s_ebuf_ecc_log_addr[port*ERR_ADDR_W+:ERR_ADDR_W] = op.ebuf_log_addr[port];
       s_ibuf_ecc_log_syndrome[port*SYN_W+:SYN_W] = op.ibuf_log_syndrome[port];
       s_ebuf_ecc_log_syndrome[port*SYN_W+:SYN_W] = op.ebuf_log_syndrome[port];
+      s_ibuf_ecc_log_table[port*TABLE_W+:TABLE_W] = op.ibuf_log_table[port];
+      s_ebuf_ecc_log_table[port*TABLE_W+:TABLE_W] = op.ebuf_log_table[port];
+      s_eseq_ecc_corr[port] = op.eseq_corr[port];
+      s_eseq_ecc_uncorr[port] = op.eseq_uncorr[port];
+      s_eseq_ecc_log_valid[port] = op.eseq_log_valid[port];
+      s_eseq_ecc_log_addr[port*ERR_ADDR_W+:ERR_ADDR_W] = op.eseq_log_addr[port];
+      s_eseq_ecc_log_syndrome[port*SYN_W+:SYN_W] = op.eseq_log_syndrome[port];
       for (int plane = 0; plane < NK; plane++) begin
         s_disp_busy[port*NK+plane] = op.disp_busy[port][plane];
         s_ibuf_busy[port*NK+plane] = op.ibuf_busy[port][plane];
@@ -275,7 +302,8 @@ module lpps_csr_tb;
           cfg_headroom[c*`LPPS_CNT_W+:`LPPS_CNT_W] !== model.headroom[c] ||
           cfg_isch_weight[c*`LPPS_WEIGHT_W+:`LPPS_WEIGHT_W] !== model.isch_weight[c] ||
           cfg_reseq_weight[c*`LPPS_WEIGHT_W+:`LPPS_WEIGHT_W] !== model.reseq_weight[c] ||
-          cfg_pool_size[c*`LPPS_CNT_W+:`LPPS_CNT_W] !== model.pool_size[c]) begin
+          cfg_pool_min[c*`LPPS_CNT_W+:`LPPS_CNT_W] !== model.pool_min[c] ||
+          cfg_pool_cap[c*`LPPS_CNT_W+:`LPPS_CNT_W] !== model.pool_cap[c]) begin
         fail($sformatf("class %0d configuration outputs differ from the model", c));
       end
     end
@@ -295,9 +323,13 @@ module lpps_csr_tb;
   endtask
 
   // One clock: drive the cycle, check the response against the model, and
-  // move the model past the clock edge that ends the cycle
+  // move the model past the clock edge that ends the cycle. The slave is
+  // ready from the second cycle with rst_n high, and an access phase waits
+  // until then.
   task automatic step();
     apb_op events_now;
+    bit ready_expected;
+    bit completes;
 
     @(negedge clk);
     cycle++;
@@ -309,9 +341,11 @@ module lpps_csr_tb;
     // Inputs of this cycle
     rst_n = (reset_left == 0);
     if (reset_left > 0) reset_left--;
+    cycles_out_of_reset = rst_n ? cycles_out_of_reset + 1 : 0;
+    ready_expected = (cycles_out_of_reset >= 2);
     if (apb_phase == PHASE_SETUP) begin
       apb_phase = PHASE_ACCESS;
-    end else begin
+    end else if (!(apb_phase == PHASE_ACCESS && apb_wait)) begin
       apb_phase   = PHASE_IDLE;
       apb_current = null;
       if (gap_left > 0) begin
@@ -322,6 +356,8 @@ module lpps_csr_tb;
         gap_left = $urandom_range(gap_max);
       end
     end
+    completes = (apb_phase == PHASE_ACCESS) && ready_expected;
+    apb_wait = (apb_phase == PHASE_ACCESS) && !ready_expected;
     s_apb_psel    = (apb_phase != PHASE_IDLE);
     s_apb_penable = (apb_phase == PHASE_ACCESS);
     s_apb_pprot   = 3'($urandom());
@@ -336,7 +372,7 @@ module lpps_csr_tb;
       s_apb_pwdata = 32'($urandom());
       s_apb_pstrb  = 4'($urandom());
     end
-    if (apb_phase == PHASE_ACCESS) begin
+    if (completes) begin
       events_now = apb_current;
     end else if (event_next != null) begin
       events_now = event_next;
@@ -348,21 +384,20 @@ module lpps_csr_tb;
     #1;
 
     // Response of this cycle
-    if (s_apb_pready !== 1'b1) fail("pready low");
+    if (s_apb_pready !== ready_expected) begin
+      fail($sformatf("pready %b, expected %b", s_apb_pready, ready_expected));
+    end
+    if (!completes && (s_apb_prdata !== '0 || s_apb_pslverr !== 1'b0)) begin
+      fail("response outside a completing access phase");
+    end
     if (!rst_n) begin
-      if (s_apb_prdata !== '0 || s_apb_pslverr !== 1'b0) fail("response during reset");
-      if (apb_phase == PHASE_ACCESS) begin
-        apb_current.read_data = s_apb_prdata;
-        apb_current.error = s_apb_pslverr;
-        apb_current.done = 1;
-      end
       model.reset();
       advance_flow_counters();
       return;
     end
     check_config();
     model.start_cycle();
-    if (apb_phase == PHASE_ACCESS) begin
+    if (completes) begin
       bit [31:0] expected_data = '0;
       bit expected_error;
       if (apb_current.write) begin
@@ -378,8 +413,8 @@ module lpps_csr_tb;
       apb_current.read_data = s_apb_prdata;
       apb_current.error = s_apb_pslverr;
       apb_current.done = 1;
-    end else if (s_apb_prdata !== '0 || s_apb_pslverr !== 1'b0) begin
-      fail("response outside an access phase");
+      apb_current.done_after_reset = cycles_out_of_reset;
+      apb_current.done_cycle = cycle;
     end
     model.events(events_now, stat_pkts_now, stat_bytes_now);
     advance_flow_counters();
@@ -456,7 +491,8 @@ module lpps_csr_tb;
       addresses.push_back(CLASS_CFG + 12'(4 * c));
       addresses.push_back(ISCH_WEIGHT + 12'(4 * c));
       addresses.push_back(RESEQ_WEIGHT + 12'(4 * c));
-      addresses.push_back(POOL_SIZE + 12'(4 * c));
+      addresses.push_back(POOL_MIN + 12'(4 * c));
+      addresses.push_back(POOL_CAP + 12'(4 * c));
     end
     for (int port = 0; port < NP; port++) begin
       for (int c = 0; c < 4; c++) addresses.push_back(DROP_COUNT + 12'(4 * (4 * port + c)));
@@ -482,6 +518,8 @@ module lpps_csr_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     $display("lpps_csr_tb: test %s, %0d ports", test_name, NP);
     apb_phase = PHASE_IDLE;
+    apb_wait = 0;
+    cycles_out_of_reset = 0;
     gap_max = 1;
     event_percent = 0;
     ecc_percent = 0;
@@ -519,6 +557,9 @@ module lpps_csr_tb;
       "errors": test_errors();
       "same_cycle": test_same_cycle();
       "first_cycle": test_first_cycle();
+      "reset_access": test_reset_access();
+      "pools": test_pools();
+      "eseq_errors": test_eseq_errors();
       "ecc_counters": test_ecc_counters();
       "error_log": test_error_log();
       "interrupts": test_interrupts();

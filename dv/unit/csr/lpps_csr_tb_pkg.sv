@@ -12,13 +12,14 @@ package lpps_csr_tb_pkg;
   localparam bit [11:0] CLASS_CFG = 12'h020;
   localparam bit [11:0] ISCH_WEIGHT = 12'h030;
   localparam bit [11:0] RESEQ_WEIGHT = 12'h040;
-  localparam bit [11:0] POOL_SIZE = 12'h050;
+  localparam bit [11:0] POOL_MIN = 12'h050;
   localparam bit [11:0] INT_STATUS = 12'h060;
   localparam bit [11:0] INT_ENABLE = 12'h064;
   localparam bit [11:0] ECC_CORR_COUNT = 12'h070;
   localparam bit [11:0] ECC_UNCORR_COUNT = 12'h074;
   localparam bit [11:0] ERRLOG0 = 12'h080;
   localparam bit [11:0] ERRLOG1 = 12'h084;
+  localparam bit [11:0] POOL_CAP = 12'h090;
   localparam bit [11:0] DROP_COUNT = 12'h100;
   localparam bit [11:0] MALFORMED_COUNT = 12'h200;
   localparam bit [11:0] LENERR_COUNT = 12'h240;
@@ -30,6 +31,9 @@ package lpps_csr_tb_pkg;
   localparam bit [11:0] MCAST_GROUP = 12'h400;
 
   localparam int NUM_GROUPS = `LPPS_NUM_GROUPS;
+
+  // Error log table code of the resequencer links
+  localparam bit [3:0] TABLE_PACKET_LINK = 4'd11;
 
   // Interrupt bits
   localparam int INT_LENERR = 0;
@@ -68,6 +72,15 @@ package lpps_csr_tb_pkg;
     bit [11:0] ebuf_log_addr[];
     bit [10:0] ibuf_log_syndrome[];
     bit [10:0] ebuf_log_syndrome[];
+    bit [3:0] ibuf_log_table[];
+    bit [3:0] ebuf_log_table[];
+
+    // Resequencer link table: one corrected and one uncorrectable strobe per output
+    bit eseq_corr[];
+    bit eseq_uncorr[];
+    bit eseq_log_valid[];
+    bit [11:0] eseq_log_addr[];
+    bit [10:0] eseq_log_syndrome[];
 
     // Drain inputs, by port and plane
     bit [3:0] disp_busy[];
@@ -90,6 +103,13 @@ package lpps_csr_tb_pkg;
       ebuf_log_addr = new[num_ports];
       ibuf_log_syndrome = new[num_ports];
       ebuf_log_syndrome = new[num_ports];
+      ibuf_log_table = new[num_ports];
+      ebuf_log_table = new[num_ports];
+      eseq_corr = new[num_ports];
+      eseq_uncorr = new[num_ports];
+      eseq_log_valid = new[num_ports];
+      eseq_log_addr = new[num_ports];
+      eseq_log_syndrome = new[num_ports];
       disp_busy = new[num_ports];
       ibuf_busy = new[num_ports];
       reasm_busy = new[num_ports];
@@ -115,6 +135,13 @@ package lpps_csr_tb_pkg;
         ebuf_log_addr[port] = 0;
         ibuf_log_syndrome[port] = 0;
         ebuf_log_syndrome[port] = 0;
+        ibuf_log_table[port] = 0;
+        ebuf_log_table[port] = 0;
+        eseq_corr[port] = 0;
+        eseq_uncorr[port] = 0;
+        eseq_log_valid[port] = 0;
+        eseq_log_addr[port] = 0;
+        eseq_log_syndrome[port] = 0;
         disp_busy[port] = 0;
         ibuf_busy[port] = 0;
         reasm_busy[port] = 0;
@@ -142,6 +169,13 @@ package lpps_csr_tb_pkg;
         ebuf_log_addr[port] = 12'($urandom());
         ibuf_log_syndrome[port] = 11'($urandom());
         ebuf_log_syndrome[port] = 11'($urandom());
+        ibuf_log_table[port] = 4'($urandom());
+        ebuf_log_table[port] = 4'($urandom());
+        eseq_uncorr[port] = $urandom_range(999) < 3 * ecc_percent;
+        eseq_corr[port] = !eseq_uncorr[port] && $urandom_range(999) < 10 * ecc_percent;
+        eseq_log_valid[port] = eseq_corr[port] || eseq_uncorr[port];
+        eseq_log_addr[port] = 12'($urandom());
+        eseq_log_syndrome[port] = 11'($urandom());
         for (int plane = 0; plane < 4; plane++) begin
           disp_busy[port][plane] = $urandom_range(999) < 10 * busy_percent / num_ports;
           ibuf_busy[port][plane] = $urandom_range(999) < 10 * busy_percent / num_ports;
@@ -171,7 +205,8 @@ package lpps_csr_tb_pkg;
     bit [11:0] headroom[4];
     bit [15:0] isch_weight[4];
     bit [15:0] reseq_weight[4];
-    bit [11:0] pool_size[4];
+    bit [11:0] pool_min[4];
+    bit [11:0] pool_cap[4];
     bit [5:0] int_status;
     bit [5:0] int_enable;
     bit [31:0] drop_count[][4];
@@ -187,6 +222,7 @@ package lpps_csr_tb_pkg;
     bit [3:0] log_port;
     bit [11:0] log_addr;
     bit [10:0] log_syndrome;
+    bit [3:0] log_table;
 
     // Memory error reports are registered on their way in, so they count
     // one cycle after their strobes
@@ -232,7 +268,8 @@ package lpps_csr_tb_pkg;
         headroom[c] = 12'(2 * lmax);
         isch_weight[c] = 16'(lmax);
         reseq_weight[c] = 16'(lmax);
-        pool_size[c] = 12'(ebuf_cells / 4);
+        pool_min[c] = 12'(lmax);
+        pool_cap[c] = 12'(ebuf_cells - 3 * lmax);
         enable_low_cycles[c] = 0;
       end
       int_status = 0;
@@ -262,6 +299,7 @@ package lpps_csr_tb_pkg;
       log_port = 0;
       log_addr = 0;
       log_syndrome = 0;
+      log_table = 0;
     endfunction
 
     function bit [31:0] build_value();
@@ -288,7 +326,7 @@ package lpps_csr_tb_pkg;
         return has_flowstats ? KIND_RO : KIND_NONE;
         default: ;
       endcase
-      if (address[11:4] inside {8'h02, 8'h03, 8'h04, 8'h05}) return KIND_RW;
+      if (address[11:4] inside {8'h02, 8'h03, 8'h04, 8'h05, 8'h09}) return KIND_RW;
       if (address[11:8] == 4'h1) begin
         port = int'(address[7:4]);
         return (port < num_ports) ? KIND_RC : KIND_NONE;
@@ -320,7 +358,7 @@ package lpps_csr_tb_pkg;
         ECC_CORR_COUNT: return ecc_corr_count;
         ECC_UNCORR_COUNT: return ecc_uncorr_count;
         ERRLOG0: return {4'd0, log_addr, 4'd0, log_port, 3'd0, log_egress, 1'b0, log_kind, log_valid};
-        ERRLOG1: return {21'd0, log_syndrome};
+        ERRLOG1: return {16'd0, log_table, 1'b0, log_syndrome};
         FLOW_SEL: return {22'd0, flow_sel};
         FLOW_STATUS: return {31'd0, fetch_stage != 0};
         FLOW_PKTS: return flow_pkts;
@@ -332,7 +370,8 @@ package lpps_csr_tb_pkg;
         8'h02: return {4'd0, headroom[c], 12'd0, alpha[c], lossless[c]};
         8'h03: return {16'd0, isch_weight[c]};
         8'h04: return {16'd0, reseq_weight[c]};
-        8'h05: return {20'd0, pool_size[c]};
+        8'h05: return {20'd0, pool_min[c]};
+        8'h09: return {20'd0, pool_cap[c]};
         default: ;
       endcase
       if (address[11:8] == 4'h1) return drop_count[port][c];
@@ -417,12 +456,19 @@ package lpps_csr_tb_pkg;
           if (merged[15:0] == 0) return 1;
           reseq_weight[c] = merged[15:0];
         end
-        default: begin
+        8'h05: begin
           for (int other = 0; other < 4; other++) begin
-            if (other != c) others += int'(pool_size[other]);
+            if (other != c) others += int'(pool_min[other]);
           end
-          if (int'(merged[11:0]) < lmax || others + int'(merged[11:0]) > ebuf_cells) return 1;
-          pool_size[c] = merged[11:0];
+          if (int'(merged[11:0]) < lmax || merged[11:0] > pool_cap[c] ||
+              others + int'(merged[11:0]) > ebuf_cells) begin
+            return 1;
+          end
+          pool_min[c] = merged[11:0];
+        end
+        default: begin
+          if (merged[11:0] < pool_min[c] || int'(merged[11:0]) > ebuf_cells) return 1;
+          pool_cap[c] = merged[11:0];
         end
       endcase
       return 0;
@@ -443,8 +489,10 @@ package lpps_csr_tb_pkg;
           corr += int'(in.ibuf_corr[port][kind]) + int'(in.ebuf_corr[port][kind]);
           uncorr += int'(in.ibuf_uncorr[port][kind]) + int'(in.ebuf_uncorr[port][kind]);
         end
+        corr += int'(in.eseq_corr[port]);
+        uncorr += int'(in.eseq_uncorr[port]);
         cell_uncorr |= in.ibuf_uncorr[port][0] | in.ebuf_uncorr[port][0];
-        table_uncorr |= in.ibuf_uncorr[port][1] | in.ebuf_uncorr[port][1];
+        table_uncorr |= in.ibuf_uncorr[port][1] | in.ebuf_uncorr[port][1] | in.eseq_uncorr[port];
       end
       ecc_corr_count = add_saturated(ecc_corr_count, corr);
       ecc_uncorr_count = add_saturated(ecc_uncorr_count, uncorr);
@@ -452,7 +500,8 @@ package lpps_csr_tb_pkg;
       if (cell_uncorr) int_status[INT_ECC_UNCORR] = 1;
       if (table_uncorr) int_status[INT_FATAL] = 1;
 
-      // First error since the log was cleared, lowest port first, input before output
+      // First error since the log was cleared: lowest port first, then the
+      // input buffer, the output buffer and the resequencer links
       for (int port = 0; port < num_ports && !log_valid; port++) begin
         if (in.ibuf_log_valid[port]) begin
           log_valid = 1;
@@ -461,6 +510,7 @@ package lpps_csr_tb_pkg;
           log_port = 4'(port);
           log_addr = in.ibuf_log_addr[port];
           log_syndrome = in.ibuf_log_syndrome[port];
+          log_table = in.ibuf_log_table[port];
         end else if (in.ebuf_log_valid[port]) begin
           log_valid = 1;
           log_kind = in.ebuf_log_kind[port];
@@ -468,6 +518,15 @@ package lpps_csr_tb_pkg;
           log_port = 4'(port);
           log_addr = in.ebuf_log_addr[port];
           log_syndrome = in.ebuf_log_syndrome[port];
+          log_table = in.ebuf_log_table[port];
+        end else if (in.eseq_log_valid[port]) begin
+          log_valid = 1;
+          log_kind = in.eseq_uncorr[port] ? 2'd3 : 2'd2;
+          log_egress = 1;
+          log_port = 4'(port);
+          log_addr = in.eseq_log_addr[port];
+          log_syndrome = in.eseq_log_syndrome[port];
+          log_table = TABLE_PACKET_LINK;
         end
       end
     endfunction

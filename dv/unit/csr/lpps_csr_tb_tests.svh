@@ -15,7 +15,8 @@
       expect_read(CLASS_CFG + 12'(4 * c), {4'd0, 12'(2 * LMAX), 16'h0008}, "CLASS_CFG");
       expect_read(ISCH_WEIGHT + 12'(4 * c), 32'(LMAX), "ISCH_WEIGHT");
       expect_read(RESEQ_WEIGHT + 12'(4 * c), 32'(LMAX), "RESEQ_WEIGHT");
-      expect_read(POOL_SIZE + 12'(4 * c), 32'(EBUF_CELLS / 4), "POOL_SIZE");
+      expect_read(POOL_MIN + 12'(4 * c), 32'(LMAX), "POOL_MIN");
+      expect_read(POOL_CAP + 12'(4 * c), 32'(EBUF_CELLS - 3 * LMAX), "POOL_CAP");
     end
     expect_read(INT_STATUS, 32'd0, "INT_STATUS");
     expect_read(INT_ENABLE, 32'h0000_003B, "INT_ENABLE");
@@ -58,7 +59,8 @@
       writable.push_back(CLASS_CFG + 12'(4 * c));
       writable.push_back(ISCH_WEIGHT + 12'(4 * c));
       writable.push_back(RESEQ_WEIGHT + 12'(4 * c));
-      writable.push_back(POOL_SIZE + 12'(4 * c));
+      writable.push_back(POOL_MIN + 12'(4 * c));
+      writable.push_back(POOL_CAP + 12'(4 * c));
     end
     repeat (400) begin
       bit [11:0] address = writable[$urandom_range(writable.size() - 1)];
@@ -66,6 +68,8 @@
       bit [31:0] read_back;
       if (address[11:4] == 8'h05) begin
         data = $urandom_range(LMAX, EBUF_CELLS / 4);
+      end else if (address[11:4] == 8'h09) begin
+        data = $urandom_range(LMAX, EBUF_CELLS);
       end
       apb_write(address, data, 4'($urandom_range(1, 15)), error);
       apb_read(address, read_back, error);
@@ -75,7 +79,7 @@
       for (int bit_index = 0; bit_index < 32; bit_index++) begin
         bit [31:0] data = 32'd1 << bit_index;
         bit [31:0] read_back;
-        if (writable[index][11:4] == 8'h05) continue;
+        if (writable[index][11:4] inside {8'h05, 8'h09}) continue;
         apb_write(writable[index], data, 4'hF, error);
         apb_read(writable[index], read_back, error);
       end
@@ -230,19 +234,28 @@
     expect_write_error(ISCH_WEIGHT, 32'h0000_0000, 4'h1, 0, "ISCH_WEIGHT low byte to 0");
     expect_write_error(ISCH_WEIGHT, 32'h0000_0000, 4'hC, 0, "ISCH_WEIGHT reserved lanes");
 
-    // Pool sizes: below LMAX, and a sum above EBUF_CELLS
-    expect_write_error(POOL_SIZE, 32'(LMAX - 1), 4'hF, 1, "POOL_SIZE below LMAX");
-    expect_write_error(POOL_SIZE, 32'(LMAX), 4'hF, 0, "POOL_SIZE at LMAX");
-    expect_write_error(POOL_SIZE + 12'h4, 32'(EBUF_CELLS / 4 + (EBUF_CELLS / 4 - LMAX) + 1),
-                       4'hF, 1, "POOL_SIZE sum one above EBUF_CELLS");
-    expect_write_error(POOL_SIZE + 12'h4, 32'(EBUF_CELLS / 4 + (EBUF_CELLS / 4 - LMAX)), 4'hF,
-                       0, "POOL_SIZE sum at EBUF_CELLS");
-    expect_write_error(POOL_SIZE, 32'(LMAX + 1), 4'hF, 1, "POOL_SIZE growing past the sum");
-    expect_write_error(POOL_SIZE + 12'h4, 32'(LMAX), 4'hF, 0, "POOL_SIZE shrinking");
-    expect_write_error(POOL_SIZE, 32'h0000_F000 | 32'(EBUF_CELLS / 4), 4'hF, 0,
-                       "POOL_SIZE reserved bits ignored");
-    expect_write_error(POOL_SIZE + 12'h8, 32'h0, 4'h0, 0, "POOL_SIZE with no lanes");
-    expect_write_error(POOL_SIZE + 12'h8, 32'h0, 4'h3, 1, "POOL_SIZE low lanes to 0");
+    // Pools, one rule at a time from the reset values
+    expect_write_error(POOL_MIN, 32'(LMAX - 1), 4'hF, 1, "POOL_MIN below LMAX");
+    expect_write_error(POOL_MIN, 32'(LMAX), 4'hF, 0, "POOL_MIN at LMAX");
+    expect_write_error(POOL_CAP + 12'h4, 32'(LMAX + 4), 4'hF, 0, "POOL_CAP lowered");
+    expect_write_error(POOL_MIN + 12'h4, 32'(LMAX + 5), 4'hF, 1, "POOL_MIN above its cap");
+    expect_write_error(POOL_MIN + 12'h4, 32'(LMAX + 4), 4'hF, 0, "POOL_MIN at its cap");
+    expect_write_error(POOL_CAP + 12'h4, 32'(LMAX + 3), 4'hF, 1, "POOL_CAP below its minimum");
+    expect_write_error(POOL_CAP + 12'h8, 32'(EBUF_CELLS), 4'hF, 0, "POOL_CAP at EBUF_CELLS");
+    expect_write_error(POOL_MIN + 12'h8, 32'(EBUF_CELLS - 3 * LMAX - 3), 4'hF, 1,
+                       "POOL_MIN sum one above EBUF_CELLS");
+    expect_write_error(POOL_MIN + 12'h8, 32'(EBUF_CELLS - 3 * LMAX - 4), 4'hF, 0,
+                       "POOL_MIN sum at EBUF_CELLS");
+    expect_write_error(POOL_MIN, 32'(LMAX + 1), 4'hF, 1, "POOL_MIN growing past the sum");
+    expect_write_error(POOL_MIN + 12'h8, 32'(LMAX), 4'hF, 0, "POOL_MIN shrinking");
+    expect_write_error(POOL_MIN, 32'(LMAX + 1), 4'hF, 0, "POOL_MIN growing into the room");
+    expect_write_error(POOL_CAP + 12'hC, 32'(EBUF_CELLS + 1), 4'hF, 1,
+                       "POOL_CAP above EBUF_CELLS");
+    expect_write_error(POOL_CAP + 12'hC, 32'h0000_F000 | 32'(EBUF_CELLS), 4'hF, 0,
+                       "POOL_CAP reserved bits ignored");
+    expect_write_error(POOL_CAP + 12'hC, 32'h0, 4'h0, 0, "POOL_CAP with no lanes");
+    expect_write_error(POOL_CAP + 12'hC, 32'h0, 4'h2, 1, "POOL_CAP upper lane to 0");
+    expect_write_error(POOL_MIN + 12'hC, 32'h0, 4'h3, 1, "POOL_MIN low lanes to 0");
   endtask
 
   // Counter events in the access cycle of a read and of a clearing write
@@ -340,34 +353,16 @@
     expect_read(op.address, 32'd1, "saturated LENERR_COUNT cleared with an event");
   endtask
 
-  // Accesses across a reset: ignored inside it, answered from the first cycle after
+  // Setup in the last reset cycle and in the first cycle after it
   task automatic test_first_cycle();
     apb_op op;
     bit error;
     event_percent = 0;
     gap_max = 0;
     apb_write(INT_ENABLE, 32'h0, 4'hF, error);
-    apb_write(ISCH_WEIGHT, 32'h77, 4'hF, error);
+    apb_write(ISCH_WEIGHT + 12'h4, 32'h77, 4'hF, error);
 
-    // Accesses inside reset are answered with zero and have no effect
-    reset_left = 6;
-    step();
-    op = no_events();
-    op.write = 1;
-    op.address = ISCH_WEIGHT;
-    op.data = 32'h55;
-    op.strobe = 4'hF;
-    transfer(op);
-    if (op.error !== 1'b0) fail("pslverr during reset");
-    op = no_events();
-    op.address = ID;
-    transfer(op);
-    if (op.read_data !== '0) fail("read data during reset");
-    while (reset_left > 0) step();
-    step();
-    expect_read(ISCH_WEIGHT, 32'(LMAX), "ISCH_WEIGHT after a write inside reset");
-
-    // Setup in the last reset cycle, access in the first cycle after it
+    // Setup in the last reset cycle: the access phase waits one cycle
     reset_left = 3;
     step();
     step();
@@ -376,22 +371,39 @@
     apb_queue.push_back(op);
     step();
     if (rst_n !== 1'b0 || !s_apb_psel || s_apb_penable) fail("setup phase not in reset");
-    step();
-    if (rst_n !== 1'b1 || !s_apb_penable) fail("access phase not after reset");
-    step();
-    if (!op.done || op.read_data !== 32'h3B || op.error) begin
-      fail($sformatf("first access after reset read %h error %b", op.read_data, op.error));
+    while (!op.done) step();
+    if (op.done_after_reset != 2 || op.read_data !== 32'h3B || op.error) begin
+      fail($sformatf("access after reset done in cycle %0d, read %h error %b",
+                     op.done_after_reset, op.read_data, op.error));
     end
 
-    // Setup in the first cycle after reset, then back-to-back accesses
+    // Setup in the first cycle after reset: no wait state
+    reset_left = 2;
+    step();
+    step();
+    op = no_events();
+    op.write = 1;
+    op.address = ISCH_WEIGHT + 12'h4;
+    op.data = 32'h99;
+    op.strobe = 4'hF;
+    apb_queue.push_back(op);
+    step();
+    if (cycles_out_of_reset != 1 || !s_apb_psel || s_apb_penable) begin
+      fail("setup phase not in the first cycle after reset");
+    end
+    step();
+    if (!op.done || op.done_after_reset != 2 || op.error) begin
+      fail("write set up in the first cycle after reset did not complete in the second");
+    end
+    expect_read(ISCH_WEIGHT + 12'h4, 32'h99, "ISCH_WEIGHT[1] written right after reset");
+
+    // A read set up there, then back-to-back accesses
     reset_left = 2;
     step();
     step();
     op = no_events();
     op.address = ID;
     apb_queue.push_back(op);
-    step();
-    if (rst_n !== 1'b1 || !s_apb_psel || s_apb_penable) fail("setup phase not after reset");
     step();
     step();
     if (!op.done || op.read_data !== 32'h4C50_5053) fail("ID right after reset");
@@ -407,6 +419,124 @@
     if (op.read_data !== 32'h1) fail("back-to-back read after write");
   endtask
 
+  // Accesses that span a reset complete in the second cycle after it and act
+  // on the reset register file
+  task automatic test_reset_access();
+    apb_op op;
+    bit error;
+    event_percent = 0;
+    gap_max = 0;
+    apb_write(ISCH_WEIGHT, 32'h77, 4'hF, error);
+    apb_write(POOL_MIN, 32'(LMAX + 2), 4'hF, error);
+    if (error) fail("POOL_MIN raise refused");
+
+    // This cap is below the minimum written above but not below the reset one
+    reset_left = 5;
+    step();
+    op = no_events();
+    op.write = 1;
+    op.address = POOL_CAP;
+    op.data = 32'(LMAX + 1);
+    op.strobe = 4'hF;
+    transfer(op);
+    if (op.done_after_reset != 2 || op.error) begin
+      fail($sformatf("POOL_CAP write across reset done in cycle %0d, error %b",
+                     op.done_after_reset, op.error));
+    end
+    expect_read(POOL_CAP, 32'(LMAX + 1), "POOL_CAP written across reset");
+    expect_read(POOL_MIN, 32'(LMAX), "POOL_MIN after reset");
+
+    // A read returns the reset value
+    apb_write(ISCH_WEIGHT, 32'h77, 4'hF, error);
+    reset_left = 3;
+    step();
+    op = no_events();
+    op.address = ISCH_WEIGHT;
+    transfer(op);
+    if (op.done_after_reset != 2 || op.read_data !== 32'(LMAX) || op.error) begin
+      fail($sformatf("ISCH_WEIGHT read across reset done in cycle %0d, read %h",
+                     op.done_after_reset, op.read_data));
+    end
+
+    // Setup before reset, access phase in it
+    op = no_events();
+    op.write = 1;
+    op.address = RESEQ_WEIGHT + 12'h8;
+    op.data = 32'h1234;
+    op.strobe = 4'hF;
+    apb_queue.push_back(op);
+    step();
+    if (!rst_n || !s_apb_psel || s_apb_penable) fail("setup phase not before reset");
+    reset_left = 3;
+    while (!op.done) step();
+    if (op.done_after_reset != 2 || op.error) begin
+      fail($sformatf("write started before reset done in cycle %0d", op.done_after_reset));
+    end
+    expect_read(RESEQ_WEIGHT + 12'h8, 32'h1234, "RESEQ_WEIGHT[2] written across reset");
+
+    // A refused write and a clearing write across reset
+    reset_left = 2;
+    step();
+    op = no_events();
+    op.write = 1;
+    op.address = ISCH_WEIGHT + 12'hC;
+    op.data = 32'h0;
+    op.strobe = 4'hF;
+    transfer(op);
+    if (op.done_after_reset != 2 || !op.error) fail("zero weight across reset not refused");
+    expect_read(ISCH_WEIGHT + 12'hC, 32'(LMAX), "ISCH_WEIGHT[3] after a refused write");
+    reset_left = 2;
+    step();
+    op = no_events();
+    op.write = 1;
+    op.address = LENERR_COUNT;
+    op.lenerr[0] = 1;
+    transfer(op);
+    if (op.done_after_reset != 2 || op.error) fail("clearing write across reset");
+    expect_read(LENERR_COUNT, 32'd1, "LENERR_COUNT cleared across reset with an event");
+  endtask
+
+  // Pool registers in service: the order software uses, then random writes
+  task automatic test_pools();
+    bit [31:0] data;
+    bit error;
+    event_percent = 0;
+    for (int c = 0; c < 4; c++) begin
+      expect_read(POOL_MIN + 12'(4 * c), 32'(LMAX), "POOL_MIN reset");
+      expect_read(POOL_CAP + 12'(4 * c), 32'(EBUF_CELLS - 3 * LMAX), "POOL_CAP reset");
+    end
+
+    // A minimum above the cap goes in after the cap is raised
+    expect_write_error(POOL_MIN + 12'h4, 32'(EBUF_CELLS - 3 * LMAX + 1), 4'hF, 1,
+                       "POOL_MIN[1] above the reset cap");
+    expect_write_error(POOL_CAP + 12'h4, 32'(EBUF_CELLS), 4'hF, 0, "POOL_CAP[1] raised");
+    expect_write_error(POOL_MIN + 12'h4, 32'(EBUF_CELLS - 3 * LMAX + 1), 4'hF, 1,
+                       "POOL_MIN[1] past the sum");
+    expect_write_error(POOL_MIN + 12'h4, 32'(EBUF_CELLS - 3 * LMAX), 4'hF, 0,
+                       "POOL_MIN[1] filling the store");
+
+    // Moving room from one class to another: lower first, then raise
+    expect_write_error(POOL_CAP + 12'h8, 32'(EBUF_CELLS), 4'hF, 0, "POOL_CAP[2] raised");
+    expect_write_error(POOL_MIN + 12'h8, 32'(LMAX + 8), 4'hF, 1, "POOL_MIN[2] before room");
+    expect_write_error(POOL_MIN + 12'h4, 32'(EBUF_CELLS - 3 * LMAX - 8), 4'hF, 0,
+                       "POOL_MIN[1] lowered");
+    expect_write_error(POOL_MIN + 12'h8, 32'(LMAX + 8), 4'hF, 0, "POOL_MIN[2] into the room");
+    expect_write_error(POOL_CAP + 12'h4, 32'(EBUF_CELLS - 3 * LMAX - 9), 4'hF, 1,
+                       "POOL_CAP[1] under its minimum");
+
+    // Random writes of both against the model, with a reset among them
+    repeat (300) begin
+      int c = $urandom_range(3);
+      bit [11:0] address = ($urandom_range(1) ? POOL_MIN : POOL_CAP) + 12'(4 * c);
+      if ($urandom_range(3) == 0) begin
+        apb_read(address, data, error);
+      end else begin
+        apb_write(address, $urandom_range(LMAX - 2, EBUF_CELLS + 2), 4'($urandom()), error);
+      end
+      if ($urandom_range(199) == 0) reset_left = 2;
+    end
+  endtask
+
   // ERRLOG0 as the register table lays it out
   function automatic bit [31:0] errlog0_value(bit [1:0] kind, bit egress, int port,
                                               bit [11:0] address);
@@ -420,6 +550,8 @@
       op.ibuf_uncorr[port] = 2'b11;
       op.ebuf_corr[port]   = 2'b11;
       op.ebuf_uncorr[port] = 2'b11;
+      op.eseq_corr[port]   = 1'b1;
+      op.eseq_uncorr[port] = 1'b1;
     end
     return op;
   endfunction
@@ -441,8 +573,8 @@
     expect_read(ECC_UNCORR_COUNT, 32'd1, "ECC_UNCORR_COUNT after one event");
     event_next = all_ecc_events();
     step();
-    expect_read(ECC_CORR_COUNT, 32'(3 + 4 * NP), "ECC_CORR_COUNT after every strobe");
-    expect_read(ECC_UNCORR_COUNT, 32'(1 + 4 * NP), "ECC_UNCORR_COUNT after every strobe");
+    expect_read(ECC_CORR_COUNT, 32'(3 + 5 * NP), "ECC_CORR_COUNT after every strobe");
+    expect_read(ECC_UNCORR_COUNT, 32'(1 + 5 * NP), "ECC_UNCORR_COUNT after every strobe");
 
     // Random strobes under reads
     ecc_percent = 30;
@@ -506,7 +638,7 @@
     op.write = 1;
     op.address = ECC_CORR_COUNT;
     transfer(op);
-    expect_read(ECC_CORR_COUNT, 32'(4 * NP), "saturated ECC_CORR_COUNT cleared with events");
+    expect_read(ECC_CORR_COUNT, 32'(5 * NP), "saturated ECC_CORR_COUNT cleared with events");
   endtask
 
   task automatic test_error_log();
@@ -653,6 +785,113 @@
     end
     ecc_percent = 0;
     event_percent = 0;
+  endtask
+
+  // Resequencer link reports: counting, interrupts, log kind, table and order
+  task automatic test_eseq_errors();
+    apb_op op;
+    bit [31:0] data;
+    bit error;
+    int high = NP - 1;
+    event_percent = 0;
+    gap_max = 0;
+    apb_write(INT_ENABLE, 32'h3F, 4'h1, error);
+
+    // Every output in one cycle, corrected
+    event_next = no_events();
+    for (int port = 0; port < NP; port++) begin
+      event_next.eseq_corr[port] = 1;
+      event_next.eseq_log_valid[port] = 1;
+      event_next.eseq_log_addr[port] = 12'(16 * port + 3);
+      event_next.eseq_log_syndrome[port] = 11'(port + 1);
+    end
+    step();
+    expect_read(ECC_CORR_COUNT, 32'(NP), "ECC_CORR_COUNT after every output");
+    expect_read(ECC_UNCORR_COUNT, 32'd0, "ECC_UNCORR_COUNT after corrected reports");
+    expect_read(INT_STATUS, 32'h04, "INT_STATUS after corrected reports");
+    expect_read(ERRLOG0, errlog0_value(2'd2, 1'b1, 0, 12'h003), "ERRLOG0, output 0 links");
+    expect_read(ERRLOG1, {16'd0, TABLE_PACKET_LINK, 12'h001}, "ERRLOG1, output 0 links");
+
+    // Uncorrectable: FATAL like any table, and kind 3 in the log
+    apb_write(ERRLOG0, 32'd0, 4'hF, error);
+    event_next = no_events();
+    event_next.eseq_uncorr[high] = 1;
+    event_next.eseq_log_valid[high] = 1;
+    event_next.eseq_log_addr[high] = 12'hABC;
+    event_next.eseq_log_syndrome[high] = 11'h2D5;
+    event_next.ebuf_uncorr[0] = 2'b01;
+    step();
+    expect_read(ECC_UNCORR_COUNT, 32'd2, "ECC_UNCORR_COUNT after two reports");
+    expect_read(INT_STATUS, 32'h1C, "INT_STATUS after an uncorrectable link");
+    expect_read(ERRLOG0, errlog0_value(2'd3, 1'b1, high, 12'hABC), "ERRLOG0, uncorrectable link");
+    expect_read(ERRLOG1, {16'd0, TABLE_PACKET_LINK, 1'b0, 11'h2D5}, "ERRLOG1, uncorrectable link");
+    apb_write(INT_STATUS, 32'h3F, 4'h1, error);
+    event_next = no_events();
+    event_next.eseq_uncorr[0] = 1;
+    step();
+    expect_read(INT_STATUS, 32'h10, "INT_STATUS, FATAL alone from the links");
+
+    // At one output the output buffer comes first, with its own table code
+    apb_write(ERRLOG0, 32'd0, 4'hF, error);
+    event_next = no_events();
+    event_next.eseq_corr[1] = 1;
+    event_next.eseq_log_valid[1] = 1;
+    event_next.ebuf_log_valid[1] = 1;
+    event_next.ebuf_log_kind[1] = 2'd2;
+    event_next.ebuf_log_addr[1] = 12'h055;
+    event_next.ebuf_log_table[1] = 4'd10;
+    event_next.ebuf_log_syndrome[1] = 11'h011;
+    step();
+    expect_read(ERRLOG0, errlog0_value(2'd2, 1'b1, 1, 12'h055), "ERRLOG0, output buffer first");
+    expect_read(ERRLOG1, {16'd0, 4'd10, 12'h011}, "ERRLOG1, output buffer table code");
+
+    // The input buffer of the same port comes before the links
+    apb_write(ERRLOG0, 32'd0, 4'hF, error);
+    event_next = no_events();
+    event_next.eseq_corr[1] = 1;
+    event_next.eseq_log_valid[1] = 1;
+    event_next.ibuf_log_valid[1] = 1;
+    event_next.ibuf_log_kind[1] = 2'd3;
+    event_next.ibuf_log_addr[1] = 12'h7E7;
+    event_next.ibuf_log_table[1] = 4'd5;
+    event_next.ibuf_log_syndrome[1] = 11'h400;
+    step();
+    expect_read(ERRLOG0, errlog0_value(2'd3, 1'b0, 1, 12'h7E7), "ERRLOG0, input buffer first");
+    expect_read(ERRLOG1, {16'd0, 4'd5, 12'h400}, "ERRLOG1, input buffer table code");
+
+    // Links of a lower port come before both buffers of a higher one
+    apb_write(ERRLOG0, 32'd0, 4'hF, error);
+    event_next = no_events();
+    event_next.eseq_uncorr[0] = 1;
+    event_next.eseq_log_valid[0] = 1;
+    event_next.eseq_log_addr[0] = 12'h100;
+    event_next.ibuf_log_valid[1] = 1;
+    event_next.ebuf_log_valid[1] = 1;
+    step();
+    expect_read(ERRLOG0, errlog0_value(2'd3, 1'b1, 0, 12'h100), "ERRLOG0, output 0 links first");
+
+    // A clearing write keeps the link reports of its cycle
+    op = no_events();
+    op.write = 1;
+    op.address = ECC_CORR_COUNT;
+    op.eseq_corr[high] = 1;
+    op.eseq_corr[0] = 1;
+    op.ibuf_corr[0] = 2'b10;
+    transfer(op);
+    expect_read(ECC_CORR_COUNT, 32'd3, "ECC_CORR_COUNT cleared with link reports");
+
+    // Random reports of every source
+    ecc_percent = 15;
+    repeat (400) begin
+      case ($urandom_range(4))
+        0: apb_write(ERRLOG0, $urandom(), 4'($urandom()), error);
+        1: apb_read(ERRLOG1, data, error);
+        2: apb_read(ECC_CORR_COUNT, data, error);
+        3: apb_read(ECC_UNCORR_COUNT, data, error);
+        default: apb_read(ERRLOG0, data, error);
+      endcase
+    end
+    ecc_percent = 0;
   endtask
 
   // Steps until irq is high, at most limit cycles; the number of steps taken
@@ -865,6 +1104,8 @@
       end
       if (op.address[11:4] == 8'h05 && $urandom_range(1)) begin
         op.data = $urandom_range(LMAX - 2, EBUF_CELLS / 3);
+      end else if (op.address[11:4] == 8'h09 && $urandom_range(1)) begin
+        op.data = $urandom_range(LMAX - 2, EBUF_CELLS + 2);
       end
       if ($urandom_range(99) < 5) begin
         reset_left = $urandom_range(2, 4);
