@@ -8,8 +8,9 @@ include dv/top/perf.mk
 BUILDS      := rtl/lpps.f rtl/lpps_layout.f rtl/lpps_nomcast.f rtl/lpps_nodrain.f rtl/lpps_noflowstats.f
 LINT_WAIVE  := rtl/lint_waivers.vlt
 TESTS       ?= .
+FORMAL      ?= .
 
-.PHONY: all lint test elab model clean tools-check
+.PHONY: all lint test elab formal model clean tools-check
 
 all: lint test elab
 
@@ -37,6 +38,10 @@ elab:
 	  echo "elab: $$f"; \
 	  $(call ELAB_RUN,$$f); \
 	done
+
+# Proofs of dv/formal/*/*.sby; FORMAL picks tasks by name (disp, xpoint_loop)
+formal:
+	@bash dv/formal/run.sh '$(FORMAL)'
 
 model:
 	@$(MAKE) -C model

@@ -330,6 +330,36 @@ module lpps_disp_chk #(
     end
   endtask
 
+  // Identity and balance over the planes of the copy just written, whose
+  // counts are all current after a rebase
+  logic identity_ok;
+  logic balance_ok;
+
+  always_comb begin
+    automatic int group = group_of(copy_res.dest, copy_res.class_id);
+    identity_ok = 1'b1;
+    balance_ok  = 1'b1;
+    for (int first = 0; first < NUM_PLANES; first++) begin
+      for (int second = 0; second < NUM_PLANES; second++) begin
+        if (copy_res.enable[first] && copy_res.enable[second]) begin
+          if (sent[group][first] + int'(offset_shadow[group][first]) !=
+              sent[group][second] + int'(offset_shadow[group][second])) begin
+            identity_ok = 1'b0;
+          end
+          if (sent[group][first] - sent[group][second] > LMAX) balance_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_identity_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_res |-> identity_ok)
+  else $error("lpps_disp: cells sent plus offset differ across the enabled planes");
+
+  a_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_res |-> balance_ok)
+  else $error("lpps_disp: cells sent to two enabled planes differ by more than %0d", LMAX);
+
   // The plane in the result is the one the update stage chose
   a_res_plane_chosen :
   assert property (@(posedge clk) disable iff (!rst_n) m_res_valid |-> 32'(m_res_plane) == updated_plane)

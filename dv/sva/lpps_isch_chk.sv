@@ -18,7 +18,8 @@ module lpps_isch_chk #(
     input logic [            NUM_PORTS-1:0] s_credit,
     input logic                             m_sched_valid,
     input logic [               PORT_W-1:0] m_sched_dest,
-    input logic [              CLASS_W-1:0] m_sched_class
+    input logic [              CLASS_W-1:0] m_sched_class,
+    input logic [          NUM_PORTS*2-1:0] credit_held
 );
 
   localparam int NUM_PHASES = 1 << PHASE_W;
@@ -93,6 +94,20 @@ module lpps_isch_chk #(
       sampled_once && 32'(slot_phase) == PRESENT_PHASE && (|sampled_eligible) |-> m_sched_valid)
   else $error("lpps_isch[%0d]: slot left idle with an eligible VOQ", PLANE_INDEX);
 
+  // The held count trails our own by the decision on its way out
+  logic [NUM_PORTS-1:0] held_ok;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      held_ok[port] = int'(credit_held[2*port+:2]) ==
+          credits[port] - int'(m_sched_valid && (int'(m_sched_dest) == port));
+    end
+  end
+
+  a_credit_held :
+  assert property (@(posedge clk) disable iff (!rst_n) &held_ok)
+  else $error("lpps_isch[%0d]: held credits differ from the port count (%b)", PLANE_INDEX, ~held_ok);
+
 endmodule
 
 bind lpps_isch lpps_isch_chk #(
@@ -107,5 +122,6 @@ bind lpps_isch lpps_isch_chk #(
     .s_credit     (s_credit),
     .m_sched_valid(m_sched_valid),
     .m_sched_dest (m_sched_dest),
-    .m_sched_class(m_sched_class)
+    .m_sched_class(m_sched_class),
+    .credit_held  (credit_reg)
 );

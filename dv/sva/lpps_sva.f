@@ -11,3 +11,5 @@ dv/sva/lpps_csr_chk.sv
 dv/sva/lpps_ibuf_chk.sv
 dv/sva/lpps_reasm_chk.sv
 dv/sva/lpps_reseq_chk.sv
+dv/sva/lpps_credit_loop_chk.sv
+dv/sva/lpps_reseq_lists_chk.sv
