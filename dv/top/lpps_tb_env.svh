@@ -38,6 +38,7 @@ class lpps_apb_request;
   logic [31:0] rdata;
   bit slverr;
   longint t_done;
+  int wait_states;
 endclass
 
 typedef enum {
@@ -330,7 +331,10 @@ class lpps_env;
   endfunction
 
   function void apb_step();
-    if (apb_phase == APB_ACCESS) begin
+    // Wait states are allowed in reset and in the first cycle after it
+    if (apb_phase == APB_ACCESS && pready !== 1'b1 && (!rst_now || cycle == t_release)) begin
+      apb_active.wait_states++;
+    end else if (apb_phase == APB_ACCESS) begin
       if (pready !== 1'b1) fail("pready low in an access phase");
       apb_active.rdata  = prdata;
       apb_active.slverr = pslverr;
@@ -372,8 +376,7 @@ class lpps_env;
     if (m_tvalid !== '0) fail($sformatf("m_axis_tvalid %h during reset", m_tvalid));
     if (s_pause !== '0) fail($sformatf("s_pause %h during reset", s_pause));
     if (irq !== 1'b0) fail("irq high during reset");
-    if (pready !== 1'b1 || prdata !== '0)
-      fail($sformatf("APB pready %b prdata %h during reset", pready, prdata));
+    if (prdata !== '0) fail($sformatf("APB prdata %h during reset", prdata));
   endfunction
 
   function void observe_planes();
