@@ -542,7 +542,7 @@ endtask
 task automatic test_starvation();
   lpps_packet heads[$];
   longint start;
-  int cap, count, filler;
+  int cap, count, filler, left;
   cap = EBUF_CELLS - 3 * LMAX;
   count = 6;
   filler = NUM_PORTS - 1;
@@ -569,23 +569,26 @@ task automatic test_starvation();
 
   start = env.cycle;
   repeat (count) heads.push_back(send(filler, 0, 2, LMAX));
-  while (env.board.expected[filler][0][2].size() > 0 && env.cycle - start < 40 * count * LMAX)
+  while ((!env.source[filler].idle() || env.board.expected[filler][0][2].size() > 0) &&
+         env.cycle - start < 40 * count * LMAX)
     @(ticked);
   report_space(0, "after the LMAX packets");
+  left = env.board.expected[filler][0][2].size() + env.source[filler].queued +
+      (env.source[filler].current != null);
+  foreach (heads[k])
+    if (heads[k].dropped) env.fail($sformatf("%s was dropped", heads[k].describe()));
   $display(
       "figure: %0d class 2 packets of %0d cells, %0d delivered in %0d cycles with class 1 at its cap",
-      count, LMAX, count - env.board.expected[filler][0][2].size(), env.cycle - start);
-  if (env.board.expected[filler][0][2].size() > 0)
+      count, LMAX, count - left, env.cycle - start);
+  if (left > 0)
     env.fail($sformatf(
-             "%0d class 2 packets of LMAX cells not delivered while class 1 holds its cap",
-             env.board.expected[filler][0][2].size()
-             ));
+             "%0d class 2 packets of LMAX cells not delivered while class 1 holds its cap", left));
   if (env.stats.out_cells[0][1] != 0) env.fail("class 1 left output 0 under m_xoff");
 endtask
 
-// The output's claims are at the store size when class 1's last copy is granted and a
-// raise of POOL_MIN[2] is written. A trial per completion cycle of the write, then two
-// raises at once.
+// The output's claims reach the store size when class 1's last copy is granted, and a
+// raise of POOL_MIN[2] is written around that cycle. We search for the write cycle at
+// which the grant starts to win and run the cycles next to it, then two raises at once.
 function automatic lpps_copy copy_of(lpps_packet packet, int dest);
   lpps_copy copy;
   for (int k = 0; k < env.board.expected[packet.src][dest][packet.cls].size(); k++) begin
@@ -626,83 +629,107 @@ task automatic hold_class1(int cells);
              "class 1 holds %0d cells at output 0, expected %0d", env.board.used_low[0][1], cells));
 endtask
 
-task automatic test_min_raise();
-  int cap, head, fill, raised, trials;
-  longint first, last, offset;
+// Outcome of one trial: 1 when the grant went first, 0 when the raise did, -1 otherwise.
+// A negative offset writes the raise after the copy is on its plane.
+task automatic raise_trial(longint offset, output int outcome, output lpps_copy copy);
+  int cap, head, fill, raised;
+  lpps_packet packet;
+  lpps_apb_request request;
+  longint start, done;
   cap = EBUF_CELLS - 3 * LMAX;
   head = LMAX * 25 / 36;
   fill = cap - head;
   raised = LMAX + head;
+  outcome = -1;
+  env.sink[0].xoff_forced = '1;
+  hold_class1(fill);
+
+  packet = send(0, 0, 1, head);
+  while (packet.t_first < 0) @(ticked);
+  copy = copy_of(packet, 0);
+  if (copy == null) begin
+    env.fail("class 1's last copy is not expected at output 0");
+    return;
+  end
+  if (offset < 0) while (copy.t_plane < 0) @(ticked);
+  else while (env.cycle < packet.t_first + offset - 3) @(ticked);
+  request = env.apb_start(1, ADDR_POOL_MIN + 8, raised);
+  while (!request.done) @(ticked);
+  done = request.t_done - packet.t_first;
+
+  // Classes 0, 2 and 3 ask for space within their minimums
+  void'(send(NUM_PORTS - 1, 0, 2, LMAX));
+  void'(send(NUM_PORTS - 1, 0, 2, head));
+  void'(send(NUM_PORTS - 2, 0, 0, LMAX));
+  void'(send(NUM_PORTS - 3, 0, 3, LMAX));
+  start = env.cycle;
+  while (outcome < 0 && env.cycle - start < 8 * raised + 4000) begin
+    @(ticked);
+    if (env.board.used_low[0][0] == LMAX && env.board.used_low[0][3] == LMAX) begin
+      if (env.board.used_low[0][1] == cap && env.board.used_low[0][2] == LMAX) outcome = 1;
+      if (env.board.used_low[0][1] == fill && env.board.used_low[0][2] == raised) outcome = 0;
+    end
+  end
+  wait_cycles(500);
+  $display(
+      "figure: raise written %0d cycles after the first beat of class 1's last copy: cells in use %0d, %0d, %0d, %0d, most claims %0d, %s",
+      done, env.board.used_low[0][0], env.board.used_low[0][1], env.board.used_low[0][2],
+      env.board.used_low[0][3], env.board.claims_peak[0],
+      (outcome == 1) ? "grant first" : (outcome == 0) ? "raise first" : "neither");
+  if (outcome < 0)
+    env.fail($sformatf(
+             "raise at %0d: neither class 1's copy nor the raise took effect, or a class stayed below its minimum",
+             done
+             ));
+  else if (env.board.used_low[0][1] != ((outcome == 1) ? cap : fill) ||
+           env.board.used_low[0][2] != ((outcome == 1) ? LMAX : raised))
+    env.fail($sformatf("raise at %0d: cells in use changed after the outcome", done));
+  core_reset();
+endtask
+
+task automatic test_min_raise();
+  int head, raised, outcome, low_outcome, high_outcome, trials;
+  longint low, high, middle;
+  lpps_copy copy;
+  head = LMAX * 25 / 36;
+  raised = LMAX + head;
   env.stall_limit = 0;
-  first = -1;
-  last = -1;
-  trials = 1;
 
-  for (int trial = 0; trial < trials; trial++) begin
-    lpps_packet packet;
-    lpps_copy copy;
-    lpps_apb_request request;
-    longint start;
-    bit settled;
-    env.sink[0].xoff_forced = '1;
-    hold_class1(fill);
-
-    // Class 1's last copy, and the raise
-    packet = send(0, 0, 1, head);
-    while (packet.t_first < 0) @(ticked);
-    if (trial == 0) begin
-      copy = copy_of(packet, 0);
-      while (copy != null && copy.t_plane < 0) @(ticked);
-      if (copy == null) begin
-        env.fail("class 1's last copy is not expected at output 0");
-        break;
-      end
-      first  = copy.t_dispatch - packet.t_first - 3;
-      last   = copy.t_plane - packet.t_first + 1;
-      trials = 2 + last - first;
-      if (trials > 41) trials = 41;
-      $display(
-          "figure: class 1 copy of %0d cells dispatched %0d and on its plane %0d cycles after its first beat",
-          head, copy.t_dispatch - packet.t_first, copy.t_plane - packet.t_first);
-    end else begin
-      while (env.cycle < packet.t_first + first + trial - 1 - 3) @(ticked);
+  // The copy's dispatch and plane cycles bound its grant
+  raise_trial(-1, outcome, copy);
+  if (copy == null) return;
+  $display(
+      "figure: class 1's last copy, %0d cells, dispatched %0d and on its plane %0d cycles after its first beat",
+      head, copy.t_dispatch - copy.packet.t_first, copy.t_plane - copy.packet.t_first);
+  if (outcome != 1) env.fail("a raise written after the copy reached its plane went first");
+  low  = copy.t_dispatch - copy.packet.t_first - 3;
+  high = copy.t_plane - copy.packet.t_first + 1;
+  raise_trial(low, low_outcome, copy);
+  raise_trial(high, high_outcome, copy);
+  trials = 3;
+  if (low_outcome != 0 || high_outcome != 1) begin
+    env.fail("the raise did not go first when written early, or the grant when written late");
+  end else begin
+    while (high - low > 1) begin
+      middle = (low + high) / 2;
+      raise_trial(middle, outcome, copy);
+      trials++;
+      if (outcome == 0) low = middle;
+      else high = middle;
     end
-    request = env.apb_start(1, ADDR_POOL_MIN + 8, raised);
-    while (!request.done) @(ticked);
-    offset = request.t_done - packet.t_first;
-
-    // Classes 0, 2 and 3 ask for space; one of the raise and the grant waits
-    void'(send(NUM_PORTS - 1, 0, 2, LMAX));
-    void'(send(NUM_PORTS - 1, 0, 2, head));
-    void'(send(NUM_PORTS - 2, 0, 0, LMAX));
-    void'(send(NUM_PORTS - 3, 0, 3, LMAX));
-    start   = env.cycle;
-    settled = 0;
-    while (!settled && env.cycle - start < 8 * raised + 4000) begin
-      @(ticked);
-      settled = env.board.used_low[0][0] == LMAX && env.board.used_low[0][3] == LMAX &&
-          ((env.board.used_low[0][1] == cap && env.board.used_low[0][2] == LMAX) ||
-           (env.board.used_low[0][1] == fill && env.board.used_low[0][2] == raised));
+    for (longint offset = low - 2; offset <= high + 2; offset++) begin
+      if (offset == low || offset == high) continue;
+      raise_trial(offset, outcome, copy);
+      trials++;
     end
-    wait_cycles(500);
-    $display(
-        "figure: trial %0d, raise written %0d cycles after the first beat: cells in use %0d, %0d, %0d, %0d, most claims %0d",
-        trial, offset, env.board.used_low[0][0], env.board.used_low[0][1],
-        env.board.used_low[0][2], env.board.used_low[0][3], env.board.claims_peak[0]);
-    if (!settled)
-      env.fail($sformatf(
-               "trial %0d: neither class 1's copy nor the raised minimum took effect, or a class stayed below its minimum",
-               trial
-               ));
-    core_reset();
   end
   $display(
-      "figure: raises written from %0d to %0d cycles after the first beat of class 1's last copy",
-      first, first + trials - 2);
+      "figure: %0d trials, the grant goes first from a raise written %0d cycles after the first beat",
+      trials, high);
 
   // Two raises that fit alone but not together, while class 0 flows
   env.sink[0].xoff_forced = 4'b1110;
-  hold_class1(fill);
+  hold_class1(EBUF_CELLS - 3 * LMAX - head);
   env.source[0].set_dest_model(DEST_FIXED, 0.0, 0);
   start_traffic(0, 0.5, LEN_ONE);
   wait_cycles(1000);
