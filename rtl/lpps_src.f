@@ -28,5 +28,9 @@ rtl/lpps_reseq_lists.v
 rtl/lpps_reseq_sched.v
 rtl/lpps_reseq_out.v
 rtl/lpps_reseq.v
+rtl/lpps_csr_regs.v
+rtl/lpps_csr_counters.v
+rtl/lpps_csr_errlog.v
+rtl/lpps_csr_flow.v
 rtl/lpps_csr.v
 rtl/lpps_top.v

@@ -216,9 +216,16 @@ module lpps_csr_chk #(
   assert property (@(posedge clk) rst_n && rst_n_before |-> s_apb_pready === 1'b1)
   else $error("lpps_csr: pready low out of reset");
 
+  // The first reset cycle is left out: the response there is still that of
+  // before the reset, and pready masks it
   a_reset_response :
-  assert property (@(posedge clk) !s_apb_pready |-> s_apb_prdata == '0 && !s_apb_pslverr)
+  assert property (@(posedge clk) !s_apb_pready && !(!rst_n && rst_n_before) |->
+      s_apb_prdata == '0 && !s_apb_pslverr)
   else $error("lpps_csr: response without pready");
+
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_n || !rst_n_before |-> !irq)
+  else $error("lpps_csr: irq high in reset or in the first cycle after it");
 
   a_idle_response :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -343,23 +350,15 @@ bind lpps_csr lpps_csr_chk #(
     .s_malformed_valid(s_malformed_valid),
     .s_lenerr_valid(s_lenerr_valid),
     .irq(irq),
-    .int_status_reg(int_status_reg),
-    .int_enable_reg(int_enable_reg),
-    .drop_count(drop_count),
-    .malformed_count(malformed_count),
-    .lenerr_count(lenerr_count),
-    .ecc_corr_count_reg(ecc_corr_count_reg),
-    .ecc_uncorr_count_reg(ecc_uncorr_count_reg),
-    .errlog_valid_reg(errlog_valid_reg),
-    .errlog_value({
-      errlog_addr_reg,
-      errlog_port_reg,
-      errlog_egress_reg,
-      errlog_kind_reg,
-      errlog_syndrome_reg,
-      errlog_table_reg,
-      errlog_valid_reg
-    }),
+    .int_status_reg(int_status),
+    .int_enable_reg(int_enable),
+    .drop_count(u_counters.drop_count),
+    .malformed_count(u_counters.malformed_count),
+    .lenerr_count(u_counters.lenerr_count),
+    .ecc_corr_count_reg(ecc_corr_count_value),
+    .ecc_uncorr_count_reg(ecc_uncorr_count_value),
+    .errlog_valid_reg(errlog0_value[0]),
+    .errlog_value({errlog1_value, errlog0_value}),
     .drained(drained),
     .flow_status_value(flow_status_value)
 );

@@ -330,6 +330,7 @@ module lpps_csr_tb;
     apb_op events_now;
     bit ready_expected;
     bit completes;
+    bit first_reset_cycle;
 
     @(negedge clk);
     cycle++;
@@ -339,6 +340,7 @@ module lpps_csr_tb;
     end
 
     // Inputs of this cycle
+    first_reset_cycle = rst_n && (reset_left != 0);
     rst_n = (reset_left == 0);
     if (reset_left > 0) reset_left--;
     cycles_out_of_reset = rst_n ? cycles_out_of_reset + 1 : 0;
@@ -387,8 +389,12 @@ module lpps_csr_tb;
     if (s_apb_pready !== ready_expected) begin
       fail($sformatf("pready %b, expected %b", s_apb_pready, ready_expected));
     end
-    if (!completes && (s_apb_prdata !== '0 || s_apb_pslverr !== 1'b0)) begin
+    if (!completes && !first_reset_cycle &&
+        (s_apb_prdata !== '0 || s_apb_pslverr !== 1'b0)) begin
       fail("response outside a completing access phase");
+    end
+    if ((!rst_n || cycles_out_of_reset == 1) && irq !== 1'b0) begin
+      fail("irq high in reset or in the first cycle after it");
     end
     if (!rst_n) begin
       model.reset();

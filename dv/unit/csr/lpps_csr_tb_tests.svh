@@ -326,9 +326,9 @@
 
     // Saturation, from counters loaded close to the top
     $assertoff(0, dut.u_csr_chk.a_counters);
-    dut.g_port[0].g_drop[1].count_reg = 32'hFFFF_FFFE;
-    dut.g_port[NP-1].malformed_reg = 32'hFFFF_FFFE;
-    dut.g_port[NP-1].lenerr_reg = 32'hFFFF_FFFF;
+    dut.u_counters.g_port[0].g_drop[1].count_reg = 32'hFFFF_FFFE;
+    dut.u_counters.g_port[NP-1].malformed_reg = 32'hFFFF_FFFE;
+    dut.u_counters.g_port[NP-1].lenerr_reg = 32'hFFFF_FFFF;
     model.drop_count[0][1] = 32'hFFFF_FFFE;
     model.malformed_count[NP-1] = 32'hFFFF_FFFE;
     model.lenerr_count[NP-1] = 32'hFFFF_FFFF;
@@ -623,8 +623,8 @@
 
     // Saturation, from counts loaded close to the top
     $assertoff(0, dut.u_csr_chk.a_ecc_counters);
-    dut.ecc_corr_count_reg = 32'hFFFF_FFF0;
-    dut.ecc_uncorr_count_reg = 32'hFFFF_FFFE;
+    dut.u_counters.ecc_corr_count_reg = 32'hFFFF_FFF0;
+    dut.u_counters.ecc_uncorr_count_reg = 32'hFFFF_FFFE;
     model.ecc_corr_count = 32'hFFFF_FFF0;
     model.ecc_uncorr_count = 32'hFFFF_FFFE;
     step();

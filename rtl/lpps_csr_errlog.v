@@ -1,0 +1,300 @@
+// Memory error log and interrupt of the APB block
+//
+// Memory error reports come from every buffer across the die, so we count
+// them and pick the one to log in a register stage of their own. Events reach
+// the counters, the log and INT_STATUS one cycle after the strobes. The log
+// keeps the first error since reset or the last clear, taking the lowest port
+// first and at one port the input buffer, the output buffer and then the
+// resequencer links.
+`include "lpps_defs.vh"
+
+module lpps_csr_errlog #(
+    parameter NUM_PORTS = `LPPS_NUM_PORTS,
+    parameter EVENT_W   = 7
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [                NUM_PORTS*2-1:0] s_ibuf_ecc_corr,
+    input wire [                NUM_PORTS*2-1:0] s_ibuf_ecc_uncorr,
+    input wire [                  NUM_PORTS-1:0] s_ibuf_ecc_log_valid,
+    input wire [ NUM_PORTS*`LPPS_ERR_KIND_W-1:0] s_ibuf_ecc_log_kind,
+    input wire [ NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_ibuf_ecc_log_addr,
+    input wire [  NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_ibuf_ecc_log_syndrome,
+    input wire [NUM_PORTS*`LPPS_ERR_TABLE_W-1:0] s_ibuf_ecc_log_table,
+    input wire [                NUM_PORTS*2-1:0] s_ebuf_ecc_corr,
+    input wire [                NUM_PORTS*2-1:0] s_ebuf_ecc_uncorr,
+    input wire [                  NUM_PORTS-1:0] s_ebuf_ecc_log_valid,
+    input wire [ NUM_PORTS*`LPPS_ERR_KIND_W-1:0] s_ebuf_ecc_log_kind,
+    input wire [ NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_ebuf_ecc_log_addr,
+    input wire [  NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_ebuf_ecc_log_syndrome,
+    input wire [NUM_PORTS*`LPPS_ERR_TABLE_W-1:0] s_ebuf_ecc_log_table,
+    input wire [                  NUM_PORTS-1:0] s_eseq_ecc_corr,
+    input wire [                  NUM_PORTS-1:0] s_eseq_ecc_uncorr,
+    input wire [                  NUM_PORTS-1:0] s_eseq_ecc_log_valid,
+    input wire [ NUM_PORTS*`LPPS_ERR_ADDR_W-1:0] s_eseq_ecc_log_addr,
+    input wire [  NUM_PORTS*`LPPS_ERR_SYN_W-1:0] s_eseq_ecc_log_syndrome,
+
+    input wire [NUM_PORTS-1:0] s_malformed_valid,
+    input wire [NUM_PORTS-1:0] s_lenerr_valid,
+    input wire                 s_drained_rise,
+
+    input wire [5:0] s_data,
+    input wire [5:0] s_mask,
+    input wire       s_clear_status,
+    input wire       s_write_enable,
+    input wire       s_clear_log,
+
+    output wire [EVENT_W-1:0] m_corr_events,
+    output wire [EVENT_W-1:0] m_uncorr_events,
+    output wire [       31:0] m_errlog0_value,
+    output wire [       31:0] m_errlog1_value,
+    output wire [        5:0] m_int_status,
+    output wire [        5:0] m_int_enable,
+
+    output wire irq
+);
+  localparam NP = NUM_PORTS;
+  localparam KIND_W = `LPPS_ERR_KIND_W;
+  localparam ERR_ADDR_W = `LPPS_ERR_ADDR_W;
+  localparam SYN_W = `LPPS_ERR_SYN_W;
+  localparam TABLE_W = `LPPS_ERR_TABLE_W;
+  localparam ERR_SOURCES = 3 * NP;
+  localparam INT_W = 6;
+
+  // Interrupt bits
+  localparam INT_LENERR = 0;
+  localparam INT_MALFORMED = 1;
+  localparam INT_ECC_CORR = 2;
+  localparam INT_ECC_UNCORR = 3;
+  localparam INT_FATAL = 4;
+  localparam INT_DRAINED = 5;
+  localparam [INT_W-1:0] INT_ENABLE_RESET = 6'h3B;
+
+  // Bits of the two-bit memory error strobes
+  localparam ECC_CELL = 0;
+  localparam ECC_TABLE = 1;
+
+  // Log sources of one port, in priority order
+  localparam SOURCE_IBUF = 0;
+  localparam SOURCE_EBUF = 1;
+  localparam SOURCE_ESEQ = 2;
+
+  // Event counts of the cycle
+  reg     [EVENT_W-1:0] corr_events;
+  reg     [EVENT_W-1:0] uncorr_events;
+  reg                   cell_uncorr_event;
+  reg                   table_uncorr_event;
+  integer               buffer;
+
+  always @(*) begin
+    corr_events        = {EVENT_W{1'b0}};
+    uncorr_events      = {EVENT_W{1'b0}};
+    cell_uncorr_event  = 1'b0;
+    table_uncorr_event = 1'b0;
+    for (buffer = 0; buffer < NP; buffer = buffer + 1) begin
+      corr_events = corr_events +
+          {{(EVENT_W - 1) {1'b0}}, s_ibuf_ecc_corr[2*buffer+ECC_CELL]} +
+          {{(EVENT_W - 1) {1'b0}}, s_ibuf_ecc_corr[2*buffer+ECC_TABLE]} +
+          {{(EVENT_W - 1) {1'b0}}, s_ebuf_ecc_corr[2*buffer+ECC_CELL]} +
+          {{(EVENT_W - 1) {1'b0}}, s_ebuf_ecc_corr[2*buffer+ECC_TABLE]} +
+          {{(EVENT_W - 1) {1'b0}}, s_eseq_ecc_corr[buffer]};
+      uncorr_events = uncorr_events +
+          {{(EVENT_W - 1) {1'b0}}, s_ibuf_ecc_uncorr[2*buffer+ECC_CELL]} +
+          {{(EVENT_W - 1) {1'b0}}, s_ibuf_ecc_uncorr[2*buffer+ECC_TABLE]} +
+          {{(EVENT_W - 1) {1'b0}}, s_ebuf_ecc_uncorr[2*buffer+ECC_CELL]} +
+          {{(EVENT_W - 1) {1'b0}}, s_ebuf_ecc_uncorr[2*buffer+ECC_TABLE]} +
+          {{(EVENT_W - 1) {1'b0}}, s_eseq_ecc_uncorr[buffer]};
+      cell_uncorr_event = cell_uncorr_event || s_ibuf_ecc_uncorr[2*buffer+ECC_CELL] ||
+          s_ebuf_ecc_uncorr[2*buffer+ECC_CELL];
+      table_uncorr_event = table_uncorr_event || s_ibuf_ecc_uncorr[2*buffer+ECC_TABLE] ||
+          s_ebuf_ecc_uncorr[2*buffer+ECC_TABLE] || s_eseq_ecc_uncorr[buffer];
+    end
+  end
+
+  // Error to log this cycle
+  wire    [ERR_SOURCES-1:0] log_valid;
+  wire    [ERR_SOURCES-1:0] log_first;
+  reg     [     KIND_W-1:0] log_kind;
+  reg                       log_egress;
+  reg     [            3:0] log_port;
+  reg     [ ERR_ADDR_W-1:0] log_addr;
+  reg     [      SYN_W-1:0] log_syndrome;
+  reg     [    TABLE_W-1:0] log_table;
+  integer                   source_port;
+  genvar p;
+
+  generate
+    for (p = 0; p < NP; p = p + 1) begin : g_log_source
+      assign log_valid[3*p+SOURCE_IBUF] = s_ibuf_ecc_log_valid[p];
+      assign log_valid[3*p+SOURCE_EBUF] = s_ebuf_ecc_log_valid[p];
+      assign log_valid[3*p+SOURCE_ESEQ] = s_eseq_ecc_log_valid[p];
+    end
+  endgenerate
+
+  assign log_first = log_valid & ~(log_valid - 1'b1);
+
+  // The resequencer reports only table errors of one table, so its kind
+  // comes from its strobes and its table code is fixed
+  always @(*) begin
+    log_kind     = {KIND_W{1'b0}};
+    log_egress   = 1'b0;
+    log_port     = 4'd0;
+    log_addr     = {ERR_ADDR_W{1'b0}};
+    log_syndrome = {SYN_W{1'b0}};
+    log_table    = {TABLE_W{1'b0}};
+    for (source_port = 0; source_port < NP; source_port = source_port + 1) begin
+      if (log_first[3*source_port+SOURCE_IBUF]) begin
+        log_port = log_port | source_port[3:0];
+        log_kind = log_kind | s_ibuf_ecc_log_kind[source_port*KIND_W+:KIND_W];
+        log_addr = log_addr | s_ibuf_ecc_log_addr[source_port*ERR_ADDR_W+:ERR_ADDR_W];
+        log_syndrome = log_syndrome | s_ibuf_ecc_log_syndrome[source_port*SYN_W+:SYN_W];
+        log_table = log_table | s_ibuf_ecc_log_table[source_port*TABLE_W+:TABLE_W];
+      end
+      if (log_first[3*source_port+SOURCE_EBUF]) begin
+        log_egress = 1'b1;
+        log_port = log_port | source_port[3:0];
+        log_kind = log_kind | s_ebuf_ecc_log_kind[source_port*KIND_W+:KIND_W];
+        log_addr = log_addr | s_ebuf_ecc_log_addr[source_port*ERR_ADDR_W+:ERR_ADDR_W];
+        log_syndrome = log_syndrome | s_ebuf_ecc_log_syndrome[source_port*SYN_W+:SYN_W];
+        log_table = log_table | s_ebuf_ecc_log_table[source_port*TABLE_W+:TABLE_W];
+      end
+      if (log_first[3*source_port+SOURCE_ESEQ]) begin
+        log_egress = 1'b1;
+        log_port = log_port | source_port[3:0];
+        log_kind = log_kind | (s_eseq_ecc_uncorr[source_port] ? `LPPS_ERR_TABLE_UNCORR :
+            `LPPS_ERR_TABLE_CORR);
+        log_addr = log_addr | s_eseq_ecc_log_addr[source_port*ERR_ADDR_W+:ERR_ADDR_W];
+        log_syndrome = log_syndrome | s_eseq_ecc_log_syndrome[source_port*SYN_W+:SYN_W];
+        log_table = log_table | `LPPS_TABLE_PACKET_LINK;
+      end
+    end
+  end
+
+  // Report stage
+  reg [   EVENT_W-1:0] corr_events_reg;
+  reg [   EVENT_W-1:0] uncorr_events_reg;
+  reg                  cell_uncorr_reg;
+  reg                  table_uncorr_reg;
+  reg                  error_valid_reg;
+  reg [    KIND_W-1:0] error_kind_reg;
+  reg                  error_egress_reg;
+  reg [           3:0] error_port_reg;
+  reg [ERR_ADDR_W-1:0] error_addr_reg;
+  reg [     SYN_W-1:0] error_syndrome_reg;
+  reg [   TABLE_W-1:0] error_table_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      corr_events_reg   <= {EVENT_W{1'b0}};
+      uncorr_events_reg <= {EVENT_W{1'b0}};
+      cell_uncorr_reg   <= 1'b0;
+      table_uncorr_reg  <= 1'b0;
+      error_valid_reg   <= 1'b0;
+    end else begin
+      corr_events_reg   <= corr_events;
+      uncorr_events_reg <= uncorr_events;
+      cell_uncorr_reg   <= cell_uncorr_event;
+      table_uncorr_reg  <= table_uncorr_event;
+      error_valid_reg   <= |log_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    error_kind_reg     <= log_kind;
+    error_egress_reg   <= log_egress;
+    error_port_reg     <= log_port;
+    error_addr_reg     <= log_addr;
+    error_syndrome_reg <= log_syndrome;
+    error_table_reg    <= log_table;
+  end
+
+  // Error log
+  reg                   errlog_valid_reg;
+  reg  [    KIND_W-1:0] errlog_kind_reg;
+  reg                   errlog_egress_reg;
+  reg  [           3:0] errlog_port_reg;
+  reg  [ERR_ADDR_W-1:0] errlog_addr_reg;
+  reg  [     SYN_W-1:0] errlog_syndrome_reg;
+  reg  [   TABLE_W-1:0] errlog_table_reg;
+  wire                  errlog_load;
+
+  assign errlog_load = error_valid_reg && (s_clear_log || !errlog_valid_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || (s_clear_log && !errlog_load)) begin
+      errlog_valid_reg    <= 1'b0;
+      errlog_kind_reg     <= {KIND_W{1'b0}};
+      errlog_egress_reg   <= 1'b0;
+      errlog_port_reg     <= 4'd0;
+      errlog_addr_reg     <= {ERR_ADDR_W{1'b0}};
+      errlog_syndrome_reg <= {SYN_W{1'b0}};
+      errlog_table_reg    <= {TABLE_W{1'b0}};
+    end else if (errlog_load) begin
+      errlog_valid_reg    <= 1'b1;
+      errlog_kind_reg     <= error_kind_reg;
+      errlog_egress_reg   <= error_egress_reg;
+      errlog_port_reg     <= error_port_reg;
+      errlog_addr_reg     <= error_addr_reg;
+      errlog_syndrome_reg <= error_syndrome_reg;
+      errlog_table_reg    <= error_table_reg;
+    end
+  end
+
+  // Interrupt status and enable
+  reg  [INT_W-1:0] int_status_reg;
+  reg  [INT_W-1:0] int_enable_reg;
+  reg              irq_reg;
+  reg  [INT_W-1:0] int_event;
+  wire [INT_W-1:0] int_status_next;
+  wire [INT_W-1:0] int_enable_next;
+
+  always @(*) begin
+    int_event                 = {INT_W{1'b0}};
+    int_event[INT_LENERR]     = |s_lenerr_valid;
+    int_event[INT_MALFORMED]  = |s_malformed_valid;
+    int_event[INT_ECC_CORR]   = (corr_events_reg != {EVENT_W{1'b0}});
+    int_event[INT_ECC_UNCORR] = cell_uncorr_reg;
+    int_event[INT_FATAL]      = table_uncorr_reg;
+    int_event[INT_DRAINED]    = s_drained_rise;
+  end
+
+  // A new event wins over a clear in the same cycle, so no event is lost
+  assign int_status_next = (int_status_reg & ~(s_data & s_mask & {INT_W{s_clear_status}})) |
+      int_event;
+  assign int_enable_next = s_write_enable ? ((int_enable_reg & ~s_mask) | (s_data & s_mask)) :
+      int_enable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      int_status_reg <= {INT_W{1'b0}};
+      int_enable_reg <= INT_ENABLE_RESET;
+      irq_reg        <= 1'b0;
+    end else begin
+      int_status_reg <= int_status_next;
+      int_enable_reg <= int_enable_next;
+      irq_reg        <= |(int_status_next & int_enable_next);
+    end
+  end
+
+  // Outputs; irq is masked in the first reset cycle, when irq_reg still holds
+  // the value of before
+  assign m_corr_events = corr_events_reg;
+  assign m_uncorr_events = uncorr_events_reg;
+  assign m_errlog0_value = {
+    4'd0,
+    errlog_addr_reg,
+    4'd0,
+    errlog_port_reg,
+    3'd0,
+    errlog_egress_reg,
+    1'b0,
+    errlog_kind_reg,
+    errlog_valid_reg
+  };
+  assign m_errlog1_value = {16'd0, errlog_table_reg, {(12 - SYN_W) {1'b0}}, errlog_syndrome_reg};
+  assign m_int_status = int_status_reg;
+  assign m_int_enable = int_enable_reg;
+  assign irq = irq_reg && rst_n;
+
+endmodule

@@ -1,0 +1,302 @@
+// Configuration registers of the APB block
+//
+// Class settings, egress pools, plane enables with the drain status, and the
+// multicast groups. The value checks run in the APB setup phase on the
+// addressed class, and the register block keeps their result for the access
+// phase, where the write takes the registered class. Every register here
+// changes only by an APB write, so a check made in setup still holds in the
+// access phase.
+`include "lpps_defs.vh"
+
+module lpps_csr_regs #(
+    parameter NUM_PORTS   = `LPPS_NUM_PORTS,
+    parameter NUM_PLANES  = `LPPS_NUM_PLANES,
+    parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
+    parameter EBUF_CELLS  = `LPPS_EBUF_CELLS,
+    parameter LMAX        = `LPPS_LMAX
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [27:0] s_data,
+    input wire [27:0] s_mask,
+
+    input  wire [1:0] s_check_class,
+    input  wire       s_check_isch_weight,
+    input  wire       s_check_reseq_weight,
+    input  wire       s_check_pool_min,
+    input  wire       s_check_pool_cap,
+    output wire       m_check_refused,
+
+    input wire [              1:0] s_access_class,
+    input wire [`LPPS_GROUP_W-1:0] s_access_group,
+    input wire                     s_write_class_cfg,
+    input wire                     s_write_isch_weight,
+    input wire                     s_write_reseq_weight,
+    input wire                     s_write_pool_min,
+    input wire                     s_write_pool_cap,
+    input wire                     s_write_plane_enable,
+    input wire                     s_write_mcast_group,
+
+    output wire [31:0] m_class_cfg_value,
+    output wire [31:0] m_isch_weight_value,
+    output wire [31:0] m_reseq_weight_value,
+    output wire [31:0] m_pool_min_value,
+    output wire [31:0] m_pool_cap_value,
+    output wire [31:0] m_mcast_group_value,
+
+    input  wire [NUM_PORTS*NUM_PLANES-1:0] s_disp_busy,
+    input  wire [NUM_PORTS*NUM_PLANES-1:0] s_ibuf_busy,
+    input  wire [NUM_PORTS*NUM_PLANES-1:0] s_reasm_busy,
+    input  wire [          NUM_PLANES-1:0] s_plane_empty,
+    output wire [          NUM_PLANES-1:0] m_drained,
+    output wire                            m_drained_rise,
+
+    output wire [                NUM_PLANES-1:0] cfg_plane_enable,
+    output wire [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_min,
+    output wire [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_cap,
+    output wire [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_isch_weight,
+    output wire [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_reseq_weight,
+    output wire [               NUM_CLASSES-1:0] cfg_lossless,
+    output wire [ NUM_CLASSES*`LPPS_ALPHA_W-1:0] cfg_alpha,
+    output wire [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_headroom,
+    output wire [`LPPS_NUM_GROUPS*NUM_PORTS-1:0] cfg_mcast_group
+);
+  localparam NP = NUM_PORTS;
+  localparam NK = NUM_PLANES;
+  localparam NC = NUM_CLASSES;
+  localparam NG = `LPPS_NUM_GROUPS;
+  localparam CNT_W = `LPPS_CNT_W;
+  localparam WEIGHT_W = `LPPS_WEIGHT_W;
+  localparam ALPHA_W = `LPPS_ALPHA_W;
+  localparam SUM_W = CNT_W + 2;
+
+  // Reset values
+  localparam [CNT_W-1:0] HEADROOM_RESET = 2 * LMAX;
+  localparam [ALPHA_W-1:0] ALPHA_RESET = 3'd4;
+  localparam [WEIGHT_W-1:0] WEIGHT_RESET = LMAX;
+  localparam [CNT_W-1:0] POOL_MIN_RESET = LMAX;
+  localparam [CNT_W-1:0] POOL_CAP_RESET = EBUF_CELLS - 3 * LMAX;
+
+  // Pool limits
+  localparam [CNT_W-1:0] POOL_MIN_LOW = LMAX;
+  localparam [SUM_W-1:0] POOL_TOTAL_MAX = EBUF_CELLS;
+
+  reg [NC-1:0] lossless_reg;
+  reg [NC*ALPHA_W-1:0] alpha_reg;
+  reg [NC*CNT_W-1:0] headroom_reg;
+  reg [NC*WEIGHT_W-1:0] isch_weight_reg;
+  reg [NC*WEIGHT_W-1:0] reseq_weight_reg;
+  reg [NC*CNT_W-1:0] pool_min_reg;
+  reg [NC*CNT_W-1:0] pool_cap_reg;
+
+  // Value checks of the setup phase
+  wire [WEIGHT_W-1:0] check_isch_current = isch_weight_reg[s_check_class*WEIGHT_W+:WEIGHT_W];
+  wire [WEIGHT_W-1:0] check_reseq_current = reseq_weight_reg[s_check_class*WEIGHT_W+:WEIGHT_W];
+  wire [CNT_W-1:0] check_min_current = pool_min_reg[s_check_class*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] check_cap_current = pool_cap_reg[s_check_class*CNT_W+:CNT_W];
+
+  wire [WEIGHT_W-1:0] check_isch_new = (check_isch_current & ~s_mask[WEIGHT_W-1:0]) |
+      (s_data[WEIGHT_W-1:0] & s_mask[WEIGHT_W-1:0]);
+  wire [WEIGHT_W-1:0] check_reseq_new = (check_reseq_current & ~s_mask[WEIGHT_W-1:0]) |
+      (s_data[WEIGHT_W-1:0] & s_mask[WEIGHT_W-1:0]);
+  wire [CNT_W-1:0] check_min_new = (check_min_current & ~s_mask[CNT_W-1:0]) |
+      (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
+  wire [CNT_W-1:0] check_cap_new = (check_cap_current & ~s_mask[CNT_W-1:0]) |
+      (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
+
+  reg [SUM_W-1:0] min_others;
+  integer other;
+
+  always @(*) begin
+    min_others = {SUM_W{1'b0}};
+    for (other = 0; other < NC; other = other + 1) begin
+      if (other[1:0] != s_check_class) begin
+        min_others = min_others + {2'b00, pool_min_reg[other*CNT_W+:CNT_W]};
+      end
+    end
+  end
+
+  wire pool_min_refused = (check_min_new < POOL_MIN_LOW) || (check_min_new > check_cap_current) ||
+      ((min_others + {2'b00, check_min_new}) > POOL_TOTAL_MAX);
+  wire pool_cap_refused = (check_cap_new < check_min_current) ||
+      ({2'b00, check_cap_new} > POOL_TOTAL_MAX);
+
+  assign m_check_refused = (s_check_isch_weight && (check_isch_new == {WEIGHT_W{1'b0}})) ||
+      (s_check_reseq_weight && (check_reseq_new == {WEIGHT_W{1'b0}})) ||
+      (s_check_pool_min && pool_min_refused) || (s_check_pool_cap && pool_cap_refused);
+
+  // Current values of the accessed class
+  assign m_class_cfg_value = {
+    4'd0,
+    headroom_reg[s_access_class*CNT_W+:CNT_W],
+    12'd0,
+    alpha_reg[s_access_class*ALPHA_W+:ALPHA_W],
+    lossless_reg[s_access_class]
+  };
+  assign m_isch_weight_value = {16'd0, isch_weight_reg[s_access_class*WEIGHT_W+:WEIGHT_W]};
+  assign m_reseq_weight_value = {16'd0, reseq_weight_reg[s_access_class*WEIGHT_W+:WEIGHT_W]};
+  assign m_pool_min_value = {20'd0, pool_min_reg[s_access_class*CNT_W+:CNT_W]};
+  assign m_pool_cap_value = {20'd0, pool_cap_reg[s_access_class*CNT_W+:CNT_W]};
+
+  // Write data after the byte strobes
+  wire [           3:0] class_flags_write = (m_class_cfg_value[3:0] & ~s_mask[3:0]) |
+      (s_data[3:0] & s_mask[3:0]);
+  wire [     CNT_W-1:0] headroom_write = (m_class_cfg_value[27:16] & ~s_mask[27:16]) |
+      (s_data[27:16] & s_mask[27:16]);
+  wire [  WEIGHT_W-1:0] isch_weight_write = (m_isch_weight_value[WEIGHT_W-1:0] &
+      ~s_mask[WEIGHT_W-1:0]) | (s_data[WEIGHT_W-1:0] & s_mask[WEIGHT_W-1:0]);
+  wire [  WEIGHT_W-1:0] reseq_weight_write = (m_reseq_weight_value[WEIGHT_W-1:0] &
+      ~s_mask[WEIGHT_W-1:0]) | (s_data[WEIGHT_W-1:0] & s_mask[WEIGHT_W-1:0]);
+  wire [     CNT_W-1:0] pool_min_write = (m_pool_min_value[CNT_W-1:0] & ~s_mask[CNT_W-1:0]) |
+      (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
+  wire [     CNT_W-1:0] pool_cap_write = (m_pool_cap_value[CNT_W-1:0] & ~s_mask[CNT_W-1:0]) |
+      (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
+
+  // Class registers
+  genvar c;
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_class
+      wire class_selected = (s_access_class == c);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          lossless_reg[c] <= 1'b0;
+          alpha_reg[c*ALPHA_W+:ALPHA_W] <= ALPHA_RESET;
+          headroom_reg[c*CNT_W+:CNT_W] <= HEADROOM_RESET;
+          isch_weight_reg[c*WEIGHT_W+:WEIGHT_W] <= WEIGHT_RESET;
+          reseq_weight_reg[c*WEIGHT_W+:WEIGHT_W] <= WEIGHT_RESET;
+          pool_min_reg[c*CNT_W+:CNT_W] <= POOL_MIN_RESET;
+          pool_cap_reg[c*CNT_W+:CNT_W] <= POOL_CAP_RESET;
+        end else if (class_selected) begin
+          if (s_write_class_cfg) begin
+            lossless_reg[c] <= class_flags_write[0];
+            alpha_reg[c*ALPHA_W+:ALPHA_W] <= class_flags_write[3:1];
+            headroom_reg[c*CNT_W+:CNT_W] <= headroom_write;
+          end
+          if (s_write_isch_weight) begin
+            isch_weight_reg[c*WEIGHT_W+:WEIGHT_W] <= isch_weight_write;
+          end
+          if (s_write_reseq_weight) begin
+            reseq_weight_reg[c*WEIGHT_W+:WEIGHT_W] <= reseq_weight_write;
+          end
+          if (s_write_pool_min) begin
+            pool_min_reg[c*CNT_W+:CNT_W] <= pool_min_write;
+          end
+          if (s_write_pool_cap) begin
+            pool_cap_reg[c*CNT_W+:CNT_W] <= pool_cap_write;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Plane enables and drain status
+`ifdef LPPS_NO_DRAIN
+  wire unused_drain;
+
+  assign cfg_plane_enable = {NK{1'b1}};
+  assign m_drained = {NK{1'b0}};
+  assign m_drained_rise = 1'b0;
+  assign unused_drain     = |{s_disp_busy, s_ibuf_busy, s_reasm_busy, s_plane_empty,
+      s_write_plane_enable};
+`else
+  // A copy can still be dispatched to a plane two cycles after its enable
+  // falls and show up in a busy flag after that. The idle flags only count
+  // once the enable has been low for DRAIN_WAIT + 1 cycles.
+  localparam [1:0] DRAIN_WAIT = 2'd3;
+
+  reg  [NK-1:0] plane_enable_reg;
+  reg  [NK-1:0] drained_reg;
+  wire [NK-1:0] plane_enable_next;
+  wire [NK-1:0] drained_next;
+  genvar p;
+
+  assign plane_enable_next = s_write_plane_enable ?
+      ((plane_enable_reg & ~s_mask[NK-1:0]) | (s_data[NK-1:0] & s_mask[NK-1:0])) :
+      plane_enable_reg;
+
+  generate
+    for (p = 0; p < NK; p = p + 1) begin : g_plane
+      reg  [   1:0] disabled_cycles_reg;
+      wire [NP-1:0] busy;
+      wire          idle;
+      genvar i;
+
+      for (i = 0; i < NP; i = i + 1) begin : g_input
+        assign busy[i] = s_disp_busy[i*NK+p] || s_ibuf_busy[i*NK+p] || s_reasm_busy[i*NK+p];
+      end
+
+      assign idle = s_plane_empty[p] && !(|busy);
+
+      always @(posedge clk) begin
+        if (!rst_n || plane_enable_reg[p]) begin
+          disabled_cycles_reg <= 2'd0;
+        end else if (disabled_cycles_reg != DRAIN_WAIT) begin
+          disabled_cycles_reg <= disabled_cycles_reg + 2'd1;
+        end
+      end
+
+      assign drained_next[p] = idle && !plane_enable_reg[p] && !plane_enable_next[p] &&
+          (disabled_cycles_reg == DRAIN_WAIT);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      plane_enable_reg <= {NK{1'b1}};
+      drained_reg      <= {NK{1'b0}};
+    end else begin
+      plane_enable_reg <= plane_enable_next;
+      drained_reg      <= drained_next;
+    end
+  end
+
+  assign cfg_plane_enable = plane_enable_reg;
+  assign m_drained        = drained_reg;
+  assign m_drained_rise   = |(drained_next & ~drained_reg);
+`endif
+
+  // Multicast groups
+`ifdef LPPS_NO_MCAST
+  wire unused_group;
+
+  assign cfg_mcast_group     = {(NG * NP) {1'b0}};
+  assign m_mcast_group_value = 32'd0;
+  assign unused_group        = |{s_access_group, s_write_mcast_group};
+`else
+  reg  [NG*NP-1:0] mcast_group_reg;
+  wire [   NP-1:0] mcast_group_current;
+  wire [   NP-1:0] mcast_group_write;
+  genvar g;
+
+  assign mcast_group_current = mcast_group_reg[s_access_group*NP+:NP];
+  assign mcast_group_write = (mcast_group_current & ~s_mask[NP-1:0]) |
+      (s_data[NP-1:0] & s_mask[NP-1:0]);
+
+  generate
+    for (g = 0; g < NG; g = g + 1) begin : g_group
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          mcast_group_reg[g*NP+:NP] <= {NP{1'b0}};
+        end else if (s_write_mcast_group && (s_access_group == g)) begin
+          mcast_group_reg[g*NP+:NP] <= mcast_group_write;
+        end
+      end
+    end
+  endgenerate
+
+  assign cfg_mcast_group     = mcast_group_reg;
+  assign m_mcast_group_value = {{(32 - NP) {1'b0}}, mcast_group_current};
+`endif
+
+  // Configuration outputs
+  assign cfg_pool_min     = pool_min_reg;
+  assign cfg_pool_cap     = pool_cap_reg;
+  assign cfg_isch_weight  = isch_weight_reg;
+  assign cfg_reseq_weight = reseq_weight_reg;
+  assign cfg_lossless     = lossless_reg;
+  assign cfg_alpha        = alpha_reg;
+  assign cfg_headroom     = headroom_reg;
+
+endmodule
