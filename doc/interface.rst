@@ -420,7 +420,7 @@ Counters and events meeting an access. Counters saturate at all ones. A read ret
      - multicast read counts
    * - 3
      - ingress
-     - ring of freed cells
+     - ring of freed cells or freed descriptors
    * - 4
      - ingress
      - flow list links
@@ -480,6 +480,8 @@ Errors
      - packet dropped, counted per input and class
 
 No other packet is touched by an error.
+
+After an uncorrectable error in the resequencer's packet links, that output starts no further packet until reset. It still finishes the packets it chose before the error, at most seven, and a packet already started leaves whole.
 
 Observation points
 ------------------
