@@ -537,6 +537,33 @@ Clearing a ``PLANE_EN`` bit stops new copies going to the plane from the dispatc
 
 ``PLANE_STATUS.DRAINED`` rises only while the plane is disabled and all four terms hold. Setting the enable bit again clears it, and the plane rejoins each group as described under `Dispatcher`_. In a build without drain all planes stay enabled.
 
+Register block
+==============
+
+``lpps_csr`` is the APB4 slave. It keeps the handshake, the address decode and the read mux, and four submodules hold the state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lpps_csr_regs``
+     - class settings, egress pool minimums and caps with their value checks, plane enables and drain status, multicast groups
+   * - ``lpps_csr_counters``
+     - drop, malformed and length error counters per input, the two memory error counters
+   * - ``lpps_csr_errlog``
+     - the register stage of the memory error reports, the error log, ``INT_STATUS``, ``INT_ENABLE`` and ``irq``
+   * - ``lpps_csr_flow``
+     - the flow statistics select and fetch
+
+APB holds the address, direction and write data from the setup phase to the end of the access phase, so we decode in the setup phase and keep the result in registers: a one-hot register select, the class, port and group indexes, and two flags that say whether the access fails and whether the write may go ahead. The value checks of the weights and pools run in the setup phase as well, against the register values of that cycle. That is safe because these registers change only by an APB write, and no write can complete between a setup phase and its access phase. In the access phase ``s_apb_pslverr`` comes straight from a register, ``s_apb_prdata`` from a one-hot select of register values, and the write enables and counter clears from the registered selects, so no APB input reaches them in that cycle.
+
+The pool check needs the sum of the other classes' minimums, and an adder behind the address and data inputs would not fit in the setup cycle. The block therefore keeps, for every class, the highest minimum it may take: the smaller of its cap and ``EBUF_CELLS`` less the other three minimums, computed from the registers alone. A write of ``POOL_MIN[c]`` then only compares the new value with the limit of class ``c`` and with ``LMAX``. For example, with the full build's reset values and ``POOL_CAP[1]`` raised to 2,048, class 1 may take up to 2,048 - 3 x 144 = 1,616.
+
+``s_apb_pready`` comes from a register that is low in reset and in the first cycle after it. The decode registers load again in every cycle an access phase waits, so an access that meets a reset is decoded and checked in the first cycle after the reset against the reset register file, and completes in the second. In the first cycle of a reset that register still holds its old value, so ``s_apb_pready`` and ``irq`` are masked with ``rst_n``. These are the only paths from an input to an output of the block.
+
+The memory error reports of all buffers are registered in ``lpps_csr_errlog`` before they are counted or logged, because they come from every corner of the die. To choose the error to log, each port first picks among its input buffer, its output buffer and its resequencer links in that order, and then the lowest port with an error wins.
+
 Reset
 =====
 

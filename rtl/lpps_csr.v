@@ -487,43 +487,38 @@ module lpps_csr #(
       .m_flow_bytes_hi_value(flow_bytes_hi_value)
   );
 
-  // Read mux
-  reg [31:0] read_data;
+  // Read mux. The selects are one-hot, so an AND-OR keeps it flat.
+  wire [31:0] read_data;
 
-  always @(*) begin
-    read_data = 32'd0;
-    if (select_reg[SEL_ID]) read_data = ID_VALUE;
-    if (select_reg[SEL_BUILD]) read_data = BUILD_VALUE;
-    if (select_reg[SEL_LIMITS]) read_data = LIMITS_VALUE;
-    if (select_reg[SEL_PLANE_EN]) read_data = {{(32 - NK) {1'b0}}, cfg_plane_enable};
-    if (select_reg[SEL_PLANE_STATUS]) begin
-      read_data = {{(32 - 2 * NK) {1'b0}}, cfg_plane_enable, drained};
-    end
-    if (select_reg[SEL_CLASS_CFG]) read_data = class_cfg_value;
-    if (select_reg[SEL_ISCH_WEIGHT]) read_data = isch_weight_value;
-    if (select_reg[SEL_RESEQ_WEIGHT]) read_data = reseq_weight_value;
-    if (select_reg[SEL_POOL_MIN]) read_data = pool_min_value;
-    if (select_reg[SEL_POOL_CAP]) read_data = pool_cap_value;
-    if (select_reg[SEL_INT_STATUS]) read_data = {{(32 - INT_W) {1'b0}}, int_status};
-    if (select_reg[SEL_INT_ENABLE]) read_data = {{(32 - INT_W) {1'b0}}, int_enable};
-    if (select_reg[SEL_ECC_CORR_COUNT]) read_data = ecc_corr_count_value;
-    if (select_reg[SEL_ECC_UNCORR_COUNT]) read_data = ecc_uncorr_count_value;
-    if (select_reg[SEL_ERRLOG0]) read_data = errlog0_value;
-    if (select_reg[SEL_ERRLOG1]) read_data = errlog1_value;
-    if (select_reg[SEL_DROP_COUNT]) read_data = drop_count_value;
-    if (select_reg[SEL_MALFORMED_COUNT]) read_data = malformed_count_value;
-    if (select_reg[SEL_LENERR_COUNT]) read_data = lenerr_count_value;
-    if (select_reg[SEL_FLOW_SEL]) read_data = flow_sel_value;
-    if (select_reg[SEL_FLOW_STATUS]) read_data = flow_status_value;
-    if (select_reg[SEL_FLOW_PKTS]) read_data = flow_pkts_value;
-    if (select_reg[SEL_FLOW_BYTES_LO]) read_data = flow_bytes_lo_value;
-    if (select_reg[SEL_FLOW_BYTES_HI]) read_data = flow_bytes_hi_value;
-    if (select_reg[SEL_MCAST_GROUP]) read_data = mcast_group_value;
-  end
+  assign read_data = ({32{select_reg[SEL_ID]}} & ID_VALUE) |
+      ({32{select_reg[SEL_BUILD]}} & BUILD_VALUE) |
+      ({32{select_reg[SEL_LIMITS]}} & LIMITS_VALUE) |
+      ({32{select_reg[SEL_PLANE_EN]}} & {{(32 - NK) {1'b0}}, cfg_plane_enable}) |
+      ({32{select_reg[SEL_PLANE_STATUS]}} & {{(32 - 2 * NK) {1'b0}}, cfg_plane_enable, drained}) |
+      ({32{select_reg[SEL_CLASS_CFG]}} & class_cfg_value) |
+      ({32{select_reg[SEL_ISCH_WEIGHT]}} & isch_weight_value) |
+      ({32{select_reg[SEL_RESEQ_WEIGHT]}} & reseq_weight_value) |
+      ({32{select_reg[SEL_POOL_MIN]}} & pool_min_value) |
+      ({32{select_reg[SEL_POOL_CAP]}} & pool_cap_value) |
+      ({32{select_reg[SEL_INT_STATUS]}} & {{(32 - INT_W) {1'b0}}, int_status}) |
+      ({32{select_reg[SEL_INT_ENABLE]}} & {{(32 - INT_W) {1'b0}}, int_enable}) |
+      ({32{select_reg[SEL_ECC_CORR_COUNT]}} & ecc_corr_count_value) |
+      ({32{select_reg[SEL_ECC_UNCORR_COUNT]}} & ecc_uncorr_count_value) |
+      ({32{select_reg[SEL_ERRLOG0]}} & errlog0_value) |
+      ({32{select_reg[SEL_ERRLOG1]}} & errlog1_value) |
+      ({32{select_reg[SEL_DROP_COUNT]}} & drop_count_value) |
+      ({32{select_reg[SEL_MALFORMED_COUNT]}} & malformed_count_value) |
+      ({32{select_reg[SEL_LENERR_COUNT]}} & lenerr_count_value) |
+      ({32{select_reg[SEL_FLOW_SEL]}} & flow_sel_value) |
+      ({32{select_reg[SEL_FLOW_STATUS]}} & flow_status_value) |
+      ({32{select_reg[SEL_FLOW_PKTS]}} & flow_pkts_value) |
+      ({32{select_reg[SEL_FLOW_BYTES_LO]}} & flow_bytes_lo_value) |
+      ({32{select_reg[SEL_FLOW_BYTES_HI]}} & flow_bytes_hi_value) |
+      ({32{select_reg[SEL_MCAST_GROUP]}} & mcast_group_value);
 
   // Response
-  assign s_apb_prdata  = (complete && read_reg) ? read_data : 32'd0;
-  assign s_apb_pready  = ready;
+  assign s_apb_prdata = (complete && read_reg) ? read_data : 32'd0;
+  assign s_apb_pready = ready;
   assign s_apb_pslverr = complete && error_reg;
 
 endmodule

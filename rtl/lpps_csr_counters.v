@@ -39,12 +39,15 @@ module lpps_csr_counters #(
   localparam NP = NUM_PORTS;
   localparam NC = NUM_CLASSES;
   localparam COUNTER_W = 32;
+  localparam HALF_W = COUNTER_W / 2;
 
   wire [NP*NC*COUNTER_W-1:0] drop_count;
   wire [   NP*COUNTER_W-1:0] malformed_count;
   wire [   NP*COUNTER_W-1:0] lenerr_count;
 
-  // Packet event counters
+  // Packet event counters. Each increment is built from two halves with the
+  // carry into the upper one taken from an AND of the lower bits, because
+  // synthesis otherwise maps the 32-bit increment as one ripple chain.
   genvar port;
   genvar c;
   generate
@@ -53,9 +56,13 @@ module lpps_csr_counters #(
       wire port_selected = (s_drop_port == port);
 
       for (c = 0; c < NC; c = c + 1) begin : g_drop
-        reg  [COUNTER_W-1:0] count_reg;
-        wire                 increment = s_drop_valid[port] && (drop_class == c);
-        wire                 clear = s_clear_drop && port_selected && (s_class == c);
+        reg [COUNTER_W-1:0] count_reg;
+        wire increment = s_drop_valid[port] && (drop_class == c);
+        wire clear = s_clear_drop && port_selected && (s_class == c);
+        wire [COUNTER_W-1:0] count_plus_one = {
+          count_reg[COUNTER_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, &count_reg[HALF_W-1:0]},
+          count_reg[HALF_W-1:0] + 1'b1
+        };
 
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -63,18 +70,26 @@ module lpps_csr_counters #(
           end else if (clear) begin
             count_reg <= {{(COUNTER_W - 1) {1'b0}}, increment};
           end else if (increment && !(&count_reg)) begin
-            count_reg <= count_reg + 1'b1;
+            count_reg <= count_plus_one;
           end
         end
 
         assign drop_count[(port*NC+c)*COUNTER_W+:COUNTER_W] = count_reg;
       end
 
-      reg  [COUNTER_W-1:0] malformed_reg;
-      reg  [COUNTER_W-1:0] lenerr_reg;
-      wire                 event_selected = (s_event_port == port);
-      wire                 malformed_clear = s_clear_malformed && event_selected;
-      wire                 lenerr_clear = s_clear_lenerr && event_selected;
+      reg [COUNTER_W-1:0] malformed_reg;
+      reg [COUNTER_W-1:0] lenerr_reg;
+      wire event_selected = (s_event_port == port);
+      wire malformed_clear = s_clear_malformed && event_selected;
+      wire lenerr_clear = s_clear_lenerr && event_selected;
+      wire [COUNTER_W-1:0] malformed_plus_one = {
+        malformed_reg[COUNTER_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, &malformed_reg[HALF_W-1:0]},
+        malformed_reg[HALF_W-1:0] + 1'b1
+      };
+      wire [COUNTER_W-1:0] lenerr_plus_one = {
+        lenerr_reg[COUNTER_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, &lenerr_reg[HALF_W-1:0]},
+        lenerr_reg[HALF_W-1:0] + 1'b1
+      };
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -84,12 +99,12 @@ module lpps_csr_counters #(
           if (malformed_clear) begin
             malformed_reg <= {{(COUNTER_W - 1) {1'b0}}, s_malformed_valid[port]};
           end else if (s_malformed_valid[port] && !(&malformed_reg)) begin
-            malformed_reg <= malformed_reg + 1'b1;
+            malformed_reg <= malformed_plus_one;
           end
           if (lenerr_clear) begin
             lenerr_reg <= {{(COUNTER_W - 1) {1'b0}}, s_lenerr_valid[port]};
           end else if (s_lenerr_valid[port] && !(&lenerr_reg)) begin
-            lenerr_reg <= lenerr_reg + 1'b1;
+            lenerr_reg <= lenerr_plus_one;
           end
         end
       end
@@ -99,16 +114,28 @@ module lpps_csr_counters #(
     end
   endgenerate
 
-  // Memory error counters, several events a cycle
-  reg  [COUNTER_W-1:0] ecc_corr_count_reg;
-  reg  [COUNTER_W-1:0] ecc_uncorr_count_reg;
-  wire [  COUNTER_W:0] corr_sum;
-  wire [  COUNTER_W:0] uncorr_sum;
+  // Memory error counters, several events a cycle. We add the events into
+  // the low EVENT_W bits and carry into an incrementer above them, and
+  // saturation needs only that carry and the upper bits all ones, which keeps
+  // a full 32-bit carry chain off the saturation select.
+  localparam HIGH_W = COUNTER_W - EVENT_W;
 
-  assign corr_sum = {1'b0, ecc_corr_count_reg} +
-      {{(COUNTER_W + 1 - EVENT_W) {1'b0}}, s_corr_events};
-  assign uncorr_sum = {1'b0, ecc_uncorr_count_reg} +
-      {{(COUNTER_W + 1 - EVENT_W) {1'b0}}, s_uncorr_events};
+  reg [COUNTER_W-1:0] ecc_corr_count_reg;
+  reg [COUNTER_W-1:0] ecc_uncorr_count_reg;
+  wire [EVENT_W:0] corr_low_sum;
+  wire [EVENT_W:0] uncorr_low_sum;
+  wire [COUNTER_W-1:0] corr_next;
+  wire [COUNTER_W-1:0] uncorr_next;
+
+  assign corr_low_sum = {1'b0, ecc_corr_count_reg[EVENT_W-1:0]} + {1'b0, s_corr_events};
+  assign uncorr_low_sum = {1'b0, ecc_uncorr_count_reg[EVENT_W-1:0]} + {1'b0, s_uncorr_events};
+  assign corr_next = (corr_low_sum[EVENT_W] && (&ecc_corr_count_reg[COUNTER_W-1:EVENT_W])) ?
+      {COUNTER_W{1'b1}} : {ecc_corr_count_reg[COUNTER_W-1:EVENT_W] +
+      {{(HIGH_W - 1) {1'b0}}, corr_low_sum[EVENT_W]}, corr_low_sum[EVENT_W-1:0]};
+  assign uncorr_next = (uncorr_low_sum[EVENT_W] &&
+      (&ecc_uncorr_count_reg[COUNTER_W-1:EVENT_W])) ? {COUNTER_W{1'b1}} :
+      {ecc_uncorr_count_reg[COUNTER_W-1:EVENT_W] + {{(HIGH_W - 1) {1'b0}}, uncorr_low_sum[EVENT_W]},
+      uncorr_low_sum[EVENT_W-1:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -116,15 +143,14 @@ module lpps_csr_counters #(
       ecc_uncorr_count_reg <= {COUNTER_W{1'b0}};
     end else begin
       if (s_clear_ecc_corr) begin
-        ecc_corr_count_reg <= {{(COUNTER_W - EVENT_W) {1'b0}}, s_corr_events};
+        ecc_corr_count_reg <= {{HIGH_W{1'b0}}, s_corr_events};
       end else begin
-        ecc_corr_count_reg <= corr_sum[COUNTER_W] ? {COUNTER_W{1'b1}} : corr_sum[COUNTER_W-1:0];
+        ecc_corr_count_reg <= corr_next;
       end
       if (s_clear_ecc_uncorr) begin
-        ecc_uncorr_count_reg <= {{(COUNTER_W - EVENT_W) {1'b0}}, s_uncorr_events};
+        ecc_uncorr_count_reg <= {{HIGH_W{1'b0}}, s_uncorr_events};
       end else begin
-        ecc_uncorr_count_reg <= uncorr_sum[COUNTER_W] ? {COUNTER_W{1'b1}} :
-            uncorr_sum[COUNTER_W-1:0];
+        ecc_uncorr_count_reg <= uncorr_next;
       end
     end
   end

@@ -59,7 +59,6 @@ module lpps_csr_errlog #(
   localparam ERR_ADDR_W = `LPPS_ERR_ADDR_W;
   localparam SYN_W = `LPPS_ERR_SYN_W;
   localparam TABLE_W = `LPPS_ERR_TABLE_W;
-  localparam ERR_SOURCES = 3 * NP;
   localparam INT_W = 6;
 
   // Interrupt bits
@@ -74,11 +73,6 @@ module lpps_csr_errlog #(
   // Bits of the two-bit memory error strobes
   localparam ECC_CELL = 0;
   localparam ECC_TABLE = 1;
-
-  // Log sources of one port, in priority order
-  localparam SOURCE_IBUF = 0;
-  localparam SOURCE_EBUF = 1;
-  localparam SOURCE_ESEQ = 2;
 
   // Event counts of the cycle
   reg     [EVENT_W-1:0] corr_events;
@@ -112,64 +106,78 @@ module lpps_csr_errlog #(
     end
   end
 
-  // Error to log this cycle
-  wire    [ERR_SOURCES-1:0] log_valid;
-  wire    [ERR_SOURCES-1:0] log_first;
-  reg     [     KIND_W-1:0] log_kind;
-  reg                       log_egress;
+  // Error to log this cycle. Each port first picks among its own three
+  // sources, and the lowest port with an error wins, which keeps the priority
+  // chain at NUM_PORTS bits rather than three times that.
+  localparam REPORT_W = 1 + KIND_W + ERR_ADDR_W + SYN_W + TABLE_W;
+
+  wire    [         NP-1:0] port_valid;
+  wire    [         NP-1:0] port_first;
+  wire    [NP*REPORT_W-1:0] port_report;
+  reg     [   REPORT_W-1:0] log_report;
   reg     [            3:0] log_port;
-  reg     [ ERR_ADDR_W-1:0] log_addr;
-  reg     [      SYN_W-1:0] log_syndrome;
-  reg     [    TABLE_W-1:0] log_table;
+  wire                      log_egress;
+  wire    [     KIND_W-1:0] log_kind;
+  wire    [ ERR_ADDR_W-1:0] log_addr;
+  wire    [      SYN_W-1:0] log_syndrome;
+  wire    [    TABLE_W-1:0] log_table;
   integer                   source_port;
   genvar p;
 
+  // The resequencer reports only table errors of one table, so its kind
+  // comes from its strobes and its table code is fixed
   generate
     for (p = 0; p < NP; p = p + 1) begin : g_log_source
-      assign log_valid[3*p+SOURCE_IBUF] = s_ibuf_ecc_log_valid[p];
-      assign log_valid[3*p+SOURCE_EBUF] = s_ebuf_ecc_log_valid[p];
-      assign log_valid[3*p+SOURCE_ESEQ] = s_eseq_ecc_log_valid[p];
+      wire                ibuf_valid = s_ibuf_ecc_log_valid[p];
+      wire                ebuf_valid = s_ebuf_ecc_log_valid[p];
+      wire [REPORT_W-1:0] ibuf_report;
+      wire [REPORT_W-1:0] ebuf_report;
+      wire [REPORT_W-1:0] eseq_report;
+      wire [  KIND_W-1:0] eseq_kind;
+
+      assign eseq_kind = s_eseq_ecc_uncorr[p] ? `LPPS_ERR_TABLE_UNCORR : `LPPS_ERR_TABLE_CORR;
+      assign ibuf_report = {
+        1'b0,
+        s_ibuf_ecc_log_kind[p*KIND_W+:KIND_W],
+        s_ibuf_ecc_log_addr[p*ERR_ADDR_W+:ERR_ADDR_W],
+        s_ibuf_ecc_log_syndrome[p*SYN_W+:SYN_W],
+        s_ibuf_ecc_log_table[p*TABLE_W+:TABLE_W]
+      };
+      assign ebuf_report = {
+        1'b1,
+        s_ebuf_ecc_log_kind[p*KIND_W+:KIND_W],
+        s_ebuf_ecc_log_addr[p*ERR_ADDR_W+:ERR_ADDR_W],
+        s_ebuf_ecc_log_syndrome[p*SYN_W+:SYN_W],
+        s_ebuf_ecc_log_table[p*TABLE_W+:TABLE_W]
+      };
+      assign eseq_report = {
+        1'b1,
+        eseq_kind,
+        s_eseq_ecc_log_addr[p*ERR_ADDR_W+:ERR_ADDR_W],
+        s_eseq_ecc_log_syndrome[p*SYN_W+:SYN_W],
+        `LPPS_TABLE_PACKET_LINK
+      };
+
+      assign port_valid[p] = ibuf_valid || ebuf_valid || s_eseq_ecc_log_valid[p];
+      assign port_report[p*REPORT_W+:REPORT_W] = ibuf_valid ? ibuf_report :
+          (ebuf_valid ? ebuf_report : eseq_report);
     end
   endgenerate
 
-  assign log_first = log_valid & ~(log_valid - 1'b1);
+  assign port_first = port_valid & ~(port_valid - 1'b1);
 
-  // The resequencer reports only table errors of one table, so its kind
-  // comes from its strobes and its table code is fixed
   always @(*) begin
-    log_kind     = {KIND_W{1'b0}};
-    log_egress   = 1'b0;
-    log_port     = 4'd0;
-    log_addr     = {ERR_ADDR_W{1'b0}};
-    log_syndrome = {SYN_W{1'b0}};
-    log_table    = {TABLE_W{1'b0}};
+    log_report = {REPORT_W{1'b0}};
+    log_port   = 4'd0;
     for (source_port = 0; source_port < NP; source_port = source_port + 1) begin
-      if (log_first[3*source_port+SOURCE_IBUF]) begin
-        log_port = log_port | source_port[3:0];
-        log_kind = log_kind | s_ibuf_ecc_log_kind[source_port*KIND_W+:KIND_W];
-        log_addr = log_addr | s_ibuf_ecc_log_addr[source_port*ERR_ADDR_W+:ERR_ADDR_W];
-        log_syndrome = log_syndrome | s_ibuf_ecc_log_syndrome[source_port*SYN_W+:SYN_W];
-        log_table = log_table | s_ibuf_ecc_log_table[source_port*TABLE_W+:TABLE_W];
-      end
-      if (log_first[3*source_port+SOURCE_EBUF]) begin
-        log_egress = 1'b1;
-        log_port = log_port | source_port[3:0];
-        log_kind = log_kind | s_ebuf_ecc_log_kind[source_port*KIND_W+:KIND_W];
-        log_addr = log_addr | s_ebuf_ecc_log_addr[source_port*ERR_ADDR_W+:ERR_ADDR_W];
-        log_syndrome = log_syndrome | s_ebuf_ecc_log_syndrome[source_port*SYN_W+:SYN_W];
-        log_table = log_table | s_ebuf_ecc_log_table[source_port*TABLE_W+:TABLE_W];
-      end
-      if (log_first[3*source_port+SOURCE_ESEQ]) begin
-        log_egress = 1'b1;
-        log_port = log_port | source_port[3:0];
-        log_kind = log_kind | (s_eseq_ecc_uncorr[source_port] ? `LPPS_ERR_TABLE_UNCORR :
-            `LPPS_ERR_TABLE_CORR);
-        log_addr = log_addr | s_eseq_ecc_log_addr[source_port*ERR_ADDR_W+:ERR_ADDR_W];
-        log_syndrome = log_syndrome | s_eseq_ecc_log_syndrome[source_port*SYN_W+:SYN_W];
-        log_table = log_table | `LPPS_TABLE_PACKET_LINK;
+      if (port_first[source_port]) begin
+        log_report = log_report | port_report[source_port*REPORT_W+:REPORT_W];
+        log_port   = log_port | source_port[3:0];
       end
     end
   end
+
+  assign {log_egress, log_kind, log_addr, log_syndrome, log_table} = log_report;
 
   // Report stage
   reg [   EVENT_W-1:0] corr_events_reg;
@@ -196,7 +204,7 @@ module lpps_csr_errlog #(
       uncorr_events_reg <= uncorr_events;
       cell_uncorr_reg   <= cell_uncorr_event;
       table_uncorr_reg  <= table_uncorr_event;
-      error_valid_reg   <= |log_valid;
+      error_valid_reg   <= |port_valid;
     end
   end
 

@@ -90,41 +90,62 @@ module lpps_csr_regs #(
   reg [NC*CNT_W-1:0] pool_min_reg;
   reg [NC*CNT_W-1:0] pool_cap_reg;
 
-  // Value checks of the setup phase
-  wire [WEIGHT_W-1:0] check_isch_current = isch_weight_reg[s_check_class*WEIGHT_W+:WEIGHT_W];
-  wire [WEIGHT_W-1:0] check_reseq_current = reseq_weight_reg[s_check_class*WEIGHT_W+:WEIGHT_W];
-  wire [CNT_W-1:0] check_min_current = pool_min_reg[s_check_class*CNT_W+:CNT_W];
-  wire [CNT_W-1:0] check_cap_current = pool_cap_reg[s_check_class*CNT_W+:CNT_W];
+  // Value checks of the setup phase. Every class is checked against its own
+  // registers and the class from the address picks a result at the end, so
+  // the address does not sit in front of the compares.
+  wire [NC-1:0] isch_refused;
+  wire [NC-1:0] reseq_refused;
+  wire [NC-1:0] pool_min_refused;
+  wire [NC-1:0] pool_cap_refused;
+  genvar c;
 
-  wire [WEIGHT_W-1:0] check_isch_new = (check_isch_current & ~s_mask[WEIGHT_W-1:0]) |
-      (s_data[WEIGHT_W-1:0] & s_mask[WEIGHT_W-1:0]);
-  wire [WEIGHT_W-1:0] check_reseq_new = (check_reseq_current & ~s_mask[WEIGHT_W-1:0]) |
-      (s_data[WEIGHT_W-1:0] & s_mask[WEIGHT_W-1:0]);
-  wire [CNT_W-1:0] check_min_new = (check_min_current & ~s_mask[CNT_W-1:0]) |
-      (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
-  wire [CNT_W-1:0] check_cap_new = (check_cap_current & ~s_mask[CNT_W-1:0]) |
-      (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_check
+      wire    [WEIGHT_W-1:0] isch_new;
+      wire    [WEIGHT_W-1:0] reseq_new;
+      wire    [   CNT_W-1:0] min_current;
+      wire    [   CNT_W-1:0] cap_current;
+      wire    [   CNT_W-1:0] min_new;
+      wire    [   CNT_W-1:0] cap_new;
+      reg     [   SUM_W-1:0] others;
+      wire    [   SUM_W-1:0] room;
+      wire    [   SUM_W-1:0] min_limit;
+      integer                other;
 
-  reg [SUM_W-1:0] min_others;
-  integer other;
+      assign isch_new = (isch_weight_reg[c*WEIGHT_W+:WEIGHT_W] & ~s_mask[WEIGHT_W-1:0]) |
+          (s_data[WEIGHT_W-1:0] & s_mask[WEIGHT_W-1:0]);
+      assign reseq_new = (reseq_weight_reg[c*WEIGHT_W+:WEIGHT_W] & ~s_mask[WEIGHT_W-1:0]) |
+          (s_data[WEIGHT_W-1:0] & s_mask[WEIGHT_W-1:0]);
+      assign min_current = pool_min_reg[c*CNT_W+:CNT_W];
+      assign cap_current = pool_cap_reg[c*CNT_W+:CNT_W];
+      assign min_new = (min_current & ~s_mask[CNT_W-1:0]) | (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
+      assign cap_new = (cap_current & ~s_mask[CNT_W-1:0]) | (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
 
-  always @(*) begin
-    min_others = {SUM_W{1'b0}};
-    for (other = 0; other < NC; other = other + 1) begin
-      if (other[1:0] != s_check_class) begin
-        min_others = min_others + {2'b00, pool_min_reg[other*CNT_W+:CNT_W]};
+      // The highest minimum the class may take comes from the registers
+      // alone, which keeps the adder off the input paths
+      always @(*) begin
+        others = {SUM_W{1'b0}};
+        for (other = 0; other < NC; other = other + 1) begin
+          if (other != c) begin
+            others = others + {2'b00, pool_min_reg[other*CNT_W+:CNT_W]};
+          end
+        end
       end
+
+      assign room = POOL_TOTAL_MAX - others;
+      assign min_limit = (room < {2'b00, cap_current}) ? room : {2'b00, cap_current};
+
+      assign isch_refused[c] = (isch_new == {WEIGHT_W{1'b0}});
+      assign reseq_refused[c] = (reseq_new == {WEIGHT_W{1'b0}});
+      assign pool_min_refused[c] = (min_new < POOL_MIN_LOW) || ({2'b00, min_new} > min_limit);
+      assign pool_cap_refused[c] = (cap_new < min_current) || ({2'b00, cap_new} > POOL_TOTAL_MAX);
     end
-  end
+  endgenerate
 
-  wire pool_min_refused = (check_min_new < POOL_MIN_LOW) || (check_min_new > check_cap_current) ||
-      ((min_others + {2'b00, check_min_new}) > POOL_TOTAL_MAX);
-  wire pool_cap_refused = (check_cap_new < check_min_current) ||
-      ({2'b00, check_cap_new} > POOL_TOTAL_MAX);
-
-  assign m_check_refused = (s_check_isch_weight && (check_isch_new == {WEIGHT_W{1'b0}})) ||
-      (s_check_reseq_weight && (check_reseq_new == {WEIGHT_W{1'b0}})) ||
-      (s_check_pool_min && pool_min_refused) || (s_check_pool_cap && pool_cap_refused);
+  assign m_check_refused = (s_check_isch_weight && isch_refused[s_check_class]) ||
+      (s_check_reseq_weight && reseq_refused[s_check_class]) ||
+      (s_check_pool_min && pool_min_refused[s_check_class]) ||
+      (s_check_pool_cap && pool_cap_refused[s_check_class]);
 
   // Current values of the accessed class
   assign m_class_cfg_value = {
@@ -154,7 +175,6 @@ module lpps_csr_regs #(
       (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
 
   // Class registers
-  genvar c;
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_class
       wire class_selected = (s_access_class == c);

@@ -329,6 +329,10 @@
     dut.u_counters.g_port[0].g_drop[1].count_reg = 32'hFFFF_FFFE;
     dut.u_counters.g_port[NP-1].malformed_reg = 32'hFFFF_FFFE;
     dut.u_counters.g_port[NP-1].lenerr_reg = 32'hFFFF_FFFF;
+    dut.u_counters.g_port[0].g_drop[2].count_reg = 32'h0000_FFFF;
+    dut.u_counters.g_port[0].malformed_reg = 32'h0001_FFFF;
+    model.drop_count[0][2] = 32'h0000_FFFF;
+    model.malformed_count[0] = 32'h0001_FFFF;
     model.drop_count[0][1] = 32'hFFFF_FFFE;
     model.malformed_count[NP-1] = 32'hFFFF_FFFE;
     model.lenerr_count[NP-1] = 32'hFFFF_FFFF;
@@ -344,6 +348,15 @@
       step();
     end
     expect_read(DROP_COUNT + 12'h004, 32'hFFFF_FFFF, "DROP_COUNT saturated");
+
+    // A carry from the low half into the high half
+    event_next = no_events();
+    event_next.drop_valid[0] = 1;
+    event_next.drop_class[0] = 2;
+    event_next.malformed[0] = 1;
+    step();
+    expect_read(DROP_COUNT + 12'h008, 32'h0001_0000, "DROP_COUNT past 0xFFFF");
+    expect_read(MALFORMED_COUNT, 32'h0002_0000, "MALFORMED_COUNT past 0x1FFFF");
     expect_read(MALFORMED_COUNT + 12'(4 * (NP - 1)), 32'hFFFF_FFFF, "MALFORMED_COUNT saturated");
     op = no_events();
     op.write = 1;
