@@ -6,7 +6,7 @@ This page fixes the signals between the units inside ``lpps_top`` and their timi
 Slot phase
 ----------
 
-``slot_phase`` is a free-running two-bit count from ``lpps_slot_phase``. It is 0 in the first cycle after reset and rises by one every cycle. Plane ``p`` is served at each input in a fixed phase, so the four planes use the input buffer's read port in turn and each plane port carries one cell per four-cycle slot.
+``slot_phase`` is a free-running two-bit count from ``lpps_slot_phase``. It is 0 in the first cycle after reset and rises by one every cycle. Plane ``p`` is served at each input in a fixed phase, so the four planes use the input buffer's read port in turn and each plane port carries one cell per four-cycle slot. The count is kept in many copies to keep its wires short: one in every input and output slice of ``lpps_top``, and one in every input row and output column of each plane. The copies leave reset in the same cycle, so they always agree.
 
 .. list-table:: Slot schedule of plane ``p``, for a decision in cycle ``t0``
    :header-rows: 1

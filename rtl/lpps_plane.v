@@ -11,9 +11,8 @@ module lpps_plane #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter PLANE_INDEX = 0
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire [`LPPS_PHASE_W-1:0] slot_phase,
+    input wire clk,
+    input wire rst_n,
 
     input wire [             NUM_PORTS-1:0] s_valid,
     input wire [             NUM_PORTS-1:0] s_sop,
@@ -31,17 +30,19 @@ module lpps_plane #(
 );
 
   localparam NP = NUM_PORTS;
+  localparam PHASE_W = `LPPS_PHASE_W;
   localparam integer WRITE_FIRST_INT = (PLANE_INDEX + 3) % 4;
   localparam integer READ_FIRST_INT = PLANE_INDEX % 4;
   localparam [`LPPS_PHASE_W-1:0] WRITE_FIRST_PHASE = WRITE_FIRST_INT[`LPPS_PHASE_W-1:0];
   localparam [`LPPS_PHASE_W-1:0] READ_FIRST_PHASE = READ_FIRST_INT[`LPPS_PHASE_W-1:0];
 
-  // Beat numbers follow the slot phase
-  wire [`LPPS_PHASE_W-1:0] write_beat;
-  wire [`LPPS_PHASE_W-1:0] read_beat;
-
-  assign write_beat = slot_phase - WRITE_FIRST_PHASE;
-  assign read_beat  = slot_phase - READ_FIRST_PHASE;
+  // Beat numbers follow the slot phase. Every input row and every output
+  // column counts the phase in its own copy, so no phase register drives the
+  // beat selects of the whole crossbar. The copies leave reset together and
+  // stay in step with the rest of the core.
+  wire [        NP*PHASE_W-1:0] row_beat;
+  wire [        NP*PHASE_W-1:0] column_phase;
+  wire [        NP*PHASE_W-1:0] column_beat;
 
   // Input header by port
   wire [       `LPPS_HDR_W-1:0] input_hdr      [0:NP-1];
@@ -74,6 +75,15 @@ module lpps_plane #(
       wire [`LPPS_PORT_W-1:0] row_port;
       wire [          NP-1:0] row_dest;
       reg  [          NP-1:0] target_reg;
+      wire [     PHASE_W-1:0] row_phase;
+
+      lpps_slot_phase u_slot_phase (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .slot_phase(row_phase)
+      );
+
+      assign row_beat[i*PHASE_W+:PHASE_W] = row_phase - WRITE_FIRST_PHASE;
 
       assign input_hdr[i] = s_hdr[i*`LPPS_HDR_W+:`LPPS_HDR_W];
       assign row_port = input_hdr[i][`LPPS_HDR_DEST];
@@ -105,12 +115,12 @@ module lpps_plane #(
             .rst_n    (rst_n),
             .s_valid  (xpoint_write[i*NP+j]),
             .s_sop    (s_sop[i]),
-            .s_beat   (write_beat),
+            .s_beat   (row_beat[i*PHASE_W+:PHASE_W]),
             .s_data   (s_data[i*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
             .s_hdr    (input_hdr[i]),
             .read_take(xpoint_take[i*NP+j]),
             .read_done(xpoint_done[i*NP+j]),
-            .read_beat(read_beat),
+            .read_beat(column_beat[j*PHASE_W+:PHASE_W]),
             .m_data   (xpoint_data[(i*NP+j)*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
             .m_hdr    (xpoint_hdr[(i*NP+j)*`LPPS_HDR_W+:`LPPS_HDR_W]),
             .m_cells  (xpoint_cells[(i*NP+j)*2+:2])
@@ -134,13 +144,21 @@ module lpps_plane #(
   // Output schedulers
   generate
     for (j = 0; j < NP; j = j + 1) begin : g_osch
+      lpps_slot_phase u_slot_phase (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .slot_phase(column_phase[j*PHASE_W+:PHASE_W])
+      );
+
+      assign column_beat[j*PHASE_W+:PHASE_W] = column_phase[j*PHASE_W+:PHASE_W] - READ_FIRST_PHASE;
+
       lpps_osch #(
           .NUM_PORTS  (NP),
           .PLANE_INDEX(PLANE_INDEX)
       ) u_osch (
           .clk       (clk),
           .rst_n     (rst_n),
-          .slot_phase(slot_phase),
+          .slot_phase(column_phase[j*PHASE_W+:PHASE_W]),
           .s_request (column_request[j*NP+:NP]),
           .s_data    (column_data[j*NP*`LPPS_BEAT_W+:NP*`LPPS_BEAT_W]),
           .s_hdr     (column_hdr[j*NP*`LPPS_HDR_W+:NP*`LPPS_HDR_W]),

@@ -205,20 +205,31 @@ module lpps_reasm #(
   wire [  BANK_AW-1:0] write_index;
   wire [  EBUF_AW-1:0] write_addr;
 
-  assign read_bank = s_rd_addr[EBUF_AW-1];
+  assign read_bank  = s_rd_addr[EBUF_AW-1];
   assign read_index = s_rd_addr[BANK_AW-1:0];
   assign other_free = free_valid[!read_bank];
 
   // With no read we fill the emptier bank, which keeps reads and writes on
-  // different banks more often.
-  assign spare_bank  = (free_valid == 2'b11) ?
-      (free_count[EBUF_AW+:EBUF_AW] > free_count[0+:EBUF_AW]) : free_valid[1];
-  assign write_bank = s_rd_valid ? (other_free ? !read_bank : read_bank) : spare_bank;
-  assign write_index = free_addr[write_bank*BANK_AW+:BANK_AW];
-  assign write_addr = {write_bank, write_index};
+  // different banks more often. The count compare is registered to keep it
+  // off the free list update. A choice one cycle old is only a preference,
+  // and a bank without a free cell is never chosen.
+  reg emptier_bank_reg;
 
-  assign s_rd_ready = !(write_valid && s_rd_valid && !other_free);
-  assign read_take = s_rd_valid && s_rd_ready;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      emptier_bank_reg <= 1'b0;
+    end else begin
+      emptier_bank_reg <= free_count[EBUF_AW+:EBUF_AW] > free_count[0+:EBUF_AW];
+    end
+  end
+
+  assign spare_bank  = (free_valid == 2'b11) ? emptier_bank_reg : free_valid[1];
+  assign write_bank  = s_rd_valid ? (other_free ? !read_bank : read_bank) : spare_bank;
+  assign write_index = free_addr[write_bank*BANK_AW+:BANK_AW];
+  assign write_addr  = {write_bank, write_index};
+
+  assign s_rd_ready  = !(write_valid && s_rd_valid && !other_free);
+  assign read_take   = s_rd_valid && s_rd_ready;
 
   // Cell store banks and their free lists
   wire [2*CODE_W-1:0] bank_rdata;

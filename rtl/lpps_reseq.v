@@ -65,6 +65,7 @@ module lpps_reseq #(
   localparam NUM_FLOWS = NUM_PORTS * NUM_CLASSES;
 
   wire [            NUM_FLOWS-1:0] flow_ready;
+  wire [          NUM_CLASSES-1:0] class_ready;
   wire [NUM_FLOWS*`LPPS_LEN_W-1:0] flow_len;
   wire                             pick_space;
   wire                             pick_valid;
@@ -96,6 +97,7 @@ module lpps_reseq #(
       .s_done_bcnt       (s_done_bcnt),
       .s_done_err        (s_done_err),
       .m_ready           (flow_ready),
+      .m_class_ready     (class_ready),
       .m_flow_len        (flow_len),
       .s_pick_valid      (pick_valid),
       .s_pick_flow       (pick_flow),
@@ -115,17 +117,18 @@ module lpps_reseq #(
       .NUM_PORTS  (NUM_PORTS),
       .NUM_CLASSES(NUM_CLASSES)
   ) u_sched (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_weight  (cfg_weight),
-      .s_xoff      (s_xoff),
-      .s_ready     (flow_ready),
-      .s_space     (pick_space),
-      .m_pick_valid(pick_valid),
-      .m_pick_flow (pick_flow),
-      .m_pick_src  (pick_src),
-      .m_pick_class(pick_class),
-      .s_flow_len  (flow_len)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_weight   (cfg_weight),
+      .s_xoff       (s_xoff),
+      .s_ready      (flow_ready),
+      .s_class_ready(class_ready),
+      .s_space      (pick_space),
+      .m_pick_valid (pick_valid),
+      .m_pick_flow  (pick_flow),
+      .m_pick_src   (pick_src),
+      .m_pick_class (pick_class),
+      .s_flow_len   (flow_len)
   );
 
   lpps_reseq_out #(
@@ -254,8 +257,24 @@ module lpps_reseq #(
   wire [          BYTES_W-1:0] bytes_next;
   genvar f;
 
-  assign pkts_sum = {1'b0, flow_pkts[count_flow_reg*PKTS_W+:PKTS_W]} + 1'b1;
-  assign bytes_sum = {1'b0, flow_bytes[count_flow_reg*BYTES_W+:BYTES_W]} +
+  // The counters of the ending flow are read as its packet ends, so the
+  // 64-way select stays out of the adder stage. A packet of the same flow
+  // that ended in the cycle before takes the sum still being written.
+  reg  [ PKTS_W-1:0] pkts_base_reg;
+  reg  [BYTES_W-1:0] bytes_base_reg;
+  wire               same_flow;
+
+  assign same_flow = count_valid_reg && (count_flow_reg == end_flow);
+
+  always @(posedge clk) begin
+    if (packet_end) begin
+      pkts_base_reg  <= same_flow ? pkts_next : flow_pkts[end_flow*PKTS_W+:PKTS_W];
+      bytes_base_reg <= same_flow ? bytes_next : flow_bytes[end_flow*BYTES_W+:BYTES_W];
+    end
+  end
+
+  assign pkts_sum = {1'b0, pkts_base_reg} + 1'b1;
+  assign bytes_sum = {1'b0, bytes_base_reg} +
       {{(BYTES_W + 1 - PACKET_BYTES_W) {1'b0}}, count_bytes_reg};
   assign pkts_next = pkts_sum[PKTS_W] ? {PKTS_W{1'b1}} : pkts_sum[PKTS_W-1:0];
   assign bytes_next = bytes_sum[BYTES_W] ? {BYTES_W{1'b1}} : bytes_sum[BYTES_W-1:0];

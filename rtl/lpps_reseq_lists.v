@@ -29,6 +29,7 @@ module lpps_reseq_lists #(
     input wire                     s_done_err,
 
     output wire [            NUM_FLOWS-1:0] m_ready,
+    output wire [          NUM_CLASSES-1:0] m_class_ready,
     output wire [NUM_FLOWS*`LPPS_LEN_W-1:0] m_flow_len,
 
     input  wire                     s_pick_valid,
@@ -181,6 +182,7 @@ module lpps_reseq_lists #(
   endgenerate
 
   // Flows
+  wire [        NUM_FLOWS-1:0] flow_ready_next;
   wire [NUM_FLOWS*PLANE_W-1:0] flow_plane;
   wire [NUM_FLOWS*EBUF_AW-1:0] cand_head;
   wire [  NUM_FLOWS*LEN_W-1:0] cand_len;
@@ -217,6 +219,7 @@ module lpps_reseq_lists #(
       wire                     arrival;
       wire                     ready_now;
       wire                     ready_next;
+      wire                     ready;
       wire    [CONTEXT_AW-1:0] cand_context;
       integer                  i;
 
@@ -252,20 +255,25 @@ module lpps_reseq_lists #(
         end
       end
 
+      assign ready = !stopped_reg && (picked ? ready_next : ready_now);
+
       always @(posedge clk) begin
         if (!rst_n) begin
           expected_reg <= {SEQ_W{1'b0}};
           ready_reg    <= 1'b0;
           plane_reg    <= {PLANE_W{1'b0}};
-        end else if (picked) begin
-          expected_reg <= expected_next;
-          ready_reg    <= ready_next && !stopped_reg;
-          plane_reg    <= plane_next;
         end else begin
-          ready_reg <= ready_now && !stopped_reg;
-          plane_reg <= plane_now;
+          ready_reg <= ready;
+          if (picked) begin
+            expected_reg <= expected_next;
+            plane_reg    <= plane_next;
+          end else begin
+            plane_reg <= plane_now;
+          end
         end
       end
+
+      assign flow_ready_next[f] = ready;
 
       assign flow_expected[f*SEQ_W+:SEQ_W] = expected_reg;
 
@@ -285,6 +293,23 @@ module lpps_reseq_lists #(
       end
     end
   endgenerate
+
+  // Readiness per class, registered beside the flows so that the class
+  // arbiter does not have to OR the flow flags
+  reg     [NUM_CLASSES-1:0] class_ready_reg;
+  integer                   class_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      class_ready_reg <= {NUM_CLASSES{1'b0}};
+    end else begin
+      for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
+        class_ready_reg[class_index] <= |flow_ready_next[class_index*NUM_PORTS+:NUM_PORTS];
+      end
+    end
+  end
+
+  assign m_class_ready = class_ready_reg;
 
   // Picked descriptor, an AND-OR over the one-hot flow
   reg     [PLANE_W-1:0] pick_plane;

@@ -20,8 +20,9 @@ module lpps_reseq_sched #(
     input wire [NUM_CLASSES*`LPPS_WEIGHT_W-1:0] cfg_weight,
     input wire [               NUM_CLASSES-1:0] s_xoff,
 
-    input wire [NUM_FLOWS-1:0] s_ready,
-    input wire                 s_space,
+    input wire [  NUM_FLOWS-1:0] s_ready,
+    input wire [NUM_CLASSES-1:0] s_class_ready,
+    input wire                   s_space,
 
     output wire                     m_pick_valid,
     output wire [    NUM_FLOWS-1:0] m_pick_flow,
@@ -41,27 +42,28 @@ module lpps_reseq_sched #(
   localparam DEFICIT_W = WEIGHT_W + 2;
 
   genvar c;
-  integer                         offset;
+  integer                            offset;
 
-  reg     [      NUM_CLASSES-1:0] xoff_reg;
-  reg     [          CLASS_W-1:0] pointer_reg;
+  reg     [         NUM_CLASSES-1:0] xoff_reg;
+  reg     [NUM_CLASSES*WEIGHT_W-1:0] weight_reg;
+  reg     [             CLASS_W-1:0] pointer_reg;
 
-  wire    [      NUM_CLASSES-1:0] class_ready;
-  wire    [      NUM_CLASSES-1:0] positive;
-  wire    [      NUM_CLASSES-1:0] refill_positive;
-  wire    [      NUM_CLASSES-1:0] over_quantum;
-  wire    [NUM_CLASSES*SRC_W-1:0] class_grant_index;
-  wire    [      NUM_CLASSES-1:0] unused_grant_valid;
+  wire    [         NUM_CLASSES-1:0] class_ready;
+  wire    [         NUM_CLASSES-1:0] positive;
+  wire    [         NUM_CLASSES-1:0] refill_positive;
+  wire    [         NUM_CLASSES-1:0] over_quantum;
+  wire    [   NUM_CLASSES*SRC_W-1:0] class_grant_index;
+  wire    [         NUM_CLASSES-1:0] unused_grant_valid;
 
-  reg     [          CLASS_W-1:0] next_class;
-  reg     [          CLASS_W-1:0] candidate;
-  wire                            any_ready;
-  wire                            stay;
-  wire                            move;
-  wire                            serve;
-  wire                            pick;
-  wire    [          CLASS_W-1:0] chosen;
-  wire    [            SRC_W-1:0] chosen_src;
+  reg     [             CLASS_W-1:0] next_class;
+  reg     [             CLASS_W-1:0] candidate;
+  wire                               any_ready;
+  wire                               stay;
+  wire                               move;
+  wire                               serve;
+  wire                               pick;
+  wire    [             CLASS_W-1:0] chosen;
+  wire    [               SRC_W-1:0] chosen_src;
 
   // Per-class eligibility, input arbitration and deficit. Every class works
   // out its deficit for each outcome ahead, charged with the length of its own
@@ -79,9 +81,9 @@ module lpps_reseq_sched #(
       reg     [    LEN_W-1:0] grant_len;
       integer                 port;
 
-      assign quantum = {{(DEFICIT_W - WEIGHT_W) {1'b0}}, cfg_weight[c*WEIGHT_W+:WEIGHT_W]};
+      assign quantum = {{(DEFICIT_W - WEIGHT_W) {1'b0}}, weight_reg[c*WEIGHT_W+:WEIGHT_W]};
       assign refilled = deficit_reg + quantum;
-      assign class_ready[c] = |s_ready[c*NUM_PORTS+:NUM_PORTS] && !xoff_reg[c];
+      assign class_ready[c] = s_class_ready[c] && !xoff_reg[c];
       assign positive[c] = !deficit_reg[DEFICIT_W-1] && (deficit_reg != {DEFICIT_W{1'b0}});
       assign refill_positive[c] = !refilled[DEFICIT_W-1] && (refilled != {DEFICIT_W{1'b0}});
       assign over_quantum[c] = !deficit_reg[DEFICIT_W-1] && (deficit_reg > quantum);
@@ -150,12 +152,17 @@ module lpps_reseq_sched #(
   assign pick       = s_space && serve;
   assign chosen_src = class_grant_index[chosen*SRC_W+:SRC_W];
 
+  // The weights are registered here because they fan out to every deficit
+  // and through the pick into the flow lists. A new weight acts one cycle
+  // later than other settings.
   always @(posedge clk) begin
     if (!rst_n) begin
       xoff_reg    <= {NUM_CLASSES{1'b0}};
+      weight_reg  <= {(NUM_CLASSES * WEIGHT_W) {1'b0}};
       pointer_reg <= {CLASS_W{1'b0}};
     end else begin
-      xoff_reg <= s_xoff;
+      xoff_reg   <= s_xoff;
+      weight_reg <= cfg_weight;
       if (s_space && move) begin
         pointer_reg <= next_class;
       end

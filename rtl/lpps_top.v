@@ -404,21 +404,12 @@ module lpps_top #(
   // Switching planes
   generate
     for (k = 0; k < NK; k = k + 1) begin : g_plane
-      wire [`LPPS_PHASE_W-1:0] slot_phase;
-
-      lpps_slot_phase u_slot_phase (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .slot_phase(slot_phase)
-      );
-
       lpps_plane #(
           .NUM_PORTS  (NP),
           .PLANE_INDEX(k)
       ) u_plane (
           .clk       (clk),
           .rst_n     (rst_n),
-          .slot_phase(slot_phase),
           .s_valid   (pin_valid[k*NP+:NP]),
           .s_sop     (pin_sop[k*NP+:NP]),
           .s_data    (pin_data[k*NP*`LPPS_BEAT_W+:NP*`LPPS_BEAT_W]),

@@ -260,7 +260,7 @@ bind lpps_plane lpps_plane_chk #(
 ) u_plane_chk (
     .clk         (clk),
     .rst_n       (rst_n),
-    .slot_phase  (slot_phase),
+    .slot_phase  (g_osch[0].u_osch.slot_phase),
     .s_valid     (s_valid),
     .s_sop       (s_sop),
     .s_data      (s_data),

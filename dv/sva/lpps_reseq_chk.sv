@@ -18,6 +18,7 @@ module lpps_reseq_chk #(
     input logic [          `LPPS_SEQ_W-1:0] s_done_seq,
     input logic [              EBUF_AW-1:0] s_done_head,
     input logic [            NUM_FLOWS-1:0] flow_ready,
+    input logic [          NUM_CLASSES-1:0] class_ready,
     input logic                             pick_valid,
     input logic [            NUM_FLOWS-1:0] pick_flow,
     input logic [         `LPPS_PORT_W-1:0] pick_src,
@@ -105,6 +106,13 @@ module lpps_reseq_chk #(
   a_pick_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> (pick_flow & flow_ready) != '0)
   else $error("lpps_reseq: picked flow was not ready");
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_ready
+    a_class_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        class_ready[c] == |flow_ready[c*NUM_PORTS+:NUM_PORTS])
+    else $error("lpps_reseq: class %0d readiness %b disagrees with its flows", c, class_ready[c]);
+  end
 
   logic [NUM_CLASSES-1:0] xoff_before;
 
@@ -244,6 +252,7 @@ bind lpps_reseq lpps_reseq_chk #(
     .s_done_seq     (s_done_seq),
     .s_done_head    (s_done_head),
     .flow_ready     (flow_ready),
+    .class_ready    (class_ready),
     .pick_valid     (pick_valid),
     .pick_flow      (pick_flow),
     .pick_src       (pick_src),

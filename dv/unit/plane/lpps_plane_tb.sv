@@ -44,7 +44,6 @@ module lpps_plane_tb;
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
-      .slot_phase(slot_phase),
       .s_valid   (s_valid),
       .s_sop     (s_sop),
       .s_data    (s_data),
