@@ -42,7 +42,7 @@ First review
      - critical
      - The multicast group was read at admission and again at fan-out. If software rewrites the group from {1, 2} to {1, 2, 3} during a packet, a third copy reads cells that were already freed and reallocated, which corrupts another packet and the free list. A smaller group leaks cells.
      - The destination bitmap is read once at the first beat and carried with the packet.
-     - ``ing_random`` (groups rewritten while their packets arrive, fan-out checked against the bitmap at the first beat), ``ibuf_mcast`` (free count back to full at the end), ``top_multicast``. Planned: a top-level test that rewrites a group during a packet.
+     - ``ing_random`` (groups rewritten while their packets arrive, fan-out checked against the bitmap at the first beat), ``ibuf_mcast`` (free count back to full at the end), ``top_multicast``, ``top_mcast_rewrite`` (the group rewritten while its packets arrive, then every input buffer filled to its size)
    * - DR-6
      - major
      - The plan claimed that cells to any two planes differ by at most ``LMAX`` over any interval. From offsets (0, 0, 0, 144), 144 single cells go to plane 3, one cell to each of planes 0 to 2, then a 144-cell packet to plane 3. Over that interval plane 3 gets 288 cells and plane 0 one.
@@ -52,7 +52,7 @@ First review
      - major
      - Side tables in SRAM macros had no ECC. One flipped bit in a cell link walks a copy into another packet's cells and frees them early.
      - SECDED on every side table that maps to a macro. A single-bit error is corrected and counted. A double-bit error sets the fatal status and the interrupt, and the core must be reset.
-     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``. Planned: double-bit errors into an input-buffer link table.
+     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``, ``top_ecc_corrected`` (every macro side table), ``top_ecc_fatal`` (double-bit errors in the cell links and the VOQ links), ``top_ecc_packet_links``
    * - DR-8
      - major
      - The same-group dispatcher update with forwarding chained argmax, subtract, minimum and subtract, about six 8-bit carry chains and 1.9 ns against 1.667 ns.
@@ -72,7 +72,7 @@ First review
      - minor
      - Per-flow counters in a RAM macro survive reset, so a read in the first cycle after a reset in mid-traffic returns old counts.
      - The counters are kept in flops and cleared by reset.
-     - ``top_reset`` (APB access in the first cycle after a reset under traffic), ``top_registers`` (flow counters read after reset). Planned: a flow counter read in the first cycle after a reset under traffic.
+     - ``top_reset`` (APB access in the first cycle after a reset under traffic), ``top_registers`` (flow counters read after reset), ``top_reset_flow_stats``
    * - DR-12
      - minor
      - In the class isolation case, pause stops a sender's class 1 to every output, so class-1 traffic to other outputs cannot reach 99 percent of what the sender wanted to send.

@@ -141,5 +141,6 @@ module lpps_tb;
   end
 
   `include "lpps_tb_tests.svh"
+  `include "lpps_tb_tests_errors.svh"
 
 endmodule

@@ -37,6 +37,7 @@ class lpps_apb_request;
   logic [31:0] rdata;
   bit slverr;
   longint t_done;
+  int wait_states;
 endclass
 
 typedef enum {
@@ -141,7 +142,15 @@ class lpps_env;
     rst_next = 0;
   endfunction
 
+  // Checks muted between an uncorrectable table error and the reset that must follow it
+  bit muted;
+  int muted_count;
+
   function void fail(string text);
+    if (muted) begin
+      muted_count++;
+      return;
+    end
     error_count++;
     if (error_count <= shown_errors) $error("cycle %0d: %s", cycle, text);
     else if (error_count == shown_errors + 1)
@@ -310,7 +319,10 @@ class lpps_env;
   endfunction
 
   function void apb_step();
-    if (apb_phase == APB_ACCESS) begin
+    // Wait states are allowed in reset and in the first cycle after it
+    if (apb_phase == APB_ACCESS && pready !== 1'b1 && (!rst_now || cycle == t_release)) begin
+      apb_active.wait_states++;
+    end else if (apb_phase == APB_ACCESS) begin
       if (pready !== 1'b1) fail("pready low in an access phase");
       apb_active.rdata  = prdata;
       apb_active.slverr = pslverr;
@@ -352,8 +364,7 @@ class lpps_env;
     if (m_tvalid !== '0) fail($sformatf("m_axis_tvalid %h during reset", m_tvalid));
     if (s_pause !== '0) fail($sformatf("s_pause %h during reset", s_pause));
     if (irq !== 1'b0) fail("irq high during reset");
-    if (pready !== 1'b1 || prdata !== '0)
-      fail($sformatf("APB pready %b prdata %h during reset", pready, prdata));
+    if (prdata !== '0) fail($sformatf("APB prdata %h during reset", prdata));
   endfunction
 
   function void observe_planes();

@@ -401,8 +401,9 @@ class lpps_input_model;
             hdr[`LPPS_HDR_LEN],
             packet.stored_cells
             ));
+    // An uncorrectable cell may already be flagged on its way to the egress
     if (position == packet.stored_cells - 1 && (hdr[`LPPS_HDR_BCNT] != packet.stored_bytes - 1 ||
-                                            hdr[`LPPS_HDR_ERR] != packet.errored))
+                                            (hdr[`LPPS_HDR_ERR] != packet.errored && !packet.ecc_errored)))
       error($sformatf(
             "last cell of %s on plane %0d: header bcnt %0d err %0d, expected %0d %0d",
             copy.describe(),

@@ -50,6 +50,10 @@ class lpps_packet;
   int cells_left[];  // copies that have not yet sent each cell
   int copies;
 
+  // Memory errors flipped in by a test: an uncorrectable cell and its flipped bits
+  bit ecc_errored;
+  cell_t corrupt[int];
+
   function new(int src, int dest, int cls, int len);
     this.id = next_id++;
     this.src = src;

@@ -45,5 +45,6 @@ package lpps_tb_pkg;
   `include "lpps_tb_sink.svh"
   `include "lpps_tb_model.svh"
   `include "lpps_tb_env.svh"
+  `include "lpps_tb_macro.svh"
 
 endpackage

@@ -78,6 +78,8 @@ class lpps_scoreboard;
   longint checked;
   longint reserved[NUM_PORTS];
   longint reserved_max[NUM_PORTS];
+  longint flow_packets[NUM_PORTS][NUM_PORTS][NUM_CLASSES];
+  longint flow_bytes[NUM_PORTS][NUM_PORTS][NUM_CLASSES];
 
   // Egress state per output
   lpps_copy current[NUM_PORTS];
@@ -204,6 +206,9 @@ class lpps_scoreboard;
       in_packet[port] = 0;
       if (current[port] != null) begin
         if (current[port].planes_reached) reserved[port] -= current[port].packet.stored_cells;
+        flow_packets[src][port][cls]++;
+        flow_bytes[src][port][cls] += (current[port].packet.stored_cells - 1) * 64 +
+            current[port].packet.stored_bytes;
         outstanding--;
         checked++;
         current[port] = null;
@@ -255,7 +260,8 @@ class lpps_scoreboard;
             copy.describe(),
             want_keep
             ));
-    if (((data ^ cell_pattern(packet.id, n)) & keep_bits(want_keep)) != 0)
+    if (((data ^ cell_pattern(packet.id, n) ^ (packet.corrupt.exists(n) ? packet.corrupt[n] : '0)) &
+         keep_bits(want_keep)) != 0)
       error($sformatf(
             "out %0d cycle %0d: data of beat %0d of %s differ (seen id %0d beat %0d)",
             port,
@@ -265,7 +271,7 @@ class lpps_scoreboard;
             data[31:0],
             data[63:32]
             ));
-    if (user[`LPPS_TUO_ERR] != (final_beat && packet.errored) || user[7] != 0)
+    if (user[`LPPS_TUO_ERR] != (final_beat && (packet.errored || packet.ecc_errored)) || user[7] != 0)
       error($sformatf(
             "out %0d cycle %0d: tuser %h on beat %0d of %s (errored %0d)",
             port,
@@ -281,7 +287,11 @@ class lpps_scoreboard;
   endfunction
 
   function void clear();
-    foreach (expected[i, j, c]) expected[i][j][c].delete();
+    foreach (expected[i, j, c]) begin
+      expected[i][j][c].delete();
+      flow_packets[i][j][c] = 0;
+      flow_bytes[i][j][c] = 0;
+    end
     foreach (current[j]) begin
       current[j] = null;
       held[j] = 0;

@@ -1,0 +1,80 @@
+// Taps bound into the RAM macro models, used to flip stored bits
+`include "lpps_defs.vh"
+
+module lpps_tb_tap #(
+    parameter int DEPTH = 128,
+    parameter int WIDTH = 64,
+    parameter int AW = 7
+) (
+    input logic clk,
+    input logic rd,
+    input logic [AW-1:0] raddr,
+    input logic wr,
+    input logic [AW-1:0] waddr,
+    input logic [WIDTH-1:0] wdata,
+    input logic [WIDTH-1:0] wmask
+);
+  import lpps_tb_pkg::*;
+
+  lpps_macro_tap handle;
+
+  // The flip lands at the falling edge, after the macro's own write and before its next read
+  initial begin
+    handle = new($sformatf("%m"), DEPTH, WIDTH);
+    macro_taps.push_back(handle);
+    forever begin
+      wait (handle.watch);
+      @(posedge clk);
+      handle.sample(rd === 1'b1, int'(raddr), wr === 1'b1, int'(waddr), 256'(wdata), 256'(wmask));
+      if (handle.pending_word >= 0) begin
+        @(negedge clk);
+        for (int b = 0; b < WIDTH; b++)
+        if (handle.pending_mask[b])
+          u_macro.mem[handle.pending_word][b] = ~u_macro.mem[handle.pending_word][b];
+        handle.pending_word = -1;
+      end
+    end
+  end
+endmodule
+
+bind fakeram7_256x256 lpps_tb_tap #(
+    .DEPTH(256),
+    .WIDTH(256),
+    .AW   (8)
+) u_tap (
+    .clk  (clk),
+    .rd   (ce_in && !we_in),
+    .raddr(addr_in),
+    .wr   (ce_in && we_in),
+    .waddr(addr_in),
+    .wdata(wd_in),
+    .wmask({256{1'b1}})
+);
+
+bind fakeram7_128x64 lpps_tb_tap #(
+    .DEPTH(128),
+    .WIDTH(64),
+    .AW   (7)
+) u_tap (
+    .clk  (clk),
+    .rd   (ce_in && !we_in),
+    .raddr(addr_in),
+    .wr   (ce_in && we_in),
+    .waddr(addr_in),
+    .wdata(wd_in),
+    .wmask({64{1'b1}})
+);
+
+bind fakeregfile_128x64 lpps_tb_tap #(
+    .DEPTH(128),
+    .WIDTH(64),
+    .AW   (7)
+) u_tap (
+    .clk  (rclk),
+    .rd   (ren_in),
+    .raddr(raddr_in),
+    .wr   (wen_in),
+    .waddr(waddr_in),
+    .wdata(wdata_in),
+    .wmask(wmask_in)
+);

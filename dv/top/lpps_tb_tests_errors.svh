@@ -1,0 +1,827 @@
+// Tests of memory errors, drain stability, flow statistics, group rewrites and resets
+
+localparam int ERRLOG_WAIT = 40;
+
+lpps_packet_catalog catalog = new();
+lpps_macro_tap flipped[$];
+logic [31:0] data_word;
+
+always @(ticked) begin
+  lpps_macro_tap::now = env.cycle;
+  foreach (env.source[k]) catalog.note(env.source[k].current);
+end
+
+// Memory errors
+
+function automatic logic [255:0] bit_mask(int first, int count = 1);
+  logic [255:0] mask;
+  mask = '0;
+  for (int b = first; b < first + count; b++) mask[b] = 1'b1;
+  return mask;
+endfunction
+
+function automatic string store_name(bit egress, int store);
+  return $sformatf("%s %s", egress ? "egress" : "ingress", (store == 0) ? "cell store" : $sformatf(
+                   "table %0d", store));
+endfunction
+
+// Flips the bits of a shot into the next accepted write of one store or table.
+// Returns the macro that took the flip, once the flipped word has been read.
+task automatic flip_and_wait(input bit egress, int port, int store, lpps_flip_shot shot,
+                             output lpps_macro_tap taken, input longint arm_limit = 20000,
+                             input longint limit = 20000);
+  lpps_macro_tap group[$];
+  longint start;
+  taken = null;
+  find_macros(group, egress, port, store, 0);
+  if (group.size() == 0) begin
+    env.fail($sformatf("no macro holds the %s of port %0d", store_name(egress, store), port));
+    return;
+  end
+  foreach (group[k]) begin
+    group[k].shot  = shot;
+    group[k].watch = 1;
+  end
+
+  start = env.cycle;
+  while (!shot.taken && env.cycle - start < arm_limit) @(ticked);
+  foreach (group[k]) begin
+    group[k].shot = null;
+    if (group[k] != shot.macro) group[k].watch = 0;
+  end
+  if (!shot.taken) return;
+
+  taken = shot.macro;
+  flipped.push_back(taken);
+  start = env.cycle;
+  while (taken.hits.size() == 0 && env.cycle - start < limit) @(ticked);
+endtask
+
+// Holds back the traffic that a table only sees when something upstream waits
+task automatic stall_for(int store, int port, lpps_flip_shot shot);
+  longint start;
+  int output_port;
+  output_port = (port + 1) % NUM_PORTS;
+  if (store == `LPPS_TABLE_OFFER) apb_write(ADDR_PLANE_EN, 0);
+  else if (store == `LPPS_TABLE_FLOW_LINK) env.sink[output_port].stopped = 1;
+  else return;
+  start = env.cycle;
+  while (!shot.taken && env.cycle - start < 2500) @(ticked);
+  if (store == `LPPS_TABLE_OFFER) apb_write(ADDR_PLANE_EN, 'hF);
+  else env.sink[output_port].stopped = 0;
+endtask
+
+// Puts back every flipped bit that has not been overwritten, so later reads are clean
+task automatic heal_flips();
+  foreach (flipped[k]) begin
+    lpps_macro_tap tap;
+    tap = flipped[k];
+    foreach (tap.armed[word]) begin
+      while (tap.pending_word >= 0) @(ticked);
+      tap.pending_word = word;
+      tap.pending_mask = tap.armed[word];
+      tap.armed.delete(word);
+      @(ticked);
+    end
+  end
+  wait_cycles(2);
+endtask
+
+// Errors the flipped words produced, counted by the bits each read found flipped
+function automatic void count_hits(output longint corrected, output longint uncorrectable);
+  corrected = 0;
+  uncorrectable = 0;
+  foreach (flipped[k])
+  foreach (flipped[k].hits[n]) begin
+    if (flipped[k].hits[n].bits == 1) corrected++;
+    else uncorrectable++;
+  end
+endfunction
+
+task automatic clear_error_state();
+  apb_write(ADDR_ERRLOG0, 0);
+  apb_write(ADDR_INT_STATUS, 32'h1C);
+  wait_cycles(3);
+endtask
+
+task automatic expect_errlog(lpps_flip_shot shot, int kind, string what);
+  logic [31:0] log0, log1, want;
+  lpps_macro_tap tap;
+  tap = shot.macro;
+  want = 1 | (kind << 1) | (tap.egress << 4) | (tap.port << 8) | (tap.entry(shot.word) << 16);
+  apb_read(ADDR_ERRLOG0, log0);
+  apb_read(ADDR_ERRLOG1, log1);
+  if (log0 !== want)
+    test_fail($sformatf("%s: ERRLOG0 %h, expected %h (kind %0d, %s port %0d, entry %0d)", what,
+                       log0, want, kind, tap.egress ? "egress" : "ingress", tap.port, tap.entry(
+                       shot.word)));
+  if (log1[15:12] !== 4'(tap.store) || log1[10:0] == 0 || log1[31:16] != 0 || log1[11] != 0)
+    test_fail($sformatf("%s: ERRLOG1 %h, expected table %0d and a syndrome", what, log1, tap.store));
+endtask
+
+// Every error read so far is counted, and the counters go back to zero
+task automatic check_error_counts();
+  longint corrected, uncorrectable;
+  heal_flips();
+  wait_cycles(ERRLOG_WAIT);
+  count_hits(corrected, uncorrectable);
+  $display("figure: flipped words read %0d times with one bad bit, %0d times with two", corrected,
+           uncorrectable);
+  apb_expect(ADDR_ECC_CORR, 32'(corrected), "ECC_CORR_COUNT");
+  apb_expect(ADDR_ECC_UNCORR, 32'(uncorrectable), "ECC_UNCORR_COUNT");
+  if (corrected + uncorrectable == 0) env.fail("no flipped word was read");
+  apb_write(ADDR_ECC_CORR, 0);
+  apb_write(ADDR_ECC_UNCORR, 0);
+  apb_write(ADDR_INT_STATUS, 32'h1C);
+  foreach (flipped[k]) flipped[k].forget();
+  flipped.delete();
+endtask
+
+// The cell address of a store word is found from the cell links: each link written
+// names the cell that follows the linked cell in its packet.
+task automatic check_cell_layout(bit egress, int port);
+  lpps_macro_tap cells[$], links[$], taps[$];
+  bit found;
+  find_macros(cells, egress, port, 0, 0);
+  find_macros(links, egress, port, egress ? `LPPS_TABLE_EGRESS_LINK : `LPPS_TABLE_CELL_LINK);
+  if (links.size() == 0) return;
+  taps = {cells, links};
+  foreach (taps[k]) begin
+    taps[k].logging = 1;
+    taps[k].watch = 1;
+  end
+  wait_cycles(400);
+  foreach (taps[k]) begin
+    taps[k].logging = 0;
+    taps[k].watch = 0;
+  end
+
+  found = 0;
+  for (int layout = 0; layout < 2; layout++) begin
+    int position[longint];
+    int matched, seen;
+    foreach (cells[k])
+    foreach (cells[k].writes[n]) begin
+      longint name;
+      name = {cells[k].writes[n].data[31:0], cells[k].writes[n].data[63:32]};
+      position[name] = cells[k].cell_entry(cells[k].writes[n].word, layout);
+    end
+    matched = 0;
+    seen = 0;
+    foreach (links[k])
+    foreach (links[k].writes[n]) begin
+      int linked, next;
+      linked = links[k].entry(links[k].writes[n].word);
+      next   = links[k].writes[n].data[10:0];
+      foreach (position[name]) begin
+        if (position[name] != linked || !position.exists(name + 1)) continue;
+        seen++;
+        if (position[name+1] == next) matched++;
+      end
+    end
+    $display("figure: %s cells of port %0d, %s banks: %0d of %0d links name the next cell",
+             egress ? "egress" : "ingress", port, layout ? "interleaved" : "stacked", matched,
+             seen);
+    if (seen >= 10 && matched == seen) begin
+      lpps_macro_tap::interleaved[egress] = layout;
+      found = 1;
+    end
+  end
+  foreach (taps[k]) taps[k].writes.delete();
+  if (!found) env.fail("no cell address layout agrees with the cell links");
+endtask
+
+task automatic ecc_traffic(bit mixed);
+  apb_write(ADDR_MCAST_GROUP + 4 * 1, $urandom_range((1 << NUM_PORTS) - 1, 1));
+  apb_write(ADDR_MCAST_GROUP + 4 * 2, (1 << NUM_PORTS) - 1);
+  if (mixed) set_class(1, 1, 4);
+  random_setup(run_load, mixed);
+  wait_cycles(1000);
+endtask
+
+// One flipped bit in each store and in every side table that is a macro in this build
+task automatic test_ecc_corrected();
+  int stores[$];
+  logic [31:0] data;
+  ecc_traffic(1);
+  check_cell_layout(0, $urandom_range(NUM_PORTS - 1));
+  check_cell_layout(1, $urandom_range(NUM_PORTS - 1));
+  stores = '{
+      0,
+      `LPPS_TABLE_CELL_LINK,
+      `LPPS_TABLE_FREE_RING,
+      `LPPS_TABLE_FLOW_LINK,
+      `LPPS_TABLE_VOQ_LINK,
+      `LPPS_TABLE_OFFER
+  };
+  for (int side = 0; side < 2; side++) begin
+    if (side == 1)
+      stores = '{0, `LPPS_TABLE_CONTEXT, `LPPS_TABLE_EGRESS_LINK, `LPPS_TABLE_EGRESS_FREE};
+    foreach (stores[k]) begin
+      lpps_macro_tap group[$];
+      lpps_flip_shot shot;
+      lpps_macro_tap tap;
+      int port;
+      string what;
+      find_macros(group, side, 0, stores[k], 0);
+      if (group.size() == 0) continue;
+
+      // A table that a port leaves idle at this load is tried at other ports
+      tap = null;
+      for (int attempt = 0; attempt < 4; attempt++) begin
+        port = $urandom_range(NUM_PORTS - 1);
+        shot = new(bit_mask($urandom_range(stores[k] == 0 ? group[0].width - 1 : 9)));
+        clear_error_state();
+        fork
+          stall_for(stores[k], port, shot);
+        join_none
+        flip_and_wait(side, port, stores[k], shot, tap, 3000, 5000);
+        if (tap != null && tap.hits.size() > 0) break;
+        $display("figure: %s of port %0d, try %0d: %s", store_name(side, stores[k]), port, attempt,
+                 (tap == null) ? "no write to flip" : $sformatf(
+                 "word %0d flipped in cycle %0d was not read", shot.word, shot.cycle));
+        heal_flips();
+        if (tap != null) begin
+          tap.forget();
+          void'(flipped.pop_back());
+        end
+        tap = null;
+      end
+      what = $sformatf("single-bit error in the %s of port %0d", store_name(side, stores[k]), port);
+      if (tap == null) begin
+        env.fail($sformatf("%s: no flipped word read in four tries", what));
+        continue;
+      end
+      wait_cycles(ERRLOG_WAIT);
+      $display("figure: %s, word %0d flipped in cycle %0d, read in cycle %0d", what, shot.word,
+               shot.cycle, tap.hits[0].cycle);
+      expect_errlog(shot, (stores[k] == 0) ? `LPPS_ERR_CELL_CORR : `LPPS_ERR_TABLE_CORR, what);
+      apb_read(ADDR_INT_STATUS, data);
+      if (stores[k] == 0 && data[2] !== 1'b1)
+        env.fail($sformatf("%s: INT_STATUS %h without ECC_CORR", what, data));
+      if (data[4:3] != 0) env.fail($sformatf("%s: INT_STATUS %h", what, data));
+      heal_flips();
+      wait_cycles(ERRLOG_WAIT);
+    end
+  end
+
+  stop_traffic();
+  release_sinks();
+  wait_delivered(50000);
+  check_error_counts();
+endtask
+
+// Two flipped bits in one cell of a packet, at the first cell and at a later one, in each store
+task automatic test_ecc_uncorrectable();
+  logic [31:0] data;
+  lpps_packet victims[$];
+  ecc_traffic(0);
+  foreach (env.source[i]) env.source[i].mcast_prob = 0.0;
+  for (int round = 0; round < 4; round++) begin
+    lpps_cell_shot shot;
+    lpps_macro_tap tap;
+    int port, side, first;
+    string what;
+    side = round / 2;
+    port = $urandom_range(NUM_PORTS - 1);
+    first = $urandom_range(62, 32);
+    shot = new(bit_mask(first, 2), catalog);
+    shot.want_beat  = (round % 2 == 0) ? 0 : -1;
+    shot.later_only = (round % 2 == 1);
+    clear_error_state();
+    if (irq !== 1'b0) begin
+      apb_read(ADDR_INT_STATUS, data);
+      env.fail($sformatf("irq high before the double-bit error, INT_STATUS %h", data));
+    end
+
+    flip_and_wait(side, port, 0, shot, tap);
+    if (tap == null || tap.hits.size() == 0) begin
+      env.fail($sformatf("no cell of the %s of port %0d was flipped and read", store_name(side, 0),
+                         port));
+      continue;
+    end
+    what = $sformatf("double-bit error in cell %0d of %s in the %s of port %0d", shot.beat,
+                     shot.packet.describe(), store_name(side, 0), port);
+    victims.push_back(shot.packet);
+    wait_cycles(ERRLOG_WAIT);
+    $display("figure: %s, flipped in cycle %0d, read in cycle %0d", what, shot.cycle,
+             tap.hits[0].cycle);
+    expect_errlog(shot, `LPPS_ERR_CELL_UNCORR, what);
+    apb_read(ADDR_INT_STATUS, data);
+    if (data[3] !== 1'b1 || data[4] !== 1'b0)
+      env.fail($sformatf("%s: INT_STATUS %h, expected ECC_UNCORR alone", what, data));
+    if (irq !== 1'b1) env.fail($sformatf("%s: irq low", what));
+    heal_flips();
+    wait_cycles(ERRLOG_WAIT);
+  end
+
+  stop_traffic();
+  release_sinks();
+  wait_delivered(50000);
+  foreach (victims[k])
+  if (env.board.outstanding == 0 && victims[k].copies != 1)
+    env.fail($sformatf("%s has %0d copies", victims[k].describe(), victims[k].copies));
+  check_error_counts();
+endtask
+
+// Check bits above the data of the tables that a FATAL test flips, so the lists stay intact
+function automatic int check_bit(int store);
+  case (store)
+    `LPPS_TABLE_CELL_LINK, `LPPS_TABLE_EGRESS_LINK: return 11;
+    `LPPS_TABLE_VOQ_LINK, `LPPS_TABLE_PACKET_LINK: return 49;
+    `LPPS_TABLE_FLOW_LINK: return 21;
+    default: return 0;
+  endcase
+endfunction
+
+// Reports a failure even while the traffic checks are muted
+function automatic void test_fail(string text);
+  bit muted;
+  muted = env.muted;
+  env.muted = 0;
+  env.fail(text);
+  env.muted = muted;
+endfunction
+
+// A double-bit error in a control table is fatal: status, interrupt and log, then a reset
+task automatic fatal_error(bit egress, int store);
+  lpps_flip_shot shot;
+  lpps_macro_tap tap;
+  logic [31:0] data;
+  int port;
+  string what;
+  port = $urandom_range(NUM_PORTS - 1);
+  what = $sformatf("double-bit error in the %s of port %0d", store_name(egress, store), port);
+  shot = new(bit_mask(check_bit(store), 2));
+  clear_error_state();
+  if (irq !== 1'b0) env.fail($sformatf("%s: irq high before the error", what));
+  fork
+    stall_for(store, port, shot);
+  join_none
+  flip_and_wait(egress, port, store, shot, tap);
+  if (tap == null || tap.hits.size() == 0) begin
+    env.fail($sformatf("%s: no flipped word was read", what));
+    return;
+  end
+
+  // The core must be reset after this, so neither its traffic nor its assertions are checked
+  $assertoff(0, dut);
+  env.muted = 1;
+  wait_cycles(ERRLOG_WAIT);
+  $display("figure: %s, flipped in cycle %0d, read in cycle %0d", what, shot.cycle,
+           tap.hits[0].cycle);
+  expect_errlog(shot, `LPPS_ERR_TABLE_UNCORR, what);
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[4] !== 1'b1) test_fail($sformatf("%s: INT_STATUS %h without FATAL", what, data));
+  if (irq !== 1'b1) test_fail($sformatf("%s: irq low", what));
+  apb_read(ADDR_ECC_UNCORR, data);
+  if (data == 0) test_fail($sformatf("%s: ECC_UNCORR_COUNT is 0", what));
+
+  heal_flips();
+  foreach (flipped[k]) flipped[k].forget();
+  flipped.delete();
+  env.request_reset(4);
+  while (env.rst_now) @(ticked);
+  while (!env.rst_now) @(ticked);
+  env.muted = 0;
+  $asserton(0, dut);
+  wait_cycles(2);
+  apb_expect(ADDR_INT_STATUS, 0, "after the reset that follows FATAL");
+  apb_expect(ADDR_ERRLOG0, 0, "after the reset that follows FATAL");
+  if (irq !== 1'b0) env.fail("irq high after the reset that follows FATAL");
+endtask
+
+task automatic test_ecc_fatal();
+  ecc_traffic(0);
+  fatal_error(0, `LPPS_TABLE_CELL_LINK);
+  wait_cycles(1500);
+  fatal_error(0, `LPPS_TABLE_VOQ_LINK);
+  wait_cycles(1500);
+endtask
+
+// The resequencer's completed-packet links, corrected and then fatal
+task automatic test_ecc_packet_links();
+  lpps_flip_shot shot;
+  lpps_macro_tap tap;
+  int port;
+  string what;
+  ecc_traffic(0);
+  port = $urandom_range(NUM_PORTS - 1);
+  what = $sformatf("single-bit error in the %s of port %0d", store_name(1,
+                                                                        `LPPS_TABLE_PACKET_LINK),
+                   port);
+  shot = new(bit_mask($urandom_range(9)));
+  clear_error_state();
+  flip_and_wait(1, port, `LPPS_TABLE_PACKET_LINK, shot, tap);
+  if (tap == null || tap.hits.size() == 0) env.fail($sformatf("%s: no flipped word was read", what));
+  else begin
+    wait_cycles(ERRLOG_WAIT);
+    expect_errlog(shot, `LPPS_ERR_TABLE_CORR, what);
+    apb_read(ADDR_ECC_CORR, data_word);
+    if (data_word != tap.hits.size())
+      env.fail($sformatf("%s: ECC_CORR_COUNT %0d after %0d reads", what, data_word,
+                         tap.hits.size()));
+  end
+  heal_flips();
+  foreach (flipped[k]) flipped[k].forget();
+  flipped.delete();
+  wait_cycles(ERRLOG_WAIT);
+  apb_write(ADDR_ECC_CORR, 0);
+  fatal_error(1, `LPPS_TABLE_PACKET_LINK);
+  wait_cycles(1500);
+endtask
+
+// Use case 4: plane 2 drained under 70% load while a long packet crosses it, then three planes
+
+task automatic test_drain_stability();
+  logic [31:0] data;
+  longint start, warm, offered, delivered, written;
+  longint windows[$];
+  lpps_copy crossing, copy;
+  real mean[4];
+  bit growing;
+  foreach (env.source[i]) begin
+    uniform_classes(i);
+    start_traffic(i, run_load, LEN_MIX);
+  end
+  wait_cycles(1500);
+
+  // Wait for a long copy to be half way into plane 2, from the plane input beats
+  crossing = null;
+  start = env.cycle;
+  while (crossing == null && env.cycle - start < 20000) begin
+    @(ticked);
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      int index, dest, cls, seq;
+      logic [HDR_W-1:0] header;
+      index = 2 * NUM_PORTS + i;
+      if (env.pin_valid[index] !== 1'b1 || env.pin_sop[index] !== 1'b1) continue;
+      header = env.pin_hdr[index*HDR_W+:HDR_W];
+      dest = header[`LPPS_HDR_DEST];
+      cls = header[`LPPS_HDR_CLASS];
+      seq = header[`LPPS_HDR_SEQ];
+      if (dest >= NUM_PORTS || !env.model[i].flow[dest][cls].on_plane.exists(seq)) continue;
+      copy = env.model[i].flow[dest][cls].on_plane[seq];
+      if (copy.packet.stored_cells >= LMAX / 2 && copy.cells_sent == copy.packet.stored_cells / 2)
+        crossing = copy;
+    end
+  end
+  if (crossing == null) begin
+    env.fail("no long packet crossed plane 2");
+    return;
+  end
+  apb_write(ADDR_PLANE_EN, 'hB);
+  written = env.cycle;
+  $display("figure: PLANE_EN cleared in cycle %0d with %0d of %0d cells of %s on plane 2", written,
+           crossing.cells_sent, crossing.packet.stored_cells, crossing.describe());
+  if (crossing.cells_sent >= crossing.packet.stored_cells)
+    env.fail("the long copy had left plane 2's input before PLANE_EN was written");
+
+  // Drained: status, interrupt, and no further beat on plane 2
+  data = 0;
+  while (data[2] == 0 && env.cycle - written < 20000) apb_read(ADDR_PLANE_STATUS, data);
+  $display("figure: plane 2 drained %0d cycles after its enable was cleared", env.cycle - written);
+  if (data[7:0] != 8'hB4) env.fail($sformatf("PLANE_STATUS %h with plane 2 disabled", data));
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[5] != 1'b1) env.fail("INT_STATUS.DRAINED not set");
+
+  // Three planes: throughput and the growing-window test
+  warm = run_cycles / 10;
+  windows = '{run_cycles / 8, run_cycles / 4, run_cycles / 2, run_cycles};
+  env.stats.set_voq_windows(env.cycle, windows);
+  env.stats.open_window(env.cycle + warm, env.cycle + run_cycles);
+  for (longint t = 0; t < run_cycles + SETTLE_CYCLES; t++) begin
+    @(ticked);
+    for (int i = 0; i < NUM_PORTS; i++)
+    if (env.pin_valid[2*NUM_PORTS+i] === 1'b1)
+      env.fail($sformatf("input %0d sends a beat on plane 2 after it drained", i));
+  end
+  offered   = env.stats.sum_offered();
+  delivered = env.stats.sum_delivered();
+  $display("figure: plane 2 out, load %.2f, delivered/offered after %0d cycles of warm-up %.4f (%0d of %0d cells)",
+           run_load, warm, ratio(delivered, offered), delivered, offered);
+  if (ratio(delivered, offered) < 0.99) env.fail("delivered load below 99% of offered on three planes");
+  growing = 1;
+  foreach (windows[k]) begin
+    mean[k] = env.stats.voq_mean(k);
+    $display("figure: plane 2 out, mean VOQ occupancy over [0, %0d] is %.2f cells per input",
+             windows[k], mean[k]);
+    if (k > 0 && !(mean[k] > mean[k-1] * 1.1 + 2.0)) growing = 0;
+  end
+  if (growing) env.fail("VOQ occupancy grows across every window on three planes");
+
+  apb_write(ADDR_PLANE_EN, 'hF);
+  apb_expect(ADDR_PLANE_STATUS, 'hF0, "after plane 2 was enabled again");
+  wait_cycles(2000);
+endtask
+
+// Flow statistics
+
+function automatic int flow_select(int src, int dest, int cls);
+  return src | (dest << 4) | (cls << 8);
+endfunction
+
+// Fetches one flow's counters; returns the cycles the fetch took
+task automatic fetch_flow(int src, int dest, int cls, output longint packets,
+                          output longint bytes, output longint t_write, output longint t_ready);
+  logic [31:0] data, high;
+  apb_write(ADDR_FLOW_SEL, flow_select(src, dest, cls));
+  t_write = env.cycle;
+  data = 1;
+  while (data[0] && env.cycle - t_write < 40) apb_read(ADDR_FLOW_STATUS, data);
+  t_ready = env.cycle;
+  if (data[0]) env.fail($sformatf("FLOW_STATUS busy %0d cycles after FLOW_SEL", t_ready - t_write));
+  else if (t_ready - t_write > 10)
+    env.fail($sformatf("FLOW_STATUS stayed busy until %0d cycles after FLOW_SEL",
+                       t_ready - t_write));
+  apb_read(ADDR_FLOW_PKTS, data);
+  packets = data;
+  apb_read(ADDR_FLOW_BYTES_LO, data);
+  apb_read(ADDR_FLOW_BYTES_HI, high);
+  if (high[31:16] != 0) env.fail($sformatf("FLOW_BYTES_HI %h has reserved bits set", high));
+  bytes = {high[15:0], data};
+endtask
+
+function automatic longint model_packets(int src, int dest, int cls);
+  if (src >= NUM_PORTS || dest >= NUM_PORTS) return 0;
+  return env.board.flow_packets[src][dest][cls];
+endfunction
+
+function automatic longint model_bytes(int src, int dest, int cls);
+  if (src >= NUM_PORTS || dest >= NUM_PORTS) return 0;
+  return env.board.flow_bytes[src][dest][cls];
+endfunction
+
+// A counter read while packets leave lies between the counts at the write and at the fetch's end
+task automatic check_flow_between(int src, int dest, int cls);
+  longint packets, bytes, t_write, t_ready, low_packets, low_bytes;
+  low_packets = model_packets(src, dest, cls);
+  low_bytes = model_bytes(src, dest, cls);
+  fetch_flow(src, dest, cls, packets, bytes, t_write, t_ready);
+  if (packets < low_packets || packets > model_packets(src, dest, cls) || bytes < low_bytes ||
+      bytes > model_bytes(src, dest, cls))
+    env.fail($sformatf(
+             "flow %0d-%0d class %0d in traffic: %0d packets %0d bytes, expected %0d..%0d and %0d..%0d",
+             src, dest, cls, packets, bytes, low_packets, model_packets(src, dest, cls), low_bytes,
+             model_bytes(src, dest, cls)));
+endtask
+
+task automatic check_flow(int src, int dest, int cls, string when);
+  longint packets, bytes, t_write, t_ready;
+  fetch_flow(src, dest, cls, packets, bytes, t_write, t_ready);
+  if (packets != model_packets(src, dest, cls) || bytes != model_bytes(src, dest, cls))
+    env.fail($sformatf("flow %0d-%0d class %0d %s: %0d packets %0d bytes, expected %0d and %0d",
+                       src, dest, cls, when, packets, bytes, model_packets(src, dest, cls),
+                       model_bytes(src, dest, cls)));
+endtask
+
+task automatic test_flow_stats();
+  int checked;
+  apb_write(ADDR_MCAST_GROUP + 4 * 1, $urandom_range((1 << NUM_PORTS) - 1, 1));
+  apb_write(ADDR_MCAST_GROUP + 4 * 2, (1 << NUM_PORTS) - 1);
+  random_setup(run_load, 1);
+  wait_cycles(run_cycles / 2);
+  for (int k = 0; k < 6; k++)
+    check_flow_between($urandom_range(NUM_PORTS - 1), $urandom_range(NUM_PORTS - 1),
+                       $urandom_range(NUM_CLASSES - 1));
+  wait_cycles(run_cycles / 2);
+  stop_traffic();
+  release_sinks();
+  wait_delivered(50000);
+  wait_cycles(20);
+
+  // A sample of flows, the busiest ones among them, and port numbers outside the build
+  checked = 0;
+  for (int k = 0; k < 40; k++) begin
+    int src, dest, cls;
+    src  = $urandom_range(NUM_PORTS - 1);
+    dest = $urandom_range(NUM_PORTS - 1);
+    cls  = $urandom_range(NUM_CLASSES - 1);
+    if (k % 4 == 0) begin
+      longint best;
+      best = -1;
+      foreach (env.board.flow_packets[i, j, c])
+      if (env.board.flow_packets[i][j][c] > best && $urandom_range(3) == 0) begin
+        best = env.board.flow_packets[i][j][c];
+        src  = i;
+        dest = j;
+        cls  = c;
+      end
+    end
+    check_flow(src, dest, cls, "after the drain");
+    checked += (model_packets(src, dest, cls) > 0);
+  end
+  check_flow(15, 0, 0, "of a port outside the build");
+  check_flow(0, 15, 3, "of a port outside the build");
+  $display("figure: flow counters of 40 flows compared, %0d of them with traffic", checked);
+  if (checked < 10) env.fail("too few sampled flows carried traffic");
+endtask
+
+// A multicast group rewritten while its packets arrive
+
+task automatic test_mcast_rewrite();
+  int maps[$];
+  int group, rewrites, during;
+  int stuck[4];
+  longint start;
+  group = 5;
+  maps = '{'h6 & ((1 << NUM_PORTS) - 1), 'hE & ((1 << NUM_PORTS) - 1), 'h2, (1 << NUM_PORTS) - 1,
+           'hA & ((1 << NUM_PORTS) - 1)};
+  apb_write(ADDR_MCAST_GROUP + 4 * group, maps[0]);
+  for (int i = 0; i < 4; i++) begin
+    env.source[i].mcast_prob = 0.6;
+    env.source[i].mcast_groups = '{group};
+    env.source[i].class_weight[0] = 1.0;
+    start_traffic(i, 0.6, LEN_MIX);
+  end
+
+  // Rewrite the group in the middle of a multicast packet of some input
+  rewrites = 0;
+  during = 0;
+  start = env.cycle;
+  while (rewrites < 40 && env.cycle - start < 30000) begin
+    bit in_packet;
+    in_packet = 0;
+    for (int i = 0; i < 4; i++)
+    if (env.source[i].current != null && env.source[i].current.mcast && env.source[i].beat > 0 &&
+        env.source[i].beat + 4 < env.source[i].current.beats)
+      in_packet = 1;
+    if (!in_packet) begin
+      @(ticked);
+      continue;
+    end
+    apb_write(ADDR_MCAST_GROUP + 4 * group, maps[(rewrites+1)%maps.size()]);
+    rewrites++;
+    for (int i = 0; i < 4; i++)
+    if (env.source[i].current != null && env.source[i].current.mcast && env.source[i].beat > 0)
+      during++;
+  end
+  $display("figure: group rewritten %0d times, %0d times while one of its packets arrived",
+           rewrites, during);
+  if (during < 10) env.fail("too few rewrites met a multicast packet in flight");
+  stop_traffic();
+  wait_delivered(50000);
+
+  // Each input buffer fills to exactly its size behind a stopped output, with lossless
+  // two-cell packets, so a leaked cell or one freed twice shows in the ingress handshake.
+  set_class(1, 1, 4);
+  env.sink[3].stopped = 1;
+  env.stall_limit = 0;
+  for (int i = 0; i < 4; i++) begin
+    env.source[i].obey_pause = 0;
+    env.source[i].mcast_prob = 0.0;
+    env.source[i].class_weight[0] = 0.0;
+    env.source[i].class_weight[1] = 1.0;
+    env.source[i].fixed_len = 2;
+    env.source[i].set_dest_model(DEST_FIXED, 0.0, 3);
+    start_traffic(i, 1.0, LEN_FIXED);
+  end
+  start = env.cycle;
+  while (env.cycle - start < 3 * IBUF_CELLS) begin
+    bit full;
+    @(ticked);
+    full = 1;
+    for (int i = 0; i < 4; i++) begin
+      // An admitted packet whose second beat is refused for long means the core has fewer free cells
+      if (env.source[i].valid && env.source[i].beat > 0 && !env.model[i].rx_waiting &&
+          env.s_tready[i] !== 1'b1)
+        stuck[i]++;
+      else stuck[i] = 0;
+      if (stuck[i] == 200)
+        env.fail($sformatf("input %0d holds an admitted packet with %0d cells free in the model", i,
+                           env.model[i].free_cells));
+      if (env.model[i].free_cells > 1) full = 0;
+    end
+    if (full) break;
+  end
+  wait_cycles(500);
+  for (int i = 0; i < 4; i++) begin
+    $display("figure: input %0d filled to %0d of %0d cells", i, IBUF_CELLS - env.model[i].free_cells,
+             IBUF_CELLS);
+    if (env.model[i].free_cells > 1)
+      env.fail($sformatf("input %0d: buffer did not fill, %0d cells free", i,
+                         env.model[i].free_cells));
+    env.source[i].obey_pause = 1;
+  end
+  stop_traffic();
+  env.stall_limit = 20000;
+endtask
+
+// Resets
+
+// Flow counters read right after a reset in mid-traffic
+task automatic test_reset_flow_stats();
+  lpps_apb_request first, select;
+  int src, dest, cls;
+  longint packets, bytes, t_write, t_ready;
+  random_setup(run_load, 0);
+  wait_cycles(3000);
+
+  // A flow with traffic, selected before the reset
+  src = 0;
+  dest = 0;
+  cls = 0;
+  foreach (env.board.flow_packets[i, j, c])
+  if (env.board.flow_packets[i][j][c] > env.board.flow_packets[src][dest][cls]) begin
+    src  = i;
+    dest = j;
+    cls  = c;
+  end
+  fetch_flow(src, dest, cls, packets, bytes, t_write, t_ready);
+  if (packets == 0) env.fail("the busiest flow shows no packets before the reset");
+
+  env.request_reset(4);
+  env.hold_apb_in_reset = 1;
+  first  = env.apb_start(0, ADDR_FLOW_PKTS);
+  select = env.apb_start(1, ADDR_FLOW_SEL, flow_select(src, dest, cls));
+  while (!first.done) @(ticked);
+  env.hold_apb_in_reset = 0;
+  if (first.t_done != env.t_release + 1 || first.rdata !== 0)
+    env.fail($sformatf("FLOW_PKTS read in the first cycle after reset: %0d in cycle %0d, reset ended in cycle %0d",
+                       first.rdata, first.t_done, env.t_release));
+  while (!select.done) @(ticked);
+  packets = model_packets(src, dest, cls);
+  begin
+    logic [31:0] data;
+    data = 1;
+    while (data[0] && env.cycle - select.t_done < 40) apb_read(ADDR_FLOW_STATUS, data);
+    apb_read(ADDR_FLOW_PKTS, data);
+    if (data < packets || data > model_packets(src, dest, cls))
+      env.fail($sformatf("flow %0d-%0d class %0d after reset: %0d packets, expected %0d..%0d",
+                         src, dest, cls, data, packets, model_packets(src, dest, cls)));
+    $display("figure: flow %0d-%0d class %0d read %0d packets right after a reset in traffic",
+             src, dest, cls, data);
+  end
+
+  // Traffic goes on and the counters count from the reset
+  wait_cycles(2000);
+  stop_traffic();
+  release_sinks();
+  wait_delivered(50000);
+  wait_cycles(20);
+  check_flow(src, dest, cls, "after the reset and a drain");
+endtask
+
+// APB accesses that meet a reset: pready low in reset and in the first cycle after it
+task automatic apb_over_reset(bit write, bit in_reset, string what);
+  lpps_apb_request request;
+  bit low_seen;
+  env.request_reset(5);
+  if (in_reset) begin
+    while (env.rst_now) @(ticked);
+    wait_cycles(1);
+  end else begin
+    env.hold_apb_in_reset = 1;
+  end
+  if (write) request = env.apb_start(1, ADDR_RESEQ_WEIGHT + 4, 7);
+  else request = env.apb_start(0, ADDR_RESEQ_WEIGHT + 4);
+  low_seen = 0;
+  while (!request.done) begin
+    @(ticked);
+    if ((!env.rst_now || env.cycle == env.t_release) && env.pready !== 1'b0)
+      env.fail($sformatf("%s: pready %b in cycle %0d, reset %s", what, env.pready, env.cycle,
+                         env.rst_now ? "ended in the cycle before" : "asserted"));
+  end
+  env.hold_apb_in_reset = 0;
+  if (request.t_done != env.t_release + 1)
+    env.fail($sformatf("%s: completed in cycle %0d, reset ended in cycle %0d", what,
+                       request.t_done, env.t_release));
+  if (!in_reset && request.wait_states != 0)
+    env.fail($sformatf("%s: %0d wait states", what, request.wait_states));
+  if (request.slverr) env.fail($sformatf("%s: pslverr", what));
+  if (!write && request.rdata !== LMAX)
+    env.fail($sformatf("%s: read %h, expected the reset value %h", what, request.rdata, LMAX));
+  if (write) apb_expect(ADDR_RESEQ_WEIGHT + 4, 7, what);
+  else apb_expect(ADDR_RESEQ_WEIGHT + 4, LMAX, what);
+endtask
+
+task automatic test_reset_apb();
+  random_setup(run_load, 0);
+  wait_cycles(1500);
+  apb_write(ADDR_RESEQ_WEIGHT + 4, 3 * LMAX);
+  apb_over_reset(1, 1, "write started in reset");
+  wait_cycles(1500);
+  apb_over_reset(0, 1, "read started in reset");
+  wait_cycles(1500);
+  apb_write(ADDR_RESEQ_WEIGHT + 4, 3 * LMAX);
+  apb_over_reset(1, 0, "write set up in the first cycle after reset");
+  wait_cycles(1500);
+  apb_over_reset(0, 0, "read set up in the first cycle after reset");
+  wait_cycles(1500);
+endtask
+
+task automatic error_test(string name, output bit known);
+  known = 1;
+  case (name)
+    "ecc_corrected":     test_ecc_corrected();
+    "ecc_uncorrectable": test_ecc_uncorrectable();
+    "ecc_fatal":         test_ecc_fatal();
+    "ecc_packet_links":  test_ecc_packet_links();
+    "drain_stability":   test_drain_stability();
+    "flow_stats":        test_flow_stats();
+    "mcast_rewrite":     test_mcast_rewrite();
+    "reset_flow_stats":  test_reset_flow_stats();
+    "reset_apb":         test_reset_apb();
+    default:             known = 0;
+  endcase
+endtask
