@@ -73,7 +73,7 @@ Each figure comes from the make target named with it. Performance runs in CI are
 | `top_ecc_corrected`, `top_ecc_corrected_layout` and `top_ecc_fatal` fail: `ERRLOG1` names table 0 for every side-table error | The side-table errors are corrected, counted and logged with the right kind, port and entry, but the table code of `ERRLOG1[15:12]` is not filled in yet. |
 | `top_reset_apb` fails: `s_apb_pready` is high during reset, and an access set up in reset completes in reset | The specification now holds `s_apb_pready` low in reset and in the first cycle after it. The register block does not do this yet. |
 | The 200,000-cycle performance runs (`make perf`) were not run | Each takes 15 to 20 minutes. CI runs the 20,000-cycle versions. |
-| Errors in the resequencer's own completed-packet link table are corrected but not reported | The unit has no report port for it. |
+| Errors in the resequencer's own completed-packet link table are corrected but not reported, so `top_ecc_packet_links` fails | The unit has no report port for it. |
 | Coverage, formal proofs and `make pnr` are not built | The per-landing CI runs lint, test, elab and mutants only. |
 | The full 16-port core has not been synthesized in one run | Estimated at well over 20 minutes and more memory than the machine can spare. Every unit was synthesized alone at full size. |
 | `make test` takes about 15 minutes on 8 cores, over the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths. |
