@@ -143,7 +143,15 @@ class lpps_env;
     rst_next = 0;
   endfunction
 
+  // Checks muted between an uncorrectable table error and the reset that must follow it
+  bit muted;
+  int muted_count;
+
   function void fail(string text);
+    if (muted) begin
+      muted_count++;
+      return;
+    end
     error_count++;
     if (error_count <= shown_errors) $error("cycle %0d: %s", cycle, text);
     else if (error_count == shown_errors + 1)

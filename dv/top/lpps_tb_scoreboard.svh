@@ -76,6 +76,8 @@ class lpps_scoreboard;
   lpps_copy expected[NUM_PORTS][NUM_PORTS][NUM_CLASSES][$];
   longint outstanding;
   longint checked;
+  longint flow_packets[NUM_PORTS][NUM_PORTS][NUM_CLASSES];
+  longint flow_bytes[NUM_PORTS][NUM_PORTS][NUM_CLASSES];
 
   // Egress space per output and class, bounded from the ports and observation points
   longint used_low[NUM_PORTS][NUM_CLASSES];
@@ -273,6 +275,9 @@ class lpps_scoreboard;
       in_packet[port] = 0;
       if (current[port] != null) begin
         used_high[port][current[port].packet.cls] -= current[port].packet.declared_len - beat[port];
+        flow_packets[src][port][cls]++;
+        flow_bytes[src][port][cls] += (current[port].packet.stored_cells - 1) * 64 +
+            current[port].packet.stored_bytes;
         outstanding--;
         checked++;
         current[port] = null;
@@ -324,7 +329,13 @@ class lpps_scoreboard;
             copy.describe(),
             want_keep
             ));
-    if (((data ^ cell_pattern(packet.id, n)) & keep_bits(want_keep)) != 0)
+    if (((data ^ cell_pattern(
+            packet.id, n
+        ) ^ (packet.corrupt.exists(
+            n
+        ) ? packet.corrupt[n] : '0)) & keep_bits(
+            want_keep
+        )) != 0)
       error($sformatf(
             "out %0d cycle %0d: data of beat %0d of %s differ (seen id %0d beat %0d)",
             port,
@@ -334,7 +345,7 @@ class lpps_scoreboard;
             data[31:0],
             data[63:32]
             ));
-    if (user[`LPPS_TUO_ERR] != (final_beat && packet.errored) || user[7] != 0)
+    if (user[`LPPS_TUO_ERR] != (final_beat && (packet.errored || packet.ecc_errored)) || user[7] != 0)
       error($sformatf(
             "out %0d cycle %0d: tuser %h on beat %0d of %s (errored %0d)",
             port,
@@ -350,7 +361,11 @@ class lpps_scoreboard;
   endfunction
 
   function void clear();
-    foreach (expected[i, j, c]) expected[i][j][c].delete();
+    foreach (expected[i, j, c]) begin
+      expected[i][j][c].delete();
+      flow_packets[i][j][c] = 0;
+      flow_bytes[i][j][c]   = 0;
+    end
     foreach (current[j]) begin
       current[j] = null;
       held[j] = 0;
