@@ -26,9 +26,10 @@ module lpps_credit_loop_chk #(
   localparam int POINTS = NK * NP * NP;
 
   // A credit is back at most this long after its decision left the
-  // scheduler: four cycles with the output free, and one slot more for every
-  // other input ahead of it in the output's round robin
-  localparam int RETURN_LIMIT = 4 + 4 * (NP - 1);
+  // scheduler: four cycles with the output free. A crosspoint's first cell
+  // can be passed over once by every other input, and its second cell again
+  // after the first was taken, so two rounds of one slot per other input.
+  localparam int RETURN_LIMIT = 4 + 8 * (NP - 1);
 
   function automatic int point_of(int plane, int source, int target);
     return (plane * NP + source) * NP + target;

@@ -15,13 +15,15 @@ module lpps_reseq_lists_chk #(
     input logic [    NUM_FLOWS-1:0] m_ready,
     input logic                     s_pick_valid,
     input logic [    NUM_FLOWS-1:0] s_pick_flow,
-    input logic [  `LPPS_SEQ_W-1:0] pop_seq
+    input logic [  `LPPS_SEQ_W-1:0] pop_seq,
+    input logic                     stopped
 );
 
   localparam int SEQ_MOD = 1 << `LPPS_SEQ_W;
 
   // The flow's next packet must make it ready within this many cycles, the
-  // time to load a head from the link table after the packet ahead left
+  // time to load a head from the link table after the packet ahead left.
+  // An uncorrectable link stops the unit until reset, and readiness with it.
   localparam int READY_LIMIT = 4;
 
   logic [  SEQ_MOD-1:0] completed   [NUM_FLOWS];
@@ -47,7 +49,7 @@ module lpps_reseq_lists_chk #(
         completed[pick_index][pop_seq]);
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       ready_ok[flow]   = !m_ready[flow] || completed[flow][next_seq[flow]];
-      waiting_ok[flow] = waiting[flow] < READY_LIMIT;
+      waiting_ok[flow] = waiting[flow] < READY_LIMIT || stopped;
     end
   end
 
@@ -115,5 +117,6 @@ bind lpps_reseq_lists lpps_reseq_lists_chk #(
     .m_ready     (m_ready),
     .s_pick_valid(s_pick_valid),
     .s_pick_flow (s_pick_flow),
-    .pop_seq     (ctx_seq[pop_context*`LPPS_SEQ_W+:`LPPS_SEQ_W])
+    .pop_seq     (ctx_seq[pop_context*`LPPS_SEQ_W+:`LPPS_SEQ_W]),
+    .stopped     (stopped_reg)
 );
