@@ -7,6 +7,10 @@ module lpps_slot_phase (
     output wire [`LPPS_PHASE_W-1:0]   slot_phase
 );
 
+  // Every copy counts in step from reset, so synthesis would join them into
+  // one register that drives the whole core. The attribute keeps each copy
+  // local to the slice that instantiates it.
+  (* keep *)
   reg [`LPPS_PHASE_W-1:0] phase_reg;
 
   always @(posedge clk) begin
