@@ -51,10 +51,16 @@ module lpps_reseq_lists #(
   localparam SEQ_W = `LPPS_SEQ_W;
   localparam LEN_W = `LPPS_LEN_W;
   localparam BCNT_W = `LPPS_BCNT_W;
-  localparam SRC_W = $clog2(NUM_PORTS);
+  localparam SRC_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam CONTEXTS = NUM_PLANES * NUM_FLOWS;
-  localparam CONTEXT_AW = $clog2(CONTEXTS);
-  localparam FLOW_W = CONTEXT_AW - PLANE_W;
+  localparam PLANE_IW = (NUM_PLANES > 1) ? $clog2(NUM_PLANES) : 1;
+  localparam CLASS_IW = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 0;
+
+  // Flow number class * NUM_PORTS + input and context number
+  // plane * NUM_FLOWS + flow, from fields only as wide as the counts need.
+  // Every count must be a power of two, with at least two inputs.
+  localparam FLOW_W = CLASS_IW + SRC_W;
+  localparam CONTEXT_AW = PLANE_IW + FLOW_W;
 
   // Descriptor fields as stored in a list link
   localparam DESC_W = EBUF_AW + SEQ_W + LEN_W + BCNT_W + 1;
@@ -75,6 +81,7 @@ module lpps_reseq_lists #(
   wire [CONTEXTS*EBUF_AW-1:0] ctx_tail;
 
   // Arriving packet
+  wire [          FLOW_W-1:0] done_flow;
   wire [      CONTEXT_AW-1:0] done_context;
   wire [          DESC_W-1:0] done_desc;
   wire                        done_linked;
@@ -102,13 +109,19 @@ module lpps_reseq_lists #(
   // Set by an uncorrectable packet link, cleared only by reset
   reg                         stopped_reg;
 
-  assign done_context = {s_done_plane, s_done_class, s_done_src[SRC_W-1:0]};
+  assign done_context = {s_done_plane[PLANE_IW-1:0], done_flow};
   assign done_desc    = {s_done_head, s_done_seq, s_done_len, s_done_bcnt, s_done_err};
 
   generate
     if (SRC_W < `LPPS_PORT_W) begin : g_narrow
       wire [`LPPS_PORT_W-SRC_W-1:0] unused_src;
       assign unused_src = s_done_src[`LPPS_PORT_W-1:SRC_W];
+    end
+
+    if (NUM_CLASSES > 1) begin : g_classes
+      assign done_flow = {s_done_class[CLASS_IW-1:0], s_done_src[SRC_W-1:0]};
+    end else begin : g_one_class
+      assign done_flow = s_done_src[SRC_W-1:0];
     end
   endgenerate
 
@@ -192,13 +205,11 @@ module lpps_reseq_lists #(
   // A packet that goes straight to the head of an empty list counts for
   // readiness in its arrival cycle, which saves a cycle of latency.
   wire [  NUM_FLOWS*SEQ_W-1:0] flow_expected;
-  wire [           FLOW_W-1:0] done_flow;
   wire                         done_to_head;
   wire [            SEQ_W-1:0] done_expected;
   wire                         done_now;
   wire                         done_next;
 
-  assign done_flow     = {s_done_class, s_done_src[SRC_W-1:0]};
   assign done_to_head  = s_done_valid && !done_linked;
   assign done_expected = flow_expected[done_flow*SEQ_W+:SEQ_W];
   assign done_now      = done_to_head && (s_done_seq == done_expected);
@@ -278,7 +289,7 @@ module lpps_reseq_lists #(
       assign flow_expected[f*SEQ_W+:SEQ_W] = expected_reg;
 
       // Head of the ready plane
-      assign cand_context = {plane_reg, FLOW};
+      assign cand_context = {plane_reg[PLANE_IW-1:0], FLOW};
 
       assign m_ready[f] = ready_reg;
       assign flow_plane[f*PLANE_W+:PLANE_W] = plane_reg;
@@ -348,7 +359,7 @@ module lpps_reseq_lists #(
 
   // A popped head is refilled when more packets wait behind it, including
   // one that is being linked in this very cycle.
-  assign pop_context  = {pick_plane, pick_flow_index};
+  assign pop_context  = {pick_plane[PLANE_IW-1:0], pick_flow_index};
   assign pop_refill   = ctx_more[pop_context] || (s_done_valid && (done_context == pop_context));
 
   always @(posedge clk) begin

@@ -37,6 +37,8 @@ module lpps_reseq_sched #(
   localparam PORT_W = `LPPS_PORT_W;
   localparam LEN_W = `LPPS_LEN_W;
   localparam SRC_W = $clog2(NUM_PORTS);
+  localparam integer CLASS_MASK_INT = NUM_CLASSES - 1;
+  localparam [CLASS_W-1:0] CLASS_MASK = CLASS_MASK_INT[CLASS_W-1:0];
 
   // Signed deficit: at most two quanta above zero, less than a packet below
   localparam DEFICIT_W = WEIGHT_W + 2;
@@ -133,11 +135,11 @@ module lpps_reseq_sched #(
   endgenerate
 
   // Next ready class after the pointer, the pointer itself last. The class
-  // count is a power of two, so the index wraps by itself.
+  // count is a power of two, so the index wraps under a mask.
   always @(*) begin
     next_class = pointer_reg;
     for (offset = NUM_CLASSES; offset >= 1; offset = offset - 1) begin
-      candidate = pointer_reg + offset[CLASS_W-1:0];
+      candidate = (pointer_reg + offset[CLASS_W-1:0]) & CLASS_MASK;
       if (class_ready[candidate]) begin
         next_class = candidate;
       end
