@@ -82,8 +82,8 @@ module lpps_csr #(
   localparam NP = NUM_PORTS;
   localparam NK = NUM_PLANES;
   localparam NC = NUM_CLASSES;
+  localparam NG = `LPPS_NUM_GROUPS;
   localparam GROUP_W = `LPPS_GROUP_W;
-  localparam PORT_IW = (NP > 1) ? $clog2(NP) : 1;
   localparam INT_W = 6;
   localparam EVENT_W = $clog2(5 * NP + 1);
 
@@ -264,19 +264,38 @@ module lpps_csr #(
       select[SEL_FLOW_PKTS] || select[SEL_FLOW_BYTES_LO] || select[SEL_FLOW_BYTES_HI] ||
       (select[SEL_PLANE_EN] && !BUILD_DRAIN);
 
+  // Array entries as one-hot selects, so the counters and groups need no
+  // index decode behind the registers and each select drives one entry
+  wire [NP*NC-1:0] drop_select;
+  wire [   NP-1:0] event_select;
+  wire [   NG-1:0] group_select;
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < NP * NC; entry = entry + 1) begin : g_drop_select
+      assign drop_select[entry] = ({drop_port_field, class_field} == entry);
+    end
+    for (entry = 0; entry < NP; entry = entry + 1) begin : g_event_select
+      assign event_select[entry] = (event_port_field == entry);
+    end
+    for (entry = 0; entry < NG; entry = entry + 1) begin : g_group_select
+      assign group_select[entry] = (s_apb_paddr[GROUP_W+1:2] == entry);
+    end
+  endgenerate
+
   // Decode registers. They load in the setup phase and again in every cycle
   // the access phase waits, so an access that meets a reset is decoded and
   // checked against the reset register file in the first cycle after it.
-  wire               decode_load;
-  reg                pending_reg;
-  reg  [  SEL_W-1:0] select_reg;
-  reg                read_reg;
-  reg                error_reg;
-  reg                write_ok_reg;
-  reg  [        1:0] class_reg;
-  reg  [PORT_IW-1:0] drop_port_reg;
-  reg  [PORT_IW-1:0] event_port_reg;
-  reg  [GROUP_W-1:0] group_reg;
+  wire             decode_load;
+  reg              pending_reg;
+  reg  [SEL_W-1:0] select_reg;
+  reg              read_reg;
+  reg              error_reg;
+  reg              write_ok_reg;
+  reg  [      1:0] class_reg;
+  reg  [NP*NC-1:0] drop_select_reg;
+  reg  [   NP-1:0] event_select_reg;
+  reg  [   NG-1:0] group_select_reg;
 
   assign decode_load = s_apb_psel && (!s_apb_penable || !ready);
 
@@ -300,10 +319,10 @@ module lpps_csr #(
 
   always @(posedge clk) begin
     if (decode_load) begin
-      class_reg      <= class_field;
-      drop_port_reg  <= drop_port_field[PORT_IW-1:0];
-      event_port_reg <= event_port_field[PORT_IW-1:0];
-      group_reg      <= s_apb_paddr[GROUP_W+1:2];
+      class_reg        <= class_field;
+      drop_select_reg  <= drop_select;
+      event_select_reg <= event_select;
+      group_select_reg <= group_select;
     end
   end
 
@@ -345,7 +364,7 @@ module lpps_csr #(
       .s_check_pool_cap    (select[SEL_POOL_CAP]),
       .m_check_refused     (value_refused),
       .s_access_class      (class_reg),
-      .s_access_group      (group_reg),
+      .s_group_select      (group_select_reg),
       .s_write_class_cfg   (write_enable && select_reg[SEL_CLASS_CFG]),
       .s_write_isch_weight (write_enable && select_reg[SEL_ISCH_WEIGHT]),
       .s_write_reseq_weight(write_enable && select_reg[SEL_RESEQ_WEIGHT]),
@@ -446,9 +465,8 @@ module lpps_csr #(
       .s_lenerr_valid          (s_lenerr_valid),
       .s_corr_events           (corr_events),
       .s_uncorr_events         (uncorr_events),
-      .s_drop_port             (drop_port_reg),
-      .s_event_port            (event_port_reg),
-      .s_class                 (class_reg),
+      .s_drop_select           (drop_select_reg),
+      .s_event_select          (event_select_reg),
       .s_clear_drop            (write_enable && select_reg[SEL_DROP_COUNT]),
       .s_clear_malformed       (write_enable && select_reg[SEL_MALFORMED_COUNT]),
       .s_clear_lenerr          (write_enable && select_reg[SEL_LENERR_COUNT]),

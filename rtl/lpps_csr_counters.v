@@ -21,14 +21,13 @@ module lpps_csr_counters #(
     input wire [                EVENT_W-1:0] s_corr_events,
     input wire [                EVENT_W-1:0] s_uncorr_events,
 
-    input wire [$clog2(NUM_PORTS)-1:0] s_drop_port,
-    input wire [$clog2(NUM_PORTS)-1:0] s_event_port,
-    input wire [                  1:0] s_class,
-    input wire                         s_clear_drop,
-    input wire                         s_clear_malformed,
-    input wire                         s_clear_lenerr,
-    input wire                         s_clear_ecc_corr,
-    input wire                         s_clear_ecc_uncorr,
+    input wire [NUM_PORTS*NUM_CLASSES-1:0] s_drop_select,
+    input wire [            NUM_PORTS-1:0] s_event_select,
+    input wire                             s_clear_drop,
+    input wire                             s_clear_malformed,
+    input wire                             s_clear_lenerr,
+    input wire                             s_clear_ecc_corr,
+    input wire                             s_clear_ecc_uncorr,
 
     output wire [31:0] m_drop_count_value,
     output wire [31:0] m_malformed_count_value,
@@ -53,12 +52,11 @@ module lpps_csr_counters #(
   generate
     for (port = 0; port < NP; port = port + 1) begin : g_port
       wire [`LPPS_CLASS_W-1:0] drop_class = s_drop_class[port*`LPPS_CLASS_W+:`LPPS_CLASS_W];
-      wire port_selected = (s_drop_port == port);
 
       for (c = 0; c < NC; c = c + 1) begin : g_drop
         reg [COUNTER_W-1:0] count_reg;
         wire increment = s_drop_valid[port] && (drop_class == c);
-        wire clear = s_clear_drop && port_selected && (s_class == c);
+        wire clear = s_clear_drop && s_drop_select[port*NC+c];
         wire [COUNTER_W-1:0] count_plus_one = {
           count_reg[COUNTER_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, &count_reg[HALF_W-1:0]},
           count_reg[HALF_W-1:0] + 1'b1
@@ -79,7 +77,7 @@ module lpps_csr_counters #(
 
       reg [COUNTER_W-1:0] malformed_reg;
       reg [COUNTER_W-1:0] lenerr_reg;
-      wire event_selected = (s_event_port == port);
+      wire event_selected = s_event_select[port];
       wire malformed_clear = s_clear_malformed && event_selected;
       wire lenerr_clear = s_clear_lenerr && event_selected;
       wire [COUNTER_W-1:0] malformed_plus_one = {
@@ -155,10 +153,31 @@ module lpps_csr_counters #(
     end
   end
 
-  // Read values
-  assign m_drop_count_value = drop_count[{s_drop_port, s_class}*COUNTER_W+:COUNTER_W];
-  assign m_malformed_count_value = malformed_count[s_event_port*COUNTER_W+:COUNTER_W];
-  assign m_lenerr_count_value = lenerr_count[s_event_port*COUNTER_W+:COUNTER_W];
+  // Read values, an AND-OR over the one-hot selects
+  reg     [COUNTER_W-1:0] drop_count_value;
+  reg     [COUNTER_W-1:0] malformed_count_value;
+  reg     [COUNTER_W-1:0] lenerr_count_value;
+  integer                 index;
+
+  always @(*) begin
+    drop_count_value      = {COUNTER_W{1'b0}};
+    malformed_count_value = {COUNTER_W{1'b0}};
+    lenerr_count_value    = {COUNTER_W{1'b0}};
+    for (index = 0; index < NP * NC; index = index + 1) begin
+      drop_count_value = drop_count_value |
+          (drop_count[index*COUNTER_W+:COUNTER_W] & {COUNTER_W{s_drop_select[index]}});
+    end
+    for (index = 0; index < NP; index = index + 1) begin
+      malformed_count_value = malformed_count_value |
+          (malformed_count[index*COUNTER_W+:COUNTER_W] & {COUNTER_W{s_event_select[index]}});
+      lenerr_count_value = lenerr_count_value |
+          (lenerr_count[index*COUNTER_W+:COUNTER_W] & {COUNTER_W{s_event_select[index]}});
+    end
+  end
+
+  assign m_drop_count_value = drop_count_value;
+  assign m_malformed_count_value = malformed_count_value;
+  assign m_lenerr_count_value = lenerr_count_value;
   assign m_ecc_corr_count_value = ecc_corr_count_reg;
   assign m_ecc_uncorr_count_value = ecc_uncorr_count_reg;
 

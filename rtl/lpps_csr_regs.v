@@ -28,15 +28,15 @@ module lpps_csr_regs #(
     input  wire       s_check_pool_cap,
     output wire       m_check_refused,
 
-    input wire [              1:0] s_access_class,
-    input wire [`LPPS_GROUP_W-1:0] s_access_group,
-    input wire                     s_write_class_cfg,
-    input wire                     s_write_isch_weight,
-    input wire                     s_write_reseq_weight,
-    input wire                     s_write_pool_min,
-    input wire                     s_write_pool_cap,
-    input wire                     s_write_plane_enable,
-    input wire                     s_write_mcast_group,
+    input wire [                 1:0] s_access_class,
+    input wire [`LPPS_NUM_GROUPS-1:0] s_group_select,
+    input wire                        s_write_class_cfg,
+    input wire                        s_write_isch_weight,
+    input wire                        s_write_reseq_weight,
+    input wire                        s_write_pool_min,
+    input wire                        s_write_pool_cap,
+    input wire                        s_write_plane_enable,
+    input wire                        s_write_mcast_group,
 
     output wire [31:0] m_class_cfg_value,
     output wire [31:0] m_isch_weight_value,
@@ -283,14 +283,23 @@ module lpps_csr_regs #(
 
   assign cfg_mcast_group     = {(NG * NP) {1'b0}};
   assign m_mcast_group_value = 32'd0;
-  assign unused_group        = |{s_access_group, s_write_mcast_group};
+  assign unused_group        = |{s_group_select, s_write_mcast_group};
 `else
   reg  [NG*NP-1:0] mcast_group_reg;
-  wire [   NP-1:0] mcast_group_current;
   wire [   NP-1:0] mcast_group_write;
   genvar g;
 
-  assign mcast_group_current = mcast_group_reg[s_access_group*NP+:NP];
+  reg     [NP-1:0] mcast_group_current;
+  integer          group;
+
+  always @(*) begin
+    mcast_group_current = {NP{1'b0}};
+    for (group = 0; group < NG; group = group + 1) begin
+      mcast_group_current = mcast_group_current |
+          (mcast_group_reg[group*NP+:NP] & {NP{s_group_select[group]}});
+    end
+  end
+
   assign mcast_group_write = (mcast_group_current & ~s_mask[NP-1:0]) |
       (s_data[NP-1:0] & s_mask[NP-1:0]);
 
@@ -299,7 +308,7 @@ module lpps_csr_regs #(
       always @(posedge clk) begin
         if (!rst_n) begin
           mcast_group_reg[g*NP+:NP] <= {NP{1'b0}};
-        end else if (s_write_mcast_group && (s_access_group == g)) begin
+        end else if (s_write_mcast_group && s_group_select[g]) begin
           mcast_group_reg[g*NP+:NP] <= mcast_group_write;
         end
       end
