@@ -71,8 +71,8 @@ Each figure comes from the make target named with it. Performance runs in CI are
 | `top_admission` fails: traffic to the other outputs reaches 0.941 of offered load against 0.99 while output 0 is stopped | Reserved cells at the busy outputs pile up on one or two planes while copies wait between grant and readout. The cause is not found yet. |
 | `top_perf_bursty` fails the stability test at 95% load | VOQ occupancy still grows at 60,000 cycles, so it is a throughput limit and not warm-up. It looks like the same uneven spread of copies over planes as above. |
 | `top_plane_balance` fails: 0.658 cells per cycle against line rate | A 144-cell copy holds its pool space for about 720 cycles (576 crossing one plane at a quarter rate, 144 of readout), so the default 512-cell pool allows three copies and one class at most about 0.66 of line rate. With one class given 1,616 cells the output carried 1.000 cells per cycle in a probe run. The requirement of line rate with the default pool is missed. |
-| `top_ecc_corrected`, `top_ecc_corrected_layout` and `top_ecc_fatal` fail: `ERRLOG1` names table 0 for every side-table error | The side-table errors are corrected, counted and logged with the right kind, port and entry, but the table code of `ERRLOG1[15:12]` is not filled in yet. |
-| `top_reset_apb` fails: `s_apb_pready` is high during reset, and an access set up in reset completes in reset | The specification now holds `s_apb_pready` low in reset and in the first cycle after it. The register block does not do this yet. |
+| `top_ecc_corrected`, `top_ecc_corrected_layout` and `top_ecc_fatal` fail | The table code of `ERRLOG1[15:12]` is filled in now. `top_ecc_fatal` passes its own checks but fails on the crosspoint credit loop assertion (credit back later than 64 cycles). `top_ecc_corrected` was not seen to finish on a loaded machine, and `top_ecc_corrected_layout` found no flipped word of input buffer table 4 read in four tries. |
+| `top_reset_apb` fails on the crosspoint credit loop assertion (credit back later than 64 cycles) | Its own reset and APB checks pass: `s_apb_pready` is low in reset and in the first cycle after it. |
 | The 200,000-cycle performance runs (`make perf`) were not run | Each takes 15 to 20 minutes. CI runs the 20,000-cycle versions. |
 | Errors in the resequencer's own completed-packet link table are corrected but not reported | The unit has no report port for it. |
 | Coverage and `make pnr` are not built | The per-landing CI runs lint, test, elab, formal and mutants only. |
