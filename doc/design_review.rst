@@ -52,7 +52,7 @@ First review
      - major
      - Side tables in SRAM macros had no ECC. One flipped bit in a cell link walks a copy into another packet's cells and frees them early.
      - SECDED on every side table that maps to a macro. A single-bit error is corrected and counted. A double-bit error sets the fatal status and the interrupt, and the core must be reset.
-     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``. Planned: double-bit errors into an input-buffer link table.
+     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``, ``egress_link_corr_layout`` (single-bit errors in the resequencer's packet links), ``egress_link_double`` and ``egress_link_double_layout`` (a double-bit error in a packet link is reported and the output starts no further packet). Planned: double-bit errors into an input-buffer link table.
    * - DR-8
      - major
      - The same-group dispatcher update with forwarding chained argmax, subtract, minimum and subtract, about six 8-bit carry chains and 1.9 ns against 1.667 ns.

@@ -111,6 +111,4 @@ Memory error reports
 
 Each input buffer and each output buffer reports its memory errors with ``m_ecc_corr`` and ``m_ecc_uncorr`` (bit 0 for the cell store, bit 1 for any side table, every bit a one-cycle strobe per error) and one logged event per cycle on ``m_ecc_log_valid`` with kind, address, syndrome and ``m_ecc_log_table`` (the table codes of ``ERRLOG1``). ``lpps_reseq`` reports its completed-packet link table the same way with one-bit ``m_ecc_corr`` and ``m_ecc_uncorr``, and its log event carries no kind or table because both are fixed (table, code 11). The register block counts every strobe of a cycle, and logs by the priority order of the interface specification.
 
-The table code of an output buffer event is 0 for the cell store, 8 for a reassembly context, 9 for an egress cell link and 10 for either ring of freed egress cells.
-
 ``lpps_reseq`` reads a packet link when it refills a list head, in the cycle after the pick that popped the head. Its strobe and log event come two cycles after that read, with the link's address (the first cell of the popped packet) and the syndrome. A corrected link is used as usual. An uncorrectable one may hold a wrong first cell, length or sequence number, so from then on the resequencer picks no further packet until reset. Packets it picked before still leave whole, and the link that failed is never used. The output buffer has no such stop. An uncorrectable context, cell link or ring word is reported and then used as it was read, so after ``FATAL`` that output may deliver or free wrong cells until the core is reset.
