@@ -19,6 +19,7 @@ libdir=$platform/lib/NLDM
 lefdir=$platform/lef
 threads=${SYNTH_THREADS:-2}
 apart=${SYNTH_APART:-}
+boxes=${SYNTH_BLACKBOX:-}
 sdc=syn/lpps.sdc
 build=build/synth/$(basename "$list" .f)
 
@@ -202,7 +203,7 @@ for top in "${tops[@]}"; do
     echo "set_keep_hierarchy -ports {$apart}" >>"$dir/synth.tcl"
   fi
   cat >>"$dir/synth.tcl" <<EOF
-read_rtl -top $top $(for d in "${includes[@]}"; do printf -- '-include {%s} ' "$d"; done)$(for d in "${defines[@]}"; do printf -- '-define {%s} ' "$d"; done)$(tcl_list "${sources[@]}")
+read_rtl -top $top $(for d in "${includes[@]}"; do printf -- '-include {%s} ' "$d"; done)$(for m in $boxes; do printf -- '-blackbox %s ' "$m"; done)$(for d in "${defines[@]}"; do printf -- '-define {%s} ' "$d"; done)$(tcl_list "${sources[@]}")
 set_thread_count $threads
 set_reset_inputs rst_n
 set_design_rules -same_polarity
