@@ -1,28 +1,69 @@
 Lifford-PPS implementation
 ==========================
 
-The core is built for ASAP7 at the slow corner (SS, 0.63 V, 100 C) with one 1,667 ps clock. This page gives what the elaboration checks and synthesis report on the RTL as it stands. The figures below were taken on the RTL of commit ``1c6c089`` together with the input buffer, reassembly and resequencer units that were still being finished, so they will move as those units change.
+The core is built for ASAP7 at the slow corner (SS, 0.63 V, 100 C) with one 1,667 ps clock. This page gives what the elaboration checks and synthesis report on the RTL. Each table names the make target that measured it and the commit it was taken on.
 
 Elaboration checks
 ------------------
 
 ``make elab`` reads both builds (``rtl/lpps.f`` and ``rtl/lpps_layout.f``) as synthesis reads them and stops on a latch, a combinational loop, an undriven net or a net with more than one driver. The RAM macros are read as cells, so their simulation models are not elaborated as logic. Note that a macro pin left open by name (``.wd_in()``) is not an undriven net to this check, because nothing inside the cell can be seen. ``make lint`` reports it as an empty pin connection.
 
-We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a copy of the tree, and the check stopped on every one except the open macro pin. On the RTL above both builds pass with no finding.
+We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a copy of the tree, and the check stopped on every one except the open macro pin.
 
-Synthesis
----------
+How synthesis is run
+--------------------
 
-``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. A unit's parameters keep their defaults, which are the full-build sizes. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
+``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build, each in one run. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. The synthesis script can also keep named units apart, so that a unit repeated 16 times is mapped once, and read named units as black boxes. ``tools/README.rst`` gives the variables. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
 
-The constraints are in ``syn/lpps.sdc``. Every input and output has 500 ps outside the block, which stands for a register on the far side and its wire. The same file is used for a unit synthesized alone, so a unit's ports are timed as if they were the ports of the core.
+The constraints are in ``syn/lpps.sdc``. Every input and output has 500 ps outside the block, which stands for a register on the far side and its wire, and the clock has 50 ps of uncertainty. The same file is used for a unit synthesized alone, so a unit's ports are timed as if they were the ports of the core.
 
-Every run prints two kinds of figures. The first is synthesis's own estimate of the layout, with wires, buffers and the clock tree, together with the latest path it found. Synthesis spends every picosecond it does not need on area, so a clock that is met shows only a few picoseconds to spare. The second is a table of the worst setup slack for each pair of start and end unit, timed with an ideal clock and before any buffering of nets with a large fan-out. These slacks are lower than the estimate, mostly on wide fan-outs and on paths from input ports, which the estimate lets start later by the depth of the clock tree. A unit is the first instance below the top with the generate indices dropped (``g_in.u_disp``), and ``(port)`` stands for the ports of the module that was synthesized. The run also lists the worst slack between groups of registers, for example ``upd_len_reg -> upd_offset_reg``.
+Every run gives two slacks. The estimate is synthesis's own estimate of the layout, with wires, buffer trees and the clock tree, so it is the slack after buffering. Synthesis spends every picosecond it does not need on area, so a clock that is met shows only a few picoseconds to spare. The second figure times the same netlist with an ideal clock and every net unbuffered, so it is the slack before buffering. It is lower than the estimate, mostly on wide fan-outs and on paths from input ports, which the estimate lets start later by the depth of the clock tree. The run prints the worst of it for each pair of start and end unit, where a unit is the first instance below the top with the generate indices dropped (``g_in.u_disp``) and ``(port)`` stands for the ports of the module that was synthesized.
+
+Full build
+----------
+
+The full build has not been synthesized as a whole on this machine. The machine has 24 GB, shared with the simulations and lint runs of the whole team, and each of the attempts below was stopped by us when the free memory of the machine fell below 1 GB, to keep other jobs from being killed.
+
+.. list-table:: Attempts at ``make synth`` (commit, variables)
+   :header-rows: 1
+
+   * - Run
+     - Commit
+     - Stopped after
+     - CPU time
+     - Peak memory
+     - Stage reached
+   * - flat, 4 threads
+     - ``e06f380``
+     - 11 min 20 s
+     - 852 s
+     - 8.2 GB
+     - mapping to cells
+   * - flat, 4 threads
+     - ``e06f380``
+     - 7 min 15 s
+     - 399 s
+     - 6.4 GB
+     - word-level optimisation
+   * - repeated units kept apart, 4 threads
+     - ``8385eef``
+     - 11 min 48 s
+     - 630 s
+     - 6.4 GB
+     - synthesis of the units
+   * - units apart, planes as black boxes, 2 threads
+     - ``8385eef``
+     - 4 min
+     - n/a
+     - n/a
+     - word-level optimisation
+
+So the paths between units of the full build have not been timed. Every distinct unit was synthesized alone at its full size instead, and the paths between units were timed in the layout build, which has the same units at 4 ports.
 
 Results by unit
 ---------------
 
-Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr lpps_plane"``. Area is in square micrometres and includes the SRAM macros. The estimate column is the slack of synthesis's layout estimate. The next two columns are ideal-clock slacks before buffering, for paths between registers inside the unit and for paths from the unit's inputs.
+Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``e06f380``. Area is in square micrometres and includes the SRAM macros. The last two columns are slacks before buffering, between registers inside the unit and from the unit's input ports.
 
 .. list-table::
    :header-rows: 1
@@ -33,108 +74,226 @@ Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="l
      - Estimate (ps)
      - Registers (ps)
      - Inputs (ps)
-     - Latest path of the estimate
+     - CPU (s)
+     - Memory (MB)
    * - ``lpps_ing``
-     - 16,209
-     - 2,322
-     - 26
-     - -28
-     - 2
-     - ``free_reg`` to ``pause_reg``
+     - 25,159
+     - 3,429
+     - 35
+     - -7
+     - 63
+     - 20
+     - 207
    * - ``lpps_ibuf``
-     - 146,017
-     - 109,263
-     - 50
-     - -102
-     - -908
-     - ``s_sched_valid`` to ``u_write.u_desc_pool.fifo_count_reg``
+     - 186,974
+     - 119,084
+     - 63
+     - -61
+     - -735
+     - 103
+     - 823
    * - ``lpps_disp``
-     - 11,920
-     - 1,754
-     - 19
-     - 112
-     - -130
-     - ``s_req_class`` to ``upd_seq_reg``
+     - 12,011
+     - 1,761
+     - 33
+     - 155
+     - -15
+     - 4
+     - 115
    * - ``lpps_isch``
      - 2,545
      - 307
      - 20
      - 10
      - -20
-     - ``remaining_reg`` to ``quota_reg``
-   * - ``lpps_plane``
-     - 1,007,050
-     - 150,939
-     - 5
-     - 303
-     - -99
-     - ``slot_phase`` to ``g_osch.u_osch.data_reg``
+     - 2
+     - 85
    * - ``lpps_ecred``
-     - 19,506
-     - 2,556
-     - 7
-     - -39
+     - 19,682
+     - 2,575
+     - 19
+     - -61
      - -181
-     - ``s_ret_plane`` to ``short_reg``
+     - 23
+     - 157
    * - ``lpps_reasm``
-     - 19,867
-     - 78,342
-     - 8
-     - -90
-     - -241
-     - ``slot_phase`` to the write data of a cell store macro
-   * - ``lpps_reseq``
-     - 78,278
-     - 15,665
-     - 16
+     - 29,621
+     - 79,753
+     - 2
      - -66
-     - -287
-     - ``u_lists.g_flow.ready_reg`` to ``u_sched.g_class.deficit_reg``
+     - -175
+     - 12
+     - 260
+   * - ``lpps_reseq``
+     - 99,267
+     - 18,811
+     - 0
+     - -95
+     - -285
+     - 59
+     - 486
    * - ``lpps_csr``
-     - 19,963
-     - 2,606
-     - 18
-     - 184
-     - 122
-     - ``s_apb_paddr`` to ``s_apb_prdata``
+     - 26,708
+     - 3,499
+     - 30
+     - 74
+     - 102
+     - 13
+     - 288
 
-Every unit meets 1,667 ps by the estimate. The large negative input slacks come from inputs that fan out to every queue of a unit, such as ``s_disp_dest`` into the 256 VOQs of ``lpps_ibuf`` and ``cfg_weight`` into the flow and packet contexts of ``lpps_reseq``. Before buffering each of them is timed as one net with hundreds of loads. Many are driven straight from a register of the neighbouring unit and arrive well before the 500 ps budget, and the layout build below shows what is left of them between units.
+Every unit meets 1,667 ps by the estimate. The switching plane (``make synth UNITS=lpps_plane``) was stopped for memory at 2.9 GB and has no figures here.
 
-Dispatcher same-group update
-----------------------------
+The large negative input slacks come from inputs that fan out to every queue of a unit. Before buffering each of them is timed as one net with hundreds of loads. The worst of them are listed below.
 
-The same-group update of ``lpps_disp`` must close in one cycle (DR-8). The loop runs from the update stage registers through the offset compare, subtract and select and back through the bypass into ``upd_offset_reg``. Its worst path, from ``upd_len_reg[1]`` to ``upd_offset_reg[19]``, arrives at 1,257 ps and has 349 ps of slack with an ideal clock and no buffering. The bypass select is the compare of the request's group with the group in update, and from the ``s_req_dest`` input with its 500 ps budget the slack into ``upd_offset_reg`` is 70 ps. In the layout build the request comes from ``lpps_ibuf``, and the worst path from there into ``upd_offset_reg`` has 201 ps before buffering.
+.. list-table:: Worst paths before buffering, units alone, commit ``e06f380``
+   :header-rows: 1
 
-The latest path of the unit is the read of the group's sequence number (``s_req_class`` to ``upd_seq_reg``), a 64-way select after the input budget. It is met by 19 ps in the estimate and misses by 130 ps before buffering.
+   * - Unit
+     - Start
+     - End
+     - Slack (ps)
+   * - ``lpps_ibuf``
+     - ``s_disp_dest``
+     - ``u_voq.g_voq[106].left_reg``
+     - -735
+   * - ``lpps_ibuf``
+     - ``s_sched_valid``
+     - free pool read row of ``u_cell_store``
+     - -336
+   * - ``lpps_reseq``
+     - ``cfg_weight``
+     - ``u_lists.g_context[177].pending_reg``
+     - -285
+   * - ``lpps_ecred``
+     - ``s_ret_plane``
+     - ``short_reg``
+     - -181
+   * - ``lpps_reasm``
+     - ``s_rd_addr``
+     - ``g_bank[1].u_free.ring_read_reg``
+     - -175
+   * - ``lpps_ecred``
+     - ``cfg_weight``
+     - request FIFO counts
+     - -156
+   * - ``lpps_reseq``
+     - ``u_lists.g_flow[17].ready_reg``
+     - ``u_sched.g_class[1].deficit_reg``
+     - -95
+   * - ``lpps_reasm``
+     - ``slot_phase``
+     - write data of a cell store macro
+     - -66
+   * - ``lpps_ibuf``
+     - ``u_request.g_flow[3].count_reg``
+     - ``u_request.g_flow[49].count_reg``
+     - -61
+   * - ``lpps_isch``
+     - ``s_credit``
+     - ``move_cells_reg``
+     - -20
+   * - ``lpps_disp``
+     - ``s_req_mcast``
+     - ``upd_offset_reg``
+     - -15
+   * - ``lpps_ing``
+     - ``hdr_class_reg``
+     - ``slack_reg``
+     - -7
 
 Layout build
 ------------
 
-``make synth-layout`` synthesizes the whole 4-port core in one run. It comes to 900,327 cells, of which 220,738 are registers, and 186,424 square micrometres. The estimate misses the clock by 135 ps. In a design of this size synthesis keeps the repeated units apart and times the top level across them, so the paths between units are seen here and nowhere else.
+``make synth-layout`` synthesizes the whole 4-port core in one run. Synthesis builds each repeated module once in a design of this size and then times the whole, so the paths between units are seen here and nowhere else.
 
-.. list-table:: Paths that miss in the layout build
+.. list-table:: ``make synth-layout``
    :header-rows: 1
 
-   * - Path
+   * - Commit
+     - Cells
+     - Registers
+     - Area
      - Estimate (ps)
      - Before buffering (ps)
-   * - ``s_apb_paddr`` to the drop counters of ``u_csr``
+     - CPU (s)
+     - Wall time
+     - Peak memory
+   * - ``e06f380``
+     - 968,515
+     - 234,116
+     - 197,985
+     - -91
+     - -336
+     - 274
+     - 6 min 0 s
+     - 2.7 GB
+
+The estimate misses the clock by 91 ps on one path, from the register block's state into ``s_apb_pslverr``. ``s_apb_prdata`` and ``s_apb_pslverr`` are combinational from the address decode, and with 500 ps outside the core on the output side this path does not fit. Because APB holds the address from the setup cycle on, a decode registered in the setup cycle would take it off the clock without a wait state. The only other path that misses by the estimate runs from the slot phase into the write data of a cell store macro in ``g_out.u_reasm`` (-14 ps).
+
+.. list-table:: Worst paths before buffering, ``make synth-layout``, commit ``e06f380``
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Levels
+     - Failing ends
+   * - ``g_in.u_ing.reserve_reg``
+     - ``g_in.u_ing.slack_reg``
+     - -336
+     - 37
+     - 3,031
+   * - ``g_in.u_disp.res_class_reg``
+     - VOQ counters of ``g_in.u_ibuf.u_voq``
+     - -263
+     - 29
+     - 3,247
+   * - ``g_out.u_ecred.grant_valid_reg``
+     - ``g_out.u_ecred.room_reg``
+     - -150
+     - 32
+     - 395
+   * - ``g_in.u_ibuf.u_write.delay_cell_reg``
+     - write data of the VOQ link macro
+     - -148
+     - 8
+     - 284
+   * - ``g_out[0].u_slot_phase.phase_reg``
+     - write data of a cell store macro in ``g_out[3].u_reasm``
      - -135
-     - -337
-   * - ``u_slot_phase.phase_reg`` to the write data of a cell store macro in ``g_out.u_reasm``
-     - -74
-     - -201
-   * - ``rst_n`` and ``s_apb_paddr`` to ``s_apb_prdata`` and ``s_apb_pslverr``
-     - -34
-     - -116
+     - 21
+     - 8
+   * - ``g_in.g_sched.u_isch.sched_valid_reg``
+     - free pool count of ``g_in.u_ibuf.u_cell_store``
+     - -127
+     - 26
+     - 419
+   * - ``g_out.u_reseq.count_flow_reg``
+     - ``g_out.u_reseq.g_stat.bytes_reg``
+     - -99
+     - 21
+     - 520
+   * - ``g_in.g_sched.u_isch.class_reg``
+     - ``g_in.g_sched.u_isch.remaining_reg``
+     - -84
+     - 29
+     - 95
+   * - ``g_in.u_ibuf.u_write.u_prefetch.read_ptr_reg``
+     - ``g_in.u_disp.upd_offset_reg``
+     - -20
+     - n/a
+     - 46
 
-Between units the largest misses before buffering run from the result registers of ``g_in.u_disp`` into the VOQ link table of ``g_in.u_ibuf`` (-364 ps) and from the decisions of ``g_in.g_sched.u_isch`` into the free pool counters of ``g_in.u_ibuf`` (-262 ps). The parts of ``lpps_ibuf`` that take them in meet the estimate with 1 to 3 ps to spare, so these are the paths to watch in layout.
+Levels count the cells of the worst path. Every other pair of units meets before buffering, the register block and the switching planes included. The three worst, the admission decision of ``lpps_ing``, the dispatch result into the VOQ counters and the grant into the pool room of ``lpps_ecred``, run through one add or compare after another with no register between. The admission path comes to -7 ps when ``lpps_ing`` is synthesized alone at full size and to -336 ps here. The likely reason is that synthesis maps the whole build for the clock it can reach once the estimate is missed, so we expect these figures to improve once the register block path is fixed.
 
-The register block decodes ``s_apb_paddr`` in the access cycle. A write clears a counter in that cycle, and ``s_apb_prdata`` and ``s_apb_pslverr`` are combinational from ``s_apb_paddr`` and ``rst_n``. With 500 ps outside the core on each side and the wires of a die this size, these paths do not fit. Because APB holds the address from the setup cycle on, a decode registered in the setup cycle would take them off the clock without a wait state.
-
-The slot phase comes from one register that drives every plane, scheduler and gearbox. In the reassembly unit it selects the gearbox word in the same cycle as the SECDED encoding ahead of the macro write. Alone ``lpps_reasm`` meets that path by 8 ps, and the wire to the phase register costs the rest. A copy of ``lpps_slot_phase`` per slice would keep that wire short, since every copy leaves reset in the same cycle and counts in step. The full build puts four times the loads on this register.
+Note that the slot phase of every slice comes from one register in this netlist (``g_out[0].u_slot_phase``), although ``lpps_top`` places one ``lpps_slot_phase`` per slice. Synthesis joins registers that hold the same value from reset on, so the copies only take effect if they are kept by an attribute or a constraint.
 
 Not run
 -------
 
-``make synth`` on the whole full build was not run. The switching plane alone takes 3 minutes and 2.8 GB, and the input buffer 75 seconds of CPU time and 0.6 GB, so the core with 16 input slices and four planes would take well over 20 minutes and more memory than this machine can spare. We synthesized it unit by unit instead, and the paths between units are seen only in the layout build. Hold, the fast corner, power, place and route and the equivalence check of the netlists against the RTL have not been run.
+The following have not been run or not finished:
+
+- ``make synth`` of the full build as a whole, flat or with its units kept apart, so no path between units of the full build has been timed (see above).
+- ``make synth UNITS=lpps_plane`` at the full size, which was stopped for memory. The planes of the layout build meet before buffering with 848 ps to spare inside and 155 ps from the slot phase.
+- The units alone on commit ``8385eef``. Since ``e06f380`` the reassembly unit registers the cell ahead of its SECDED encoder and the input and output buffers share one SECDED side table, and these changes have not been synthesized.
+- Hold, the fast corner, power, place and route, and the equivalence check of the netlists against the RTL.
