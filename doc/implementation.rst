@@ -53,9 +53,9 @@ The full build has not been synthesized as a whole on this machine. The machine 
      - synthesis of the units
    * - units apart, planes as black boxes, 2 threads
      - ``8385eef``
-     - 4 min
-     - n/a
-     - n/a
+     - 4 min 0 s
+     - 74 s
+     - 0.4 GB
      - word-level optimisation
 
 So the paths between units of the full build have not been timed. Every distinct unit was synthesized alone at its full size instead, and the paths between units were timed in the layout build, which has the same units at 4 ports.
@@ -63,7 +63,7 @@ So the paths between units of the full build have not been timed. Every distinct
 Results by unit
 ---------------
 
-Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``e06f380``. Area is in square micrometres and includes the SRAM macros. The last two columns are slacks before buffering, between registers inside the unit and from the unit's input ports.
+Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``86c632e``. Area is in square micrometres and includes the SRAM macros. The last four columns are the slacks before buffering between registers inside the unit and from the unit's input ports, CPU time and peak memory.
 
 .. list-table::
    :header-rows: 1
@@ -78,28 +78,28 @@ Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="l
      - Memory (MB)
    * - ``lpps_ing``
      - 25,159
-     - 3,429
+     - 3,428
      - 35
      - -7
      - 63
-     - 20
-     - 207
+     - 16
+     - 206
    * - ``lpps_ibuf``
-     - 186,974
-     - 119,084
-     - 63
-     - -61
-     - -735
-     - 103
-     - 823
+     - 186,825
+     - 119,095
+     - 23
+     - -146
+     - -663
+     - 97
+     - 717
    * - ``lpps_disp``
      - 12,011
      - 1,761
      - 33
      - 155
      - -15
-     - 4
-     - 115
+     - 3
+     - 118
    * - ``lpps_isch``
      - 2,545
      - 307
@@ -109,43 +109,45 @@ Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="l
      - 2
      - 85
    * - ``lpps_ecred``
-     - 19,682
-     - 2,575
+     - 21,759
+     - 2,842
+     - 7
+     - -93
+     - -74
      - 19
-     - -61
-     - -181
-     - 23
-     - 157
+     - 169
    * - ``lpps_reasm``
-     - 29,621
-     - 79,753
-     - 2
-     - -66
-     - -175
-     - 12
-     - 260
+     - 29,061
+     - 79,707
+     - 21
+     - 60
+     - -96
+     - 14
+     - 198
    * - ``lpps_reseq``
-     - 99,267
-     - 18,811
-     - 0
-     - -95
-     - -285
-     - 59
-     - 486
+     - 100,303
+     - 18,899
+     - 12
+     - -58
+     - -85
+     - 65
+     - 422
    * - ``lpps_csr``
-     - 26,708
-     - 3,499
-     - 30
-     - 74
-     - 102
-     - 13
-     - 288
+     - 28,009
+     - 3,652
+     - 6
+     - 33
+     - 25
+     - 11
+     - 233
 
-Every unit meets 1,667 ps by the estimate. The switching plane (``make synth UNITS=lpps_plane``) was stopped for memory at 2.9 GB and has no figures here.
+Every unit meets 1,667 ps by the estimate. The switching plane (``make synth UNITS=lpps_plane``) was stopped for memory at 2.9 GB on ``e06f380`` and has no figures here.
 
-The large negative input slacks come from inputs that fan out to every queue of a unit. Before buffering each of them is timed as one net with hundreds of loads. The worst of them are listed below.
+Since ``e06f380`` the register block decodes the address in the APB setup phase, the egress credit unit registers its weights and the credit return, and the reassembly unit registers the cell ahead of its SECDED encoder. Their worst slacks before buffering went from 74, -181 and -175 ps to 25, -93 and -96 ps. The input buffer went from -735 to -663 ps on its inputs and from -61 to -146 ps between its registers.
 
-.. list-table:: Worst paths before buffering, units alone, commit ``e06f380``
+The large negative input slacks come from inputs that fan out to every queue of a unit. Before buffering each of them is timed as one net with hundreds of loads. The worst paths of each unit are listed below.
+
+.. list-table:: Worst paths before buffering, units alone, commit ``86c632e``
    :header-rows: 1
 
    * - Unit
@@ -154,40 +156,44 @@ The large negative input slacks come from inputs that fan out to every queue of 
      - Slack (ps)
    * - ``lpps_ibuf``
      - ``s_disp_dest``
-     - ``u_voq.g_voq[106].left_reg``
-     - -735
+     - ``u_request.g_flow[24].head_len_reg``
+     - -663
+   * - ``lpps_ibuf``
+     - ``s_disp_dest``
+     - ``u_voq.g_voq[252].left_reg``
+     - -467
    * - ``lpps_ibuf``
      - ``s_sched_valid``
-     - free pool read row of ``u_cell_store``
-     - -336
-   * - ``lpps_reseq``
-     - ``cfg_weight``
-     - ``u_lists.g_context[177].pending_reg``
-     - -285
-   * - ``lpps_ecred``
-     - ``s_ret_plane``
-     - ``short_reg``
-     - -181
-   * - ``lpps_reasm``
-     - ``s_rd_addr``
-     - ``g_bank[1].u_free.ring_read_reg``
-     - -175
-   * - ``lpps_ecred``
-     - ``cfg_weight``
-     - request FIFO counts
-     - -156
-   * - ``lpps_reseq``
-     - ``u_lists.g_flow[17].ready_reg``
-     - ``u_sched.g_class[1].deficit_reg``
-     - -95
-   * - ``lpps_reasm``
-     - ``slot_phase``
-     - write data of a cell store macro
-     - -66
+     - free pool count of ``u_cell_store``
+     - -212
    * - ``lpps_ibuf``
      - ``u_request.g_flow[3].count_reg``
-     - ``u_request.g_flow[49].count_reg``
-     - -61
+     - ``u_request.g_flow[24].head_len_reg``
+     - -146
+   * - ``lpps_ibuf``
+     - ``u_voq.stage_voq_reg``
+     - ``u_voq.g_voq[78].credited_reg``
+     - -141
+   * - ``lpps_reasm``
+     - ``slot_phase``
+     - ``g_bank[1].u_free.count_reg``
+     - -96
+   * - ``lpps_ecred``
+     - ``grant_valid_reg``
+     - ``u_store.store_room_reg``
+     - -93
+   * - ``lpps_reseq``
+     - ``s_done_src``
+     - ``u_lists.class_ready_reg``
+     - -85
+   * - ``lpps_ecred``
+     - ``s_ret_class``
+     - ``u_store.cap_room_reg``
+     - -74
+   * - ``lpps_reseq``
+     - ``u_sched.g_class[1].deficit_reg``
+     - ``u_sched.g_class[1].u_input_arb.mask_reg``
+     - -58
    * - ``lpps_isch``
      - ``s_credit``
      - ``move_cells_reg``
@@ -295,5 +301,4 @@ The following have not been run or not finished:
 
 - ``make synth`` of the full build as a whole, flat or with its units kept apart, so no path between units of the full build has been timed (see above).
 - ``make synth UNITS=lpps_plane`` at the full size, which was stopped for memory. The planes of the layout build meet before buffering with 848 ps to spare inside and 155 ps from the slot phase.
-- The units alone on commit ``8385eef``. Since ``e06f380`` the reassembly unit registers the cell ahead of its SECDED encoder and the input and output buffers share one SECDED side table, and these changes have not been synthesized.
 - Hold, the fast corner, power, place and route, and the equivalence check of the netlists against the RTL.
