@@ -210,7 +210,7 @@ The large negative input slacks come from inputs that fan out to every queue of 
 Layout build
 ------------
 
-``make synth-layout`` synthesizes the whole 4-port core in one run. Synthesis builds each repeated module once in a design of this size and then times the whole, so the paths between units are seen here and nowhere else.
+``make synth-layout`` synthesizes the whole 4-port core in one run. Synthesis builds each repeated module once in a design of this size and then times the whole, so the paths between units are seen here and nowhere else. Wall time depends on the load of the machine, which ran other jobs on all its cores during both runs.
 
 .. list-table:: ``make synth-layout``
    :header-rows: 1
@@ -233,66 +233,87 @@ Layout build
      - 274
      - 6 min 0 s
      - 2.7 GB
+   * - ``86c632e``
+     - 979,971
+     - 235,432
+     - 199,530
+     - -170
+     - -319
+     - 351
+     - 12 min 50 s
+     - 2.8 GB
 
-The estimate misses the clock by 91 ps on one path, from the register block's state into ``s_apb_pslverr``. ``s_apb_prdata`` and ``s_apb_pslverr`` are combinational from the address decode, and with 500 ps outside the core on the output side this path does not fit. Because APB holds the address from the setup cycle on, a decode registered in the setup cycle would take it off the clock without a wait state. The only other path that misses by the estimate runs from the slot phase into the write data of a cell store macro in ``g_out.u_reasm`` (-14 ps).
+On ``86c632e`` the estimate misses the clock by 170 ps on the path from ``s_apb_paddr`` into ``u_csr.error_reg``. The register block now decodes the address in the APB setup phase, so that path starts at an input port with 500 ps already spent outside the core and decodes the whole register map in the rest of the cycle. Alone at full size the register block meets it with 25 ps to spare, but in the core the decoder reaches registers spread over a much larger die. On ``e06f380`` the latest path ran from the register block's state into ``s_apb_pslverr`` and missed by 91 ps.
 
-.. list-table:: Worst paths before buffering, ``make synth-layout``, commit ``e06f380``
+.. list-table:: Worst paths before buffering, ``make synth-layout``
    :header-rows: 1
 
    * - Start
      - End
-     - Slack (ps)
-     - Levels
-     - Failing ends
-   * - ``g_in.u_ing.reserve_reg``
-     - ``g_in.u_ing.slack_reg``
-     - -336
-     - 37
-     - 3,031
+     - ``e06f380`` (ps)
+     - ``86c632e`` (ps)
    * - ``g_in.u_disp.res_class_reg``
      - VOQ counters of ``g_in.u_ibuf.u_voq``
      - -263
-     - 29
-     - 3,247
-   * - ``g_out.u_ecred.grant_valid_reg``
-     - ``g_out.u_ecred.room_reg``
-     - -150
-     - 32
-     - 395
+     - -319
+   * - ``s_apb_paddr``
+     - ``u_csr.error_reg``
+     - meets
+     - -293
+   * - ``g_out.u_ecred`` request FIFOs and store minimums
+     - ``g_out.u_ecred.u_store.store_room_reg``
+     - -150 (into ``room_reg``)
+     - -252
    * - ``g_in.u_ibuf.u_write.delay_cell_reg``
      - write data of the VOQ link macro
      - -148
-     - 8
-     - 284
-   * - ``g_out[0].u_slot_phase.phase_reg``
-     - write data of a cell store macro in ``g_out[3].u_reasm``
-     - -135
-     - 21
-     - 8
+     - -196
    * - ``g_in.g_sched.u_isch.sched_valid_reg``
-     - free pool count of ``g_in.u_ibuf.u_cell_store``
+     - prefetch and free pool of ``g_in.u_ibuf``
      - -127
-     - 26
-     - 419
+     - -189
+   * - ``g_out.u_reseq.u_sched``
+     - ``g_out.u_reseq.u_sched.g_class.deficit_reg``
+     - not reported
+     - -133
+   * - ``g_in.g_sched.u_isch.remaining_reg``
+     - ``g_in.g_sched.u_isch.remaining_reg``
+     - -84 (from ``class_reg``)
+     - -128
+   * - ``g_out.u_reasm.done_head_reg``
+     - link macro of ``g_out.u_reseq``
+     - meets
+     - -95
+   * - ``m_axis_tready``
+     - ``g_out.u_reseq.pkts_base_reg``
+     - meets
+     - -83
+   * - ``g_in.u_ing`` admission state
+     - ``g_in.u_ing`` slack and pause registers
+     - -336
+     - -79
+   * - ``g_out.u_reseq.u_out.u_pick_fifo``
+     - free ring of ``g_out.u_reasm``
+     - meets
+     - -21
+   * - ``g_out.u_slot_phase.phase_reg``
+     - write data of a cell store macro in ``g_out.u_reasm``
+     - -135
+     - meets
    * - ``g_out.u_reseq.count_flow_reg``
      - ``g_out.u_reseq.g_stat.bytes_reg``
      - -99
-     - 21
-     - 520
-   * - ``g_in.g_sched.u_isch.class_reg``
-     - ``g_in.g_sched.u_isch.remaining_reg``
-     - -84
-     - 29
-     - 95
-   * - ``g_in.u_ibuf.u_write.u_prefetch.read_ptr_reg``
+     - meets
+   * - ``g_in.u_ibuf.u_write.u_prefetch``
      - ``g_in.u_disp.upd_offset_reg``
      - -20
-     - n/a
-     - 46
+     - meets
 
-Levels count the cells of the worst path. Every other pair of units meets before buffering, the register block and the switching planes included. The three worst, the admission decision of ``lpps_ing``, the dispatch result into the VOQ counters and the grant into the pool room of ``lpps_ecred``, run through one add or compare after another with no register between. The admission path comes to -7 ps when ``lpps_ing`` is synthesized alone at full size and to -336 ps here. The likely reason is that synthesis maps the whole build for the clock it can reach once the estimate is missed, so we expect these figures to improve once the register block path is fixed.
+Every other pair of units meets before buffering, the switching planes included (653 ps to spare inside, 566 ps from the slot phase, 735 ps from the input buffers).
 
-Note that the slot phase of every slice comes from one register in this netlist (``g_out[0].u_slot_phase``), although ``lpps_top`` places one ``lpps_slot_phase`` per slice. Synthesis joins registers that hold the same value from reset on, so the copies only take effect if they are kept by an attribute or a constraint.
+Most paths that still fail run through one add or compare after another into a wide set of registers, with no register between. Some paths grew worse between the two commits although their RTL did not change (the dispatch result into the VOQ counters). Synthesis maps the whole build for what it can reach once the estimate is missed, so we expect these figures to move with the register block path.
+
+Note that the slot phase of every slice comes from one register in these netlists (``g_out[0].u_slot_phase``), although ``lpps_top`` places one ``lpps_slot_phase`` per slice. Synthesis joins registers that hold the same value from reset on, so the copies only take effect if they are kept by an attribute or a constraint. The same holds for the copies of the admission settings in ``lpps_ing``.
 
 Not run
 -------
