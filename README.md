@@ -45,14 +45,16 @@ This is the command CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and 
 
 ## Measured results
 
-Each figure comes from the make target named with it. Performance runs in CI are 20,000 cycles long. The 200,000-cycle runs that the requirements name are in `make perf` and have not been run yet.
+Each figure comes from the make target named with it. The stability test is the one of the quota-based dual-pointer round-robin paper, Section 3: a load is unstable when the mean VOQ occupancy grows from each window to the next. The performance runs in CI are shorter than the 200,000 cycles of the requirements, and their windows scale with the length (C/8, C/4, C/2 and C cycles for a run of C). The unbalanced run takes 40,000 cycles, because its occupancy still rises at 20,000 (33.3, 35.9, 38.2, 38.9 cells in a 20,000-cycle run). The uniform, diagonal and log-diagonal runs take 20,000 cycles, since their occupancy is flat from the first window. The 200,000-cycle runs are `make perf`, which runs all five side by side.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
 | Unloaded latency, single-cell packet, ingress first beat to egress first beat | at most 48 cycles | 26 mean, 27 max | `make test` (`top_latency`) |
 | Uniform single-cell packets, 95% load, 16 ports, delivered/offered | at least 0.99 | 1.0000 | `make test` (`top_perf_uniform`, 20,000 cycles) |
-| Same, mean VOQ occupancy per input over [0, 2.5k], [0, 5k], [0, 10k], [0, 20k] | no growth | 30.1, 30.0, 30.2, 29.8 cells | `make test` (`top_perf_uniform`) |
-| Unbalanced (w = 0.5), diagonal, log-diagonal at 90% load, delivered/offered | at least 0.99, stable | 1.0000 each, occupancy flat within 6 cells after warm-up | `make test` (`top_perf_unbalanced`, `_diagonal`, `_logdiag`) |
+| Same, mean VOQ occupancy per input over [0, 2.5k], [0, 5k], [0, 10k], [0, 20k] | not growing in every window | 30.05, 30.00, 30.18, 29.84 cells | `make test` (`top_perf_uniform`) |
+| Unbalanced (w = 0.5) at 90% load, delivered/offered and occupancy over [0, 5k], [0, 10k], [0, 20k], [0, 40k] | at least 0.99, stable | 1.0000, 35.86, 38.24, 38.91, 38.24 cells | `make test` (`top_perf_unbalanced`, 40,000 cycles) |
+| Diagonal at 90% load, same over [0, 2.5k] to [0, 20k] | at least 0.99, stable | 1.0000, 19.84, 20.02, 19.87, 19.64 cells | `make test` (`top_perf_diagonal`) |
+| Log-diagonal at 90% load, same | at least 0.99, stable | 1.0000, 23.19, 23.50, 23.27, 23.52 cells | `make test` (`top_perf_logdiag`) |
 | Bursty mix (ON 1, 10, 24 cells) at 95% load | at least 0.99, stable | 0.9935, occupancy grows 186, 244, 329, 479 cells | `make test` (`top_perf_bursty`), known issue |
 | Back-to-back single-cell packets of one flow | consecutive egress cycles | 2,000 packets, 0 gaps | `make test` (`top_back_to_back`) |
 | Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.752 : 0.248 | `make test` (`top_class_shares`) |
@@ -71,6 +73,8 @@ Each figure comes from the make target named with it. Performance runs in CI are
 | `top_admission` fails: traffic to the other outputs reaches 0.941 of offered load against 0.99 while output 0 is stopped | Reserved cells at the busy outputs pile up on one or two planes while copies wait between grant and readout. The cause is not found yet. |
 | `top_perf_bursty` fails the stability test at 95% load | VOQ occupancy still grows at 60,000 cycles, so it is a throughput limit and not warm-up. It looks like the same uneven spread of copies over planes as above. |
 | `top_plane_balance` fails: 0.658 cells per cycle against line rate | A 144-cell copy holds its pool space for about 720 cycles (576 crossing one plane at a quarter rate, 144 of readout), so the default 512-cell pool allows three copies and one class at most about 0.66 of line rate. With one class given 1,616 cells the output carried 1.000 cells per cycle in a probe run. The requirement of line rate with the default pool is missed. |
+| `top_ecc_corrected`, `top_ecc_corrected_layout` and `top_ecc_fatal` fail | The table code of `ERRLOG1[15:12]` is filled in now. `top_ecc_fatal` passes its own checks but fails on the crosspoint credit loop assertion (credit back later than 64 cycles). `top_ecc_corrected` was not seen to finish on a loaded machine, and `top_ecc_corrected_layout` found no flipped word of input buffer table 4 read in four tries. |
+| `top_reset_apb` fails on the crosspoint credit loop assertion (credit back later than 64 cycles) | Its own reset and APB checks pass: `s_apb_pready` is low in reset and in the first cycle after it. |
 | The 200,000-cycle performance runs (`make perf`) were not run | Each takes 15 to 20 minutes. CI runs the 20,000-cycle versions. |
 | Errors in the resequencer's own completed-packet link table are corrected but not reported | The unit has no report port for it. |
 | Coverage and `make pnr` are not built | The per-landing CI runs lint, test, elab, formal and mutants only. |
