@@ -22,7 +22,7 @@ Every run gives two slacks. The estimate is synthesis's own estimate of the layo
 Full build
 ----------
 
-The full build has not been synthesized as a whole on this machine. The machine has 24 GB, shared with the simulations and lint runs of the whole team, and each of the attempts below was stopped by us when the free memory of the machine fell below 1 GB, to keep other jobs from being killed.
+The full build has not been synthesized as a whole on this machine. The machine it ran on has 24 GB, shared with other jobs. The first four attempts below were stopped when the free memory of the machine fell below 1 GB, to keep the other jobs from being killed, and the last was ended by the kernel when the machine ran out of memory. None got as far as its first timing of the whole, so the peak memory of a finished run is not known.
 
 .. list-table:: Attempts at ``make synth`` (commit, variables)
    :header-rows: 1
@@ -57,8 +57,14 @@ The full build has not been synthesized as a whole on this machine. The machine 
      - 74 s
      - 0.4 GB
      - word-level optimisation
+   * - units apart, planes as black boxes, 4 threads
+     - ``86c632e``
+     - 26 min 30 s
+     - 897 s
+     - 2.7 GB
+     - synthesis of the units
 
-So the paths between units of the full build have not been timed. Every distinct unit was synthesized alone at its full size instead, and the paths between units were timed in the layout build, which has the same units at 4 ports.
+So no path between units of the full build has been timed. Every distinct unit but the switching plane was synthesized alone at its full size instead, and the paths between units were timed in the layout build, which has the same units at 4 ports. Units kept apart used far less memory than the flat runs (2.7 GB against 8.2 GB at the point each was stopped), so that is the way to run the full build on a machine with room to spare.
 
 Results by unit
 ---------------
@@ -141,7 +147,7 @@ Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="l
      - 11
      - 233
 
-Every unit meets 1,667 ps by the estimate. The switching plane (``make synth UNITS=lpps_plane``) was stopped for memory at 2.9 GB on ``e06f380`` and has no figures here.
+Every unit meets 1,667 ps by the estimate. The switching plane (``make synth UNITS=lpps_plane``) has no figures here. On ``e06f380`` it was stopped at 2.9 GB, and on ``86c632e`` the machine ran out of memory after 9 min 42 s while it was mapping to cells at 2.4 GB.
 
 Since ``e06f380`` the register block decodes the address in the APB setup phase, the egress credit unit registers its weights and the credit return, and the reassembly unit registers the cell ahead of its SECDED encoder. Their worst slacks before buffering went from 74, -181 and -175 ps to 25, -93 and -96 ps. The input buffer went from -735 to -663 ps on its inputs and from -61 to -146 ps between its registers.
 
@@ -321,5 +327,5 @@ Not run
 The following have not been run or not finished:
 
 - ``make synth`` of the full build as a whole, flat or with its units kept apart, so no path between units of the full build has been timed (see above).
-- ``make synth UNITS=lpps_plane`` at the full size, which was stopped for memory. The planes of the layout build meet before buffering with 848 ps to spare inside and 155 ps from the slot phase.
+- ``make synth UNITS=lpps_plane`` at the full size, which did not finish (see above). The planes of the layout build meet before buffering with 653 ps to spare inside and 566 ps from the slot phase on ``86c632e``.
 - Hold, the fast corner, power, place and route, and the equivalence check of the netlists against the RTL.
