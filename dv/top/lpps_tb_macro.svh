@@ -70,11 +70,11 @@ class lpps_cell_shot extends lpps_flip_shot;
     pattern = cell_pattern(id, index);
     for (int b = 0; b < macro.width; b++) if (data[b] !== pattern[b]) return 0;
     packet = candidate;
-    beat = index;
+    beat   = index;
 
     // An uncorrectable cell is passed on as read, and marks its packet
     if ($countones(mask) > 1) begin
-      packet.ecc_errored = 1;
+      packet.ecc_errored   = 1;
       packet.corrupt[beat] = cell_t'(mask);
     end
     return 1;
@@ -144,7 +144,7 @@ class lpps_macro_tap;
     if (start < 0) return 0;
     value = 0;
     for (int k = start + key.len(); k < text.len() && text[k] != "]"; k++)
-      value = value * 10 + (text[k] - "0");
+    value = value * 10 + (text[k] - "0");
     return value;
   endfunction
 
@@ -165,20 +165,20 @@ class lpps_macro_tap;
   endfunction
 
   // Called at every clock edge while watched, with the pins the macro sees at that edge
-  function void sample(bit rd, int raddr, bit wr, int waddr, logic [255:0] wdata,
-                       logic [255:0] wmask);
+  function void sample (bit rd, int raddr, bit wr, int waddr, logic [255:0] wdata,
+                        logic [255:0] wmask);
     if (logging && wr) begin
       macro_write_t write;
       write.cycle = now;
-      write.word = waddr;
-      write.data = wdata;
+      write.word  = waddr;
+      write.data  = wdata;
       writes.push_back(write);
     end
     if (rd && armed.exists(raddr)) begin
       macro_hit_t hit;
       hit.cycle = now;
-      hit.word = raddr;
-      hit.bits = $countones(armed[raddr]);
+      hit.word  = raddr;
+      hit.bits  = $countones(armed[raddr]);
       hits.push_back(hit);
     end
     if (wr && armed.exists(waddr)) begin
@@ -199,7 +199,7 @@ class lpps_macro_tap;
 
   function void forget();
     watch = 0;
-    shot = null;
+    shot  = null;
     armed.delete();
     hits.delete();
     logging = 0;

@@ -260,8 +260,13 @@ class lpps_scoreboard;
             copy.describe(),
             want_keep
             ));
-    if (((data ^ cell_pattern(packet.id, n) ^ (packet.corrupt.exists(n) ? packet.corrupt[n] : '0)) &
-         keep_bits(want_keep)) != 0)
+    if (((data ^ cell_pattern(
+            packet.id, n
+        ) ^ (packet.corrupt.exists(
+            n
+        ) ? packet.corrupt[n] : '0)) & keep_bits(
+            want_keep
+        )) != 0)
       error($sformatf(
             "out %0d cycle %0d: data of beat %0d of %s differ (seen id %0d beat %0d)",
             port,
@@ -290,7 +295,7 @@ class lpps_scoreboard;
     foreach (expected[i, j, c]) begin
       expected[i][j][c].delete();
       flow_packets[i][j][c] = 0;
-      flow_bytes[i][j][c] = 0;
+      flow_bytes[i][j][c]   = 0;
     end
     foreach (current[j]) begin
       current[j] = null;

@@ -21,8 +21,13 @@ function automatic logic [255:0] bit_mask(int first, int count = 1);
 endfunction
 
 function automatic string store_name(bit egress, int store);
-  return $sformatf("%s %s", egress ? "egress" : "ingress", (store == 0) ? "cell store" : $sformatf(
-                   "table %0d", store));
+  return $sformatf(
+      "%s %s",
+      egress ? "egress" : "ingress",
+      (store == 0) ? "cell store" : $sformatf(
+          "table %0d", store
+      )
+  );
 endfunction
 
 // Flips the bits of a shot into the next accepted write of one store or table.
@@ -107,16 +112,26 @@ endtask
 task automatic expect_errlog(lpps_flip_shot shot, int kind, string what);
   logic [31:0] log0, log1, want;
   lpps_macro_tap tap;
-  tap = shot.macro;
+  tap  = shot.macro;
   want = 1 | (kind << 1) | (tap.egress << 4) | (tap.port << 8) | (tap.entry(shot.word) << 16);
   apb_read(ADDR_ERRLOG0, log0);
   apb_read(ADDR_ERRLOG1, log1);
   if (log0 !== want)
-    test_fail($sformatf("%s: ERRLOG0 %h, expected %h (kind %0d, %s port %0d, entry %0d)", what,
-                       log0, want, kind, tap.egress ? "egress" : "ingress", tap.port, tap.entry(
-                       shot.word)));
+    test_fail($sformatf(
+              "%s: ERRLOG0 %h, expected %h (kind %0d, %s port %0d, entry %0d)",
+              what,
+              log0,
+              want,
+              kind,
+              tap.egress ? "egress" : "ingress",
+              tap.port,
+              tap.entry(
+                  shot.word
+              )
+              ));
   if (log1[15:12] !== 4'(tap.store) || log1[10:0] == 0 || log1[31:16] != 0 || log1[11] != 0)
-    test_fail($sformatf("%s: ERRLOG1 %h, expected table %0d and a syndrome", what, log1, tap.store));
+    test_fail($sformatf("%s: ERRLOG1 %h, expected table %0d and a syndrome", what, log1, tap.store
+              ));
 endtask
 
 // Every error read so far is counted, and the counters go back to zero
@@ -148,12 +163,12 @@ task automatic check_cell_layout(bit egress, int port);
   taps = {cells, links};
   foreach (taps[k]) begin
     taps[k].logging = 1;
-    taps[k].watch = 1;
+    taps[k].watch   = 1;
   end
   wait_cycles(400);
   foreach (taps[k]) begin
     taps[k].logging = 0;
-    taps[k].watch = 0;
+    taps[k].watch   = 0;
   end
 
   found = 0;
@@ -238,8 +253,8 @@ task automatic test_ecc_corrected();
         flip_and_wait(side, port, stores[k], shot, tap, 3000, 5000);
         if (tap != null && tap.hits.size() > 0) break;
         $display("figure: %s of port %0d, try %0d: %s", store_name(side, stores[k]), port, attempt,
-                 (tap == null) ? "no write to flip" : $sformatf(
-                 "word %0d flipped in cycle %0d was not read", shot.word, shot.cycle));
+                 (tap == null) ? "no write to flip" : $sformatf
+                 ("word %0d flipped in cycle %0d was not read", shot.word, shot.cycle));
         heal_flips();
         if (tap != null) begin
           tap.forget();
@@ -286,7 +301,7 @@ task automatic test_ecc_uncorrectable();
     port = $urandom_range(NUM_PORTS - 1);
     first = $urandom_range(62, 32);
     shot = new(bit_mask(first, 2), catalog);
-    shot.want_beat  = (round % 2 == 0) ? 0 : -1;
+    shot.want_beat = (round % 2 == 0) ? 0 : -1;
     shot.later_only = (round % 2 == 1);
     clear_error_state();
     if (irq !== 1'b0) begin
@@ -296,12 +311,19 @@ task automatic test_ecc_uncorrectable();
 
     flip_and_wait(side, port, 0, shot, tap);
     if (tap == null || tap.hits.size() == 0) begin
-      env.fail($sformatf("no cell of the %s of port %0d was flipped and read", store_name(side, 0),
-                         port));
+      env.fail($sformatf(
+               "no cell of the %s of port %0d was flipped and read", store_name(side, 0), port));
       continue;
     end
-    what = $sformatf("double-bit error in cell %0d of %s in the %s of port %0d", shot.beat,
-                     shot.packet.describe(), store_name(side, 0), port);
+    what = $sformatf(
+        "double-bit error in cell %0d of %s in the %s of port %0d",
+        shot.beat,
+        shot.packet.describe(),
+        store_name(
+            side, 0
+        ),
+        port
+    );
     victims.push_back(shot.packet);
     wait_cycles(ERRLOG_WAIT);
     $display("figure: %s, flipped in cycle %0d, read in cycle %0d", what, shot.cycle,
@@ -319,8 +341,8 @@ task automatic test_ecc_uncorrectable();
   release_sinks();
   wait_delivered(50000);
   foreach (victims[k])
-  if (env.board.outstanding == 0 && victims[k].copies != 1)
-    env.fail($sformatf("%s has %0d copies", victims[k].describe(), victims[k].copies));
+    if (env.board.outstanding == 0 && victims[k].copies != 1)
+      env.fail($sformatf("%s has %0d copies", victims[k].describe(), victims[k].copies));
   check_error_counts();
 endtask
 
@@ -407,20 +429,20 @@ task automatic test_ecc_packet_links();
   string what;
   ecc_traffic(0);
   port = $urandom_range(NUM_PORTS - 1);
-  what = $sformatf("single-bit error in the %s of port %0d", store_name(1,
-                                                                        `LPPS_TABLE_PACKET_LINK),
+  what = $sformatf("single-bit error in the %s of port %0d", store_name(1, `LPPS_TABLE_PACKET_LINK),
                    port);
   shot = new(bit_mask($urandom_range(9)));
   clear_error_state();
   flip_and_wait(1, port, `LPPS_TABLE_PACKET_LINK, shot, tap);
-  if (tap == null || tap.hits.size() == 0) env.fail($sformatf("%s: no flipped word was read", what));
+  if (tap == null || tap.hits.size() == 0)
+    env.fail($sformatf("%s: no flipped word was read", what));
   else begin
     wait_cycles(ERRLOG_WAIT);
     expect_errlog(shot, `LPPS_ERR_TABLE_CORR, what);
     apb_read(ADDR_ECC_CORR, data_word);
     if (data_word != tap.hits.size())
-      env.fail($sformatf("%s: ECC_CORR_COUNT %0d after %0d reads", what, data_word,
-                         tap.hits.size()));
+      env.fail($sformatf("%s: ECC_CORR_COUNT %0d after %0d reads", what, data_word, tap.hits.size()
+               ));
   end
   heal_flips();
   foreach (flipped[k]) flipped[k].forget();
@@ -498,9 +520,11 @@ task automatic test_drain_stability();
   end
   offered   = env.stats.sum_offered();
   delivered = env.stats.sum_delivered();
-  $display("figure: plane 2 out, load %.2f, delivered/offered after %0d cycles of warm-up %.4f (%0d of %0d cells)",
-           run_load, warm, ratio(delivered, offered), delivered, offered);
-  if (ratio(delivered, offered) < 0.99) env.fail("delivered load below 99% of offered on three planes");
+  $display(
+      "figure: plane 2 out, load %.2f, delivered/offered after %0d cycles of warm-up %.4f (%0d of %0d cells)",
+      run_load, warm, ratio(delivered, offered), delivered, offered);
+  if (ratio(delivered, offered) < 0.99)
+    env.fail("delivered load below 99% of offered on three planes");
   growing = 1;
   foreach (windows[k]) begin
     mean[k] = env.stats.voq_mean(k);
@@ -522,8 +546,8 @@ function automatic int flow_select(int src, int dest, int cls);
 endfunction
 
 // Fetches one flow's counters; returns the cycles the fetch took
-task automatic fetch_flow(int src, int dest, int cls, output longint packets,
-                          output longint bytes, output longint t_write, output longint t_ready);
+task automatic fetch_flow(int src, int dest, int cls, output longint packets, output longint bytes,
+                          output longint t_write, output longint t_ready);
   logic [31:0] data, high;
   apb_write(ADDR_FLOW_SEL, flow_select(src, dest, cls));
   t_write = env.cycle;
@@ -532,8 +556,8 @@ task automatic fetch_flow(int src, int dest, int cls, output longint packets,
   t_ready = env.cycle;
   if (data[0]) env.fail($sformatf("FLOW_STATUS busy %0d cycles after FLOW_SEL", t_ready - t_write));
   else if (t_ready - t_write > 10)
-    env.fail($sformatf("FLOW_STATUS stayed busy until %0d cycles after FLOW_SEL",
-                       t_ready - t_write));
+    env.fail($sformatf("FLOW_STATUS stayed busy until %0d cycles after FLOW_SEL", t_ready - t_write
+             ));
   apb_read(ADDR_FLOW_PKTS, data);
   packets = data;
   apb_read(ADDR_FLOW_BYTES_LO, data);
@@ -556,23 +580,50 @@ endfunction
 task automatic check_flow_between(int src, int dest, int cls);
   longint packets, bytes, t_write, t_ready, low_packets, low_bytes;
   low_packets = model_packets(src, dest, cls);
-  low_bytes = model_bytes(src, dest, cls);
+  low_bytes   = model_bytes(src, dest, cls);
   fetch_flow(src, dest, cls, packets, bytes, t_write, t_ready);
-  if (packets < low_packets || packets > model_packets(src, dest, cls) || bytes < low_bytes ||
-      bytes > model_bytes(src, dest, cls))
+  if (packets < low_packets || packets > model_packets(
+          src, dest, cls
+      ) || bytes < low_bytes || bytes > model_bytes(
+          src, dest, cls
+      ))
     env.fail($sformatf(
              "flow %0d-%0d class %0d in traffic: %0d packets %0d bytes, expected %0d..%0d and %0d..%0d",
-             src, dest, cls, packets, bytes, low_packets, model_packets(src, dest, cls), low_bytes,
-             model_bytes(src, dest, cls)));
+             src,
+             dest,
+             cls,
+             packets,
+             bytes,
+             low_packets,
+             model_packets(
+                 src, dest, cls
+             ),
+             low_bytes,
+             model_bytes(
+                 src, dest, cls
+             )
+             ));
 endtask
 
 task automatic check_flow(int src, int dest, int cls, string when);
   longint packets, bytes, t_write, t_ready;
   fetch_flow(src, dest, cls, packets, bytes, t_write, t_ready);
   if (packets != model_packets(src, dest, cls) || bytes != model_bytes(src, dest, cls))
-    env.fail($sformatf("flow %0d-%0d class %0d %s: %0d packets %0d bytes, expected %0d and %0d",
-                       src, dest, cls, when, packets, bytes, model_packets(src, dest, cls),
-                       model_bytes(src, dest, cls)));
+    env.fail($sformatf(
+             "flow %0d-%0d class %0d %s: %0d packets %0d bytes, expected %0d and %0d",
+             src,
+             dest,
+             cls,
+             when,
+             packets,
+             bytes,
+             model_packets(
+                 src, dest, cls
+             ),
+             model_bytes(
+                 src, dest, cls
+             )
+             ));
 endtask
 
 task automatic test_flow_stats();
@@ -582,8 +633,8 @@ task automatic test_flow_stats();
   random_setup(run_load, 1);
   wait_cycles(run_cycles / 2);
   for (int k = 0; k < 6; k++)
-    check_flow_between($urandom_range(NUM_PORTS - 1), $urandom_range(NUM_PORTS - 1),
-                       $urandom_range(NUM_CLASSES - 1));
+    check_flow_between($urandom_range(NUM_PORTS - 1), $urandom_range(NUM_PORTS - 1), $urandom_range(
+                       NUM_CLASSES - 1));
   wait_cycles(run_cycles / 2);
   stop_traffic();
   release_sinks();
@@ -625,8 +676,13 @@ task automatic test_mcast_rewrite();
   int stuck[4];
   longint start;
   group = 5;
-  maps = '{'h6 & ((1 << NUM_PORTS) - 1), 'hE & ((1 << NUM_PORTS) - 1), 'h2, (1 << NUM_PORTS) - 1,
-           'hA & ((1 << NUM_PORTS) - 1)};
+  maps = '{
+      'h6 & ((1 << NUM_PORTS) - 1),
+      'hE & ((1 << NUM_PORTS) - 1),
+      'h2,
+      (1 << NUM_PORTS) - 1,
+      'hA & ((1 << NUM_PORTS) - 1)
+  };
   apb_write(ADDR_MCAST_GROUP + 4 * group, maps[0]);
   for (int i = 0; i < 4; i++) begin
     env.source[i].mcast_prob = 0.6;
@@ -688,19 +744,22 @@ task automatic test_mcast_rewrite();
         stuck[i]++;
       else stuck[i] = 0;
       if (stuck[i] == 200)
-        env.fail($sformatf("input %0d holds an admitted packet with %0d cells free in the model", i,
-                           env.model[i].free_cells));
+        env.fail($sformatf(
+                 "input %0d holds an admitted packet with %0d cells free in the model",
+                 i,
+                 env.model[i].free_cells
+                 ));
       if (env.model[i].free_cells > 1) full = 0;
     end
     if (full) break;
   end
   wait_cycles(500);
   for (int i = 0; i < 4; i++) begin
-    $display("figure: input %0d filled to %0d of %0d cells", i, IBUF_CELLS - env.model[i].free_cells,
-             IBUF_CELLS);
+    $display("figure: input %0d filled to %0d of %0d cells", i,
+             IBUF_CELLS - env.model[i].free_cells, IBUF_CELLS);
     if (env.model[i].free_cells > 1)
-      env.fail($sformatf("input %0d: buffer did not fill, %0d cells free", i,
-                         env.model[i].free_cells));
+      env.fail($sformatf(
+               "input %0d: buffer did not fill, %0d cells free", i, env.model[i].free_cells));
     env.source[i].obey_pause = 1;
   end
   stop_traffic();
@@ -718,27 +777,31 @@ task automatic test_reset_flow_stats();
   wait_cycles(3000);
 
   // A flow with traffic, selected before the reset
-  src = 0;
+  src  = 0;
   dest = 0;
-  cls = 0;
+  cls  = 0;
   foreach (env.board.flow_packets[i, j, c])
-  if (env.board.flow_packets[i][j][c] > env.board.flow_packets[src][dest][cls]) begin
-    src  = i;
-    dest = j;
-    cls  = c;
-  end
+    if (env.board.flow_packets[i][j][c] > env.board.flow_packets[src][dest][cls]) begin
+      src  = i;
+      dest = j;
+      cls  = c;
+    end
   fetch_flow(src, dest, cls, packets, bytes, t_write, t_ready);
   if (packets == 0) env.fail("the busiest flow shows no packets before the reset");
 
   env.request_reset(4);
   env.hold_apb_in_reset = 1;
-  first  = env.apb_start(0, ADDR_FLOW_PKTS);
+  first = env.apb_start(0, ADDR_FLOW_PKTS);
   select = env.apb_start(1, ADDR_FLOW_SEL, flow_select(src, dest, cls));
   while (!first.done) @(ticked);
   env.hold_apb_in_reset = 0;
   if (first.t_done != env.t_release + 1 || first.rdata !== 0)
-    env.fail($sformatf("FLOW_PKTS read in the first cycle after reset: %0d in cycle %0d, reset ended in cycle %0d",
-                       first.rdata, first.t_done, env.t_release));
+    env.fail($sformatf(
+             "FLOW_PKTS read in the first cycle after reset: %0d in cycle %0d, reset ended in cycle %0d",
+             first.rdata,
+             first.t_done,
+             env.t_release
+             ));
   while (!select.done) @(ticked);
   packets = model_packets(src, dest, cls);
   begin
@@ -747,10 +810,19 @@ task automatic test_reset_flow_stats();
     while (data[0] && env.cycle - select.t_done < 40) apb_read(ADDR_FLOW_STATUS, data);
     apb_read(ADDR_FLOW_PKTS, data);
     if (data < packets || data > model_packets(src, dest, cls))
-      env.fail($sformatf("flow %0d-%0d class %0d after reset: %0d packets, expected %0d..%0d",
-                         src, dest, cls, data, packets, model_packets(src, dest, cls)));
-    $display("figure: flow %0d-%0d class %0d read %0d packets right after a reset in traffic",
-             src, dest, cls, data);
+      env.fail($sformatf(
+               "flow %0d-%0d class %0d after reset: %0d packets, expected %0d..%0d",
+               src,
+               dest,
+               cls,
+               data,
+               packets,
+               model_packets(
+                   src, dest, cls
+               )
+               ));
+    $display("figure: flow %0d-%0d class %0d read %0d packets right after a reset in traffic", src,
+             dest, cls, data);
   end
 
   // Traffic goes on and the counters count from the reset
@@ -779,13 +851,20 @@ task automatic apb_over_reset(bit write, bit in_reset, string what);
   while (!request.done) begin
     @(ticked);
     if ((!env.rst_now || env.cycle == env.t_release) && env.pready !== 1'b0)
-      env.fail($sformatf("%s: pready %b in cycle %0d, reset %s", what, env.pready, env.cycle,
-                         env.rst_now ? "ended in the cycle before" : "asserted"));
+      env.fail($sformatf(
+               "%s: pready %b in cycle %0d, reset %s",
+               what,
+               env.pready,
+               env.cycle,
+               env.rst_now ? "ended in the cycle before" : "asserted"
+               ));
   end
   env.hold_apb_in_reset = 0;
   if (request.t_done != env.t_release + 1)
-    env.fail($sformatf("%s: completed in cycle %0d, reset ended in cycle %0d", what,
-                       request.t_done, env.t_release));
+    env.fail(
+        $sformatf(
+        "%s: completed in cycle %0d, reset ended in cycle %0d", what, request.t_done, env.t_release
+        ));
   if (!in_reset && request.wait_states != 0)
     env.fail($sformatf("%s: %0d wait states", what, request.wait_states));
   if (request.slverr) env.fail($sformatf("%s: pslverr", what));
