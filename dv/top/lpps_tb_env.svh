@@ -192,8 +192,7 @@ class lpps_env;
   function longint field_mask(int addr);
     if (addr[1:0] != 0) return -2;
     if (!HAS_FLOWSTATS && addr >= ADDR_FLOW_SEL && addr <= ADDR_FLOW_BYTES_HI) return -2;
-    if (!HAS_MCAST && addr >= ADDR_MCAST_GROUP && addr < ADDR_MCAST_GROUP + 4 * NUM_GROUPS)
-      return -2;
+    if (!HAS_MCAST && addr >= ADDR_MCAST_GROUP && addr < ADDR_MCAST_GROUP + 4 * NUM_GROUPS) return -2;
     if (addr == ADDR_ID || addr == ADDR_BUILD || addr == ADDR_LIMITS || addr == ADDR_PLANE_STATUS ||
         addr == ADDR_ERRLOG1 || (addr >= ADDR_FLOW_STATUS && addr <= ADDR_FLOW_BYTES_HI))
       return -1;

@@ -223,6 +223,7 @@ class lpps_scoreboard;
     int n;
     bit final_beat;
     keep_t want_keep;
+    cell_t pattern;
     copy = current[port];
     packet = copy.packet;
     n = beat[port];
@@ -260,13 +261,9 @@ class lpps_scoreboard;
             copy.describe(),
             want_keep
             ));
-    if (((data ^ cell_pattern(
-            packet.id, n
-        ) ^ (packet.corrupt.exists(
-            n
-        ) ? packet.corrupt[n] : '0)) & keep_bits(
-            want_keep
-        )) != 0)
+    pattern = cell_pattern(packet.id, n);
+    if (packet.corrupt.exists(n)) pattern ^= packet.corrupt[n];
+    if (((data ^ pattern) & keep_bits(want_keep)) != 0)
       error($sformatf(
             "out %0d cycle %0d: data of beat %0d of %s differ (seen id %0d beat %0d)",
             port,

@@ -407,6 +407,8 @@ task automatic fatal_error(bit egress, int store);
   while (!env.rst_now) @(ticked);
   env.muted = 0;
   $asserton(0, dut);
+  $display("figure: %0d traffic checks muted between the error and the reset", env.muted_count);
+  env.muted_count = 0;
   wait_cycles(2);
   apb_expect(ADDR_INT_STATUS, 0, "after the reset that follows FATAL");
   apb_expect(ADDR_ERRLOG0, 0, "after the reset that follows FATAL");
