@@ -4,10 +4,10 @@ rtl/lib/lpps_ram_sp.v
 rtl/lib/lpps_ram_1r1w.v
 rtl/lib/lpps_secded_enc.v
 rtl/lib/lpps_secded_dec.v
+rtl/lib/lpps_ecc_table.v
 rtl/lib/lpps_rr_arb.v
 rtl/lib/lpps_fifo.v
 rtl/lpps_ing.v
-rtl/lpps_ibuf_ecc_ram.v
 rtl/lpps_ibuf_free_pool.v
 rtl/lpps_ibuf_cell_store.v
 rtl/lpps_ibuf_write.v
@@ -20,13 +20,17 @@ rtl/lpps_isch.v
 rtl/lpps_xpoint.v
 rtl/lpps_osch.v
 rtl/lpps_plane.v
+rtl/lpps_ecred_store.v
 rtl/lpps_ecred.v
-rtl/lpps_reasm_table.v
 rtl/lpps_reasm_free.v
 rtl/lpps_reasm.v
 rtl/lpps_reseq_lists.v
 rtl/lpps_reseq_sched.v
 rtl/lpps_reseq_out.v
 rtl/lpps_reseq.v
+rtl/lpps_csr_regs.v
+rtl/lpps_csr_counters.v
+rtl/lpps_csr_errlog.v
+rtl/lpps_csr_flow.v
 rtl/lpps_csr.v
 rtl/lpps_top.v
