@@ -538,7 +538,7 @@ task automatic test_drain_stability();
 
   apb_write(ADDR_PLANE_EN, 'hF);
   apb_expect(ADDR_PLANE_STATUS, 'hF0, "after plane 2 was enabled again");
-  wait_cycles(2000);
+  wait_cycles(1000);
 endtask
 
 // Flow statistics
