@@ -346,11 +346,13 @@ task automatic test_ecc_uncorrectable();
   check_error_counts();
 endtask
 
-// Check bits above the data of the tables that a FATAL test flips, so the lists stay intact
+// First of the two bits a fatal test flips. The input buffer lists get check bits above their
+// data, so the lists stay intact. The resequencer stops its output on an uncorrectable link, so
+// its data bits can be flipped at any build size.
 function automatic int check_bit(int store);
   case (store)
     `LPPS_TABLE_CELL_LINK, `LPPS_TABLE_EGRESS_LINK: return 11;
-    `LPPS_TABLE_VOQ_LINK, `LPPS_TABLE_PACKET_LINK: return 49;
+    `LPPS_TABLE_VOQ_LINK: return 49;
     `LPPS_TABLE_FLOW_LINK: return 21;
     default: return 0;
   endcase
