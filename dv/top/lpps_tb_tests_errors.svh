@@ -62,18 +62,30 @@ task automatic flip_and_wait(input bit egress, int port, int store, lpps_flip_sh
   while (taken.hits.size() == 0 && env.cycle - start < limit) @(ticked);
 endtask
 
-// Holds back the traffic that a table only sees when something upstream waits
+// Holds back the traffic that a table only sees when something upstream waits. A flow list
+// is bypassed while its copies are requested at once, so one flow gets more copies than its
+// requests in flight behind an output whose class 0 is capped at LMAX and not read.
 task automatic stall_for(int store, int port, lpps_flip_shot shot);
   longint start;
   int output_port;
   output_port = (port + 1) % NUM_PORTS;
-  if (store == `LPPS_TABLE_OFFER) apb_write(ADDR_PLANE_EN, 0);
-  else if (store == `LPPS_TABLE_FLOW_LINK) env.sink[output_port].stopped = 1;
-  else return;
+  if (store == `LPPS_TABLE_OFFER) begin
+    apb_write(ADDR_PLANE_EN, 0);
+  end else if (store == `LPPS_TABLE_FLOW_LINK) begin
+    env.sink[output_port].stopped = 1;
+    apb_write(ADDR_POOL_CAP, LMAX);
+    for (int k = 0; k < LMAX + 32; k++) void'(send(port, output_port, 0, 1));
+  end else begin
+    return;
+  end
   start = env.cycle;
   while (!shot.taken && env.cycle - start < 2500) @(ticked);
-  if (store == `LPPS_TABLE_OFFER) apb_write(ADDR_PLANE_EN, 'hF);
-  else env.sink[output_port].stopped = 0;
+  if (store == `LPPS_TABLE_OFFER) begin
+    apb_write(ADDR_PLANE_EN, 'hF);
+  end else begin
+    apb_write(ADDR_POOL_CAP, EBUF_CELLS - 3 * LMAX);
+    env.sink[output_port].stopped = 0;
+  end
 endtask
 
 // Puts back every flipped bit that has not been overwritten, so later reads are clean
