@@ -73,8 +73,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `top_admission` fails: traffic to the other outputs reaches 0.941 of offered load against 0.99 while output 0 is stopped | Reserved cells at the busy outputs pile up on one or two planes while copies wait between grant and readout. The cause is not found yet. |
 | `top_perf_bursty` fails the stability test at 95% load | VOQ occupancy still grows at 60,000 cycles, so it is a throughput limit and not warm-up. It looks like the same uneven spread of copies over planes as above. |
 | `top_plane_balance` fails: 0.658 cells per cycle against line rate | A 144-cell copy holds its pool space for about 720 cycles (576 crossing one plane at a quarter rate, 144 of readout), so the default 512-cell pool allows three copies and one class at most about 0.66 of line rate. With one class given 1,616 cells the output carried 1.000 cells per cycle in a probe run. The requirement of line rate with the default pool is missed. |
-| `top_ecc_corrected`, `top_ecc_corrected_layout` and `top_ecc_fatal` failed: `ERRLOG1` named table 0 for every side-table error | Seen on the RTL of e06f380. The side-table errors were corrected, counted and logged with the right kind, port and entry. The buffers and the register block now carry the table codes, and these tests have not been run again on them. |
-| `top_ecc_corrected` has not yet flipped a word of the input buffer's flow list links that was then read | In four tries of 3,000 cycles each, with the output of the flow stopped while the flip waits, no flipped word of that table was read. The test reports it as a failure. |
+| `top_ecc_corrected` and `top_ecc_fatal` failed: `ERRLOG1` named table 0 for every side-table error | Seen on the RTL of e06f380. The side-table errors were corrected, counted and logged with the right kind, port and entry. The buffers and the register block now carry the table codes, and `top_ecc_corrected_layout` passes on them. The full-build tests have not been run again. |
 | `top_reset_apb` failed: `s_apb_pready` was high during reset, and an access set up in reset completed in reset | Seen on the RTL of e06f380. The register block now holds `s_apb_pready` low in reset and in the first cycle after it, and `top_reset_apb_layout` passes on it. The full build has not been run again. |
 | The 200,000-cycle performance runs (`make perf`) were not run | Each takes 15 to 20 minutes. CI runs the 20,000-cycle versions. |
 | `top_ecc_packet_links` is listed as failing | On the RTL of e06f380 errors in the resequencer's completed-packet links were corrected but not reported. The resequencer now reports them (table code 11), and `top_ecc_packet_links_layout` passes on it. The full build has not been run again. |
