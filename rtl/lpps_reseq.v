@@ -257,9 +257,10 @@ module lpps_reseq #(
   wire [          BYTES_W-1:0] bytes_next;
   genvar f;
 
-  // The counters of the ending flow are read as its packet ends, so the
-  // 64-way select stays out of the adder stage. A packet of the same flow
-  // that ended in the cycle before takes the sum still being written.
+  // The counters of the flow at the port are read in every cycle and used
+  // only after a packet end, so the 64-way select stays out of the adder
+  // stage and TREADY stays off the load. A packet of the same flow that ended
+  // in the cycle before takes the sum still being written.
   reg  [ PKTS_W-1:0] pkts_base_reg;
   reg  [BYTES_W-1:0] bytes_base_reg;
   wire               same_flow;
@@ -267,10 +268,8 @@ module lpps_reseq #(
   assign same_flow = count_valid_reg && (count_flow_reg == end_flow);
 
   always @(posedge clk) begin
-    if (packet_end) begin
-      pkts_base_reg  <= same_flow ? pkts_next : flow_pkts[end_flow*PKTS_W+:PKTS_W];
-      bytes_base_reg <= same_flow ? bytes_next : flow_bytes[end_flow*BYTES_W+:BYTES_W];
-    end
+    pkts_base_reg  <= same_flow ? pkts_next : flow_pkts[end_flow*PKTS_W+:PKTS_W];
+    bytes_base_reg <= same_flow ? bytes_next : flow_bytes[end_flow*BYTES_W+:BYTES_W];
   end
 
   assign pkts_sum = {1'b0, pkts_base_reg} + 1'b1;
