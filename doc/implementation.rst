@@ -328,4 +328,5 @@ The following have not been run or not finished:
 
 - ``make synth`` of the full build as a whole, flat or with its units kept apart, so no path between units of the full build has been timed (see above).
 - ``make synth UNITS=lpps_plane`` at the full size, which did not finish (see above). The planes of the layout build meet before buffering with 653 ps to spare inside and 566 ps from the slot phase on ``86c632e``.
+- ``make synth-layout`` on ``898c551``, which keeps the slot phase copies apart in synthesis. The machine ran out of memory 7 min 19 s into the run, at 2.4 GB.
 - Hold, the fast corner, power, place and route, and the equivalence check of the netlists against the RTL.
