@@ -248,8 +248,17 @@ Layout build
      - 351
      - 12 min 50 s
      - 2.8 GB
+   * - ``898c551``
+     - 978,628
+     - 235,554
+     - 199,421
+     - -335
+     - -518
+     - 287
+     - 5 min 32 s
+     - 2.7 GB
 
-On ``86c632e`` the estimate misses the clock by 170 ps on the path from ``s_apb_paddr`` into ``u_csr.error_reg``. The register block now decodes the address in the APB setup phase, so that path starts at an input port with 500 ps already spent outside the core and decodes the whole register map in the rest of the cycle. Alone at full size the register block meets it with 25 ps to spare, but in the core the decoder reaches registers spread over a much larger die. On ``e06f380`` the latest path ran from the register block's state into ``s_apb_pslverr`` and missed by 91 ps.
+On ``86c632e`` the estimate misses the clock by 170 ps on the path from ``s_apb_paddr`` into ``u_csr.error_reg``. The register block now decodes the address in the APB setup phase, so that path starts at an input port with 500 ps already spent outside the core and decodes the whole register map in the rest of the cycle. Alone at full size the register block meets it with 25 ps to spare, but in the core the decoder reaches registers spread over a much larger die. On ``e06f380`` the latest path ran from the register block's state into ``s_apb_pslverr`` and missed by 91 ps. On ``898c551`` the same path misses by 335 ps by the estimate and by 518 ps before buffering, and synthesis reports the clock as out of reach. It then maps the rest of the core for the period it can reach, so the other figures of that run are not comparable with those of ``86c632e`` and are not listed below. This path must be fixed first.
 
 .. list-table:: Worst paths before buffering, ``make synth-layout``
    :header-rows: 1
@@ -319,7 +328,7 @@ Every other pair of units meets before buffering, the switching planes included 
 
 Most paths that still fail run through one add or compare after another into a wide set of registers, with no register between. Some paths grew worse between the two commits although their RTL did not change (the dispatch result into the VOQ counters). Synthesis maps the whole build for what it can reach once the estimate is missed, so we expect these figures to move with the register block path.
 
-Note that the slot phase of every slice comes from one register in these netlists (``g_out[0].u_slot_phase``), although ``lpps_top`` places one ``lpps_slot_phase`` per slice. Synthesis joins registers that hold the same value from reset on, so the copies only take effect if they are kept by an attribute or a constraint. The same holds for the copies of the admission settings in ``lpps_ing``.
+Note that on ``e06f380`` and ``86c632e`` the slot phase of every slice came from one register (``g_out[0].u_slot_phase``), although ``lpps_top`` places one ``lpps_slot_phase`` per slice. Synthesis joins registers that hold the same value from reset on. ``lpps_slot_phase`` keeps its register since ``898c551``, and in that run each slice's phase drives only its own slice. The copies of the admission settings in ``lpps_ing`` are still joined.
 
 Not run
 -------
@@ -328,5 +337,4 @@ The following have not been run or not finished:
 
 - ``make synth`` of the full build as a whole, flat or with its units kept apart, so no path between units of the full build has been timed (see above).
 - ``make synth UNITS=lpps_plane`` at the full size, which did not finish (see above). The planes of the layout build meet before buffering with 653 ps to spare inside and 566 ps from the slot phase on ``86c632e``.
-- ``make synth-layout`` on ``898c551``, which keeps the slot phase copies apart in synthesis. The machine ran out of memory 7 min 19 s into the run, at 2.4 GB.
 - Hold, the fast corner, power, place and route, and the equivalence check of the netlists against the RTL.
