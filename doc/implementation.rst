@@ -328,7 +328,7 @@ Every other pair of units meets before buffering, the switching planes included 
 
 Most paths that still fail run through one add or compare after another into a wide set of registers, with no register between. Some paths grew worse between the two commits although their RTL did not change (the dispatch result into the VOQ counters). Synthesis maps the whole build for what it can reach once the estimate is missed, so we expect these figures to move with the register block path.
 
-Note that on ``e06f380`` and ``86c632e`` the slot phase of every slice came from one register (``g_out[0].u_slot_phase``), although ``lpps_top`` places one ``lpps_slot_phase`` per slice. Synthesis joins registers that hold the same value from reset on. ``lpps_slot_phase`` keeps its register since ``898c551``, and in that run each slice's phase drives only its own slice. The copies of the admission settings in ``lpps_ing`` are still joined.
+Note that on ``e06f380`` and ``86c632e`` the slot phase of every slice came from one register (``g_out[0].u_slot_phase``), although ``lpps_top`` places one ``lpps_slot_phase`` per slice. Synthesis joins registers that hold the same value from reset on. ``lpps_slot_phase`` keeps its register since ``898c551``, and in that run the input and output slices have a phase register each. The copies of the admission settings in ``lpps_ing`` are still joined.
 
 Not run
 -------
