@@ -61,6 +61,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Class isolation, output 0 class 1 paused 20,000 cycles with its cap at 1,024 | shares within 5%, other outputs 99% | shares 0.488, 0.251, 0.261 against 0.50, 0.25, 0.25; other outputs 0.9979; class 1 holds 660 cells at most | `make test` (`top_isolation`) |
 | Class 1 at its cap behind `m_xoff`, class 0 single cells, six 144-cell class 2 packets | class 2 granted and delivered | 1,614 cells held by class 1, six packets delivered in 8,872 cycles | `make test` (`top_starvation`) |
 | Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 33 around the grant of class 1's last copy (layout build, class 1 at 79 of its 112-cell cap) | claims within `EBUF_CELLS`, classes reach their minimums | 11 trials, the grant goes first from a raise written 38 cycles after the copy's first beat, claims at most 256 | `make test` (`top_min_raise_layout`) |
+| Minimums and caps moved at output 0 with the sink stopped, claims bounded every cycle from the observation points (up to 4 cells may already be returned from the output buffer) | claims at most 2,048 | bound reached 2,052, inside the 4-cell allowance, so no excess was seen; most cells per class 1,022, 648, 624, 644 | `make test` (`top_pool_move`) |
 | Plane 2 drained under 70% load | drains, nothing lost or reordered | drained 5,760 cycles after the enable was cleared | `make test` (`top_plane_drain`) |
 | Long packets from every input to one output, default pool | line rate | 0.658 cells per cycle | `make test` (`top_plane_balance`), known issue |
 | Other outputs while output 0 is stopped, lossy class | at least 0.99 | 0.941 | `make test` (`top_admission`), known issue |
