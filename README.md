@@ -77,7 +77,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `top_plane_balance` fails: 0.658 cells per cycle against line rate | A 144-cell copy holds its pool space for about 720 cycles (576 crossing one plane at a quarter rate, 144 of readout), so the default 512-cell pool allows three copies and one class at most about 0.66 of line rate. With one class given 1,616 cells the output carried 1.000 cells per cycle in a probe run. The requirement of line rate with the default pool is missed. |
 | `top_ecc_corrected`, `top_ecc_corrected_layout` and `top_ecc_fatal` fail: `ERRLOG1` names table 0 for every side-table error | The side-table errors are corrected, counted and logged with the right kind, port and entry, but the table code of `ERRLOG1[15:12]` is not filled in yet. |
 | `top_reset_apb` fails: `s_apb_pready` is high during reset, and an access set up in reset completes in reset | The specification now holds `s_apb_pready` low in reset and in the first cycle after it. The register block does not do this yet. |
-| The 200,000-cycle performance runs (`make perf`) were not run | Each takes 15 to 20 minutes. CI runs the 20,000-cycle versions. |
+| The 200,000-cycle performance runs (`make perf`) have no results on the shared egress store | A run was started and stopped after about 25 minutes, because the machine was overloaded. Each run takes 15 to 20 minutes on a quiet machine. CI runs the shorter versions. |
 | Errors in the resequencer's own completed-packet link table are corrected but not reported | The unit has no report port for it. |
 | Coverage and `make pnr` are not built | The per-landing CI runs lint, test, elab, formal and mutants only. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. |
