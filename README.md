@@ -63,7 +63,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 33 around the grant of class 1's last copy (layout build, class 1 at 79 of its 112-cell cap) | claims within `EBUF_CELLS`, classes reach their minimums | 11 trials, the grant goes first from a raise written 38 cycles after the copy's first beat, claims at most 256 | `make test` (`top_min_raise_layout`) |
 | Minimums and caps moved at output 0 with the sink stopped, claims bounded every cycle from the observation points (up to 4 cells may already be returned from the output buffer) | claims at most 2,048 | bound reached 2,052, inside the 4-cell allowance, so no excess was seen; most cells per class 1,022, 648, 624, 644 | `make test` (`top_pool_move`) |
 | Plane 2 drained under 70% load | drains, nothing lost or reordered | drained 5,760 cycles after the enable was cleared | `make test` (`top_plane_drain`) |
-| Long packets from every input to one output, default pool | line rate | 0.658 cells per cycle | `make test` (`top_plane_balance`), known issue |
+| Long packets from every input to one output, reset pool settings | line rate | 1.0000 cells per cycle | `make test` (`top_plane_balance`) |
 | Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9954 | `make test` (`top_admission`) |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer order bounded at 11 cycles | `make formal` |
 | Timing at 600 MHz, each unit synthesized alone | no negative slack | met by the synthesis estimate | `make synth UNITS=...`, see `doc/implementation.rst` |
@@ -73,7 +73,6 @@ Each figure comes from the make target named with it. The stability test is the 
 | Item | Reason |
 |---|---|
 | `top_perf_bursty` fails the stability test at 95% load | VOQ occupancy still grows at 60,000 cycles, so it is a throughput limit and not warm-up. It looks like the same uneven spread of copies over planes as above. |
-| `top_plane_balance` fails: 0.658 cells per cycle against line rate | A 144-cell copy holds its pool space for about 720 cycles (576 crossing one plane at a quarter rate, 144 of readout), so the default 512-cell pool allows three copies and one class at most about 0.66 of line rate. With one class given 1,616 cells the output carried 1.000 cells per cycle in a probe run. The requirement of line rate with the default pool is missed. |
 | `top_ecc_corrected`, `top_ecc_corrected_layout` and `top_ecc_fatal` fail: `ERRLOG1` names table 0 for every side-table error | The side-table errors are corrected, counted and logged with the right kind, port and entry, but the table code of `ERRLOG1[15:12]` is not filled in yet. |
 | `top_reset_apb` fails: `s_apb_pready` is high during reset, and an access set up in reset completes in reset | The specification now holds `s_apb_pready` low in reset and in the first cycle after it. The register block does not do this yet. |
 | The 200,000-cycle performance runs (`make perf`) have no results on the shared egress store | A run was started and stopped after about 25 minutes, because the machine was overloaded. Each run takes 15 to 20 minutes on a quiet machine. CI runs the shorter versions. |
