@@ -45,7 +45,7 @@ This is the command CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and 
 
 ## Measured results
 
-Each figure comes from the make target named with it. The stability test is the one of the quota-based dual-pointer round-robin paper, Section 3: a load is unstable when the mean VOQ occupancy grows from each window to the next. The performance runs in CI are shorter than the 200,000 cycles of the requirements, and their windows scale with the length (C/8, C/4, C/2 and C cycles for a run of C). The unbalanced run takes 40,000 cycles, because its occupancy still rises at 20,000 (33.3, 35.9, 38.2, 38.9 cells in a 20,000-cycle run). The uniform, diagonal and log-diagonal runs take 20,000 cycles, since their occupancy is flat from the first window. The 200,000-cycle runs are `make perf`, which runs all five side by side.
+Each figure comes from the make target named with it. The stability test is the one of the quota-based dual-pointer round-robin paper, Section 3: a load is unstable when the mean VOQ occupancy grows from each window to the next. The performance runs in CI are shorter than the 200,000 cycles of the requirements, and their windows scale with the length (C/8, C/4, C/2 and C cycles for a run of C). Each must be past warm-up. The bursty run takes 80,000 cycles, because at 95% load its occupancy is still rising at 20,000. The unbalanced run takes 40,000 cycles, because its occupancy also still rises at 20,000 (33.3, 35.9, 38.2, 38.9 cells in a 20,000-cycle run). The uniform, diagonal and log-diagonal runs take 20,000 cycles, since their occupancy is flat from the first window. On the shared build machine a 40,000-cycle run took about 6 minutes of CPU time (361 s uniform at 95%, 376 s unbalanced), so the bursty run is the longest test of `make test` at about 12 minutes of CPU time. The 200,000-cycle runs are `make perf`, which runs all five side by side.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
@@ -72,7 +72,7 @@ Each figure comes from the make target named with it. The stability test is the 
 
 | Item | Reason |
 |---|---|
-| `top_perf_bursty` fails the stability test at 95% load | VOQ occupancy still grows at 60,000 cycles, so it is a throughput limit and not warm-up. It looks like the same uneven spread of copies over planes as above. |
+| `top_perf_bursty` fails the stability test at 95% load | With the fixed per-class pools its occupancy still grew at 60,000 cycles (186, 244, 329, 479 cells over the 20,000-cycle windows), a throughput limit of pool hold time. The 80,000-cycle run on the shared egress store has no result yet, so the test stays listed. |
 | `top_ecc_corrected`, `top_ecc_corrected_layout` and `top_ecc_fatal` fail: `ERRLOG1` names table 0 for every side-table error | The side-table errors are corrected, counted and logged with the right kind, port and entry, but the table code of `ERRLOG1[15:12]` is not filled in yet. |
 | `top_reset_apb` fails: `s_apb_pready` is high during reset, and an access set up in reset completes in reset | The specification now holds `s_apb_pready` low in reset and in the first cycle after it. The register block does not do this yet. |
 | The 200,000-cycle performance runs (`make perf`) have no results on the shared egress store | A run was started and stopped after about 25 minutes, because the machine was overloaded. Each run takes 15 to 20 minutes on a quiet machine. CI runs the shorter versions. |
