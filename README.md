@@ -73,10 +73,9 @@ Each figure comes from the make target named with it. The stability test is the 
 | Item | Reason |
 |---|---|
 | `top_perf_bursty` fails the stability test at 95% load | With the fixed per-class pools its occupancy still grew at 60,000 cycles (186, 244, 329, 479 cells over the 20,000-cycle windows), a throughput limit of pool hold time. The 80,000-cycle run on the shared egress store has no result yet, so the test stays listed. |
-| `top_ecc_corrected`, `top_ecc_corrected_layout` and `top_ecc_fatal` fail: `ERRLOG1` names table 0 for every side-table error | The side-table errors are corrected, counted and logged with the right kind, port and entry, but the table code of `ERRLOG1[15:12]` is not filled in yet. |
-| `top_reset_apb` fails: `s_apb_pready` is high during reset, and an access set up in reset completes in reset | The specification now holds `s_apb_pready` low in reset and in the first cycle after it. The register block does not do this yet. |
+| `top_ecc_corrected`, `top_ecc_fatal`, `top_reset_apb` and `top_ecc_packet_links` are listed as failing | On the RTL of e06f380 `ERRLOG1` named table 0 for every side-table error, `s_apb_pready` was high in reset, and the resequencer did not report its link errors. All three are in now. Later runs of `top_ecc_fatal` and `top_reset_apb` passed their own checks but stopped on the crosspoint credit loop assertion, whose bound has since been raised. `top_ecc_corrected_layout`, `top_ecc_packet_links_layout` and `top_reset_apb_layout` pass on the current RTL. The full-build runs did not finish on a loaded machine and have not been seen to pass. |
+| `top_drain_stability` has no result yet | Its runs on a machine at load 70 to 90 were stopped by the 20-minute time-out and by simulator restarts, after plane 2 had drained (474 cycles after `PLANE_EN` was cleared with a 93-cell copy 46 cells into the plane) and before the three-plane window ended. So use case 4's throughput and VOQ windows on three planes are not measured. |
 | The 200,000-cycle performance runs (`make perf`) have no results on the shared egress store | A run was started and stopped after about 25 minutes, because the machine was overloaded. Each run takes 15 to 20 minutes on a quiet machine. CI runs the shorter versions. |
-| Errors in the resequencer's own completed-packet link table are corrected but not reported | The unit has no report port for it. |
 | Coverage and `make pnr` are not built | The per-landing CI runs lint, test, elab, formal and mutants only. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. |
 | The full 16-port core has not been synthesized in one run | Estimated at well over 20 minutes and more memory than the machine can spare. Every unit was synthesized alone at full size. |
