@@ -55,7 +55,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Unbalanced (w = 0.5) at 90% load, delivered/offered and occupancy over [0, 5k], [0, 10k], [0, 20k], [0, 40k] | at least 0.99, stable | 1.0000, 35.86, 38.24, 38.91, 38.24 cells | `make test` (`top_perf_unbalanced`, 40,000 cycles) |
 | Diagonal at 90% load, same over [0, 2.5k] to [0, 20k] | at least 0.99, stable | 1.0000, 19.84, 20.02, 19.87, 19.64 cells | `make test` (`top_perf_diagonal`) |
 | Log-diagonal at 90% load, same | at least 0.99, stable | 1.0000, 23.19, 23.50, 23.27, 23.52 cells | `make test` (`top_perf_logdiag`) |
-| Bursty mix (ON 1, 10, 24 cells) at 95% load | at least 0.99, stable | 0.9935, occupancy grows 186, 244, 329, 479 cells | `make test` (`top_perf_bursty`), known issue |
+| Bursty mix (ON 1, 10, 24 cells) at 95% load | at least 0.99, stable | 0.9935 and occupancy 186, 244, 329, 479 cells on the fixed per-class pools in a 20,000-cycle run, no result yet on the shared store | `make test` (`top_perf_bursty`, 80,000 cycles), known issue |
 | Back-to-back single-cell packets of one flow | consecutive egress cycles | 2,000 packets, 0 gaps | `make test` (`top_back_to_back`) |
 | Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.752 : 0.248 | `make test` (`top_class_shares`) |
 | Class isolation, output 0 class 1 paused 20,000 cycles with its cap at 1,024 | shares within 5%, other outputs 99% | shares 0.488, 0.251, 0.261 against 0.50, 0.25, 0.25; other outputs 0.9979; class 1 holds 660 cells at most | `make test` (`top_isolation`) |
