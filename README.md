@@ -45,7 +45,7 @@ This is the command CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and 
 
 ## Measured results
 
-Each figure comes from the make target named with it. The stability test is the one of the quota-based dual-pointer round-robin paper, Section 3: a load is unstable when the mean VOQ occupancy grows from each window to the next. The performance runs in CI are shorter than the 200,000 cycles of the requirements, and their windows scale with the length (C/8, C/4, C/2 and C cycles for a run of C). The unbalanced run takes 40,000 cycles, because its occupancy still rises at 20,000 (33.3, 35.9, 38.2, 38.9 cells in a 20,000-cycle run). The uniform, diagonal and log-diagonal runs take 20,000 cycles, since their occupancy is flat from the first window. The 200,000-cycle runs are `make perf`, which runs all five side by side.
+Each figure comes from the make target named with it. The stability test is the one of the quota-based dual-pointer round-robin paper, Section 3: a load is unstable when the mean VOQ occupancy grows from each window to the next. The performance runs in CI are shorter than the 200,000 cycles of the requirements, and their windows scale with the length (C/8, C/4, C/2 and C cycles for a run of C). Each must be past warm-up. The bursty run takes 80,000 cycles, because at 95% load its occupancy is still rising at 20,000. The unbalanced run takes 40,000 cycles, because its occupancy also still rises at 20,000 (33.3, 35.9, 38.2, 38.9 cells in a 20,000-cycle run). The uniform, diagonal and log-diagonal runs take 20,000 cycles, since their occupancy is flat from the first window. On the shared build machine a 40,000-cycle run took about 6 minutes of CPU time (361 s uniform at 95%, 376 s unbalanced), so the bursty run is the longest test of `make test` at about 12 minutes of CPU time. The 200,000-cycle runs are `make perf`, which runs all five side by side.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
@@ -55,14 +55,16 @@ Each figure comes from the make target named with it. The stability test is the 
 | Unbalanced (w = 0.5) at 90% load, delivered/offered and occupancy over [0, 5k], [0, 10k], [0, 20k], [0, 40k] | at least 0.99, stable | 1.0000, 35.86, 38.24, 38.91, 38.24 cells | `make test` (`top_perf_unbalanced`, 40,000 cycles) |
 | Diagonal at 90% load, same over [0, 2.5k] to [0, 20k] | at least 0.99, stable | 1.0000, 19.84, 20.02, 19.87, 19.64 cells | `make test` (`top_perf_diagonal`) |
 | Log-diagonal at 90% load, same | at least 0.99, stable | 1.0000, 23.19, 23.50, 23.27, 23.52 cells | `make test` (`top_perf_logdiag`) |
-| Bursty mix (ON 1, 10, 24 cells) at 95% load | at least 0.99, stable | 0.9935, occupancy grows 186, 244, 329, 479 cells | `make test` (`top_perf_bursty`), known issue |
+| Bursty mix (ON 1, 10, 24 cells) at 95% load | at least 0.99, stable | 0.9935 and occupancy 186, 244, 329, 479 cells on the fixed per-class pools in a 20,000-cycle run, no result yet on the shared store | `make test` (`top_perf_bursty`, 80,000 cycles), known issue |
 | Back-to-back single-cell packets of one flow | consecutive egress cycles | 2,000 packets, 0 gaps | `make test` (`top_back_to_back`) |
 | Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.752 : 0.248 | `make test` (`top_class_shares`) |
-| Class isolation, output 0 class 1 paused 20,000 cycles | shares within 5%, other outputs 99% | shares 0.496, 0.260, 0.243 against 0.50, 0.25, 0.25; other outputs 0.9921 | `make test` (`top_isolation`) |
-| Pool moved in service with the sink stopped | never above 2,048 reserved | 1,908 at most | `make test` (`top_pool_move`) |
+| Class isolation, output 0 class 1 paused 20,000 cycles with its cap at 1,024 | shares within 5%, other outputs 99% | shares 0.488, 0.251, 0.261 against 0.50, 0.25, 0.25; other outputs 0.9979; class 1 holds 660 cells at most | `make test` (`top_isolation`) |
+| Class 1 at its cap behind `m_xoff`, class 0 single cells, six 144-cell class 2 packets | class 2 granted and delivered | 1,614 cells held by class 1, six packets delivered in 8,872 cycles | `make test` (`top_starvation`) |
+| Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 33 around the grant of class 1's last copy (layout build, class 1 at 79 of its 112-cell cap) | claims within `EBUF_CELLS`, classes reach their minimums | 11 trials, the grant goes first from a raise written 38 cycles after the copy's first beat, claims at most 256 | `make test` (`top_min_raise_layout`) |
+| Minimums and caps moved at output 0 with the sink stopped, claims bounded every cycle from the observation points (up to 4 cells may already be returned from the output buffer) | claims at most 2,048 | bound reached 2,052, inside the 4-cell allowance, so no excess was seen; most cells per class 1,022, 648, 624, 644 | `make test` (`top_pool_move`) |
 | Plane 2 drained under 70% load | drains, nothing lost or reordered | drained 5,760 cycles after the enable was cleared | `make test` (`top_plane_drain`) |
-| Long packets from every input to one output, default pool | line rate | 0.658 cells per cycle | `make test` (`top_plane_balance`), known issue |
-| Other outputs while output 0 is stopped, lossy class | at least 0.99 | 0.941 | `make test` (`top_admission`), known issue |
+| Long packets from every input to one output, reset pool settings | line rate | 1.0000 cells per cycle | `make test` (`top_plane_balance`) |
+| Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9954 | `make test` (`top_admission`) |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer order bounded at 11 cycles | `make formal` |
 | Timing at 600 MHz, each unit synthesized alone | no negative slack | met by the synthesis estimate | `make synth UNITS=...`, see `doc/implementation.rst` |
 
@@ -70,12 +72,10 @@ Each figure comes from the make target named with it. The stability test is the 
 
 | Item | Reason |
 |---|---|
-| `top_admission` fails: traffic to the other outputs reaches 0.941 of offered load against 0.99 while output 0 is stopped | Reserved cells at the busy outputs pile up on one or two planes while copies wait between grant and readout. The cause is not found yet. |
-| `top_perf_bursty` fails the stability test at 95% load | VOQ occupancy still grows at 60,000 cycles, so it is a throughput limit and not warm-up. It looks like the same uneven spread of copies over planes as above. |
-| `top_plane_balance` fails: 0.658 cells per cycle against line rate | A 144-cell copy holds its pool space for about 720 cycles (576 crossing one plane at a quarter rate, 144 of readout), so the default 512-cell pool allows three copies and one class at most about 0.66 of line rate. With one class given 1,616 cells the output carried 1.000 cells per cycle in a probe run. The requirement of line rate with the default pool is missed. |
+| `top_perf_bursty` fails the stability test at 95% load | With the fixed per-class pools its occupancy still grew at 60,000 cycles (186, 244, 329, 479 cells over the 20,000-cycle windows), a throughput limit of pool hold time. The 80,000-cycle run on the shared egress store has no result yet, so the test stays listed. |
 | `top_ecc_corrected`, `top_ecc_fatal`, `top_reset_apb` and `top_ecc_packet_links` are listed as failing | On the RTL of e06f380 `ERRLOG1` named table 0 for every side-table error, `s_apb_pready` was high in reset, and the resequencer did not report its link errors. All three are in now. Later runs of `top_ecc_fatal` and `top_reset_apb` passed their own checks but stopped on the crosspoint credit loop assertion, whose bound has since been raised. `top_ecc_corrected_layout`, `top_ecc_packet_links_layout` and `top_reset_apb_layout` pass on the current RTL. The full-build runs did not finish on a loaded machine and have not been seen to pass. |
 | `top_drain_stability` has no result yet | Its runs on a machine at load 70 to 90 were stopped by the 20-minute time-out and by simulator restarts, after plane 2 had drained (474 cycles after `PLANE_EN` was cleared with a 93-cell copy 46 cells into the plane) and before the three-plane window ended. So use case 4's throughput and VOQ windows on three planes are not measured. |
-| The 200,000-cycle performance runs (`make perf`) were not run | Each takes 15 to 20 minutes. CI runs the 20,000-cycle versions. |
+| The 200,000-cycle performance runs (`make perf`) have no results on the shared egress store | A run was started and stopped after about 25 minutes, because the machine was overloaded. Each run takes 15 to 20 minutes on a quiet machine. CI runs the shorter versions. |
 | Coverage and `make pnr` are not built | The per-landing CI runs lint, test, elab, formal and mutants only. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. |
 | The full 16-port core has not been synthesized in one run | Estimated at well over 20 minutes and more memory than the machine can spare. Every unit was synthesized alone at full size. |
