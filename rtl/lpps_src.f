@@ -7,6 +7,9 @@ rtl/lib/lpps_secded_dec.v
 rtl/lib/lpps_ecc_table.v
 rtl/lib/lpps_rr_arb.v
 rtl/lib/lpps_fifo.v
+rtl/lpps_ing_hdr.v
+rtl/lpps_ing_admit.v
+rtl/lpps_ing_pause.v
 rtl/lpps_ing.v
 rtl/lpps_ibuf_free_pool.v
 rtl/lpps_ibuf_cell_store.v

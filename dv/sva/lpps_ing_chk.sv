@@ -269,15 +269,15 @@ bind lpps_ing lpps_ing_chk #(
     .cell_push        (stored),
     .cell_fifo_ready  (fifo_ready),
     .lossless         (lossless_reg),
-    .free_count       (free_reg),
-    .queue_count      (queue_reg),
+    .free_count       (u_admit.free_reg),
+    .queue_count      (u_admit.queue_reg),
 `ifdef LPPS_NO_MCAST
     .admit_multicast  (1'b0),
     .desc_room        (CNT_W'(IBUF_CELLS)),
     .slack            ('{default: '0})
 `else
-    .admit_multicast  (admit_event && hdr_mcast_reg),
-    .desc_room        (desc_room_reg),
-    .slack            (slack_reg)
+    .admit_multicast  (admit_event && hdr_mcast),
+    .desc_room        (u_admit.desc_room_reg),
+    .slack            (u_admit.slack_reg)
 `endif
 );

@@ -1,0 +1,236 @@
+// Ingress admission counters
+`include "lpps_defs.vh"
+
+// We keep the free cell count of the input buffer and the cells of every
+// (output, class) queue. A first beat reserves its declared length in the
+// queues of its header, a short packet releases what it did not use, and a
+// leave takes one cell off its queue. The fit terms of the packet in decision
+// are read from these counters and the class threshold.
+module lpps_ing_admit #(
+    parameter NUM_PORTS   = `LPPS_NUM_PORTS,
+    parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
+    parameter IBUF_CELLS  = `LPPS_IBUF_CELLS,
+    parameter WIDE_W      = `LPPS_CNT_W + 3
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                          beat_first,
+    input wire [     `LPPS_CLASS_W-1:0] hdr_class,
+    input wire [       `LPPS_LEN_W-1:0] hdr_len,
+    input wire [         NUM_PORTS-1:0] hdr_dests,
+    input wire [     `LPPS_CLASS_W-1:0] target_class,
+    input wire [         NUM_PORTS-1:0] target_dests,
+    input wire [            WIDE_W-1:0] reserve,
+    input wire [NUM_CLASSES*WIDE_W-1:0] threshold,
+
+    input wire                   first_event,
+    input wire                   admit_event,
+    input wire                   release_event,
+    input wire [`LPPS_LEN_W-1:0] reserve_cells,
+    input wire [`LPPS_LEN_W-1:0] release_cells,
+    input wire                   packet_end,
+    input wire [`LPPS_LEN_W-1:0] cell_len,
+
+    input wire                     s_leave_valid,
+    input wire [ `LPPS_PORT_W-1:0] s_leave_dest,
+    input wire [`LPPS_CLASS_W-1:0] s_leave_class,
+    input wire                     s_free_valid,
+
+    output wire                                         fits,
+    output wire                                         lossy_fits,
+    output wire                                         desc_fits,
+    output wire [                           WIDE_W-1:0] free_lossy,
+    output wire [NUM_PORTS*NUM_CLASSES*`LPPS_CNT_W-1:0] queue_count
+);
+
+  localparam CLASS_W = `LPPS_CLASS_W;
+  localparam LEN_W = `LPPS_LEN_W;
+  localparam CNT_W = `LPPS_CNT_W;
+  localparam NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam QUEUE_W = $clog2(NUM_QUEUES);
+  localparam DEST_W = QUEUE_W - CLASS_W;
+  localparam DIFF_W = WIDE_W + 1;
+
+  localparam [CNT_W-1:0] FREE_RESET = IBUF_CELLS;
+
+  integer                       queue;
+
+  reg     [          CNT_W-1:0] free_reg;
+  reg     [          CNT_W-1:0] queue_reg     [0:NUM_QUEUES-1];
+
+  wire    [        QUEUE_W-1:0] leave_queue;
+  wire    [         DIFF_W-1:0] free_margin;
+  wire    [         WIDE_W-1:0] hdr_threshold;
+  wire    [      NUM_PORTS-1:0] target_fits;
+  wire    [NUM_PORTS*CNT_W-1:0] target_next;
+  wire    [          CNT_W-1:0] free_base;
+  wire    [          CNT_W-1:0] free_next;
+  wire    [          CNT_W-1:0] leave_count;
+  wire                          target_write;
+
+  // Fit terms
+  assign fits = {{(CNT_W - LEN_W) {1'b0}}, hdr_len} <= free_reg;
+  assign free_margin = {{(DIFF_W - CNT_W) {1'b0}}, free_reg} - {1'b0, reserve};
+  assign free_lossy = free_margin[DIFF_W-1] ? {WIDE_W{1'b0}} : free_margin[WIDE_W-1:0];
+  assign hdr_threshold = threshold[hdr_class*WIDE_W+:WIDE_W];
+
+  // Per destination, the queue of the packet's class. A first beat checks and
+  // reserves in the queues of its header, a later beat releases in those of
+  // its packet.
+  genvar dest;
+  generate
+    for (dest = 0; dest < NUM_PORTS; dest = dest + 1) begin : g_target
+      localparam [DEST_W-1:0] DEST_INDEX = dest;
+
+      wire [ CNT_W-1:0] count;
+      wire [WIDE_W-1:0] sum;
+      wire              leave_here;
+
+      assign count = queue_reg[{DEST_INDEX, target_class}];
+      assign sum = {{(WIDE_W - CNT_W) {1'b0}}, count} + {{(WIDE_W - LEN_W) {1'b0}}, hdr_len};
+      assign target_fits[dest] = !hdr_dests[dest] || (sum <= hdr_threshold);
+
+      // Only a queue of the packet can take a reservation or a release, and
+      // only the leaving queue can drop by one
+      assign leave_here = s_leave_valid && (leave_queue == {DEST_INDEX, target_class});
+      assign target_next[dest*CNT_W+:CNT_W] = (beat_first ?
+          count + {{(CNT_W - LEN_W) {1'b0}}, reserve_cells} :
+          count - {{(CNT_W - LEN_W) {1'b0}}, release_cells}) - {{(CNT_W - 1) {1'b0}}, leave_here};
+    end
+  endgenerate
+
+  assign lossy_fits = ({{(WIDE_W - LEN_W) {1'b0}}, hdr_len} <= free_lossy) && (&target_fits);
+
+  // Free count. Admission and release never come in one cycle, so both
+  // candidates are built beside the base and picked late.
+  assign free_base = free_reg + {{(CNT_W - 1) {1'b0}}, s_free_valid};
+  assign free_next = admit_event ? free_base - {{(CNT_W - LEN_W) {1'b0}}, reserve_cells} :
+      release_event ? free_base + {{(CNT_W - LEN_W) {1'b0}}, release_cells} : free_base;
+
+  // Occupancies
+  assign leave_queue = {s_leave_dest[DEST_W-1:0], s_leave_class};
+  assign leave_count = queue_reg[leave_queue] - 1'b1;
+  assign target_write = admit_event || release_event;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_reg <= FREE_RESET;
+      for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+        queue_reg[queue] <= {CNT_W{1'b0}};
+      end
+    end else begin
+      free_reg <= free_next;
+      for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+        if (target_write && (queue[CLASS_W-1:0] == target_class) &&
+            target_dests[queue/NUM_CLASSES]) begin
+          queue_reg[queue] <= target_next[(queue/NUM_CLASSES)*CNT_W+:CNT_W];
+        end else if (s_leave_valid && (leave_queue == queue[QUEUE_W-1:0])) begin
+          queue_reg[queue] <= leave_count;
+        end
+      end
+    end
+  end
+
+  genvar flat;
+  generate
+    for (flat = 0; flat < NUM_QUEUES; flat = flat + 1) begin : g_count
+      assign queue_count[flat*CNT_W+:CNT_W] = queue_reg[flat];
+    end
+  endgenerate
+
+`ifdef LPPS_NO_MCAST
+  // A unicast packet holds at least one cell per descriptor
+  assign desc_fits = 1'b1;
+
+  wire unused_descriptor_inputs;
+  assign unused_descriptor_inputs = |{1'b0, first_event, packet_end, cell_len};
+`else
+  // Descriptors. A queued copy holds one of the input buffer's IBUF_CELLS
+  // descriptors until its last cell leaves, which we cannot see. So we bound
+  // the copies of each queue by its cells outside the packet being received,
+  // because a queued copy still holds a cell, and keep per queue the slack of
+  // that bound: cells less copies counted. A packet end adds its stored cells
+  // and one copy to each of its queues, and a leave takes a cell, or a copy
+  // as well when the slack is already 0. The copies counted over all queues
+  // are never below the descriptors in use, and a packet is admitted only when
+  // they leave room for all its copies.
+  localparam PORT_W = `LPPS_PORT_W;
+  localparam FANOUT_W = PORT_W + 1;
+  localparam [CNT_W-1:0] DESC_COUNT = IBUF_CELLS;
+  localparam [LEN_W-1:0] ONE_CELL = 1;
+
+  reg     [   CNT_W-1:0] slack_reg      [0:NUM_QUEUES-1];
+  reg     [   CNT_W-1:0] desc_room_reg;
+  reg     [FANOUT_W-1:0] hdr_fanout;
+  reg     [FANOUT_W-1:0] pkt_fanout_reg;
+  wire    [FANOUT_W-1:0] end_copies;
+  wire    [   CNT_W-1:0] end_slack      [ 0:NUM_PORTS-1];
+  wire                   leave_targeted;
+  wire                   leave_trim;
+  integer                copy_port;
+
+  always @(*) begin
+    hdr_fanout = {FANOUT_W{1'b0}};
+    for (copy_port = 0; copy_port < NUM_PORTS; copy_port = copy_port + 1) begin
+      hdr_fanout = hdr_fanout + {{(FANOUT_W - 1) {1'b0}}, hdr_dests[copy_port]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (first_event) begin
+      pkt_fanout_reg <= hdr_fanout;
+    end
+  end
+
+  assign desc_fits = ({{(CNT_W - FANOUT_W) {1'b0}}, hdr_fanout} <= desc_room_reg);
+  assign end_copies = beat_first ? hdr_fanout : pkt_fanout_reg;
+
+  // A leave on a queue that the packet end of the same cycle grows by one
+  // cell only cannot take the new copy back, and with more cells it takes none
+  assign leave_targeted = (s_leave_class == target_class) && target_dests[s_leave_dest[DEST_W-1:0]];
+  assign leave_trim = s_leave_valid && (slack_reg[leave_queue] == {CNT_W{1'b0}}) &&
+      !(packet_end && leave_targeted && (cell_len != ONE_CELL));
+
+  generate
+    for (dest = 0; dest < NUM_PORTS; dest = dest + 1) begin : g_slack
+      localparam [DEST_W-1:0] DEST_INDEX = dest;
+
+      assign end_slack[dest] = slack_reg[{DEST_INDEX, target_class}] +
+          {{(CNT_W - LEN_W) {1'b0}}, cell_len} - 1'b1;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_room_reg <= DESC_COUNT;
+      for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+        slack_reg[queue] <= {CNT_W{1'b0}};
+      end
+    end else begin
+      desc_room_reg <= desc_room_reg + {{(CNT_W - 1) {1'b0}}, leave_trim} -
+          (packet_end ? {{(CNT_W - FANOUT_W) {1'b0}}, end_copies} : {CNT_W{1'b0}});
+      for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+        if (s_leave_valid && (leave_queue == queue[QUEUE_W-1:0])) begin
+          slack_reg[queue] <= slack_left((packet_end && leave_targeted) ?
+                                         end_slack[queue/NUM_CLASSES] : slack_reg[queue]);
+        end else if (packet_end && (queue[CLASS_W-1:0] == target_class) &&
+                     target_dests[queue/NUM_CLASSES]) begin
+          slack_reg[queue] <= end_slack[queue/NUM_CLASSES];
+        end
+      end
+    end
+  end
+
+  function [CNT_W-1:0] slack_left;
+    input [CNT_W-1:0] slack;
+    begin
+      slack_left = (slack == {CNT_W{1'b0}}) ? {CNT_W{1'b0}} : slack - 1'b1;
+    end
+  endfunction
+`endif
+
+  wire unused_leave_dest;
+  assign unused_leave_dest = |{1'b0, s_leave_dest};
+
+endmodule
