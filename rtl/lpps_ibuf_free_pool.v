@@ -8,7 +8,9 @@
 // that always holds the next index in flops. A returned index goes straight to
 // the queue when the RAM FIFO is idle, so it can be handed out again in the
 // next cycle. Each queued index carries a flag that tells whether it comes
-// from the never-used counter.
+// from the never-used counter. The queue retires a handed-out index in the
+// cycle after the allocation, so the allocate strobe, which comes late from
+// the bank steering, only reaches the head select and the free count.
 module lpps_ibuf_free_pool #(
     parameter COUNT = 1024,
     parameter IW    = $clog2(COUNT),
@@ -49,6 +51,7 @@ module lpps_ibuf_free_pool #(
   reg  [         CW-1:0] fifo_count_reg;
   reg                    inflight_reg;
   reg  [         CW-1:0] free_count_reg;
+  reg                    popped_reg;
 
   wire                   pop;
   wire                   queue_room;
@@ -61,17 +64,23 @@ module lpps_ibuf_free_pool #(
   wire                   fifo_write;
   wire                   fifo_read;
   wire [        QCW-1:0] queue_count_next;
+  wire [        QPW-1:0] head_ptr;
+  wire [         CW-1:0] free_count_kept;
+  wire [         CW-1:0] free_count_taken;
 
-  // Queue sources, one push per cycle
+  // Queue sources, one push per cycle. A full queue takes a push over the
+  // entry handed out in the cycle before.
   assign pop = alloc && head_valid;
-  assign queue_room = (queue_count_reg != QUEUE_FULL) || pop;
+  assign head_ptr = queue_rd_ptr_reg + {{(QPW - 1) {1'b0}}, popped_reg};
+  assign queue_room = (queue_count_reg != QUEUE_FULL) || popped_reg;
   assign fifo_idle = (fifo_count_reg == {CW{1'b0}}) && !inflight_reg;
   assign bypass = free_valid && fifo_idle && queue_room;
   assign fresh_push = !inflight_reg && !bypass && (fresh_reg != ALL_INDICES) && queue_room;
   assign push = inflight_reg || bypass || fresh_push;
   assign push_index = inflight_reg ? fifo_rd_data : (bypass ? free_index : fresh_reg[IW-1:0]);
 
-  assign queue_count_next = queue_count_reg + {{(QCW - 1) {1'b0}}, push} - {{(QCW - 1) {1'b0}}, pop};
+  assign queue_count_next = queue_count_reg + {{(QCW - 1) {1'b0}}, push} -
+      {{(QCW - 1) {1'b0}}, popped_reg};
 
   // A read is issued only when its word will find room on landing, even with no pop
   assign fifo_write = free_valid && !bypass;
@@ -88,11 +97,13 @@ module lpps_ibuf_free_pool #(
       fifo_count_reg   <= {CW{1'b0}};
       inflight_reg     <= 1'b0;
       free_count_reg   <= ALL_INDICES;
+      popped_reg       <= 1'b0;
     end else begin
       if (push) begin
         queue_wr_ptr_reg <= queue_wr_ptr_reg + 1'b1;
       end
-      if (pop) begin
+      popped_reg <= pop;
+      if (popped_reg) begin
         queue_rd_ptr_reg <= queue_rd_ptr_reg + 1'b1;
       end
       queue_count_reg <= queue_count_next;
@@ -111,7 +122,7 @@ module lpps_ibuf_free_pool #(
           {{(CW - 1) {1'b0}}, fifo_read};
       inflight_reg <= fifo_read;
 
-      free_count_reg <= free_count_reg + {{(CW - 1) {1'b0}}, free_valid} - {{(CW - 1) {1'b0}}, pop};
+      free_count_reg <= pop ? free_count_taken : free_count_kept;
     end
   end
 
@@ -142,9 +153,13 @@ module lpps_ibuf_free_pool #(
       .wr_data        (free_index)
   );
 
-  assign head_valid = (queue_count_reg != {QCW{1'b0}});
-  assign head_index = queue_reg[queue_rd_ptr_reg];
-  assign head_fresh = queue_fresh_reg[queue_rd_ptr_reg];
+  // Free count, with both outcomes of the allocation built ahead
+  assign free_count_kept = free_count_reg + {{(CW - 1) {1'b0}}, free_valid};
+  assign free_count_taken = free_count_kept - 1'b1;
+
+  assign head_valid = (queue_count_reg > {{(QCW - 1) {1'b0}}, popped_reg});
+  assign head_index = queue_reg[head_ptr];
+  assign head_fresh = queue_fresh_reg[head_ptr];
   assign free_count = free_count_reg;
 
 endmodule

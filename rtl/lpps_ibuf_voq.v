@@ -110,18 +110,20 @@ module lpps_ibuf_voq #(
   wire    [            LEN_W-1:0] dec_len;
   wire                            dec_pop;
   wire                            dec_more;
-  wire    [            CNT_W-1:0] dec_cells_next;
-  wire    [            LEN_W-1:0] dec_left_next;
 
-  wire    [            VOQ_W-1:0] app_voq;
-  wire    [           FLOW_W-1:0] app_flow;
-  wire    [            CNT_W-1:0] app_cells;
   wire    [          IBUF_AW-1:0] app_tail;
-  wire                            same_voq;
   wire                            app_direct;
-  wire    [            CNT_W-1:0] app_cells_next;
-  wire    [            SEQ_W-1:0] app_frontier_next;
-  wire                            app_credited;
+  wire    [         NUM_VOQS-1:0] app_hit_flat;
+  wire    [         NUM_VOQS-1:0] app_direct_flat;
+  wire    [        NUM_FLOWS-1:0] flow_credited;
+  reg     [          IBUF_AW-1:0] app_tail_any;
+  integer                         tail_voq;
+  wire    [       NUM_PLANES-1:0] app_plane_hit;
+  wire    [      (1<<DEST_W)-1:0] app_dest_hit;
+  wire    [      NUM_CLASSES-1:0] app_class_hit;
+  wire    [       NUM_PLANES-1:0] dec_plane_hit;
+  wire    [      (1<<DEST_W)-1:0] dec_dest_hit;
+  wire    [      NUM_CLASSES-1:0] dec_class_hit;
 
   reg                             load_valid_reg;
   reg                             step_valid_reg;
@@ -174,8 +176,6 @@ module lpps_ibuf_voq #(
   assign dec_len = len_flat[dec_voq*LEN_W+:LEN_W];
   assign dec_pop = (dec_left == ONE_CELL);
   assign dec_more = (dec_cells != {{(CNT_W - LEN_W) {1'b0}}, dec_left});
-  assign dec_cells_next = dec_cells - ONE_COUNT;
-  assign dec_left_next = dec_left - ONE_CELL;
 
   assign m_read_valid = dec_valid;
   assign m_read_plane = dec_plane;
@@ -192,21 +192,52 @@ module lpps_ibuf_voq #(
   assign m_read_desc = desc_flat[dec_voq*IBUF_AW+:IBUF_AW];
   assign m_read_fanout = fanout_flat[dec_voq*FANOUT_W+:FANOUT_W];
 
-  // Append
-  assign app_voq = {s_append_plane, s_append_dest[DEST_W-1:0], s_append_class};
-  assign app_flow = app_voq[FLOW_W-1:0];
-  assign app_cells = cells_flat[app_voq*CNT_W+:CNT_W];
-  assign app_tail = tail_flat[app_voq*IBUF_AW+:IBUF_AW];
-  assign same_voq = s_append_valid && dec_valid && (app_voq == dec_voq);
+  // Append. The VOQ index is decoded into plane, output and class selects once,
+  // and every VOQ works out its own update from them, so the dispatch result
+  // never goes through a wide select before the VOQ registers.
+  genvar select;
+  generate
+    for (select = 0; select < NUM_PLANES; select = select + 1) begin : g_plane_hit
+      localparam [PLANE_W-1:0] INDEX = select;
+      assign app_plane_hit[select] = (s_append_plane == INDEX);
+      assign dec_plane_hit[select] = (dec_plane == INDEX);
+    end
+    for (select = 0; select < (1 << DEST_W); select = select + 1) begin : g_dest_hit
+      localparam [DEST_W-1:0] INDEX = select;
+      assign app_dest_hit[select] = (s_append_dest[DEST_W-1:0] == INDEX);
+      assign dec_dest_hit[select] = (dec_dest[DEST_W-1:0] == INDEX);
+    end
+    for (select = 0; select < NUM_CLASSES; select = select + 1) begin : g_class_hit
+      localparam [CLASS_W-1:0] INDEX = select;
+      assign app_class_hit[select] = (s_append_class == INDEX);
+      assign dec_class_hit[select] = (dec_class == INDEX);
+    end
+  endgenerate
 
-  // An empty VOQ, or one whose last cell is read now, takes the copy as its head
-  assign app_direct = (app_cells == {CNT_W{1'b0}}) || (same_voq && (app_cells == ONE_COUNT));
-  assign app_cells_next = app_cells + {{(CNT_W - LEN_W) {1'b0}}, s_append_len} -
-      {{(CNT_W - 1) {1'b0}}, same_voq};
+  // An empty VOQ, or one whose last cell is read now, takes the copy as its
+  // head. Otherwise the copy is linked behind the tail.
+  assign app_direct = |(app_hit_flat & app_direct_flat);
 
-  assign app_frontier_next = s_frontier[app_flow*SEQ_W+:SEQ_W] +
-      {{(SEQ_W - 1) {1'b0}}, s_grant[app_flow]};
-  assign app_credited = credited(app_frontier_next, s_append_seq);
+  always @(*) begin
+    app_tail_any = {IBUF_AW{1'b0}};
+    for (tail_voq = 0; tail_voq < NUM_VOQS; tail_voq = tail_voq + 1) begin
+      app_tail_any = app_tail_any |
+          (tail_flat[tail_voq*IBUF_AW+:IBUF_AW] & {IBUF_AW{app_hit_flat[tail_voq]}});
+    end
+  end
+
+  assign app_tail = app_tail_any;
+
+  // Credited on arrival, worked out per flow against the appended number
+  genvar flow;
+  generate
+    for (flow = 0; flow < NUM_FLOWS; flow = flow + 1) begin : g_flow_credit
+      wire [SEQ_W-1:0] frontier_next;
+
+      assign frontier_next = s_frontier[flow*SEQ_W+:SEQ_W] + {{(SEQ_W - 1) {1'b0}}, s_grant[flow]};
+      assign flow_credited[flow] = credited(frontier_next, s_append_seq);
+    end
+  endgenerate
 
   generate
     if (DEST_W < PORT_W) begin : g_unused_dest
@@ -278,8 +309,10 @@ module lpps_ibuf_voq #(
   genvar voq;
   generate
     for (voq = 0; voq < NUM_VOQS; voq = voq + 1) begin : g_voq
-      localparam [VOQ_W-1:0] VOQ_INDEX = voq;
       localparam FLOW = voq % NUM_FLOWS;
+      localparam PLANE = voq / NUM_FLOWS;
+      localparam DEST = FLOW / NUM_CLASSES;
+      localparam CLASS = FLOW % NUM_CLASSES;
 
       reg  [   CNT_W-1:0] cells_reg;
       reg  [ IBUF_AW-1:0] tail_reg;
@@ -293,25 +326,28 @@ module lpps_ibuf_voq #(
       reg                 bad_reg;
       reg  [FANOUT_W-1:0] fanout_reg;
       reg                 credited_reg;
+      reg                 stage_hit_reg;
 
       wire                app_hit;
       wire                dec_hit;
       wire                dec_step;
       wire                dec_last;
-      wire                stage_hit;
       wire                load_app;
       wire                load_link;
       wire                grant_hit;
+      wire                direct;
 
       // We tell a last-cell read from this VOQ's own count, not from the decision mux, to keep the
       // mux off the enable path
-      assign app_hit = s_append_valid && (app_voq == VOQ_INDEX);
-      assign dec_hit = dec_valid && (dec_voq == VOQ_INDEX);
+      assign app_hit = s_append_valid && app_plane_hit[PLANE] && app_dest_hit[DEST] &&
+          app_class_hit[CLASS];
+      assign dec_hit = dec_valid && dec_plane_hit[PLANE] && dec_dest_hit[DEST] &&
+          dec_class_hit[CLASS];
       assign dec_last = dec_hit && (left_reg == ONE_CELL);
       assign dec_step = dec_hit && (left_reg != ONE_CELL);
-      assign stage_hit = (stage_voq_reg == VOQ_INDEX);
-      assign load_app = app_hit && app_direct;
-      assign load_link = load_valid_reg && stage_hit;
+      assign direct = (cells_reg == {CNT_W{1'b0}}) || (dec_hit && (cells_reg == ONE_COUNT));
+      assign load_app = app_hit && direct;
+      assign load_link = load_valid_reg && stage_hit_reg;
 
       // The grant that moves the frontier past the head's sequence number
       assign grant_hit = s_grant[FLOW] && (cells_reg != {CNT_W{1'b0}}) &&
@@ -324,13 +360,14 @@ module lpps_ibuf_voq #(
           bad_reg      <= 1'b0;
         end else begin
           if (app_hit) begin
-            cells_reg <= app_cells_next;
+            cells_reg <= cells_reg + {{(CNT_W - LEN_W) {1'b0}}, s_append_len} -
+                {{(CNT_W - 1) {1'b0}}, dec_hit};
           end else if (dec_hit) begin
-            cells_reg <= dec_cells_next;
+            cells_reg <= cells_reg - ONE_COUNT;
           end
 
           if (load_app) begin
-            credited_reg <= app_credited;
+            credited_reg <= flow_credited[FLOW];
           end else if (load_link) begin
             credited_reg <= load_credited;
           end else if (dec_last) begin
@@ -341,13 +378,16 @@ module lpps_ibuf_voq #(
 
           if (load_app || load_link) begin
             bad_reg <= 1'b0;
-          end else if (step_valid_reg && stage_hit) begin
+          end else if (step_valid_reg && stage_hit_reg) begin
             bad_reg <= bad_reg || s_read_bad;
           end
         end
       end
 
+      // A registered copy of the decision select, used only with the write-back
+      // strobes of the cycle after
       always @(posedge clk) begin
+        stage_hit_reg <= dec_hit;
         if (app_hit) begin
           tail_reg <= s_append_desc;
         end
@@ -372,9 +412,9 @@ module lpps_ibuf_voq #(
           fanout_reg <= link_fanout;
         end else begin
           if (dec_step) begin
-            left_reg <= dec_left_next;
+            left_reg <= left_reg - ONE_CELL;
           end
-          if (step_valid_reg && stage_hit) begin
+          if (step_valid_reg && stage_hit_reg) begin
             cell_reg <= s_read_next;
           end
         end
@@ -384,6 +424,8 @@ module lpps_ibuf_voq #(
       assign m_voq_cells[voq*CNT_W+:CNT_W] = cells_reg;
 
       assign cells_flat[voq*CNT_W+:CNT_W] = cells_reg;
+      assign app_hit_flat[voq] = app_hit;
+      assign app_direct_flat[voq] = direct;
       assign tail_flat[voq*IBUF_AW+:IBUF_AW] = tail_reg;
       assign desc_flat[voq*IBUF_AW+:IBUF_AW] = desc_reg;
       assign cell_flat[voq*IBUF_AW+:IBUF_AW] = cell_reg;

@@ -11,3 +11,4 @@ dv/sva/lpps_csr_chk.sv
 dv/sva/lpps_ibuf_chk.sv
 dv/sva/lpps_reasm_chk.sv
 dv/sva/lpps_reseq_chk.sv
+dv/sva/lpps_top_chk.sv

@@ -7,6 +7,9 @@ module lpps_slot_phase (
     output wire [`LPPS_PHASE_W-1:0]   slot_phase
 );
 
+  // Kept apart from the equal copies in other slices, so that each copy only
+  // drives the loads of its own slice
+  (* keep *)
   reg [`LPPS_PHASE_W-1:0] phase_reg;
 
   always @(posedge clk) begin
