@@ -66,7 +66,7 @@ A request on ``m_req_valid`` in cycle ``t`` is in its FIFO from ``t + 1`` and ca
 Input buffer and input schedulers
 ---------------------------------
 
-For each plane the input buffer shows every VOQ (output, class) as ``m_voq_ready`` (non-empty and head copy credited) and ``m_voq_cells`` (cells queued, credited or not). VOQ ``(p, j, c)`` is bit ``(p*NUM_PORTS + j)*NUM_CLASSES + c``. The scheduler of plane ``p`` presents a decision with ``s_sched_valid[p]`` in a cycle with ``slot_phase == p + 1``, naming (dest, class). The buffer then sends the head cell of that VOQ. A decision presented in cycle ``t`` is reflected in ``m_voq_ready`` and ``m_voq_cells`` from cycle ``t + 2``. A scheduler only names a VOQ that was ready and for which it holds a crosspoint credit.
+For each plane the input buffer shows every VOQ (output, class) as ``m_voq_ready`` (non-empty and head copy credited) and ``m_voq_cells`` (cells queued, credited or not). VOQ ``(p, j, c)`` is bit ``(p*NUM_PORTS + j)*NUM_CLASSES + c``. The scheduler of plane ``p`` presents a decision with ``s_sched_valid[p]`` in a cycle with ``slot_phase == p + 1``, naming (dest, class). The buffer then sends the head cell of that VOQ. A decision presented in cycle ``t`` is reflected in ``m_voq_ready`` and ``m_voq_cells`` from cycle ``t + 2``. A scheduler only names a VOQ that was ready and for which it holds a crosspoint credit. Each scheduler keeps its own registered copy of ``cfg_weight``, so a value on ``cfg_weight`` in cycle ``t`` is used by decisions from cycle ``t + 1``.
 
 Plane ports
 -----------

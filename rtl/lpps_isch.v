@@ -47,53 +47,8 @@ module lpps_isch #(
   localparam integer LAST_CLASS_INT = NUM_CLASSES - 1;
   localparam [PORT_IW-1:0] LAST_PORT = LAST_PORT_INT[PORT_IW-1:0];
   localparam [CLASS_IW-1:0] LAST_CLASS = LAST_CLASS_INT[CLASS_IW-1:0];
-  localparam [NUM_PORTS-1:0] PORT_ONE = 1;
-  localparam [NUM_CLASSES-1:0] CLASS_ONE = 1;
   localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [WEIGHT_W-1:0] WEIGHT_ONE = 1;
-
-  // First request at or after start, wrapping. The searches run a cycle
-  // ahead of the pointer update, so we keep our own pointers rather than use
-  // the shared arbiter, which moves its pointer in the cycle of its grant.
-  function [PORT_IW-1:0] first_port_from;
-    input [NUM_PORTS-1:0] request;
-    input [PORT_IW-1:0] start;
-    reg [NUM_PORTS-1:0] upper;
-    reg [NUM_PORTS-1:0] pick;
-    reg [NUM_PORTS-1:0] lowest;
-    integer index;
-    begin
-      upper = request & ({NUM_PORTS{1'b1}} << start);
-      pick = (|upper) ? upper : request;
-      lowest = pick & (~pick + PORT_ONE);
-      first_port_from = {PORT_IW{1'b0}};
-      for (index = 0; index < NUM_PORTS; index = index + 1) begin
-        if (lowest[index]) begin
-          first_port_from = first_port_from | index[PORT_IW-1:0];
-        end
-      end
-    end
-  endfunction
-
-  function [CLASS_IW-1:0] first_class_from;
-    input [NUM_CLASSES-1:0] request;
-    input [CLASS_IW-1:0] start;
-    reg [NUM_CLASSES-1:0] upper;
-    reg [NUM_CLASSES-1:0] pick;
-    reg [NUM_CLASSES-1:0] lowest;
-    integer index;
-    begin
-      upper = request & ({NUM_CLASSES{1'b1}} << start);
-      pick = (|upper) ? upper : request;
-      lowest = pick & (~pick + CLASS_ONE);
-      first_class_from = {CLASS_IW{1'b0}};
-      for (index = 0; index < NUM_CLASSES; index = index + 1) begin
-        if (lowest[index]) begin
-          first_class_from = first_class_from | index[CLASS_IW-1:0];
-        end
-      end
-    end
-  endfunction
 
   function [PORT_IW-1:0] port_after;
     input [PORT_IW-1:0] port;
@@ -109,58 +64,61 @@ module lpps_isch #(
     end
   endfunction
 
-  wire                           sample;
-  wire                           decide;
+  wire                            sample;
+  wire                            decide;
 
   // Crosspoint credits
-  reg  [ NUM_PORTS*CREDIT_W-1:0] credit_reg;
-  reg  [ NUM_PORTS*CREDIT_W-1:0] credit_next;
-  wire [          NUM_PORTS-1:0] credit_available;
-  wire [          NUM_PORTS-1:0] credit_taken;
+  reg  [  NUM_PORTS*CREDIT_W-1:0] credit_reg;
+  reg  [  NUM_PORTS*CREDIT_W-1:0] credit_next;
+  wire [           NUM_PORTS-1:0] credit_available;
+  wire [           NUM_PORTS-1:0] credit_taken;
 
   // Pointers and quota, per class
-  reg  [NUM_CLASSES*PORT_IW-1:0] primary_reg;
-  reg  [NUM_CLASSES*PORT_IW-1:0] primary_next;
-  reg  [NUM_CLASSES*PORT_IW-1:0] secondary_reg;
-  reg  [NUM_CLASSES*PORT_IW-1:0] secondary_next;
-  reg  [  NUM_CLASSES*CNT_W-1:0] quota_reg;
-  reg  [  NUM_CLASSES*CNT_W-1:0] quota_next;
+  reg  [ NUM_CLASSES*PORT_IW-1:0] primary_reg;
+  reg  [ NUM_CLASSES*PORT_IW-1:0] primary_next;
+  reg  [ NUM_CLASSES*PORT_IW-1:0] secondary_reg;
+  reg  [ NUM_CLASSES*PORT_IW-1:0] secondary_next;
+  reg  [   NUM_CLASSES*CNT_W-1:0] quota_reg;
+  reg  [   NUM_CLASSES*CNT_W-1:0] quota_next;
 
   // Sampled VOQ state and search results, per class
-  wire [        NUM_CLASSES-1:0] class_eligible;
-  wire [        NUM_CLASSES-1:0] primary_eligible;
-  wire [        NUM_CLASSES-1:0] primary_nonempty;
-  wire [NUM_CLASSES*PORT_IW-1:0] move_port;
-  wire [  NUM_CLASSES*CNT_W-1:0] move_cells;
-  wire [NUM_CLASSES*PORT_IW-1:0] second_port;
+  wire [         NUM_CLASSES-1:0] class_eligible;
+  wire [         NUM_CLASSES-1:0] primary_eligible;
+  wire [         NUM_CLASSES-1:0] primary_nonempty;
+  wire [ NUM_CLASSES*PORT_IW-1:0] move_port;
+  wire [   NUM_CLASSES*CNT_W-1:0] move_cells;
+  wire [ NUM_CLASSES*PORT_IW-1:0] second_port;
 
-  reg  [        NUM_CLASSES-1:0] class_eligible_reg;
-  reg  [        NUM_CLASSES-1:0] primary_eligible_reg;
-  reg  [        NUM_CLASSES-1:0] primary_nonempty_reg;
-  reg  [NUM_CLASSES*PORT_IW-1:0] move_port_reg;
-  reg  [  NUM_CLASSES*CNT_W-1:0] move_cells_reg;
-  reg  [NUM_CLASSES*PORT_IW-1:0] second_port_reg;
+  reg  [         NUM_CLASSES-1:0] class_eligible_reg;
+  reg  [         NUM_CLASSES-1:0] primary_eligible_reg;
+  reg  [         NUM_CLASSES-1:0] primary_nonempty_reg;
+  reg  [ NUM_CLASSES*PORT_IW-1:0] move_port_reg;
+  reg  [   NUM_CLASSES*CNT_W-1:0] move_cells_reg;
+  reg  [ NUM_CLASSES*PORT_IW-1:0] second_port_reg;
 
-  // Class DWRR
-  reg  [           CLASS_IW-1:0] class_reg;
-  reg  [           WEIGHT_W-1:0] remaining_reg;
-  reg  [           CLASS_IW-1:0] class_next;
-  reg  [           WEIGHT_W-1:0] remaining_next;
+  // Class DWRR. The weights are copied here because one register field feeds
+  // every scheduler of the core.
+  reg  [NUM_CLASSES*WEIGHT_W-1:0] weight_reg;
+  reg  [            CLASS_IW-1:0] class_reg;
+  reg  [            WEIGHT_W-1:0] remaining_reg;
+  reg  [            CLASS_IW-1:0] class_next;
+  reg  [            WEIGHT_W-1:0] remaining_next;
 
   // Decision
-  wire                           any_eligible;
-  wire                           stay;
-  wire [           CLASS_IW-1:0] chosen_class;
-  wire [        NUM_CLASSES-1:0] quota_spent;
-  wire [NUM_CLASSES*PORT_IW-1:0] class_dest;
-  wire                           move;
-  wire                           serve_primary;
-  wire [            PORT_IW-1:0] dest;
-  wire                           decision;
+  wire                            any_eligible;
+  wire [            CLASS_IW-1:0] next_class;
+  wire                            stay;
+  wire [            CLASS_IW-1:0] chosen_class;
+  wire [         NUM_CLASSES-1:0] quota_spent;
+  wire [ NUM_CLASSES*PORT_IW-1:0] class_dest;
+  wire                            move;
+  wire                            serve_primary;
+  wire [             PORT_IW-1:0] dest;
+  wire                            decision;
 
-  reg                            sched_valid_reg;
-  reg  [            PORT_IW-1:0] sched_dest_reg;
-  reg  [           CLASS_IW-1:0] sched_class_reg;
+  reg                             sched_valid_reg;
+  reg  [             PORT_IW-1:0] sched_dest_reg;
+  reg  [            CLASS_IW-1:0] sched_class_reg;
 
   assign sample = (slot_phase == SAMPLE_PHASE);
   assign decide = (slot_phase == DECIDE_PHASE);
@@ -176,31 +134,54 @@ module lpps_isch #(
     end
   endgenerate
 
-  // Sample stage, one search pair per class
+  // Sample stage, one search pair per class. The searches run a cycle ahead of
+  // the pointer update, so we keep our own pointers rather than use the shared
+  // arbiter, which moves its pointer in the cycle of its grant.
   genvar class_index;
   generate
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_search
-      wire [NUM_PORTS-1:0] eligible;
+      wire [      NUM_PORTS-1:0] eligible;
       wire [NUM_PORTS*CNT_W-1:0] cells;
-      wire [PORT_IW-1:0] primary;
-      wire [PORT_IW-1:0] secondary;
-      wire [PORT_IW-1:0] move_winner;
+      wire [        PORT_IW-1:0] primary;
+      wire [        PORT_IW-1:0] secondary;
+      wire [        PORT_IW-1:0] move_winner;
+      wire                       second_found;
 
       for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
         assign eligible[port] = s_voq_ready[port*NUM_CLASSES+class_index] && credit_available[port];
         assign cells[port*CNT_W+:CNT_W] = s_voq_cells[(port*NUM_CLASSES+class_index)*CNT_W+:CNT_W];
       end
 
-      assign primary = primary_reg[class_index*PORT_IW+:PORT_IW];
+      assign primary   = primary_reg[class_index*PORT_IW+:PORT_IW];
       assign secondary = secondary_reg[class_index*PORT_IW+:PORT_IW];
-      assign move_winner = first_port_from(eligible, port_after(primary));
 
-      assign class_eligible[class_index] = |eligible;
+      lpps_rr_pick #(
+          .WIDTH(NUM_PORTS),
+          .IW   (PORT_IW)
+      ) u_move_pick (
+          .request(eligible),
+          .start  (port_after(primary)),
+          .index  (move_winner),
+          .found  (class_eligible[class_index])
+      );
+
+      lpps_rr_pick #(
+          .WIDTH(NUM_PORTS),
+          .IW   (PORT_IW)
+      ) u_second_pick (
+          .request(eligible),
+          .start  (secondary),
+          .index  (second_port[class_index*PORT_IW+:PORT_IW]),
+          .found  (second_found)
+      );
+
       assign primary_eligible[class_index] = eligible[primary];
       assign primary_nonempty[class_index] = (cells[primary*CNT_W+:CNT_W] != {CNT_W{1'b0}});
       assign move_port[class_index*PORT_IW+:PORT_IW] = move_winner;
       assign move_cells[class_index*CNT_W+:CNT_W] = cells[move_winner*CNT_W+:CNT_W];
-      assign second_port[class_index*PORT_IW+:PORT_IW] = first_port_from(eligible, secondary);
+
+      wire unused_second_found;
+      assign unused_second_found = second_found;
     end
   endgenerate
 
@@ -223,11 +204,18 @@ module lpps_isch #(
   end
 
   // Class choice
-  assign any_eligible = |class_eligible_reg;
-  assign stay = class_eligible_reg[class_reg] && (remaining_reg != {WEIGHT_W{1'b0}});
-  assign chosen_class = stay ? class_reg : first_class_from(
-      class_eligible_reg, class_after(class_reg)
+  lpps_rr_pick #(
+      .WIDTH(NUM_CLASSES),
+      .IW   (CLASS_IW)
+  ) u_class_pick (
+      .request(class_eligible_reg),
+      .start  (class_after(class_reg)),
+      .index  (next_class),
+      .found  (any_eligible)
   );
+
+  assign stay = class_eligible_reg[class_reg] && (remaining_reg != {WEIGHT_W{1'b0}});
+  assign chosen_class = stay ? class_reg : next_class;
   assign decision = decide && any_eligible;
 
   always @(*) begin
@@ -238,7 +226,7 @@ module lpps_isch #(
       if (stay) begin
         remaining_next = remaining_reg - WEIGHT_ONE;
       end else begin
-        remaining_next = cfg_weight[chosen_class*WEIGHT_W+:WEIGHT_W] - WEIGHT_ONE;
+        remaining_next = weight_reg[chosen_class*WEIGHT_W+:WEIGHT_W] - WEIGHT_ONE;
       end
     end
   end
@@ -332,6 +320,10 @@ module lpps_isch #(
         sched_class_reg <= chosen_class;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    weight_reg <= cfg_weight;
   end
 
   assign m_sched_valid = sched_valid_reg;

@@ -6,6 +6,7 @@ rtl/lib/lpps_secded_enc.v
 rtl/lib/lpps_secded_dec.v
 rtl/lib/lpps_ecc_table.v
 rtl/lib/lpps_rr_arb.v
+rtl/lib/lpps_rr_pick.v
 rtl/lib/lpps_fifo.v
 rtl/lpps_ing_hdr.v
 rtl/lpps_ing_admit.v

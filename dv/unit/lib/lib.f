@@ -5,6 +5,7 @@ rtl/lib/lpps_secded_enc.v
 rtl/lib/lpps_secded_dec.v
 rtl/lib/lpps_ecc_table.v
 rtl/lib/lpps_rr_arb.v
+rtl/lib/lpps_rr_pick.v
 rtl/lib/lpps_fifo.v
 -f rtl/lpps_macros.f
 dv/sva/lpps_ram_chk.sv
