@@ -1,2 +1,3 @@
 +incdir+rtl
++incdir+rtl/lib
 -f rtl/lpps_src.f

@@ -1,3 +1,4 @@
 +define+LPPS_NO_FLOWSTATS
 +incdir+rtl
++incdir+rtl/lib
 -f rtl/lpps_src.f

@@ -22,68 +22,7 @@ module lpps_ram_1r1w #(
 
   localparam MAX_FLOP_BITS = 4096;
 
-  // Macro candidates
-  localparam REGFILE_32X46 = 0;
-  localparam REGFILE_64X64 = 1;
-  localparam REGFILE_128X64 = 2;
-  localparam NUM_MACROS = 3;
-
-  // Keep-out around every macro, added to each side length (0.1 um)
-  localparam HALO = 100;
-
-  function integer macro_depth;
-    input integer macro;
-    begin
-      case (macro)
-        REGFILE_32X46: macro_depth = 32;
-        REGFILE_64X64: macro_depth = 64;
-        default:       macro_depth = 128;
-      endcase
-    end
-  endfunction
-
-  function integer macro_width;
-    input integer macro;
-    begin
-      case (macro)
-        REGFILE_32X46: macro_width = 46;
-        default:       macro_width = 64;
-      endcase
-    end
-  endfunction
-
-  // Footprint in 0.1 um squared, from the LEF sizes
-  function integer macro_area;
-    input integer macro;
-    begin
-      case (macro)
-        REGFILE_32X46: macro_area = (61 + HALO) * (168 + HALO);
-        REGFILE_64X64: macro_area = (84 + HALO) * (280 + HALO);
-        default:       macro_area = (84 + HALO) * (336 + HALO);
-      endcase
-    end
-  endfunction
-
-  function integer macro_cost;
-    input integer macro;
-    begin
-      macro_cost = ((DEPTH + macro_depth(macro) - 1) / macro_depth(macro)) *
-          ((WIDTH + macro_width(macro) - 1) / macro_width(macro)) * macro_area(macro);
-    end
-  endfunction
-
-  function integer best_macro;
-    input integer unused;
-    integer macro;
-    begin
-      best_macro = 0;
-      for (macro = 1; macro < NUM_MACROS; macro = macro + 1) begin
-        if (macro_cost(macro) < macro_cost(best_macro)) begin
-          best_macro = macro;
-        end
-      end
-    end
-  endfunction
+  `include "lpps_macro_select.vh"
 
   generate
     if (DEPTH * WIDTH <= MAX_FLOP_BITS) begin : g_flops
@@ -102,7 +41,7 @@ module lpps_ram_1r1w #(
       assign rd_data = rd_data_reg;
 
     end else begin : g_macros
-      localparam MACRO = best_macro(0);
+      localparam MACRO = best_macro(REGFILE_32X46, REGFILE_128X64);
       localparam TILE_DEPTH = macro_depth(MACRO);
       localparam TILE_WIDTH = macro_width(MACRO);
       localparam TILE_AW = $clog2(TILE_DEPTH);

@@ -21,82 +21,7 @@ module lpps_ram_sp #(
 
   localparam MAX_FLOP_BITS = 4096;
 
-  // Macro candidates
-  localparam RAM_32X46 = 0;
-  localparam RAM_128X64 = 1;
-  localparam RAM_256X64 = 2;
-  localparam RAM_256X128 = 3;
-  localparam RAM_256X256 = 4;
-  localparam RAM_512X8 = 5;
-  localparam RAM_2048X39 = 6;
-  localparam NUM_MACROS = 7;
-
-  // Keep-out around every macro, added to each side length (0.1 um)
-  localparam HALO = 100;
-
-  function integer macro_depth;
-    input integer macro;
-    begin
-      case (macro)
-        RAM_32X46:   macro_depth = 32;
-        RAM_128X64:  macro_depth = 128;
-        RAM_512X8:   macro_depth = 512;
-        RAM_2048X39: macro_depth = 2048;
-        default:     macro_depth = 256;
-      endcase
-    end
-  endfunction
-
-  function integer macro_width;
-    input integer macro;
-    begin
-      case (macro)
-        RAM_32X46:   macro_width = 46;
-        RAM_256X128: macro_width = 128;
-        RAM_256X256: macro_width = 256;
-        RAM_512X8:   macro_width = 8;
-        RAM_2048X39: macro_width = 39;
-        default:     macro_width = 64;
-      endcase
-    end
-  endfunction
-
-  // Footprint in 0.1 um squared, from the LEF sizes
-  function integer macro_area;
-    input integer macro;
-    begin
-      case (macro)
-        RAM_32X46:   macro_area = (61 + HALO) * (112 + HALO);
-        RAM_128X64:  macro_area = (167 + HALO) * (216 + HALO);
-        RAM_256X64:  macro_area = (167 + HALO) * (420 + HALO);
-        RAM_256X128: macro_area = (167 + HALO) * (840 + HALO);
-        RAM_256X256: macro_area = (333 + HALO) * (840 + HALO);
-        RAM_512X8:   macro_area = (42 + HALO) * (420 + HALO);
-        default:     macro_area = (203 + HALO) * (1666 + HALO);
-      endcase
-    end
-  endfunction
-
-  function integer macro_cost;
-    input integer macro;
-    begin
-      macro_cost = ((DEPTH + macro_depth(macro) - 1) / macro_depth(macro)) *
-          ((WIDTH + macro_width(macro) - 1) / macro_width(macro)) * macro_area(macro);
-    end
-  endfunction
-
-  function integer best_macro;
-    input integer unused;
-    integer macro;
-    begin
-      best_macro = 0;
-      for (macro = 1; macro < NUM_MACROS; macro = macro + 1) begin
-        if (macro_cost(macro) < macro_cost(best_macro)) begin
-          best_macro = macro;
-        end
-      end
-    end
-  endfunction
+  `include "lpps_macro_select.vh"
 
   generate
     if (DEPTH * WIDTH <= MAX_FLOP_BITS) begin : g_flops
@@ -116,7 +41,7 @@ module lpps_ram_sp #(
       assign rdata = rdata_reg;
 
     end else begin : g_macros
-      localparam MACRO = best_macro(0);
+      localparam MACRO = best_macro(RAM_32X46, RAM_2048X39);
       localparam TILE_DEPTH = macro_depth(MACRO);
       localparam TILE_WIDTH = macro_width(MACRO);
       localparam TILE_AW = $clog2(TILE_DEPTH);

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+rtl/lib
 rtl/lib/lpps_ram_sp.v
 rtl/lib/lpps_ram_1r1w.v
 rtl/lib/lpps_secded_enc.v
