@@ -1003,13 +1003,13 @@ module tb_lpps_ing;
            ));
     end
     if (free_cells != IBUF_CELLS) fail($sformatf("model free count %0d at the end", free_cells));
-    if (int'(u_dut.free_reg) != IBUF_CELLS) begin
-      fail($sformatf("free count %0d at the end", u_dut.free_reg));
+    if (int'(u_dut.u_admit.free_reg) != IBUF_CELLS) begin
+      fail($sformatf("free count %0d at the end", u_dut.u_admit.free_reg));
     end
     if (copy_total != 0) fail($sformatf("model copy count %0d at the end", copy_total));
 `ifndef LPPS_NO_MCAST
-    if (u_dut.desc_room_reg != IBUF_CELLS) begin
-      fail($sformatf("descriptor room %0d at the end", u_dut.desc_room_reg));
+    if (u_dut.u_admit.desc_room_reg != IBUF_CELLS) begin
+      fail($sformatf("descriptor room %0d at the end", u_dut.u_admit.desc_room_reg));
     end
 `endif
 
