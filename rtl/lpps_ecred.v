@@ -83,26 +83,6 @@ module lpps_ecred #(
     end
   endfunction
 
-  function [CLASS_IW-1:0] first_class_from;
-    input [NUM_CLASSES-1:0] request;
-    input [CLASS_IW-1:0] start;
-    reg [NUM_CLASSES-1:0] upper;
-    reg [NUM_CLASSES-1:0] pick;
-    reg [NUM_CLASSES-1:0] lowest;
-    integer index;
-    begin
-      upper = request & ({NUM_CLASSES{1'b1}} << start);
-      pick = (|upper) ? upper : request;
-      lowest = pick & (~pick + CLASS_ONE);
-      first_class_from = {CLASS_IW{1'b0}};
-      for (index = 0; index < NUM_CLASSES; index = index + 1) begin
-        if (lowest[index]) begin
-          first_class_from = first_class_from | index[CLASS_IW-1:0];
-        end
-      end
-    end
-  endfunction
-
   // Request queues, index class*NUM_PORTS + input
   wire [           NUM_QUEUES-1:0] head_valid;
   wire [     NUM_QUEUES*LEN_W-1:0] head_len;
@@ -169,6 +149,10 @@ module lpps_ecred #(
   wire                             serving;
   wire                             new_round;
   wire [             CLASS_IW-1:0] turn_class;
+  wire [             CLASS_IW-1:0] serve_class;
+  wire [             CLASS_IW-1:0] refill_class;
+  wire                             serve_found;
+  wire                             refill_found;
   wire                             grant_any;
   wire [             CLASS_IW-1:0] grant_class;
   wire [          NUM_CLASSES-1:0] class_grant;
@@ -321,14 +305,31 @@ module lpps_ecred #(
   assign active = eligible | waiting;
   assign serve_set = active & deficit_positive;
   assign refill_set = active & refill_positive;
-  assign serving = pace_open && (|serve_set);
-  assign new_round = pace_open && !(|serve_set) && (|active);
-  assign turn_class = serving ? first_class_from(
-      serve_set, class_reg
-  ) : first_class_from(
-      refill_set, (class_reg == LAST_CLASS) ? {CLASS_IW{1'b0}} : class_reg + 1'b1
+  assign serving = pace_open && serve_found;
+  assign new_round = pace_open && !serve_found && (|active);
+
+  lpps_rr_pick #(
+      .WIDTH(NUM_CLASSES),
+      .IW   (CLASS_IW)
+  ) u_serve_pick (
+      .request(serve_set),
+      .start  (class_reg),
+      .index  (serve_class),
+      .found  (serve_found)
   );
-  assign grant_any = (serving || (new_round && (|refill_set))) && eligible[turn_class];
+
+  lpps_rr_pick #(
+      .WIDTH(NUM_CLASSES),
+      .IW   (CLASS_IW)
+  ) u_refill_pick (
+      .request(refill_set),
+      .start  ((class_reg == LAST_CLASS) ? {CLASS_IW{1'b0}} : class_reg + 1'b1),
+      .index  (refill_class),
+      .found  (refill_found)
+  );
+
+  assign turn_class = serving ? serve_class : refill_class;
+  assign grant_any = (serving || (new_round && refill_found)) && eligible[turn_class];
   assign grant_class = turn_class;
   assign class_grant = grant_any ? (CLASS_ONE << grant_class) : {NUM_CLASSES{1'b0}};
 
