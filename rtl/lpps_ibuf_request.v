@@ -55,50 +55,47 @@ module lpps_ibuf_request #(
   // Link entry: {successor, its length, its plane}
   localparam LINK_W = IBUF_AW + LEN_W + PLANE_W;
 
-  wire [           FLOW_W-1:0] append_flow;
-  wire [          LIST_CW-1:0] append_count;
-  wire [          IBUF_AW-1:0] append_tail;
-  wire                         append_direct;
-  wire                         same_flow;
+  wire    [          IBUF_AW-1:0] append_tail;
+  wire                            append_direct;
+  wire    [        NUM_FLOWS-1:0] append_hit_flat;
+  wire    [        NUM_FLOWS-1:0] append_direct_flat;
+  wire    [      (1<<DEST_W)-1:0] append_dest_hit;
+  wire    [      NUM_CLASSES-1:0] append_class_hit;
+  reg     [          IBUF_AW-1:0] append_tail_any;
+  integer                         tail_flow;
 
-  wire [        NUM_FLOWS-1:0] eligible;
-  wire [        NUM_FLOWS-1:0] bypass;
-  wire [        NUM_FLOWS-1:0] more;
-  wire [        NUM_FLOWS-1:0] pick_onehot;
-  wire [           FLOW_W-1:0] pick_flow;
-  wire                         pick_valid;
-  wire                         pick_pending;
-  wire                         pick_bypass;
-  reg  [          LIST_CW-1:0] pick_count;
-  wire                         pick_more;
-  reg  [          IBUF_AW-1:0] head_desc;
-  reg  [            LEN_W-1:0] head_len;
-  reg  [          PLANE_W-1:0] head_plane;
-  wire [          IBUF_AW-1:0] pick_desc;
-  wire [            LEN_W-1:0] pick_len;
-  wire [          PLANE_W-1:0] pick_plane;
+  wire    [        NUM_FLOWS-1:0] eligible;
+  wire    [        NUM_FLOWS-1:0] bypass;
+  wire    [        NUM_FLOWS-1:0] more;
+  wire    [        NUM_FLOWS-1:0] pick_onehot;
+  wire    [           FLOW_W-1:0] pick_flow;
+  wire                            pick_valid;
+  wire                            pick_pending;
+  wire                            pick_bypass;
+  wire                            pick_more;
+  reg     [          IBUF_AW-1:0] head_desc;
+  reg     [            LEN_W-1:0] head_len;
+  reg     [          PLANE_W-1:0] head_plane;
+  wire    [          IBUF_AW-1:0] pick_desc;
+  wire    [            LEN_W-1:0] pick_len;
+  wire    [          PLANE_W-1:0] pick_plane;
 
-  wire [           LINK_W-1:0] link_rd_data;
-  wire [          IBUF_AW-1:0] link_desc;
-  wire [            LEN_W-1:0] link_len;
-  wire [          PLANE_W-1:0] link_plane;
+  wire    [           LINK_W-1:0] link_rd_data;
+  wire    [          IBUF_AW-1:0] link_desc;
+  wire    [            LEN_W-1:0] link_len;
+  wire    [          PLANE_W-1:0] link_plane;
 
-  wire [          LIST_CW-1:0] append_count_next;
-  wire [          LIST_CW-1:0] pick_count_next;
 
-  wire [NUM_FLOWS*LIST_CW-1:0] count_flat;
-  wire [NUM_FLOWS*IBUF_AW-1:0] head_desc_flat;
-  wire [  NUM_FLOWS*LEN_W-1:0] head_len_flat;
-  wire [NUM_FLOWS*PLANE_W-1:0] head_plane_flat;
-  wire [NUM_FLOWS*IBUF_AW-1:0] tail_flat;
+  wire    [NUM_FLOWS*IBUF_AW-1:0] head_desc_flat;
+  wire    [  NUM_FLOWS*LEN_W-1:0] head_len_flat;
+  wire    [NUM_FLOWS*PLANE_W-1:0] head_plane_flat;
+  wire    [NUM_FLOWS*IBUF_AW-1:0] tail_flat;
 
-  reg  [        NUM_FLOWS-1:0] pending_reg;
-  reg                          req_valid_reg;
-  reg  [           FLOW_W-1:0] req_flow_reg;
-  reg  [            LEN_W-1:0] req_len_reg;
-  reg  [          PLANE_W-1:0] req_plane_reg;
-
-  assign append_flow = {s_append_dest[DEST_W-1:0], s_append_class};
+  reg     [        NUM_FLOWS-1:0] pending_reg;
+  reg                             req_valid_reg;
+  reg     [           FLOW_W-1:0] req_flow_reg;
+  reg     [            LEN_W-1:0] req_len_reg;
+  reg     [          PLANE_W-1:0] req_plane_reg;
 
   generate
     if (DEST_W < PORT_W) begin : g_unused_dest
@@ -123,12 +120,10 @@ module lpps_ibuf_request #(
   // Head of the picked flow, selected by the one-hot grant
   integer flow_index;
   always @(*) begin
-    pick_count = {LIST_CW{1'b0}};
     head_desc  = {IBUF_AW{1'b0}};
     head_len   = {LEN_W{1'b0}};
     head_plane = {PLANE_W{1'b0}};
     for (flow_index = 0; flow_index < NUM_FLOWS; flow_index = flow_index + 1) begin
-      pick_count = pick_count | (count_flat[flow_index*LIST_CW+:LIST_CW] & {LIST_CW{pick_onehot[flow_index]}});
       head_desc = head_desc | (head_desc_flat[flow_index*IBUF_AW+:IBUF_AW] & {IBUF_AW{pick_onehot[flow_index]}});
       head_len = head_len | (head_len_flat[flow_index*LEN_W+:LEN_W] & {LEN_W{pick_onehot[flow_index]}});
       head_plane = head_plane | (head_plane_flat[flow_index*PLANE_W+:PLANE_W] & {PLANE_W{pick_onehot[flow_index]}});
@@ -144,16 +139,33 @@ module lpps_ibuf_request #(
   assign pick_len = pick_bypass ? s_append_len : (pick_pending ? link_len : head_len);
   assign pick_plane = pick_bypass ? s_append_plane : (pick_pending ? link_plane : head_plane);
 
-  // Append
-  assign append_count = count_flat[append_flow*LIST_CW+:LIST_CW];
-  assign append_tail = tail_flat[append_flow*IBUF_AW+:IBUF_AW];
-  assign same_flow = s_append_valid && pick_onehot[append_flow];
+  // Append. The flow is decoded into output and class selects once, and each
+  // flow works out its own update from them.
+  genvar select;
+  generate
+    for (select = 0; select < (1 << DEST_W); select = select + 1) begin : g_dest_hit
+      localparam [DEST_W-1:0] INDEX = select;
+      assign append_dest_hit[select] = (s_append_dest[DEST_W-1:0] == INDEX);
+    end
+    for (select = 0; select < NUM_CLASSES; select = select + 1) begin : g_class_hit
+      localparam [CLASS_W-1:0] INDEX = select;
+      assign append_class_hit[select] = (s_append_class == INDEX);
+    end
+  endgenerate
 
-  // An empty list, or one whose only copy is popped now, takes the copy as its head
-  assign append_direct = (append_count == {LIST_CW{1'b0}}) || (same_flow && (append_count == ONE_ENTRY));
+  // An empty list, or one whose only copy is popped now, takes the copy as its
+  // head. Otherwise the copy is linked behind the tail.
+  assign append_direct = |(append_hit_flat & append_direct_flat);
 
-  assign append_count_next = append_count + ONE_ENTRY - {{(LIST_CW - 1) {1'b0}}, same_flow};
-  assign pick_count_next = pick_count - ONE_ENTRY;
+  always @(*) begin
+    append_tail_any = {IBUF_AW{1'b0}};
+    for (tail_flow = 0; tail_flow < NUM_FLOWS; tail_flow = tail_flow + 1) begin
+      append_tail_any = append_tail_any |
+          (tail_flat[tail_flow*IBUF_AW+:IBUF_AW] & {IBUF_AW{append_hit_flat[tail_flow]}});
+    end
+  end
+
+  assign append_tail = append_tail_any;
 
   // Links
   lpps_ecc_table #(
@@ -189,7 +201,8 @@ module lpps_ibuf_request #(
   genvar flow;
   generate
     for (flow = 0; flow < NUM_FLOWS; flow = flow + 1) begin : g_flow
-      localparam [FLOW_W-1:0] FLOW_INDEX = flow;
+      localparam DEST = flow / NUM_CLASSES;
+      localparam CLASS = flow % NUM_CLASSES;
 
       reg  [LIST_CW-1:0] count_reg;
       reg  [IBUF_AW-1:0] head_desc_reg;
@@ -203,10 +216,12 @@ module lpps_ibuf_request #(
       wire               pick_hit;
       wire               load_append;
       wire               load_link;
+      wire               direct;
 
-      assign append_hit  = s_append_valid && (append_flow == FLOW_INDEX);
+      assign append_hit  = s_append_valid && append_dest_hit[DEST] && append_class_hit[CLASS];
       assign pick_hit    = pick_onehot[flow];
-      assign load_append = append_hit && append_direct;
+      assign direct      = (count_reg == {LIST_CW{1'b0}}) || (pick_hit && (count_reg == ONE_ENTRY));
+      assign load_append = append_hit && direct;
       assign load_link   = pending_reg[flow] && !pick_hit;
 
       always @(posedge clk) begin
@@ -216,9 +231,9 @@ module lpps_ibuf_request #(
           frontier_reg    <= {SEQ_W{1'b0}};
         end else begin
           if (append_hit) begin
-            count_reg <= append_count_next;
+            count_reg <= count_reg + ONE_ENTRY - {{(LIST_CW - 1) {1'b0}}, pick_hit};
           end else if (pick_hit) begin
-            count_reg <= pick_count_next;
+            count_reg <= count_reg - ONE_ENTRY;
           end
           outstanding_reg <= outstanding_reg + {{(OUT_W - 1) {1'b0}}, pick_hit} -
               {{(OUT_W - 1) {1'b0}}, s_grant[flow]};
@@ -246,7 +261,8 @@ module lpps_ibuf_request #(
           (outstanding_reg != OUT_LIMIT);
       assign more[flow] = (count_reg > ONE_ENTRY);
 
-      assign count_flat[flow*LIST_CW+:LIST_CW] = count_reg;
+      assign append_hit_flat[flow] = append_hit;
+      assign append_direct_flat[flow] = direct;
       assign head_desc_flat[flow*IBUF_AW+:IBUF_AW] = head_desc_reg;
       assign head_len_flat[flow*LEN_W+:LEN_W] = head_len_reg;
       assign head_plane_flat[flow*PLANE_W+:PLANE_W] = head_plane_reg;
