@@ -96,9 +96,9 @@ module lpps_isch #(
   reg  [   NUM_CLASSES*CNT_W-1:0] move_cells_reg;
   reg  [ NUM_CLASSES*PORT_IW-1:0] second_port_reg;
 
-  // Class DWRR. The weights are copied here because one register field feeds
-  // every scheduler of the core.
-  reg  [NUM_CLASSES*WEIGHT_W-1:0] weight_reg;
+  // Class DWRR. The weights are copied here, less one, because one register
+  // field feeds every scheduler of the core.
+  reg  [NUM_CLASSES*WEIGHT_W-1:0] quantum_reg;
   reg  [            CLASS_IW-1:0] class_reg;
   reg  [            WEIGHT_W-1:0] remaining_reg;
   reg  [            CLASS_IW-1:0] class_next;
@@ -226,7 +226,7 @@ module lpps_isch #(
       if (stay) begin
         remaining_next = remaining_reg - WEIGHT_ONE;
       end else begin
-        remaining_next = weight_reg[chosen_class*WEIGHT_W+:WEIGHT_W] - WEIGHT_ONE;
+        remaining_next = quantum_reg[chosen_class*WEIGHT_W+:WEIGHT_W];
       end
     end
   end
@@ -322,8 +322,12 @@ module lpps_isch #(
     end
   end
 
+  integer weight_class;
   always @(posedge clk) begin
-    weight_reg <= cfg_weight;
+    for (weight_class = 0; weight_class < NUM_CLASSES; weight_class = weight_class + 1) begin
+      quantum_reg[weight_class*WEIGHT_W+:WEIGHT_W] <=
+          cfg_weight[weight_class*WEIGHT_W+:WEIGHT_W] - WEIGHT_ONE;
+    end
   end
 
   assign m_sched_valid = sched_valid_reg;
