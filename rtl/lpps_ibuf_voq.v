@@ -127,7 +127,7 @@ module lpps_ibuf_voq #(
 
   reg                             load_valid_reg;
   reg                             step_valid_reg;
-  reg     [            VOQ_W-1:0] stage_voq_reg;
+  reg     [           FLOW_W-1:0] stage_flow_reg;
   wire    [           FLOW_W-1:0] stage_flow;
   wire    [            SEQ_W-1:0] stage_frontier_next;
   wire                            load_credited;
@@ -297,10 +297,10 @@ module lpps_ibuf_voq #(
   end
 
   always @(posedge clk) begin
-    stage_voq_reg <= dec_voq;
+    stage_flow_reg <= dec_voq[FLOW_W-1:0];
   end
 
-  assign stage_flow = stage_voq_reg[FLOW_W-1:0];
+  assign stage_flow = stage_flow_reg;
   assign stage_frontier_next = s_frontier[stage_flow*SEQ_W+:SEQ_W] +
       {{(SEQ_W - 1) {1'b0}}, s_grant[stage_flow]};
   assign load_credited = credited(stage_frontier_next, link_seq);
