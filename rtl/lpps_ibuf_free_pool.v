@@ -8,9 +8,9 @@
 // that always holds the next index in flops. A returned index goes straight to
 // the queue when the RAM FIFO is idle, so it can be handed out again in the
 // next cycle. Each queued index carries a flag that tells whether it comes
-// from the never-used counter. The queue retires a handed-out index in the
-// cycle after the allocation, so the allocate strobe, which comes late from
-// the bank steering, only reaches the head select and the free count.
+// from the never-used counter. The queue and the free count take a
+// handed-out index off in the cycle after the allocation, so the allocate
+// strobe, which comes late from the bank steering, only reaches one register.
 module lpps_ibuf_free_pool #(
     parameter COUNT = 1024,
     parameter IW    = $clog2(COUNT),
@@ -65,8 +65,6 @@ module lpps_ibuf_free_pool #(
   wire                   fifo_read;
   wire [        QCW-1:0] queue_count_next;
   wire [        QPW-1:0] head_ptr;
-  wire [         CW-1:0] free_count_kept;
-  wire [         CW-1:0] free_count_taken;
 
   // Queue sources, one push per cycle. A full queue takes a push over the
   // entry handed out in the cycle before.
@@ -122,7 +120,8 @@ module lpps_ibuf_free_pool #(
           {{(CW - 1) {1'b0}}, fifo_read};
       inflight_reg <= fifo_read;
 
-      free_count_reg <= pop ? free_count_taken : free_count_kept;
+      free_count_reg <= free_count_reg + {{(CW - 1) {1'b0}}, free_valid} -
+          {{(CW - 1) {1'b0}}, popped_reg};
     end
   end
 
@@ -153,13 +152,9 @@ module lpps_ibuf_free_pool #(
       .wr_data        (free_index)
   );
 
-  // Free count, with both outcomes of the allocation built ahead
-  assign free_count_kept = free_count_reg + {{(CW - 1) {1'b0}}, free_valid};
-  assign free_count_taken = free_count_kept - 1'b1;
-
   assign head_valid = (queue_count_reg > {{(QCW - 1) {1'b0}}, popped_reg});
   assign head_index = queue_reg[head_ptr];
   assign head_fresh = queue_fresh_reg[head_ptr];
-  assign free_count = free_count_reg;
+  assign free_count = free_count_reg - {{(CW - 1) {1'b0}}, popped_reg};
 
 endmodule
