@@ -134,6 +134,50 @@ The register block decodes ``s_apb_paddr`` in the access cycle. A write clears a
 
 The slot phase comes from one register that drives every plane, scheduler and gearbox. In the reassembly unit it selects the gearbox word in the same cycle as the SECDED encoding ahead of the macro write. Alone ``lpps_reasm`` meets that path by 8 ps, and the wire to the phase register costs the rest. A copy of ``lpps_slot_phase`` per slice would keep that wire short, since every copy leaves reset in the same cycle and counts in step. The full build puts four times the loads on this register.
 
+Input side after the figures above
+----------------------------------
+
+The input buffer takes the dispatch result and the scheduler decisions straight from the registers of ``lpps_disp`` and ``lpps_isch``, and we kept that interface timing. Instead, the wide selects behind those inputs were taken off the paths:
+
+* Each VOQ and each flow list decodes the result into output, class and plane selects and works out its own count, head load and credit on its own. The append no longer goes through a 256-way select of the counts and tails, and the link table write takes the tail as an AND-OR of the selected VOQ.
+* A free pool retires a handed-out index one cycle after the allocation. The allocate strobe, which comes late from the bank steering behind the decision select, now ends in one register per pool.
+* Each input scheduler keeps its own registered copy of the class weights, less one.
+* Each slot phase copy is marked to be kept, because synthesis otherwise joins the copies that are equal from reset.
+
+We ran ``make synth UNITS=lpps_ibuf`` at commit ``7b312f2`` and again at ``5c21f26``, which differs from it only in the free pool's count. Both use the same 500 ps input budget as the table above, and the first column is the synthesis run of the unit at commit ``e06f380``.
+
+.. list-table:: Worst slack before buffering in ``lpps_ibuf`` (ps)
+   :header-rows: 1
+
+   * - Path
+     - ``e06f380``
+     - ``7b312f2``
+     - ``5c21f26``
+   * - Dispatch result inputs to the VOQ registers
+     - -735
+     - -321
+     - -260
+   * - Dispatch result inputs to the flow list registers
+     - -659
+     - -493
+     - -481
+   * - Any input to the free pools of the cell store
+     - -336
+     - -264
+     - -191
+   * - VOQ write-back stage to the VOQ registers
+     - -40
+     - 30
+     - -188
+   * - Estimate of the unit
+     - 63
+     - 76
+     - 39
+
+The unit grew from 186,974 to 203,185 cells. Note that the last two runs differ by more than 200 ps on the VOQ write-back path, which neither change touched, so one run is only a rough guide. That path runs from the registered flow of a decision through the 64-way frontier select into the credited flag of every VOQ.
+
+What is left on the inputs comes from the same-cycle bypass of the flow lists, where a copy appended to an empty flow can be picked by the request arbiter in the cycle it arrives, and from the decision select ahead of the cell store's bank steering and the VOQ counts. Both need the append or the decision one cycle later inside the input buffer. That changes the timing seen at ``m_req_valid`` and ``m_voq_cells`` and has not been done. The layout build has not been run again.
+
 Not run
 -------
 
