@@ -1,9 +1,9 @@
 // Checker for lpps_top
 `include "lpps_defs.vh"
 
-// Every input, plane and output slice keeps its own slot phase register. The
-// copies are read here by hierarchical name and must count in step with the
-// copy of input 0.
+// Every input and output slice, and every row and column of a plane, keeps
+// its own slot phase register. The copies are read here by hierarchical name
+// and must count in step with the copy of input 0.
 module lpps_top_chk #(
     parameter int NUM_PORTS  = 16,
     parameter int NUM_PLANES = 4
@@ -26,10 +26,19 @@ module lpps_top_chk #(
   end
 
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_plane_copy
-    a_plane_phase :
-    assert property (@(posedge clk) disable iff (!rst_n) lpps_top.g_plane[k].slot_phase == slot_phase)
-    else $error("lpps_top: plane %0d slot phase %0d, input 0 at %0d", k,
-                lpps_top.g_plane[k].slot_phase, slot_phase);
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port_copy
+      a_row_phase :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lpps_top.g_plane[k].u_plane.g_row[i].u_slot_phase.slot_phase == slot_phase)
+      else $error("lpps_top: plane %0d row %0d slot phase %0d, input 0 at %0d", k, i,
+                  lpps_top.g_plane[k].u_plane.g_row[i].u_slot_phase.slot_phase, slot_phase);
+
+      a_column_phase :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lpps_top.g_plane[k].u_plane.g_osch[i].u_slot_phase.slot_phase == slot_phase)
+      else $error("lpps_top: plane %0d column %0d slot phase %0d, input 0 at %0d", k, i,
+                  lpps_top.g_plane[k].u_plane.g_osch[i].u_slot_phase.slot_phase, slot_phase);
+    end
   end
 
 endmodule
