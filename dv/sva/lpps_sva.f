@@ -13,3 +13,4 @@ dv/sva/lpps_reasm_chk.sv
 dv/sva/lpps_reseq_chk.sv
 dv/sva/lpps_credit_loop_chk.sv
 dv/sva/lpps_reseq_lists_chk.sv
+dv/sva/lpps_top_chk.sv

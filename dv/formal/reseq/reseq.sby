@@ -20,6 +20,7 @@ setundef -anyseq
 
 [files]
 ../../../rtl/lpps_defs.vh
+../../../rtl/lib/lpps_macro_select.vh
 ../../../rtl/lib/lpps_ram_1r1w.v
 ../../../rtl/lib/lpps_secded_enc.v
 ../../../rtl/lib/lpps_secded_dec.v
