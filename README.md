@@ -73,7 +73,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `top_admission` fails: traffic to the other outputs reaches 0.941 of offered load against 0.99 while output 0 is stopped | Reserved cells at the busy outputs pile up on one or two planes while copies wait between grant and readout. The cause is not found yet. |
 | `top_perf_bursty` fails the stability test at 95% load | VOQ occupancy still grows at 60,000 cycles, so it is a throughput limit and not warm-up. It looks like the same uneven spread of copies over planes as above. |
 | `top_plane_balance` fails: 0.658 cells per cycle against line rate | A 144-cell copy holds its pool space for about 720 cycles (576 crossing one plane at a quarter rate, 144 of readout), so the default 512-cell pool allows three copies and one class at most about 0.66 of line rate. With one class given 1,616 cells the output carried 1.000 cells per cycle in a probe run. The requirement of line rate with the default pool is missed. |
-| `top_ecc_corrected`, `top_reset_apb` and `top_ecc_packet_links` are listed as failing | On the RTL of e06f380 `ERRLOG1` named table 0 for every side-table error, `s_apb_pready` was high in reset, and the resequencer did not report its link errors. All three are in now. A later run of `top_reset_apb` passed its own checks but stopped on the crosspoint credit loop assertion, whose bound has since been raised. `top_ecc_fatal`, `top_ecc_corrected_layout`, `top_ecc_packet_links_layout` and `top_reset_apb_layout` pass on the RTL of bde3df0. The other full-build runs did not finish on a loaded machine and have not been seen to pass. |
+| `top_ecc_corrected` and `top_reset_apb` are listed as failing | On the RTL of e06f380 `ERRLOG1` named table 0 for every side-table error, `s_apb_pready` was high in reset, and the resequencer did not report its link errors. All three are in now. A later run of `top_reset_apb` passed its own checks but stopped on the crosspoint credit loop assertion, whose bound has since been raised. `top_ecc_fatal`, `top_ecc_packet_links`, `top_ecc_corrected_layout`, `top_ecc_packet_links_layout` and `top_reset_apb_layout` pass on the RTL of bde3df0. The full-build runs of `top_ecc_corrected` and `top_reset_apb` did not finish on a loaded machine and have not been seen to pass. |
 | `top_drain_stability` has no result yet | Its runs on a machine at load 70 to 90 were stopped by the 20-minute time-out and by simulator restarts, after plane 2 had drained (474 cycles after `PLANE_EN` was cleared with a 93-cell copy 46 cells into the plane) and before the three-plane window ended. So use case 4's throughput and VOQ windows on three planes are not measured. |
 | The 200,000-cycle performance runs (`make perf`) were not run | Each takes 15 to 20 minutes. CI runs the 20,000-cycle versions. |
 | Coverage and `make pnr` are not built | The per-landing CI runs lint, test, elab, formal and mutants only. |
