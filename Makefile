@@ -9,8 +9,9 @@ BUILDS      := rtl/lpps.f rtl/lpps_layout.f rtl/lpps_nomcast.f rtl/lpps_nodrain.
 LINT_WAIVE  := rtl/lint_waivers.vlt
 TESTS       ?= .
 FORMAL      ?= .
+COVERAGE_LIST ?= dv/coverage/tests.list
 
-.PHONY: all lint test elab formal model clean tools-check
+.PHONY: all lint test elab coverage formal model clean tools-check
 
 all: lint test elab
 
@@ -38,6 +39,10 @@ elab:
 	  echo "elab: $$f"; \
 	  $(call ELAB_RUN,$$f); \
 	done
+
+# Line, branch and cover-point coverage of dv/coverage/tests.list in Verilator
+coverage:
+	@COVERAGE_LIST='$(COVERAGE_LIST)' bash dv/coverage/run.sh
 
 # Proofs of dv/formal/*/*.sby; FORMAL picks tasks by name (disp, xpoint_loop)
 formal:

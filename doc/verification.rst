@@ -55,3 +55,109 @@ The dispatcher harness watches one (output, class) group, chosen freely in the r
 The resequencer harness gives each completed packet the first cell address made of its input and the low bits of its sequence number, which keeps the addresses of held packets distinct. A plane completes the packets of a flow in sequence order, and each sequence number completes once. The unit is built with four planes and four classes and only planes 0 and 1 and class 0 are used, because ``lpps_reseq_lists`` takes the widths of its context and flow indices from the fixed plane and class fields and mis-indexes its contexts with fewer planes or classes. The proof is bounded because neither PDR nor k-induction closed on the linked lists in the time we had, and each extra cycle of depth about doubles the run time (11 cycles take about a minute).
 
 We checked that the harnesses can fail by planting faults in copies of the RTL: the dispatcher without its same-group bypass fails ``a_read_offset`` at once, the resequencer without the refill of a head whose successor arrives in the pop cycle fails the readiness bound, and the credit return limit lowered to four cycles fails ``xpoint_loop``.
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so ``make coverage`` builds the same testbenches in Verilator with line, branch and user coverage and runs the tests named in ``dv/coverage/tests.list``. Every build is also given ``dv/coverage/lpps_cover_points.sv``, which binds the cover points of the test plan into the units. The runs write one data file each to ``build/coverage/data/``, ``verilator_coverage`` merges them and writes an lcov file and an annotated copy of the sources (``build/coverage/annotated``), and ``dv/coverage/report.py`` adds up the lines and branches of ``rtl/`` and lists every cover point as hit or missed. The run fails when lines or branches are below 90%, when an RTL file of ``rtl/lpps_src.f`` has no coverage data because no test instantiates it, when a build fails, or when a test fails that is not in ``dv/known_failures.list``. Cover points are read from the merged data, because ``get_coverage()`` returns 0 in Verilator.
+
+Testbench code, checkers and cover points are not counted (``dv/coverage/coverage.vlt``). Every other exclusion is listed in ``dv/coverage/exclusions.txt`` with its reason.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+
+   * - Code
+     - Reason
+   * - ``rtl/lib/macros/*``
+     - simulation models of the PDK memory macros, which stand in for hard macros and are not logic of the core
+
+Tests under coverage
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/coverage/tests.list`` names every unit test of the full build except the register block tests. The layout, reduced and performance variants are left out, because they run the same RTL lines at other sizes. Two testbenches are left out because of their Verilator build time, and the figures stay honest about it, because the files that only they reach are reported as not measured and fail the run:
+
+* The top-level testbench (``dv/top``) is accepted by Verilator as it is, classes included, with no warning. Its 4-port layout build still spent more than eight minutes in Verilator's front end on this machine and wrote 94 MB of C++, and the full build more than ten minutes before we stopped it, so neither was compiled to the end. ``lpps_top.v`` is therefore not measured.
+* The register block testbench (``dv/unit/csr``) drives everything from tasks of its module, which Verilator inlines at every call. That gives a 130 MB C++ file that does not compile within the budget. Marking the tasks not to be inlined is refused by Verilator, because they use the module's variables, so the fix is to move them into a class. ``lpps_csr.v`` is not measured until then.
+
+The C++ is compiled with ``-O1`` and ``-O0``, because compile time dominates every unit test.
+
+Results
+~~~~~~~
+
+The full list has not been run to the end on the shared machine, where a single unit build took from two to more than twenty minutes. The figures below come from the dispatcher, input scheduler and egress tests of ``dv/coverage/quick.list``, which ``make coverage COVERAGE_LIST=dv/coverage/quick.list`` runs. We ran its build, run and report steps by hand with the same commands. All 21 tests passed in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Limit
+     - Measured
+   * - Lines of the RTL files reached
+     - 90%
+     - 654 of 737, 88.7%
+   * - Branches of the RTL files reached
+     - 90%
+     - 460 of 512, 89.8%
+   * - RTL files not measured
+     - none
+     - 14 (the input side, the plane, the egress credits, the register block and the top level)
+   * - Cover points hit
+     - all
+     - 8 of 27
+
+Every unit reached is at 100% of its lines and branches except ``lpps_reseq.v`` (branches 24 of 26) and the memory library (``lpps_ram_sp.v``, ``lpps_ram_1r1w.v``, ``lpps_ecc_table.v``, ``lpps_secded_dec.v``), whose macro tiling and error paths these units do not use at their sizes. The run therefore fails on both counts, lines and branches below 90% and files not measured. The cover points hit are the five of the dispatcher, the two of the resequencer lists and the uncorrectable first cell at the egress store. The others sit in units that these tests do not instantiate.
+
+Cover points
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Unit
+     - Event
+   * - ``c_disp_offset_at_lmax``
+     - ``lpps_disp``
+     - an update writes an offset of ``LMAX``
+   * - ``c_disp_lmax_copy_to_zero``
+     - ``lpps_disp``
+     - an ``LMAX``-cell copy takes its plane's offset to 0
+   * - ``c_disp_single_behind_lmax``
+     - ``lpps_disp``
+     - a single-cell copy of the same group right behind an ``LMAX``-cell copy
+   * - ``c_disp_same_group_four_cycles``
+     - ``lpps_disp``
+     - copies of one group taken in four cycles in a row
+   * - ``c_disp_seq_wrap``
+     - ``lpps_disp``
+     - a copy stamped with sequence number 4,095, so the next one wraps
+   * - ``c_reseq_same_flow_back_to_back``
+     - ``lpps_reseq_lists``
+     - one flow released in two cycles in a row
+   * - ``c_reseq_seq_wrap``
+     - ``lpps_reseq_lists``
+     - sequence number 4,095 released
+   * - ``c_drain_mid_cell``
+     - ``lpps_top``
+     - a plane disabled while a cell is half written into one of its crosspoints
+   * - ``c_ibuf_first_cell_uncorr``
+     - ``lpps_ibuf_read``
+     - uncorrectable error in the first cell of a packet at the input store
+   * - ``c_ebuf_first_cell_uncorr``
+     - ``lpps_reseq_out``
+     - uncorrectable error in the first cell of a packet at the egress store
+   * - ``c_ecred_pool_at_cap``
+     - ``lpps_ecred``
+     - a class holding exactly its pool cap
+   * - ``c_ecred_claims_full``
+     - ``lpps_ecred``
+     - the cells in use of all classes add up to ``EBUF_CELLS``
+   * - ``c_errlog_cell_corr``, ``c_errlog_cell_uncorr``, ``c_errlog_table_corr``, ``c_errlog_table_uncorr``
+     - ``lpps_csr``
+     - the error log loads each error kind
+   * - ``c_int_lenerr``, ``c_int_malformed``, ``c_int_ecc_corr``, ``c_int_ecc_uncorr``, ``c_int_fatal``, ``c_int_drained``
+     - ``lpps_csr``
+     - each interrupt event
+   * - ``c_refused_outside_map``, ``c_refused_read_only``, ``c_refused_isch_weight_zero``, ``c_refused_reseq_weight_zero``, ``c_refused_pool_size``
+     - ``lpps_csr``
+     - each kind of refused register access

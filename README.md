@@ -28,10 +28,10 @@ The specification is in `doc/`: `interface.rst` (ports, registers, behaviour see
 ## Building and testing
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
-This is the command CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). `make test` runs every test of `dv/tests.list` in the simulator and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make synth` and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+This is the command CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). `make test` runs every test of `dv/tests.list` in the simulator and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` runs the tests of `dv/coverage/tests.list` in Verilator and reports line, branch and cover-point coverage of `rtl/` against 90%. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make synth` and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
 ## Features
 
@@ -62,6 +62,7 @@ Each figure comes from the make target named with it. Performance runs in CI are
 | Long packets from every input to one output, default pool | line rate | 0.658 cells per cycle | `make test` (`top_plane_balance`), known issue |
 | Other outputs while output 0 is stopped, lossy class | at least 0.99 | 0.941 | `make test` (`top_admission`), known issue |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer order bounded at 11 cycles | `make formal` |
+| Line and branch coverage of `rtl/` | at least 90% of lines and branches | 88.7% of lines, 89.8% of branches of the units reached by the dispatcher, input scheduler and egress tests; 14 RTL files not measured; 8 of 27 cover points hit | `make coverage COVERAGE_LIST=dv/coverage/quick.list`, steps run by hand, see `doc/verification.rst` |
 | Timing at 600 MHz, each unit synthesized alone | no negative slack | met by the synthesis estimate | `make synth UNITS=...`, see `doc/implementation.rst` |
 
 ## Known issues
@@ -73,7 +74,8 @@ Each figure comes from the make target named with it. Performance runs in CI are
 | `top_plane_balance` fails: 0.658 cells per cycle against line rate | A 144-cell copy holds its pool space for about 720 cycles (576 crossing one plane at a quarter rate, 144 of readout), so the default 512-cell pool allows three copies and one class at most about 0.66 of line rate. With one class given 1,616 cells the output carried 1.000 cells per cycle in a probe run. The requirement of line rate with the default pool is missed. |
 | The 200,000-cycle performance runs (`make perf`) were not run | Each takes 15 to 20 minutes. CI runs the 20,000-cycle versions. |
 | Errors in the resequencer's own completed-packet link table are corrected but not reported | The unit has no report port for it. |
-| Coverage and `make pnr` are not built | The per-landing CI runs lint, test, elab, formal and mutants only. |
+| `make pnr` is not built | The per-landing CI does not run it. |
+| `make coverage` fails | The full coverage list has not been run to the end on this machine. The subset measured is below 90%, and `lpps_top.v` and `lpps_csr.v` are not measured because their testbenches build far past the budget in Verilator (see `doc/verification.rst`). The input side, plane and egress credit tests are in the list but were not measured. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. |
 | The full 16-port core has not been synthesized in one run | Estimated at well over 20 minutes and more memory than the machine can spare. Every unit was synthesized alone at full size. |
 | `make test` takes about 15 minutes on 8 cores, over the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths. |
