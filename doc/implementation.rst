@@ -1,28 +1,75 @@
 Lifford-PPS implementation
 ==========================
 
-The core is built for ASAP7 at the slow corner (SS, 0.63 V, 100 C) with one 1,667 ps clock. This page gives what the elaboration checks and synthesis report on the RTL as it stands. The figures below were taken on the RTL of commit ``1c6c089`` together with the input buffer, reassembly and resequencer units that were still being finished, so they will move as those units change.
+The core is built for ASAP7 at the slow corner (SS, 0.63 V, 100 C) with one 1,667 ps clock. This page gives what the elaboration checks and synthesis report on the RTL. Each table names the make target that measured it and the commit it was taken on.
 
 Elaboration checks
 ------------------
 
 ``make elab`` reads both builds (``rtl/lpps.f`` and ``rtl/lpps_layout.f``) as synthesis reads them and stops on a latch, a combinational loop, an undriven net or a net with more than one driver. The RAM macros are read as cells, so their simulation models are not elaborated as logic. Note that a macro pin left open by name (``.wd_in()``) is not an undriven net to this check, because nothing inside the cell can be seen. ``make lint`` reports it as an empty pin connection.
 
-We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a copy of the tree, and the check stopped on every one except the open macro pin. On the RTL above both builds pass with no finding.
+We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a copy of the tree, and the check stopped on every one except the open macro pin.
 
-Synthesis
----------
+How synthesis is run
+--------------------
 
-``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. A unit's parameters keep their defaults, which are the full-build sizes. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
+``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build, each in one run. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. The synthesis script can also keep named units apart, so that a unit repeated 16 times is mapped once, and read named units as black boxes. ``tools/README.rst`` gives the variables. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
 
-The constraints are in ``syn/lpps.sdc``. Every input and output has 500 ps outside the block, which stands for a register on the far side and its wire. The same file is used for a unit synthesized alone, so a unit's ports are timed as if they were the ports of the core.
+The constraints are in ``syn/lpps.sdc``. Every input and output has 500 ps outside the block, which stands for a register on the far side and its wire, and the clock has 50 ps of uncertainty. The same file is used for a unit synthesized alone, so a unit's ports are timed as if they were the ports of the core.
 
-Every run prints two kinds of figures. The first is synthesis's own estimate of the layout, with wires, buffers and the clock tree, together with the latest path it found. Synthesis spends every picosecond it does not need on area, so a clock that is met shows only a few picoseconds to spare. The second is a table of the worst setup slack for each pair of start and end unit, timed with an ideal clock and before any buffering of nets with a large fan-out. These slacks are lower than the estimate, mostly on wide fan-outs and on paths from input ports, which the estimate lets start later by the depth of the clock tree. A unit is the first instance below the top with the generate indices dropped (``g_in.u_disp``), and ``(port)`` stands for the ports of the module that was synthesized. The run also lists the worst slack between groups of registers, for example ``upd_len_reg -> upd_offset_reg``.
+Every run gives two slacks. The estimate is synthesis's own estimate of the layout, with wires, buffer trees and the clock tree, so it is the slack after buffering. Synthesis spends every picosecond it does not need on area, so a clock that is met shows only a few picoseconds to spare. The second figure times the same netlist with an ideal clock and every net unbuffered, so it is the slack before buffering. It is lower than the estimate, mostly on wide fan-outs and on paths from input ports, which the estimate lets start later by the depth of the clock tree. The run prints the worst of it for each pair of start and end unit, where a unit is the first instance below the top with the generate indices dropped (``g_in.u_disp``) and ``(port)`` stands for the ports of the module that was synthesized.
+
+Full build
+----------
+
+The full build has not been synthesized as a whole on this machine. The machine it ran on has 24 GB, shared with other jobs. The first four attempts below were stopped when the free memory of the machine fell below 1 GB, to keep the other jobs from being killed, and the last was ended by the kernel when the machine ran out of memory. None got as far as its first timing of the whole, so the peak memory of a finished run is not known.
+
+.. list-table:: Attempts at ``make synth`` (commit, variables)
+   :header-rows: 1
+
+   * - Run
+     - Commit
+     - Stopped after
+     - CPU time
+     - Peak memory
+     - Stage reached
+   * - flat, 4 threads
+     - ``e06f380``
+     - 11 min 20 s
+     - 852 s
+     - 8.2 GB
+     - mapping to cells
+   * - flat, 4 threads
+     - ``e06f380``
+     - 7 min 15 s
+     - 399 s
+     - 6.4 GB
+     - word-level optimisation
+   * - repeated units kept apart, 4 threads
+     - ``8385eef``
+     - 11 min 48 s
+     - 630 s
+     - 6.4 GB
+     - synthesis of the units
+   * - units apart, planes as black boxes, 2 threads
+     - ``8385eef``
+     - 4 min 0 s
+     - 74 s
+     - 0.4 GB
+     - word-level optimisation
+   * - units apart, planes as black boxes, 4 threads
+     - ``86c632e``
+     - 26 min 30 s
+     - 897 s
+     - 2.7 GB
+     - synthesis of the units
+
+So no path between units of the full build has been timed. Every distinct unit but the switching plane was synthesized alone at its full size instead, and the paths between units were timed in the layout build, which has the same units at 4 ports. Units kept apart used far less memory than the flat runs (2.7 GB against 8.2 GB at the point each was stopped), so that is the way to run the full build on a machine with room to spare.
 
 Results by unit
 ---------------
 
-Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr lpps_plane"``. Area is in square micrometres and includes the SRAM macros. The estimate column is the slack of synthesis's layout estimate. The next two columns are ideal-clock slacks before buffering, for paths between registers inside the unit and for paths from the unit's inputs.
+Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``86c632e``. Area is in square micrometres and includes the SRAM macros. The last four columns are the slacks before buffering between registers inside the unit and from the unit's input ports, CPU time and peak memory.
 
 .. list-table::
    :header-rows: 1
@@ -33,108 +80,252 @@ Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="l
      - Estimate (ps)
      - Registers (ps)
      - Inputs (ps)
-     - Latest path of the estimate
+     - CPU (s)
+     - Memory (MB)
    * - ``lpps_ing``
-     - 16,209
-     - 2,322
-     - 26
-     - -28
-     - 2
-     - ``free_reg`` to ``pause_reg``
+     - 25,159
+     - 3,428
+     - 35
+     - -7
+     - 63
+     - 16
+     - 206
    * - ``lpps_ibuf``
-     - 146,017
-     - 109,263
-     - 50
-     - -102
-     - -908
-     - ``s_sched_valid`` to ``u_write.u_desc_pool.fifo_count_reg``
+     - 186,825
+     - 119,095
+     - 23
+     - -146
+     - -663
+     - 97
+     - 717
    * - ``lpps_disp``
-     - 11,920
-     - 1,754
-     - 19
-     - 112
-     - -130
-     - ``s_req_class`` to ``upd_seq_reg``
+     - 12,011
+     - 1,761
+     - 33
+     - 155
+     - -15
+     - 3
+     - 118
    * - ``lpps_isch``
      - 2,545
      - 307
      - 20
      - 10
      - -20
-     - ``remaining_reg`` to ``quota_reg``
-   * - ``lpps_plane``
-     - 1,007,050
-     - 150,939
-     - 5
-     - 303
-     - -99
-     - ``slot_phase`` to ``g_osch.u_osch.data_reg``
+     - 2
+     - 85
    * - ``lpps_ecred``
-     - 19,506
-     - 2,556
+     - 21,759
+     - 2,842
      - 7
-     - -39
-     - -181
-     - ``s_ret_plane`` to ``short_reg``
+     - -93
+     - -74
+     - 19
+     - 169
    * - ``lpps_reasm``
-     - 19,867
-     - 78,342
-     - 8
-     - -90
-     - -241
-     - ``slot_phase`` to the write data of a cell store macro
+     - 29,061
+     - 79,707
+     - 21
+     - 60
+     - -96
+     - 14
+     - 198
    * - ``lpps_reseq``
-     - 78,278
-     - 15,665
-     - 16
-     - -66
-     - -287
-     - ``u_lists.g_flow.ready_reg`` to ``u_sched.g_class.deficit_reg``
+     - 100,303
+     - 18,899
+     - 12
+     - -58
+     - -85
+     - 65
+     - 422
    * - ``lpps_csr``
-     - 19,963
-     - 2,606
-     - 18
-     - 184
-     - 122
-     - ``s_apb_paddr`` to ``s_apb_prdata``
+     - 28,009
+     - 3,652
+     - 6
+     - 33
+     - 25
+     - 11
+     - 233
 
-Every unit meets 1,667 ps by the estimate. The large negative input slacks come from inputs that fan out to every queue of a unit, such as ``s_disp_dest`` into the 256 VOQs of ``lpps_ibuf`` and ``cfg_weight`` into the flow and packet contexts of ``lpps_reseq``. Before buffering each of them is timed as one net with hundreds of loads. Many are driven straight from a register of the neighbouring unit and arrive well before the 500 ps budget, and the layout build below shows what is left of them between units.
+Every unit meets 1,667 ps by the estimate. The switching plane (``make synth UNITS=lpps_plane``) has no figures here. On ``e06f380`` it was stopped at 2.9 GB, and on ``86c632e`` the machine ran out of memory after 9 min 42 s while it was mapping to cells at 2.4 GB.
 
-Dispatcher same-group update
-----------------------------
+Since ``e06f380`` the register block decodes the address in the APB setup phase, the egress credit unit registers its weights and the credit return, and the reassembly unit registers the cell ahead of its SECDED encoder. Their worst slacks before buffering went from 74, -181 and -175 ps to 25, -93 and -96 ps. The input buffer went from -735 to -663 ps on its inputs and from -61 to -146 ps between its registers.
 
-The same-group update of ``lpps_disp`` must close in one cycle (DR-8). The loop runs from the update stage registers through the offset compare, subtract and select and back through the bypass into ``upd_offset_reg``. Its worst path, from ``upd_len_reg[1]`` to ``upd_offset_reg[19]``, arrives at 1,257 ps and has 349 ps of slack with an ideal clock and no buffering. The bypass select is the compare of the request's group with the group in update, and from the ``s_req_dest`` input with its 500 ps budget the slack into ``upd_offset_reg`` is 70 ps. In the layout build the request comes from ``lpps_ibuf``, and the worst path from there into ``upd_offset_reg`` has 201 ps before buffering.
+The large negative input slacks come from inputs that fan out to every queue of a unit. Before buffering each of them is timed as one net with hundreds of loads. The worst paths of each unit are listed below.
 
-The latest path of the unit is the read of the group's sequence number (``s_req_class`` to ``upd_seq_reg``), a 64-way select after the input budget. It is met by 19 ps in the estimate and misses by 130 ps before buffering.
+.. list-table:: Worst paths before buffering, units alone, commit ``86c632e``
+   :header-rows: 1
+
+   * - Unit
+     - Start
+     - End
+     - Slack (ps)
+   * - ``lpps_ibuf``
+     - ``s_disp_dest``
+     - ``u_request.g_flow[24].head_len_reg``
+     - -663
+   * - ``lpps_ibuf``
+     - ``s_disp_dest``
+     - ``u_voq.g_voq[252].left_reg``
+     - -467
+   * - ``lpps_ibuf``
+     - ``s_sched_valid``
+     - free pool count of ``u_cell_store``
+     - -212
+   * - ``lpps_ibuf``
+     - ``u_request.g_flow[3].count_reg``
+     - ``u_request.g_flow[24].head_len_reg``
+     - -146
+   * - ``lpps_ibuf``
+     - ``u_voq.stage_voq_reg``
+     - ``u_voq.g_voq[78].credited_reg``
+     - -141
+   * - ``lpps_reasm``
+     - ``slot_phase``
+     - ``g_bank[1].u_free.count_reg``
+     - -96
+   * - ``lpps_ecred``
+     - ``grant_valid_reg``
+     - ``u_store.store_room_reg``
+     - -93
+   * - ``lpps_reseq``
+     - ``s_done_src``
+     - ``u_lists.class_ready_reg``
+     - -85
+   * - ``lpps_ecred``
+     - ``s_ret_class``
+     - ``u_store.cap_room_reg``
+     - -74
+   * - ``lpps_reseq``
+     - ``u_sched.g_class[1].deficit_reg``
+     - ``u_sched.g_class[1].u_input_arb.mask_reg``
+     - -58
+   * - ``lpps_isch``
+     - ``s_credit``
+     - ``move_cells_reg``
+     - -20
+   * - ``lpps_disp``
+     - ``s_req_mcast``
+     - ``upd_offset_reg``
+     - -15
+   * - ``lpps_ing``
+     - ``hdr_class_reg``
+     - ``slack_reg``
+     - -7
 
 Layout build
 ------------
 
-``make synth-layout`` synthesizes the whole 4-port core in one run. It comes to 900,327 cells, of which 220,738 are registers, and 186,424 square micrometres. The estimate misses the clock by 135 ps. In a design of this size synthesis keeps the repeated units apart and times the top level across them, so the paths between units are seen here and nowhere else.
+``make synth-layout`` synthesizes the whole 4-port core in one run. Synthesis builds each repeated module once in a design of this size and then times the whole, so the paths between units are seen here and nowhere else. Wall time depends on the load of the machine, which ran other jobs on all its cores during both runs.
 
-.. list-table:: Paths that miss in the layout build
+.. list-table:: ``make synth-layout``
    :header-rows: 1
 
-   * - Path
+   * - Commit
+     - Cells
+     - Registers
+     - Area
      - Estimate (ps)
      - Before buffering (ps)
-   * - ``s_apb_paddr`` to the drop counters of ``u_csr``
+     - CPU (s)
+     - Wall time
+     - Peak memory
+   * - ``e06f380``
+     - 968,515
+     - 234,116
+     - 197,985
+     - -91
+     - -336
+     - 274
+     - 6 min 0 s
+     - 2.7 GB
+   * - ``86c632e``
+     - 979,971
+     - 235,432
+     - 199,530
+     - -170
+     - -319
+     - 351
+     - 12 min 50 s
+     - 2.8 GB
+
+On ``86c632e`` the estimate misses the clock by 170 ps on the path from ``s_apb_paddr`` into ``u_csr.error_reg``. The register block now decodes the address in the APB setup phase, so that path starts at an input port with 500 ps already spent outside the core and decodes the whole register map in the rest of the cycle. Alone at full size the register block meets it with 25 ps to spare, but in the core the decoder reaches registers spread over a much larger die. On ``e06f380`` the latest path ran from the register block's state into ``s_apb_pslverr`` and missed by 91 ps.
+
+.. list-table:: Worst paths before buffering, ``make synth-layout``
+   :header-rows: 1
+
+   * - Start
+     - End
+     - ``e06f380`` (ps)
+     - ``86c632e`` (ps)
+   * - ``g_in.u_disp.res_class_reg``
+     - VOQ counters of ``g_in.u_ibuf.u_voq``
+     - -263
+     - -319
+   * - ``s_apb_paddr``
+     - ``u_csr.error_reg``
+     - meets
+     - -293
+   * - ``g_out.u_ecred`` request FIFOs and store minimums
+     - ``g_out.u_ecred.u_store.store_room_reg``
+     - -150 (into ``room_reg``)
+     - -252
+   * - ``g_in.u_ibuf.u_write.delay_cell_reg``
+     - write data of the VOQ link macro
+     - -148
+     - -196
+   * - ``g_in.g_sched.u_isch.sched_valid_reg``
+     - prefetch and free pool of ``g_in.u_ibuf``
+     - -127
+     - -189
+   * - ``g_out.u_reseq.u_sched``
+     - ``g_out.u_reseq.u_sched.g_class.deficit_reg``
+     - not reported
+     - -133
+   * - ``g_in.g_sched.u_isch.remaining_reg``
+     - ``g_in.g_sched.u_isch.remaining_reg``
+     - -84 (from ``class_reg``)
+     - -128
+   * - ``g_out.u_reasm.done_head_reg``
+     - link macro of ``g_out.u_reseq``
+     - meets
+     - -95
+   * - ``m_axis_tready``
+     - ``g_out.u_reseq.pkts_base_reg``
+     - meets
+     - -83
+   * - ``g_in.u_ing`` admission state
+     - ``g_in.u_ing`` slack and pause registers
+     - -336
+     - -79
+   * - ``g_out.u_reseq.u_out.u_pick_fifo``
+     - free ring of ``g_out.u_reasm``
+     - meets
+     - -21
+   * - ``g_out.u_slot_phase.phase_reg``
+     - write data of a cell store macro in ``g_out.u_reasm``
      - -135
-     - -337
-   * - ``u_slot_phase.phase_reg`` to the write data of a cell store macro in ``g_out.u_reasm``
-     - -74
-     - -201
-   * - ``rst_n`` and ``s_apb_paddr`` to ``s_apb_prdata`` and ``s_apb_pslverr``
-     - -34
-     - -116
+     - meets
+   * - ``g_out.u_reseq.count_flow_reg``
+     - ``g_out.u_reseq.g_stat.bytes_reg``
+     - -99
+     - meets
+   * - ``g_in.u_ibuf.u_write.u_prefetch``
+     - ``g_in.u_disp.upd_offset_reg``
+     - -20
+     - meets
 
-Between units the largest misses before buffering run from the result registers of ``g_in.u_disp`` into the VOQ link table of ``g_in.u_ibuf`` (-364 ps) and from the decisions of ``g_in.g_sched.u_isch`` into the free pool counters of ``g_in.u_ibuf`` (-262 ps). The parts of ``lpps_ibuf`` that take them in meet the estimate with 1 to 3 ps to spare, so these are the paths to watch in layout.
+Every other pair of units meets before buffering, the switching planes included (653 ps to spare inside, 566 ps from the slot phase, 735 ps from the input buffers).
 
-The register block decodes ``s_apb_paddr`` in the access cycle. A write clears a counter in that cycle, and ``s_apb_prdata`` and ``s_apb_pslverr`` are combinational from ``s_apb_paddr`` and ``rst_n``. With 500 ps outside the core on each side and the wires of a die this size, these paths do not fit. Because APB holds the address from the setup cycle on, a decode registered in the setup cycle would take them off the clock without a wait state.
+Most paths that still fail run through one add or compare after another into a wide set of registers, with no register between. Some paths grew worse between the two commits although their RTL did not change (the dispatch result into the VOQ counters). Synthesis maps the whole build for what it can reach once the estimate is missed, so we expect these figures to move with the register block path.
 
-The slot phase comes from one register that drives every plane, scheduler and gearbox. In the reassembly unit it selects the gearbox word in the same cycle as the SECDED encoding ahead of the macro write. Alone ``lpps_reasm`` meets that path by 8 ps, and the wire to the phase register costs the rest. A copy of ``lpps_slot_phase`` per slice would keep that wire short, since every copy leaves reset in the same cycle and counts in step. The full build puts four times the loads on this register.
+Note that the slot phase of every slice comes from one register in these netlists (``g_out[0].u_slot_phase``), although ``lpps_top`` places one ``lpps_slot_phase`` per slice. Synthesis joins registers that hold the same value from reset on, so the copies only take effect if they are kept by an attribute or a constraint. The same holds for the copies of the admission settings in ``lpps_ing``.
 
 Not run
 -------
 
-``make synth`` on the whole full build was not run. The switching plane alone takes 3 minutes and 2.8 GB, and the input buffer 75 seconds of CPU time and 0.6 GB, so the core with 16 input slices and four planes would take well over 20 minutes and more memory than this machine can spare. We synthesized it unit by unit instead, and the paths between units are seen only in the layout build. Hold, the fast corner, power, place and route and the equivalence check of the netlists against the RTL have not been run.
+The following have not been run or not finished:
+
+- ``make synth`` of the full build as a whole, flat or with its units kept apart, so no path between units of the full build has been timed (see above).
+- ``make synth UNITS=lpps_plane`` at the full size, which did not finish (see above). The planes of the layout build meet before buffering with 653 ps to spare inside and 566 ps from the slot phase on ``86c632e``.
+- Hold, the fast corner, power, place and route, and the equivalence check of the netlists against the RTL.

@@ -84,7 +84,7 @@ The C++ is compiled with ``-O1`` and ``-O0``, because compile time dominates eve
 Results
 ~~~~~~~
 
-The full list has not been run to the end on the shared machine, where a single unit build took from two to more than twenty minutes. The figures below come from the dispatcher, input scheduler and egress tests of ``dv/coverage/quick.list``, which ``make coverage COVERAGE_LIST=dv/coverage/quick.list`` runs. We ran its build, run and report steps by hand with the same commands. All 21 tests passed in Verilator.
+The full list has not been run to the end on the shared machine, where a single unit build took from two to more than twenty minutes. The figures below come from the dispatcher, input scheduler and egress tests of ``dv/coverage/quick.list``, which ``make coverage COVERAGE_LIST=dv/coverage/quick.list`` runs. We ran its build, run and report steps by hand with the same commands, on the RTL of commit ``f302f72``, before the register block and the egress credits were split into submodules. All 21 tests passed in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -147,17 +147,17 @@ Cover points
      - ``lpps_reseq_out``
      - uncorrectable error in the first cell of a packet at the egress store
    * - ``c_ecred_pool_at_cap``
-     - ``lpps_ecred``
+     - ``lpps_ecred_store``
      - a class holding exactly its pool cap
    * - ``c_ecred_claims_full``
-     - ``lpps_ecred``
+     - ``lpps_ecred_store``
      - the cells in use of all classes add up to ``EBUF_CELLS``
    * - ``c_errlog_cell_corr``, ``c_errlog_cell_uncorr``, ``c_errlog_table_corr``, ``c_errlog_table_uncorr``
-     - ``lpps_csr``
+     - ``lpps_csr_errlog``
      - the error log loads each error kind
    * - ``c_int_lenerr``, ``c_int_malformed``, ``c_int_ecc_corr``, ``c_int_ecc_uncorr``, ``c_int_fatal``, ``c_int_drained``
-     - ``lpps_csr``
+     - ``lpps_csr_errlog``
      - each interrupt event
-   * - ``c_refused_outside_map``, ``c_refused_read_only``, ``c_refused_isch_weight_zero``, ``c_refused_reseq_weight_zero``, ``c_refused_pool_size``
+   * - ``c_refused_outside_map``, ``c_refused_read_only``, ``c_refused_isch_weight_zero``, ``c_refused_reseq_weight_zero``, ``c_refused_pool_size`` (``POOL_MIN`` or ``POOL_CAP``)
      - ``lpps_csr``
      - each kind of refused register access

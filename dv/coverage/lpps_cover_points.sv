@@ -196,7 +196,7 @@ module lpps_ecred_cover #(
 
 endmodule
 
-bind lpps_ecred lpps_ecred_cover #(
+bind lpps_ecred_store lpps_ecred_cover #(
     .NUM_CLASSES(NUM_CLASSES),
     .EBUF_CELLS (EBUF_CELLS),
     .USE_W      (USE_W),
@@ -208,20 +208,13 @@ bind lpps_ecred lpps_ecred_cover #(
     .cap  (cfg_pool_cap)
 );
 
-// Register block: error log kinds, interrupt events, refused writes
-module lpps_csr_cover (
+// Register block: error log kinds and interrupt events
+module lpps_csr_errlog_cover (
     input logic       clk,
     input logic       rst_n,
     input logic       log_load,
     input logic [1:0] log_kind,
-    input logic [5:0] int_event,
-    input logic       access,
-    input logic       write,
-    input logic       in_map,
-    input logic       read_only,
-    input logic       isch_weight_zero,
-    input logic       reseq_weight_zero,
-    input logic       pool_refused
+    input logic [5:0] int_event
 );
 
   c_errlog_cell_corr :
@@ -243,31 +236,53 @@ module lpps_csr_cover (
   c_int_fatal : cover property (@(posedge clk) disable iff (!rst_n) int_event[4]);
   c_int_drained : cover property (@(posedge clk) disable iff (!rst_n) int_event[5]);
 
-  c_refused_outside_map : cover property (@(posedge clk) disable iff (!rst_n) access && !in_map);
+endmodule
+
+bind lpps_csr_errlog lpps_csr_errlog_cover u_errlog_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .log_load (errlog_load),
+    .log_kind (error_kind_reg),
+    .int_event(int_event)
+);
+
+// Register block: refused accesses, as decoded in the setup phase
+module lpps_csr_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic decode,
+    input logic write,
+    input logic in_map,
+    input logic read_only,
+    input logic refused,
+    input logic isch_weight,
+    input logic reseq_weight,
+    input logic pool
+);
+
+  c_refused_outside_map : cover property (@(posedge clk) disable iff (!rst_n) decode && !in_map);
   c_refused_read_only :
-  cover property (@(posedge clk) disable iff (!rst_n) access && write && in_map && read_only);
+  cover property (@(posedge clk) disable iff (!rst_n) decode && write && in_map && read_only);
   c_refused_isch_weight_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) access && write && isch_weight_zero);
+  cover property (@(posedge clk) disable iff (!rst_n) decode && write && refused && isch_weight);
   c_refused_reseq_weight_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) access && write && reseq_weight_zero);
+  cover property (@(posedge clk) disable iff (!rst_n) decode && write && refused && reseq_weight);
   c_refused_pool_size :
-  cover property (@(posedge clk) disable iff (!rst_n) access && write && pool_refused);
+  cover property (@(posedge clk) disable iff (!rst_n) decode && write && refused && pool);
 
 endmodule
 
 bind lpps_csr lpps_csr_cover u_csr_cover (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .log_load         (errlog_load),
-    .log_kind         (error_kind_reg),
-    .int_event        (int_event),
-    .access           (access),
-    .write            (s_apb_pwrite),
-    .in_map           (in_map_reg),
-    .read_only        (read_only_reg),
-    .isch_weight_zero (select_reg[SEL_ISCH_WEIGHT] && (isch_weight_write == 0)),
-    .reseq_weight_zero(select_reg[SEL_RESEQ_WEIGHT] && (reseq_weight_write == 0)),
-    .pool_refused     (select_reg[SEL_POOL_SIZE] && pool_refused)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .decode      (decode_load),
+    .write       (s_apb_pwrite),
+    .in_map      (|select),
+    .read_only   (read_only),
+    .refused     (value_refused),
+    .isch_weight (select[SEL_ISCH_WEIGHT]),
+    .reseq_weight(select[SEL_RESEQ_WEIGHT]),
+    .pool        (select[SEL_POOL_MIN] || select[SEL_POOL_CAP])
 );
 
 // Core: a plane disabled while a cell is half written into one of its

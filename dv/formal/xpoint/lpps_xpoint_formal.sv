@@ -138,7 +138,6 @@ module lpps_xpoint_formal #(
   ) u_plane (
       .clk       (clk),
       .rst_n     (rst_n),
-      .slot_phase(slot_phase),
       .s_valid   (plane_valid),
       .s_sop     (plane_sop),
       .s_data    (cell_data),
