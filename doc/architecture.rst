@@ -60,13 +60,13 @@ Units
      - 16x16 crossbar of two-cell crosspoints (``lpps_xpoint``), one output scheduler per output (``lpps_osch``), credit return
    * - ``lpps_ecred``
      - one per output
-     - request FIFOs, egress cell pools per class, grant choice and pacing
+     - request FIFOs, shared egress store accounting per class, grant choice and pacing
    * - ``lpps_reasm``
      - one per output
      - plane gearboxes, egress cell store, reassembly contexts
    * - ``lpps_reseq``
      - one per output
-     - completed-packet lists, sequence merge, DWRR over classes with XOFF, AXI4-Stream master, pool return
+     - completed-packet lists, sequence merge, DWRR over classes with XOFF, AXI4-Stream master, cell return
    * - ``lpps_csr``
      - one
      - APB4 slave, configuration, counters, error log, interrupt, drain status
@@ -276,7 +276,7 @@ Requests and the frontier
    * - 1
      - request on ``m_req_valid``, written into its FIFO
    * - 2
-     - pool and class arbitration on the FIFO heads
+     - fit check and class arbitration on the FIFO heads
    * - 3
      - grant strobe at the input, frontier and outstanding count updated
    * - 4
@@ -284,37 +284,57 @@ Requests and the frontier
 
 The input keeps a grant frontier ``G`` per flow, the count of grants modulo 4,096. A VOQ head copy with sequence number ``s`` is credited when (``G`` - ``s``) mod 4096 lies in [1, 2048]. A head whose first cell has already left stays credited. Requests, grants and VOQs are all in sequence order within a flow, so no other bookkeeping is needed.
 
-Pools
------
+Shared store
+------------
 
-Each output has one pool per class. A pool has a configured size (``POOL_SIZE``), an applied size and a count of cells in use (granted less returned). ``lpps_ecred`` keeps the settled in-use count in a register and the grant it is presenting on the strobe separately, and adds that grant into the count one cycle later. A grant of ``L`` cells needs
+The egress store of an output (``EBUF_CELLS`` cells) is shared by the four classes. Each class has a guaranteed minimum and a cap, and its claim is the larger of its cells in use and its applied minimum. A grant of ``L`` cells to class ``c`` fits when ``used[c] + L`` is at most the cap of ``c`` and the four claims, with ``used[c] + L`` for class ``c``, sum to at most ``EBUF_CELLS``. Because the claims never exceed the store, every class can always reach its minimum, and an idle class leaves everything above its minimum to the others. A fixed split cannot do this. With four 512-cell pools one class of 144-cell copies can hold only three copies, which bounds it near 0.66 of line rate (``top_plane_balance`` on the fixed pools), while it needs about 4 x 144 = 576 cells to keep four planes busy.
 
-   in use + presented grant + ``L`` <= min(applied size, configured size)
+``lpps_ecred_store`` keeps, per class, the settled cells in use, the applied minimum and two headrooms for the next cycle:
 
-with signed arithmetic, so a pool that was shrunk below its cells in use simply grants nothing until enough cells have come back.
+.. list-table::
+   :header-rows: 1
 
-A decrease of ``POOL_SIZE`` applies to the fit check in the cycle the new value is seen. An increase is applied only in a cycle where every pool of the output, with its presented grant, is within its new configured size. Take an output with four pools of 512 cells, where class 1 holds 512 cells behind a stopped sink. Software writes ``POOL_SIZE[1]`` = 144 and then ``POOL_SIZE[0]`` = 880, which the register block accepts because the sizes sum to 2,048. Pool 0 keeps granting against 512 until class 1 is down to 144 cells, so the cells reserved at the output never pass 2,048.
+   * - Register
+     - Holds
+   * - ``used_reg``
+     - cells granted and not returned, without the grant being presented
+   * - ``applied_reg``
+     - minimum used by the fit check
+   * - ``cap_room_reg``
+     - cap less cells in use
+   * - ``store_room_reg``
+     - ``EBUF_CELLS`` less the other classes' claims less own cells in use
+   * - ``delta_reg``
+     - growth of the granted class's claim when the presented grant is counted
+
+In the decision cycle the fit check takes the presented grant off both headrooms and compares. The granted class loses the grant's length from both. Every other class loses only ``delta_reg`` from its store room, because the granted class's claim grows by the part of the grant above its unused minimum. So the loop from one grant to the next is one subtraction and two compares in parallel, and the claim sums are computed a cycle ahead from registers. A return is counted at the end of its cycle as a carry into the last adder of the headrooms.
+
+The configuration arrives from the register block on long wires to every output, so minimums, caps and weights are sampled on entry. A cap change or a lower minimum reaches the fit check two cycles after it appears on the port. A lower minimum only makes more room and a cap only limits its own class, so neither needs more care than that.
+
+A raise needs more. Take class 1 paused holding 1,516 cells under a cap of 1,616, classes 0, 2 and 3 at their minimums of 144, and the claims at 1,948. Software raises ``POOL_MIN[2]`` from 144 to 244 in the cycle where class 1's 100-cell head is decided. Each check alone sees 2,048 and passes, and together they claim 2,148 cells. So a raised minimum stays pending until a cycle in which the output decides no grant, and it is applied only when the claims of that cycle, with the presented grant and every pending minimum, fit the store. All pending raises are checked and applied together, because two raises that each fit alone can overrun the store together. ``applied_reg`` then takes every configured minimum at once, and ``store_room_reg`` takes the headrooms computed with them. Both versions of the headrooms are computed in parallel and the grant decision only selects one.
+
+A raise can wait for long. While the other classes hold the space it waits for returns, and an output that decides a grant in every cycle (single-cell copies back to back at full rate) never gives it a cycle. Any copy longer than one cell leaves gaps through the pacing, so at the loads of the use cases a raise finds its cycle quickly.
 
 Choosing a grant
 ----------------
 
 An output makes at most one grant per cycle, on ``m_grant_valid[class]`` with ``m_grant_input[class]``. In one cycle the rules apply in this order:
 
-#. Each pool picks one candidate input. A pool that holds an input takes it. Otherwise the candidates are the inputs with a head request, narrowed to those whose head uses the lowest-ranked short plane if any head does, and the pool takes the first of them in round-robin order from its pointer.
-#. The candidate fits when its length passes the check above. A pool whose candidate does not fit grants nothing and holds that input from the next cycle. The hold is not started in a cycle where the pool is presenting a grant of its own, because the plane ranks do not count that grant yet, and the pool tries again in the next cycle.
+#. Each class picks one candidate input. A class that holds an input takes it. Otherwise the candidates are the inputs with a head request, narrowed to those whose head uses the lowest-ranked short plane if any head does, and the class takes the first of them in round-robin order from its pointer.
+#. The candidate fits when its length passes both checks of the shared store. A class whose candidate does not fit grants nothing and holds that input from the next cycle. The hold is not started in a cycle where the class is presenting a grant of its own, because the plane ranks do not count that grant yet, and the class tries again in the next cycle.
 #. Pacing: no grant is made in a cycle where the output's grant debt, counting the presented grant, is ``LMAX`` or more. The debt rises by each grant's length and falls by one every cycle, so grants average one cell per cycle with a burst allowance of ``LMAX``.
-#. A pool that has the turn but whose candidate does not fit keeps the turn, and the output grants nothing, as long as the pool has returned a cell within the last 8 x ``LMAX`` cycles. Such a pool also takes its quantum in a new round. A pool with no recent return (a class stopped by XOFF) gives up the turn, so the other classes keep flowing. Without this rule the pools fill when the output delivers less than one cell per cycle, and every grant then goes to whichever pool has just had a cell returned, which follows the planes' class-blind round robin over inputs instead of the weights.
-#. Among the pools whose candidate fits, the class is picked by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and each grant takes its length off the class deficit. The class last granted keeps the turn while its deficit is positive, and the turn then passes in round-robin order to the next class with a positive deficit. When no such class is left, a new round adds the quantum to every class that can be granted, and a class with no request loses the credit it had left.
-#. The granted pool clears its hold and moves its pointer one past the granted input, and the grant is presented on the strobe in the next cycle.
+#. A class that has the turn but whose candidate does not fit keeps the turn, and the output grants nothing, as long as the class has had a cell returned within the last 8 x ``LMAX`` cycles. Such a class also takes its quantum in a new round. A class with no recent return (one stopped by XOFF) gives up the turn, so the other classes keep flowing. Without this rule the store fills when the output delivers less than one cell per cycle, and every grant then goes to whichever class has just had a cell returned, which follows the planes' class-blind round robin over inputs instead of the weights.
+#. Among the classes whose candidate fits, the class is picked by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and each grant takes its length off the class deficit. The class last granted keeps the turn while its deficit is positive, and the turn then passes in round-robin order to the next class with a positive deficit. When no such class is left, a new round adds the quantum to every class that can be granted, and a class with no request loses the credit it had left.
+#. The granted class clears its hold and moves its pointer one past the granted input, and the grant is presented on the strobe in the next cycle.
 
-Reserved cells per plane are counted at the output as cells granted on the plane less cells returned from it (``m_ret_plane``). Planes are ranked by that count, 0 for the least reserved, and a plane is short when it trails the most reserved plane by ``LMAX`` / 4 cells or more. Preferring short planes is needed for long packets: with every input backlogged to output 0 with ``LMAX``-cell packets in one class, every flow's first packet goes to plane 0, and plain round robin would fill a 512-cell pool with plane-0 packets, so the output would run at a quarter of its rate.
+Reserved cells per plane are counted at the output as cells granted on the plane less cells returned from it (``m_ret_plane``). The return is registered before it is counted, so the ranks lag the returns by one more cycle, which costs nothing for a preference and keeps the return port off the rank compares. Planes are ranked by that count, 0 for the least reserved, and a plane is short when it trails the most reserved plane by ``LMAX`` / 4 cells or more. Preferring short planes is needed for long packets: with every input backlogged to output 0 with ``LMAX``-cell packets in one class, every flow's first packet goes to plane 0, and plain round robin would fill the class's cells with plane-0 packets, so the output would run at a quarter of its rate.
 
 Pacing is there for the class shares. The output scheduler of a plane is round robin over inputs and blind to class, so when classes come from different inputs, the mix leaving the planes follows the mix of inputs and not the weights. With grants paced to the output rate, ``lpps_ecred`` becomes the point where the shares are decided.
 
 Returns
 -------
 
-``lpps_reseq`` returns one cell with ``m_ret_valid``, ``m_ret_class`` and ``m_ret_plane`` for every cell it reads out. The return is counted in the settled in-use count at the end of its cycle and is not seen by a fit check in the same cycle. A grant and a return of the same pool in one cycle both apply.
+``lpps_reseq`` returns one cell with ``m_ret_valid``, ``m_ret_class`` and ``m_ret_plane`` for every cell it reads out. The return is counted in the settled in-use count and the headrooms at the end of its cycle and is not seen by a fit check in the same cycle. A grant and a return of the same class in one cycle both apply.
 
 Input scheduler
 ===============
@@ -349,9 +369,9 @@ Sequence numbers are stamped per flow in dispatch order. Requests and grants go 
 
 Nothing is lost inside the fabric. Every copy in a plane or in the egress store owns reserved egress space, the crosspoints are credit-controlled, and the egress store never refuses a write.
 
-The resequencer cannot deadlock. The copy it waits for was granted before every later copy of its flow, so it is either in the egress store already or is a credited VOQ head that the input scheduler will send, since that scheduler serves every eligible VOQ. A pool that holds a large request grants nothing else in its class, and its cells in use only fall as cells are read out, so the held request fits once enough of them have come back. A paused class keeps its cells in its own pool and its uncredited copies in the input buffer, where admission limits it, so other classes and outputs keep flowing.
+The resequencer cannot deadlock. The copy it waits for was granted before every later copy of its flow, so it is either in the egress store already or is a credited VOQ head that the input scheduler will send, since that scheduler serves every eligible VOQ. A class that holds a large request grants nothing else in its class, and its cells in use only fall as cells are read out. The held request then fits within the class's minimum once enough of its own cells have come back, whatever the other classes hold, because the claims never exceed the store and every minimum is at least ``LMAX``. With a minimum of 0 this fails: a class paused at its cap and single cells of another class can keep the store full, and a 144-cell head of a third class would wait for the whole pause. A paused class keeps its cells within its own cap and its uncredited copies in the input buffer, where admission limits it, so other classes and outputs keep flowing. Its cap decides how much of the store the other classes keep above their minimums, and the interface specification says how to choose it.
 
-A 12-bit sequence number does not alias. At the input, a credited head ``s`` is at most the pool size behind ``G``, because every copy between them holds at least one granted cell, and an uncredited copy is at most ``IBUF_CELLS`` - 1 ahead of ``G``. Both stay inside their half of the 4,096 values because no pool and no input buffer exceeds 2,048 cells. At the egress, the copies of a flow between ``E`` and ``G`` all hold pool cells, so at most 2,048 of them are present at once, and only equality with ``E`` is tested. The message model below shows that the bound is tight, because with a pool larger than half the sequence space the frontier test misreads a granted head.
+A 12-bit sequence number does not alias. At the input, a credited head ``s`` is at most the class's cells in use behind ``G``, because every copy between them holds at least one granted cell, and an uncredited copy is at most ``IBUF_CELLS`` - 1 ahead of ``G``. Both stay inside their half of the 4,096 values because no class can hold more than the 2,048-cell store and no input buffer exceeds 2,048 cells. At the egress, the copies of a flow between ``E`` and ``G`` all hold granted cells, so at most 2,048 of them are present at once, and only equality with ``E`` is tested. The message model below shows that the bound is tight, because with more granted cells than half the sequence space the frontier test misreads a granted head.
 
 Memories
 ========
@@ -559,11 +579,11 @@ The egress credit and resequencing protocol was model-checked in Murphi before i
      - per-flow delivery order, nothing lost or duplicated, reserved cells accounted for on every plane, egress store within the pool, a VOQ head credited exactly when granted, one head matching ``E``, no stuck state before the last packet is delivered
      - 1,010,497, no error
    * - ``model/grant_pipe.m``
-     - one output, two inputs, two classes, a 5-cell store, ``LMAX`` = 2, sizes 2 or 3
-     - reserved cells within the store, applied sizes within the store, no grant above the applied size, the held input is the only one granted, a head request passed at most once, every ready pool granted when the output grants nothing else, every limit at least ``LMAX``
-     - 181,936, no error
+     - one output, two inputs, two classes, a 5-cell shared store, ``LMAX`` = 2, minimums 2 or 3, caps of 3
+     - claims within the store, no grant above a cap, a head within its class's applied minimum granted when its class has the turn, the held input is the only one granted, a head request passed at most once, every ready class granted when the output grants nothing else, every applied minimum at least ``LMAX``
+     - 167,012, no error
 
-In the message model every transfer is a message: requests, grant strobes, cells on each plane in FIFO order with any interleaving between planes, the egress store, the resequencer and the returns. A message that a state does not expect stops the check. A checker-only packet index, which never wraps, tells apart two copies with the same sequence number. The pipeline model steps one cycle at a time with the registers of ``lpps_ecred``: settled in-use counts, the presented grant, applied sizes, holds, pointers and the class pointer.
+The grant pipeline model was first written for fixed pools, with 181,936 states, and was then rewritten for the shared store. In the message model every transfer is a message: requests, grant strobes, cells on each plane in FIFO order with any interleaving between planes, the egress store, the resequencer and the returns. A message that a state does not expect stops the check. A checker-only packet index, which never wraps, tells apart two copies with the same sequence number. The pipeline model steps one cycle at a time with the registers of ``lpps_ecred``: settled in-use counts, the presented grant, configured and applied minimums, holds, pointers and the class pointer. ``make model`` also runs the counterexample below, built from the same file with ``RAISE_FAULT`` set, and fails unless the checker stops on the property named.
 
 Both models pass. The runs below, each with one rule changed, show which rules are needed, and each counterexample maps to a directed test.
 
@@ -579,19 +599,22 @@ Both models pass. The runs below, each with one rule changed, show which rules a
    * - input buffer of 3 cells with a 2-bit sequence number
      - three ungranted copies on two planes, and the newest reads as credited
      - ``ibuf_seq_ungranted``: 2,048 ungranted single-cell copies of one flow over four planes, and no head is ready before its grant
-   * - size increase applied at once
+   * - size increase applied at once (fixed pools)
      - pool 0 holds 3 cells, software shrinks it to 2 and grows pool 1 to 3, and pool 1 grants 3 cells: 6 cells in a 5-cell store
      - ``ecred_poolmove``, ``top_pool_move``
+   * - raised minimum applied in a grant cycle (``RAISE_FAULT`` = 1, run by ``make model``)
+     - class 0 holds 2 of its 3-cell cap after a return, the minimum of class 1 was raised from 2 to 3 while class 0 held 3, and in one cycle class 0's 1-cell head is granted and the raise is applied, each checked against the other's old value: claims of 6 cells in a 5-cell store
+     - ``ecred_raise_grant``: class 1 paused a raise's size below its cap, and the minimum of class 2 raised a cycle before, in and a cycle after the cycle class 1's head of that size is decided
    * - fit check without the presented grant
      - two back-to-back 2-cell grants in a 2-cell pool
      - ``ecred_fit_presented``: two equal requests from different inputs in one cycle into an empty pool of ``LMAX`` cells, only one granted until cells return (pairs of ``LMAX`` / 2 + 1 cells, because pacing alone already separates two ``LMAX`` grants)
    * - no pointer hold
      - a 2-cell head passed twice by single-cell requests
      - ``ecred_hold``
-   * - decrease not seen by the fit check of its own cycle
+   * - decrease not seen by the fit check of its own cycle (fixed pools)
      - a grant above a size just lowered, with the store still safe
-     - ``ecred_shrink_race``: the pool is cut in the cycle before and in the cycle a request that fits only the old size reaches its FIFO head, and no grant goes above the new size
+     - ``ecred_shrink_race``: the cap is cut so that the decision in the cycle before, or in the cycle a request that fits only the old cap reaches its FIFO head, is the first to see it, and no grant goes above the new cap
 
-These decisions came out of the models and are part of this specification: the fit check counts the presented grant and uses the smaller of the applied and configured sizes, an increase waits for every pool to be within its configured size, a pool whose candidate does not fit holds it, a grant strobe is assigned to the oldest ungranted copy of its flow, and no pool or input buffer exceeds half the sequence space. Starting a hold a cycle late after the pool's own grant, as ``lpps_ecred`` does, was also checked and keeps every property.
+These decisions came out of the models and are part of this specification: the fit check counts the presented grant, a raised minimum waits for a cycle without a grant decision and is checked with every pending minimum, a class whose candidate does not fit holds it, a grant strobe is assigned to the oldest ungranted copy of its flow, and no class or input buffer exceeds half the sequence space. With fixed pools the models also required an increase to wait for every pool to be within its configured size, which the shared store replaces by the claims check. Starting a hold a cycle late after the class's own grant, as ``lpps_ecred`` does, was also checked and keeps every property.
 
-The models leave out the following. The message model has one class, so it has no pacing or class arbitration, its planes are FIFOs with any delay and no crosspoint credits, the plane of each copy is chosen freely instead of by the dispatcher, and multicast and drain are absent. The pipeline model has request FIFOs of one entry, one request per cycle, no size write in a cycle with a request, a plain round robin over two classes in place of the DWRR and the pacing, and no plane preference. The message model does check the plane preference and the hold, in their untimed form.
+The models leave out the following. The message model has one class, so it has no pacing or class arbitration and its store is one class's cap, its planes are FIFOs with any delay and no crosspoint credits, the plane of each copy is chosen freely instead of by the dispatcher, and multicast and drain are absent. The pipeline model has request FIFOs of one entry, one request per cycle, no register write in a cycle with a request, a plain round robin over two classes in place of the DWRR and the pacing, and no plane preference. It takes the minimums as ``lpps_ecred`` sees them after its input registers, keeps every cap fixed, and has two classes only. Two raises that each fit alone but not together need a third class, and a model with three classes and an 8-cell store ran past five minutes, so that case is covered by ``ecred_raise_pair`` only. Cap changes are covered by ``ecred_shrink`` and ``ecred_shrink_race``. The message model does check the plane preference and the hold, in their untimed form.

@@ -2,7 +2,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by working concrete cases through it: ordinary traffic, operations that meet on the same state, full queues, errors, resets and mode changes in mid-operation, and every budget recomputed. Each fault found is listed below with its failing case, its severity, the fix as it now stands in ``doc/interface.rst`` and ``doc/architecture.rst``, and the test or run that covers it. A test not yet in ``dv/tests.list`` is marked planned.
+The plan was reviewed twice before design work, and the change to a shared egress store was reviewed again before its RTL, by working concrete cases through it: ordinary traffic, operations that meet on the same state, full queues, errors, resets and mode changes in mid-operation, and every budget recomputed. Each fault found is listed below with its failing case, its severity, the fix as it now stands in ``doc/interface.rst`` and ``doc/architecture.rst``, and the test or run that covers it. A test not yet in ``dv/tests.list`` is marked planned.
 
 These budgets were recomputed and held: the crosspoint credit loop (a credit taken at decision t0 is usable at t0+8, and the next cell into the freed half is written three cycles after the old one has left), the 35-cycle unloaded latency against 48, one write and one read per cycle on the cell-store banks, and the 12-bit sequence number.
 
@@ -111,3 +111,48 @@ Second review
      - An output does not keep its DWRR class shares when the classes come from different inputs. With weights 3:1 for classes 0 and 2, inputs 0 to 7 sending class 0 and inputs 8 to 15 class 2 to output 0, the plane output schedulers are round robin over inputs and deliver 50:50. The egress DWRR cannot raise class 0 above its arrival rate.
      - An output's grants are paced to one cell per cycle with a burst allowance of ``LMAX``, and the class of each grant is picked by DWRR with the egress weights. A class that has the turn keeps it while its pool is still returning cells, so filled pools do not hand the shares back to the planes' round robin.
      - ``ecred_shares``, ``top_class_shares``, ``top_isolation``
+
+Shared egress store
+===================
+
+The fixed per-class pools were replaced by one store per output with a guaranteed minimum and a cap per class. The reviewer of this change worked cases through the specification and the change and recomputed the sequence-number and grant-loop budgets. These held: the 12-bit sequence frontier (at most 2,048 cells per class, half the sequence space), the claims within the store under cap changes and lowered minimums, flow order and the resequencer argument, and the fit check as one subtraction and two parallel compares.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R3-1
+     - major
+     - The fixed pools partition the store, so one class never gets more than its pool. Every input sends 144-cell copies of one class to output 0: a 512-cell pool holds three copies, which bounds the output near 0.66 cells per cycle, against about 576 cells needed to keep four planes busy. The bursty mix at 95 percent load is bounded by the pools' hold time in the same way.
+     - One store per output shared by the classes. A grant fits when the class stays within its cap and the claims (cells in use or applied minimum, whichever is larger) stay within the store.
+     - ``ecred_balance``, ``top_plane_balance``, ``top_perf_bursty``
+   * - R3-2
+     - critical
+     - A minimum of 0 is accepted. Class 1 is paused holding its 1,024-cell cap, class 0 single cells fill the claims to 2,048, and every class-0 return is taken by another one-cell head, so class 2's 144-cell head never fits. Class 2 starves for the whole pause, and if it is lossless every input raises pause for it.
+     - The register block refuses a minimum below ``LMAX``. A head of at most ``LMAX`` cells then fits within its class's minimum once the class's own cells are back, whatever the other classes hold.
+     - ``ecred_starve`` and ``ecred_starve_layout`` (class 2 granted on its minimum while class 1 holds its cap paused and the claims fill the store), ``csr_pools`` (refused writes), model ``grant_pipe``
+   * - R3-3
+     - major
+     - A raised minimum and a grant checked in the same cycle, each against the other's old value. Class 1 is paused at 1,516 cells under a 1,616-cell cap, ``POOL_MIN[2]`` is raised from 144 to 244 while class 1's 100-cell head is granted, and 2,148 cells are claimed. Two pending raises checked one by one overrun the store the same way.
+     - A raise is pending until a cycle in which the output decides no grant, and applies only when the claims of that cycle with every pending minimum fit the store. All pending raises apply together. A bound assertion checks the claims in every cycle.
+     - ``ecred_raise_grant`` (the raise a cycle before, with and a cycle after the head), ``ecred_raise_pair`` (two raises that each fit alone), their layout runs, ``a_claims`` and ``a_raise_alone`` in ``dv/sva/lpps_ecred_chk.sv`` in every test, model ``grant_pipe`` with a raise let into a grant cycle
+   * - R3-4
+     - minor
+     - The planned model counterexample, a raise applied at once, breaks no property of the grant pipeline model, because its fit check already sums the claims. The model would also pass with the fault of R3-3.
+     - Two model properties: the claims stay within the store, and a head that fits within its class's applied minimum is granted when its class has the turn. An injection option lets a deferred raise land in a grant cycle, and the model then finds the overrun.
+     - ``make model`` and its counterexample run (``doc/architecture.rst``, protocol models), mapped to ``ecred_raise_grant``
+   * - R3-5
+     - major
+     - A paused class grows to its cap and keeps it. With minimums of 144 and a cap of 1,616, classes 0, 2 and 3 keep 144 cells each, and at a hold time of about 332 cycles class 0 carries at most 0.43 cells per cycle against its 0.50 share, so the class shares of use case 3 fail at the reset values.
+     - Reset values as expressions (minimum ``LMAX``, cap ``EBUF_CELLS`` - 3 x ``LMAX``) so that any one class reaches line rate out of reset. The cap of a class that can be paused is set with the weights, and the interface specification says how to choose it.
+     - ``top_isolation`` with the cap of the paused class set as specified (not yet run on the shared store)
+   * - R3-6
+     - major
+     - In the layout build (256 cells, ``LMAX`` = 48) one class needs about 192 cells for line rate with 48-cell copies, which leaves 64 cells for three minimums of at least 48.
+     - The reset values are the same expressions, which give a cap of 112 cells. The line-rate limit of one class of ``LMAX`` copies is stated in the interface specification as a property of the layout build.
+     - ``doc/interface.rst``, the ``ecred_*_layout`` tests at that build's sizes

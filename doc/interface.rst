@@ -238,7 +238,7 @@ So every class can always reach its minimum, and the space that an idle class le
 
 Grants follow the flow's sequence order and go round robin over inputs within a class. A copy that does not fit keeps its place, so a 144-cell copy is not starved by short ones. Cells are returned one at a time as the egress reads them out. A grant decided in cycle ``t`` is counted in ``used`` from ``t + 1``, and a return in cycle ``t`` is counted from ``t + 1``. An output's grants in total are paced to one cell per cycle and shared between its backlogged classes in the ``RESEQ_WEIGHT`` ratio, so the class shares hold even when the classes arrive from different inputs.
 
-Changes in service. A lower ``POOL_MIN`` and any change of ``POOL_CAP`` act from the cycle after the write. A cap below a class's cells in use stops grants to that class until enough cells have been returned. A higher ``POOL_MIN`` is first pending. It is applied at an output in a cycle in which that output makes no grant decision, and only when the four claims computed with every pending minimum of that output sum to at most ``EBUF_CELLS``. All pending raises of an output are applied together. So the claims of an output never exceed ``EBUF_CELLS``, which a bound assertion checks in every cycle. A raise can wait indefinitely while the other classes hold the space, and software reads back the register value, not the applied one.
+Changes in service. Each output samples ``POOL_MIN`` and ``POOL_CAP`` into registers of its own. For a write whose access phase completes in cycle ``t``, a lower ``POOL_MIN`` and any change of ``POOL_CAP`` govern the grant decisions from cycle ``t + 3``, and a decision in ``t + 2`` or earlier still uses the old value. A cap below a class's cells in use stops grants to that class until enough cells have been returned. A higher ``POOL_MIN`` is first pending. From cycle ``t + 2`` on, it is applied at an output at the end of a cycle in which that output makes no grant decision, and only when the four claims of that cycle, computed with every pending minimum of that output, sum to at most ``EBUF_CELLS``. All pending raises of an output are applied together, and they govern the decisions from the next cycle. So the claims of an output never exceed ``EBUF_CELLS``, which a bound assertion checks in every cycle. A raise can wait indefinitely while the other classes hold the space, or while the output decides a grant in every cycle (single-cell copies back to back), and software reads back the register value, not the applied one. After reset every applied minimum is ``LMAX``.
 
 Choosing minimums and caps. A copy holds its cells from its grant, through its wait in the VOQ and its crossing of a plane at a quarter of the port rate, until its last cell is read out, so a class that is to carry ``r`` cells per cycle needs about ``r`` times that hold time in use. One class of 144-cell copies alone needs about 4 x 144 = 576 cells just to keep the four planes busy, and more under load. The reset values give each class ``LMAX`` as its minimum and ``EBUF_CELLS - 3 x LMAX`` as its cap, so any one class alone reaches line rate with ``LMAX`` packets and every class can still take one ``LMAX`` copy. A class that can be paused by ``m_xoff`` grows to its cap and keeps it while paused, so its cap decides what the other classes keep. Set the cap of such a class to ``EBUF_CELLS`` less what the other classes need at their shares. With classes 0, 2 and 3 sharing one output at weights 2:1:1 and a hold time near 330 cycles, class 0 needs about 0.5 x 330 = 165 cells and the others about 83 each, so a cap of 1,024 for the paused class leaves them ample room while the default cap of 1,616 leaves class 0 only its 144-cell minimum.
 

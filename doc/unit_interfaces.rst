@@ -61,7 +61,7 @@ A request on ``m_req_valid`` in cycle ``t`` is in its FIFO from ``t + 1`` and ca
 
 ``lpps_reseq`` returns one cell of pool space with ``m_ret_valid``, ``m_ret_class`` and ``m_ret_plane`` (the plane the cell came through) for each cell it reads out.
 
-``lpps_ecred`` takes ``cfg_pool_min`` and ``cfg_pool_cap`` (12 bits per class) from the register block as written. It applies lower minimums and every cap from the next cycle and holds a raised minimum back as the interface specification states.
+``lpps_ecred`` takes ``cfg_pool_min``, ``cfg_pool_cap`` (12 bits per class) and ``cfg_weight`` from the register block as written and samples them into its own registers. A minimum or cap on the port in cycle ``s`` governs the grant decisions from ``s + 2``, a weight from ``s + 1``, and a raised minimum is first checked in ``s + 1`` and then held back as the interface specification states.
 
 Input buffer and input schedulers
 ---------------------------------

@@ -8,16 +8,21 @@ const
   FIFO_DEPTH: 1;
   -- Request choices: none, or class and length
   REQUEST_CHOICES: 1 + NUM_CLASSES * LMAX;
-  -- Size writes: none, or class and a size in [LMAX, STORE_CELLS - LMAX]
-  SIZE_VALUES: STORE_CELLS - 2 * LMAX + 1;
-  WRITE_CHOICES: 1 + NUM_CLASSES * SIZE_VALUES;
+  -- Register writes: none, or a minimum of LMAX or LMAX + 1. Every cap is
+  -- STORE_CELLS - (NUM_CLASSES - 1) * LMAX.
+  WRITE_KINDS: 2;
+  WRITE_CHOICES: 1 + NUM_CLASSES * WRITE_KINDS;
+  CAP: STORE_CELLS - (NUM_CLASSES - 1) * LMAX;
+  -- Error injection: 1 lets a pending raise apply in a cycle with a grant
+  -- decision, 2 checks every pending raise on its own
+  RAISE_FAULT: 0;
 
 type
   input_t: scalarset(NUM_INPUTS);
   class_t: 0..NUM_CLASSES-1;
   len_t: 1..LMAX;
   cells_t: 0..STORE_CELLS;
-  size_t: LMAX..STORE_CELLS;
+  limit_t: LMAX..STORE_CELLS;
 
   fifo_t: record
     count: 0..FIFO_DEPTH;
@@ -26,9 +31,10 @@ type
 
   -- used holds the settled count. The grant being presented on the strobe
   -- is added one cycle later, and the fit check counts it meanwhile.
+  -- wanted is the minimum as configured, applied the one the fit check uses.
   pool_t: record
-    configured: size_t;
-    applied: size_t;
+    wanted: limit_t;
+    applied: limit_t;
     used: cells_t;
     pointer: input_t;
     hold: boolean;
@@ -62,12 +68,30 @@ begin
   return pool[c].used + pending(c);
 end;
 
-function limit(c: class_t): size_t;
+function larger(a: 0..STORE_CELLS + LMAX; b: limit_t): 0..STORE_CELLS + LMAX;
 begin
-  if pool[c].configured < pool[c].applied then
-    return pool[c].configured;
+  if a > b then return a; end;
+  return b;
+end;
+
+-- Claims of the store with class c at the given cells in use, against the
+-- applied minimums or, with wanted set, against every configured minimum
+function claims(c: class_t; cells: 0..STORE_CELLS + LMAX; wanted: boolean)
+  : 0..(STORE_CELLS + LMAX) * NUM_CLASSES;
+var
+  total: 0..(STORE_CELLS + LMAX) * NUM_CLASSES;
+  used: 0..STORE_CELLS + LMAX;
+begin
+  total := 0;
+  for k: class_t do
+    if k = c then used := cells; else used := in_use(k); end;
+    if wanted then
+      total := total + larger(used, pool[k].wanted);
+    else
+      total := total + larger(used, pool[k].applied);
+    end;
   end;
-  return pool[c].applied;
+  return total;
 end;
 
 function has_candidate(c: class_t): boolean;
@@ -94,45 +118,53 @@ begin
   return other_input(pool[c].pointer);
 end;
 
--- Signed: a shrunk pool can be above its limit
+function head_len(c: class_t): len_t;
+begin
+  return fifo[c][candidate(c)].len[0];
+end;
+
+-- Under the cap, and the claims with the grant within the store
 function fits(c: class_t): boolean;
 begin
   if !has_candidate(c) then return false; end;
-  return in_use(c) + fifo[c][candidate(c)].len[0] <= limit(c);
+  return in_use(c) + head_len(c) <= CAP &
+         claims(c, in_use(c) + head_len(c), false) <= STORE_CELLS;
 end;
 
-function reserved_total(): 0..(STORE_CELLS + LMAX) * NUM_CLASSES;
+-- The first class from the class pointer with a candidate
+function turn(): class_t;
 var
-  total: 0..(STORE_CELLS + LMAX) * NUM_CLASSES;
+  result: class_t;
+  found: boolean;
 begin
-  total := 0;
-  for c: class_t do total := total + in_use(c); end;
-  return total;
+  found := false;
+  result := class_pointer;
+  for step := 0 to NUM_CLASSES-1 do
+    if !found & has_candidate((class_pointer + step) % NUM_CLASSES) then
+      found := true;
+      result := (class_pointer + step) % NUM_CLASSES;
+    end;
+  end;
+  return result;
 end;
 
-function configured_total(): 0..STORE_CELLS * NUM_CLASSES;
+function minimum_total(): 0..STORE_CELLS * NUM_CLASSES;
 var
   total: 0..STORE_CELLS * NUM_CLASSES;
 begin
   total := 0;
-  for c: class_t do total := total + pool[c].configured; end;
+  for c: class_t do total := total + pool[c].wanted; end;
   return total;
 end;
 
--- A pool above its applied size counts what it holds, otherwise its size
-function claimed_total(): 0..(STORE_CELLS + LMAX) * NUM_CLASSES;
+-- Register block check of one write: the minimums sum within the store
+function accepted(write: 0..WRITE_CHOICES-1): boolean;
 var
-  total: 0..(STORE_CELLS + LMAX) * NUM_CLASSES;
+  c: class_t;
 begin
-  total := 0;
-  for c: class_t do
-    if in_use(c) > pool[c].applied then
-      total := total + in_use(c);
-    else
-      total := total + pool[c].applied;
-    end;
-  end;
-  return total;
+  if write = 0 then return true; end;
+  c := (write - 1) / WRITE_KINDS;
+  return minimum_total() - pool[c].wanted + LMAX + (write - 1) % WRITE_KINDS <= STORE_CELLS;
 end;
 
 startstate "reset"
@@ -143,15 +175,13 @@ begin
       undefine fifo[c][i].len;
       passed[c][i] := 0;
     end;
+    pool[c].wanted := LMAX;
+    pool[c].applied := LMAX;
     pool[c].used := 0;
     for i: input_t do pool[c].pointer := i; end;
     pool[c].hold := false;
     undefine pool[c].held;
   end;
-  pool[0].configured := STORE_CELLS - LMAX;
-  pool[0].applied := STORE_CELLS - LMAX;
-  pool[1].configured := LMAX;
-  pool[1].applied := LMAX;
   presented.valid := false;
   undefine presented.class;
   undefine presented.len;
@@ -159,19 +189,17 @@ begin
 end;
 
 -- One clock cycle. The environment picks this cycle's request, the class
--- of a returned cell and a size write that the register block accepted.
+-- of a returned cell and a register write that the register block accepted.
 -- Requests are seen by the pools only from the next cycle, so one request
 -- per cycle still lets two heads meet whenever a pool waits a cycle, and a
--- size write is kept out of a cycle with a request to bound the run time.
+-- write is kept out of a cycle with a request to bound the run time.
 ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
         returned: 0..NUM_CLASSES; write: 0..WRITE_CHOICES-1 do
   rule "cycle"
     (write = 0 | request = 0) &
     (request = 0 | fifo[(request - 1) / LMAX][requester].count < FIFO_DEPTH) &
     (returned = 0 | pool[returned - 1].used > 0) &
-    (write = 0 |
-     configured_total() - pool[(write - 1) / SIZE_VALUES].configured +
-       LMAX + (write - 1) % SIZE_VALUES <= STORE_CELLS)
+    accepted(write)
   ==>
   var
     ready: array [class_t] of boolean;
@@ -179,11 +207,13 @@ ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
     grant_class: class_t;
     grant_input: input_t;
     grant_len: len_t;
-    all_within: boolean;
+    turn_class: class_t;
+    raise_fits: boolean;
+    alone_fits: array [class_t] of boolean;
     next_pool: array [class_t] of pool_t;
     request_class: class_t;
   begin
-    -- Fit of each pool's candidate, counting the grant being presented
+    -- Fit of each class's candidate, counting the grant being presented
     for c: class_t do
       ready[c] := fits(c);
     end;
@@ -197,6 +227,14 @@ ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
       end;
     end;
 
+    -- A head within its class's applied minimum is granted on its turn
+    turn_class := turn();
+    if has_candidate(turn_class) &
+       in_use(turn_class) + head_len(turn_class) <= pool[turn_class].applied &
+       in_use(turn_class) + head_len(turn_class) <= CAP then
+      assert granted & grant_class = turn_class "head within its minimum not granted on its turn";
+    end;
+
     -- Hold and pointer
     for c: class_t do
       next_pool[c] := pool[c];
@@ -205,19 +243,38 @@ ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
       grant_input := candidate(grant_class);
       grant_len := fifo[grant_class][grant_input].len[0];
       if pool[grant_class].hold then
-        assert grant_input = pool[grant_class].held "held pool granted another input";
+        assert grant_input = pool[grant_class].held "held class granted another input";
       end;
+      assert in_use(grant_class) + grant_len <= CAP "grant above the cap";
       next_pool[grant_class].pointer := other_input(grant_input);
       next_pool[grant_class].hold := false;
       undefine next_pool[grant_class].held;
       class_pointer := (grant_class + 1) % NUM_CLASSES;
     end;
-    -- A hold starts only when the pool presents no grant of its own this
+    -- A hold starts only when the class presents no grant of its own this
     -- cycle, as in the unit.
     for c: class_t do
       if has_candidate(c) & !ready[c] & !pool[c].hold & pending(c) = 0 then
         next_pool[c].hold := true;
         next_pool[c].held := candidate(c);
+      end;
+    end;
+
+    -- Minimums. A lower one applies at once. Raises apply together, in a
+    -- cycle without a grant decision, when the claims with every configured
+    -- minimum fit the store.
+    raise_fits := claims(0, in_use(0), true) <= STORE_CELLS;
+    for c: class_t do
+      alone_fits[c] := claims(c, in_use(c), false) - larger(in_use(c), pool[c].applied) +
+                       larger(in_use(c), pool[c].wanted) <= STORE_CELLS;
+    end;
+    for c: class_t do
+      if pool[c].wanted < pool[c].applied then
+        next_pool[c].applied := pool[c].wanted;
+      elsif RAISE_FAULT = 2 then
+        if !granted & alone_fits[c] then next_pool[c].applied := pool[c].wanted; end;
+      elsif raise_fits & (!granted | RAISE_FAULT = 1) then
+        next_pool[c].applied := pool[c].wanted;
       end;
     end;
 
@@ -229,18 +286,8 @@ ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
       next_pool[returned - 1].used := next_pool[returned - 1].used - 1;
     end;
 
-    -- A decrease applies at once, and the fit check above already used
-    -- it. An increase waits until every pool, with its presented grant, is
-    -- within its configured size.
-    all_within := forall c: class_t do in_use(c) <= pool[c].configured endforall;
-    for c: class_t do
-      if pool[c].configured <= pool[c].applied | all_within then
-        next_pool[c].applied := pool[c].configured;
-      end;
-    end;
-
     -- Checker bookkeeping
-    assert granted | !exists c: class_t do ready[c] endexists "ready pools but no grant";
+    assert granted | !exists c: class_t do ready[c] endexists "ready classes but no grant";
     for c: class_t do
       for i: input_t do
         if granted & grant_class = c & grant_input != i & fifo[c][i].count > 0 then
@@ -277,41 +324,29 @@ ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
       presented.valid := true;
       presented.class := grant_class;
       presented.len := grant_len;
-      assert in_use(grant_class) <= pool[grant_class].applied
-        "grant leaves a pool above its applied size";
     else
       presented.valid := false;
       undefine presented.class;
       undefine presented.len;
     end;
 
-    -- Register block writes are seen from the next cycle
+    -- Register writes are seen from the next cycle
     if write != 0 then
-      pool[(write - 1) / SIZE_VALUES].configured := LMAX + (write - 1) % SIZE_VALUES;
+      pool[(write - 1) / WRITE_KINDS].wanted := LMAX + (write - 1) % WRITE_KINDS;
     end;
   end;
 end;
 
 -- Properties
 
-invariant "reserved cells never exceed the store"
-  reserved_total() <= STORE_CELLS;
+invariant "claims never exceed the store"
+  claims(0, in_use(0), false) <= STORE_CELLS;
 
-invariant "claimed cells never exceed the store"
-  claimed_total() <= STORE_CELLS;
-
-invariant "configured sizes fit the store"
-  configured_total() <= STORE_CELLS;
+invariant "every applied minimum covers the longest packet"
+  forall c: class_t do pool[c].applied >= LMAX endforall;
 
 invariant "a head request is passed at most once"
   forall c: class_t do forall i: input_t do passed[c][i] <= 1 endforall endforall;
 
-invariant "a held pool waits on a queued request"
+invariant "a held class waits on a queued request"
   forall c: class_t do pool[c].hold -> fifo[c][pool[c].held].count > 0 endforall;
-
--- A held pool grants no other input (asserted in the cycle rule), so its
--- cells in use only fall as cells return. Because every limit covers the
--- longest packet, the held request then fits, and with two classes in
--- round robin it is granted within two cycles.
-invariant "every pool can hold the longest packet"
-  forall c: class_t do limit(c) >= LMAX endforall;
