@@ -565,7 +565,7 @@ There is one clock and one synchronous active-low reset, and every unit resets a
 Protocol models
 ===============
 
-The egress credit and resequencing protocol was model-checked in Murphi before its RTL, at the smallest size where requests collide. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. Each checker takes about 40 seconds on eight cores. ``make model`` is not part of CI.
+The egress credit and resequencing protocol was model-checked in Murphi before its RTL, at the smallest size where requests collide. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. On the shared eight-core machine, under a heavy load from other jobs, the message model took 117 seconds and the pipeline model 122 seconds. ``make model`` is not part of CI.
 
 .. list-table:: Models and results
    :header-rows: 1
@@ -581,7 +581,7 @@ The egress credit and resequencing protocol was model-checked in Murphi before i
    * - ``model/grant_pipe.m``
      - one output, two inputs, two classes, a 5-cell shared store, ``LMAX`` = 2, minimums 2 or 3, caps of 3
      - claims within the store, no grant above a cap, a head within its class's applied minimum granted when its class has the turn, the held input is the only one granted, a head request passed at most once, every ready class granted when the output grants nothing else, every applied minimum at least ``LMAX``
-     - 167,012, no error
+     - 143,340, no error
 
 The grant pipeline model was first written for fixed pools, with 181,936 states, and was then rewritten for the shared store. In the message model every transfer is a message: requests, grant strobes, cells on each plane in FIFO order with any interleaving between planes, the egress store, the resequencer and the returns. A message that a state does not expect stops the check. A checker-only packet index, which never wraps, tells apart two copies with the same sequence number. The pipeline model steps one cycle at a time with the registers of ``lpps_ecred``: settled in-use counts, the presented grant, configured and applied minimums, holds, pointers and the class pointer. ``make model`` also runs the counterexample below, built from the same file with ``RAISE_FAULT`` set, and fails unless the checker stops on the property named.
 
@@ -603,7 +603,7 @@ Both models pass. The runs below, each with one rule changed, show which rules a
      - pool 0 holds 3 cells, software shrinks it to 2 and grows pool 1 to 3, and pool 1 grants 3 cells: 6 cells in a 5-cell store
      - ``ecred_poolmove``, ``top_pool_move``
    * - raised minimum applied in a grant cycle (``RAISE_FAULT`` = 1, run by ``make model``)
-     - class 0 holds 2 of its 3-cell cap after a return, the minimum of class 1 was raised from 2 to 3 while class 0 held 3, and in one cycle class 0's 1-cell head is granted and the raise is applied, each checked against the other's old value: claims of 6 cells in a 5-cell store
+     - class 1 holds 2 cells with a 1-cell head waiting, software raises the minimum of class 0 from 2 to 3, and in one cycle the head is granted (claims 3 + 2) and the raise is applied (claims 2 + 3), each checked against the other's old value: claims of 6 cells in a 5-cell store
      - ``ecred_raise_grant``: class 1 paused a raise's size below its cap, and the minimum of class 2 raised a cycle before, in and a cycle after the cycle class 1's head of that size is decided
    * - fit check without the presented grant
      - two back-to-back 2-cell grants in a 2-cell pool
@@ -617,4 +617,4 @@ Both models pass. The runs below, each with one rule changed, show which rules a
 
 These decisions came out of the models and are part of this specification: the fit check counts the presented grant, a raised minimum waits for a cycle without a grant decision and is checked with every pending minimum, a class whose candidate does not fit holds it, a grant strobe is assigned to the oldest ungranted copy of its flow, and no class or input buffer exceeds half the sequence space. With fixed pools the models also required an increase to wait for every pool to be within its configured size, which the shared store replaces by the claims check. Starting a hold a cycle late after the class's own grant, as ``lpps_ecred`` does, was also checked and keeps every property.
 
-The models leave out the following. The message model has one class, so it has no pacing or class arbitration and its store is one class's cap, its planes are FIFOs with any delay and no crosspoint credits, the plane of each copy is chosen freely instead of by the dispatcher, and multicast and drain are absent. The pipeline model has request FIFOs of one entry, one request per cycle, no register write in a cycle with a request, a plain round robin over two classes in place of the DWRR and the pacing, and no plane preference. It takes the minimums as ``lpps_ecred`` sees them after its input registers, keeps every cap fixed, and has two classes only. Two raises that each fit alone but not together need a third class, and a model with three classes and an 8-cell store ran past five minutes, so that case is covered by ``ecred_raise_pair`` only. Cap changes are covered by ``ecred_shrink`` and ``ecred_shrink_race``. The message model does check the plane preference and the hold, in their untimed form.
+The models leave out the following. The message model has one class, so it has no pacing or class arbitration and its store is one class's cap, its planes are FIFOs with any delay and no crosspoint credits, the plane of each copy is chosen freely instead of by the dispatcher, and multicast and drain are absent. The pipeline model has request FIFOs of one entry, one request per cycle, no register write in a cycle with a request or a return, a plain round robin over two classes in place of the DWRR and the pacing, and no plane preference. It takes the minimums as ``lpps_ecred`` sees them after its input registers, keeps every cap fixed, and has two classes only. Two raises that each fit alone but not together need a third class, and a model with three classes and an 8-cell store ran past five minutes, so that case is covered by ``ecred_raise_pair`` only. Cap changes are covered by ``ecred_shrink`` and ``ecred_shrink_race``. The message model does check the plane preference and the hold, in their untimed form.

@@ -191,12 +191,13 @@ end;
 -- One clock cycle. The environment picks this cycle's request, the class
 -- of a returned cell and a register write that the register block accepted.
 -- Requests are seen by the pools only from the next cycle, so one request
--- per cycle still lets two heads meet whenever a pool waits a cycle, and a
--- write is kept out of a cycle with a request to bound the run time.
+-- per cycle still lets two heads meet whenever a class waits a cycle, and a
+-- write is kept out of a cycle with a request or a return to bound the run
+-- time.
 ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
         returned: 0..NUM_CLASSES; write: 0..WRITE_CHOICES-1 do
   rule "cycle"
-    (write = 0 | request = 0) &
+    (write = 0 | (request = 0 & returned = 0)) &
     (request = 0 | fifo[(request - 1) / LMAX][requester].count < FIFO_DEPTH) &
     (returned = 0 | pool[returned - 1].used > 0) &
     accepted(write)

@@ -84,12 +84,10 @@ module lpps_ecred_store #(
   // every pending minimum
   wire [NUM_CLASSES*ROOM_W-1:0] claim_low;
   wire [NUM_CLASSES*ROOM_W-1:0] claim_high;
-  wire [NUM_CLASSES*ROOM_W-1:0] spare_low;
-  wire [NUM_CLASSES*ROOM_W-1:0] spare_high;
+  wire [NUM_CLASSES*ROOM_W-1:0] used_now_flat;
   wire [       NUM_CLASSES-1:0] above_low;
   wire [       NUM_CLASSES-1:0] above_high;
   wire [       NUM_CLASSES-1:0] returned;
-  reg  [            ROOM_W-1:0] total_low;
   reg  [            ROOM_W-1:0] total_high;
   wire                          raise_fits;
   wire                          raise_apply;
@@ -135,10 +133,7 @@ module lpps_ecred_store #(
       assign above_high[class_index] = (used_now > high_wide);
       assign claim_low[class_index*ROOM_W+:ROOM_W] = above_low[class_index] ? used_now : low_wide;
       assign claim_high[class_index*ROOM_W+:ROOM_W] = above_high[class_index] ? used_now : high_wide;
-      assign spare_low[class_index*ROOM_W+:ROOM_W] = above_low[class_index] ? {ROOM_W{1'b0}} :
-          low_wide - used_now;
-      assign spare_high[class_index*ROOM_W+:ROOM_W] = above_high[class_index] ? {ROOM_W{1'b0}} :
-          high_wide - used_now;
+      assign used_now_flat[class_index*ROOM_W+:ROOM_W] = used_now;
 
       assign cap_room_next[class_index*ROOM_W+:ROOM_W] = widen_count(
           cap_reg[class_index*CNT_W+:CNT_W]
@@ -169,10 +164,8 @@ module lpps_ecred_store #(
   // Claim sums. A raise is checked with every pending minimum at once.
   integer sum_class;
   always @(*) begin
-    total_low  = {ROOM_W{1'b0}};
     total_high = {ROOM_W{1'b0}};
     for (sum_class = 0; sum_class < NUM_CLASSES; sum_class = sum_class + 1) begin
-      total_low  = total_low + claim_low[sum_class*ROOM_W+:ROOM_W];
       total_high = total_high + claim_high[sum_class*ROOM_W+:ROOM_W];
     end
   end
@@ -180,20 +173,37 @@ module lpps_ecred_store #(
   assign raise_fits  = (total_high <= STORE);
   assign raise_apply = raise_fits && !(|decide);
 
-  // Store room of the next cycle. A return lowers the claim of its class
-  // when that class is above its minimum, and always its cells in use, so
-  // it comes in as a carry into the last adder.
+  // Store room of the next cycle: the store less the other classes' claims
+  // and own cells in use, as one sum so that synthesis can build a single
+  // carry-save tree. A return lowers the claim of its class when that class
+  // is above its minimum, and always its cells in use, so it comes in as a
+  // carry.
   generate
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_room
       wire gain_low;
       wire gain_high;
+      reg [ROOM_W-1:0] room_low;
+      reg [ROOM_W-1:0] room_high;
+      integer other;
 
-      assign gain_low = returned[class_index] || (s_ret_valid && above_low[s_ret_class]);
+      assign gain_low  = returned[class_index] || (s_ret_valid && above_low[s_ret_class]);
       assign gain_high = returned[class_index] || (s_ret_valid && above_high[s_ret_class]);
-      assign store_room_low[class_index*ROOM_W+:ROOM_W] = STORE - total_low +
-          spare_low[class_index*ROOM_W+:ROOM_W] + {{(ROOM_W - 1) {1'b0}}, gain_low};
-      assign store_room_high[class_index*ROOM_W+:ROOM_W] = STORE - total_high +
-          spare_high[class_index*ROOM_W+:ROOM_W] + {{(ROOM_W - 1) {1'b0}}, gain_high};
+
+      always @(*) begin
+        room_low = STORE - used_now_flat[class_index*ROOM_W+:ROOM_W] +
+            {{(ROOM_W - 1) {1'b0}}, gain_low};
+        room_high = STORE - used_now_flat[class_index*ROOM_W+:ROOM_W] +
+            {{(ROOM_W - 1) {1'b0}}, gain_high};
+        for (other = 0; other < NUM_CLASSES; other = other + 1) begin
+          if (other != class_index) begin
+            room_low  = room_low - claim_low[other*ROOM_W+:ROOM_W];
+            room_high = room_high - claim_high[other*ROOM_W+:ROOM_W];
+          end
+        end
+      end
+
+      assign store_room_low[class_index*ROOM_W+:ROOM_W]  = room_low;
+      assign store_room_high[class_index*ROOM_W+:ROOM_W] = room_high;
     end
   endgenerate
 
