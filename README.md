@@ -70,7 +70,7 @@ Each figure comes from the make target named with it. Performance runs in CI are
 | `top_admission` fails: traffic to the other outputs reaches 0.941 of offered load against 0.99 while output 0 is stopped | Reserved cells at the busy outputs pile up on one or two planes while copies wait between grant and readout. The cause is not found yet. |
 | `top_perf_bursty` fails the stability test at 95% load | VOQ occupancy still grows at 60,000 cycles, so it is a throughput limit and not warm-up. It looks like the same uneven spread of copies over planes as above. |
 | `top_pool_move` fails on its reserved-cells figure (2,135 against 2,048) | The testbench counts a copy's cells as reserved from the plane until its last beat leaves, but the shared egress store frees them one cell at a time and can fill to exactly `EBUF_CELLS`, so the figure reads up to `LMAX` above the store. The bound assertion on the claims, which counts cell by cell, held in the same run. The test still writes the old pool size register. |
-| `top_plane_balance` fails: 0.658 cells per cycle against line rate | A 144-cell copy holds its pool space for about 720 cycles (576 crossing one plane at a quarter rate, 144 of readout), so the default 512-cell pool allows three copies and one class at most about 0.66 of line rate. With one class given 1,616 cells the output carried 1.000 cells per cycle in a probe run. The requirement of line rate with the default pool is missed. |
+| `top_plane_balance` fails: 0.658 cells per cycle against line rate | A 144-cell copy holds its egress space for about 720 cycles (576 crossing one plane at a quarter rate, 144 of readout), so one class needs about 576 cells in use for line rate. The shared egress store lets one class use up to its cap, but the register block still drives the cap from the old 512-cell pool size register, which allows three copies and about 0.66 of line rate. The reset cap of `EBUF_CELLS` - 3 x `LMAX` (1,616 cells) comes with the new pool registers. |
 | The 200,000-cycle performance runs (`make perf`) were not run | Each takes 15 to 20 minutes. CI runs the 20,000-cycle versions. |
 | Errors in the resequencer's own completed-packet link table are corrected but not reported | The unit has no report port for it. |
 | Coverage, formal proofs and `make pnr` are not built | The per-landing CI runs lint, test, elab and mutants only. |
