@@ -45,6 +45,9 @@ UNIT_TESTS = [
     ("lpps_rr_arb", "lib_rr_arb"),
     ("lpps_secded", "lib_secded"),
     ("lpps_ram", "lib_ram"),
+    ("lpps_ecc_table", "ibuf_ecc,egress_ecc_tables"),
+    ("lpps_rr_pick", "lib_rr_pick,isch_random_1"),
+    ("lpps_slot_phase", "plane_random,isch_random_1"),
 ]
 
 CONTROL = re.compile(r"\b(if|case)\b|==|!=|&&|\|\||\bvalid|\bready|state|_reg\s*<=\s*1'b")
