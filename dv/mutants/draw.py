@@ -39,7 +39,7 @@ UNIT_TESTS = [
     ("lpps_osch", "plane_random,plane_pair,plane_column,plane_full_load"),
     ("lpps_xpoint", "plane_random,plane_pair,plane_column,plane_full_load"),
     ("lpps_reasm", "egress_random,egress_order4,egress_full,egress_ecc_tables"),
-    ("lpps_reseq", "egress_random,egress_order4,egress_b2b,egress_xoff,egress_dwrr,egress_stats"),
+    ("lpps_reseq", "egress_random,egress_order4,egress_b2b,egress_xoff,egress_dwrr,egress_stats,egress_ecc_tables"),
     ("lpps_csr", "csr_random,csr_errors,csr_same_cycle,csr_w1c,csr_rc,csr_ecc_counters,csr_error_log,csr_drain,csr_flow_stats"),
     ("lpps_fifo", "lib_fifo"),
     ("lpps_rr_arb", "lib_rr_arb"),

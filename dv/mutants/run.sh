@@ -39,13 +39,20 @@ run_mutant() {
       echo "TIMEOUT  $id $unit ($test, wall clock, not a kill)"
       return
     fi
-    if grep -qiE "syntax error|is not declared|elaboration error|cannot find|unknown module" "$log"; then
+    # Only the testbench's own verdict counts: a failed check, an assertion
+    # or its cycle watchdog. A build error, a crash or a killed simulator is
+    # no verdict at all.
+    if grep -qE "TEST FAILED|^(ERROR|FATAL): " "$log"; then
+      echo "KILLED   $id $unit ($test)"
+      rm -rf "$dir/rtl" "$dir/cache"
+      return
+    fi
+    if grep -qiE "syntax error|is not declared|elaboration error|cannot find|unknown module|: error: " "$log"; then
       echo "NOBUILD  $id $unit"
       return
     fi
-    if ! grep -q "TEST PASSED" "$log" || grep -q "TEST FAILED" "$log" || [ "$rc" -ne 0 ]; then
-      echo "KILLED   $id $unit ($test)"
-      rm -rf "$dir/rtl" "$dir/cache"
+    if ! grep -q "TEST PASSED" "$log" || [ "$rc" -ne 0 ]; then
+      echo "NOVERDICT $id $unit ($test, exit $rc)"
       return
     fi
   done
