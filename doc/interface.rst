@@ -397,7 +397,7 @@ In a build without multicast the ``MCAST_GROUP`` addresses are outside the map, 
 
 Access kinds: RO is read only, RW read and write, W1C clears the bits written as 1, and RC is read only with any write clearing the whole register.
 
-When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, ``POOL_MIN`` increases as given under `Egress space and credits`_, and ``RESEQ_WEIGHT``, which the egress packet scheduler uses from cycle ``t + 2``. A write that is refused changes nothing.
+When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, ``POOL_MIN`` and ``POOL_CAP`` as given under `Egress space and credits`_, and ``ISCH_WEIGHT`` and ``RESEQ_WEIGHT``, which the input and egress schedulers use from cycle ``t + 2``. A write that is refused changes nothing.
 
 Pool writes are checked against the register values, one register per write, so software raises a cap before the minimum under it, and lowers one class's minimum before raising another's.
 

@@ -84,7 +84,7 @@ The C++ is compiled with ``-O1`` and ``-O0``, because compile time dominates eve
 Results
 ~~~~~~~
 
-The full list has not been run to the end on the shared machine, where a single unit build took from two to more than twenty minutes. The figures below come from the dispatcher, input scheduler and egress tests of ``dv/coverage/quick.list``, which ``make coverage COVERAGE_LIST=dv/coverage/quick.list`` runs. We ran its build, run and report steps by hand with the same commands, on the RTL of commit ``f302f72``, before the register block and the egress credits were split into submodules. All 21 tests passed in Verilator.
+CI does not run ``make coverage`` yet, because the measured figures are below 90% and the run time of the full list is not known. The full list has not been run to the end on the shared machine, where a single unit build took from two to more than twenty minutes. The figures below come from the dispatcher, input scheduler and egress tests of ``dv/coverage/quick.list``, which ``make coverage COVERAGE_LIST=dv/coverage/quick.list`` runs. We ran its build, run and report steps by hand with the same commands, on the RTL of commit ``f302f72``, before the register block and the egress credits were split into submodules. All 21 tests passed in Verilator.
 
 .. list-table::
    :header-rows: 1
