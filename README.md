@@ -57,30 +57,39 @@ Each figure comes from the make target named with it. The stability test is the 
 | Log-diagonal at 90% load, same | at least 0.99, stable | 1.0000, 23.19, 23.50, 23.27, 23.52 cells | `make test` (`top_perf_logdiag`) |
 | Bursty mix (ON 1, 10, 24 cells) at 95% load | at least 0.99, stable | 0.9935 and occupancy 186, 244, 329, 479 cells on the fixed per-class pools in a 20,000-cycle run, no result yet on the shared store | `make test` (`top_perf_bursty`, 80,000 cycles), known issue |
 | Back-to-back single-cell packets of one flow | consecutive egress cycles | 2,000 packets, 0 gaps | `make test` (`top_back_to_back`) |
-| Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.752 : 0.248 | `make test` (`top_class_shares`) |
+| Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.733 : 0.267 at 0.945 cells per cycle | `make test` (`top_class_shares`) |
 | Class isolation, output 0 class 1 paused 20,000 cycles with its cap at 1,024 | shares within 5%, other outputs 99% | shares 0.488, 0.251, 0.261 against 0.50, 0.25, 0.25; other outputs 0.9979; class 1 holds 660 cells at most | `make test` (`top_isolation`) |
 | Class 1 at its cap behind `m_xoff`, class 0 single cells, six 144-cell class 2 packets | class 2 granted and delivered | 1,614 cells held by class 1, six packets delivered in 8,872 cycles | `make test` (`top_starvation`) |
 | Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 33 around the grant of class 1's last copy (layout build, class 1 at 79 of its 112-cell cap) | claims within `EBUF_CELLS`, classes reach their minimums | 11 trials, the grant goes first from a raise written 38 cycles after the copy's first beat, claims at most 256 | `make test` (`top_min_raise_layout`) |
 | Minimums and caps moved at output 0 with the sink stopped, claims bounded every cycle from the observation points (up to 4 cells may already be returned from the output buffer) | claims at most 2,048 | bound reached 2,052, inside the 4-cell allowance, so no excess was seen; most cells per class 1,022, 648, 624, 644 | `make test` (`top_pool_move`) |
 | Plane 2 drained under 70% load | drains, nothing lost or reordered | drained 5,760 cycles after the enable was cleared | `make test` (`top_plane_drain`) |
+| Plane 2 drained under 70% load with a 93-cell copy half through it, then three planes | drains, stable on three planes | drained in 474 cycles, nothing lost or reordered; 0.742 delivered/offered and growing occupancy on three planes, known issue | `make test` (`top_drain_stability`) |
+| APB access spanning reset, and in the first cycle after it | completes after reset on the reset register file | passed, full and layout builds | `make test` (`top_reset_apb`, `top_reset_apb_layout`) |
 | Long packets from every input to one output, reset pool settings | line rate | 1.0000 cells per cycle | `make test` (`top_plane_balance`) |
 | Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9954 | `make test` (`top_admission`) |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer order bounded at 11 cycles | `make formal` |
 | Line and branch coverage of `rtl/` | at least 90% of lines and branches | 88.7% of lines, 89.8% of branches of the units reached by the dispatcher, input scheduler and egress tests; 14 RTL files not measured; 8 of 27 cover points hit | `make coverage COVERAGE_LIST=dv/coverage/quick.list`, steps run by hand, see `doc/verification.rst` |
-| Timing at 600 MHz, each unit synthesized alone | no negative slack | met by the synthesis estimate | `make synth UNITS=...`, see `doc/implementation.rst` |
+| Timing at 600 MHz, each unit synthesized alone at full size | no negative slack | met by the synthesis estimate for every unit but the plane, whose run did not finish (worst +6 ps, `lpps_csr`) | `make synth UNITS=...`, see `doc/implementation.rst` |
+| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 335 ps, worst path `s_apb_paddr` to the register block's decode registers | `make synth-layout`, see `doc/implementation.rst` |
+| Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
+| Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
+| Murphi models of the egress credit protocol and of the grant pipeline with shared store and deferred raises | no error | 1,010,497 and 143,340 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
+| Mutants | every row caught, at most two waived | 30 rows, run by `make mutants` | `make mutants` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | `top_perf_bursty` fails the stability test at 95% load | With the fixed per-class pools its occupancy still grew at 60,000 cycles (186, 244, 329, 479 cells over the 20,000-cycle windows), a throughput limit of pool hold time. The 80,000-cycle run on the shared egress store has no result yet, so the test stays listed. |
-| `top_ecc_corrected`, `top_ecc_fatal`, `top_reset_apb` and `top_ecc_packet_links` are listed as failing | On the RTL of e06f380 `ERRLOG1` named table 0 for every side-table error, `s_apb_pready` was high in reset, and the resequencer did not report its link errors. All three are in now. Later runs of `top_ecc_fatal` and `top_reset_apb` passed their own checks but stopped on the crosspoint credit loop assertion, whose bound has since been raised. `top_ecc_corrected_layout`, `top_ecc_packet_links_layout` and `top_reset_apb_layout` pass on the current RTL. The full-build runs did not finish on a loaded machine and have not been seen to pass. |
-| `top_drain_stability` has no result yet | Its runs on a machine at load 70 to 90 were stopped by the 20-minute time-out and by simulator restarts, after plane 2 had drained (474 cycles after `PLANE_EN` was cleared with a 93-cell copy 46 cells into the plane) and before the three-plane window ended. So use case 4's throughput and VOQ windows on three planes are not measured. |
-| The 200,000-cycle performance runs (`make perf`) have no results on the shared egress store | A run was started and stopped after about 25 minutes, because the machine was overloaded. Each run takes 15 to 20 minutes on a quiet machine. CI runs the shorter versions. |
-| `make pnr` is not built | The per-landing CI does not run it. |
+| `top_pause_headroom` fails: class 0 of the paused input delivers 0.828 of offered load against 0.99 | A regression of the shared egress store. With the paused lossless class at its 1,616-cell default cap a lossy packet of the same input is dropped; with that cap at 512 the test passes (1.0000) in a probe run. The cap of a class that can be paused is a configuration choice the specification explains, but the reset default must carry this case, so it stays listed. |
+| `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.742 of offered load and the VOQ occupancy grows (721, 775, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains 474 cycles after its enable is cleared with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met. 70% of the port rate is 93% of what three quarter-rate planes carry, and the cause of the shortfall has not been looked into. |
+| The 200,000-cycle performance runs (`make perf`) have no results on the shared egress store | Two runs were started on a machine shared with every other job of the day. The first was stopped after 25 minutes at load 85 with no free memory, and the second did not finish within the session. CI runs the shorter versions named in the table. |
+| `make pnr` is not built | The layout build synthesizes to about 980,000 cells, far past what can be laid out whole, so it must go unit by unit. Not started. |
 | `make coverage` fails | The full coverage list has not been run to the end on this machine. The subset measured is below 90%, and `lpps_top.v` and `lpps_csr.v` are not measured because their testbenches build far past the budget in Verilator (see `doc/verification.rst`). The input side, plane and egress credit tests are in the list but were not measured. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. |
-| The full 16-port core has not been synthesized in one run | Estimated at well over 20 minutes and more memory than the machine can spare. Every unit was synthesized alone at full size. |
-| `make test` takes about 15 minutes on 8 cores, over the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths. |
+| The full 16-port core has not been synthesized in one run | Flat it reached 8.2 GB and units kept apart 2.7 GB before the runs were stopped or killed for lack of memory on the shared machine. Paths between the units of the full build are not timed. |
+| `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. |
+| Open timing paths | Layout build before buffering: the register block's setup-phase decode from `s_apb_paddr` (-518 ps), dispatcher result into the input buffer's VOQ registers (-319 ps), input scheduler into the input buffer free pools (-189 ps), output buffer to resequencer link write (-95 ps). Closing the first without a wait state needs the decode placed at the APB pins or a reduced decode in the setup phase. See `doc/implementation.rst`. |
+| An uncorrectable error in an output-buffer control table is reported and sets `FATAL`, but the word is used as read | Wrong cells may leave the output until the required reset. The resequencer's packet links stop the output instead. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
