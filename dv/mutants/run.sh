@@ -56,7 +56,13 @@ run_mutant() {
       return
     fi
   done
-  if grep -qE "^$id\s" "$root/dv/mutants/waivers.txt" 2>/dev/null; then
+  if grep -qE "^$id\s" "$root/dv/mutants/equivalent.txt" 2>/dev/null; then
+    if (cd "$root" && bash dv/mutants/equiv.sh "$id"); then
+      echo "EQUIV    $id $unit (proved equal under its input contract)"
+    else
+      echo "SURVIVED $id $unit ($tests; equivalence proof failed)"
+    fi
+  elif grep -qE "^$id\s" "$root/dv/mutants/waivers.txt" 2>/dev/null; then
     echo "WAIVED   $id $unit"
   else
     echo "SURVIVED $id $unit ($tests)"
@@ -74,7 +80,8 @@ grep -E '^M[0-9]' "$table" | awk -F'\t' -v p="$pattern" '$5 ~ p' \
 cat "$work/results.txt"
 killed=$(grep -c '^KILLED' "$work/results.txt")
 waived=$(grep -c '^WAIVED' "$work/results.txt")
-other=$(grep -vcE '^(KILLED|WAIVED)' "$work/results.txt")
-total=$((killed + waived + other))
-echo "mutants: $total run, $killed killed, $waived waived, $other not killed"
+equal=$(grep -c '^EQUIV' "$work/results.txt")
+other=$(grep -vcE '^(KILLED|WAIVED|EQUIV)' "$work/results.txt")
+total=$((killed + waived + equal + other))
+echo "mutants: $total run, $killed killed, $equal proved equivalent, $waived waived, $other not killed"
 [ "$total" -gt 0 ] && [ "$other" -eq 0 ]
