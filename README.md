@@ -82,6 +82,7 @@ Each figure comes from the make target named with it. The stability test is the 
 |---|---|
 | `top_perf_bursty` fails the stability test at 95% load | With the fixed per-class pools its occupancy still grew at 60,000 cycles (186, 244, 329, 479 cells over the 20,000-cycle windows), a throughput limit of pool hold time. The 80,000-cycle run on the shared egress store has no result yet, so the test stays listed. |
 | `top_pause_headroom` fails: class 0 of the paused input delivers 0.828 of offered load against 0.99 | A regression of the shared egress store. With the paused lossless class at its 1,616-cell default cap a lossy packet of the same input is dropped; with that cap at 512 the test passes (1.0000) in a probe run. The cap of a class that can be paused is a configuration choice the specification explains, but the reset default must carry this case, so it stays listed. |
+| `top_min_raise` fails in the full build: two raised minimums wait while class 0 single-cell copies are granted in every cycle, so classes 2 and 3 do not reach their new minimums (cells in use 236, 1,516, 144, 144 after 6,952 cycles) | A raise applies only in a cycle without a grant decision at its output, and a stream of one-cell copies leaves no such cycle. The claims never exceed the store. A fix would hold the grant decision for one cycle when a raise fits. The layout-build version passes. |
 | `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.742 of offered load and the VOQ occupancy grows (721, 775, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains 474 cycles after its enable is cleared with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met. 70% of the port rate is 93% of what three quarter-rate planes carry, and the cause of the shortfall has not been looked into. |
 | The 200,000-cycle performance runs (`make perf`) have no results on the shared egress store | Two runs were started on a machine shared with every other job of the day. The first was stopped after 25 minutes at load 85 with no free memory, and the second had not finished when these results were taken. CI runs the shorter versions named in the table. |
 | `make pnr` is not built | The layout build synthesizes to about 980,000 cells, far past what can be laid out whole, so it must go unit by unit. Not started. |
