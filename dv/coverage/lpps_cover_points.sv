@@ -1,4 +1,9 @@
 // Test plan cover points, bound into the units for coverage runs
+//
+// Each cover point is a coverpoint with a single bin, named after the point.
+// We use covergroups and not cover properties because the error tests call
+// $assertoff on the core before the error they wait for, and that turns cover
+// properties off as well.
 `include "lpps_defs.vh"
 
 // Dispatcher: offsets at the bound, same-group copies, sequence wrap
@@ -37,22 +42,22 @@ module lpps_disp_cover #(
     else if (same_run != 2'd3) same_run <= same_run + 2'd1;
   end
 
-  c_disp_offset_at_lmax :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_valid && at_lmax);
+  covergroup cg_disp @(posedge clk);
+    c_disp_offset_at_lmax: coverpoint rst_n && upd_valid && at_lmax {bins hit = {1};}
+    c_disp_lmax_copy_to_zero: coverpoint rst_n && upd_valid && 32'(upd_len) == LMAX && chosen_zero {
+      bins hit = {1};
+    }
+    c_disp_single_behind_lmax:
+    coverpoint rst_n && take && bypass && req_len == 8'd1 && 32'(upd_len) == LMAX {
+      bins hit = {1};
+    }
+    c_disp_same_group_four_cycles: coverpoint rst_n && take && bypass && same_run == 2'd3 {
+      bins hit = {1};
+    }
+    c_disp_seq_wrap: coverpoint rst_n && upd_valid && upd_seq == 12'hfff {bins hit = {1};}
+  endgroup
 
-  c_disp_lmax_copy_to_zero :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      upd_valid && 32'(upd_len) == LMAX && chosen_zero);
-
-  c_disp_single_behind_lmax :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      take && bypass && req_len == 8'd1 && 32'(upd_len) == LMAX);
-
-  c_disp_same_group_four_cycles :
-  cover property (@(posedge clk) disable iff (!rst_n) take && bypass && same_run == 2'd3);
-
-  c_disp_seq_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_valid && upd_seq == 12'hfff);
+  cg_disp points = new();
 
 endmodule
 
@@ -92,12 +97,15 @@ module lpps_reseq_lists_cover #(
     last_flow  <= pick_flow;
   end
 
-  c_reseq_same_flow_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      pick_valid && last_valid && pick_flow == last_flow);
+  covergroup cg_reseq_lists @(posedge clk);
+    c_reseq_same_flow_back_to_back:
+    coverpoint rst_n && pick_valid && last_valid && pick_flow == last_flow {
+      bins hit = {1};
+    }
+    c_reseq_seq_wrap: coverpoint rst_n && pick_valid && pick_expected == 12'hfff {bins hit = {1};}
+  endgroup
 
-  c_reseq_seq_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_expected == 12'hfff);
+  cg_reseq_lists points = new();
 
 endmodule
 
@@ -120,8 +128,11 @@ module lpps_ibuf_read_cover (
     input logic bad
 );
 
-  c_ibuf_first_cell_uncorr :
-  cover property (@(posedge clk) disable iff (!rst_n) data_valid && first && bad);
+  covergroup cg_ibuf_read @(posedge clk);
+    c_ibuf_first_cell_uncorr: coverpoint rst_n && data_valid && first && bad {bins hit = {1};}
+  endgroup
+
+  cg_ibuf_read points = new();
 
 endmodule
 
@@ -150,8 +161,13 @@ module lpps_reseq_out_cover (
     else first_delay <= {first_delay[0], first_take};
   end
 
-  c_ebuf_first_cell_uncorr :
-  cover property (@(posedge clk) disable iff (!rst_n) first_delay[1] && data_valid && data_err);
+  covergroup cg_reseq_out @(posedge clk);
+    c_ebuf_first_cell_uncorr: coverpoint rst_n && first_delay[1] && data_valid && data_err {
+      bins hit = {1};
+    }
+  endgroup
+
+  cg_reseq_out points = new();
 
 endmodule
 
@@ -190,9 +206,12 @@ module lpps_ecred_cover #(
     end
   end
 
-  c_ecred_pool_at_cap : cover property (@(posedge clk) disable iff (!rst_n) at_cap);
+  covergroup cg_ecred @(posedge clk);
+    c_ecred_pool_at_cap: coverpoint rst_n && at_cap {bins hit = {1};}
+    c_ecred_claims_full: coverpoint rst_n && used_sum == EBUF_CELLS {bins hit = {1};}
+  endgroup
 
-  c_ecred_claims_full : cover property (@(posedge clk) disable iff (!rst_n) used_sum == EBUF_CELLS);
+  cg_ecred points = new();
 
 endmodule
 
@@ -217,24 +236,25 @@ module lpps_csr_errlog_cover (
     input logic [5:0] int_event
 );
 
-  c_errlog_cell_corr :
-  cover property (@(posedge clk) disable iff (!rst_n) log_load && log_kind == `LPPS_ERR_CELL_CORR);
-  c_errlog_cell_uncorr :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      log_load && log_kind == `LPPS_ERR_CELL_UNCORR);
-  c_errlog_table_corr :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      log_load && log_kind == `LPPS_ERR_TABLE_CORR);
-  c_errlog_table_uncorr :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      log_load && log_kind == `LPPS_ERR_TABLE_UNCORR);
+  logic loading;
+  assign loading = rst_n && log_load;
 
-  c_int_lenerr : cover property (@(posedge clk) disable iff (!rst_n) int_event[0]);
-  c_int_malformed : cover property (@(posedge clk) disable iff (!rst_n) int_event[1]);
-  c_int_ecc_corr : cover property (@(posedge clk) disable iff (!rst_n) int_event[2]);
-  c_int_ecc_uncorr : cover property (@(posedge clk) disable iff (!rst_n) int_event[3]);
-  c_int_fatal : cover property (@(posedge clk) disable iff (!rst_n) int_event[4]);
-  c_int_drained : cover property (@(posedge clk) disable iff (!rst_n) int_event[5]);
+  covergroup cg_csr_errlog @(posedge clk);
+    c_errlog_cell_corr: coverpoint loading && log_kind == `LPPS_ERR_CELL_CORR {bins hit = {1};}
+    c_errlog_cell_uncorr: coverpoint loading && log_kind == `LPPS_ERR_CELL_UNCORR {bins hit = {1};}
+    c_errlog_table_corr: coverpoint loading && log_kind == `LPPS_ERR_TABLE_CORR {bins hit = {1};}
+    c_errlog_table_uncorr: coverpoint loading && log_kind == `LPPS_ERR_TABLE_UNCORR {
+      bins hit = {1};
+    }
+    c_int_lenerr: coverpoint rst_n && int_event[0] {bins hit = {1};}
+    c_int_malformed: coverpoint rst_n && int_event[1] {bins hit = {1};}
+    c_int_ecc_corr: coverpoint rst_n && int_event[2] {bins hit = {1};}
+    c_int_ecc_uncorr: coverpoint rst_n && int_event[3] {bins hit = {1};}
+    c_int_fatal: coverpoint rst_n && int_event[4] {bins hit = {1};}
+    c_int_drained: coverpoint rst_n && int_event[5] {bins hit = {1};}
+  endgroup
+
+  cg_csr_errlog points = new();
 
 endmodule
 
@@ -246,33 +266,87 @@ bind lpps_csr_errlog lpps_csr_errlog_cover u_errlog_cover (
     .int_event(int_event)
 );
 
-// Register block: refused accesses, as decoded in the setup phase
-module lpps_csr_cover (
-    input logic clk,
-    input logic rst_n,
-    input logic decode,
-    input logic write,
-    input logic in_map,
-    input logic read_only,
-    input logic refused,
-    input logic isch_weight,
-    input logic reseq_weight,
-    input logic pool
+// Register block: refused accesses, as decoded in the setup phase. The pool
+// reasons are worked out here from the register values and the write data.
+module lpps_csr_cover #(
+    parameter int NUM_CLASSES = 4,
+    parameter int LMAX        = 144,
+    parameter int EBUF_CELLS  = 2048,
+    parameter int CNT_W       = 12
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         decode,
+    input logic                         write,
+    input logic                         in_map,
+    input logic                         read_only,
+    input logic                         refused,
+    input logic                         isch_weight,
+    input logic                         reseq_weight,
+    input logic                         pool_min,
+    input logic                         pool_cap,
+    input logic [                  1:0] class_index,
+    input logic [            CNT_W-1:0] data,
+    input logic [            CNT_W-1:0] mask,
+    input logic [NUM_CLASSES*CNT_W-1:0] min_values,
+    input logic [NUM_CLASSES*CNT_W-1:0] cap_values
 );
 
-  c_refused_outside_map : cover property (@(posedge clk) disable iff (!rst_n) decode && !in_map);
-  c_refused_read_only :
-  cover property (@(posedge clk) disable iff (!rst_n) decode && write && in_map && read_only);
-  c_refused_isch_weight_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) decode && write && refused && isch_weight);
-  c_refused_reseq_weight_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) decode && write && refused && reseq_weight);
-  c_refused_pool_size :
-  cover property (@(posedge clk) disable iff (!rst_n) decode && write && refused && pool);
+  int current_min;
+  int current_cap;
+  int new_value;
+  int other_mins;
+
+  always_comb begin
+    current_min = int'(min_values[class_index*CNT_W+:CNT_W]);
+    current_cap = int'(cap_values[class_index*CNT_W+:CNT_W]);
+    new_value   = pool_min ? current_min : current_cap;
+    new_value   = int'((CNT_W'(new_value) & ~mask) | (data & mask));
+    other_mins  = 0;
+    for (int other = 0; other < NUM_CLASSES; other++) begin
+      if (other != int'(class_index)) other_mins += int'(min_values[other*CNT_W+:CNT_W]);
+    end
+  end
+
+  logic decoding;
+  logic refused_write;
+  assign decoding      = rst_n && decode;
+  assign refused_write = decoding && write && refused;
+
+  covergroup cg_csr @(posedge clk);
+    c_refused_write_outside_map: coverpoint decoding && write && !in_map {bins hit = {1};}
+    c_refused_read_outside_map: coverpoint decoding && !write && !in_map {bins hit = {1};}
+    c_refused_read_only: coverpoint decoding && write && in_map && read_only {bins hit = {1};}
+    c_refused_isch_weight_zero: coverpoint refused_write && isch_weight {bins hit = {1};}
+    c_refused_reseq_weight_zero: coverpoint refused_write && reseq_weight {bins hit = {1};}
+    c_refused_pool_min_below_lmax: coverpoint refused_write && pool_min && new_value < LMAX {
+      bins hit = {1};
+    }
+    c_refused_pool_min_above_cap: coverpoint refused_write && pool_min && new_value > current_cap {
+      bins hit = {1};
+    }
+    c_refused_pool_min_sum:
+    coverpoint refused_write && pool_min && other_mins + new_value > EBUF_CELLS {
+      bins hit = {1};
+    }
+    c_refused_pool_cap_below_min: coverpoint refused_write && pool_cap && new_value < current_min {
+      bins hit = {1};
+    }
+    c_refused_pool_cap_above_ebuf: coverpoint refused_write && pool_cap && new_value > EBUF_CELLS {
+      bins hit = {1};
+    }
+  endgroup
+
+  cg_csr points = new();
 
 endmodule
 
-bind lpps_csr lpps_csr_cover u_csr_cover (
+bind lpps_csr lpps_csr_cover #(
+    .NUM_CLASSES(NUM_CLASSES),
+    .LMAX       (LMAX),
+    .EBUF_CELLS (EBUF_CELLS),
+    .CNT_W      (`LPPS_CNT_W)
+) u_csr_cover (
     .clk         (clk),
     .rst_n       (rst_n),
     .decode      (decode_load),
@@ -282,47 +356,76 @@ bind lpps_csr lpps_csr_cover u_csr_cover (
     .refused     (value_refused),
     .isch_weight (select[SEL_ISCH_WEIGHT]),
     .reseq_weight(select[SEL_RESEQ_WEIGHT]),
-    .pool        (select[SEL_POOL_MIN] || select[SEL_POOL_CAP])
+    .pool_min    (select[SEL_POOL_MIN]),
+    .pool_cap    (select[SEL_POOL_CAP]),
+    .class_index (class_field),
+    .data        (s_apb_pwdata[`LPPS_CNT_W-1:0]),
+    .mask        (lane_mask[`LPPS_CNT_W-1:0]),
+    .min_values  (cfg_pool_min),
+    .cap_values  (cfg_pool_cap)
 );
 
 // Core: a plane disabled while a cell is half written into one of its
-// crosspoints
+// crosspoints, or while a packet copy is part way into it
 module lpps_top_cover #(
     parameter int NUM_PORTS  = 16,
-    parameter int NUM_PLANES = 4
+    parameter int NUM_PLANES = 4,
+    parameter int HDR_W      = 39
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic [          NUM_PLANES-1:0] plane_enable,
-    input logic [NUM_PLANES*NUM_PORTS-1:0] pin_valid,
-    input logic [NUM_PLANES*NUM_PORTS-1:0] pin_sop
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [                NUM_PLANES-1:0] plane_enable,
+    input logic [      NUM_PLANES*NUM_PORTS-1:0] pin_valid,
+    input logic [      NUM_PLANES*NUM_PORTS-1:0] pin_sop,
+    input logic [NUM_PLANES*NUM_PORTS*HDR_W-1:0] pin_hdr
 );
 
-  logic mid_cell_disabled;
+  localparam int PAIRS = NUM_PLANES * NUM_PORTS;
 
-  always_comb begin
-    mid_cell_disabled = 1'b0;
-    for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (!plane_enable[plane] && pin_valid[plane*NUM_PORTS+port] &&
-            !pin_sop[plane*NUM_PORTS+port]) begin
-          mid_cell_disabled = 1'b1;
-        end
+  logic [PAIRS-1:0] in_packet;
+  logic             mid_cell_disabled;
+  logic             mid_packet_disabled;
+
+  // A copy is part way in from its first cell until its last cell starts
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (!rst_n) begin
+        in_packet[pair] <= 1'b0;
+      end else if (pin_valid[pair] && pin_sop[pair]) begin
+        in_packet[pair] <= !pin_hdr[pair*HDR_W+`LPPS_HDR_LAST];
       end
     end
   end
 
-  c_drain_mid_cell : cover property (@(posedge clk) disable iff (!rst_n) mid_cell_disabled);
+  always_comb begin
+    mid_cell_disabled   = 1'b0;
+    mid_packet_disabled = 1'b0;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (!plane_enable[pair/NUM_PORTS]) begin
+        if (pin_valid[pair] && !pin_sop[pair]) mid_cell_disabled = 1'b1;
+        if (in_packet[pair]) mid_packet_disabled = 1'b1;
+      end
+    end
+  end
+
+  covergroup cg_top @(posedge clk);
+    c_drain_mid_cell: coverpoint rst_n && mid_cell_disabled {bins hit = {1};}
+    c_drain_mid_packet: coverpoint rst_n && mid_packet_disabled {bins hit = {1};}
+  endgroup
+
+  cg_top points = new();
 
 endmodule
 
 bind lpps_top lpps_top_cover #(
     .NUM_PORTS (NUM_PORTS),
-    .NUM_PLANES(NUM_PLANES)
+    .NUM_PLANES(NUM_PLANES),
+    .HDR_W     (`LPPS_HDR_W)
 ) u_top_cover (
     .clk         (clk),
     .rst_n       (rst_n),
     .plane_enable(cfg_plane_enable),
     .pin_valid   (pin_valid),
-    .pin_sop     (pin_sop)
+    .pin_sop     (pin_sop),
+    .pin_hdr     (pin_hdr)
 );

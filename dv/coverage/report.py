@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Sums verilator_coverage output for rtl/ and lists the cover points.
 
-Usage: report.py MERGED.info MERGED.dat EXCLUSIONS LIMIT_PERCENT [SOURCES.f]
+Usage: report.py MERGED.info DATA_DIR EXCLUSIONS LIMIT_PERCENT SOURCES.f KNOWN.list
 """
 import collections
 import fnmatch
+import glob
+import os
 import re
 import sys
 
@@ -62,23 +64,45 @@ def read_cover_points(path):
         if not match:
             continue
         fields = dict(item.split('\x02', 1) for item in match.group(1).split('\x01') if '\x02' in item)
-        if not fields.get('page', '').startswith('v_user'):
+        page = fields.get('page', '')
+        hierarchy = fields.get('h', '').split('.')
+        if page.startswith('v_covergroup') and len(hierarchy) >= 2:
+            name = hierarchy[-2]
+        elif page.startswith('v_user'):
+            name = (fields.get('o', '') or hierarchy[-1]).split('.')[-1]
+        else:
             continue
-        hierarchy = fields.get('h', '')
-        name = fields.get('o', '') or hierarchy.split('.')[-1]
-        name = name.split('.')[-1]
         if name.startswith('c_'):
             points[name] += int(match.group(2))
     return points
+
+
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        for text in open(path):
+            fields = text.split(None, 1)
+            if fields and fields[0].startswith('c_'):
+                known[fields[0]] = fields[1].strip() if len(fields) > 1 else ''
+    return known
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+# Files are grouped by unit: lpps_ibuf_voq.v counts with lpps_ibuf, and the
+# plane's crosspoint and output scheduler with the plane
+def unit_of(source):
+    name = os.path.basename(source)
+    if source.startswith('rtl/lib/'):
+        return 'lib'
+    unit = name[len('lpps_'):].split('.')[0].split('_')[0]
+    return {'xpoint': 'plane', 'osch': 'plane'}.get(unit, unit)
+
+
 def main():
-    info, dat, exclusion_path, limit = sys.argv[1:5]
-    sources = sys.argv[5] if len(sys.argv) > 5 else None
+    info, data_dir, exclusion_path, limit, sources, known_path = sys.argv[1:7]
     limit = float(limit)
     rules = read_exclusions(exclusion_path)
     lines, branches = read_info(info, rules)
@@ -92,19 +116,26 @@ def main():
         per_file[source][3] += count > 0
 
     print(f'{"file":40} {"lines":>14} {"branches":>14}')
+    per_unit = collections.defaultdict(lambda: [0, 0, 0, 0])
     for source in sorted(per_file):
         total, hit, branch_total, branch_hit = per_file[source]
+        for index, value in enumerate(per_file[source]):
+            per_unit[unit_of(source)][index] += value
         print(f'{source:40} {hit:6}/{total:<6} {branch_hit:6}/{branch_total:<6}'
+              f' {percent(hit, total):5.1f}% {percent(branch_hit, branch_total):5.1f}%')
+    print()
+    for unit in sorted(per_unit):
+        total, hit, branch_total, branch_hit = per_unit[unit]
+        print(f'{"unit " + unit:40} {hit:6}/{total:<6} {branch_hit:6}/{branch_total:<6}'
               f' {percent(hit, total):5.1f}% {percent(branch_hit, branch_total):5.1f}%')
 
     # RTL files that no coverage test instantiates have no data at all
     unmeasured = []
-    if sources:
-        for text in open(sources):
-            text = text.strip()
-            if text.startswith('rtl/') and text.endswith('.v') and text not in per_file and \
-                    not excluded(rules, text, 0):
-                unmeasured.append(text)
+    for text in open(sources):
+        text = text.strip()
+        if text.startswith('rtl/') and text.endswith('.v') and text not in per_file and \
+                not excluded(rules, text, 0):
+            unmeasured.append(text)
     for source in unmeasured:
         print(f'{source:40} not measured, no coverage test instantiates it')
 
@@ -113,27 +144,47 @@ def main():
     branch_total = len(branches)
     branch_hit = sum(1 for count in branches.values() if count)
 
-    points = read_cover_points(dat)
+    # Cover points, with the tests that hit each
     expected = re.findall(r'^\s*(c_\w+)\s*:', open('dv/coverage/lpps_cover_points.sv').read(), re.M)
-    for name in expected:
-        points.setdefault(name, 0)
+    points = {name: 0 for name in expected}
+    hit_by = collections.defaultdict(list)
+    for path in sorted(glob.glob(os.path.join(data_dir, '*.dat'))):
+        test = os.path.basename(path)[:-len('.dat')]
+        for name, count in read_cover_points(path).items():
+            points[name] = points.get(name, 0) + count
+            if count:
+                hit_by[name].append(test)
+    known = read_known(known_path)
     print()
-    for name in sorted(points):
-        print(f'{"HIT   " if points[name] else "MISSED"} {name} ({points[name]})')
-    missed = sum(1 for count in points.values() if not count)
-    print(f'cover points: {len(points) - missed} hit, {missed} missed')
+    missed = 0
+    for name in expected + sorted(set(points) - set(expected)):
+        if points[name]:
+            tests = ', '.join(hit_by[name][:4]) + (' ...' if len(hit_by[name]) > 4 else '')
+            print(f'HIT    {name} ({points[name]}) in {tests}')
+        elif name in known:
+            print(f'KNOWN  {name} missed, listed in dv/known_failures.list: {known[name]}')
+        else:
+            print(f'MISSED {name}')
+            missed += 1
+    hit = sum(1 for count in points.values() if count)
+    print(f'cover points: {hit} hit, {len(points) - hit} missed, '
+          f'{len(points) - hit - missed} of them known')
 
     line_percent = percent(line_hit, line_total)
     branch_percent = percent(branch_hit, branch_total)
     print(f'coverage: lines {line_hit}/{line_total} {line_percent:.1f}%, '
           f'branches {branch_hit}/{branch_total} {branch_percent:.1f}%, limit {limit:.0f}%')
+    status = 0
     if unmeasured:
         print(f'coverage: {len(unmeasured)} RTL files not measured')
-        return 1
+        status = 1
     if line_total == 0 or line_percent < limit or branch_percent < limit:
         print('coverage: below the limit')
-        return 1
-    return 0
+        status = 1
+    if missed:
+        print(f'coverage: {missed} cover points missed')
+        status = 1
+    return status
 
 
 if __name__ == '__main__':

@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Runs the tests of dv/coverage/tests.list in Verilator with line, branch and
-# cover-point coverage, merges the data and reports it against the limit.
+# Coverage run of dv/coverage/tests.list in Verilator
 set -u
 outdir=build/coverage
 list=${COVERAGE_LIST:-dv/coverage/tests.list}
-jobs=${JOBS:-2}
+jobs=${JOBS:-$(($(nproc) / 2))}
+build_jobs=${BUILD_JOBS:-$jobs}
 mkdir -p "$outdir/obj" "$outdir/data" "$outdir/logs"
-rm -f "$outdir"/data/*.dat
+rm -f "$outdir"/data/*.dat "$outdir"/merged.* "$outdir/report.txt"
 
 for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "coverage: missing tool $tool"; exit 1; }
@@ -23,39 +23,53 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name rest; do
   fi
 done >"$selected" || exit 1
 
-# One build per top and file lists. The C++ is compiled with little
-# optimization, because compile time dominates every test but the top level.
 build_key() {
   echo "$1_$2" | tr -c 'A-Za-z0-9_\n' '_'
 }
 export -f build_key
 
+# Modules are kept apart (-fno-inline) so that a unit repeated per port is
+# compiled once, and wires are not substituted into their readers (-fno-gate),
+# which otherwise copies every SECDED syndrome tree into each corrected bit.
+# Short unroll limits keep the testbench's per-bit loops as loops. With these
+# the top-level C++ shrinks from 124 MB to about 44 MB.
 build_one() {
   local top=$1 lists=$2
-  local key dir args=()
+  local key dir args=() start
   key=$(build_key "$top" "$lists")
   dir=build/coverage/obj/$key
   IFS=',' read -r -a flist <<<"$lists"
   for f in "${flist[@]}"; do args+=(-f "$f"); done
+  start=$(date +%s)
+  build_threads=1
+  [[ $lists == *dv/top/* ]] && build_threads=2
   if verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
-      -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+      -Wno-fatal -Wno-lint -Wno-style --x-assign fast --x-initial unique \
+      -fno-inline -fno-gate --unroll-count 4 --unroll-stmts 64 \
       --top-module "$top" dv/coverage/coverage.vlt "${args[@]}" dv/coverage/lpps_cover_points.sv \
-      -Mdir "$dir" -o sim --build-jobs 1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" >"build/coverage/logs/build_$key.log" 2>&1; then
-    echo "built $key"
+      -Mdir "$dir" -o sim --build-jobs "$build_threads" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+      >"build/coverage/logs/build_$key.log" 2>&1; then
+    echo "built $key in $(($(date +%s) - start)) s"
   else
     echo "BUILD FAILED $key (log: build/coverage/logs/build_$key.log)"
   fi
 }
 export -f build_one
 
-awk '{ print $2, $4 }' "$selected" | sort -u | xargs -P "$jobs" -L 1 bash -c 'build_one "$0" "$1"' \
-  | sort >"$outdir/builds.txt"
+# The top-level builds take longest, so they start first and compile with two
+# jobs each
+awk '{ print $2, $4 }' "$selected" | sort -u | awk '{ print ($2 ~ /dv\/top\//) ? 0 : 1, $0 }' \
+  | sort -k1,1n -k2 | cut -d' ' -f2- \
+  | xargs -P "$build_jobs" -L 1 bash -c 'build_one "$0" "$1"' >"$outdir/builds.txt"
+cat "$outdir/builds.txt"
 
 # Runs. The simulator's random start state maps to Verilator's random reset.
+# A failing test's data is dropped, known failures included, so that nothing
+# counts as covered by a run that did not pass.
 run_one() {
   local name=$1 top=$2 seed=$3 lists=$4
   shift 4
-  local key log=build/coverage/logs/$name.log args=()
+  local key log=build/coverage/logs/$name.log args=() start
   key=$(build_key "$top" "$lists")
   for a in "$@"; do
     case "$a" in
@@ -63,31 +77,38 @@ run_one() {
       *) args+=("$a") ;;
     esac
   done
+  start=$(date +%s)
   if [ -x "build/coverage/obj/$key/sim" ] \
       && timeout "${TEST_TIMEOUT:-1200}" "build/coverage/obj/$key/sim" "+verilator+seed+$seed" \
         "+verilator+coverage+file+build/coverage/data/$name.dat" "${args[@]}" >"$log" 2>&1 \
       && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
-    echo "PASS $name"
+    echo "PASS $name $(($(date +%s) - start))"
   else
-    echo "FAIL $name"
+    rm -f "build/coverage/data/$name.dat"
+    echo "FAIL $name $(($(date +%s) - start))"
   fi
 }
 export -f run_one
 
-xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' <"$selected" | sort >"$outdir/results.txt"
+# Top-level tests first, for the same reason
+awk '{ print ($4 ~ /dv\/top\//) ? 0 : 1, $0 }' "$selected" | sort -s -k1,1n | cut -d' ' -f2- \
+  | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' | sort -k2 >"$outdir/results.txt"
 
-failed=0
-while read -r verdict name; do
+pass=0
+fail=0
+while read -r verdict name seconds; do
   if [ "$verdict" = PASS ]; then
-    echo "PASS  $name"
+    pass=$((pass + 1))
+    echo "PASS  $name (${seconds} s)"
   elif grep -qE "^$name(\s|$)" dv/known_failures.list; then
     echo "KNOWN $name (failing, listed in README known issues)"
   else
+    fail=$((fail + 1))
     echo "FAIL  $name (log: $outdir/logs/$name.log)"
-    failed=1
   fi
 done <"$outdir/results.txt"
-grep 'BUILD FAILED' "$outdir/builds.txt" && failed=1
+grep -q 'BUILD FAILED' "$outdir/builds.txt" && fail=$((fail + 1))
+echo "coverage: $pass passed, $fail failed"
 
 # Merge and report
 if ! ls "$outdir"/data/*.dat >/dev/null 2>&1; then
@@ -98,8 +119,8 @@ verilator_coverage --write "$outdir/merged.dat" "$outdir"/data/*.dat || exit 1
 verilator_coverage --write-info "$outdir/merged.info" "$outdir/merged.dat" || exit 1
 verilator_coverage --annotate "$outdir/annotated" --annotate-min 1 "$outdir/merged.dat" >/dev/null || exit 1
 
-python3 dv/coverage/report.py "$outdir/merged.info" "$outdir/merged.dat" dv/coverage/exclusions.txt \
-  "${COVERAGE_LIMIT:-90}" rtl/lpps_src.f | tee "$outdir/report.txt"
+python3 dv/coverage/report.py "$outdir/merged.info" "$outdir/data" dv/coverage/exclusions.txt \
+  "${COVERAGE_LIMIT:-90}" rtl/lpps_src.f dv/known_failures.list | tee "$outdir/report.txt"
 status=${PIPESTATUS[0]}
 
-[ "$failed" -eq 0 ] && [ "$status" -eq 0 ]
+[ "$fail" -eq 0 ] && [ "$status" -eq 0 ]
