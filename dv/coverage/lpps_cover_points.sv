@@ -3,7 +3,9 @@
 // Each cover point is a coverpoint with a single bin, named after the point.
 // We use covergroups and not cover properties because the error tests call
 // $assertoff on the core before the error they wait for, and that turns cover
-// properties off as well.
+// properties off as well. The groups are sampled with arguments, because a
+// group with a clocking event reads the signals of the first instance of its
+// module only in our Verilator version.
 `include "lpps_defs.vh"
 
 // Dispatcher: offsets at the bound, same-group copies, sequence wrap
@@ -42,22 +44,41 @@ module lpps_disp_cover #(
     else if (same_run != 2'd3) same_run <= same_run + 2'd1;
   end
 
-  covergroup cg_disp @(posedge clk);
-    c_disp_offset_at_lmax: coverpoint rst_n && upd_valid && at_lmax {bins hit = {1};}
-    c_disp_lmax_copy_to_zero: coverpoint rst_n && upd_valid && 32'(upd_len) == LMAX && chosen_zero {
-      bins hit = {1};
-    }
-    c_disp_single_behind_lmax:
-    coverpoint rst_n && take && bypass && req_len == 8'd1 && 32'(upd_len) == LMAX {
-      bins hit = {1};
-    }
-    c_disp_same_group_four_cycles: coverpoint rst_n && take && bypass && same_run == 2'd3 {
-      bins hit = {1};
-    }
-    c_disp_seq_wrap: coverpoint rst_n && upd_valid && upd_seq == 12'hfff {bins hit = {1};}
+  // Events of this cycle
+  logic disp_offset_at_lmax_event;
+  logic disp_lmax_copy_to_zero_event;
+  logic disp_single_behind_lmax_event;
+  logic disp_same_group_four_cycles_event;
+  logic disp_seq_wrap_event;
+
+  assign disp_offset_at_lmax_event = rst_n && upd_valid && at_lmax;
+  assign disp_lmax_copy_to_zero_event = rst_n && upd_valid && 32'(upd_len) == LMAX && chosen_zero;
+  assign disp_single_behind_lmax_event = rst_n && take && bypass && req_len == 8'd1 &&
+      32'(upd_len) == LMAX;
+  assign disp_same_group_four_cycles_event = rst_n && take && bypass && same_run == 2'd3;
+  assign disp_seq_wrap_event = rst_n && upd_valid && upd_seq == 12'hfff;
+
+  covergroup cg_disp with function sample (
+      bit disp_offset_at_lmax,
+      bit disp_lmax_copy_to_zero,
+      bit disp_single_behind_lmax,
+      bit disp_same_group_four_cycles,
+      bit disp_seq_wrap
+  );
+    c_disp_offset_at_lmax: coverpoint disp_offset_at_lmax {bins hit = {1};}
+    c_disp_lmax_copy_to_zero: coverpoint disp_lmax_copy_to_zero {bins hit = {1};}
+    c_disp_single_behind_lmax: coverpoint disp_single_behind_lmax {bins hit = {1};}
+    c_disp_same_group_four_cycles: coverpoint disp_same_group_four_cycles {bins hit = {1};}
+    c_disp_seq_wrap: coverpoint disp_seq_wrap {bins hit = {1};}
   endgroup
 
   cg_disp points = new();
+
+  always @(posedge clk) begin
+    points.sample(disp_offset_at_lmax_event, disp_lmax_copy_to_zero_event,
+                  disp_single_behind_lmax_event, disp_same_group_four_cycles_event,
+                  disp_seq_wrap_event);
+  end
 
 endmodule
 
@@ -97,15 +118,26 @@ module lpps_reseq_lists_cover #(
     last_flow  <= pick_flow;
   end
 
-  covergroup cg_reseq_lists @(posedge clk);
-    c_reseq_same_flow_back_to_back:
-    coverpoint rst_n && pick_valid && last_valid && pick_flow == last_flow {
-      bins hit = {1};
-    }
-    c_reseq_seq_wrap: coverpoint rst_n && pick_valid && pick_expected == 12'hfff {bins hit = {1};}
+  // Events of this cycle
+  logic reseq_same_flow_back_to_back_event;
+  logic reseq_seq_wrap_event;
+
+  assign reseq_same_flow_back_to_back_event = rst_n && pick_valid && last_valid &&
+      pick_flow == last_flow;
+  assign reseq_seq_wrap_event = rst_n && pick_valid && pick_expected == 12'hfff;
+
+  covergroup cg_reseq_lists with function sample (
+      bit reseq_same_flow_back_to_back, bit reseq_seq_wrap
+  );
+    c_reseq_same_flow_back_to_back: coverpoint reseq_same_flow_back_to_back {bins hit = {1};}
+    c_reseq_seq_wrap: coverpoint reseq_seq_wrap {bins hit = {1};}
   endgroup
 
   cg_reseq_lists points = new();
+
+  always @(posedge clk) begin
+    points.sample(reseq_same_flow_back_to_back_event, reseq_seq_wrap_event);
+  end
 
 endmodule
 
@@ -128,11 +160,20 @@ module lpps_ibuf_read_cover (
     input logic bad
 );
 
-  covergroup cg_ibuf_read @(posedge clk);
-    c_ibuf_first_cell_uncorr: coverpoint rst_n && data_valid && first && bad {bins hit = {1};}
+  // Events of this cycle
+  logic ibuf_first_cell_uncorr_event;
+
+  assign ibuf_first_cell_uncorr_event = rst_n && data_valid && first && bad;
+
+  covergroup cg_ibuf_read with function sample (bit ibuf_first_cell_uncorr);
+    c_ibuf_first_cell_uncorr: coverpoint ibuf_first_cell_uncorr {bins hit = {1};}
   endgroup
 
   cg_ibuf_read points = new();
+
+  always @(posedge clk) begin
+    points.sample(ibuf_first_cell_uncorr_event);
+  end
 
 endmodule
 
@@ -161,13 +202,20 @@ module lpps_reseq_out_cover (
     else first_delay <= {first_delay[0], first_take};
   end
 
-  covergroup cg_reseq_out @(posedge clk);
-    c_ebuf_first_cell_uncorr: coverpoint rst_n && first_delay[1] && data_valid && data_err {
-      bins hit = {1};
-    }
+  // Events of this cycle
+  logic ebuf_first_cell_uncorr_event;
+
+  assign ebuf_first_cell_uncorr_event = rst_n && first_delay[1] && data_valid && data_err;
+
+  covergroup cg_reseq_out with function sample (bit ebuf_first_cell_uncorr);
+    c_ebuf_first_cell_uncorr: coverpoint ebuf_first_cell_uncorr {bins hit = {1};}
   endgroup
 
   cg_reseq_out points = new();
+
+  always @(posedge clk) begin
+    points.sample(ebuf_first_cell_uncorr_event);
+  end
 
 endmodule
 
@@ -206,12 +254,23 @@ module lpps_ecred_cover #(
     end
   end
 
-  covergroup cg_ecred @(posedge clk);
-    c_ecred_pool_at_cap: coverpoint rst_n && at_cap {bins hit = {1};}
-    c_ecred_claims_full: coverpoint rst_n && used_sum == EBUF_CELLS {bins hit = {1};}
+  // Events of this cycle
+  logic ecred_pool_at_cap_event;
+  logic ecred_claims_full_event;
+
+  assign ecred_pool_at_cap_event = rst_n && at_cap;
+  assign ecred_claims_full_event = rst_n && used_sum == EBUF_CELLS;
+
+  covergroup cg_ecred with function sample (bit ecred_pool_at_cap, bit ecred_claims_full);
+    c_ecred_pool_at_cap: coverpoint ecred_pool_at_cap {bins hit = {1};}
+    c_ecred_claims_full: coverpoint ecred_claims_full {bins hit = {1};}
   endgroup
 
   cg_ecred points = new();
+
+  always @(posedge clk) begin
+    points.sample(ecred_pool_at_cap_event, ecred_claims_full_event);
+  end
 
 endmodule
 
@@ -239,22 +298,60 @@ module lpps_csr_errlog_cover (
   logic loading;
   assign loading = rst_n && log_load;
 
-  covergroup cg_csr_errlog @(posedge clk);
-    c_errlog_cell_corr: coverpoint loading && log_kind == `LPPS_ERR_CELL_CORR {bins hit = {1};}
-    c_errlog_cell_uncorr: coverpoint loading && log_kind == `LPPS_ERR_CELL_UNCORR {bins hit = {1};}
-    c_errlog_table_corr: coverpoint loading && log_kind == `LPPS_ERR_TABLE_CORR {bins hit = {1};}
-    c_errlog_table_uncorr: coverpoint loading && log_kind == `LPPS_ERR_TABLE_UNCORR {
-      bins hit = {1};
-    }
-    c_int_lenerr: coverpoint rst_n && int_event[0] {bins hit = {1};}
-    c_int_malformed: coverpoint rst_n && int_event[1] {bins hit = {1};}
-    c_int_ecc_corr: coverpoint rst_n && int_event[2] {bins hit = {1};}
-    c_int_ecc_uncorr: coverpoint rst_n && int_event[3] {bins hit = {1};}
-    c_int_fatal: coverpoint rst_n && int_event[4] {bins hit = {1};}
-    c_int_drained: coverpoint rst_n && int_event[5] {bins hit = {1};}
+  // Events of this cycle
+  logic errlog_cell_corr_event;
+  logic errlog_cell_uncorr_event;
+  logic errlog_table_corr_event;
+  logic errlog_table_uncorr_event;
+  logic int_lenerr_event;
+  logic int_malformed_event;
+  logic int_ecc_corr_event;
+  logic int_ecc_uncorr_event;
+  logic int_fatal_event;
+  logic int_drained_event;
+
+  assign errlog_cell_corr_event = loading && log_kind == `LPPS_ERR_CELL_CORR;
+  assign errlog_cell_uncorr_event = loading && log_kind == `LPPS_ERR_CELL_UNCORR;
+  assign errlog_table_corr_event = loading && log_kind == `LPPS_ERR_TABLE_CORR;
+  assign errlog_table_uncorr_event = loading && log_kind == `LPPS_ERR_TABLE_UNCORR;
+  assign int_lenerr_event = rst_n && int_event[0];
+  assign int_malformed_event = rst_n && int_event[1];
+  assign int_ecc_corr_event = rst_n && int_event[2];
+  assign int_ecc_uncorr_event = rst_n && int_event[3];
+  assign int_fatal_event = rst_n && int_event[4];
+  assign int_drained_event = rst_n && int_event[5];
+
+  covergroup cg_csr_errlog with function sample (
+      bit errlog_cell_corr,
+      bit errlog_cell_uncorr,
+      bit errlog_table_corr,
+      bit errlog_table_uncorr,
+      bit int_lenerr,
+      bit int_malformed,
+      bit int_ecc_corr,
+      bit int_ecc_uncorr,
+      bit int_fatal,
+      bit int_drained
+  );
+    c_errlog_cell_corr: coverpoint errlog_cell_corr {bins hit = {1};}
+    c_errlog_cell_uncorr: coverpoint errlog_cell_uncorr {bins hit = {1};}
+    c_errlog_table_corr: coverpoint errlog_table_corr {bins hit = {1};}
+    c_errlog_table_uncorr: coverpoint errlog_table_uncorr {bins hit = {1};}
+    c_int_lenerr: coverpoint int_lenerr {bins hit = {1};}
+    c_int_malformed: coverpoint int_malformed {bins hit = {1};}
+    c_int_ecc_corr: coverpoint int_ecc_corr {bins hit = {1};}
+    c_int_ecc_uncorr: coverpoint int_ecc_uncorr {bins hit = {1};}
+    c_int_fatal: coverpoint int_fatal {bins hit = {1};}
+    c_int_drained: coverpoint int_drained {bins hit = {1};}
   endgroup
 
   cg_csr_errlog points = new();
+
+  always @(posedge clk) begin
+    points.sample(errlog_cell_corr_event, errlog_cell_uncorr_event, errlog_table_corr_event,
+                  errlog_table_uncorr_event, int_lenerr_event, int_malformed_event,
+                  int_ecc_corr_event, int_ecc_uncorr_event, int_fatal_event, int_drained_event);
+  end
 
 endmodule
 
@@ -313,31 +410,63 @@ module lpps_csr_cover #(
   assign decoding      = rst_n && decode;
   assign refused_write = decoding && write && refused;
 
-  covergroup cg_csr @(posedge clk);
-    c_refused_write_outside_map: coverpoint decoding && write && !in_map {bins hit = {1};}
-    c_refused_read_outside_map: coverpoint decoding && !write && !in_map {bins hit = {1};}
-    c_refused_read_only: coverpoint decoding && write && in_map && read_only {bins hit = {1};}
-    c_refused_isch_weight_zero: coverpoint refused_write && isch_weight {bins hit = {1};}
-    c_refused_reseq_weight_zero: coverpoint refused_write && reseq_weight {bins hit = {1};}
-    c_refused_pool_min_below_lmax: coverpoint refused_write && pool_min && new_value < LMAX {
-      bins hit = {1};
-    }
-    c_refused_pool_min_above_cap: coverpoint refused_write && pool_min && new_value > current_cap {
-      bins hit = {1};
-    }
-    c_refused_pool_min_sum:
-    coverpoint refused_write && pool_min && other_mins + new_value > EBUF_CELLS {
-      bins hit = {1};
-    }
-    c_refused_pool_cap_below_min: coverpoint refused_write && pool_cap && new_value < current_min {
-      bins hit = {1};
-    }
-    c_refused_pool_cap_above_ebuf: coverpoint refused_write && pool_cap && new_value > EBUF_CELLS {
-      bins hit = {1};
-    }
+  // Events of this cycle
+  logic refused_write_outside_map_event;
+  logic refused_read_outside_map_event;
+  logic refused_read_only_event;
+  logic refused_isch_weight_zero_event;
+  logic refused_reseq_weight_zero_event;
+  logic refused_pool_min_below_lmax_event;
+  logic refused_pool_min_above_cap_event;
+  logic refused_pool_min_sum_event;
+  logic refused_pool_cap_below_min_event;
+  logic refused_pool_cap_above_ebuf_event;
+
+  assign refused_write_outside_map_event = decoding && write && !in_map;
+  assign refused_read_outside_map_event = decoding && !write && !in_map;
+  assign refused_read_only_event = decoding && write && in_map && read_only;
+  assign refused_isch_weight_zero_event = refused_write && isch_weight;
+  assign refused_reseq_weight_zero_event = refused_write && reseq_weight;
+  assign refused_pool_min_below_lmax_event = refused_write && pool_min && new_value < LMAX;
+  assign refused_pool_min_above_cap_event = refused_write && pool_min && new_value > current_cap;
+  assign refused_pool_min_sum_event = refused_write && pool_min &&
+      other_mins + new_value > EBUF_CELLS;
+  assign refused_pool_cap_below_min_event = refused_write && pool_cap && new_value < current_min;
+  assign refused_pool_cap_above_ebuf_event = refused_write && pool_cap && new_value > EBUF_CELLS;
+
+  covergroup cg_csr with function sample (
+      bit refused_write_outside_map,
+      bit refused_read_outside_map,
+      bit refused_read_only,
+      bit refused_isch_weight_zero,
+      bit refused_reseq_weight_zero,
+      bit refused_pool_min_below_lmax,
+      bit refused_pool_min_above_cap,
+      bit refused_pool_min_sum,
+      bit refused_pool_cap_below_min,
+      bit refused_pool_cap_above_ebuf
+  );
+    c_refused_write_outside_map: coverpoint refused_write_outside_map {bins hit = {1};}
+    c_refused_read_outside_map: coverpoint refused_read_outside_map {bins hit = {1};}
+    c_refused_read_only: coverpoint refused_read_only {bins hit = {1};}
+    c_refused_isch_weight_zero: coverpoint refused_isch_weight_zero {bins hit = {1};}
+    c_refused_reseq_weight_zero: coverpoint refused_reseq_weight_zero {bins hit = {1};}
+    c_refused_pool_min_below_lmax: coverpoint refused_pool_min_below_lmax {bins hit = {1};}
+    c_refused_pool_min_above_cap: coverpoint refused_pool_min_above_cap {bins hit = {1};}
+    c_refused_pool_min_sum: coverpoint refused_pool_min_sum {bins hit = {1};}
+    c_refused_pool_cap_below_min: coverpoint refused_pool_cap_below_min {bins hit = {1};}
+    c_refused_pool_cap_above_ebuf: coverpoint refused_pool_cap_above_ebuf {bins hit = {1};}
   endgroup
 
   cg_csr points = new();
+
+  always @(posedge clk) begin
+    points.sample(refused_write_outside_map_event, refused_read_outside_map_event,
+                  refused_read_only_event, refused_isch_weight_zero_event,
+                  refused_reseq_weight_zero_event, refused_pool_min_below_lmax_event,
+                  refused_pool_min_above_cap_event, refused_pool_min_sum_event,
+                  refused_pool_cap_below_min_event, refused_pool_cap_above_ebuf_event);
+  end
 
 endmodule
 
@@ -408,12 +537,23 @@ module lpps_top_cover #(
     end
   end
 
-  covergroup cg_top @(posedge clk);
-    c_drain_mid_cell: coverpoint rst_n && mid_cell_disabled {bins hit = {1};}
-    c_drain_mid_packet: coverpoint rst_n && mid_packet_disabled {bins hit = {1};}
+  // Events of this cycle
+  logic drain_mid_cell_event;
+  logic drain_mid_packet_event;
+
+  assign drain_mid_cell_event = rst_n && mid_cell_disabled;
+  assign drain_mid_packet_event = rst_n && mid_packet_disabled;
+
+  covergroup cg_top with function sample (bit drain_mid_cell, bit drain_mid_packet);
+    c_drain_mid_cell: coverpoint drain_mid_cell {bins hit = {1};}
+    c_drain_mid_packet: coverpoint drain_mid_packet {bins hit = {1};}
   endgroup
 
   cg_top points = new();
+
+  always @(posedge clk) begin
+    points.sample(drain_mid_cell_event, drain_mid_packet_event);
+  end
 
 endmodule
 
