@@ -78,12 +78,11 @@ def read_cover_points(path):
 
 
 def read_known(path):
-    known = {}
-    if os.path.exists(path):
-        for text in open(path):
-            fields = text.split(None, 1)
-            if fields and fields[0].startswith('c_'):
-                known[fields[0]] = fields[1].strip() if len(fields) > 1 else ''
+    known = set()
+    for text in open(path):
+        fields = text.split()
+        if fields and fields[0].startswith('c_'):
+            known.add(fields[0])
     return known
 
 
@@ -162,7 +161,7 @@ def main():
             tests = ', '.join(hit_by[name][:4]) + (' ...' if len(hit_by[name]) > 4 else '')
             print(f'HIT    {name} ({points[name]}) in {tests}')
         elif name in known:
-            print(f'KNOWN  {name} missed, listed in dv/known_failures.list: {known[name]}')
+            print(f'KNOWN  {name} missed, listed in dv/known_failures.list')
         else:
             print(f'MISSED {name}')
             missed += 1
