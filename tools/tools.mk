@@ -4,7 +4,17 @@ SIM_RUN    := tools/sim_test.sh
 ELAB_RUN    = gatesyn lint --top lpps_top --rules chip --no-latches $(foreach macro,$(basename $(notdir $(file <rtl/lpps_macros.f))),--blackbox $(macro)) -f $(1)
 SYNTH_RUN  := tools/synth.sh
 
-TOOLS_USED := poppy gatesyn
+TOOLS_USED := poppy gatesyn laypnr eqcheck
 
 tools-check:
 	@for t in $(TOOLS_USED); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+
+# Layout: gatesyn and laypnr inside the stock OpenROAD flow, then eqcheck
+LAYOUT_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk NUM_CORES=$(NUM_CORES)
+
+export PNR_SYNTH = $(LAYOUT_MAKE) PNR_TOOL=laypnr YOSYS_EXE=$(shell command -v gatesyn) \
+  SYNTH_GATESYN_TCL=$(CURDIR)/tools/layout_synth.tcl \
+  'SYNTH_GATESYN_STAGES=$$(WORK_HOME)/$$(DESIGN_NAME)/stages' \
+  'RUN_YOSYS_ARGS=--orfs -o $$(WORK_HOME)/$$(DESIGN_NAME)/netlist.v' run-yosys
+export PNR_FLOW  = $(LAYOUT_MAKE) OPENROAD_EXE=$(shell command -v laypnr)
+export PNR_EQUIV = tools/equiv.sh
