@@ -60,6 +60,15 @@ synth:
 synth-layout:
 	@$(SYNTH_RUN) rtl/lpps_layout.f $(UNITS)
 
+# Layout of the 4-port build one unit at a time, not in CI. UNITS picks units.
+.PHONY: pnr
+
+PNR_UNITS := lpps_slot_phase lpps_isch lpps_disp lpps_ing lpps_csr lpps_ecred lpps_reasm lpps_reseq lpps_plane lpps_ibuf
+NUM_CORES ?= 2
+
+pnr:
+	@NUM_CORES=$(NUM_CORES) bash flow/pnr.sh $(or $(UNITS),$(PNR_UNITS))
+
 clean:
 	rm -rf build
 

@@ -1,0 +1,36 @@
+# Figures for flow/check.py, after extraction of the routed design
+
+set physical [find_physical_only_masters]
+set cells 0
+set unrouted 0
+set block [ord::get_db_block]
+
+foreach inst [$block getInsts] {
+  if { [lsearch -exact $physical [[$inst getMaster] getName]] < 0 } {
+    incr cells
+  }
+}
+
+# Signal nets with two or more pins and no wire
+foreach net [$block getNets] {
+  if { [$net getSigType] in { POWER GROUND } } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+
+set stream [open $::env(REPORTS_DIR)/6_lpps.rpt w]
+puts $stream "cells $cells"
+puts $stream "area [format %.1f [expr { [rsz::design_area] * 1e12 }]]"
+puts $stream "unrouted $unrouted"
+puts $stream "setup WC [format %.1f [sta::worst_slack -max -corner WC]]"
+puts $stream "hold BC [format %.1f [sta::worst_slack -min -corner BC]]"
+close $stream
+
+report_checks -path_delay max -corner WC -group_path_count 5 > $::env(REPORTS_DIR)/6_lpps_setup_wc.rpt
+report_checks -path_delay min -corner BC -group_path_count 5 > $::env(REPORTS_DIR)/6_lpps_hold_bc.rpt
