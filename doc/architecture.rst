@@ -207,7 +207,7 @@ The loop is eight cycles, two slots, so two credits per crosspoint let one flow 
 Latency
 =======
 
-The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 35 cycles against the 48-cycle requirement, so units may spend the 13 spare cycles on timing. The test ``top_latency`` measures the total.
+The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 36 cycles against the 48-cycle requirement, so units may spend the 12 spare cycles on timing. The test ``top_latency`` measures the total.
 
 .. list-table:: Unloaded latency budget
    :header-rows: 1
@@ -232,10 +232,10 @@ The budget below is for an unloaded single-cell packet, from the first beat acce
      - 7
    * - Gearbox, SECDED encode, egress write, context update
      - 3
-   * - Readiness, class pick, egress read with SECDED, output register
-     - 5
+   * - Done register at the resequencer, readiness, class pick, egress read with SECDED, output register
+     - 6
    * - Total
-     - 35
+     - 36
 
 Dispatcher
 ==========

@@ -64,6 +64,40 @@ module lpps_reseq #(
 
   localparam NUM_FLOWS = NUM_PORTS * NUM_CLASSES;
 
+  // The done strobe is registered on entry. The done head comes from the
+  // output buffer and goes into the packet link write through its SECDED
+  // encoder, which does not fit in the cycle together with the wire.
+  reg                     done_valid_reg;
+  reg [`LPPS_PLANE_W-1:0] done_plane_reg;
+  reg [ `LPPS_PORT_W-1:0] done_src_reg;
+  reg [`LPPS_CLASS_W-1:0] done_class_reg;
+  reg [  `LPPS_SEQ_W-1:0] done_seq_reg;
+  reg [      EBUF_AW-1:0] done_head_reg;
+  reg [  `LPPS_LEN_W-1:0] done_len_reg;
+  reg [ `LPPS_BCNT_W-1:0] done_bcnt_reg;
+  reg                     done_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= s_done_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_done_valid) begin
+      done_plane_reg <= s_done_plane;
+      done_src_reg   <= s_done_src;
+      done_class_reg <= s_done_class;
+      done_seq_reg   <= s_done_seq;
+      done_head_reg  <= s_done_head;
+      done_len_reg   <= s_done_len;
+      done_bcnt_reg  <= s_done_bcnt;
+      done_err_reg   <= s_done_err;
+    end
+  end
+
   wire [            NUM_FLOWS-1:0] flow_ready;
   wire [          NUM_CLASSES-1:0] class_ready;
   wire [NUM_FLOWS*`LPPS_LEN_W-1:0] flow_len;
@@ -87,15 +121,15 @@ module lpps_reseq #(
   ) u_lists (
       .clk               (clk),
       .rst_n             (rst_n),
-      .s_done_valid      (s_done_valid),
-      .s_done_plane      (s_done_plane),
-      .s_done_src        (s_done_src),
-      .s_done_class      (s_done_class),
-      .s_done_seq        (s_done_seq),
-      .s_done_head       (s_done_head),
-      .s_done_len        (s_done_len),
-      .s_done_bcnt       (s_done_bcnt),
-      .s_done_err        (s_done_err),
+      .s_done_valid      (done_valid_reg),
+      .s_done_plane      (done_plane_reg),
+      .s_done_src        (done_src_reg),
+      .s_done_class      (done_class_reg),
+      .s_done_seq        (done_seq_reg),
+      .s_done_head       (done_head_reg),
+      .s_done_len        (done_len_reg),
+      .s_done_bcnt       (done_bcnt_reg),
+      .s_done_err        (done_err_reg),
       .m_ready           (flow_ready),
       .m_class_ready     (class_ready),
       .m_flow_len        (flow_len),

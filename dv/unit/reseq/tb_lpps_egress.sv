@@ -86,7 +86,7 @@ module tb_lpps_egress;
   localparam int XOFF_SLACK = 6;
 
   // Unloaded cycles from beat 3 of a single-cell packet to its first beat out
-  localparam int LATENCY_LIMIT = 7;
+  localparam int LATENCY_LIMIT = 8;
 
   // Settings
   string                      test_name;
