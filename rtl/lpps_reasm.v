@@ -1,12 +1,12 @@
 // Egress reassembly buffer for one output
 `include "lpps_defs.vh"
 
-// Each plane port feeds a gearbox that collects the four beats of a cell.
-// Plane p finishes a cell in the cycle with slot_phase == p and writes it in
-// the next, so the cell store takes at most one write per cycle and the
-// context of (plane, source, class) is only touched in its plane's phases.
-// The write never waits: it goes to the bank that is not being read when that
-// bank has a free cell, and otherwise the read yields for a cycle.
+// Cells come from the plane gearboxes, at most one per cycle, and are
+// written to one of two single-port banks. The write never waits: it goes to
+// the bank that is not being read when that bank has a free cell, and
+// otherwise the read yields for a cycle. A context per (plane, source, class)
+// holds the first and last cell of the packet being rebuilt, and the cells of
+// a packet are chained through a link table that the resequencer walks.
 module lpps_reasm #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_PLANES  = `LPPS_NUM_PLANES,
@@ -52,9 +52,7 @@ module lpps_reasm #(
     output wire [`LPPS_ERR_TABLE_W-1:0] m_ecc_log_table
 );
 
-  localparam BEAT_W = `LPPS_BEAT_W;
   localparam CELL_W = `LPPS_CELL_W;
-  localparam HEAD_BEATS_W = CELL_W - BEAT_W;
   localparam HDR_W = `LPPS_HDR_W;
   localparam ECC_W = `LPPS_CELL_ECC_W;
   localparam CODE_W = `LPPS_CELL_CODE_W;
@@ -66,116 +64,47 @@ module lpps_reasm #(
   localparam CONTEXTS = NUM_PLANES * NUM_PORTS * NUM_CLASSES;
   localparam CONTEXT_AW = PLANE_W + SRC_W + CLASS_W;
   localparam CONTEXT_W = 2 * EBUF_AW + 1;
-  localparam KIND_W = `LPPS_ERR_KIND_W;
-  localparam ERR_ADDR_W = `LPPS_ERR_ADDR_W;
   localparam SYN_W = `LPPS_ERR_SYN_W;
 
-  genvar p;
   genvar b;
 
-  // Gearboxes, flattened by plane
-  wire [NUM_PLANES*HEAD_BEATS_W-1:0] gear_cell;
-  wire [       NUM_PLANES*HDR_W-1:0] gear_hdr;
-  wire [             NUM_PLANES-1:0] gear_tail;
-  wire [  NUM_PLANES*CONTEXT_AW-1:0] gear_context;
-  wire [             NUM_PLANES-1:0] gear_complete;
-  wire [             NUM_PLANES-1:0] gear_busy;
-
-  generate
-    for (p = 0; p < NUM_PLANES; p = p + 1) begin : g_gearbox
-      reg  [             1:0] beat_reg;
-      reg  [HEAD_BEATS_W-1:0] cell_reg;
-      reg  [       HDR_W-1:0] hdr_reg;
-      reg                     complete_reg;
-      wire [             1:0] slot;
-      wire [      BEAT_W-1:0] beat;
-      wire [`LPPS_PORT_W-1:0] src;
-      localparam [PLANE_W-1:0] PLANE = p;
-
-      assign slot         = s_sop[p] ? 2'd0 : beat_reg;
-      assign beat         = s_data[p*BEAT_W+:BEAT_W];
-      assign gear_tail[p] = s_valid[p] && (slot == 2'd3);
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          beat_reg     <= 2'd0;
-          complete_reg <= 1'b0;
-        end else begin
-          complete_reg <= gear_tail[p];
-          if (s_valid[p]) begin
-            beat_reg <= slot + 2'd1;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (s_valid[p]) begin
-          case (slot)
-            2'd0: cell_reg[0*BEAT_W+:BEAT_W] <= beat;
-            2'd1: cell_reg[1*BEAT_W+:BEAT_W] <= beat;
-            2'd2: cell_reg[2*BEAT_W+:BEAT_W] <= beat;
-            default: ;
-          endcase
-        end
-        if (s_valid[p] && s_sop[p]) begin
-          hdr_reg <= s_hdr[p*HDR_W+:HDR_W];
-        end
-      end
-
-      assign gear_cell[p*HEAD_BEATS_W+:HEAD_BEATS_W] = cell_reg;
-      assign gear_hdr[p*HDR_W+:HDR_W] = hdr_reg;
-      assign gear_complete[p] = complete_reg;
-      assign gear_busy[p] = (beat_reg != 2'd0) || complete_reg;
-
-      assign src = hdr_reg[`LPPS_HDR_SRC];
-      assign gear_context[p*CONTEXT_AW+:CONTEXT_AW] = {
-        PLANE, src[SRC_W-1:0], hdr_reg[`LPPS_HDR_CLASS]
-      };
-
-      if (SRC_W < `LPPS_PORT_W) begin : g_narrow
-        wire [`LPPS_PORT_W-SRC_W-1:0] unused_src;
-        assign unused_src = src[`LPPS_PORT_W-1:SRC_W];
-      end
-    end
-  endgenerate
-
-  // Plane on beat 3 now, and the plane whose cell is written now
-  wire [PLANE_W-1:0] tail_plane;
-  wire [PLANE_W-1:0] write_plane;
-
-  assign tail_plane  = slot_phase;
-  assign write_plane = slot_phase - 1'b1;
-
-  // Write stage. The cell is picked from its gearbox as beat 3 arrives and
-  // registered, so the phase select and the plane mux stay out of the path
-  // through the SECDED encoder into the macro write data.
+  // Gearboxes and write stage
   wire                  tail_valid;
+  wire [CONTEXT_AW-1:0] context_rd_addr;
+  wire [NUM_PLANES-1:0] gear_complete;
+  wire [   PLANE_W-1:0] write_plane;
   wire                  write_valid;
   wire [    CELL_W-1:0] write_cell;
   wire [     HDR_W-1:0] write_hdr;
+  wire [CONTEXT_AW-1:0] write_context;
   wire                  write_first;
   wire                  write_last;
   wire                  write_err;
   wire [    CODE_W-1:0] write_code;
-  reg  [    CELL_W-1:0] write_cell_reg;
-  reg  [     HDR_W-1:0] write_hdr_reg;
-  reg  [CONTEXT_AW-1:0] write_context_reg;
 
-  assign tail_valid = gear_tail[tail_plane];
-
-  always @(posedge clk) begin
-    if (tail_valid) begin
-      write_cell_reg <= {
-        s_data[tail_plane*BEAT_W+:BEAT_W], gear_cell[tail_plane*HEAD_BEATS_W+:HEAD_BEATS_W]
-      };
-      write_hdr_reg <= gear_hdr[tail_plane*HDR_W+:HDR_W];
-      write_context_reg <= gear_context[tail_plane*CONTEXT_AW+:CONTEXT_AW];
-    end
-  end
+  lpps_reasm_gearbox #(
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_PLANES(NUM_PLANES),
+      .CONTEXT_AW(CONTEXT_AW)
+  ) u_gearbox (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_phase     (slot_phase),
+      .s_valid        (s_valid),
+      .s_sop          (s_sop),
+      .s_data         (s_data),
+      .s_hdr          (s_hdr),
+      .m_tail_valid   (tail_valid),
+      .m_tail_context (context_rd_addr),
+      .m_complete     (gear_complete),
+      .m_write_plane  (write_plane),
+      .m_write_cell   (write_cell),
+      .m_write_hdr    (write_hdr),
+      .m_write_context(write_context),
+      .m_busy         (m_plane_busy)
+  );
 
   assign write_valid = gear_complete[write_plane];
-  assign write_cell  = write_cell_reg;
-  assign write_hdr   = write_hdr_reg;
   assign write_first = write_hdr[`LPPS_HDR_FIRST];
   assign write_last  = write_hdr[`LPPS_HDR_LAST];
   assign write_err   = write_hdr[`LPPS_HDR_ERR];
@@ -277,7 +206,6 @@ module lpps_reasm #(
   // write, because the write address depends on the bank that the read of
   // the same cycle uses. The context is read again three cycles later at the
   // earliest, and a link only once its packet is done.
-  wire [CONTEXT_AW-1:0] context_rd_addr;
   wire [ CONTEXT_W-1:0] context_rd_data;
   wire [   EBUF_AW-1:0] context_first;
   wire [   EBUF_AW-1:0] context_last;
@@ -297,7 +225,6 @@ module lpps_reasm #(
   reg  [   EBUF_AW-1:0] link_wr_addr_reg;
   reg  [   EBUF_AW-1:0] link_wr_data_reg;
 
-  assign context_rd_addr = gear_context[tail_plane*CONTEXT_AW+:CONTEXT_AW];
   assign {context_err, context_last, context_first} = context_rd_data;
 
   assign packet_head = write_first ? write_addr : context_first;
@@ -315,7 +242,7 @@ module lpps_reasm #(
 
   always @(posedge clk) begin
     if (write_valid) begin
-      context_wr_addr_reg <= write_context_reg;
+      context_wr_addr_reg <= write_context;
       context_wr_data_reg <= {packet_err, write_addr, packet_head};
       link_wr_addr_reg    <= context_last;
       link_wr_data_reg    <= write_addr;
@@ -506,163 +433,42 @@ module lpps_reasm #(
 
   // Memory error reports. Context flags come in the write cycle of the cell
   // whose tail read the context, and only count when that cell is not the
-  // first of its packet, because the first cell ignores the context. The
-  // context and ring flags are registered before they are ranked, because
-  // they come straight out of a decoder.
-  localparam TABLES = 4;
-  localparam TABLE_W = `LPPS_ERR_TABLE_W;
+  // first of its packet, because the first cell ignores the context.
+  wire context_used;
+  wire link_used;
 
-  wire    [       CONTEXT_AW-1:0] write_context;
-  wire    [           TABLES-1:0] table_single;
-  wire    [           TABLES-1:0] table_double;
-  wire    [           TABLES-1:0] table_hit;
-  wire    [TABLES*ERR_ADDR_W-1:0] table_addrs;
-  wire    [     TABLES*SYN_W-1:0] table_syndromes;
-  wire    [   TABLES*TABLE_W-1:0] table_codes;
-  reg     [       ERR_ADDR_W-1:0] table_addr;
-  reg     [            SYN_W-1:0] table_syndrome;
-  reg     [          TABLE_W-1:0] table_code;
-  wire                            context_used;
-  wire                            link_used;
-  wire                            cell_corr;
-  wire                            cell_uncorr;
-  wire                            table_corr;
-  wire                            table_uncorr;
-  reg                             context_single_reg;
-  reg                             context_double_reg;
-  reg     [            SYN_W-1:0] context_syndrome_reg;
-  reg     [       CONTEXT_AW-1:0] context_addr_reg;
-  reg     [                  1:0] ring_single_reg;
-  reg     [                  1:0] ring_double_reg;
-  reg     [          2*SYN_W-1:0] ring_syndrome_reg;
-  reg     [        2*BANK_AW-1:0] ring_addr_reg;
-  integer                         table_index;
-
-  assign write_context = write_context_reg;
   assign context_used = write_valid && !write_first;
-  assign link_used = rd_data_valid_reg && !read_last;
-  assign cell_corr = rd_data_valid_reg && cell_single;
-  assign cell_uncorr = rd_data_valid_reg && m_rd_data_err;
+  assign link_used    = rd_data_valid_reg && !read_last;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      context_single_reg <= 1'b0;
-      context_double_reg <= 1'b0;
-      ring_single_reg    <= 2'b00;
-      ring_double_reg    <= 2'b00;
-    end else begin
-      context_single_reg <= context_used && context_single;
-      context_double_reg <= context_used && context_double;
-      ring_single_reg    <= ring_single;
-      ring_double_reg    <= ring_double;
-    end
-  end
-
-  always @(posedge clk) begin
-    context_syndrome_reg <= context_syndrome;
-    context_addr_reg     <= write_context;
-    ring_syndrome_reg    <= ring_syndrome;
-    ring_addr_reg        <= ring_addr;
-  end
-
-  // Tables by priority: contexts, cell links, then the free rings of both banks
-  assign table_single = {ring_single_reg, link_used && link_single_reg, context_single_reg};
-  assign table_double = {ring_double_reg, link_used && link_double_reg, context_double_reg};
-  assign table_corr = |table_single;
-  assign table_uncorr = |table_double;
-  assign table_hit = table_uncorr ? table_double : table_single;
-
-  assign table_addrs = {
-    {(ERR_ADDR_W - BANK_AW) {1'b0}},
-    ring_addr_reg[BANK_AW+:BANK_AW],
-    {(ERR_ADDR_W - BANK_AW) {1'b0}},
-    ring_addr_reg[0+:BANK_AW],
-    {(ERR_ADDR_W - EBUF_AW) {1'b0}},
-    link_addr_reg,
-    {(ERR_ADDR_W - CONTEXT_AW) {1'b0}},
-    context_addr_reg
-  };
-  assign table_syndromes = {ring_syndrome_reg, link_syndrome_reg, context_syndrome_reg};
-  assign table_codes = {
-    `LPPS_TABLE_EGRESS_FREE, `LPPS_TABLE_EGRESS_FREE, `LPPS_TABLE_EGRESS_LINK, `LPPS_TABLE_CONTEXT
-  };
-
-  always @(*) begin
-    table_addr     = {ERR_ADDR_W{1'b0}};
-    table_syndrome = {SYN_W{1'b0}};
-    table_code     = `LPPS_TABLE_NONE;
-    for (table_index = TABLES - 1; table_index >= 0; table_index = table_index - 1) begin
-      if (table_hit[table_index]) begin
-        table_addr     = table_addrs[table_index*ERR_ADDR_W+:ERR_ADDR_W];
-        table_syndrome = table_syndromes[table_index*SYN_W+:SYN_W];
-        table_code     = table_codes[table_index*TABLE_W+:TABLE_W];
-      end
-    end
-  end
-
-  // One event is logged per cycle: uncorrectable before corrected, and a
-  // table before a cell of the same kind
-  reg [    KIND_W-1:0] event_kind;
-  reg [ERR_ADDR_W-1:0] event_addr;
-  reg [     SYN_W-1:0] event_syndrome;
-  reg [   TABLE_W-1:0] event_table;
-
-  always @(*) begin
-    if (table_uncorr) begin
-      event_kind     = `LPPS_ERR_TABLE_UNCORR;
-      event_addr     = table_addr;
-      event_syndrome = table_syndrome;
-      event_table    = table_code;
-    end else if (cell_uncorr || !table_corr) begin
-      event_kind     = cell_uncorr ? `LPPS_ERR_CELL_UNCORR : `LPPS_ERR_CELL_CORR;
-      event_addr     = {{(ERR_ADDR_W - EBUF_AW) {1'b0}}, cell_addr_reg};
-      event_syndrome = {{(SYN_W - ECC_W) {1'b0}}, cell_syndrome};
-      event_table    = `LPPS_TABLE_NONE;
-    end else begin
-      event_kind     = `LPPS_ERR_TABLE_CORR;
-      event_addr     = table_addr;
-      event_syndrome = table_syndrome;
-      event_table    = table_code;
-    end
-  end
-
-  reg [           1:0] ecc_corr_reg;
-  reg [           1:0] ecc_uncorr_reg;
-  reg                  log_valid_reg;
-  reg [    KIND_W-1:0] log_kind_reg;
-  reg [ERR_ADDR_W-1:0] log_addr_reg;
-  reg [     SYN_W-1:0] log_syndrome_reg;
-  reg [   TABLE_W-1:0] log_table_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ecc_corr_reg     <= 2'b00;
-      ecc_uncorr_reg   <= 2'b00;
-      log_valid_reg    <= 1'b0;
-      log_kind_reg     <= {KIND_W{1'b0}};
-      log_addr_reg     <= {ERR_ADDR_W{1'b0}};
-      log_syndrome_reg <= {SYN_W{1'b0}};
-      log_table_reg    <= `LPPS_TABLE_NONE;
-    end else begin
-      ecc_corr_reg   <= {table_corr, cell_corr};
-      ecc_uncorr_reg <= {table_uncorr, cell_uncorr};
-      log_valid_reg  <= cell_corr || cell_uncorr || table_corr || table_uncorr;
-      if (cell_corr || cell_uncorr || table_corr || table_uncorr) begin
-        log_kind_reg     <= event_kind;
-        log_addr_reg     <= event_addr;
-        log_syndrome_reg <= event_syndrome;
-        log_table_reg    <= event_table;
-      end
-    end
-  end
-
-  assign m_plane_busy       = gear_busy;
-  assign m_ecc_corr         = ecc_corr_reg;
-  assign m_ecc_uncorr       = ecc_uncorr_reg;
-  assign m_ecc_log_valid    = log_valid_reg;
-  assign m_ecc_log_kind     = log_kind_reg;
-  assign m_ecc_log_addr     = log_addr_reg;
-  assign m_ecc_log_syndrome = log_syndrome_reg;
-  assign m_ecc_log_table    = log_table_reg;
+  lpps_reasm_errlog #(
+      .EBUF_AW   (EBUF_AW),
+      .CONTEXT_AW(CONTEXT_AW)
+  ) u_errlog (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_context_single  (context_used && context_single),
+      .s_context_double  (context_used && context_double),
+      .s_context_syndrome(context_syndrome),
+      .s_context_addr    (write_context),
+      .s_link_single     (link_used && link_single_reg),
+      .s_link_double     (link_used && link_double_reg),
+      .s_link_syndrome   (link_syndrome_reg),
+      .s_link_addr       (link_addr_reg),
+      .s_ring_single     (ring_single),
+      .s_ring_double     (ring_double),
+      .s_ring_syndrome   (ring_syndrome),
+      .s_ring_addr       (ring_addr),
+      .s_cell_corr       (rd_data_valid_reg && cell_single),
+      .s_cell_uncorr     (rd_data_valid_reg && m_rd_data_err),
+      .s_cell_syndrome   (cell_syndrome),
+      .s_cell_addr       (cell_addr_reg),
+      .m_ecc_corr        (m_ecc_corr),
+      .m_ecc_uncorr      (m_ecc_uncorr),
+      .m_ecc_log_valid   (m_ecc_log_valid),
+      .m_ecc_log_kind    (m_ecc_log_kind),
+      .m_ecc_log_addr    (m_ecc_log_addr),
+      .m_ecc_log_syndrome(m_ecc_log_syndrome),
+      .m_ecc_log_table   (m_ecc_log_table)
+  );
 
 endmodule

@@ -26,7 +26,9 @@ rtl/lpps_osch.v
 rtl/lpps_plane.v
 rtl/lpps_ecred_store.v
 rtl/lpps_ecred.v
+rtl/lpps_reasm_gearbox.v
 rtl/lpps_reasm_free.v
+rtl/lpps_reasm_errlog.v
 rtl/lpps_reasm.v
 rtl/lpps_reseq_lists.v
 rtl/lpps_reseq_sched.v
