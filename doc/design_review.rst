@@ -52,11 +52,7 @@ First review
      - major
      - Side tables in SRAM macros had no ECC. One flipped bit in a cell link walks a copy into another packet's cells and frees them early.
      - SECDED on every side table that maps to a macro. A single-bit error is corrected and counted. A double-bit error sets the fatal status and the interrupt, and the core must be reset.
-<<<<<<< HEAD
-     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``, ``top_ecc_corrected`` (every macro side table), ``top_ecc_fatal`` (double-bit errors in the cell links and the VOQ links), ``top_ecc_packet_links``
-=======
-     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``, ``egress_link_corr_layout`` (single-bit errors in the resequencer's packet links), ``egress_link_double`` and ``egress_link_double_layout`` (a double-bit error in a packet link is reported and the output starts no further packet). Planned: double-bit errors into an input-buffer link table.
->>>>>>> 582d875
+     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``, ``egress_link_corr_layout`` (single-bit errors in the resequencer's packet links), ``egress_link_double`` and ``egress_link_double_layout`` (a double-bit error in a packet link is reported and the output starts no further packet), ``top_ecc_corrected`` (every macro side table), ``top_ecc_fatal`` (double-bit errors in the cell links and the VOQ links), ``top_ecc_packet_links``, ``top_ecc_egress_fatal`` (double-bit errors in the output buffer's contexts, cell links and free ring with every traffic check on), ``top_interrupts``
    * - DR-8
      - major
      - The same-group dispatcher update with forwarding chained argmax, subtract, minimum and subtract, about six 8-bit carry chains and 1.9 ns against 1.667 ns.
@@ -66,7 +62,7 @@ First review
      - minor
      - The drained bit could rise while a copy for the plane was still in a dispatcher pipeline, or beats were still between a crosspoint and a gearbox.
      - Both are terms of the drained condition.
-     - ``top_plane_drain``
+     - ``top_plane_drain``, ``top_drain_mid_cell`` (the enable cleared on each beat of a cell on its way into plane 2)
    * - DR-10
      - minor
      - With one stale bit per group, after plane 1 and then plane 3 are enabled again, the group cannot tell which planes still have to be raised. It either loses 144 cells of history or misses the largest offset.

@@ -142,5 +142,6 @@ module lpps_tb;
 
   `include "lpps_tb_tests.svh"
   `include "lpps_tb_tests_errors.svh"
+  `include "lpps_tb_tests_cover.svh"
 
 endmodule

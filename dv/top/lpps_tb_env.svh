@@ -156,6 +156,12 @@ class lpps_env;
     if (error_count <= shown_errors) $error("cycle %0d: %s", cycle, text);
     else if (error_count == shown_errors + 1)
       $display("cycle %0d: further errors are counted only", cycle);
+
+    // A core that fails every cycle would fill the disk with assertion messages
+    if (error_count >= 1000) begin
+      $display("TEST FAILED: stopped after %0d errors", error_count);
+      $fatal(1, "too many errors");
+    end
   endfunction
 
   // State that reset clears

@@ -78,6 +78,11 @@ class lpps_flow;
   int next_seq;
   lpps_copy waiting[$];
   lpps_copy on_plane[int];
+  int dispatches;
+
+  // Offset corners seen by this flow
+  int updates_to_lmax;
+  int lmax_copies_to_zero;
 
   function new();
     foreach (offset[p]) begin
@@ -115,9 +120,16 @@ class lpps_flow;
     if (old >= len) begin
       offset[best] = old - len;
     end else begin
-      for (int p = 0; p < NUM_PLANES; p++) if (era.mask[p] && p != best) offset[p] += len - old;
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        if (era.mask[p] && p != best) begin
+          offset[p] += len - old;
+          if (offset[p] == LMAX) updates_to_lmax++;
+        end
+      end
       offset[best] = 0;
     end
+    dispatches++;
+    if (len == LMAX && old == LMAX) lmax_copies_to_zero++;
     return best;
   endfunction
 endclass

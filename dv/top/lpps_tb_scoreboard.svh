@@ -101,6 +101,12 @@ class lpps_scoreboard;
   longint beat_start[NUM_PORTS];
   longint last_beat_cycle[NUM_PORTS];
   longint gaps[NUM_PORTS];
+  longint out_packets[NUM_PORTS];
+
+  // Outputs stopped by an uncorrectable error in their control tables
+  longint stop_from[NUM_PORTS];
+  int stop_allowance[NUM_PORTS];
+  int stop_starts[NUM_PORTS];
 
   string errors[$];
 
@@ -189,6 +195,13 @@ class lpps_scoreboard;
     return total + (current[dest] != null);
   endfunction
 
+  // Packets that may still start at an output after its stop
+  function void stop_output(int port, longint from, int allowance);
+    stop_from[port] = from;
+    stop_allowance[port] = allowance;
+    stop_starts[port] = 0;
+  endfunction
+
   longint xoff_rise[NUM_PORTS*NUM_CLASSES];
   int xoff_starts[NUM_PORTS][NUM_CLASSES];
 
@@ -217,6 +230,15 @@ class lpps_scoreboard;
               cls,
               xoff_starts[port][cls],
               xoff_rise[port*NUM_CLASSES+cls]
+              ));
+      if (!in_packet[port] && stop_from[port] >= 0 && cycle > stop_from[port] &&
+          ++stop_starts[port] > stop_allowance[port])
+        error($sformatf(
+              "out %0d cycle %0d: packet %0d started after the output stopped in cycle %0d",
+              port,
+              cycle,
+              stop_starts[port],
+              stop_from[port]
               ));
     end
     held[port] = valid && !ready;
@@ -280,6 +302,7 @@ class lpps_scoreboard;
             current[port].packet.stored_bytes;
         outstanding--;
         checked++;
+        out_packets[port]++;
         current[port] = null;
       end
     end
@@ -369,6 +392,9 @@ class lpps_scoreboard;
       in_packet[j] = 0;
       last_beat_cycle[j] = -1;
       claims_peak[j] = 0;
+      out_packets[j] = 0;
+      stop_from[j] = -1;
+      stop_starts[j] = 0;
     end
     foreach (used_low[j, c]) begin
       used_low[j][c]  = 0;

@@ -313,6 +313,16 @@ task automatic test_max_mix();
     void'(send(2, 6 % NUM_PORTS, 2, (k % 2) ? 1 : LMAX));
   end
   wait_delivered(200000);
+
+  // The interleaved flow takes an offset to LMAX, and an LMAX copy takes one from LMAX to 0
+  begin
+    lpps_flow flow;
+    flow = env.model[2].flow[5%NUM_PORTS][2];
+    $display("figure: flow 2-%0d class 2, offsets written to LMAX %0d times, LMAX copies to 0 %0d times",
+             5 % NUM_PORTS, flow.updates_to_lmax, flow.lmax_copies_to_zero);
+    if (flow.updates_to_lmax == 0 || flow.lmax_copies_to_zero == 0)
+      env.fail("the interleaved flow never drove its offsets to LMAX and back to 0");
+  end
 endtask
 
 task automatic test_seq_wrap();
@@ -322,6 +332,13 @@ task automatic test_seq_wrap();
     if (k % 4 == 0) void'(send(5 % NUM_PORTS, 2 % NUM_PORTS, 3, (k % 8 == 0) ? 3 : 1));
   end
   wait_delivered(200000);
+
+  // Past 4,095 at the dispatcher and in the delivered order
+  $display("figure: flow 1-%0d class 3, %0d copies dispatched, %0d packets delivered", 2 % NUM_PORTS,
+           env.model[1].flow[2%NUM_PORTS][3].dispatches, env.board.flow_packets[1][2%NUM_PORTS][3]);
+  if (env.model[1].flow[2%NUM_PORTS][3].dispatches <= SEQ_MOD ||
+      env.board.flow_packets[1][2%NUM_PORTS][3] <= SEQ_MOD)
+    env.fail("the flow did not pass the sequence number wrap at both ends");
 endtask
 
 task automatic test_latency();
@@ -1088,6 +1105,7 @@ initial begin
     default: begin
       bit known;
       error_test(test_name, known);
+      if (!known) cover_test(test_name, known);
       if (!known) begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

@@ -469,6 +469,108 @@ task automatic test_ecc_packet_links();
   wait_cycles(1500);
 endtask
 
+// Output buffer control tables
+
+// Packets an output may still start after an uncorrectable error in its control tables
+localparam int EGRESS_STOP_STARTS = 7;
+
+function automatic longint pending_elsewhere(int port);
+  longint total = 0;
+  for (int j = 0; j < NUM_PORTS; j++) if (j != port) total += env.board.pending_at(j);
+  return total;
+endfunction
+
+// Two flipped data bits in a reassembly context, an egress cell link or the egress free ring.
+// The traffic checks stay on: nothing wrong may leave the hit output or any other.
+task automatic egress_fatal(int store);
+  lpps_flip_shot shot;
+  lpps_macro_tap tap;
+  lpps_macro_tap group[$];
+  logic [31:0] data;
+  longint delivered[NUM_PORTS];
+  longint t_error, start, settled;
+  int port;
+  string what;
+  port = $urandom_range(NUM_PORTS - 1);
+  what = $sformatf("double-bit error in the %s of port %0d", store_name(1, store), port);
+  find_macros(group, 1, port, store);
+  $display("figure: %s is held in %0d macros", store_name(1, store), group.size());
+  if (group.size() == 0) begin
+    env.fail($sformatf("%s: no macro holds this table in the build", what));
+    return;
+  end
+
+  shot = new(bit_mask($urandom_range(8), 2));
+  clear_error_state();
+  if (irq !== 1'b0) env.fail($sformatf("%s: irq high before the error", what));
+  flip_and_wait(1, port, store, shot, tap);
+  if (tap == null || tap.hits.size() == 0) begin
+    env.fail($sformatf("%s: no flipped word was read", what));
+    return;
+  end
+  t_error = tap.hits[0].cycle;
+  env.board.stop_output(port, t_error, EGRESS_STOP_STARTS);
+  foreach (delivered[j]) delivered[j] = env.board.out_packets[j];
+
+  // Status, interrupt, log and count
+  wait_cycles(ERRLOG_WAIT);
+  $display("figure: %s, word %0d flipped in cycle %0d, read in cycle %0d, %0d reads", what,
+           shot.word, shot.cycle, t_error, tap.hits.size());
+  expect_errlog(shot, `LPPS_ERR_TABLE_UNCORR, what);
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[4] !== 1'b1) env.fail($sformatf("%s: INT_STATUS %h without FATAL", what, data));
+  if (irq !== 1'b1) env.fail($sformatf("%s: irq low", what));
+  apb_read(ADDR_ECC_UNCORR, data);
+  if (data == 0 || data > tap.hits.size())
+    env.fail($sformatf(
+             "%s: ECC_UNCORR_COUNT %0d after %0d reads of the word", what, data, tap.hits.size()));
+
+  // Other outputs keep delivering
+  wait_cycles(2000);
+  for (int j = 0; j < NUM_PORTS; j++) begin
+    if (j == port) continue;
+    if (env.board.out_packets[j] == delivered[j])
+      env.fail($sformatf("%s: out %0d delivered nothing in 2,000 cycles after the error", what, j));
+  end
+
+  // Everything for the other outputs leaves; the hit output may hold its copies until reset
+  stop_traffic();
+  start = env.cycle;
+  while ((!env.sources_idle() || pending_elsewhere(port) > 0) && env.cycle - start < 20000)
+    @(ticked);
+  settled = env.cycle - start;
+  $display("figure: %s: out %0d delivered %0d packets after the error and holds %0d, the others drained in %0d cycles",
+           what, port, env.board.out_packets[port] - delivered[port], env.board.pending_at(port),
+           settled);
+  if (pending_elsewhere(port) > 0)
+    env.fail($sformatf("%s: %0d copies for other outputs not delivered", what, pending_elsewhere(
+             port)));
+
+  // The reset that must follow
+  heal_flips();
+  foreach (flipped[k]) flipped[k].forget();
+  flipped.delete();
+  env.request_reset(4);
+  while (env.rst_now) @(ticked);
+  while (!env.rst_now) @(ticked);
+  wait_cycles(2);
+  apb_expect(ADDR_INT_STATUS, 0, "after the reset that follows FATAL");
+  apb_expect(ADDR_ERRLOG0, 0, "after the reset that follows FATAL");
+  if (irq !== 1'b0) env.fail("irq high after the reset that follows FATAL");
+endtask
+
+task automatic test_ecc_egress_fatal();
+  int stores[$];
+  stores = '{`LPPS_TABLE_CONTEXT, `LPPS_TABLE_EGRESS_LINK, `LPPS_TABLE_EGRESS_FREE};
+  foreach (stores[k]) begin
+    ecc_traffic(0);
+    egress_fatal(stores[k]);
+    wait_cycles(500);
+  end
+  ecc_traffic(0);
+  wait_cycles(1500);
+endtask
+
 // Use case 4: plane 2 drained under 70% load while a long packet crosses it, then three planes
 
 task automatic test_drain_stability();
@@ -912,6 +1014,7 @@ task automatic error_test(string name, output bit known);
     "ecc_uncorrectable": test_ecc_uncorrectable();
     "ecc_fatal":         test_ecc_fatal();
     "ecc_packet_links":  test_ecc_packet_links();
+    "ecc_egress_fatal":  test_ecc_egress_fatal();
     "drain_stability":   test_drain_stability();
     "flow_stats":        test_flow_stats();
     "mcast_rewrite":     test_mcast_rewrite();
