@@ -291,7 +291,7 @@ module lpps_ecred #(
   endgenerate
 
   // Pacing
-  assign debt_now = debt_reg + {{(DEBT_W - LEN_W) {1'b0}}, pending_len};
+  assign debt_now  = debt_reg + {{(DEBT_W - LEN_W) {1'b0}}, pending_len};
   assign pace_open = (debt_now < DEBT_LIMIT);
 
   // Class choice. A class whose head does not fit keeps its turn while its
@@ -299,14 +299,19 @@ module lpps_ecred #(
   // fits. Once the store fills, skipping it would hand every grant to
   // whichever class just got a cell back, so the shares would follow the
   // class-blind round robin of the planes. A class with no return for
-  // 8 * LMAX cycles (a paused class) gives up its turn.
+  // 8 * LMAX cycles (a paused class) gives up its turn. A cycle held for a
+  // raised minimum decides nothing, as if the pacing were closed.
+  wire store_hold;
+  wire decide_open;
+
+  assign decide_open = pace_open && !store_hold;
   assign eligible = choice_valid & choice_fits;
   assign waiting = choice_valid & ~choice_fits & draining;
   assign active = eligible | waiting;
   assign serve_set = active & deficit_positive;
   assign refill_set = active & refill_positive;
-  assign serving = pace_open && serve_found;
-  assign new_round = pace_open && !serve_found && (|active);
+  assign serving = decide_open && serve_found;
+  assign new_round = decide_open && !serve_found && (|active);
 
   lpps_rr_pick #(
       .WIDTH(NUM_CLASSES),
@@ -328,8 +333,8 @@ module lpps_ecred #(
       .found  (refill_found)
   );
 
-  assign turn_class = serving ? serve_class : refill_class;
-  assign grant_any = (serving || (new_round && refill_found)) && eligible[turn_class];
+  assign turn_class  = serving ? serve_class : refill_class;
+  assign grant_any   = (serving || (new_round && refill_found)) && eligible[turn_class];
   assign grant_class = turn_class;
   assign class_grant = grant_any ? (CLASS_ONE << grant_class) : {NUM_CLASSES{1'b0}};
 
@@ -377,18 +382,19 @@ module lpps_ecred #(
       .LMAX       (LMAX),
       .ROOM_W     (ROOM_W)
   ) u_store (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_pool_min(cfg_pool_min),
-      .cfg_pool_cap(cfg_pool_cap),
-      .grant_valid (grant_valid_reg),
-      .grant_len   (grant_len_reg),
-      .decide      (class_grant),
-      .choice_len  (choice_len),
-      .s_ret_valid (s_ret_valid),
-      .s_ret_class (s_ret_class),
-      .cap_slack   (cap_slack),
-      .store_slack (store_slack)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_pool_min (cfg_pool_min),
+      .cfg_pool_cap (cfg_pool_cap),
+      .grant_valid  (grant_valid_reg),
+      .grant_len    (grant_len_reg),
+      .decide       (class_grant),
+      .choice_len   (choice_len),
+      .hold_decision(store_hold),
+      .s_ret_valid  (s_ret_valid),
+      .s_ret_class  (s_ret_class),
+      .cap_slack    (cap_slack),
+      .store_slack  (store_slack)
   );
 
   // Recent returns per class

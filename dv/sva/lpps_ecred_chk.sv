@@ -53,6 +53,7 @@ module lpps_ecred_chk #(
   logic [NUM_CLASSES*CNT_W-1:0] cap_seen[CAP_DELAY];
   logic [NUM_CLASSES*CNT_W-1:0] min_seen[2];
   logic [APPLIED_W-1:0] applied_prev;
+  logic grant_prev;
 
   function automatic int field(logic [NUM_CLASSES*CNT_W-1:0] bus, int class_index);
     return int'(bus[class_index*CNT_W+:CNT_W]);
@@ -74,6 +75,7 @@ module lpps_ecred_chk #(
       min_seen[0] <= {NUM_CLASSES{CNT_W'(LMAX)}};
       min_seen[1] <= {NUM_CLASSES{CNT_W'(LMAX)}};
       applied_prev <= {NUM_CLASSES{CNT_W'(LMAX)}};
+      grant_prev <= 1'b0;
       debt_prev <= 0;
       strobe_len_prev <= 0;
       ret_valid_prev <= 1'b0;
@@ -172,7 +174,7 @@ module lpps_ecred_chk #(
       else $error("lpps_ecred: claims of %0d cells, above the %0d of the buffer", claims, EBUF_CELLS);
 
       // Applied minimums: never above what the port showed two cycles ago,
-      // and raised only in a cycle whose decision granted nothing
+      // and raised only after two cycles whose decisions granted nothing
       begin
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
           a_min_applied :
@@ -181,8 +183,8 @@ module lpps_ecred_chk #(
                       class_index, field(applied, class_index), field(min_seen[1], class_index));
           if (field(applied, class_index) > field(applied_prev, class_index)) begin
             a_raise_alone :
-            assert (m_grant_valid == '0)
-            else $error("lpps_ecred: class %0d minimum raised to %0d in a grant decision cycle",
+            assert (m_grant_valid == '0 && !grant_prev)
+            else $error("lpps_ecred: class %0d minimum raised to %0d next to a grant decision",
                         class_index, field(applied, class_index));
           end
         end
@@ -196,6 +198,7 @@ module lpps_ecred_chk #(
       min_seen[0] <= cfg_pool_min;
       min_seen[1] <= min_seen[0];
       applied_prev <= applied;
+      grant_prev <= |m_grant_valid;
       debt_prev <= debt;
       strobe_len_prev <= granted_len;
       ret_valid_prev <= s_ret_valid;

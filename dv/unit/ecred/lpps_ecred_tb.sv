@@ -14,7 +14,7 @@ package lpps_ecred_tb_pkg;
   // ports carried in one cycle and returns the grant decided in that cycle,
   // which the arbiter presents in the next. Weights govern the decisions a
   // cycle after the port shows them, caps and lower minimums two cycles
-  // after, and a raised minimum is first checked in the cycle after.
+  // after, and a raised minimum can start a step in the cycle after.
   class ecred_model;
     int fifo_len[NUM_CLASSES][NUM_PORTS][$];
     int fifo_plane[NUM_CLASSES][NUM_PORTS][$];
@@ -34,6 +34,10 @@ package lpps_ecred_tb_pkg;
     int held[NUM_CLASSES];
     int pointer[NUM_CLASSES];
     int previous_grant;
+    int previous_len;
+    bit stepping;
+    int step_class;
+    int step_min;
 
     function new();
       reset();
@@ -63,6 +67,10 @@ package lpps_ecred_tb_pkg;
       end
       last_class = NUM_CLASSES - 1;
       previous_grant = -1;
+      previous_len = 0;
+      stepping = 0;
+      step_class = 0;
+      step_min = 0;
       debt = 0;
     endfunction
 
@@ -90,7 +98,9 @@ package lpps_ecred_tb_pkg;
       bit eligible[NUM_CLASSES];
       bit active[NUM_CLASSES];
       bit any_active = 0;
-      bit raise_fits;
+      bit step_start = 0;
+      int raise_class = -1;
+      int spare;
       int grant_len = 0;
 
       // Candidate head per class: the held input, or round robin over the
@@ -128,11 +138,23 @@ package lpps_ecred_tb_pkg;
         if (active[class_index]) any_active = 1;
       end
 
+      // A raise step starts when the lowest class with a raise waiting can
+      // take spare cells or needs none, and no step is being finished. The
+      // step and the cycle after it decide nothing.
+      for (int class_index = NUM_CLASSES - 1; class_index >= 0; class_index--) begin
+        if (wanted[class_index] > applied[class_index]) raise_class = class_index;
+      end
+      spare = EBUF_CELLS - claims(applied, -1, 0);
+      if (!stepping && raise_class >= 0) begin
+        int settled = in_use[raise_class] - ((previous_grant == raise_class) ? previous_len : 0);
+        step_start = (spare > 0) || (wanted[raise_class] <= settled);
+      end
+
       // Class by DWRR with overdraft, paced by the debt. A class waiting for
       // its pool to drain takes its turn and grants nothing.
       grant_class = -1;
       grant_input = -1;
-      if (debt < LMAX) begin
+      if (debt < LMAX && !stepping && !step_start) begin
         int turn = -1;
         for (int offset = 0; offset < NUM_CLASSES; offset++) begin
           int class_index = (last_class + offset) % NUM_CLASSES;
@@ -173,14 +195,22 @@ package lpps_ecred_tb_pkg;
       ranking = reserved;
       if (ret_valid) reserved[ret_plane]--;
 
-      // Minimums for the next decision. A raise needs a cycle without a
-      // grant decision in which every pending minimum fits at once.
-      raise_fits = (grant_class < 0) && (claims(wanted, -1, 0) <= EBUF_CELLS);
+      // Minimums for the next decision. A step sets its minimum from this
+      // cycle's claim and spare cells, and the cycle after applies it.
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        if (raise_fits || wanted[class_index] < applied[class_index]) begin
+        if (stepping && class_index == step_class) begin
+          applied[class_index] = (wanted[class_index] < step_min) ? wanted[class_index] : step_min;
+        end else if (wanted[class_index] < applied[class_index]) begin
           applied[class_index] = wanted[class_index];
         end
       end
+      if (step_start) begin
+        int claim = (in_use[raise_class] > applied[raise_class]) ? in_use[raise_class] :
+            applied[raise_class];
+        step_class = raise_class;
+        step_min = (wanted[raise_class] < claim + spare) ? wanted[raise_class] : claim + spare;
+      end
+      stepping = step_start;
       cap_used = cap_seen;
       cap_seen = cap;
       wanted = minimum;
@@ -199,6 +229,7 @@ package lpps_ecred_tb_pkg;
       end
       debt = debt - ((debt > 0) ? 1 : 0) + grant_len;
       previous_grant = grant_class;
+      previous_len = grant_len;
       if (ret_valid) in_use[ret_class]--;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         if (ret_valid && ret_class == class_index) drain[class_index] = 8 * LMAX;
@@ -576,6 +607,9 @@ module lpps_ecred_tb;
   localparam int RAISE_ROUND = 1000;
   localparam int RAISE_WINDOW = 200;
   localparam int RAISE_ROUNDS = 6;
+  localparam int STREAM_START = 2000;
+  localparam int STREAM_FULL = 3000 + 2 * EBUF_CELLS;
+  localparam int STEP_BOUND = 4;
   int move_cells;
   int raise_cells;
   int raise_offset;
@@ -686,12 +720,21 @@ module lpps_ecred_tb;
       end
       // Class 1 paused at its cap fills the store. The minimums of classes 2
       // and 3 are raised by R each, a register write apart, and class 1 then
-      // gives cells back one at a time: after R either raise alone would
-      // fit, but both apply together only after 2 R.
+      // gives cells back one at a time. Class 2 steps up with the returns and
+      // class 3 follows once class 2 is done, so both are done after 2 R.
       "raise_pair": begin
         paused[1] = 1;
         raise_cells = LMAX / 2;
         fill_class(1, pool_cap[1]);
+      end
+      // Single cells of class 0 from every input, granted in every cycle.
+      // First a raise of class 2 that fits at once, then, with class 0 at
+      // its cap and the store full, a raise of class 3 that has to wait for
+      // class 0's returns.
+      "raise_stream": begin
+        raise_cells = LMAX / 2;
+        for (int port = 0; port < NUM_PORTS; port++) add_packets(port, 0, 100000, 1, 1);
+        measure_start = STREAM_START - 100;
       end
       "random": begin
         sink_percent = $urandom_range(40, 100);
@@ -781,11 +824,15 @@ module lpps_ecred_tb;
   endfunction
 
   // One round per offset of the raise against the head's request: the
-  // raise reaches the port a cycle before, with, or a cycle after it
+  // raise reaches the port a cycle before, with, or a cycle after it. The
+  // raise's step holds the decision in the cycle the head first reaches its
+  // FIFO head, so only the raise a cycle after loses to the grant.
   task automatic raise_grant_events();
     int phase;
+    bit grant_first;
     if (cycle < RAISE_START || cycle >= RAISE_START + RAISE_ROUNDS * RAISE_ROUND) return;
     phase = int'((cycle - RAISE_START) % RAISE_ROUND);
+    grant_first = raise_offset > 0;
 
     if (phase == 0) begin
       raise_offset = rounds_done % 3 - 1;
@@ -801,11 +848,11 @@ module lpps_ecred_tb;
     if (phase == 2) offer(NUM_PORTS - 1, 1, raise_cells);
     if (phase == 2 + raise_offset) pool_min[2] = LMAX + raise_cells;
 
-    // A raise that meets the grant waits, one ahead of it takes the space
+    // A raise behind the grant waits, one with or ahead of it takes the space
     if (phase == RAISE_WINDOW) begin
       longint granted = class_grants(1) - round_grants;
-      longint expect_granted = (raise_offset >= 0) ? 1 : 0;
-      int expect_min = (raise_offset >= 0) ? LMAX : LMAX + raise_cells;
+      longint expect_granted = grant_first ? 1 : 0;
+      int expect_min = grant_first ? LMAX : LMAX + raise_cells;
       $display("raise_grant: raise %s the %0d-cell head, %0d granted, minimum 2 at %0d, class 1 at %0d",
                (raise_offset < 0) ? "a cycle before" : (raise_offset == 0) ? "with" : "a cycle after",
                raise_cells, granted, applied_min(2), in_use[1]);
@@ -813,23 +860,23 @@ module lpps_ecred_tb;
         $error("raise_grant: expected %0d grants and minimum 2 at %0d", expect_granted, expect_min);
         errors++;
       end
-      if (raise_offset < 0) begin
+      if (!grant_first) begin
         pool_min[2] = LMAX;
       end else begin
         returned_base = returned_cells[1];
         release_left[1] = raise_cells;
       end
     end
-    if (phase == RAISE_WINDOW + 20 && raise_offset < 0) release_left[1] = raise_cells;
+    if (phase == RAISE_WINDOW + 20 && !grant_first) release_left[1] = raise_cells;
 
     // A waiting raise applies once the head's cells are back
-    if (raise_offset >= 0 && raise_cycle < 0 && applied_min(2) > LMAX) begin
+    if (grant_first && raise_cycle < 0 && applied_min(2) == LMAX + raise_cells) begin
       raise_cycle = int'(cycle);
       $display("raise_grant: minimum 2 applied after %0d class 1 returns",
                returned_cells[1] - returned_base);
     end
     if (phase == RAISE_ROUND - 200) begin
-      if (applied_min(2) != ((raise_offset >= 0) ? LMAX + raise_cells : LMAX)) begin
+      if (applied_min(2) != (grant_first ? LMAX + raise_cells : LMAX)) begin
         $error("raise_grant: minimum 2 at %0d at the end of the round", applied_min(2));
         errors++;
       end
@@ -839,7 +886,7 @@ module lpps_ecred_tb;
   endtask
 
   task automatic raise_pair_events();
-    bit raised[2];
+    bit done[2];
     if (cycle == RAISE_START) begin
       if (in_use[1] != pool_cap[1]) begin
         $error("raise_pair: class 1 holds %0d cells, expected its cap %0d", in_use[1], pool_cap[1]);
@@ -853,15 +900,15 @@ module lpps_ecred_tb;
       release_left[1] = 3 * raise_cells;
     end
     if (cycle > RAISE_START) begin
-      raised[0] = applied_min(2) > LMAX;
-      raised[1] = applied_min(3) > LMAX;
-      if (raised[0] != raised[1] && !overflow_reported) begin
-        $error("raise_pair: cycle %0d, minimums %0d and %0d, one raise applied alone", cycle,
-               applied_min(2), applied_min(3));
+      done[0] = applied_min(2) == LMAX + raise_cells;
+      done[1] = applied_min(3) == LMAX + raise_cells;
+      if (!done[0] && applied_min(3) > LMAX && !overflow_reported) begin
+        $error("raise_pair: cycle %0d, minimums %0d and %0d, class 3 stepped before class 2 was done",
+               cycle, applied_min(2), applied_min(3));
         overflow_reported = 1;
         errors++;
       end
-      if (raised[0] && raised[1] && raise_cycle < 0) begin
+      if (done[0] && done[1] && raise_cycle < 0) begin
         raise_cycle = int'(cycle);
         $display("raise_pair: both minimums applied at cycle %0d after %0d class 1 returns", cycle,
                  returned_cells[1] - returned_base);
@@ -870,6 +917,57 @@ module lpps_ecred_tb;
           $error("raise_pair: applied before %0d cells came back", 2 * raise_cells);
           errors++;
         end
+      end
+    end
+  endtask
+
+  // Raise under back-to-back grants: the port shows the raise in cycle
+  // STREAM_START + 1, the step holds the decisions of the next two cycles
+  // and the minimum is applied at the end of the second
+  task automatic raise_stream_events();
+    if (cycle >= measure_start && cycle < STREAM_START && !m_grant_valid[0]) begin
+      $error("raise_stream: cycle %0d without a grant before the raise", cycle);
+      errors++;
+    end
+    if (cycle == STREAM_START) begin
+      pool_min[2] = LMAX + raise_cells;
+      round_grants = class_grants(0);
+    end
+    if (cycle == STREAM_START + STEP_BOUND && applied_min(2) != LMAX + raise_cells) begin
+      $error("raise_stream: minimum 2 at %0d %0d cycles after the write, expected %0d",
+             applied_min(2), STEP_BOUND, LMAX + raise_cells);
+      errors++;
+    end
+    if (cycle == STREAM_START + 100) begin
+      longint granted = class_grants(0) - round_grants;
+      $display("raise_stream: minimum 2 applied, %0d grants in the 100 cycles after the write",
+               granted);
+      if (granted != 100 - 2) begin
+        $error("raise_stream: %0d grants in 100 cycles, expected 98 (two held)", granted);
+        errors++;
+      end
+      sink_percent = 0;
+    end
+
+    // Class 0 fills its cap, then class 3's raise waits for its returns
+    if (cycle == STREAM_FULL) begin
+      $display("raise_stream: class 0 holds %0d cells, claims %0d", in_use[0], claims_now());
+      if (claims_now() != EBUF_CELLS) begin
+        $error("raise_stream: the store is not full before the second raise");
+        errors++;
+      end
+      pool_min[3] = LMAX + raise_cells;
+      sink_percent = 100;
+      returned_base = returned_cells[0];
+    end
+    if (cycle > STREAM_FULL && raise_cycle < 0 && applied_min(3) == LMAX + raise_cells) begin
+      raise_cycle = int'(cycle);
+      $display("raise_stream: minimum 3 applied %0d cycles after the write, after %0d class 0 returns",
+               cycle - STREAM_FULL, returned_cells[0] - returned_base);
+      if (returned_cells[0] - returned_base > raise_cells + STEP_BOUND) begin
+        $error("raise_stream: the raise waited for %0d returns, expected at most %0d",
+               returned_cells[0] - returned_base, raise_cells + STEP_BOUND);
+        errors++;
       end
     end
   endtask
@@ -1069,6 +1167,7 @@ module lpps_ecred_tb;
       end
       "raise_grant": raise_grant_events();
       "raise_pair": raise_pair_events();
+      "raise_stream": raise_stream_events();
       default: ;
     endcase
   endtask
@@ -1141,6 +1240,12 @@ module lpps_ecred_tb;
       "raise_pair": begin
         if (raise_cycle < 0) begin
           $error("raise_pair: the raised minimums were never applied");
+          errors++;
+        end
+      end
+      "raise_stream": begin
+        if (raise_cycle < 0) begin
+          $error("raise_stream: the raise that waited for space was never applied");
           errors++;
         end
       end
