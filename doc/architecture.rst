@@ -306,14 +306,22 @@ The egress store of an output (``EBUF_CELLS`` cells) is shared by the four class
      - ``EBUF_CELLS`` less the other classes' claims less own cells in use
    * - ``delta_reg``
      - growth of the granted class's claim when the presented grant is counted
+   * - ``spare_reg``
+     - ``EBUF_CELLS`` less the four claims, without the grant being presented
+   * - ``step_reg``, ``step_class_reg``, ``step_min_reg``
+     - a raise step in its second cycle, its class and the minimum it applies
 
 In the decision cycle the fit check takes the presented grant off both headrooms and compares. The granted class loses the grant's length from both. Every other class loses only ``delta_reg`` from its store room, because the granted class's claim grows by the part of the grant above its unused minimum. So the loop from one grant to the next is one subtraction and two compares in parallel, and the claim sums are computed a cycle ahead from registers. A return is counted at the end of its cycle as a carry into the last adder of the headrooms.
 
 The configuration arrives from the register block on long wires to every output, so minimums, caps and weights are sampled on entry. A cap change or a lower minimum reaches the fit check two cycles after it appears on the port. A lower minimum only makes more room and a cap only limits its own class, so neither needs more care than that.
 
-A raise needs more. Take class 1 paused holding 1,516 cells under a cap of 1,616, classes 0, 2 and 3 at their minimums of 144, and the claims at 1,948. Software raises ``POOL_MIN[2]`` from 144 to 244 in the cycle where class 1's 100-cell head is decided. Each check alone sees 2,048 and passes, and together they claim 2,148 cells. So a raised minimum stays pending until a cycle in which the output decides no grant, and it is applied only when the claims of that cycle, with the presented grant and every pending minimum, fit the store. All pending raises are checked and applied together, because two raises that each fit alone can overrun the store together. ``applied_reg`` then takes every configured minimum at once, and ``store_room_reg`` takes the headrooms computed with them. Both versions of the headrooms are computed in parallel and the grant decision only selects one.
+A raise needs more. Take class 1 paused holding 1,516 cells under a cap of 1,616, classes 0, 2 and 3 at their minimums of 144, and the claims at 1,948. Software raises ``POOL_MIN[2]`` from 144 to 244 in the cycle where class 1's 100-cell head is decided. Each check alone sees 2,048 and passes, and together they claim 2,148 cells. So a raise must never be applied in a cycle that decides a grant against the old minimum.
 
-A raise can wait for long. While the other classes hold the space it waits for returns, and an output that decides a grant in every cycle (single-cell copies back to back at full rate) never gives it a cycle. Any copy longer than one cell leaves gaps through the pacing, so at the loads of the use cases a raise finds its cycle quickly.
+We apply a raise in steps, one class at a time, lowest class first. A step starts in a cycle where the store has spare cells (``spare_reg``, less ``delta_reg`` while a grant is presented) or where the new minimum is within the class's settled cells in use, and no step is under way. The output decides nothing in that cycle and the next, which ``lpps_ecred`` treats like a closed pace. The step's minimum is the class's claim plus the spare cells, up to the configured value. It waits in ``step_min_reg`` and is applied at the end of the second cycle, when ``applied_reg``, ``store_room_reg`` and ``spare_reg`` take the versions computed with it. The second cycle is needed because the step's minimum is known only late in the first, and feeding it into the headrooms of the same cycle would lengthen the room update by two adders. Both versions of the headrooms are computed in parallel and the registered ``step_reg`` only selects one, and the hold itself comes from registers and enters the grant as one more gate, so neither touches the grant-to-grant loop.
+
+The first version applied all pending raises together, in a cycle without a grant decision, when the claims with every pending minimum fit. That waited forever in two ways, both seen in ``top_min_raise``. Two raises that fit only one after the other never fit together: with class 1 paused at 1,516 cells, raising classes 2 and 3 from 144 to 244 claims 2,148 cells. And a raise that has to find its whole size free loses every freed cell to a class that is granted next, so class 0 single cells took the last 100 spare cells as they came back (class 0 reached 236 cells while classes 2 and 3 stayed at 144). A step takes whatever is spare, and while its raise is incomplete each freed claim cell starts another step before a grant can reach it. One class at a time keeps the step's check to a single claim.
+
+A raise that fits is applied in one step, two cycles without a decision. A raise that waits for returns can take every decision cycle until it is complete, if a claimed cell comes back in every cycle. In ``ecred_raise_stream`` a 72-cell raise with the store full was complete after 76 returns, one per cycle. Classes below their minimums are still granted in the cycles between steps.
 
 Choosing a grant
 ----------------
@@ -592,7 +600,7 @@ There is one clock and one synchronous active-low reset, and every unit resets a
 Protocol models
 ===============
 
-The egress credit and resequencing protocol was model-checked in Murphi before its RTL, at the smallest size where requests collide. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. On the shared eight-core machine, under a heavy load from other jobs, the message model took 117 seconds and the pipeline model 122 seconds. ``make model`` is not part of CI.
+The egress credit and resequencing protocol was model-checked in Murphi before its RTL, at the smallest size where requests collide. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. On the shared eight-core machine, under a heavy load from other jobs, the message model took 95 seconds and the pipeline model 235 seconds in the last run. ``make model`` is not part of CI.
 
 .. list-table:: Models and results
    :header-rows: 1
@@ -607,10 +615,10 @@ The egress credit and resequencing protocol was model-checked in Murphi before i
      - 1,010,497, no error
    * - ``model/grant_pipe.m``
      - one output, two inputs, two classes, a 5-cell shared store, ``LMAX`` = 2, minimums 2 or 3, caps of 3
-     - claims within the store, no grant above a cap, a head within its class's applied minimum granted when its class has the turn, the held input is the only one granted, a head request passed at most once, every ready class granted when the output grants nothing else, every applied minimum at least ``LMAX``
-     - 143,340, no error
+     - claims within the store, no grant above a cap, a head within its class's applied minimum granted when its class has the turn, the held input is the only one granted, a head request passed at most once, every ready class granted when the output grants nothing else and holds no decision for a raise, every applied minimum at least ``LMAX``, a raise that fits waits at most three cycles
+     - 476,280, no error
 
-The grant pipeline model was first written for fixed pools, with 181,936 states, and was then rewritten for the shared store. In the message model every transfer is a message: requests, grant strobes, cells on each plane in FIFO order with any interleaving between planes, the egress store, the resequencer and the returns. A message that a state does not expect stops the check. A checker-only packet index, which never wraps, tells apart two copies with the same sequence number. The pipeline model steps one cycle at a time with the registers of ``lpps_ecred``: settled in-use counts, the presented grant, configured and applied minimums, holds, pointers and the class pointer. ``make model`` also runs the counterexample below, built from the same file with ``RAISE_FAULT`` set, and fails unless the checker stops on the property named.
+The grant pipeline model was first written for fixed pools, with 181,936 states, then rewritten for the shared store (143,340 states with whole raises applied together), and then for raises in steps. In the message model every transfer is a message: requests, grant strobes, cells on each plane in FIFO order with any interleaving between planes, the egress store, the resequencer and the returns. A message that a state does not expect stops the check. A checker-only packet index, which never wraps, tells apart two copies with the same sequence number. The pipeline model steps one cycle at a time with the registers of ``lpps_ecred``: settled in-use counts, the presented grant, configured and applied minimums, the raise step, holds, pointers and the class pointer. ``make model`` also runs the counterexample below, built from the same file with ``RAISE_FAULT`` set, and fails unless the checker stops on the property named.
 
 Both models pass. The runs below, each with one rule changed, show which rules are needed, and each counterexample maps to a directed test.
 
@@ -629,9 +637,9 @@ Both models pass. The runs below, each with one rule changed, show which rules a
    * - size increase applied at once (fixed pools)
      - pool 0 holds 3 cells, software shrinks it to 2 and grows pool 1 to 3, and pool 1 grants 3 cells: 6 cells in a 5-cell store
      - ``ecred_poolmove``, ``top_pool_move``
-   * - raised minimum applied in a grant cycle (``RAISE_FAULT`` = 1, run by ``make model``)
-     - class 1 holds 2 cells with a 1-cell head waiting, software raises the minimum of class 0 from 2 to 3, and in one cycle the head is granted (claims 3 + 2) and the raise is applied (claims 2 + 3), each checked against the other's old value: claims of 6 cells in a 5-cell store
-     - ``ecred_raise_grant``: class 1 paused a raise's size below its cap, and the minimum of class 2 raised a cycle before, in and a cycle after the cycle class 1's head of that size is decided
+   * - a grant decided in the second cycle of a raise step (``RAISE_FAULT`` = 1, run by ``make model``)
+     - class 0 holds 2 cells and the claims leave 1 spare cell, software raises the minimum of class 1 from 2 to 3 and a step takes the spare cell, and in the step's second cycle a 1-cell head of class 0 is granted against the old minimum: claims of 6 cells in a 5-cell store
+     - ``ecred_raise_grant``: class 1 paused a raise's size below its cap, and the minimum of class 2 raised a cycle before, with and a cycle after class 1's head of that size reaches the port
    * - fit check without the presented grant
      - two back-to-back 2-cell grants in a 2-cell pool
      - ``ecred_fit_presented``: two equal requests from different inputs in one cycle into an empty pool of ``LMAX`` cells, only one granted until cells return (pairs of ``LMAX`` / 2 + 1 cells, because pacing alone already separates two ``LMAX`` grants)
@@ -642,6 +650,6 @@ Both models pass. The runs below, each with one rule changed, show which rules a
      - a grant above a size just lowered, with the store still safe
      - ``ecred_shrink_race``: the cap is cut so that the decision in the cycle before, or in the cycle a request that fits only the old cap reaches its FIFO head, is the first to see it, and no grant goes above the new cap
 
-These decisions came out of the models and are part of this specification: the fit check counts the presented grant, a raised minimum waits for a cycle without a grant decision and is checked with every pending minimum, a class whose candidate does not fit holds it, a grant strobe is assigned to the oldest ungranted copy of its flow, and no class or input buffer exceeds half the sequence space. With fixed pools the models also required an increase to wait for every pool to be within its configured size, which the shared store replaces by the claims check. Starting a hold a cycle late after the class's own grant, as ``lpps_ecred`` does, was also checked and keeps every property.
+These decisions came out of the models and are part of this specification: the fit check counts the presented grant, a raised minimum is applied in steps of one class that each hold the grant decision for two cycles, a class whose candidate does not fit holds it, a grant strobe is assigned to the oldest ungranted copy of its flow, and no class or input buffer exceeds half the sequence space. With fixed pools the models also required an increase to wait for every pool to be within its configured size, which the shared store replaces by the claims check. Starting a hold a cycle late after the class's own grant, as ``lpps_ecred`` does, was also checked and keeps every property.
 
-The models leave out the following. The message model has one class, so it has no pacing or class arbitration and its store is one class's cap, its planes are FIFOs with any delay and no crosspoint credits, the plane of each copy is chosen freely instead of by the dispatcher, and multicast and drain are absent. The pipeline model has request FIFOs of one entry, one request per cycle, no register write in a cycle with a request or a return, a plain round robin over two classes in place of the DWRR and the pacing, and no plane preference. It takes the minimums as ``lpps_ecred`` sees them after its input registers, keeps every cap fixed, and has two classes only. Two raises that each fit alone but not together need a third class, and a model with three classes and an 8-cell store ran past five minutes, so that case is covered by ``ecred_raise_pair`` only. Cap changes are covered by ``ecred_shrink`` and ``ecred_shrink_race``. The message model does check the plane preference and the hold, in their untimed form.
+The models leave out the following. The message model has one class, so it has no pacing or class arbitration and its store is one class's cap, its planes are FIFOs with any delay and no crosspoint credits, the plane of each copy is chosen freely instead of by the dispatcher, and multicast and drain are absent. The pipeline model has request FIFOs of one entry, one request per cycle, no register write in a cycle with a request or a return, a plain round robin over two classes in place of the DWRR and the pacing, and no plane preference. It takes the minimums as ``lpps_ecred`` sees them after its input registers, keeps every cap fixed, and has two classes only. With two classes and a 5-cell store the register block accepts only one raise at a time, so two raises pending together are covered by ``ecred_raise_pair`` and ``top_min_raise`` only. A model with three classes and an 8-cell store ran past five minutes before the steps were added. Cap changes are covered by ``ecred_shrink`` and ``ecred_shrink_race``. The message model does check the plane preference and the hold, in their untimed form.

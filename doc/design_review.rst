@@ -143,8 +143,8 @@ The fixed per-class pools were replaced by one store per output with a guarantee
    * - R3-3
      - major
      - A raised minimum and a grant checked in the same cycle, each against the other's old value. Class 1 is paused at 1,516 cells under a 1,616-cell cap, ``POOL_MIN[2]`` is raised from 144 to 244 while class 1's 100-cell head is granted, and 2,148 cells are claimed. Two pending raises checked one by one overrun the store the same way.
-     - A raise is pending until a cycle in which the output decides no grant, and applies only when the claims of that cycle with every pending minimum fit the store. All pending raises apply together. A bound assertion checks the claims in every cycle.
-     - ``ecred_raise_grant`` (the raise a cycle before, with and a cycle after the head), ``ecred_raise_pair`` (two raises that each fit alone), their layout runs, ``a_claims`` and ``a_raise_alone`` in ``dv/sva/lpps_ecred_chk.sv`` in every test, model ``grant_pipe`` with a raise let into a grant cycle
+     - A raise is pending and is applied in steps, one class at a time. A step takes the spare cells of the store up to the raise and holds the grant decision in its own cycle and the next, in which the new minimum is applied. A bound assertion checks the claims in every cycle. The first fix applied all pending raises together in a cycle without a decision, which never happened for two raises that fit only one after the other (``top_min_raise``).
+     - ``ecred_raise_grant`` (the raise a cycle before, with and a cycle after the head), ``ecred_raise_pair`` (two raises that each fit alone), ``ecred_raise_stream`` (a raise under a grant in every cycle, and one that waits for returns), their layout runs, ``top_min_raise``, ``a_claims`` and ``a_raise_alone`` in ``dv/sva/lpps_ecred_chk.sv`` in every test, model ``grant_pipe`` with a grant let into a step
    * - R3-4
      - minor
      - The planned model counterexample, a raise applied at once, breaks no property of the grant pipeline model, because its fit check already sums the claims. The model would also pass with the fault of R3-3.

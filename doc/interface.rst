@@ -238,9 +238,20 @@ So every class can always reach its minimum, and the space that an idle class le
 
 Grants follow the flow's sequence order and go round robin over inputs within a class. A copy that does not fit keeps its place, so a 144-cell copy is not starved by short ones. Cells are returned one at a time as the egress reads them out. A grant decided in cycle ``t`` is counted in ``used`` from ``t + 1``, and a return in cycle ``t`` is counted from ``t + 1``. An output's grants in total are paced to one cell per cycle and shared between its backlogged classes in the ``RESEQ_WEIGHT`` ratio, so the class shares hold even when the classes arrive from different inputs.
 
-Changes in service. Each output samples ``POOL_MIN`` and ``POOL_CAP`` into registers of its own. For a write whose access phase completes in cycle ``t``, a lower ``POOL_MIN`` and any change of ``POOL_CAP`` govern the grant decisions from cycle ``t + 3``, and a decision in ``t + 2`` or earlier still uses the old value. A cap below a class's cells in use stops grants to that class until enough cells have been returned. A higher ``POOL_MIN`` is first pending. From cycle ``t + 2`` on, it is applied at an output at the end of a cycle in which that output makes no grant decision, and only when the four claims of that cycle, computed with every pending minimum of that output, sum to at most ``EBUF_CELLS``. All pending raises of an output are applied together, and they govern the decisions from the next cycle. So the claims of an output never exceed ``EBUF_CELLS``, which a bound assertion checks in every cycle. A raise can wait indefinitely while the other classes hold the space, or while the output decides a grant in every cycle (single-cell copies back to back), and software reads back the register value, not the applied one. After reset every applied minimum is ``LMAX``.
+Changes in service. Each output samples ``POOL_MIN`` and ``POOL_CAP`` into registers of its own. For a write whose access phase completes in cycle ``t``, a lower ``POOL_MIN`` and any change of ``POOL_CAP`` govern the grant decisions from cycle ``t + 3``, and a decision in ``t + 2`` or earlier still uses the old value. A cap below a class's cells in use stops grants to that class until enough cells have been returned.
 
-Choosing minimums and caps. A copy holds its cells from its grant, through its wait in the VOQ and its crossing of a plane at a quarter of the port rate, until its last cell is read out, so a class that is to carry ``r`` cells per cycle needs about ``r`` times that hold time in use. One class of 144-cell copies alone needs about 4 x 144 = 576 cells just to keep the four planes busy, and more under load. The reset values give each class ``LMAX`` as its minimum and ``EBUF_CELLS - 3 x LMAX`` as its cap, so any one class alone reaches line rate with ``LMAX`` packets and every class can still take one ``LMAX`` copy. A class that can be paused by ``m_xoff`` grows to its cap and keeps it while paused, so its cap decides what the other classes keep. Set the cap of such a class to ``EBUF_CELLS`` less what the other classes need at their shares. With classes 0, 2 and 3 sharing one output at weights 2:1:1 and a hold time near 330 cycles, class 0 needs about 0.5 x 330 = 165 cells and the others about 83 each, so a cap of 1,024 for the paused class leaves them ample room while the default cap of 1,616 leaves class 0 only its 144-cell minimum.
+A higher ``POOL_MIN`` is first pending, and the output applies it in steps, so it never has to find the whole raise free in one cycle. An output works on the lowest class with a pending raise. In a cycle ``k`` from ``t + 2`` on in which no step is under way, a step starts when either holds:
+
+* The four claims of cycle ``k``, counting the grant being presented, sum to less than ``EBUF_CELLS``.
+* The new minimum is at most the class's cells in use without the grant being presented.
+
+The output then makes no grant decision in ``k`` and ``k + 1``, as if the pacing were closed. The applied minimum of the class becomes the smaller of the new minimum and its claim in ``k`` plus the spare cells of ``k`` (``EBUF_CELLS`` less the claims), and it governs the decisions from ``k + 2``. A raise that fits is therefore applied in one step whatever the grant traffic: with no other raise pending, a raise written in cycle ``t`` whose claims fit in ``t + 2`` governs the decisions from ``t + 4``, even when a single-cell copy is granted in every cycle before. With raises of ``n`` classes pending that all fit together, the last one governs from ``t + 2 + 2n``. A raise that does not fit takes the spare cells it finds and then starts a further step whenever a returned cell lowers a claim, so the other classes cannot grow above their minimums into the cells it waits for. Every class can still be granted within its own minimum meanwhile, because those cells are claimed already. A raise can wait indefinitely while other classes hold the space (a paused class above its minimum, for example), and software reads back the register value, not the applied one. The claims of an output never exceed ``EBUF_CELLS``, which a bound assertion checks in every cycle. After reset every applied minimum is ``LMAX``.
+
+As an example, take class 1 paused at 1,516 cells, class 0 single cells at 244 cells (its minimum of 144 and the last 100 spare cells), and classes 2 and 3 at their minimums of 144. Software raises ``POOL_MIN[2]`` and ``POOL_MIN[3]`` to 244. The claims with both would be 2,148, so they can never be applied together, and the raise of class 2 goes first. Each class-0 cell returned above its minimum frees a claimed cell, which the next step adds to the minimum of class 2, so after 100 such returns the applied minimum of class 2 is 244 and class 0 is back within its 144 cells. The raise of class 3 then waits for class 1 to give back cells.
+
+Reset values. The reset minimum of every class is ``LMAX``, the smallest minimum the register block accepts. A head copy of up to ``LMAX`` cells then always fits within its class's minimum once the class's own cells are back, whatever the other classes hold, so no class can be starved by the others. The reset cap of every class is ``EBUF_CELLS - 3 x LMAX``, the largest cap that leaves the other three classes their minimums, so any one class alone gets as much of the store as the minimums allow. A copy holds its cells from its grant, through its wait in the VOQ and its crossing of a plane at a quarter of the port rate, until its last cell is read out, so a class that is to carry ``r`` cells per cycle needs about ``r`` times that hold time in use. One class of 144-cell copies alone needs about 4 x 144 = 576 cells just to keep the four planes busy, and more under load, which the reset cap of 1,616 cells gives.
+
+Choosing the cap of a class that can be paused. A class stopped by ``m_xoff`` keeps being granted until it reaches its cap and then holds its cells for the whole pause, so the other classes keep only ``EBUF_CELLS`` less that cap, together with their own minimums. Set the cap of such a class to ``EBUF_CELLS`` less what the other classes need at their shares, each about its share of the output rate times the hold time. With classes 0, 2 and 3 sharing one output at weights 2:1:1 and a hold time near 330 cycles, class 0 needs about 0.5 x 330 = 165 cells and the others about 83 each. A cap of 1,024 for the paused class leaves them ample room, while the reset cap of 1,616 leaves class 0 only its 144-cell minimum, below what it needs. Note that the cap governs only the egress store. A paused lossless class also keeps its copies waiting at the inputs, up to its pause level under `Admission`_, and no pool setting changes that level. For example, with alpha code 7 and a headroom of 288 cells, a class paused at its output held 1,440 cells of the input buffer when the pause rose, which left the lossy classes of that input 176 free cells above the reserve, with its cap at 1,616 (``top_pause_headroom``) and at 512 (a probe run of the same test) alike.
 
 In the layout build (``EBUF_CELLS`` = 256, ``LMAX`` = 48) the reset cap is 256 - 3 x 48 = 112 cells. One class of 48-cell copies needs about 4 x 48 = 192 cells for line rate, which cannot be given while the other three minimums of 48 are kept, so that build does not reach line rate with one class of ``LMAX`` packets. This is a property of the layout build's sizes.
 

@@ -13,8 +13,8 @@ const
   WRITE_KINDS: 2;
   WRITE_CHOICES: 1 + NUM_CLASSES * WRITE_KINDS;
   CAP: STORE_CELLS - (NUM_CLASSES - 1) * LMAX;
-  -- Error injection: 1 lets a pending raise apply in a cycle with a grant
-  -- decision, 2 checks every pending raise on its own
+  -- Error injection: 1 lets the output decide a grant in the second cycle of
+  -- a raise step, 2 in its first
   RAISE_FAULT: 0;
 
 type
@@ -47,13 +47,23 @@ type
     len: len_t;
   end;
 
+  -- A raise step: its class and the minimum it applies in its second cycle
+  step_t: record
+    active: boolean;
+    class: class_t;
+    minimum: limit_t;
+  end;
+
 var
   fifo: array [class_t] of array [input_t] of fifo_t;
   pool: array [class_t] of pool_t;
   presented: grant_t;
+  raise_step: step_t;
   class_pointer: class_t;
-  -- Checker only: grants that passed each waiting head request
+  -- Checker only: grants that passed each waiting head request, and cycles
+  -- in a row that a raise which fits has waited
   passed: array [class_t] of array [input_t] of 0..NUM_INPUTS;
+  raise_wait: 0..4;
 
 function pending(c: class_t): 0..LMAX;
 begin
@@ -185,7 +195,11 @@ begin
   presented.valid := false;
   undefine presented.class;
   undefine presented.len;
+  raise_step.active := false;
+  undefine raise_step.class;
+  undefine raise_step.minimum;
   class_pointer := 0;
+  raise_wait := 0;
 end;
 
 -- One clock cycle. The environment picks this cycle's request, the class
@@ -209,8 +223,11 @@ ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
     grant_input: input_t;
     grant_len: len_t;
     turn_class: class_t;
-    raise_fits: boolean;
-    alone_fits: array [class_t] of boolean;
+    raising: boolean;
+    raise_class: class_t;
+    spare: 0..STORE_CELLS;
+    start: boolean;
+    hold: boolean;
     next_pool: array [class_t] of pool_t;
     request_class: class_t;
   begin
@@ -219,18 +236,47 @@ ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
       ready[c] := fits(c);
     end;
 
+    -- Raise step. The lowest class with a raise waiting starts one when the
+    -- claims leave spare cells or its raise is within its settled cells in
+    -- use. The step and the cycle after it decide no grant.
+    raising := false;
+    for c: class_t do
+      if !raising & pool[c].wanted > pool[c].applied then
+        raising := true;
+        raise_class := c;
+      end;
+    end;
+    spare := STORE_CELLS - claims(0, in_use(0), false);
+    start := !raise_step.active & raising;
+    if start then
+      start := spare > 0 | pool[raise_class].wanted <= pool[raise_class].used;
+    end;
+    hold := (raise_step.active & RAISE_FAULT != 1) | (start & RAISE_FAULT != 2);
+
+    -- A raise that fits waits at most for a step of another class and its own
+    if raising & claims(raise_class, in_use(raise_class), false) -
+                 larger(in_use(raise_class), pool[raise_class].applied) +
+                 larger(in_use(raise_class), pool[raise_class].wanted) <= STORE_CELLS then
+      raise_wait := raise_wait + 1;
+    else
+      raise_wait := 0;
+    end;
+    assert raise_wait <= 3 "a raise that fits waited past its bound";
+
     -- One grant per output, round robin over ready classes
     granted := false;
-    for step := 0 to NUM_CLASSES-1 do
-      if !granted & ready[(class_pointer + step) % NUM_CLASSES] then
-        granted := true;
-        grant_class := (class_pointer + step) % NUM_CLASSES;
+    if !hold then
+      for step := 0 to NUM_CLASSES-1 do
+        if !granted & ready[(class_pointer + step) % NUM_CLASSES] then
+          granted := true;
+          grant_class := (class_pointer + step) % NUM_CLASSES;
+        end;
       end;
     end;
 
     -- A head within its class's applied minimum is granted on its turn
     turn_class := turn();
-    if has_candidate(turn_class) &
+    if !hold & has_candidate(turn_class) &
        in_use(turn_class) + head_len(turn_class) <= pool[turn_class].applied &
        in_use(turn_class) + head_len(turn_class) <= CAP then
       assert granted & grant_class = turn_class "head within its minimum not granted on its turn";
@@ -261,22 +307,32 @@ ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
       end;
     end;
 
-    -- Minimums. A lower one applies at once. Raises apply together, in a
-    -- cycle without a grant decision, when the claims with every configured
-    -- minimum fit the store.
-    raise_fits := claims(0, in_use(0), true) <= STORE_CELLS;
+    -- Minimums. A lower one applies at once, also over a step. A step takes
+    -- its class's claim plus the spare cells, up to the raise, and applies
+    -- it in its second cycle.
     for c: class_t do
-      alone_fits[c] := claims(c, in_use(c), false) - larger(in_use(c), pool[c].applied) +
-                       larger(in_use(c), pool[c].wanted) <= STORE_CELLS;
-    end;
-    for c: class_t do
-      if pool[c].wanted < pool[c].applied then
-        next_pool[c].applied := pool[c].wanted;
-      elsif RAISE_FAULT = 2 then
-        if !granted & alone_fits[c] then next_pool[c].applied := pool[c].wanted; end;
-      elsif raise_fits & (!granted | RAISE_FAULT = 1) then
+      if raise_step.active & raise_step.class = c then
+        if pool[c].wanted < raise_step.minimum then
+          next_pool[c].applied := pool[c].wanted;
+        else
+          next_pool[c].applied := raise_step.minimum;
+        end;
+      elsif pool[c].wanted < pool[c].applied then
         next_pool[c].applied := pool[c].wanted;
       end;
+    end;
+    if start then
+      raise_step.active := true;
+      raise_step.class := raise_class;
+      if pool[raise_class].wanted <= larger(in_use(raise_class), pool[raise_class].applied) + spare then
+        raise_step.minimum := pool[raise_class].wanted;
+      else
+        raise_step.minimum := larger(in_use(raise_class), pool[raise_class].applied) + spare;
+      end;
+    else
+      raise_step.active := false;
+      undefine raise_step.class;
+      undefine raise_step.minimum;
     end;
 
     -- Settled counts take the presented grant and this cycle's return
@@ -288,7 +344,7 @@ ruleset request: 0..REQUEST_CHOICES-1; requester: input_t;
     end;
 
     -- Checker bookkeeping
-    assert granted | !exists c: class_t do ready[c] endexists "ready classes but no grant";
+    assert hold | granted | !exists c: class_t do ready[c] endexists "ready classes but no grant";
     for c: class_t do
       for i: input_t do
         if granted & grant_class = c & grant_input != i & fifo[c][i].count > 0 then
