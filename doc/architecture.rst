@@ -207,7 +207,7 @@ The loop is eight cycles, two slots, so two credits per crosspoint let one flow 
 Latency
 =======
 
-The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 35 cycles against the 48-cycle requirement, so units may spend the 13 spare cycles on timing. The test ``top_latency`` measures the total.
+The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 36 cycles against the 48-cycle requirement, so units may spend the 12 spare cycles on timing. The test ``top_latency`` measures the total.
 
 .. list-table:: Unloaded latency budget
    :header-rows: 1
@@ -218,8 +218,8 @@ The budget below is for an unloaded single-cell packet, from the first beat acce
      - 3
    * - SECDED encode and cell write
      - 2
-   * - Dispatch and sequence stamp
-     - 2
+   * - Dispatch and sequence stamp, result registered at the input buffer
+     - 3
    * - Flow list append and request issue (the list is bypassed when empty)
      - 2
    * - Request, grant, grant strobe at the input
@@ -235,7 +235,7 @@ The budget below is for an unloaded single-cell packet, from the first beat acce
    * - Readiness, class pick, egress read with SECDED, output register
      - 5
    * - Total
-     - 35
+     - 36
 
 Dispatcher
 ==========

@@ -386,8 +386,9 @@ module lpps_ibuf #(
 
   assign m_buf_ready = buf_ready_reg;
 
-  // Drain status. A copy counts here from its append, in the cycle of its
+  // Drain status. A copy counts here from its append, in the cycle after its
   // dispatch result, until the last beat of its last cell leaves the serializer.
+  // The dispatcher covers the cycles up to and including the result.
   genvar plane;
   generate
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_busy

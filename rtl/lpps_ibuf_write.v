@@ -5,8 +5,8 @@
 // last cell the packet joins the offer queue, which holds every stored packet
 // that still has copies to dispatch. The head packet is offered once per
 // destination, lowest first, and every copy takes its own descriptor at the
-// handshake. The dispatch result comes back exactly two cycles after the
-// handshake, so a two-stage delay line supplies the fields it does not carry.
+// handshake. The dispatch result comes two cycles after the handshake and is
+// appended a cycle later, with the fields it lacks taken from a delay line.
 `include "lpps_defs.vh"
 
 module lpps_ibuf_write #(
@@ -428,18 +428,54 @@ module lpps_ibuf_write #(
     delay_fanout_reg[1] <= delay_fanout_reg[0];
   end
 
-  // Append to the flow and VOQ lists
-  assign m_append_valid = s_disp_valid;
-  assign m_append_plane = s_disp_plane;
-  assign m_append_dest = s_disp_dest;
-  assign m_append_class = s_disp_class;
-  assign m_append_seq = s_disp_seq;
-  assign m_append_desc = s_disp_tag;
-  assign m_append_cell = delay_cell_reg[1];
-  assign m_append_len = delay_len_reg[1];
-  assign m_append_bcnt = delay_bcnt_reg[1];
-  assign m_append_err = delay_err_reg[1];
-  assign m_append_fanout = delay_fanout_reg[1];
+  // Append to the flow and VOQ lists. The dispatch result is registered on
+  // entry, because it decodes into every VOQ and flow register of the buffer.
+  reg                     append_valid_reg;
+  reg [`LPPS_PLANE_W-1:0] append_plane_reg;
+  reg [       PORT_W-1:0] append_dest_reg;
+  reg [      CLASS_W-1:0] append_class_reg;
+  reg [  `LPPS_SEQ_W-1:0] append_seq_reg;
+  reg [      IBUF_AW-1:0] append_desc_reg;
+  reg [      IBUF_AW-1:0] append_cell_reg;
+  reg [        LEN_W-1:0] append_len_reg;
+  reg [       BCNT_W-1:0] append_bcnt_reg;
+  reg                     append_err_reg;
+  reg [     FANOUT_W-1:0] append_fanout_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      append_valid_reg <= 1'b0;
+    end else begin
+      append_valid_reg <= s_disp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_disp_valid) begin
+      append_plane_reg  <= s_disp_plane;
+      append_dest_reg   <= s_disp_dest;
+      append_class_reg  <= s_disp_class;
+      append_seq_reg    <= s_disp_seq;
+      append_desc_reg   <= s_disp_tag;
+      append_cell_reg   <= delay_cell_reg[1];
+      append_len_reg    <= delay_len_reg[1];
+      append_bcnt_reg   <= delay_bcnt_reg[1];
+      append_err_reg    <= delay_err_reg[1];
+      append_fanout_reg <= delay_fanout_reg[1];
+    end
+  end
+
+  assign m_append_valid = append_valid_reg;
+  assign m_append_plane = append_plane_reg;
+  assign m_append_dest = append_dest_reg;
+  assign m_append_class = append_class_reg;
+  assign m_append_seq = append_seq_reg;
+  assign m_append_desc = append_desc_reg;
+  assign m_append_cell = append_cell_reg;
+  assign m_append_len = append_len_reg;
+  assign m_append_bcnt = append_bcnt_reg;
+  assign m_append_err = append_err_reg;
+  assign m_append_fanout = append_fanout_reg;
 
   // Side-table errors, uncorrectable first, then the descriptor list
   assign table_err_single = desc_err_single || offer_err_single;

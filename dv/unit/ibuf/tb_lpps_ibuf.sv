@@ -299,6 +299,7 @@ module tb_lpps_ibuf;
   ibuf_packet  disp_new;
   ibuf_packet  disp_old;
   ibuf_packet  disp_result;
+  ibuf_packet  append_packet;
   ibuf_packet  next_packet;
   int          granted      [NUM_FLOWS];
   int          held_voq;
@@ -420,6 +421,7 @@ module tb_lpps_ibuf;
     disp_new = null;
     disp_old = null;
     disp_result = null;
+    append_packet = null;
     leave_expect.delete();
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
       req_q[flow].delete();
@@ -540,7 +542,7 @@ module tb_lpps_ibuf;
     // its cells from the read to the last beat
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       bit busy;
-      busy = s_disp_valid && (disp_result.plane == plane);
+      busy = (append_packet != null) && (append_packet.plane == plane);
       for (int flow = 0; flow < NUM_FLOWS; flow++) begin
         if (voq_count[plane * NUM_FLOWS + flow] != 0) begin
           busy = 1'b1;
@@ -768,8 +770,8 @@ module tb_lpps_ibuf;
       end
       next_seq[flow]++;
       if (slot_rule) begin
-        // The plane whose decision is presented in the cycle of the result
-        packet.plane = int'((cyc + 1 - reset_release) % NUM_PLANES);
+        // The plane whose decision is presented in the cycle of the append
+        packet.plane = int'((cyc + 2 - reset_release) % NUM_PLANES);
       end else if (hold_head) begin
         packet.plane = (packet.seq == 0) ? 0 : 1 + packet.seq % (NUM_PLANES - 1);
       end else begin
@@ -779,14 +781,15 @@ module tb_lpps_ibuf;
       disp_new = packet;
     end
 
-    if (s_disp_valid) begin
+    // The buffer appends a copy to its lists in the cycle after its dispatch result
+    if (append_packet != null) begin
       ibuf_packet packet;
       int voq;
       int waiting;
-      packet = disp_result;
+      packet = append_packet;
       voq = voq_index(packet.plane, packet.dest, packet.cls);
 
-      // With nothing else to request, a copy is requested in the cycle after its result
+      // With nothing else to request, a copy is requested in the cycle after its append
       waiting = 0;
       for (int flow = 0; flow < NUM_FLOWS; flow++) begin
         waiting += req_q[flow].size();
@@ -867,7 +870,8 @@ module tb_lpps_ibuf;
           continue;
         end
         packet = voq_q[voq][0];
-        if (s_disp_valid && voq_index(disp_result.plane, disp_result.dest, disp_result.cls) == voq) begin
+        if (append_packet != null &&
+            voq_index(append_packet.plane, append_packet.dest, append_packet.cls) == voq) begin
           cov_same_voq++;
           if (voq_q[voq].size() == 2 && packet.sent == packet.len - 1) begin
             cov_same_voq_last++;
@@ -936,6 +940,8 @@ module tb_lpps_ibuf;
     if (m_free_valid) begin
       free_cells++;
     end
+
+    append_packet = s_disp_valid ? disp_result : null;
   endtask
 
   // Syndrome of a cell read with one or two code bits flipped: the Hamming
@@ -1236,7 +1242,8 @@ module tb_lpps_ibuf;
 
   function automatic bit all_done();
     if (generated < total_packets || cur_packet != null || next_packet != null || offer_q.size() != 0 ||
-        disp_new != null || disp_old != null || s_disp_valid || leave_expect.size() != 0) begin
+        disp_new != null || disp_old != null || s_disp_valid || append_packet != null ||
+        leave_expect.size() != 0) begin
       return 1'b0;
     end
     for (int voq = 0; voq < NUM_VOQS; voq++) begin
