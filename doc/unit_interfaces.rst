@@ -68,7 +68,9 @@ A request on ``m_req_valid`` in cycle ``t`` is in its FIFO from ``t + 1`` and ca
 Input buffer and input schedulers
 ---------------------------------
 
-For each plane the input buffer shows every VOQ (output, class) as ``m_voq_ready`` (non-empty and head copy credited) and ``m_voq_cells`` (cells queued, credited or not). VOQ ``(p, j, c)`` is bit ``(p*NUM_PORTS + j)*NUM_CLASSES + c``. The scheduler of plane ``p`` presents a decision with ``s_sched_valid[p]`` in a cycle with ``slot_phase == p + 1``, naming (dest, class). The buffer then sends the head cell of that VOQ. A decision presented in cycle ``t`` is reflected in ``m_voq_ready`` and ``m_voq_cells`` from cycle ``t + 2``. A scheduler only names a VOQ that was ready and for which it holds a crosspoint credit. Each scheduler keeps its own registered copy of ``cfg_weight``, so a value on ``cfg_weight`` in cycle ``t`` is used by decisions from cycle ``t + 1``.
+For each plane the input buffer shows every VOQ (output, class) as ``m_voq_ready`` (non-empty and head copy credited), ``m_voq_cells`` (cells queued, credited or not) and ``m_voq_bank`` (the cell store bank of the head cell, bit 0 of its address). VOQ ``(p, j, c)`` is bit ``(p*NUM_PORTS + j)*NUM_CLASSES + c``. The scheduler of plane ``p`` presents a decision with ``s_sched_valid[p]`` in a cycle with ``slot_phase == p + 1``, naming (dest, class) and the bank it sampled for that VOQ on ``s_sched_bank[p]``. The buffer then sends the head cell of that VOQ.
+
+The bank is there for timing. The cell write of the same cycle must go to the other bank, and the write decides the free pools and the offer queue behind it, so the bank has to be known early. Selecting it from the decision would put a 256-way select in front of all of that. The head cell of a VOQ only changes after a decision of its own plane or an append to an empty VOQ, so the bank sampled a cycle before the decision is still the bank when the cell is read. The checkers compare it with the address read. A decision presented in cycle ``t`` is reflected in ``m_voq_ready`` and ``m_voq_cells`` from cycle ``t + 2``. A scheduler only names a VOQ that was ready and for which it holds a crosspoint credit. Each scheduler keeps its own registered copy of ``cfg_weight``, so a value on ``cfg_weight`` in cycle ``t`` is used by decisions from cycle ``t + 1``.
 
 Plane ports
 -----------

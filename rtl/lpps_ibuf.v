@@ -63,9 +63,11 @@ module lpps_ibuf #(
 
     output wire [                NUM_VOQS-1:0] m_voq_ready,
     output wire [    NUM_VOQS*`LPPS_CNT_W-1:0] m_voq_cells,
+    output wire [                NUM_VOQS-1:0] m_voq_bank,
     input  wire [              NUM_PLANES-1:0] s_sched_valid,
     input  wire [ NUM_PLANES*`LPPS_PORT_W-1:0] s_sched_dest,
     input  wire [NUM_PLANES*`LPPS_CLASS_W-1:0] s_sched_class,
+    input  wire [              NUM_PLANES-1:0] s_sched_bank,
 
     output wire [             NUM_PLANES-1:0] m_plane_valid,
     output wire [             NUM_PLANES-1:0] m_plane_sop,
@@ -119,6 +121,7 @@ module lpps_ibuf #(
 
   // Decision read
   wire                         read_valid;
+  wire                         read_bank;
   wire [          PLANE_W-1:0] read_plane;
   wire [           PORT_W-1:0] read_dest;
   wire [          CLASS_W-1:0] read_class;
@@ -236,6 +239,7 @@ module lpps_ibuf #(
       .s_write_link_from  (store_link_from),
       .m_write_cell       (store_cell),
       .s_read_valid       (read_valid),
+      .s_read_bank        (read_bank),
       .s_read_cell        (read_cell),
       .s_read_link        (read_link),
       .s_read_fanout      (read_fanout),
@@ -309,10 +313,13 @@ module lpps_ibuf #(
       .s_frontier       (frontier),
       .m_voq_ready      (m_voq_ready),
       .m_voq_cells      (m_voq_cells),
+      .m_voq_bank       (m_voq_bank),
       .s_sched_valid    (s_sched_valid),
       .s_sched_dest     (s_sched_dest),
       .s_sched_class    (s_sched_class),
+      .s_sched_bank     (s_sched_bank),
       .m_read_valid     (read_valid),
+      .m_read_bank      (read_bank),
       .m_read_plane     (read_plane),
       .m_read_dest      (read_dest),
       .m_read_class     (read_class),

@@ -24,6 +24,7 @@ module lpps_ibuf_cell_store #(
     output wire [          IBUF_AW-1:0] m_write_cell,
 
     input  wire                       s_read_valid,
+    input  wire                       s_read_bank,
     input  wire [        IBUF_AW-1:0] s_read_cell,
     input  wire                       s_read_link,
     input  wire [   `LPPS_PORT_W-1:0] s_read_fanout,
@@ -86,7 +87,9 @@ module lpps_ibuf_cell_store #(
   wire [    ROW_W-1:0] count_err_row     [0:1];
   wire [    SYN_W-1:0] count_err_syndrome[0:1];
 
-  assign read_bank = s_read_cell[0];
+  // The read bank comes with the decision and equals bit 0 of the cell, which
+  // arrives later through the VOQ select
+  assign read_bank = s_read_bank;
   assign read_row = s_read_cell[IBUF_AW-1:1];
 
   // Bank steering

@@ -38,11 +38,14 @@ module lpps_ibuf_voq #(
 
     output wire [                NUM_VOQS-1:0] m_voq_ready,
     output wire [    NUM_VOQS*`LPPS_CNT_W-1:0] m_voq_cells,
+    output wire [                NUM_VOQS-1:0] m_voq_bank,
     input  wire [              NUM_PLANES-1:0] s_sched_valid,
     input  wire [ NUM_PLANES*`LPPS_PORT_W-1:0] s_sched_dest,
     input  wire [NUM_PLANES*`LPPS_CLASS_W-1:0] s_sched_class,
+    input  wire [              NUM_PLANES-1:0] s_sched_bank,
 
     output wire                     m_read_valid,
+    output wire                     m_read_bank,
     output wire [`LPPS_PLANE_W-1:0] m_read_plane,
     output wire [ `LPPS_PORT_W-1:0] m_read_dest,
     output wire [`LPPS_CLASS_W-1:0] m_read_class,
@@ -178,6 +181,7 @@ module lpps_ibuf_voq #(
   assign dec_more = (dec_cells != {{(CNT_W - LEN_W) {1'b0}}, dec_left});
 
   assign m_read_valid = dec_valid;
+  assign m_read_bank = |(s_sched_valid & s_sched_bank);
   assign m_read_plane = dec_plane;
   assign m_read_dest = dec_dest;
   assign m_read_class = dec_class;
@@ -422,6 +426,7 @@ module lpps_ibuf_voq #(
 
       assign m_voq_ready[voq] = (cells_reg != {CNT_W{1'b0}}) && credited_reg;
       assign m_voq_cells[voq*CNT_W+:CNT_W] = cells_reg;
+      assign m_voq_bank[voq] = cell_reg[0];
 
       assign cells_flat[voq*CNT_W+:CNT_W] = cells_reg;
       assign app_hit_flat[voq] = app_hit;

@@ -22,11 +22,13 @@ module lpps_isch #(
 
     input wire [NUM_PORTS*NUM_CLASSES-1:0] s_voq_ready,
     input wire [NUM_PORTS*NUM_CLASSES*`LPPS_CNT_W-1:0] s_voq_cells,
+    input wire [NUM_PORTS*NUM_CLASSES-1:0] s_voq_bank,
     input wire [NUM_PORTS-1:0] s_credit,
 
     output wire m_sched_valid,
     output wire [`LPPS_PORT_W-1:0] m_sched_dest,
-    output wire [`LPPS_CLASS_W-1:0] m_sched_class
+    output wire [`LPPS_CLASS_W-1:0] m_sched_class,
+    output wire m_sched_bank
 );
 
   localparam PORT_IW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -88,6 +90,9 @@ module lpps_isch #(
   wire [ NUM_CLASSES*PORT_IW-1:0] move_port;
   wire [   NUM_CLASSES*CNT_W-1:0] move_cells;
   wire [ NUM_CLASSES*PORT_IW-1:0] second_port;
+  wire [         NUM_CLASSES-1:0] primary_bank;
+  wire [         NUM_CLASSES-1:0] move_bank;
+  wire [         NUM_CLASSES-1:0] second_bank;
 
   reg  [         NUM_CLASSES-1:0] class_eligible_reg;
   reg  [         NUM_CLASSES-1:0] primary_eligible_reg;
@@ -95,6 +100,9 @@ module lpps_isch #(
   reg  [ NUM_CLASSES*PORT_IW-1:0] move_port_reg;
   reg  [   NUM_CLASSES*CNT_W-1:0] move_cells_reg;
   reg  [ NUM_CLASSES*PORT_IW-1:0] second_port_reg;
+  reg  [         NUM_CLASSES-1:0] primary_bank_reg;
+  reg  [         NUM_CLASSES-1:0] move_bank_reg;
+  reg  [         NUM_CLASSES-1:0] second_bank_reg;
 
   // Class DWRR. The weights are copied here, less one, because one register
   // field feeds every scheduler of the core.
@@ -111,6 +119,7 @@ module lpps_isch #(
   wire [            CLASS_IW-1:0] chosen_class;
   wire [         NUM_CLASSES-1:0] quota_spent;
   wire [ NUM_CLASSES*PORT_IW-1:0] class_dest;
+  wire [         NUM_CLASSES-1:0] class_bank;
   wire                            move;
   wire                            serve_primary;
   wire [             PORT_IW-1:0] dest;
@@ -119,6 +128,7 @@ module lpps_isch #(
   reg                             sched_valid_reg;
   reg  [             PORT_IW-1:0] sched_dest_reg;
   reg  [            CLASS_IW-1:0] sched_class_reg;
+  reg                             sched_bank_reg;
 
   assign sample = (slot_phase == SAMPLE_PHASE);
   assign decide = (slot_phase == DECIDE_PHASE);
@@ -142,6 +152,7 @@ module lpps_isch #(
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_search
       wire [      NUM_PORTS-1:0] eligible;
       wire [NUM_PORTS*CNT_W-1:0] cells;
+      wire [      NUM_PORTS-1:0] bank;
       wire [        PORT_IW-1:0] primary;
       wire [        PORT_IW-1:0] secondary;
       wire [        PORT_IW-1:0] move_winner;
@@ -150,6 +161,7 @@ module lpps_isch #(
       for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
         assign eligible[port] = s_voq_ready[port*NUM_CLASSES+class_index] && credit_available[port];
         assign cells[port*CNT_W+:CNT_W] = s_voq_cells[(port*NUM_CLASSES+class_index)*CNT_W+:CNT_W];
+        assign bank[port] = s_voq_bank[port*NUM_CLASSES+class_index];
       end
 
       assign primary   = primary_reg[class_index*PORT_IW+:PORT_IW];
@@ -179,6 +191,9 @@ module lpps_isch #(
       assign primary_nonempty[class_index] = (cells[primary*CNT_W+:CNT_W] != {CNT_W{1'b0}});
       assign move_port[class_index*PORT_IW+:PORT_IW] = move_winner;
       assign move_cells[class_index*CNT_W+:CNT_W] = cells[move_winner*CNT_W+:CNT_W];
+      assign primary_bank[class_index] = bank[primary];
+      assign move_bank[class_index] = bank[move_winner];
+      assign second_bank[class_index] = bank[second_port[class_index*PORT_IW+:PORT_IW]];
 
       wire unused_second_found;
       assign unused_second_found = second_found;
@@ -193,6 +208,9 @@ module lpps_isch #(
       move_port_reg        <= {(NUM_CLASSES * PORT_IW) {1'b0}};
       move_cells_reg       <= {(NUM_CLASSES * CNT_W) {1'b0}};
       second_port_reg      <= {(NUM_CLASSES * PORT_IW) {1'b0}};
+      primary_bank_reg     <= {NUM_CLASSES{1'b0}};
+      move_bank_reg        <= {NUM_CLASSES{1'b0}};
+      second_bank_reg      <= {NUM_CLASSES{1'b0}};
     end else if (sample) begin
       class_eligible_reg   <= class_eligible;
       primary_eligible_reg <= primary_eligible;
@@ -200,6 +218,9 @@ module lpps_isch #(
       move_port_reg        <= move_port;
       move_cells_reg       <= move_cells;
       second_port_reg      <= second_port;
+      primary_bank_reg     <= primary_bank;
+      move_bank_reg        <= move_bank;
+      second_bank_reg      <= second_bank;
     end
   end
 
@@ -243,6 +264,10 @@ module lpps_isch #(
           quota_spent[class_index] ? move_port_reg[class_index*PORT_IW+:PORT_IW] :
           primary_eligible_reg[class_index] ? primary :
           second_port_reg[class_index*PORT_IW+:PORT_IW];
+      assign class_bank[class_index] =
+          quota_spent[class_index] ? move_bank_reg[class_index] :
+          primary_eligible_reg[class_index] ? primary_bank_reg[class_index] :
+          second_bank_reg[class_index];
     end
   endgenerate
 
@@ -307,6 +332,7 @@ module lpps_isch #(
       sched_valid_reg <= 1'b0;
       sched_dest_reg  <= {PORT_IW{1'b0}};
       sched_class_reg <= {CLASS_IW{1'b0}};
+      sched_bank_reg  <= 1'b0;
     end else begin
       credit_reg      <= credit_next;
       primary_reg     <= primary_next;
@@ -318,6 +344,7 @@ module lpps_isch #(
       if (decision) begin
         sched_dest_reg  <= dest;
         sched_class_reg <= chosen_class;
+        sched_bank_reg  <= class_bank[chosen_class];
       end
     end
   end
@@ -331,6 +358,11 @@ module lpps_isch #(
   end
 
   assign m_sched_valid = sched_valid_reg;
+
+  // The input buffer steers its cell write away from the bank being read in
+  // the cycle it gets the decision, so the head cell's bank travels with it
+  // rather than being selected there from 256 VOQs.
+  assign m_sched_bank  = sched_bank_reg;
 
   generate
     if (PORT_IW < `LPPS_PORT_W) begin : g_dest_pad

@@ -158,6 +158,8 @@ module lpps_top #(
   wire [NP*NK-1:0]                 sched_valid;
   wire [NP*NK*`LPPS_PORT_W-1:0]    sched_dest;
   wire [NP*NK*`LPPS_CLASS_W-1:0]   sched_class;
+  wire [NP*NK*NP*NC-1:0]           voq_bank;
+  wire [NP*NK-1:0]                 sched_bank;
 
   // Input buffer plane ports, index input*NK + plane
   wire [NP*NK-1:0]                 ibuf_plane_valid;
@@ -328,9 +330,11 @@ module lpps_top #(
           .s_grant        (grant_to_input[i*NP*NC+:NP*NC]),
           .m_voq_ready    (voq_ready[i*NK*NP*NC+:NK*NP*NC]),
           .m_voq_cells    (voq_cells[i*NK*NP*NC*CNT_W+:NK*NP*NC*CNT_W]),
+          .m_voq_bank     (voq_bank[i*NK*NP*NC+:NK*NP*NC]),
           .s_sched_valid  (sched_valid[i*NK+:NK]),
           .s_sched_dest   (sched_dest[i*NK*`LPPS_PORT_W+:NK*`LPPS_PORT_W]),
           .s_sched_class  (sched_class[i*NK*`LPPS_CLASS_W+:NK*`LPPS_CLASS_W]),
+          .s_sched_bank   (sched_bank[i*NK+:NK]),
           .m_plane_valid  (ibuf_plane_valid[i*NK+:NK]),
           .m_plane_sop    (ibuf_plane_sop[i*NK+:NK]),
           .m_plane_data   (ibuf_plane_data[i*NK*`LPPS_BEAT_W+:NK*`LPPS_BEAT_W]),
@@ -384,10 +388,12 @@ module lpps_top #(
             .cfg_weight   (cfg_isch_weight),
             .s_voq_ready  (voq_ready[(i*NK+k)*NP*NC+:NP*NC]),
             .s_voq_cells  (voq_cells[(i*NK+k)*NP*NC*CNT_W+:NP*NC*CNT_W]),
+            .s_voq_bank   (voq_bank[(i*NK+k)*NP*NC+:NP*NC]),
             .s_credit     (xp_credit[(k*NP+i)*NP+:NP]),
             .m_sched_valid(sched_valid[i*NK+k]),
             .m_sched_dest (sched_dest[(i*NK+k)*`LPPS_PORT_W+:`LPPS_PORT_W]),
-            .m_sched_class(sched_class[(i*NK+k)*`LPPS_CLASS_W+:`LPPS_CLASS_W])
+            .m_sched_class(sched_class[(i*NK+k)*`LPPS_CLASS_W+:`LPPS_CLASS_W]),
+            .m_sched_bank (sched_bank[i*NK+k])
         );
 
         // Plane input bus, regrouped by plane

@@ -47,6 +47,7 @@ module lpps_ibuf_chk #(
     input logic [NUM_PLANES-1:0]                    s_sched_valid,
     input logic [NUM_PLANES*`LPPS_PORT_W-1:0]       s_sched_dest,
     input logic [NUM_PLANES*`LPPS_CLASS_W-1:0]      s_sched_class,
+    input logic [NUM_PLANES-1:0]                    s_sched_bank,
 
     input logic [NUM_PLANES-1:0]                    m_plane_valid,
     input logic [NUM_PLANES-1:0]                    m_plane_sop,
@@ -64,6 +65,9 @@ module lpps_ibuf_chk #(
     input logic [`LPPS_PORT_W-1:0]                  append_dest,
     input logic [`LPPS_CLASS_W-1:0]                 append_class,
     input logic [`LPPS_LEN_W-1:0]                   append_len,
+    input logic                                     read_valid,
+    input logic                                     read_bank,
+    input logic [IBUF_AW-1:0]                       read_cell,
     input logic                                     desc_free_valid,
     input logic [IBUF_AW-1:0]                       desc_free,
     input logic [1:0]                               bank_head_valid,
@@ -204,6 +208,11 @@ module lpps_ibuf_chk #(
     end
   endgenerate
 
+  // The bank that steers the cell write is the bank of the cell read
+  a_read_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> read_bank == read_cell[0])
+  else $error("lpps_ibuf: read of cell %0d steered as bank %0b", read_cell, read_bank);
+
   // Plane ports: four beats per cell, sop on the first, one cell per slot
   genvar plane;
   generate
@@ -227,6 +236,12 @@ module lpps_ibuf_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           s_sched_valid[plane] |-> plane_gap[plane] >= BEATS)
       else $error("lpps_ibuf: plane %0d decisions %0d cycles apart", plane, plane_gap[plane]);
+
+      a_decision_bank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_sched_valid[plane] |-> s_sched_bank[plane] == read_cell[0])
+      else $error("lpps_ibuf: plane %0d decision names bank %0b, the head cell %0d is in the other",
+                  plane, s_sched_bank[plane], read_cell);
 
       a_decision_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -406,6 +421,7 @@ bind lpps_ibuf lpps_ibuf_chk #(
     .s_sched_valid  (s_sched_valid),
     .s_sched_dest   (s_sched_dest),
     .s_sched_class  (s_sched_class),
+    .s_sched_bank   (s_sched_bank),
     .m_plane_valid  (m_plane_valid),
     .m_plane_sop    (m_plane_sop),
     .m_plane_busy   (m_plane_busy),
@@ -421,6 +437,9 @@ bind lpps_ibuf lpps_ibuf_chk #(
     .append_dest    (append_dest),
     .append_class   (append_class),
     .append_len     (append_len),
+    .read_valid     (read_valid),
+    .read_bank      (read_bank),
+    .read_cell      (read_cell),
     .desc_free_valid(desc_free_valid),
     .desc_free      (desc_free),
     .bank_head_valid({u_cell_store.g_bank[1].u_pool.head_valid, u_cell_store.g_bank[0].u_pool.head_valid}),

@@ -15,10 +15,12 @@ module lpps_isch_chk #(
     input logic                             rst_n,
     input logic [              PHASE_W-1:0] slot_phase,
     input logic [NUM_PORTS*NUM_CLASSES-1:0] s_voq_ready,
+    input logic [NUM_PORTS*NUM_CLASSES-1:0] s_voq_bank,
     input logic [            NUM_PORTS-1:0] s_credit,
     input logic                             m_sched_valid,
     input logic [               PORT_W-1:0] m_sched_dest,
     input logic [              CLASS_W-1:0] m_sched_class,
+    input logic                             m_sched_bank,
     input logic [          NUM_PORTS*2-1:0] credit_held
 );
 
@@ -28,6 +30,7 @@ module lpps_isch_chk #(
 
   int credits[NUM_PORTS];
   logic [NUM_PORTS*NUM_CLASSES-1:0] sampled_eligible;
+  logic [NUM_PORTS*NUM_CLASSES-1:0] sampled_bank;
   logic sampled_once;
 
   always_ff @(posedge clk) begin
@@ -36,6 +39,7 @@ module lpps_isch_chk #(
         credits[port] <= 2;
       end
       sampled_eligible <= '0;
+      sampled_bank <= '0;
       sampled_once <= 1'b0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -44,6 +48,7 @@ module lpps_isch_chk #(
       end
       if (32'(slot_phase) == SAMPLE_PHASE) begin
         sampled_once <= 1'b1;
+        sampled_bank <= s_voq_bank;
         for (int port = 0; port < NUM_PORTS; port++) begin
           for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
             sampled_eligible[port*NUM_CLASSES+class_index] <=
@@ -89,6 +94,12 @@ module lpps_isch_chk #(
   else $error("lpps_isch[%0d]: decision (%0d, %0d) names a VOQ that was not eligible",
               PLANE_INDEX, $sampled(m_sched_dest), $sampled(m_sched_class));
 
+  a_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_sched_valid |-> m_sched_bank == sampled_bank[32'(m_sched_dest)*NUM_CLASSES+32'(m_sched_class)])
+  else $error("lpps_isch[%0d]: decision (%0d, %0d) names bank %0b, sampled the other",
+              PLANE_INDEX, $sampled(m_sched_dest), $sampled(m_sched_class), $sampled(m_sched_bank));
+
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n)
       sampled_once && 32'(slot_phase) == PRESENT_PHASE && (|sampled_eligible) |-> m_sched_valid)
@@ -119,9 +130,11 @@ bind lpps_isch lpps_isch_chk #(
     .rst_n        (rst_n),
     .slot_phase   (slot_phase),
     .s_voq_ready  (s_voq_ready),
+    .s_voq_bank   (s_voq_bank),
     .s_credit     (s_credit),
     .m_sched_valid(m_sched_valid),
     .m_sched_dest (m_sched_dest),
     .m_sched_class(m_sched_class),
+    .m_sched_bank (m_sched_bank),
     .credit_held  (credit_reg)
 );

@@ -162,9 +162,11 @@ module tb_lpps_ibuf;
   logic [             NUM_FLOWS-1:0]    s_grant;
   logic [              NUM_VOQS-1:0]    m_voq_ready;
   logic [        NUM_VOQS*CNT_W-1:0]    m_voq_cells;
+  logic [              NUM_VOQS-1:0]    m_voq_bank;
   logic [            NUM_PLANES-1:0]    s_sched_valid;
   logic [     NUM_PLANES*PORT_W-1:0]    s_sched_dest;
   logic [    NUM_PLANES*CLASS_W-1:0]    s_sched_class;
+  logic [            NUM_PLANES-1:0]    s_sched_bank;
   logic [            NUM_PLANES-1:0]    m_plane_valid;
   logic [            NUM_PLANES-1:0]    m_plane_sop;
   logic [     NUM_PLANES*BEAT_W-1:0]    m_plane_data;
@@ -227,9 +229,11 @@ module tb_lpps_ibuf;
       .s_grant      (s_grant),
       .m_voq_ready  (m_voq_ready),
       .m_voq_cells  (m_voq_cells),
+      .m_voq_bank   (m_voq_bank),
       .s_sched_valid(s_sched_valid),
       .s_sched_dest (s_sched_dest),
       .s_sched_class(s_sched_class),
+      .s_sched_bank (s_sched_bank),
       .m_plane_valid(m_plane_valid),
       .m_plane_sop  (m_plane_sop),
       .m_plane_data (m_plane_data),
@@ -484,6 +488,7 @@ module tb_lpps_ibuf;
     s_sched_valid <= '0;
     s_sched_dest  <= '0;
     s_sched_class <= '0;
+    s_sched_bank  <= '0;
   endtask
 
   function automatic ibuf_packet new_packet();
@@ -1081,6 +1086,7 @@ module tb_lpps_ibuf;
         s_sched_valid[plane] <= 1'b1;
         s_sched_dest[plane*PORT_W+:PORT_W] <= PORT_W'((voq % NUM_FLOWS) / NUM_CLASSES);
         s_sched_class[plane*CLASS_W+:CLASS_W] <= CLASS_W'(voq % NUM_CLASSES);
+        s_sched_bank[plane] <= m_voq_bank[voq];
       end
     end
   endtask

@@ -132,10 +132,12 @@ module lpps_isch_tb;
   logic [      NUM_CLASSES*WEIGHT_W-1:0]    cfg_weight;
   logic [   NUM_PORTS*NUM_CLASSES-1:0]      voq_ready  [NUM_PLANES];
   logic [NUM_PORTS*NUM_CLASSES*CNT_W-1:0]   voq_cells  [NUM_PLANES];
+  logic [   NUM_PORTS*NUM_CLASSES-1:0]      voq_bank   [NUM_PLANES];
   logic [               NUM_PORTS-1:0]      credit     [NUM_PLANES];
   logic                                     sched_valid[NUM_PLANES];
   logic [            `LPPS_PORT_W-1:0]      sched_dest [NUM_PLANES];
   logic [           `LPPS_CLASS_W-1:0]      sched_class[NUM_PLANES];
+  logic                                     sched_bank [NUM_PLANES];
 
   lpps_slot_phase u_slot_phase (
       .clk       (clk),
@@ -155,10 +157,12 @@ module lpps_isch_tb;
         .cfg_weight   (cfg_weight),
         .s_voq_ready  (voq_ready[plane]),
         .s_voq_cells  (voq_cells[plane]),
+        .s_voq_bank   (voq_bank[plane]),
         .s_credit     (credit[plane]),
         .m_sched_valid(sched_valid[plane]),
         .m_sched_dest (sched_dest[plane]),
-        .m_sched_class(sched_class[plane])
+        .m_sched_class(sched_class[plane]),
+        .m_sched_bank (sched_bank[plane])
     );
   end
 
@@ -185,6 +189,10 @@ module lpps_isch_tb;
   int queued_now[NUM_PLANES][NUM_PORTS][NUM_CLASSES];
   bit credit_now[NUM_PLANES][NUM_PORTS];
 
+  // Head cell banks, random every cycle; the decision must carry the sampled one
+  bit bank_now[NUM_PLANES][NUM_PORTS][NUM_CLASSES];
+  bit bank_sample[NUM_PLANES][NUM_PORTS][NUM_CLASSES];
+
   // Plane stand-in: credits due back per (plane, output), and stopped outputs
   int credit_due[NUM_PLANES][NUM_PORTS][$];
   bit output_stopped[NUM_PORTS];
@@ -200,6 +208,7 @@ module lpps_isch_tb;
   bit expect_valid[NUM_PLANES];
   int expect_dest[NUM_PLANES];
   int expect_class[NUM_PLANES];
+  bit expect_bank[NUM_PLANES];
 
   // Results
   longint cycle;
@@ -222,6 +231,8 @@ module lpps_isch_tb;
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
           ready_now[plane][port][class_index] = credited[plane][port][class_index] > 0;
           queued_now[plane][port][class_index] = queued[plane][port][class_index];
+          bank_now[plane][port][class_index] = 1'($urandom_range(1));
+          voq_bank[plane][port*NUM_CLASSES+class_index] <= bank_now[plane][port][class_index];
           voq_ready[plane][port*NUM_CLASSES+class_index] <= ready_now[plane][port][class_index];
           voq_cells[plane][(port*NUM_CLASSES+class_index)*CNT_W+:CNT_W] <=
               CNT_W'(queued[plane][port][class_index]);
@@ -249,6 +260,10 @@ module lpps_isch_tb;
                plane, sched_valid[plane], sched_dest[plane], sched_class[plane],
                expect_valid[plane], expect_dest[plane], expect_class[plane]);
         errors++;
+      end else if (expect_valid[plane] && sched_bank[plane] !== expect_bank[plane]) begin
+        $error("cycle %0d plane %0d: decision carries bank %0b, the sampled head is in bank %0b",
+               cycle, plane, sched_bank[plane], expect_bank[plane]);
+        errors++;
       end
       if (expect_valid[plane]) begin
         decisions_checked++;
@@ -271,6 +286,9 @@ module lpps_isch_tb;
           queued_sample[port][class_index] = queued_now[plane][port][class_index];
         end
         foreach (credit_sample[port]) credit_sample[port] = credit_now[plane][port];
+        foreach (ready_sample[port, class_index]) begin
+          bank_sample[plane][port][class_index] = bank_now[plane][port][class_index];
+        end
         model[plane].take_sample(ready_sample, queued_sample, credit_sample);
       end
       if (phase == phase_of(plane, 0)) begin
@@ -283,6 +301,7 @@ module lpps_isch_tb;
         expect_valid[plane] = model[plane].decide(weight, dest, chosen);
         expect_dest[plane] = dest;
         expect_class[plane] = chosen;
+        if (expect_valid[plane]) expect_bank[plane] = bank_sample[plane][dest][chosen];
         if (any_eligible) eligible_slots++;
         if (expect_valid[plane]) begin
           busy_slots++;
