@@ -218,8 +218,8 @@ The budget below is for an unloaded single-cell packet, from the first beat acce
      - 3
    * - SECDED encode and cell write
      - 2
-   * - Dispatch and sequence stamp
-     - 2
+   * - Dispatch and sequence stamp, result registered at the input buffer
+     - 3
    * - Flow list append and request issue (the list is bypassed when empty)
      - 2
    * - Request, grant, grant strobe at the input
