@@ -1,10 +1,10 @@
 // APB4 register block
 //
 // The APB slave of the core, with the register file, counters, error log and
-// flow statistics in submodules. We decode the address and run the value
-// checks in the setup phase and keep the result in registers, so the access
-// phase drives PRDATA and PSLVERR and enables the write from registered
-// selects alone. PREADY is low in reset and in the cycle after it and high
+// flow statistics in submodules. We decode the address page by page and run
+// the value checks in the setup phase, and keep the result and the write data
+// in registers, so the access phase drives PRDATA and PSLVERR and writes from
+// registers alone. PREADY is low in reset and in the cycle after it and high
 // otherwise, so an access that meets a reset waits and then acts on the reset
 // register file.
 `include "lpps_defs.vh"
@@ -83,7 +83,7 @@ module lpps_csr #(
   localparam NK = NUM_PLANES;
   localparam NC = NUM_CLASSES;
   localparam NG = `LPPS_NUM_GROUPS;
-  localparam GROUP_W = `LPPS_GROUP_W;
+  localparam WORDS = 64;
   localparam INT_W = 6;
   localparam EVENT_W = $clog2(5 * NP + 1);
 
@@ -105,19 +105,23 @@ module lpps_csr #(
   localparam [11:0] ADDR_FLOW_BYTES_LO = 12'h30C;
   localparam [11:0] ADDR_FLOW_BYTES_HI = 12'h310;
 
-  // Per-class blocks at 0x020 to 0x050 and 0x090, by paddr[11:4]
-  localparam [7:0] BLOCK_CLASS_CFG = 8'h02;
-  localparam [7:0] BLOCK_ISCH_WEIGHT = 8'h03;
-  localparam [7:0] BLOCK_RESEQ_WEIGHT = 8'h04;
-  localparam [7:0] BLOCK_POOL_MIN = 8'h05;
-  localparam [7:0] BLOCK_POOL_CAP = 8'h09;
+  // Pages by paddr[11:8]: the core registers, DROP_COUNT, MALFORMED_COUNT
+  // and LENERR_COUNT, flow statistics, MCAST_GROUP
+  localparam [3:0] PAGE_CORE = 4'h0;
+  localparam [3:0] PAGE_DROP_COUNT = 4'h1;
+  localparam [3:0] PAGE_EVENT_COUNT = 4'h2;
+  localparam [3:0] PAGE_FLOW = 4'h3;
+  localparam [3:0] PAGE_MCAST_GROUP = 4'h4;
 
-  // Arrays: DROP_COUNT at 0x100 and MCAST_GROUP at 0x400 by paddr[11:8],
-  // MALFORMED_COUNT at 0x200 and LENERR_COUNT at 0x240 by paddr[11:6]
-  localparam [3:0] BLOCK_DROP_COUNT = 4'h1;
-  localparam [3:0] BLOCK_MCAST_GROUP = 4'h4;
-  localparam [5:0] BLOCK_MALFORMED_COUNT = 6'h08;
-  localparam [5:0] BLOCK_LENERR_COUNT = 6'h09;
+  // Per-class blocks of the core page by paddr[7:4], event counters by
+  // paddr[7:6]
+  localparam [3:0] BLOCK_CLASS_CFG = 4'h2;
+  localparam [3:0] BLOCK_ISCH_WEIGHT = 4'h3;
+  localparam [3:0] BLOCK_RESEQ_WEIGHT = 4'h4;
+  localparam [3:0] BLOCK_POOL_MIN = 4'h5;
+  localparam [3:0] BLOCK_POOL_CAP = 4'h9;
+  localparam [1:0] BLOCK_MALFORMED_COUNT = 2'd0;
+  localparam [1:0] BLOCK_LENERR_COUNT = 2'd1;
 
   // Register selects
   localparam SEL_ID = 0;
@@ -198,94 +202,111 @@ module lpps_csr #(
   // The first reset cycle still holds the ready of before, so we mask it
   assign ready = ready_reg && rst_n;
 
-  // Write data after the byte strobes, over the bits that hold a field
-  wire [27:0] lane_mask = {
-    {4{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
-  };
+  // Value checks see the low two byte lanes of the setup phase
+  wire [15:0] check_mask = {{8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}};
 
-  // Address decode of the setup phase
+  // Address fields
   wire word_aligned;
+  wire [3:0] page;
+  wire [5:0] word;
+  wire [3:0] block;
   wire [1:0] class_field;
   wire [3:0] drop_port_field;
   wire [3:0] event_port_field;
   wire class_in_build;
   wire drop_port_in_build;
   wire event_port_in_build;
-  reg [SEL_W-1:0] select;
-  wire read_only;
-  wire value_refused;
 
   assign word_aligned        = (s_apb_paddr[1:0] == 2'b00);
+  assign page                = s_apb_paddr[11:8];
+  assign word                = s_apb_paddr[7:2];
+  assign block               = s_apb_paddr[7:4];
   assign class_field         = s_apb_paddr[3:2];
-
-  // Counter arrays put the port in paddr[7:4] (drops) or paddr[5:2] (events)
   assign drop_port_field     = s_apb_paddr[7:4];
   assign event_port_field    = s_apb_paddr[5:2];
   assign class_in_build      = ({30'd0, class_field} < NC);
   assign drop_port_in_build  = ({28'd0, drop_port_field} < NP);
   assign event_port_in_build = ({28'd0, event_port_field} < NP);
 
+  // Page selects
+  wire core_page;
+  wire drop_page;
+  wire event_page;
+  wire flow_page;
+  wire group_page;
+
+  assign core_page  = word_aligned && (page == PAGE_CORE);
+  assign drop_page  = word_aligned && (page == PAGE_DROP_COUNT);
+  assign event_page = word_aligned && (page == PAGE_EVENT_COUNT);
+  assign flow_page  = word_aligned && (page == PAGE_FLOW) && BUILD_FLOWSTATS;
+  assign group_page = word_aligned && (page == PAGE_MCAST_GROUP) && BUILD_MCAST;
+
+  // Register selects, each from its page and at most six address bits
+  reg [SEL_W-1:0] select;
+
   always @(*) begin
     select = {SEL_W{1'b0}};
-    select[SEL_ID] = (s_apb_paddr == ADDR_ID);
-    select[SEL_BUILD] = (s_apb_paddr == ADDR_BUILD);
-    select[SEL_LIMITS] = (s_apb_paddr == ADDR_LIMITS);
-    select[SEL_PLANE_EN] = (s_apb_paddr == ADDR_PLANE_EN);
-    select[SEL_PLANE_STATUS] = (s_apb_paddr == ADDR_PLANE_STATUS);
-    select[SEL_CLASS_CFG] = class_in_build && (s_apb_paddr[11:4] == BLOCK_CLASS_CFG);
-    select[SEL_ISCH_WEIGHT] = class_in_build && (s_apb_paddr[11:4] == BLOCK_ISCH_WEIGHT);
-    select[SEL_RESEQ_WEIGHT] = class_in_build && (s_apb_paddr[11:4] == BLOCK_RESEQ_WEIGHT);
-    select[SEL_POOL_MIN] = class_in_build && (s_apb_paddr[11:4] == BLOCK_POOL_MIN);
-    select[SEL_POOL_CAP] = class_in_build && (s_apb_paddr[11:4] == BLOCK_POOL_CAP);
-    select[SEL_INT_STATUS] = (s_apb_paddr == ADDR_INT_STATUS);
-    select[SEL_INT_ENABLE] = (s_apb_paddr == ADDR_INT_ENABLE);
-    select[SEL_ECC_CORR_COUNT] = (s_apb_paddr == ADDR_ECC_CORR_COUNT);
-    select[SEL_ECC_UNCORR_COUNT] = (s_apb_paddr == ADDR_ECC_UNCORR_COUNT);
-    select[SEL_ERRLOG0] = (s_apb_paddr == ADDR_ERRLOG0);
-    select[SEL_ERRLOG1] = (s_apb_paddr == ADDR_ERRLOG1);
-    select[SEL_DROP_COUNT]       = class_in_build && drop_port_in_build &&
-        (s_apb_paddr[11:8] == BLOCK_DROP_COUNT);
-    select[SEL_MALFORMED_COUNT]  = event_port_in_build &&
-        (s_apb_paddr[11:6] == BLOCK_MALFORMED_COUNT);
-    select[SEL_LENERR_COUNT] = event_port_in_build && (s_apb_paddr[11:6] == BLOCK_LENERR_COUNT);
-    select[SEL_FLOW_SEL] = BUILD_FLOWSTATS && (s_apb_paddr == ADDR_FLOW_SEL);
-    select[SEL_FLOW_STATUS] = BUILD_FLOWSTATS && (s_apb_paddr == ADDR_FLOW_STATUS);
-    select[SEL_FLOW_PKTS] = BUILD_FLOWSTATS && (s_apb_paddr == ADDR_FLOW_PKTS);
-    select[SEL_FLOW_BYTES_LO] = BUILD_FLOWSTATS && (s_apb_paddr == ADDR_FLOW_BYTES_LO);
-    select[SEL_FLOW_BYTES_HI] = BUILD_FLOWSTATS && (s_apb_paddr == ADDR_FLOW_BYTES_HI);
-    select[SEL_MCAST_GROUP] = BUILD_MCAST && (s_apb_paddr[11:8] == BLOCK_MCAST_GROUP);
-    if (!word_aligned) begin
-      select = {SEL_W{1'b0}};
-    end
+    select[SEL_ID] = core_page && (word == ADDR_ID[7:2]);
+    select[SEL_BUILD] = core_page && (word == ADDR_BUILD[7:2]);
+    select[SEL_LIMITS] = core_page && (word == ADDR_LIMITS[7:2]);
+    select[SEL_PLANE_EN] = core_page && (word == ADDR_PLANE_EN[7:2]);
+    select[SEL_PLANE_STATUS] = core_page && (word == ADDR_PLANE_STATUS[7:2]);
+    select[SEL_CLASS_CFG] = core_page && class_in_build && (block == BLOCK_CLASS_CFG);
+    select[SEL_ISCH_WEIGHT] = core_page && class_in_build && (block == BLOCK_ISCH_WEIGHT);
+    select[SEL_RESEQ_WEIGHT] = core_page && class_in_build && (block == BLOCK_RESEQ_WEIGHT);
+    select[SEL_POOL_MIN] = core_page && class_in_build && (block == BLOCK_POOL_MIN);
+    select[SEL_POOL_CAP] = core_page && class_in_build && (block == BLOCK_POOL_CAP);
+    select[SEL_INT_STATUS] = core_page && (word == ADDR_INT_STATUS[7:2]);
+    select[SEL_INT_ENABLE] = core_page && (word == ADDR_INT_ENABLE[7:2]);
+    select[SEL_ECC_CORR_COUNT] = core_page && (word == ADDR_ECC_CORR_COUNT[7:2]);
+    select[SEL_ECC_UNCORR_COUNT] = core_page && (word == ADDR_ECC_UNCORR_COUNT[7:2]);
+    select[SEL_ERRLOG0] = core_page && (word == ADDR_ERRLOG0[7:2]);
+    select[SEL_ERRLOG1] = core_page && (word == ADDR_ERRLOG1[7:2]);
+    select[SEL_DROP_COUNT] = drop_page && class_in_build && drop_port_in_build;
+    select[SEL_MALFORMED_COUNT] = event_page && event_port_in_build &&
+        (s_apb_paddr[7:6] == BLOCK_MALFORMED_COUNT);
+    select[SEL_LENERR_COUNT] = event_page && event_port_in_build &&
+        (s_apb_paddr[7:6] == BLOCK_LENERR_COUNT);
+    select[SEL_FLOW_SEL] = flow_page && (word == ADDR_FLOW_SEL[7:2]);
+    select[SEL_FLOW_STATUS] = flow_page && (word == ADDR_FLOW_STATUS[7:2]);
+    select[SEL_FLOW_PKTS] = flow_page && (word == ADDR_FLOW_PKTS[7:2]);
+    select[SEL_FLOW_BYTES_LO] = flow_page && (word == ADDR_FLOW_BYTES_LO[7:2]);
+    select[SEL_FLOW_BYTES_HI] = flow_page && (word == ADDR_FLOW_BYTES_HI[7:2]);
+    select[SEL_MCAST_GROUP] = group_page;
   end
 
+  // Access checks of the setup phase
+  wire in_map;
+  wire read_only;
+  wire value_refused;
+
+  assign in_map = |select;
   assign read_only = select[SEL_ID] || select[SEL_BUILD] || select[SEL_LIMITS] ||
       select[SEL_PLANE_STATUS] || select[SEL_ERRLOG1] || select[SEL_FLOW_STATUS] ||
       select[SEL_FLOW_PKTS] || select[SEL_FLOW_BYTES_LO] || select[SEL_FLOW_BYTES_HI] ||
       (select[SEL_PLANE_EN] && !BUILD_DRAIN);
 
   // Array entries as one-hot selects, so the counters and groups need no
-  // index decode behind the registers and each select drives one entry
-  wire [NP*NC-1:0] drop_select;
-  wire [   NP-1:0] event_select;
-  wire [   NG-1:0] group_select;
+  // index decode behind the registers. Drop counters and multicast groups
+  // both take their entry from paddr[7:2].
+  wire [WORDS-1:0] entry_select;
+  wire [NP-1:0] event_select;
   genvar entry;
 
   generate
-    for (entry = 0; entry < NP * NC; entry = entry + 1) begin : g_drop_select
-      assign drop_select[entry] = ({drop_port_field, class_field} == entry);
+    for (entry = 0; entry < WORDS; entry = entry + 1) begin : g_entry_select
+      assign entry_select[entry] = (word == entry);
     end
     for (entry = 0; entry < NP; entry = entry + 1) begin : g_event_select
       assign event_select[entry] = (event_port_field == entry);
-    end
-    for (entry = 0; entry < NG; entry = entry + 1) begin : g_group_select
-      assign group_select[entry] = (s_apb_paddr[GROUP_W+1:2] == entry);
     end
   endgenerate
 
   // Decode registers. They load in the setup phase and again in every cycle
   // the access phase waits, so an access that meets a reset is decoded and
-  // checked against the reset register file in the first cycle after it.
+  // checked against the reset register file in the first cycle after it. The
+  // write data is taken here too, because APB holds it through the access
+  // phase and the registers then see no port in the cycle they are written.
   wire             decode_load;
   reg              pending_reg;
   reg  [SEL_W-1:0] select_reg;
@@ -293,9 +314,10 @@ module lpps_csr #(
   reg              error_reg;
   reg              write_ok_reg;
   reg  [      1:0] class_reg;
-  reg  [NP*NC-1:0] drop_select_reg;
+  reg  [WORDS-1:0] entry_select_reg;
   reg  [   NP-1:0] event_select_reg;
-  reg  [   NG-1:0] group_select_reg;
+  reg  [     27:0] data_reg;
+  reg  [      3:0] strobe_reg;
 
   assign decode_load = s_apb_psel && (!s_apb_penable || !ready);
 
@@ -311,8 +333,8 @@ module lpps_csr #(
       if (decode_load) begin
         select_reg   <= select;
         read_reg     <= !s_apb_pwrite;
-        error_reg    <= !(|select) || (s_apb_pwrite && (read_only || value_refused));
-        write_ok_reg <= s_apb_pwrite && (|select) && !read_only && !value_refused;
+        error_reg    <= !in_map || (s_apb_pwrite && (read_only || value_refused));
+        write_ok_reg <= s_apb_pwrite && in_map && !read_only && !value_refused;
       end
     end
   end
@@ -320,11 +342,17 @@ module lpps_csr #(
   always @(posedge clk) begin
     if (decode_load) begin
       class_reg        <= class_field;
-      drop_select_reg  <= drop_select;
+      entry_select_reg <= entry_select;
       event_select_reg <= event_select;
-      group_select_reg <= group_select;
+      data_reg         <= s_apb_pwdata[27:0];
+      strobe_reg       <= s_apb_pstrb;
     end
   end
+
+  wire [27:0] write_data = data_reg;
+  wire [27:0] write_mask = {
+    {4{strobe_reg[3]}}, {8{strobe_reg[2]}}, {8{strobe_reg[1]}}, {8{strobe_reg[0]}}
+  };
 
   // Access phase. APB follows a setup phase with its access phase, so a
   // pending decode marks the access phase without looking at the bus. In the
@@ -355,8 +383,10 @@ module lpps_csr #(
   ) u_regs (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .s_data              (s_apb_pwdata[27:0]),
-      .s_mask              (lane_mask),
+      .s_check_data        (s_apb_pwdata[15:0]),
+      .s_check_mask        (check_mask),
+      .s_data              (write_data),
+      .s_mask              (write_mask),
       .s_check_class       (class_field),
       .s_check_isch_weight (select[SEL_ISCH_WEIGHT]),
       .s_check_reseq_weight(select[SEL_RESEQ_WEIGHT]),
@@ -364,7 +394,7 @@ module lpps_csr #(
       .s_check_pool_cap    (select[SEL_POOL_CAP]),
       .m_check_refused     (value_refused),
       .s_access_class      (class_reg),
-      .s_group_select      (group_select_reg),
+      .s_group_select      (entry_select_reg[NG-1:0]),
       .s_write_class_cfg   (write_enable && select_reg[SEL_CLASS_CFG]),
       .s_write_isch_weight (write_enable && select_reg[SEL_ISCH_WEIGHT]),
       .s_write_reseq_weight(write_enable && select_reg[SEL_RESEQ_WEIGHT]),
@@ -431,8 +461,8 @@ module lpps_csr #(
       .s_malformed_valid      (s_malformed_valid),
       .s_lenerr_valid         (s_lenerr_valid),
       .s_drained_rise         (drained_rise),
-      .s_data                 (s_apb_pwdata[INT_W-1:0]),
-      .s_mask                 (lane_mask[INT_W-1:0]),
+      .s_data                 (write_data[INT_W-1:0]),
+      .s_mask                 (write_mask[INT_W-1:0]),
       .s_clear_status         (write_enable && select_reg[SEL_INT_STATUS]),
       .s_write_enable         (write_enable && select_reg[SEL_INT_ENABLE]),
       .s_clear_log            (write_enable && select_reg[SEL_ERRLOG0]),
@@ -465,7 +495,7 @@ module lpps_csr #(
       .s_lenerr_valid          (s_lenerr_valid),
       .s_corr_events           (corr_events),
       .s_uncorr_events         (uncorr_events),
-      .s_drop_select           (drop_select_reg),
+      .s_drop_select           (entry_select_reg[NP*NC-1:0]),
       .s_event_select          (event_select_reg),
       .s_clear_drop            (write_enable && select_reg[SEL_DROP_COUNT]),
       .s_clear_malformed       (write_enable && select_reg[SEL_MALFORMED_COUNT]),
@@ -491,8 +521,8 @@ module lpps_csr #(
   ) u_flow (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .s_data               (s_apb_pwdata[9:0]),
-      .s_mask               (lane_mask[9:0]),
+      .s_data               (write_data[9:0]),
+      .s_mask               (write_mask[9:0]),
       .s_write_select       (write_enable && select_reg[SEL_FLOW_SEL]),
       .m_stat_input         (m_stat_input),
       .m_stat_class         (m_stat_class),

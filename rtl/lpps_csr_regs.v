@@ -18,6 +18,8 @@ module lpps_csr_regs #(
     input wire clk,
     input wire rst_n,
 
+    input wire [`LPPS_WEIGHT_W-1:0] s_check_data,
+    input wire [`LPPS_WEIGHT_W-1:0] s_check_mask,
     input wire [27:0] s_data,
     input wire [27:0] s_mask,
 
@@ -77,6 +79,7 @@ module lpps_csr_regs #(
   localparam [WEIGHT_W-1:0] WEIGHT_RESET = LMAX;
   localparam [CNT_W-1:0] POOL_MIN_RESET = LMAX;
   localparam [CNT_W-1:0] POOL_CAP_RESET = EBUF_CELLS - 3 * LMAX;
+  localparam [CNT_W-1:0] ROOM_RESET = EBUF_CELLS - (NUM_CLASSES - 1) * LMAX;
 
   // Pool limits
   localparam [CNT_W-1:0] POOL_MIN_LOW = LMAX;
@@ -90,6 +93,12 @@ module lpps_csr_regs #(
   reg [NC*CNT_W-1:0] pool_min_reg;
   reg [NC*CNT_W-1:0] pool_cap_reg;
 
+  // Room that the other three minimums leave each class, kept in registers
+  // so the setup-phase check of a POOL_MIN write is a plain compare. It is
+  // worked out from the values of the next cycle, because the setup phase of
+  // the next access can follow a pool write at once.
+  reg [NC*CNT_W-1:0] room_reg;
+
   // Value checks of the setup phase. Every class is checked against its own
   // registers and the class from the address picks a result at the end, so
   // the address does not sit in front of the compares.
@@ -101,43 +110,28 @@ module lpps_csr_regs #(
 
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_check
-      wire    [WEIGHT_W-1:0] isch_new;
-      wire    [WEIGHT_W-1:0] reseq_new;
-      wire    [   CNT_W-1:0] min_current;
-      wire    [   CNT_W-1:0] cap_current;
-      wire    [   CNT_W-1:0] min_new;
-      wire    [   CNT_W-1:0] cap_new;
-      reg     [   SUM_W-1:0] others;
-      wire    [   SUM_W-1:0] room;
-      wire    [   SUM_W-1:0] min_limit;
-      integer                other;
+      wire [WEIGHT_W-1:0] isch_new;
+      wire [WEIGHT_W-1:0] reseq_new;
+      wire [   CNT_W-1:0] min_current;
+      wire [   CNT_W-1:0] cap_current;
+      wire [   CNT_W-1:0] min_new;
+      wire [   CNT_W-1:0] cap_new;
 
-      assign isch_new = (isch_weight_reg[c*WEIGHT_W+:WEIGHT_W] & ~s_mask[WEIGHT_W-1:0]) |
-          (s_data[WEIGHT_W-1:0] & s_mask[WEIGHT_W-1:0]);
-      assign reseq_new = (reseq_weight_reg[c*WEIGHT_W+:WEIGHT_W] & ~s_mask[WEIGHT_W-1:0]) |
-          (s_data[WEIGHT_W-1:0] & s_mask[WEIGHT_W-1:0]);
+      assign isch_new = (isch_weight_reg[c*WEIGHT_W+:WEIGHT_W] & ~s_check_mask[WEIGHT_W-1:0]) |
+          (s_check_data[WEIGHT_W-1:0] & s_check_mask[WEIGHT_W-1:0]);
+      assign reseq_new = (reseq_weight_reg[c*WEIGHT_W+:WEIGHT_W] & ~s_check_mask[WEIGHT_W-1:0]) |
+          (s_check_data[WEIGHT_W-1:0] & s_check_mask[WEIGHT_W-1:0]);
       assign min_current = pool_min_reg[c*CNT_W+:CNT_W];
       assign cap_current = pool_cap_reg[c*CNT_W+:CNT_W];
-      assign min_new = (min_current & ~s_mask[CNT_W-1:0]) | (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
-      assign cap_new = (cap_current & ~s_mask[CNT_W-1:0]) | (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
-
-      // The highest minimum the class may take comes from the registers
-      // alone, which keeps the adder off the input paths
-      always @(*) begin
-        others = {SUM_W{1'b0}};
-        for (other = 0; other < NC; other = other + 1) begin
-          if (other != c) begin
-            others = others + {2'b00, pool_min_reg[other*CNT_W+:CNT_W]};
-          end
-        end
-      end
-
-      assign room = POOL_TOTAL_MAX - others;
-      assign min_limit = (room < {2'b00, cap_current}) ? room : {2'b00, cap_current};
+      assign min_new = (min_current & ~s_check_mask[CNT_W-1:0]) |
+          (s_check_data[CNT_W-1:0] & s_check_mask[CNT_W-1:0]);
+      assign cap_new = (cap_current & ~s_check_mask[CNT_W-1:0]) |
+          (s_check_data[CNT_W-1:0] & s_check_mask[CNT_W-1:0]);
 
       assign isch_refused[c] = (isch_new == {WEIGHT_W{1'b0}});
       assign reseq_refused[c] = (reseq_new == {WEIGHT_W{1'b0}});
-      assign pool_min_refused[c] = (min_new < POOL_MIN_LOW) || ({2'b00, min_new} > min_limit);
+      assign pool_min_refused[c] = (min_new < POOL_MIN_LOW) || (min_new > cap_current) ||
+          (min_new > room_reg[c*CNT_W+:CNT_W]);
       assign pool_cap_refused[c] = (cap_new < min_current) || ({2'b00, cap_new} > POOL_TOTAL_MAX);
     end
   endgenerate
@@ -206,6 +200,42 @@ module lpps_csr_regs #(
           if (s_write_pool_cap) begin
             pool_cap_reg[c*CNT_W+:CNT_W] <= pool_cap_write;
           end
+        end
+      end
+    end
+  endgenerate
+
+  // Room of the next cycle
+  wire [NC*CNT_W-1:0] pool_min_next;
+
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_min_next
+      assign pool_min_next[c*CNT_W+:CNT_W] = (s_write_pool_min && (s_access_class == c)) ?
+          pool_min_write : pool_min_reg[c*CNT_W+:CNT_W];
+    end
+
+    for (c = 0; c < NC; c = c + 1) begin : g_room
+      reg     [CNT_W-1:0] others;
+      wire    [CNT_W-1:0] room_next;
+      integer             other;
+
+      // The minimums never sum above EBUF_CELLS, so CNT_W bits hold the sum
+      always @(*) begin
+        others = {CNT_W{1'b0}};
+        for (other = 0; other < NC; other = other + 1) begin
+          if (other != c) begin
+            others = others + pool_min_next[other*CNT_W+:CNT_W];
+          end
+        end
+      end
+
+      assign room_next = POOL_TOTAL_MAX[CNT_W-1:0] - others;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          room_reg[c*CNT_W+:CNT_W] <= ROOM_RESET;
+        end else begin
+          room_reg[c*CNT_W+:CNT_W] <= room_next;
         end
       end
     end

@@ -519,6 +519,9 @@
       expect_read(POOL_CAP + 12'(4 * c), 32'(EBUF_CELLS - 3 * LMAX), "POOL_CAP reset");
     end
 
+    // Back to back, so each check meets the write just before it
+    gap_max = 0;
+
     // A minimum above the cap goes in after the cap is raised
     expect_write_error(POOL_MIN + 12'h4, 32'(EBUF_CELLS - 3 * LMAX + 1), 4'hF, 1,
                        "POOL_MIN[1] above the reset cap");
@@ -538,6 +541,7 @@
                        "POOL_CAP[1] under its minimum");
 
     // Random writes of both against the model, with a reset among them
+    gap_max = 1;
     repeat (300) begin
       int c = $urandom_range(3);
       bit [11:0] address = ($urandom_range(1) ? POOL_MIN : POOL_CAP) + 12'(4 * c);
