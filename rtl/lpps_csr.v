@@ -202,9 +202,6 @@ module lpps_csr #(
   // The first reset cycle still holds the ready of before, so we mask it
   assign ready = ready_reg && rst_n;
 
-  // Value checks see the low two byte lanes of the setup phase
-  wire [15:0] check_mask = {{8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}};
-
   // Address fields
   wire word_aligned;
   wire [3:0] page;
@@ -384,7 +381,7 @@ module lpps_csr #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .s_check_data        (s_apb_pwdata[15:0]),
-      .s_check_mask        (check_mask),
+      .s_check_strobe      (s_apb_pstrb[1:0]),
       .s_data              (write_data),
       .s_mask              (write_mask),
       .s_check_class       (class_field),

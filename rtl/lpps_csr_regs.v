@@ -19,9 +19,9 @@ module lpps_csr_regs #(
     input wire rst_n,
 
     input wire [`LPPS_WEIGHT_W-1:0] s_check_data,
-    input wire [`LPPS_WEIGHT_W-1:0] s_check_mask,
-    input wire [27:0] s_data,
-    input wire [27:0] s_mask,
+    input wire [               1:0] s_check_strobe,
+    input wire [              27:0] s_data,
+    input wire [              27:0] s_mask,
 
     input  wire [1:0] s_check_class,
     input  wire       s_check_isch_weight,
@@ -71,7 +71,6 @@ module lpps_csr_regs #(
   localparam CNT_W = `LPPS_CNT_W;
   localparam WEIGHT_W = `LPPS_WEIGHT_W;
   localparam ALPHA_W = `LPPS_ALPHA_W;
-  localparam SUM_W = CNT_W + 2;
 
   // Reset values
   localparam [CNT_W-1:0] HEADROOM_RESET = 2 * LMAX;
@@ -83,7 +82,7 @@ module lpps_csr_regs #(
 
   // Pool limits
   localparam [CNT_W-1:0] POOL_MIN_LOW = LMAX;
-  localparam [SUM_W-1:0] POOL_TOTAL_MAX = EBUF_CELLS;
+  localparam [CNT_W-1:0] POOL_TOTAL_MAX = EBUF_CELLS;
 
   reg [NC-1:0] lossless_reg;
   reg [NC*ALPHA_W-1:0] alpha_reg;
@@ -101,7 +100,47 @@ module lpps_csr_regs #(
 
   // Value checks of the setup phase. Every class is checked against its own
   // registers and the class from the address picks a result at the end, so
-  // the address does not sit in front of the compares.
+  // the address does not sit in front of the compares. The byte strobes
+  // likewise pick between the compares of the written and the kept lanes.
+  function lanes_above;
+    input [CNT_W-1:0] data;
+    input [CNT_W-1:0] current;
+    input [1:0] strobe;
+    input [CNT_W-1:0] limit;
+    reg high_above;
+    reg high_equal;
+    reg low_above;
+    begin
+      high_above = strobe[1] ? (data[CNT_W-1:8] > limit[CNT_W-1:8]) :
+          (current[CNT_W-1:8] > limit[CNT_W-1:8]);
+      high_equal = strobe[1] ? (data[CNT_W-1:8] == limit[CNT_W-1:8]) :
+          (current[CNT_W-1:8] == limit[CNT_W-1:8]);
+      low_above = strobe[0] ? (data[7:0] > limit[7:0]) : (current[7:0] > limit[7:0]);
+      lanes_above = high_above || (high_equal && low_above);
+    end
+  endfunction
+
+  function lanes_below;
+    input [CNT_W-1:0] data;
+    input [CNT_W-1:0] current;
+    input [1:0] strobe;
+    input [CNT_W-1:0] limit;
+    reg high_below;
+    reg high_equal;
+    reg low_below;
+    begin
+      high_below = strobe[1] ? (data[CNT_W-1:8] < limit[CNT_W-1:8]) :
+          (current[CNT_W-1:8] < limit[CNT_W-1:8]);
+      high_equal = strobe[1] ? (data[CNT_W-1:8] == limit[CNT_W-1:8]) :
+          (current[CNT_W-1:8] == limit[CNT_W-1:8]);
+      low_below = strobe[0] ? (data[7:0] < limit[7:0]) : (current[7:0] < limit[7:0]);
+      lanes_below = high_below || (high_equal && low_below);
+    end
+  endfunction
+
+  wire [CNT_W-1:0] check_count = s_check_data[CNT_W-1:0];
+  wire data_low_zero = (s_check_data[7:0] == 8'd0);
+  wire data_high_zero = (s_check_data[WEIGHT_W-1:8] == 8'd0);
   wire [NC-1:0] isch_refused;
   wire [NC-1:0] reseq_refused;
   wire [NC-1:0] pool_min_refused;
@@ -110,29 +149,36 @@ module lpps_csr_regs #(
 
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_check
-      wire [WEIGHT_W-1:0] isch_new;
-      wire [WEIGHT_W-1:0] reseq_new;
+      wire [WEIGHT_W-1:0] isch_current;
+      wire [WEIGHT_W-1:0] reseq_current;
       wire [   CNT_W-1:0] min_current;
       wire [   CNT_W-1:0] cap_current;
-      wire [   CNT_W-1:0] min_new;
-      wire [   CNT_W-1:0] cap_new;
+      wire [   CNT_W-1:0] room_current;
 
-      assign isch_new = (isch_weight_reg[c*WEIGHT_W+:WEIGHT_W] & ~s_check_mask[WEIGHT_W-1:0]) |
-          (s_check_data[WEIGHT_W-1:0] & s_check_mask[WEIGHT_W-1:0]);
-      assign reseq_new = (reseq_weight_reg[c*WEIGHT_W+:WEIGHT_W] & ~s_check_mask[WEIGHT_W-1:0]) |
-          (s_check_data[WEIGHT_W-1:0] & s_check_mask[WEIGHT_W-1:0]);
+      assign isch_current = isch_weight_reg[c*WEIGHT_W+:WEIGHT_W];
+      assign reseq_current = reseq_weight_reg[c*WEIGHT_W+:WEIGHT_W];
       assign min_current = pool_min_reg[c*CNT_W+:CNT_W];
       assign cap_current = pool_cap_reg[c*CNT_W+:CNT_W];
-      assign min_new = (min_current & ~s_check_mask[CNT_W-1:0]) |
-          (s_check_data[CNT_W-1:0] & s_check_mask[CNT_W-1:0]);
-      assign cap_new = (cap_current & ~s_check_mask[CNT_W-1:0]) |
-          (s_check_data[CNT_W-1:0] & s_check_mask[CNT_W-1:0]);
+      assign room_current = room_reg[c*CNT_W+:CNT_W];
 
-      assign isch_refused[c] = (isch_new == {WEIGHT_W{1'b0}});
-      assign reseq_refused[c] = (reseq_new == {WEIGHT_W{1'b0}});
-      assign pool_min_refused[c] = (min_new < POOL_MIN_LOW) || (min_new > cap_current) ||
-          (min_new > room_reg[c*CNT_W+:CNT_W]);
-      assign pool_cap_refused[c] = (cap_new < min_current) || ({2'b00, cap_new} > POOL_TOTAL_MAX);
+      assign isch_refused[c] =
+          (s_check_strobe[1] ? data_high_zero : (isch_current[WEIGHT_W-1:8] == 8'd0)) &&
+          (s_check_strobe[0] ? data_low_zero : (isch_current[7:0] == 8'd0));
+      assign reseq_refused[c] =
+          (s_check_strobe[1] ? data_high_zero : (reseq_current[WEIGHT_W-1:8] == 8'd0)) &&
+          (s_check_strobe[0] ? data_low_zero : (reseq_current[7:0] == 8'd0));
+      assign pool_min_refused[c] = lanes_below(
+          check_count, min_current, s_check_strobe, POOL_MIN_LOW
+      ) || lanes_above(
+          check_count, min_current, s_check_strobe, cap_current
+      ) || lanes_above(
+          check_count, min_current, s_check_strobe, room_current
+      );
+      assign pool_cap_refused[c] = lanes_below(
+          check_count, cap_current, s_check_strobe, min_current
+      ) || lanes_above(
+          check_count, cap_current, s_check_strobe, POOL_TOTAL_MAX
+      );
     end
   endgenerate
 
@@ -229,7 +275,7 @@ module lpps_csr_regs #(
         end
       end
 
-      assign room_next = POOL_TOTAL_MAX[CNT_W-1:0] - others;
+      assign room_next = POOL_TOTAL_MAX - others;
 
       always @(posedge clk) begin
         if (!rst_n) begin
