@@ -46,9 +46,15 @@ export CORE_MARGIN       = 2
 endif
 export PLACE_DENSITY ?= 0.60
 
+# Timing repair
+# Hold is repaired on placement estimates, and routed wires took up to a
+# picosecond of it at BC, so repairs aim 20 ps past zero.
+export HOLD_SLACK_MARGIN ?= 20
+
 # Timing hooks
 # The reset input is unbuffered until placement, so only data inputs are
-# timed up to there (see flow/unplaced.tcl and flow/placed.tcl).
+# timed up to there (flow/unplaced.tcl and flow/placed.tcl).
 export PRE_FLOORPLAN_TCL     = $(LPPS_ROOT)/flow/unplaced.tcl
 export PRE_CTS_TCL           = $(LPPS_ROOT)/flow/placed.tcl
+export POST_CTS_TCL          = $(LPPS_ROOT)/flow/cts.tcl
 export POST_FINAL_REPORT_TCL = $(LPPS_ROOT)/flow/report.tcl
