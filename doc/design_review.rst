@@ -52,11 +52,7 @@ First review
      - major
      - Side tables in SRAM macros had no ECC. One flipped bit in a cell link walks a copy into another packet's cells and frees them early.
      - SECDED on every side table that maps to a macro. A single-bit error is corrected and counted. A double-bit error sets the fatal status and the interrupt, and the core must be reset.
-<<<<<<< HEAD
-     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``, ``top_ecc_corrected`` (every macro side table), ``top_ecc_fatal`` (double-bit errors in the cell links and the VOQ links), ``top_ecc_packet_links``
-=======
-     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``, ``egress_link_corr_layout`` (single-bit errors in the resequencer's packet links), ``egress_link_double`` and ``egress_link_double_layout`` (a double-bit error in a packet link is reported and the output starts no further packet). Planned: double-bit errors into an input-buffer link table.
->>>>>>> 582d875
+     - ``ibuf_ecc`` (single-bit side-table errors corrected and reported), ``egress_ecc_tables``, ``egress_link_corr_layout`` (single-bit errors in the resequencer's packet links), ``egress_link_double`` and ``egress_link_double_layout`` (a double-bit error in a packet link is reported and the output starts no further packet), ``top_ecc_corrected`` (every macro side table), ``top_ecc_fatal`` (double-bit errors in the cell links and the VOQ links), ``top_ecc_packet_links``, ``top_ecc_egress_fatal`` (double-bit errors in the output buffer's contexts, cell links and free ring with every traffic check on), ``top_interrupts``
    * - DR-8
      - major
      - The same-group dispatcher update with forwarding chained argmax, subtract, minimum and subtract, about six 8-bit carry chains and 1.9 ns against 1.667 ns.
@@ -66,7 +62,7 @@ First review
      - minor
      - The drained bit could rise while a copy for the plane was still in a dispatcher pipeline, or beats were still between a crosspoint and a gearbox.
      - Both are terms of the drained condition.
-     - ``top_plane_drain``
+     - ``top_plane_drain``, ``top_drain_mid_cell`` (the enable cleared on each beat of a cell on its way into plane 2)
    * - DR-10
      - minor
      - With one stale bit per group, after plane 1 and then plane 3 are enabled again, the group cannot tell which planes still have to be raised. It either loses 144 cells of history or misses the largest offset.
@@ -143,8 +139,8 @@ The fixed per-class pools were replaced by one store per output with a guarantee
    * - R3-3
      - major
      - A raised minimum and a grant checked in the same cycle, each against the other's old value. Class 1 is paused at 1,516 cells under a 1,616-cell cap, ``POOL_MIN[2]`` is raised from 144 to 244 while class 1's 100-cell head is granted, and 2,148 cells are claimed. Two pending raises checked one by one overrun the store the same way.
-     - A raise is pending until a cycle in which the output decides no grant, and applies only when the claims of that cycle with every pending minimum fit the store. All pending raises apply together. A bound assertion checks the claims in every cycle.
-     - ``ecred_raise_grant`` (the raise a cycle before, with and a cycle after the head), ``ecred_raise_pair`` (two raises that each fit alone), their layout runs, ``a_claims`` and ``a_raise_alone`` in ``dv/sva/lpps_ecred_chk.sv`` in every test, model ``grant_pipe`` with a raise let into a grant cycle
+     - A raise is pending and is applied in steps, one class at a time. A step takes the spare cells of the store up to the raise and holds the grant decision in its own cycle and the next, in which the new minimum is applied. A bound assertion checks the claims in every cycle. The first fix applied all pending raises together in a cycle without a decision, which never happened for two raises that fit only one after the other (``top_min_raise``).
+     - ``ecred_raise_grant`` (the raise a cycle before, with and a cycle after the head), ``ecred_raise_pair`` (two raises that each fit alone), ``ecred_raise_stream`` (a raise under a grant in every cycle, and one that waits for returns), their layout runs, ``top_min_raise``, ``a_claims`` and ``a_raise_alone`` in ``dv/sva/lpps_ecred_chk.sv`` in every test, model ``grant_pipe`` with a grant let into a step
    * - R3-4
      - minor
      - The planned model counterexample, a raise applied at once, breaks no property of the grant pipeline model, because its fit check already sums the claims. The model would also pass with the fault of R3-3.
