@@ -16,5 +16,5 @@ export PNR_SYNTH = $(LAYOUT_MAKE) PNR_TOOL=laypnr YOSYS_EXE=$(shell command -v g
   SYNTH_GATESYN_TCL=$(CURDIR)/tools/layout_synth.tcl \
   'SYNTH_GATESYN_STAGES=$$(WORK_HOME)/$$(DESIGN_NAME)/stages' \
   'RUN_YOSYS_ARGS=--orfs -o $$(WORK_HOME)/$$(DESIGN_NAME)/netlist.v' run-yosys
-export PNR_FLOW  = $(LAYOUT_MAKE) OPENROAD_EXE=$(shell command -v laypnr)
+export PNR_FLOW  = $(LAYOUT_MAKE) OPENROAD_EXE=$(shell command -v laypnr) POST_FLOORPLAN_TCL=$(CURDIR)/tools/layout_clocks.tcl
 export PNR_EQUIV = tools/equiv.sh
