@@ -55,6 +55,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Unbalanced (w = 0.5) at 90% load, delivered/offered and occupancy over [0, 5k], [0, 10k], [0, 20k], [0, 40k] | at least 0.99, stable | 1.0000, 35.86, 38.24, 38.91, 38.24 cells | `make test` (`top_perf_unbalanced`, 40,000 cycles) |
 | Diagonal at 90% load, same over [0, 2.5k] to [0, 20k] | at least 0.99, stable | 1.0000, 19.84, 20.02, 19.87, 19.64 cells | `make test` (`top_perf_diagonal`) |
 | Log-diagonal at 90% load, same | at least 0.99, stable | 1.0000, 23.19, 23.50, 23.27, 23.52 cells | `make test` (`top_perf_logdiag`) |
+| Use cases 1 and 2 at 200,000 cycles, mean VOQ occupancy per input over [0, 25k], [0, 50k], [0, 100k], [0, 200k] | at least 0.99 delivered/offered, occupancy not growing across every window | uniform at 95%: 1.0000, 29.86, 30.07, 30.17, 30.21 cells, unstable by the rule; bursty at 95%: 1.0000, 295.34, 320.95, 321.44, 329.57 cells, unstable; unbalanced at 90%: 1.0000, 38.12, 38.08, 37.72, 38.63 cells, stable; diagonal at 90%: 1.0000, 20.10, 19.93, 19.82, 19.80 cells, stable; log-diagonal at 90%: 1.0000, 23.97, 24.05, 23.92, 23.78 cells, stable | `make perf` on `4924e0d`, known issue for uniform and bursty |
 | Bursty mix (ON 1, 10, 24 cells) at 95% load | at least 0.99, stable | 0.9935 and occupancy 186, 244, 329, 479 cells on the fixed per-class pools in a 20,000-cycle run, no result yet on the shared store | `make test` (`top_perf_bursty`, 80,000 cycles), known issue |
 | Back-to-back single-cell packets of one flow | consecutive egress cycles | 2,000 packets, 0 gaps | `make test` (`top_back_to_back`) |
 | Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.733 : 0.267 at 0.945 cells per cycle | `make test` (`top_class_shares`) |
@@ -80,11 +81,11 @@ Each figure comes from the make target named with it. The stability test is the 
 
 | Item | Reason |
 |---|---|
-| `top_perf_bursty` fails the stability test at 95% load | With the fixed per-class pools its occupancy still grew at 60,000 cycles (186, 244, 329, 479 cells over the 20,000-cycle windows), a throughput limit of pool hold time. The 80,000-cycle run on the shared egress store has no result yet, so the test stays listed. |
+| `top_perf_bursty` fails the stability test at 95% load | On the fixed per-class pools its occupancy still grew at 60,000 cycles. On the shared egress store the 200,000-cycle run of `make perf` delivers 1.0000 of offered load, and its occupancy still rises over the last two windows (see the row above), so the 80,000-cycle version in `make test` stays listed. |
 | `top_pause_headroom` fails: class 0 of the paused input delivers 0.828 of offered load against 0.99 | A regression of the shared egress store. With the paused lossless class at its 1,616-cell default cap a lossy packet of the same input is dropped; with that cap at 512 the test passes (1.0000) in a probe run. The cap of a class that can be paused is a configuration choice the specification explains, but the reset default must carry this case, so it stays listed. |
 | `top_min_raise` fails in the full build: two raised minimums wait while class 0 single-cell copies are granted in every cycle, so classes 2 and 3 do not reach their new minimums (cells in use 236, 1,516, 144, 144 after 6,952 cycles) | A raise applies only in a cycle without a grant decision at its output, and a stream of one-cell copies leaves no such cycle. The claims never exceed the store. A fix would hold the grant decision for one cycle when a raise fits. The layout-build version passes. |
 | `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.742 of offered load and the VOQ occupancy grows (721, 775, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains 474 cycles after its enable is cleared with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met. 70% of the port rate is 93% of what three quarter-rate planes carry, and the cause of the shortfall has not been looked into. |
-| The 200,000-cycle performance runs (`make perf`) have no results on the shared egress store | Two runs were started on a machine shared with every other job of the day. The first was stopped after 25 minutes at load 85 with no free memory, and the second had not finished when these results were taken. CI runs the shorter versions named in the table. |
+| `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. |
 | `make pnr` is not built | The layout build synthesizes to about 980,000 cells, far past what can be laid out whole, so it must go unit by unit. Not started. |
 | `make coverage` fails | The full coverage list has not been run to the end on this machine. The subset measured is below 90%, and `lpps_top.v` and `lpps_csr.v` are not measured because their testbenches build far past the budget in Verilator (see `doc/verification.rst`). The input side, plane and egress credit tests are in the list but were not measured. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. |
