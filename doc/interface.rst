@@ -245,7 +245,7 @@ A higher ``POOL_MIN`` is first pending, and the output applies it in steps, so i
 * The four claims of cycle ``k``, counting the grant being presented, sum to less than ``EBUF_CELLS``.
 * The new minimum is at most the class's cells in use without the grant being presented.
 
-The output then makes no grant decision in ``k`` and ``k + 1``, as if the pacing were closed. The applied minimum of the class becomes the smaller of the new minimum and its claim in ``k`` plus the spare cells of ``k`` (``EBUF_CELLS`` less the claims), and it governs the decisions from ``k + 2``. A raise that fits is therefore applied in one step whatever the grant traffic: with no other raise pending, a raise written in cycle ``t`` whose claims fit in ``t + 2`` governs the decisions from ``t + 4``, even when a single-cell copy is granted in every cycle before. With raises of ``n`` classes pending that all fit together, the last one governs from ``t + 2 + 2n``. A raise that does not fit takes the spare cells it finds and then starts a further step whenever a returned cell lowers a claim, so the other classes cannot grow above their minimums into the cells it waits for. Every class can still be granted within its own minimum meanwhile, because those cells are claimed already. A raise can wait indefinitely while other classes hold the space (a paused class above its minimum, for example), and software reads back the register value, not the applied one. The claims of an output never exceed ``EBUF_CELLS``, which a bound assertion checks in every cycle. After reset every applied minimum is ``LMAX``.
+The output then makes no grant decision in ``k`` and ``k + 1``, as if the pacing were closed. The applied minimum of the class becomes the smaller of the new minimum and its claim in ``k`` plus the spare cells of ``k`` (``EBUF_CELLS`` less the claims), and it governs the decisions from ``k + 2``. A raise that fits is therefore applied in one step whatever the grant traffic: with no other raise pending, a raise written in cycle ``t`` whose claims fit in ``t + 2`` governs the decisions from ``t + 4``, even when a single-cell copy is granted in every cycle before. Raises of several classes that fit together take one step each, back to back, so the last of ``n`` governs the decisions ``2n`` cycles after the first step starts. A raise that does not fit takes the spare cells it finds and then starts a further step whenever a returned cell lowers a claim, so the other classes cannot grow above their minimums into the cells it waits for. Every class can still be granted within its own minimum meanwhile, because those cells are claimed already. A raise can wait indefinitely while other classes hold the space (a paused class above its minimum, for example), and software reads back the register value, not the applied one. The claims of an output never exceed ``EBUF_CELLS``, which a bound assertion checks in every cycle. After reset every applied minimum is ``LMAX``.
 
 As an example, take class 1 paused at 1,516 cells, class 0 single cells at 244 cells (its minimum of 144 and the last 100 spare cells), and classes 2 and 3 at their minimums of 144. Software raises ``POOL_MIN[2]`` and ``POOL_MIN[3]`` to 244. The claims with both would be 2,148, so they can never be applied together, and the raise of class 2 goes first. Each class-0 cell returned above its minimum frees a claimed cell, which the next step adds to the minimum of class 2, so after 100 such returns the applied minimum of class 2 is 244 and class 0 is back within its 144 cells. The raise of class 3 then waits for class 1 to give back cells.
 
