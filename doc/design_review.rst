@@ -154,7 +154,7 @@ The fixed per-class pools were replaced by one store per output with a guarantee
      - major
      - A paused class grows to its cap and keeps it. With minimums of 144 and a cap of 1,616, classes 0, 2 and 3 keep 144 cells each, and at a hold time of about 332 cycles class 0 carries at most 0.43 cells per cycle against its 0.50 share, so the class shares of use case 3 fail at the reset values.
      - Reset values as expressions (minimum ``LMAX``, cap ``EBUF_CELLS`` - 3 x ``LMAX``) so that any one class reaches line rate out of reset. The cap of a class that can be paused is set with the weights, and the interface specification says how to choose it.
-     - ``top_isolation`` with the cap of the paused class set as specified (not yet run on the shared store)
+     - ``top_isolation`` with the cap of the paused class at 1,024 as specified: shares 0.488, 0.251 and 0.261 against 0.50, 0.25 and 0.25, and class 1 held 660 cells at most
    * - R3-6
      - major
      - In the layout build (256 cells, ``LMAX`` = 48) one class needs about 192 cells for line rate with 48-cell copies, which leaves 64 cells for three minimums of at least 48.
