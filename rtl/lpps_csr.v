@@ -288,6 +288,7 @@ module lpps_csr #(
   // both take their entry from paddr[7:2].
   wire [WORDS-1:0] entry_select;
   wire [NP-1:0] event_select;
+  wire [NC-1:0] class_select;
   genvar entry;
 
   generate
@@ -296,6 +297,9 @@ module lpps_csr #(
     end
     for (entry = 0; entry < NP; entry = entry + 1) begin : g_event_select
       assign event_select[entry] = (event_port_field == entry);
+    end
+    for (entry = 0; entry < NC; entry = entry + 1) begin : g_class_select
+      assign class_select[entry] = (class_field == entry);
     end
   endgenerate
 
@@ -311,6 +315,7 @@ module lpps_csr #(
   reg              error_reg;
   reg              write_ok_reg;
   reg  [      1:0] class_reg;
+  reg  [   NC-1:0] class_select_reg;
   reg  [WORDS-1:0] entry_select_reg;
   reg  [   NP-1:0] event_select_reg;
   reg  [     27:0] data_reg;
@@ -339,6 +344,7 @@ module lpps_csr #(
   always @(posedge clk) begin
     if (decode_load) begin
       class_reg        <= class_field;
+      class_select_reg <= class_select;
       entry_select_reg <= entry_select;
       event_select_reg <= event_select;
       data_reg         <= s_apb_pwdata[27:0];
@@ -391,6 +397,7 @@ module lpps_csr #(
       .s_check_pool_cap    (select[SEL_POOL_CAP]),
       .m_check_refused     (value_refused),
       .s_access_class      (class_reg),
+      .s_access_select     (class_select_reg),
       .s_group_select      (entry_select_reg[NG-1:0]),
       .s_write_class_cfg   (write_enable && select_reg[SEL_CLASS_CFG]),
       .s_write_isch_weight (write_enable && select_reg[SEL_ISCH_WEIGHT]),

@@ -31,6 +31,7 @@ module lpps_csr_regs #(
     output wire       m_check_refused,
 
     input wire [                 1:0] s_access_class,
+    input wire [     NUM_CLASSES-1:0] s_access_select,
     input wire [`LPPS_NUM_GROUPS-1:0] s_group_select,
     input wire                        s_write_class_cfg,
     input wire                        s_write_isch_weight,
@@ -217,7 +218,7 @@ module lpps_csr_regs #(
   // Class registers
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_class
-      wire class_selected = (s_access_class == c);
+      wire class_selected = s_access_select[c];
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -255,9 +256,15 @@ module lpps_csr_regs #(
   wire [NC*CNT_W-1:0] pool_min_next;
 
   generate
+    // Each class merges the write into its own value, so the class select
+    // stays off the adders
     for (c = 0; c < NC; c = c + 1) begin : g_min_next
-      assign pool_min_next[c*CNT_W+:CNT_W] = (s_write_pool_min && (s_access_class == c)) ?
-          pool_min_write : pool_min_reg[c*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] min_current = pool_min_reg[c*CNT_W+:CNT_W];
+      wire [CNT_W-1:0] min_written = (min_current & ~s_mask[CNT_W-1:0]) |
+          (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
+
+      assign pool_min_next[c*CNT_W+:CNT_W] = (s_write_pool_min && s_access_select[c]) ?
+          min_written : min_current;
     end
 
     for (c = 0; c < NC; c = c + 1) begin : g_room
