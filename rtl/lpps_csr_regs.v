@@ -252,37 +252,35 @@ module lpps_csr_regs #(
     end
   endgenerate
 
-  // Room of the next cycle
-  wire [NC*CNT_W-1:0] pool_min_next;
+  // Room of the next cycle. A POOL_MIN write moves one minimum, and the room
+  // of every other class moves by the same amount the other way, so each
+  // room takes back the old value and gives up the new one in a single add.
+  // The minimums never sum above EBUF_CELLS, so CNT_W bits hold every room.
+  reg     [CNT_W-1:0] min_old;
+  wire    [CNT_W-1:0] min_new;
+  integer             class_index;
+
+  always @(*) begin
+    min_old = {CNT_W{1'b0}};
+    for (class_index = 0; class_index < NC; class_index = class_index + 1) begin
+      min_old = min_old |
+          (pool_min_reg[class_index*CNT_W+:CNT_W] & {CNT_W{s_access_select[class_index]}});
+    end
+  end
+
+  assign min_new = (min_old & ~s_mask[CNT_W-1:0]) | (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
 
   generate
-    // Each class merges the write into its own value, so the class select
-    // stays off the adders
-    for (c = 0; c < NC; c = c + 1) begin : g_min_next
-      wire [CNT_W-1:0] min_current = pool_min_reg[c*CNT_W+:CNT_W];
-      wire [CNT_W-1:0] min_written = (min_current & ~s_mask[CNT_W-1:0]) |
-          (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
-
-      assign pool_min_next[c*CNT_W+:CNT_W] = (s_write_pool_min && s_access_select[c]) ?
-          min_written : min_current;
-    end
-
     for (c = 0; c < NC; c = c + 1) begin : g_room
-      reg     [CNT_W-1:0] others;
-      wire    [CNT_W-1:0] room_next;
-      integer             other;
+      wire             moved;
+      wire [CNT_W-1:0] taken_back;
+      wire [CNT_W-1:0] given_up;
+      wire [CNT_W-1:0] room_next;
 
-      // The minimums never sum above EBUF_CELLS, so CNT_W bits hold the sum
-      always @(*) begin
-        others = {CNT_W{1'b0}};
-        for (other = 0; other < NC; other = other + 1) begin
-          if (other != c) begin
-            others = others + pool_min_next[other*CNT_W+:CNT_W];
-          end
-        end
-      end
-
-      assign room_next = POOL_TOTAL_MAX - others;
+      assign moved = s_write_pool_min && !s_access_select[c];
+      assign taken_back = moved ? min_old : {CNT_W{1'b0}};
+      assign given_up = moved ? min_new : {CNT_W{1'b0}};
+      assign room_next = room_reg[c*CNT_W+:CNT_W] + taken_back - given_up;
 
       always @(posedge clk) begin
         if (!rst_n) begin
