@@ -561,7 +561,9 @@ endtask
 
 task automatic test_ecc_egress_fatal();
   int stores[$];
+  int only;
   stores = '{`LPPS_TABLE_CONTEXT, `LPPS_TABLE_EGRESS_LINK, `LPPS_TABLE_EGRESS_FREE};
+  if ($value$plusargs("TABLE=%d", only)) stores = '{only};
   foreach (stores[k]) begin
     ecc_traffic(0);
     egress_fatal(stores[k]);
