@@ -217,7 +217,8 @@ class lpps_env;
       return 'hFFFF_FFFF;
     if (addr >= ADDR_LENERR_COUNT && addr < ADDR_LENERR_COUNT + 4 * NUM_PORTS) return 'hFFFF_FFFF;
     if (addr == ADDR_FLOW_SEL) return 'h3FF;
-    if (addr >= ADDR_MCAST_GROUP && addr < ADDR_MCAST_GROUP + 4 * NUM_GROUPS) return 'hFFFF;
+    if (addr >= ADDR_MCAST_GROUP && addr < ADDR_MCAST_GROUP + 4 * NUM_GROUPS)
+      return (1 << NUM_PORTS) - 1;
     return -2;
   endfunction
 

@@ -99,6 +99,8 @@ class lpps_macro_tap;
   lpps_flip_shot shot;
   logic [255:0] armed[int];
   macro_hit_t hits[$];
+  longint earlier_corrected;
+  longint earlier_uncorrectable;
   int pending_word = -1;
   logic [255:0] pending_mask;
   bit logging;
@@ -186,6 +188,11 @@ class lpps_macro_tap;
       if (armed[waddr] == 0) armed.delete(waddr);
     end
     if (wr && shot != null && !shot.taken && shot.accept(this, wdata)) begin
+      // Reads of an earlier shot in this macro are kept apart, so hits are this shot's alone
+      foreach (hits[n])
+      if (hits[n].bits == 1) earlier_corrected++;
+      else earlier_uncorrectable++;
+      hits.delete();
       shot.taken = 1;
       shot.macro = this;
       shot.word = waddr;
@@ -202,6 +209,8 @@ class lpps_macro_tap;
     shot  = null;
     armed.delete();
     hits.delete();
+    earlier_corrected = 0;
+    earlier_uncorrectable = 0;
     logging = 0;
     writes.delete();
   endfunction

@@ -978,7 +978,7 @@ task automatic test_registers();
   apb_expect(ADDR_ISCH_WEIGHT + 4, 32'h1234, "ISCH_WEIGHT[1]");
   if (HAS_MCAST) begin
     apb_write(ADDR_MCAST_GROUP + 4 * 63, 32'h1234_5678);
-    apb_expect(ADDR_MCAST_GROUP + 4 * 63, 32'h5678, "MCAST_GROUP[63]");
+    apb_expect(ADDR_MCAST_GROUP + 4 * 63, 32'h5678 & ((1 << NUM_PORTS) - 1), "MCAST_GROUP[63]");
   end else begin
     apb_write_refused(ADDR_MCAST_GROUP + 4 * 63, 32'h1234_5678);
   end

@@ -37,6 +37,7 @@ task automatic flip_and_wait(input bit egress, int port, int store, lpps_flip_sh
                              input longint limit = 20000);
   lpps_macro_tap group[$];
   longint start;
+  bit known;
   taken = null;
   find_macros(group, egress, port, store, 0);
   if (group.size() == 0) begin
@@ -57,7 +58,9 @@ task automatic flip_and_wait(input bit egress, int port, int store, lpps_flip_sh
   if (!shot.taken) return;
 
   taken = shot.macro;
-  flipped.push_back(taken);
+  known = 0;
+  foreach (flipped[k]) if (flipped[k] == taken) known = 1;
+  if (!known) flipped.push_back(taken);
   start = env.cycle;
   while (taken.hits.size() == 0 && env.cycle - start < limit) @(ticked);
 endtask
@@ -108,8 +111,10 @@ endtask
 function automatic void count_hits(output longint corrected, output longint uncorrectable);
   corrected = 0;
   uncorrectable = 0;
-  foreach (flipped[k])
-  foreach (flipped[k].hits[n]) begin
+  foreach (flipped[k]) begin
+    corrected += flipped[k].earlier_corrected;
+    uncorrectable += flipped[k].earlier_uncorrectable;
+    foreach (flipped[k].hits[n])
     if (flipped[k].hits[n].bits == 1) corrected++;
     else uncorrectable++;
   end
