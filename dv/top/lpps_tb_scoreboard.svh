@@ -103,10 +103,15 @@ class lpps_scoreboard;
   longint gaps[NUM_PORTS];
   longint out_packets[NUM_PORTS];
 
-  // Outputs stopped by an uncorrectable error in their control tables
+  // Outputs stopped by an uncorrectable error in their control tables. A failed cell link
+  // cuts its packet after the cell it links, and nothing leaves the output after that packet.
   longint stop_from[NUM_PORTS];
   int stop_allowance[NUM_PORTS];
   int stop_starts[NUM_PORTS];
+  longint begun[NUM_PORTS][$];
+  lpps_packet cut_packet[NUM_PORTS];
+  int cut_beat[NUM_PORTS];
+  bit cut_done[NUM_PORTS];
 
   string errors[$];
 
@@ -195,11 +200,23 @@ class lpps_scoreboard;
     return total + (current[dest] != null);
   endfunction
 
-  // Packets that may still start at an output after its stop
+  // Packets whose first beat may still be taken at an output after its stop
   function void stop_output(int port, longint from, int allowance);
     stop_from[port] = from;
     stop_allowance[port] = allowance;
     stop_starts[port] = 0;
+    for (int k = 0; k < begun[port].size(); k++) if (begun[port][k] > from) stop_starts[port]++;
+  endfunction
+
+  function void cut_after(int port, lpps_packet packet, int beat);
+    cut_packet[port] = packet;
+    cut_beat[port] = beat;
+    cut_done[port] = 0;
+  endfunction
+
+  function int cells_out(lpps_copy copy);
+    if (copy.packet == cut_packet[copy.dest]) return cut_beat[copy.dest] + 1;
+    return copy.packet.stored_cells;
   endfunction
 
   longint xoff_rise[NUM_PORTS*NUM_CLASSES];
@@ -231,14 +248,8 @@ class lpps_scoreboard;
               xoff_starts[port][cls],
               xoff_rise[port*NUM_CLASSES+cls]
               ));
-      if (!in_packet[port] && stop_from[port] >= 0 && cycle > stop_from[port] &&
-          ++stop_starts[port] > stop_allowance[port])
-        error($sformatf(
-              "out %0d cycle %0d: packet %0d started after the output stopped in cycle %0d",
-              port,
-              cycle,
-              stop_starts[port],
-              stop_from[port]
+      if (cut_done[port])
+        error($sformatf("out %0d cycle %0d: beat after the packet cut by a failed link", port, cycle
               ));
     end
     held[port] = valid && !ready;
@@ -251,6 +262,17 @@ class lpps_scoreboard;
     src = user[`LPPS_TUO_SRC];
     cls = user[`LPPS_TUO_CLASS];
     if (!in_packet[port]) begin
+      begun[port].push_back(cycle);
+      if (begun[port].size() > 16) void'(begun[port].pop_front());
+      if (stop_from[port] >= 0 && cycle > stop_from[port] &&
+          ++stop_starts[port] > stop_allowance[port])
+        error($sformatf(
+              "out %0d cycle %0d: packet %0d began after the output stopped in cycle %0d",
+              port,
+              cycle,
+              stop_starts[port],
+              stop_from[port]
+              ));
       in_packet[port] = 1;
       beat[port] = 0;
       stray[port] = 0;
@@ -298,8 +320,13 @@ class lpps_scoreboard;
       if (current[port] != null) begin
         used_high[port][current[port].packet.cls] -= current[port].packet.declared_len - beat[port];
         flow_packets[src][port][cls]++;
-        flow_bytes[src][port][cls] += (current[port].packet.stored_cells - 1) * 64 +
-            current[port].packet.stored_bytes;
+        if (current[port].packet == cut_packet[port]) begin
+          cut_done[port] = 1;
+          flow_bytes[src][port][cls] += beat[port] * 64;
+        end else begin
+          flow_bytes[src][port][cls] += (current[port].packet.stored_cells - 1) * 64 +
+              current[port].packet.stored_bytes;
+        end
         outstanding--;
         checked++;
         out_packets[port]++;
@@ -319,10 +346,10 @@ class lpps_scoreboard;
     copy = current[port];
     packet = copy.packet;
     n = beat[port];
-    final_beat = (n == packet.stored_cells - 1);
-    want_keep = final_beat ? keep_mask(packet.stored_bytes) : '1;
+    final_beat = (n == cells_out(copy) - 1);
+    want_keep = (final_beat && packet != cut_packet[port]) ? keep_mask(packet.stored_bytes) : '1;
 
-    if (n >= packet.stored_cells) begin
+    if (n >= cells_out(copy)) begin
       error($sformatf(
             "out %0d cycle %0d: beat %0d of %s is past its %0d stored cells",
             port,
@@ -365,7 +392,8 @@ class lpps_scoreboard;
             data[31:0],
             data[63:32]
             ));
-    if (user[`LPPS_TUO_ERR] != (final_beat && (packet.errored || packet.ecc_errored)) || user[7] != 0)
+    if (user[`LPPS_TUO_ERR] != (final_beat && (packet.errored || packet.ecc_errored ||
+                                               packet == cut_packet[port])) || user[7] != 0)
       error($sformatf(
             "out %0d cycle %0d: tuser %h on beat %0d of %s (errored %0d)",
             port,
@@ -395,6 +423,9 @@ class lpps_scoreboard;
       out_packets[j] = 0;
       stop_from[j] = -1;
       stop_starts[j] = 0;
+      cut_packet[j] = null;
+      cut_done[j] = 0;
+      begun[j].delete();
     end
     foreach (used_low[j, c]) begin
       used_low[j][c]  = 0;

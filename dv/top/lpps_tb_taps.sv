@@ -18,13 +18,16 @@ module lpps_tb_tap #(
 
   lpps_macro_tap handle;
 
-  // The flip lands at the falling edge, after the macro's own write and before its next read
+  // The flip lands at the falling edge, after the macro's own write and before its next read.
+  // Pins are sampled after a #0, once the testbench has numbered the cycle that just ended
+  // and before any register of the edge is updated.
   initial begin
     handle = new($sformatf("%m"), DEPTH, WIDTH);
     macro_taps.push_back(handle);
     forever begin
       wait (handle.watch);
       @(posedge clk);
+      #0;
       handle.sample(rd === 1'b1, int'(raddr), wr === 1'b1, int'(waddr), 256'(wdata), 256'(wmask));
       if (handle.pending_word >= 0) begin
         @(negedge clk);

@@ -476,51 +476,113 @@ endtask
 
 // Output buffer control tables
 
-// Packets an output may still start after an uncorrectable error in its control tables
-localparam int EGRESS_STOP_STARTS = 7;
-
 function automatic longint pending_elsewhere(int port);
   longint total = 0;
   for (int j = 0; j < NUM_PORTS; j++) if (j != port) total += env.board.pending_at(j);
   return total;
 endfunction
 
-// Two flipped data bits in a reassembly context, an egress cell link or the egress free ring.
-// The traffic checks stay on: nothing wrong may leave the hit output or any other.
-task automatic egress_fatal(int store);
+// Packets that may begin at the output after the read of the failed word
+function automatic int stop_allowance(int store);
+  return (store == `LPPS_TABLE_PACKET_LINK) ? 7 : 9;
+endfunction
+
+// The packet whose cell link took the flip is cut after the linked cell. The link word holds
+// the next cell, so the two cells are named by writes into the cell store at both entries
+// that carry the same packet id and consecutive beats.
+task automatic predict_cut(int port, lpps_flip_shot shot, lpps_macro_tap cells[$]);
+  int linked, next, found_beat;
+  longint start, closest;
+  lpps_packet found;
+  while (!shot.taken) @(ticked);
+  linked = shot.macro.entry(shot.word);
+  next = shot.data[`LPPS_ERR_ADDR_W-2:0];
+  found = null;
+  start = env.cycle;
+  while (found == null && env.cycle - start < 2000) begin
+    @(ticked);
+    closest = -1;
+    foreach (cells[a])
+    foreach (cells[a].writes[m]) begin
+      macro_write_t first;
+      first = cells[a].writes[m];
+      if (cells[a].cell_entry(first.word, lpps_macro_tap::interleaved[1]) != linked) continue;
+      foreach (cells[b])
+      foreach (cells[b].writes[n]) begin
+        macro_write_t second;
+        longint distance;
+        second = cells[b].writes[n];
+        if (cells[b].cell_entry(second.word, lpps_macro_tap::interleaved[1]) != next ||
+            second.data[31:0] != first.data[31:0] || second.data[63:32] != first.data[63:32] + 1 ||
+            !catalog.by_id.exists(first.data[31:0]))
+          continue;
+        distance = (first.cycle > shot.cycle) ? first.cycle - shot.cycle : shot.cycle - first.cycle;
+        if (closest < 0 || distance < closest) begin
+          closest = distance;
+          found = catalog.by_id[first.data[31:0]];
+          found_beat = first.data[63:32];
+        end
+      end
+    end
+  end
+  foreach (cells[k]) begin
+    cells[k].logging = 0;
+    cells[k].watch   = 0;
+    cells[k].writes.delete();
+  end
+  if (found == null) begin
+    env.fail($sformatf(
+             "no pair of cell store writes names cells %0d and %0d of out %0d, whose link failed",
+             linked,
+             next,
+             port
+             ));
+    return;
+  end
+  env.board.cut_after(port, found, found_beat);
+  $display("figure: the failed link is that of cell %0d (beat %0d of %s)", linked, found_beat,
+           found.describe());
+endtask
+
+// Two flipped data bits in one table word of an output. The traffic checks and assertions
+// stay on, so nothing but the stop rule's packets may leave the hit output.
+task automatic egress_fatal(int store, int port);
   lpps_flip_shot shot;
   lpps_macro_tap tap;
-  lpps_macro_tap group[$];
+  lpps_macro_tap cells[$];
   logic [31:0] data;
   longint delivered[NUM_PORTS];
   longint t_error, start, settled;
-  int port;
   string what;
-  port = $urandom_range(NUM_PORTS - 1);
   what = $sformatf("double-bit error in the %s of port %0d", store_name(1, store), port);
-  find_macros(group, 1, port, store);
-  $display("figure: %s is held in %0d macros", store_name(1, store), group.size());
-  if (group.size() == 0) begin
-    env.fail($sformatf("%s: no macro holds this table in the build", what));
-    return;
-  end
-
   shot = new(bit_mask($urandom_range(8), 2));
   clear_error_state();
   if (irq !== 1'b0) env.fail($sformatf("%s: irq high before the error", what));
+  if (store == `LPPS_TABLE_EGRESS_LINK) begin
+    // The linked cell may be written well before its link, so logging starts early
+    find_macros(cells, 1, port, 0, 0);
+    foreach (cells[k]) begin
+      cells[k].logging = 1;
+      cells[k].watch   = 1;
+    end
+    wait_cycles(500);
+    fork
+      predict_cut(port, shot, cells);
+    join_none
+  end
   flip_and_wait(1, port, store, shot, tap);
   if (tap == null || tap.hits.size() == 0) begin
     env.fail($sformatf("%s: no flipped word was read", what));
     return;
   end
   t_error = tap.hits[0].cycle;
-  env.board.stop_output(port, t_error, EGRESS_STOP_STARTS);
+  env.board.stop_output(port, t_error, stop_allowance(store));
   foreach (delivered[j]) delivered[j] = env.board.out_packets[j];
 
   // Status, interrupt, log and count
   wait_cycles(ERRLOG_WAIT);
-  $display("figure: %s, word %0d flipped in cycle %0d, read in cycle %0d, %0d reads", what,
-           shot.word, shot.cycle, t_error, tap.hits.size());
+  $display("figure: %s, word %0d flipped in cycle %0d, read in cycle %0d", what, shot.word,
+           shot.cycle, t_error);
   expect_errlog(shot, `LPPS_ERR_TABLE_UNCORR, what);
   apb_read(ADDR_INT_STATUS, data);
   if (data[4] !== 1'b1) env.fail($sformatf("%s: INT_STATUS %h without FATAL", what, data));
@@ -538,18 +600,25 @@ task automatic egress_fatal(int store);
       env.fail($sformatf("%s: out %0d delivered nothing in 2,000 cycles after the error", what, j));
   end
 
-  // Everything for the other outputs leaves; the hit output may hold its copies until reset
+  // Everything for the other outputs leaves, while the hit output holds its copies until reset
   stop_traffic();
   start = env.cycle;
   while ((!env.sources_idle() || pending_elsewhere(port) > 0) && env.cycle - start < 20000)
     @(ticked);
   settled = env.cycle - start;
-  $display("figure: %s: out %0d delivered %0d packets after the error and holds %0d, the others drained in %0d cycles",
-           what, port, env.board.out_packets[port] - delivered[port], env.board.pending_at(port),
-           settled);
+  $display("figure: %s: %0d packets began at out %0d after the read (at most %0d), %0d held there, the other outputs drained in %0d cycles",
+           what, env.board.stop_starts[port], port, stop_allowance(store),
+           env.board.pending_at(port), settled);
   if (pending_elsewhere(port) > 0)
     env.fail($sformatf("%s: %0d copies for other outputs not delivered", what, pending_elsewhere(
              port)));
+  if (env.board.cut_packet[port] != null && !env.board.cut_done[port])
+    env.fail($sformatf(
+             "%s: %s did not leave cut after beat %0d",
+             what,
+             env.board.cut_packet[port].describe(),
+             env.board.cut_beat[port]
+             ));
 
   // The reset that must follow
   heal_flips();
@@ -564,16 +633,35 @@ task automatic egress_fatal(int store);
   if (irq !== 1'b0) env.fail("irq high after the reset that follows FATAL");
 endtask
 
+// Tables held in flops at a build's size have no check bits, so only the macros are tried.
+// The resequencer's packet links follow the same test with their own stop rule.
 task automatic test_ecc_egress_fatal();
   int stores[$];
-  int only;
-  stores = '{`LPPS_TABLE_CONTEXT, `LPPS_TABLE_EGRESS_LINK, `LPPS_TABLE_EGRESS_FREE};
+  int only, tried;
+  stores = '{
+      `LPPS_TABLE_CONTEXT,
+      `LPPS_TABLE_EGRESS_LINK,
+      `LPPS_TABLE_EGRESS_FREE,
+      `LPPS_TABLE_PACKET_LINK
+  };
   if ($value$plusargs("TABLE=%d", only)) stores = '{only};
+  tried = 0;
   foreach (stores[k]) begin
+    lpps_macro_tap group[$];
+    int port;
+    port = $urandom_range(NUM_PORTS - 1);
+    find_macros(group, 1, port, stores[k]);
+    if (group.size() == 0) begin
+      $display("figure: the %s is held in flops in this build, so it has no check bits",
+               store_name(1, stores[k]));
+      continue;
+    end
     ecc_traffic(0);
-    egress_fatal(stores[k]);
+    egress_fatal(stores[k], port);
+    tried++;
     wait_cycles(500);
   end
+  if (tried == 0) env.fail("no output buffer table of this build is a macro");
   ecc_traffic(0);
   wait_cycles(1500);
 endtask
