@@ -210,8 +210,8 @@ class lpps_scoreboard;
 
   function void cut_after(int port, lpps_packet packet, int beat);
     cut_packet[port] = packet;
-    cut_beat[port] = beat;
-    cut_done[port] = 0;
+    cut_beat[port]   = beat;
+    cut_done[port]   = 0;
   endfunction
 
   function int cells_out(lpps_copy copy);
@@ -265,7 +265,8 @@ class lpps_scoreboard;
       begun[port].push_back(cycle);
       if (begun[port].size() > 16) void'(begun[port].pop_front());
       if (stop_from[port] >= 0 && cycle > stop_from[port] &&
-          ++stop_starts[port] > stop_allowance[port])
+          ++stop_starts[port]
+          > stop_allowance[port])
         error($sformatf(
               "out %0d cycle %0d: packet %0d began after the output stopped in cycle %0d",
               port,

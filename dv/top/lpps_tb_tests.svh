@@ -318,8 +318,9 @@ task automatic test_max_mix();
   begin
     lpps_flow flow;
     flow = env.model[2].flow[5%NUM_PORTS][2];
-    $display("figure: flow 2-%0d class 2, offsets written to LMAX %0d times, LMAX copies to 0 %0d times",
-             5 % NUM_PORTS, flow.updates_to_lmax, flow.lmax_copies_to_zero);
+    $display(
+        "figure: flow 2-%0d class 2, offsets written to LMAX %0d times, LMAX copies to 0 %0d times",
+        5 % NUM_PORTS, flow.updates_to_lmax, flow.lmax_copies_to_zero);
     if (flow.updates_to_lmax == 0 || flow.lmax_copies_to_zero == 0)
       env.fail("the interleaved flow never drove its offsets to LMAX and back to 0");
   end
@@ -334,8 +335,9 @@ task automatic test_seq_wrap();
   wait_delivered(200000);
 
   // Past 4,095 at the dispatcher and in the delivered order
-  $display("figure: flow 1-%0d class 3, %0d copies dispatched, %0d packets delivered", 2 % NUM_PORTS,
-           env.model[1].flow[2%NUM_PORTS][3].dispatches, env.board.flow_packets[1][2%NUM_PORTS][3]);
+  $display("figure: flow 1-%0d class 3, %0d copies dispatched, %0d packets delivered",
+           2 % NUM_PORTS, env.model[1].flow[2%NUM_PORTS][3].dispatches,
+           env.board.flow_packets[1][2%NUM_PORTS][3]);
   if (env.model[1].flow[2%NUM_PORTS][3].dispatches <= SEQ_MOD ||
       env.board.flow_packets[1][2%NUM_PORTS][3] <= SEQ_MOD)
     env.fail("the flow did not pass the sequence number wrap at both ends");

@@ -1,8 +1,6 @@
 // Tests of the corner cases that the coverage plan names
 
-// Output 0 keeps every class under m_xoff from the start, so it reads no cell and the
-// cells in use seen at the observation points are exact. Class 0 fills its cap and the
-// other classes their minimums, which fills the store.
+// Copies of LMAX cells and one remainder to output 0, spread over the inputs
 task automatic fill_class(int cls, int cells);
   int left, k;
   left = cells;
@@ -22,6 +20,9 @@ function automatic longint used_total(int port);
   return total;
 endfunction
 
+// Output 0 keeps every class under m_xoff from the start, so it reads no cell and the
+// cells in use seen at the observation points are exact. Class 0 fills its cap and the
+// other classes their minimums, which fills the store.
 task automatic test_pool_full();
   lpps_packet extra[$];
   longint start;
@@ -36,11 +37,10 @@ task automatic test_pool_full();
   while (env.board.used_low[0][0] < cap && env.cycle - start < 8 * cap + 4000) @(ticked);
   report_space(0, "with class 0 at its cap");
   if (env.board.used_low[0][0] != cap)
-    env.fail($sformatf(
-             "class 0 holds %0d cells at output 0, expected its cap %0d",
-             env.board.used_low[0][0],
-             cap
-             ));
+    env.fail(
+        $sformatf(
+        "class 0 holds %0d cells at output 0, expected its cap %0d", env.board.used_low[0][0], cap
+        ));
 
   // The other classes up to their minimums
   for (int c = 1; c < NUM_CLASSES; c++) void'(send(c, 0, c, LMAX));
@@ -50,8 +50,12 @@ task automatic test_pool_full();
   if (used_total(0) != EBUF_CELLS || env.board.claims(0) != EBUF_CELLS)
     env.fail($sformatf(
              "cells in use add up to %0d and claims to %0d at output 0, expected %0d",
-             used_total(0),
-             env.board.claims(0),
+             used_total(
+                 0
+             ),
+             env.board.claims(
+                 0
+             ),
              EBUF_CELLS
              ));
 
@@ -61,13 +65,13 @@ task automatic test_pool_full();
   foreach (extra[k]) begin
     lpps_copy copy;
     copy = copy_of(extra[k], 0);
-    if (copy == null)
-      env.fail($sformatf("%s is not expected at output 0", extra[k].describe()));
+    if (copy == null) env.fail($sformatf("%s is not expected at output 0", extra[k].describe()));
     else if (copy.t_plane >= 0)
       env.fail($sformatf("%s was granted with output 0's store full", extra[k].describe()));
   end
   if (used_total(0) != EBUF_CELLS)
-    env.fail($sformatf("cells in use at output 0 moved to %0d while it read nothing", used_total(0)));
+    env.fail($sformatf("cells in use at output 0 moved to %0d while it read nothing", used_total(0)
+             ));
 
   // Released, every copy leaves in flow order
   env.sink[0].xoff_forced = '0;
@@ -87,7 +91,7 @@ task automatic test_drain_mid_cell();
   end
   wait_cycles(1500);
 
-  trials = 0;
+  trials  = 0;
   missing = 3;
   while (missing > 0 && trials < 12) begin
     lpps_copy crossing;
@@ -140,7 +144,8 @@ task automatic test_drain_mid_cell();
     written = request.t_done;
     @(ticked);
     beat = -1;
-    if (env.pin_valid[index] === 1'b1) beat = (env.pin_sop[index] === 1'b1) ? 0 : env.cycle - last_sop;
+    if (env.pin_valid[index] === 1'b1)
+      beat = (env.pin_sop[index] === 1'b1) ? 0 : env.cycle - last_sop;
     if (beat >= 0 && beat < 4) seen[beat]++;
     trials++;
     $display("figure: trial %0d, PLANE_EN cleared in cycle %0d, beat %0d on plane 2 from input %0d",
@@ -164,8 +169,8 @@ task automatic test_drain_mid_cell();
     apb_write(ADDR_INT_STATUS, 32'h20);
     wait_cycles(200);
     for (int i = 0; i < NUM_PORTS; i++)
-      if (env.pin_valid[2*NUM_PORTS+i] === 1'b1)
-        env.fail($sformatf("input %0d sends a beat on plane 2 after it drained", i));
+    if (env.pin_valid[2*NUM_PORTS+i] === 1'b1)
+      env.fail($sformatf("input %0d sends a beat on plane 2 after it drained", i));
 
     apb_write(ADDR_PLANE_EN, 'hF);
     apb_expect(ADDR_PLANE_STATUS, 'hF0, "after plane 2 was enabled again");
@@ -179,8 +184,14 @@ endtask
 
 // Every interrupt bit alone, with irq following its enable and the W1C of its bit only
 
-localparam string INT_NAMES[6] = '{"LENERR", "MALFORMED", "ECC_CORR", "ECC_UNCORR", "FATAL",
-                                    "DRAINED"};
+localparam string INT_NAMES[6] = '{
+    "LENERR",
+    "MALFORMED",
+    "ECC_CORR",
+    "ECC_UNCORR",
+    "FATAL",
+    "DRAINED"
+};
 
 task automatic cause_interrupt(int bit_index);
   lpps_packet packet;

@@ -496,9 +496,9 @@ task automatic predict_cut(int port, lpps_flip_shot shot, lpps_macro_tap cells[$
   lpps_packet found;
   while (!shot.taken) @(ticked);
   linked = shot.macro.entry(shot.word);
-  next = shot.data[`LPPS_ERR_ADDR_W-2:0];
-  found = null;
-  start = env.cycle;
+  next   = shot.data[`LPPS_ERR_ADDR_W-2:0];
+  found  = null;
+  start  = env.cycle;
   while (found == null && env.cycle - start < 2000) begin
     @(ticked);
     closest = -1;
@@ -512,9 +512,12 @@ task automatic predict_cut(int port, lpps_flip_shot shot, lpps_macro_tap cells[$
         macro_write_t second;
         longint distance;
         second = cells[b].writes[n];
-        if (cells[b].cell_entry(second.word, lpps_macro_tap::interleaved[1]) != next ||
-            second.data[31:0] != first.data[31:0] || second.data[63:32] != first.data[63:32] + 1 ||
-            !catalog.by_id.exists(first.data[31:0]))
+        if (cells[b].cell_entry(
+                second.word, lpps_macro_tap::interleaved[1]
+            ) != next || second.data[31:0] != first.data[31:0] ||
+                second.data[63:32] != first.data[63:32] + 1 || !catalog.by_id.exists(
+                first.data[31:0]
+            ))
           continue;
         distance = (first.cycle > shot.cycle) ? first.cycle - shot.cycle : shot.cycle - first.cycle;
         if (closest < 0 || distance < closest) begin
@@ -603,15 +606,18 @@ task automatic egress_fatal(int store, int port);
   // Everything for the other outputs leaves, while the hit output holds its copies until reset
   stop_traffic();
   start = env.cycle;
-  while ((!env.sources_idle() || pending_elsewhere(port) > 0) && env.cycle - start < 20000)
+  while ((!env.sources_idle() || pending_elsewhere(
+      port
+  ) > 0) && env.cycle - start < 20000)
     @(ticked);
   settled = env.cycle - start;
-  $display("figure: %s: %0d packets began at out %0d after the read (at most %0d), %0d held there, the other outputs drained in %0d cycles",
-           what, env.board.stop_starts[port], port, stop_allowance(store),
-           env.board.pending_at(port), settled);
+  $display(
+      "figure: %s: %0d packets began at out %0d after the read (at most %0d), %0d held there, the other outputs drained in %0d cycles",
+      what, env.board.stop_starts[port], port, stop_allowance(store), env.board.pending_at(port),
+      settled);
   if (pending_elsewhere(port) > 0)
-    env.fail($sformatf("%s: %0d copies for other outputs not delivered", what, pending_elsewhere(
-             port)));
+    env.fail($sformatf(
+             "%s: %0d copies for other outputs not delivered", what, pending_elsewhere(port)));
   if (env.board.cut_packet[port] != null && !env.board.cut_done[port])
     env.fail($sformatf(
              "%s: %s did not leave cut after beat %0d",
