@@ -496,7 +496,7 @@ task automatic predict_cut(int port, lpps_flip_shot shot, lpps_macro_tap cells[$
   lpps_packet found;
   while (!shot.taken) @(ticked);
   linked = shot.macro.entry(shot.word);
-  next   = shot.data[`LPPS_ERR_ADDR_W-2:0];
+  next   = shot.data[$clog2(EBUF_CELLS)-1:0];
   found  = null;
   start  = env.cycle;
   while (found == null && env.cycle - start < 2000) begin
@@ -511,13 +511,11 @@ task automatic predict_cut(int port, lpps_flip_shot shot, lpps_macro_tap cells[$
       foreach (cells[b].writes[n]) begin
         macro_write_t second;
         longint distance;
+        bit follows;
         second = cells[b].writes[n];
-        if (cells[b].cell_entry(
-                second.word, lpps_macro_tap::interleaved[1]
-            ) != next || second.data[31:0] != first.data[31:0] ||
-                second.data[63:32] != first.data[63:32] + 1 || !catalog.by_id.exists(
-                first.data[31:0]
-            ))
+        follows = second.data[31:0] == first.data[31:0] &&
+            second.data[63:32] == first.data[63:32] + 1 && catalog.by_id.exists(first.data[31:0]);
+        if (!follows || cells[b].cell_entry(second.word, lpps_macro_tap::interleaved[1]) != next)
           continue;
         distance = (first.cycle > shot.cycle) ? first.cycle - shot.cycle : shot.cycle - first.cycle;
         if (closest < 0 || distance < closest) begin
