@@ -330,7 +330,7 @@ An output makes at most one grant per cycle, on ``m_grant_valid[class]`` with ``
 
 #. Each class picks one candidate input. A class that holds an input takes it. Otherwise the candidates are the inputs with a head request, narrowed to those whose head uses the lowest-ranked short plane if any head does, and the class takes the first of them in round-robin order from its pointer.
 #. The candidate fits when its length passes both checks of the shared store. A class whose candidate does not fit grants nothing and holds that input from the next cycle. The hold is not started in a cycle where the class is presenting a grant of its own, because the plane ranks do not count that grant yet, and the class tries again in the next cycle.
-#. Pacing: no grant is made in a cycle where the output's grant debt, counting the presented grant, is ``LMAX`` or more. The debt rises by each grant's length and falls by one every cycle, so grants average one cell per cycle with a burst allowance of ``LMAX``.
+#. Pacing: no grant is made in a cycle where the output's grant debt, counting the presented grant, is ``LMAX`` or more. The debt rises by each grant's length and falls by one every cycle, so grants average one cell per cycle with a burst allowance of ``LMAX``. The two cycles of a raise step count as closed in the same way.
 #. A class that has the turn but whose candidate does not fit keeps the turn, and the output grants nothing, as long as the class has had a cell returned within the last 8 x ``LMAX`` cycles. Such a class also takes its quantum in a new round. A class with no recent return (one stopped by XOFF) gives up the turn, so the other classes keep flowing. Without this rule the store fills when the output delivers less than one cell per cycle, and every grant then goes to whichever class has just had a cell returned, which follows the planes' class-blind round robin over inputs instead of the weights.
 #. Among the classes whose candidate fits, the class is picked by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and each grant takes its length off the class deficit. The class last granted keeps the turn while its deficit is positive, and the turn then passes in round-robin order to the next class with a positive deficit. When no such class is left, a new round adds the quantum to every class that can be granted, and a class with no request loses the credit it had left.
 #. The granted class clears its hold and moves its pointer one past the granted input, and the grant is presented on the strobe in the next cycle.
