@@ -79,7 +79,6 @@ module lpps_ibuf_voq #(
   localparam FANOUT_W = `LPPS_PORT_W;
   localparam FLOW_W = $clog2(NUM_FLOWS);
   localparam DEST_W = FLOW_W - CLASS_W;
-  localparam VOQ_W = $clog2(NUM_VOQS);
   localparam [LEN_W-1:0] ONE_CELL = 1;
   localparam [CNT_W-1:0] ONE_COUNT = 1;
 
@@ -103,62 +102,69 @@ module lpps_ibuf_voq #(
     end
   endfunction
 
-  wire                            dec_valid;
-  reg     [          PLANE_W-1:0] dec_plane;
-  reg     [           PORT_W-1:0] dec_dest;
-  reg     [          CLASS_W-1:0] dec_class;
-  wire    [            VOQ_W-1:0] dec_voq;
-  wire    [            CNT_W-1:0] dec_cells;
-  wire    [            LEN_W-1:0] dec_left;
-  wire    [            LEN_W-1:0] dec_len;
-  wire                            dec_pop;
-  wire                            dec_more;
+  wire                                 dec_valid;
+  reg     [               PLANE_W-1:0] dec_plane;
+  reg     [                PORT_W-1:0] dec_dest;
+  reg     [               CLASS_W-1:0] dec_class;
+  wire    [                FLOW_W-1:0] dec_flow;
+  reg     [                 CNT_W-1:0] dec_cells;
+  reg     [                 LEN_W-1:0] dec_left;
+  reg     [                 LEN_W-1:0] dec_len;
+  reg     [               IBUF_AW-1:0] dec_cell;
+  reg     [                 SEQ_W-1:0] dec_seq;
+  reg     [                BCNT_W-1:0] dec_bcnt;
+  reg                                  dec_err;
+  reg     [               IBUF_AW-1:0] dec_desc;
+  reg     [              FANOUT_W-1:0] dec_fanout;
+  wire    [              NUM_VOQS-1:0] dec_hit_flat;
+  integer                              read_voq;
+  wire                                 dec_pop;
+  wire                                 dec_more;
 
-  wire    [          IBUF_AW-1:0] app_tail;
-  wire                            app_direct;
-  wire    [         NUM_VOQS-1:0] app_hit_flat;
-  wire    [         NUM_VOQS-1:0] app_direct_flat;
-  wire    [        NUM_FLOWS-1:0] flow_credited;
-  reg     [          IBUF_AW-1:0] app_tail_any;
-  integer                         tail_voq;
-  wire    [       NUM_PLANES-1:0] app_plane_hit;
-  wire    [      (1<<DEST_W)-1:0] app_dest_hit;
-  wire    [      NUM_CLASSES-1:0] app_class_hit;
-  wire    [       NUM_PLANES-1:0] dec_plane_hit;
-  wire    [      (1<<DEST_W)-1:0] dec_dest_hit;
-  wire    [      NUM_CLASSES-1:0] dec_class_hit;
+  wire    [               IBUF_AW-1:0] app_tail;
+  wire                                 app_direct;
+  wire    [              NUM_VOQS-1:0] app_hit_flat;
+  wire    [              NUM_VOQS-1:0] app_direct_flat;
+  wire    [             NUM_FLOWS-1:0] flow_credited;
+  reg     [               IBUF_AW-1:0] app_tail_any;
+  integer                              tail_voq;
+  wire    [            NUM_PLANES-1:0] app_plane_hit;
+  wire    [           (1<<DEST_W)-1:0] app_dest_hit;
+  wire    [           NUM_CLASSES-1:0] app_class_hit;
+  wire    [NUM_PLANES*(1<<DEST_W)-1:0] dec_dest_hit;
+  wire    [NUM_PLANES*NUM_CLASSES-1:0] dec_class_hit;
 
-  reg                             load_valid_reg;
-  reg                             step_valid_reg;
-  reg     [           FLOW_W-1:0] stage_flow_reg;
-  wire    [           FLOW_W-1:0] stage_flow;
-  wire    [            SEQ_W-1:0] stage_frontier_next;
-  wire                            load_credited;
+  reg                                  load_valid_reg;
+  reg                                  step_valid_reg;
+  reg     [                FLOW_W-1:0] stage_flow_reg;
+  wire    [                FLOW_W-1:0] stage_flow;
+  wire    [                 SEQ_W-1:0] stage_frontier_next;
+  wire                                 load_credited;
 
-  wire    [           LINK_W-1:0] link_rd_data;
-  wire    [           LINK_W-1:0] link_wr_data;
-  wire    [          IBUF_AW-1:0] link_desc;
-  wire    [          IBUF_AW-1:0] link_cell;
-  wire    [            LEN_W-1:0] link_len;
-  wire    [            SEQ_W-1:0] link_seq;
-  wire    [           BCNT_W-1:0] link_bcnt;
-  wire                            link_err;
-  wire    [         FANOUT_W-1:0] link_fanout;
+  wire    [                LINK_W-1:0] link_rd_data;
+  wire    [                LINK_W-1:0] link_wr_data;
+  wire    [               IBUF_AW-1:0] link_desc;
+  wire    [               IBUF_AW-1:0] link_cell;
+  wire    [                 LEN_W-1:0] link_len;
+  wire    [                 SEQ_W-1:0] link_seq;
+  wire    [                BCNT_W-1:0] link_bcnt;
+  wire                                 link_err;
+  wire    [              FANOUT_W-1:0] link_fanout;
 
-  wire    [   NUM_VOQS*CNT_W-1:0] cells_flat;
-  wire    [ NUM_VOQS*IBUF_AW-1:0] tail_flat;
-  wire    [ NUM_VOQS*IBUF_AW-1:0] desc_flat;
-  wire    [ NUM_VOQS*IBUF_AW-1:0] cell_flat;
-  wire    [   NUM_VOQS*LEN_W-1:0] left_flat;
-  wire    [   NUM_VOQS*LEN_W-1:0] len_flat;
-  wire    [   NUM_VOQS*SEQ_W-1:0] seq_flat;
-  wire    [  NUM_VOQS*BCNT_W-1:0] bcnt_flat;
-  wire    [         NUM_VOQS-1:0] err_flat;
-  wire    [         NUM_VOQS-1:0] bad_flat;
-  wire    [NUM_VOQS*FANOUT_W-1:0] fanout_flat;
+  wire    [        NUM_VOQS*CNT_W-1:0] cells_flat;
+  wire    [      NUM_VOQS*IBUF_AW-1:0] tail_flat;
+  wire    [      NUM_VOQS*IBUF_AW-1:0] desc_flat;
+  wire    [      NUM_VOQS*IBUF_AW-1:0] cell_flat;
+  wire    [        NUM_VOQS*LEN_W-1:0] left_flat;
+  wire    [        NUM_VOQS*LEN_W-1:0] len_flat;
+  wire    [        NUM_VOQS*SEQ_W-1:0] seq_flat;
+  wire    [       NUM_VOQS*BCNT_W-1:0] bcnt_flat;
+  wire    [              NUM_VOQS-1:0] err_flat;
+  wire    [              NUM_VOQS-1:0] bad_flat;
+  wire    [     NUM_VOQS*FANOUT_W-1:0] fanout_flat;
 
   // Decision of the plane whose slot it is
-  integer                         plane;
+  integer                              plane;
   always @(*) begin
     dec_plane = {PLANE_W{1'b0}};
     dec_dest  = {PORT_W{1'b0}};
@@ -173,10 +179,37 @@ module lpps_ibuf_voq #(
   end
 
   assign dec_valid = |s_sched_valid;
-  assign dec_voq = {dec_plane, dec_dest[DEST_W-1:0], dec_class};
-  assign dec_cells = cells_flat[dec_voq*CNT_W+:CNT_W];
-  assign dec_left = left_flat[dec_voq*LEN_W+:LEN_W];
-  assign dec_len = len_flat[dec_voq*LEN_W+:LEN_W];
+  assign dec_flow  = {dec_dest[DEST_W-1:0], dec_class};
+
+  // Head of the decided VOQ, an AND-OR over the one-hot VOQ hits. The hits
+  // are decoded per plane straight from the scheduler ports, which keeps the
+  // plane merge off the path into the cell store and the link tables.
+  always @(*) begin
+    dec_cells  = {CNT_W{1'b0}};
+    dec_left   = {LEN_W{1'b0}};
+    dec_len    = {LEN_W{1'b0}};
+    dec_cell   = {IBUF_AW{1'b0}};
+    dec_seq    = {SEQ_W{1'b0}};
+    dec_bcnt   = {BCNT_W{1'b0}};
+    dec_err    = 1'b0;
+    dec_desc   = {IBUF_AW{1'b0}};
+    dec_fanout = {FANOUT_W{1'b0}};
+    for (read_voq = 0; read_voq < NUM_VOQS; read_voq = read_voq + 1) begin
+      dec_cells = dec_cells | (cells_flat[read_voq*CNT_W+:CNT_W] & {CNT_W{dec_hit_flat[read_voq]}});
+      dec_left = dec_left | (left_flat[read_voq*LEN_W+:LEN_W] & {LEN_W{dec_hit_flat[read_voq]}});
+      dec_len = dec_len | (len_flat[read_voq*LEN_W+:LEN_W] & {LEN_W{dec_hit_flat[read_voq]}});
+      dec_cell = dec_cell |
+          (cell_flat[read_voq*IBUF_AW+:IBUF_AW] & {IBUF_AW{dec_hit_flat[read_voq]}});
+      dec_seq = dec_seq | (seq_flat[read_voq*SEQ_W+:SEQ_W] & {SEQ_W{dec_hit_flat[read_voq]}});
+      dec_bcnt = dec_bcnt | (bcnt_flat[read_voq*BCNT_W+:BCNT_W] & {BCNT_W{dec_hit_flat[read_voq]}});
+      dec_err = dec_err | ((err_flat[read_voq] || bad_flat[read_voq]) && dec_hit_flat[read_voq]);
+      dec_desc = dec_desc |
+          (desc_flat[read_voq*IBUF_AW+:IBUF_AW] & {IBUF_AW{dec_hit_flat[read_voq]}});
+      dec_fanout = dec_fanout |
+          (fanout_flat[read_voq*FANOUT_W+:FANOUT_W] & {FANOUT_W{dec_hit_flat[read_voq]}});
+    end
+  end
+
   assign dec_pop = (dec_left == ONE_CELL);
   assign dec_more = (dec_cells != {{(CNT_W - LEN_W) {1'b0}}, dec_left});
 
@@ -185,36 +218,42 @@ module lpps_ibuf_voq #(
   assign m_read_plane = dec_plane;
   assign m_read_dest = dec_dest;
   assign m_read_class = dec_class;
-  assign m_read_cell = cell_flat[dec_voq*IBUF_AW+:IBUF_AW];
+  assign m_read_cell = dec_cell;
   assign m_read_link = !dec_pop;
-  assign m_read_seq = seq_flat[dec_voq*SEQ_W+:SEQ_W];
+  assign m_read_seq = dec_seq;
   assign m_read_len = dec_len;
-  assign m_read_bcnt = bcnt_flat[dec_voq*BCNT_W+:BCNT_W];
+  assign m_read_bcnt = dec_bcnt;
   assign m_read_first = (dec_left == dec_len);
   assign m_read_last = dec_pop;
-  assign m_read_err = err_flat[dec_voq] || bad_flat[dec_voq];
-  assign m_read_desc = desc_flat[dec_voq*IBUF_AW+:IBUF_AW];
-  assign m_read_fanout = fanout_flat[dec_voq*FANOUT_W+:FANOUT_W];
+  assign m_read_err = dec_err;
+  assign m_read_desc = dec_desc;
+  assign m_read_fanout = dec_fanout;
 
   // Append. The VOQ index is decoded into plane, output and class selects once,
   // and every VOQ works out its own update from them, so the dispatch result
   // never goes through a wide select before the VOQ registers.
   genvar select;
+  genvar sched_plane;
   generate
     for (select = 0; select < NUM_PLANES; select = select + 1) begin : g_plane_hit
       localparam [PLANE_W-1:0] INDEX = select;
       assign app_plane_hit[select] = (s_append_plane == INDEX);
-      assign dec_plane_hit[select] = (dec_plane == INDEX);
     end
     for (select = 0; select < (1 << DEST_W); select = select + 1) begin : g_dest_hit
       localparam [DEST_W-1:0] INDEX = select;
       assign app_dest_hit[select] = (s_append_dest[DEST_W-1:0] == INDEX);
-      assign dec_dest_hit[select] = (dec_dest[DEST_W-1:0] == INDEX);
+      for (sched_plane = 0; sched_plane < NUM_PLANES; sched_plane = sched_plane + 1) begin : g_plane
+        assign dec_dest_hit[sched_plane*(1<<DEST_W)+select] = s_sched_valid[sched_plane] &&
+            (s_sched_dest[sched_plane*PORT_W+:DEST_W] == INDEX);
+      end
     end
     for (select = 0; select < NUM_CLASSES; select = select + 1) begin : g_class_hit
       localparam [CLASS_W-1:0] INDEX = select;
       assign app_class_hit[select] = (s_append_class == INDEX);
-      assign dec_class_hit[select] = (dec_class == INDEX);
+      for (sched_plane = 0; sched_plane < NUM_PLANES; sched_plane = sched_plane + 1) begin : g_plane
+        assign dec_class_hit[sched_plane*NUM_CLASSES+select] =
+            (s_sched_class[sched_plane*CLASS_W+:CLASS_W] == INDEX);
+      end
     end
   endgenerate
 
@@ -301,7 +340,7 @@ module lpps_ibuf_voq #(
   end
 
   always @(posedge clk) begin
-    stage_flow_reg <= dec_voq[FLOW_W-1:0];
+    stage_flow_reg <= dec_flow;
   end
 
   assign stage_flow = stage_flow_reg;
@@ -345,8 +384,8 @@ module lpps_ibuf_voq #(
       // mux off the enable path
       assign app_hit = s_append_valid && app_plane_hit[PLANE] && app_dest_hit[DEST] &&
           app_class_hit[CLASS];
-      assign dec_hit = dec_valid && dec_plane_hit[PLANE] && dec_dest_hit[DEST] &&
-          dec_class_hit[CLASS];
+      assign dec_hit = dec_dest_hit[PLANE*(1<<DEST_W)+DEST] &&
+          dec_class_hit[PLANE*NUM_CLASSES+CLASS];
       assign dec_last = dec_hit && (left_reg == ONE_CELL);
       assign dec_step = dec_hit && (left_reg != ONE_CELL);
       assign direct = (cells_reg == {CNT_W{1'b0}}) || (dec_hit && (cells_reg == ONE_COUNT));
@@ -430,6 +469,7 @@ module lpps_ibuf_voq #(
 
       assign cells_flat[voq*CNT_W+:CNT_W] = cells_reg;
       assign app_hit_flat[voq] = app_hit;
+      assign dec_hit_flat[voq] = dec_hit;
       assign app_direct_flat[voq] = direct;
       assign tail_flat[voq*IBUF_AW+:IBUF_AW] = tail_reg;
       assign desc_flat[voq*IBUF_AW+:IBUF_AW] = desc_reg;
