@@ -384,7 +384,7 @@ module lpps_csr_cover #(
     input logic                         pool_cap,
     input logic [                  1:0] class_index,
     input logic [            CNT_W-1:0] data,
-    input logic [            CNT_W-1:0] mask,
+    input logic [                  1:0] strobe,
     input logic [NUM_CLASSES*CNT_W-1:0] min_values,
     input logic [NUM_CLASSES*CNT_W-1:0] cap_values
 );
@@ -393,6 +393,9 @@ module lpps_csr_cover #(
   int current_cap;
   int new_value;
   int other_mins;
+
+  logic [CNT_W-1:0] mask;
+  assign mask = {{(CNT_W - 8) {strobe[1]}}, {8{strobe[0]}}};
 
   always_comb begin
     current_min = int'(min_values[class_index*CNT_W+:CNT_W]);
@@ -489,7 +492,7 @@ bind lpps_csr lpps_csr_cover #(
     .pool_cap    (select[SEL_POOL_CAP]),
     .class_index (class_field),
     .data        (s_apb_pwdata[`LPPS_CNT_W-1:0]),
-    .mask        (lane_mask[`LPPS_CNT_W-1:0]),
+    .strobe      (s_apb_pstrb[1:0]),
     .min_values  (cfg_pool_min),
     .cap_values  (cfg_pool_cap)
 );
@@ -541,7 +544,7 @@ module lpps_top_cover #(
   logic drain_mid_cell_event;
   logic drain_mid_packet_event;
 
-  assign drain_mid_cell_event = rst_n && mid_cell_disabled;
+  assign drain_mid_cell_event   = rst_n && mid_cell_disabled;
   assign drain_mid_packet_event = rst_n && mid_packet_disabled;
 
   covergroup cg_top with function sample (bit drain_mid_cell, bit drain_mid_packet);
