@@ -85,7 +85,7 @@ Each cover point is a coverpoint with one bin in a covergroup of a checker modul
    * - ``c_disp_offset_at_lmax``
      - ``lpps_disp``
      - an update writes an offset of ``LMAX``
-     - ``disp_directed``, ``top_max_mix_layout`` and others
+     - ``disp_directed``, ``top_ecc_corrected_layout`` and others
    * - ``c_disp_lmax_copy_to_zero``
      - ``lpps_disp``
      - an ``LMAX``-cell copy takes its plane's offset to 0
@@ -113,7 +113,7 @@ Each cover point is a coverpoint with one bin in a covergroup of a checker modul
    * - ``c_ibuf_first_cell_uncorr``
      - ``lpps_ibuf_read``
      - uncorrectable error in the first cell of a packet at the input store
-     - ``top_ecc_uncorrectable_layout``
+     - ``top_ecc_uncorrectable_layout``, ``top_interrupts_layout``
    * - ``c_ebuf_first_cell_uncorr``
      - ``lpps_reseq_out``
      - uncorrectable error in the first cell of a packet at the egress store
@@ -125,41 +125,41 @@ Each cover point is a coverpoint with one bin in a covergroup of a checker modul
    * - ``c_ecred_claims_full``
      - ``lpps_ecred_store``
      - the cells in use of all classes add up to ``EBUF_CELLS``
-     - ``top_flow_stats_layout``, ``top_min_raise_layout``, ``top_plane_drain_layout``
+     - ``top_pool_full_layout``, ``top_min_raise_layout`` and others
    * - ``c_errlog_cell_corr``, ``c_errlog_cell_uncorr``, ``c_errlog_table_corr``, ``c_errlog_table_uncorr``
      - ``lpps_csr_errlog``
      - the error log loads each error kind
-     - ``top_ecc_corrected_layout`` (kinds 0 and 2), ``top_ecc_uncorrectable_layout`` (1), ``top_ecc_packet_links_layout`` (2 and 3)
+     - ``top_ecc_corrected_layout`` (kinds 0 and 2), ``top_ecc_uncorrectable_layout`` (1), ``top_ecc_packet_links_layout`` (2 and 3), ``top_interrupts_layout`` (0, 1 and 3)
    * - ``c_int_lenerr``, ``c_int_malformed``, ``c_int_ecc_corr``, ``c_int_ecc_uncorr``, ``c_int_fatal``, ``c_int_drained``
      - ``lpps_csr_errlog``
      - each interrupt event
-     - ``top_errors_layout`` (LENERR, MALFORMED), ``top_ecc_corrected_layout`` (ECC_CORR), ``top_ecc_uncorrectable_layout`` (ECC_UNCORR), ``top_ecc_packet_links_layout`` (FATAL), ``top_plane_drain_layout`` (DRAINED)
+     - ``top_interrupts_layout`` (every bit), ``top_errors_layout`` (LENERR, MALFORMED), ``top_ecc_packet_links_layout`` (FATAL), ``top_plane_drain_layout`` (DRAINED) and others
    * - ``c_refused_write_outside_map``, ``c_refused_read_outside_map``, ``c_refused_read_only``
      - ``lpps_csr``
      - a write or read outside the map, a write to a read-only register
-     - missed, known
+     - ``top_registers_layout``
    * - ``c_refused_isch_weight_zero``, ``c_refused_reseq_weight_zero``
      - ``lpps_csr``
      - a write that would leave a weight at 0
-     - missed, known
+     - ``top_registers_layout``
    * - ``c_refused_pool_min_below_lmax``, ``c_refused_pool_min_above_cap``, ``c_refused_pool_min_sum``
      - ``lpps_csr``
      - a ``POOL_MIN`` write below ``LMAX``, above the class's cap, or with the four minimums above ``EBUF_CELLS``
-     - ``c_refused_pool_min_sum`` by ``top_pool_move_layout`` and ``top_min_raise_layout``, the other two missed, known
+     - ``top_registers_layout``, and for the sum also ``top_pool_move_layout`` and ``top_min_raise_layout``
    * - ``c_refused_pool_cap_below_min``, ``c_refused_pool_cap_above_ebuf``
      - ``lpps_csr``
      - a ``POOL_CAP`` write below the class's minimum or above ``EBUF_CELLS``
-     - missed, known
+     - ``top_registers_layout``
    * - ``c_drain_mid_cell``
      - ``lpps_top``
      - a plane disabled while a cell is half written into one of its crosspoints (beats 1 to 3 on the plane input)
-     - ``top_plane_drain_layout``, ``top_ecc_corrected_layout``
+     - ``top_drain_mid_cell_layout``, ``top_plane_drain_layout`` and others
    * - ``c_drain_mid_packet``
      - ``lpps_top``
      - a plane disabled while a packet copy has entered it with its first cell and not yet its last
-     - ``top_plane_drain_layout``, ``top_ecc_corrected_layout``
+     - ``top_drain_mid_cell_layout``, ``top_plane_drain_layout`` and others
 
-The refused-access points are reached only by ``top_registers``, which reads ``MCAST_GROUP[63]`` back as a 16-bit value and so fails in the layout build. They are listed in ``dv/known_failures.list`` until the test runs in the layout build. The report names the tests that hit each point, so the column above can be checked against ``build/coverage/report.txt``.
+The report names every test that hits each point, so this column can be checked against ``build/coverage/report.txt``.
 
 Builds
 ~~~~~~
@@ -170,14 +170,14 @@ Verilator inlines every module by default, which for the top level gave 124 MB o
 * ``-fno-gate`` stops Verilator from copying a wire's expression into each reader. Without it every SECDED syndrome tree is copied into each of the 512 corrected data bits.
 * ``--unroll-count 4 --unroll-stmts 64`` keeps the per-bit loops of the testbench's memory taps as loops.
 
-Verilator warns that ``-fno-gate`` may cause ordering problems. The top-level, dispatcher, egress and library tests listed below pass with it. The input buffer unit tests ``ibuf_random`` and ``ibuf_busy`` stalled at their watchdog in this build after fewer than 100 of 3,000 packets, and we have not found out why. They are not in the list, and the top-level tests reach the input buffer instead. ``--x-assign fast`` replaces the random values for X assignments, and ``--x-initial unique`` stays, so that ``+verilator+rand+reset+2`` can start registers at random values. The C++ is compiled with ``-O1`` for the model and ``-O0`` for the rest.
+Verilator warns that ``-fno-gate`` may cause ordering problems. The top-level, dispatcher, egress and library tests listed below pass with it. The input buffer unit tests are not in the list: ``ibuf_random`` stalls at its 200,000-cycle watchdog in Verilator after 98 of 3,000 packets, with ``-fno-gate`` and without it, and ``ibuf_busy`` and ``ibuf_ecc`` stall the same way, while all three pass in the simulator. We have not found out why. The top-level tests reach the input buffer instead. ``--x-assign fast`` replaces the random values for X assignments, and ``--x-initial unique`` stays, so that ``+verilator+rand+reset+2`` can start registers at random values. The C++ is compiled with ``-O1`` for the model and ``-O0`` for the rest.
 
 Tests under coverage
 ~~~~~~~~~~~~~~~~~~~~
 
 The top-level tests run in the 4-port layout build (``rtl/lpps_layout.f``). Its front end takes about a minute, while the full build's front end ran past seven minutes before we stopped it. Each test has the seed of its full-build line in ``dv/tests.list``, or of the layout line where there is one. These top-level tests are not in the list:
 
-* ``top_registers``, ``top_ecc_fatal``, ``top_starvation`` and ``top_admission`` expect the full build's sizes, so they fail in the layout build (``MCAST_GROUP[63]`` reads back 4 bits, no macro holds the ingress cell links, a class 2 packet is dropped, and the other outputs run below 99%).
+* ``top_ecc_fatal``, ``top_starvation`` and ``top_admission`` expect the full build's sizes, so they fail in the layout build (no macro holds the ingress cell links, a class 2 packet is dropped, and the other outputs run below 99%). ``top_interrupts_layout`` raises FATAL from the ingress VOQ links instead.
 * ``top_random_init`` fails at once, because ``+verilator+rand+reset+2`` starts the checkers and the testbench at random values too, while the simulator starts only the core's registers at random.
 * ``top_drain_stability`` and the performance runs are known failures or measure throughput, which coverage does not need.
 
@@ -209,7 +209,7 @@ Testbench code, checkers and cover points are not counted (``dv/coverage/coverag
 Results
 ~~~~~~~
 
-We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the shared build machine, at a load average of 33 to 43 on its 8 cores. All 30 tests passed. The run took 1,584 s. The top-level build took 981 s of it and the egress unit build 552 s, and the top-level tests ran from 11 s to 165 s each. In an earlier run at a load average near 25 the top-level build took 546 s. We have not run it on a quiet machine, so the time in CI, where ``JOBS`` defaults to half the cores, is not measured yet.
+We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the shared build machine, whose load average fell from 40 to 14 during the run. All 34 tests passed. The run took 928 s. The top-level build took 636 s of it and the egress unit build 361 s, and the top-level tests ran from 4 s to 71 s each. An earlier run of the same list without the four newest top-level tests took 1,584 s at a load average of 33 to 43. We have not run it on a quiet machine, so the time in CI, where ``JOBS`` defaults to half the cores, is not measured yet.
 
 .. list-table::
    :header-rows: 1
@@ -218,23 +218,23 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the sh
      - Lines
      - Branches
    * - register block (``lpps_csr*``)
-     - 252 of 259, 97.3%
-     - 89 of 93, 95.7%
+     - 281 of 286, 98.3%
+     - 109 of 111, 98.2%
    * - dispatcher
      - 82 of 82
      - 108 of 108
    * - egress credits
-     - 163 of 163
-     - 69 of 69
+     - 184 of 184
+     - 82 of 82
    * - input buffer (``lpps_ibuf*``)
-     - 357 of 371, 96.2%
-     - 248 of 264, 93.9%
+     - 402 of 408, 98.5%
+     - 262 of 269, 97.4%
    * - ingress
      - 165 of 165
      - 140 of 140
    * - input scheduler
-     - 89 of 89
-     - 104 of 104
+     - 101 of 101
+     - 119 of 119
    * - library (``rtl/lib``)
      - 113 of 113
      - 136 of 136
@@ -245,13 +245,13 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the sh
      - 185 of 185
      - 222 of 222
    * - resequencer
-     - 190 of 190
-     - 247 of 247
+     - 205 of 205
+     - 264 of 264
    * - all of ``rtl/``
-     - 1,648 of 1,669, 98.7%
-     - 1,412 of 1,432, 98.6%
+     - 1,770 of 1,781, 99.4%
+     - 1,491 of 1,500, 99.4%
    * - cover points
-     - 24 of 33 hit, the 9 missed are known
+     - 33 of 33 hit
      -
 
-The lines missed are the input buffer's report of an uncorrectable table error and its table selection in the cell store, which only ``top_ecc_fatal`` reaches in the full build, and in the register block the clearing write to a counter in the cycle of an increment, the clear of the malformed counters and a misaligned address, which ``top_registers`` reaches. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
+The lines missed are the input buffer cell store's report of an error in its cell link, free ring and read count tables (``lpps_ibuf_cell_store.v``, lines 364 to 373), which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, and two counter clears of the register block (``lpps_csr_counters.v``, lines 69 and 98). Five branches of ``lpps_ibuf_write.v`` are missed as well. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
