@@ -183,7 +183,9 @@ Descriptors. Every packet copy needs a descriptor, and an input has ``IBUF_CELLS
 
 On admission ``F`` drops by ``L`` and ``Q[j][c]`` rises by ``L``. A short packet gives back ``L - k`` to both at its ``tlast``. A cell gives back one to ``Q`` of its (output, class) when it leaves for a plane, and one to ``F`` when its buffer cell is free again (for multicast, after its last copy left).
 
-Pause. For a lossless class ``c`` the pause threshold is ``P_c = alpha_c * F_lossy - HEADROOM_c``, or 0 if that is negative. ``s_pause[c]`` of an input rises when any ``Q[j][c]`` of the input is above ``P_c``, and falls when every ``Q[j][c]`` is at most ``P_c / 2``. Pause is a request to the sender and never drops or blocks anything by itself. ``s_pause`` of a lossy class is always low.
+Pause. For a lossless class ``c`` the pause threshold is ``P_c = alpha_c * max(0, F_lossy - 2 * LMAX) - HEADROOM_c``, or 0 if that is negative. ``s_pause[c]`` of an input rises when any ``Q[j][c]`` of the input is above ``P_c``, and falls when every ``Q[j][c]`` is at most ``P_c / 2``. Pause is a request to the sender and never drops or blocks anything by itself. ``s_pause`` of a lossy class is always low.
+
+The ``2 * LMAX`` cells are left to the lossy classes of the input. A lossless class whose output is paused cannot drain, and with a large alpha it would otherwise hold nearly all of ``F_lossy`` at its pause level. The lossy traffic of the same input to other outputs then has no room for a long packet being stored while the one before it still waits to leave. For example, take the full build with class ``c`` the only lossless class, ``alpha_c`` = 8 and ``HEADROOM_c`` = 288, so ``R`` = 432. When only ``LMAX``-cell packets of class ``c`` arrive, for one output, the class pauses once it holds 1,152 cells instead of 1,440, and ``F_lossy`` keeps 464 cells instead of 176.
 
 Timing of the counters. A packet whose first beat is accepted in cycle ``t`` is decided against counters that include the reservations and releases of every earlier packet of the input, and every cell whose beat 0 was on its plane input (see `Observation points`_) in cycle ``t`` or earlier. A waiting lossless packet is decided again in every later cycle by the same rule, and ``s_axis_tready`` rises in the cycle after the first cycle whose counters fit. ``s_pause`` in cycle ``t + 2`` is computed from the same counters that a first beat accepted in cycle ``t`` is decided against. Class settings written in an access that completes in cycle ``t`` apply to first beats accepted from cycle ``t + 1``. A packet that has started waiting stays lossless even if its class is made lossy meanwhile. Only admitted packets are checked for length errors, so a dropped or malformed packet never counts as one.
 

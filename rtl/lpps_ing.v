@@ -85,6 +85,10 @@ module lpps_ing #(
   localparam [LEN_W-1:0] ONE_CELL = 1;
   localparam [WIDE_W-1:0] LMAX_WIDE = LMAX;
 
+  // Free cells the pause level leaves to the lossy classes, so that a
+  // lossless class stuck behind a paused output cannot starve them
+  localparam [WIDE_W-1:0] LOSSY_FLOOR = 2 * LMAX;
+
   integer                           class_index;
 
   // Settings as seen by the decision, one cycle after the register bus
@@ -92,6 +96,8 @@ module lpps_ing #(
   reg     [NUM_CLASSES*ALPHA_W-1:0] alpha_reg;
   reg     [  NUM_CLASSES*CNT_W-1:0] headroom_reg;
   reg     [             WIDE_W-1:0] reserve_reg;
+  reg     [             WIDE_W-1:0] pause_reserve_reg;
+  reg     [             WIDE_W-1:0] headroom_sum;
   reg     [             WIDE_W-1:0] reserve_next;
   reg                               buf_ready_reg;
 
@@ -139,6 +145,7 @@ module lpps_ing #(
   wire                              desc_fits;
   wire                              admit;
   wire    [             WIDE_W-1:0] free_lossy;
+  wire    [             WIDE_W-1:0] free_pause;
   wire    [ NUM_CLASSES*WIDE_W-1:0] threshold;
   wire    [   NUM_QUEUES*CNT_W-1:0] queue_count;
   wire    [        NUM_CLASSES-1:0] pause;
@@ -165,30 +172,30 @@ module lpps_ing #(
 
   // Settings
   always @(*) begin
-    reserve_next = {WIDE_W{1'b0}};
+    headroom_sum = {WIDE_W{1'b0}};
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
       if (cfg_lossless[class_index]) begin
-        reserve_next = reserve_next +
+        headroom_sum = headroom_sum +
             {{(WIDE_W - CNT_W) {1'b0}}, cfg_headroom[class_index*CNT_W+:CNT_W]};
       end
     end
-    if (|cfg_lossless) begin
-      reserve_next = reserve_next + LMAX_WIDE;
-    end
+    reserve_next = headroom_sum + ((|cfg_lossless) ? LMAX_WIDE : {WIDE_W{1'b0}});
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lossless_reg  <= {NUM_CLASSES{1'b0}};
-      alpha_reg     <= {NUM_CLASSES{ALPHA_ONE}};
-      headroom_reg  <= {(NUM_CLASSES * CNT_W) {1'b0}};
-      reserve_reg   <= {WIDE_W{1'b0}};
-      buf_ready_reg <= 1'b0;
+      lossless_reg      <= {NUM_CLASSES{1'b0}};
+      alpha_reg         <= {NUM_CLASSES{ALPHA_ONE}};
+      headroom_reg      <= {(NUM_CLASSES * CNT_W) {1'b0}};
+      reserve_reg       <= {WIDE_W{1'b0}};
+      pause_reserve_reg <= LOSSY_FLOOR;
+      buf_ready_reg     <= 1'b0;
     end else begin
-      lossless_reg  <= cfg_lossless;
-      alpha_reg     <= cfg_alpha;
-      headroom_reg  <= cfg_headroom;
-      reserve_reg   <= reserve_next;
+      lossless_reg <= cfg_lossless;
+      alpha_reg <= cfg_alpha;
+      headroom_reg <= cfg_headroom;
+      reserve_reg <= reserve_next;
+      pause_reserve_reg <= headroom_sum + ((|cfg_lossless) ? LMAX_WIDE + LOSSY_FLOOR : LOSSY_FLOOR);
       buf_ready_reg <= s_buf_ready;
     end
   end
@@ -243,6 +250,7 @@ module lpps_ing #(
       .target_class (target_class),
       .target_dests (target_dests),
       .reserve      (reserve_reg),
+      .pause_reserve(pause_reserve_reg),
       .threshold    (threshold),
       .first_event  (first_event),
       .admit_event  (admit_event),
@@ -259,6 +267,7 @@ module lpps_ing #(
       .lossy_fits   (lossy_fits),
       .desc_fits    (desc_fits),
       .free_lossy   (free_lossy),
+      .free_pause   (free_pause),
       .queue_count  (queue_count)
   );
 
@@ -274,6 +283,7 @@ module lpps_ing #(
       .alpha      (alpha_reg),
       .headroom   (headroom_reg),
       .free_lossy (free_lossy),
+      .free_pause (free_pause),
       .queue_count(queue_count),
       .threshold  (threshold),
       .pause      (pause)

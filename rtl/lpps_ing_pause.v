@@ -3,8 +3,11 @@
 
 // The dynamic threshold of a class is the lossy free count scaled by its alpha
 // code, and the admission decision uses it for the packet's class. A lossless
-// class pauses when any of its queues rises past the threshold less the
-// headroom, and stays paused until all of them are back at half that level.
+// class pauses when any of its queues rises past the pause level, and stays
+// paused until all of them are back at half that level. The pause level scales
+// the lossy free count less 2 x LMAX and takes off the headroom, so a lossless
+// class that cannot drain still leaves the lossy classes room for a packet
+// being stored and one leaving.
 module lpps_ing_pause #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
@@ -17,6 +20,7 @@ module lpps_ing_pause #(
     input wire [        NUM_CLASSES*`LPPS_ALPHA_W-1:0] alpha,
     input wire [          NUM_CLASSES*`LPPS_CNT_W-1:0] headroom,
     input wire [                           WIDE_W-1:0] free_lossy,
+    input wire [                           WIDE_W-1:0] free_pause,
     input wire [NUM_PORTS*NUM_CLASSES*`LPPS_CNT_W-1:0] queue_count,
 
     output wire [NUM_CLASSES*WIDE_W-1:0] threshold,
@@ -60,8 +64,9 @@ module lpps_ing_pause #(
   always @(*) begin
     threshold_all = {(NUM_CLASSES * WIDE_W) {1'b0}};
     for (pause_class = 0; pause_class < NUM_CLASSES; pause_class = pause_class + 1) begin
-      class_threshold = scaled(free_lossy, alpha[pause_class*ALPHA_W+:ALPHA_W]);
-      threshold_all[pause_class*WIDE_W+:WIDE_W] = class_threshold;
+      threshold_all[pause_class*WIDE_W+:WIDE_W] =
+          scaled(free_lossy, alpha[pause_class*ALPHA_W+:ALPHA_W]);
+      class_threshold = scaled(free_pause, alpha[pause_class*ALPHA_W+:ALPHA_W]);
       class_headroom = {{(WIDE_W - CNT_W) {1'b0}}, headroom[pause_class*CNT_W+:CNT_W]};
       pause_level = (class_threshold > class_headroom) ?
           class_threshold - class_headroom : {WIDE_W{1'b0}};

@@ -353,7 +353,7 @@ module tb_lpps_ing;
       int level;
       bit above;
       bit calm;
-      level = scale(free_lossy(), c) - headroom_of(c);
+      level = scale(free_lossy() > 2 * LMAX ? free_lossy() - 2 * LMAX : 0, c) - headroom_of(c);
       if (level < 0) level = 0;
       above = 1'b0;
       calm  = 1'b1;
