@@ -457,9 +457,11 @@ class lpps_input_model;
     if (pause_pipe.size() > 1) pause_expected = pause_pipe.pop_front();
   endfunction
 
+  // The pause level leaves 2 x LMAX of the lossy free cells to the lossy classes
   function void compute_pause();
     int room;
-    room = settings.lossy_free(free_cells);
+    room = settings.lossy_free(free_cells) - 2 * LMAX;
+    if (room < 0) room = 0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       int threshold;
       bit above, below;
