@@ -98,6 +98,7 @@ module lpps_ing #(
   reg     [             WIDE_W-1:0] reserve_reg;
   reg     [             WIDE_W-1:0] pause_reserve_reg;
   reg     [             WIDE_W-1:0] headroom_sum;
+  reg     [             WIDE_W-1:0] pause_reserve_next;
   reg     [             WIDE_W-1:0] reserve_next;
   reg                               buf_ready_reg;
 
@@ -180,6 +181,7 @@ module lpps_ing #(
       end
     end
     reserve_next = headroom_sum + ((|cfg_lossless) ? LMAX_WIDE : {WIDE_W{1'b0}});
+    pause_reserve_next = headroom_sum + ((|cfg_lossless) ? LMAX_WIDE + LOSSY_FLOOR : LOSSY_FLOOR);
   end
 
   always @(posedge clk) begin
@@ -191,12 +193,12 @@ module lpps_ing #(
       pause_reserve_reg <= LOSSY_FLOOR;
       buf_ready_reg     <= 1'b0;
     end else begin
-      lossless_reg <= cfg_lossless;
-      alpha_reg <= cfg_alpha;
-      headroom_reg <= cfg_headroom;
-      reserve_reg <= reserve_next;
-      pause_reserve_reg <= headroom_sum + ((|cfg_lossless) ? LMAX_WIDE + LOSSY_FLOOR : LOSSY_FLOOR);
-      buf_ready_reg <= s_buf_ready;
+      lossless_reg      <= cfg_lossless;
+      alpha_reg         <= cfg_alpha;
+      headroom_reg      <= cfg_headroom;
+      reserve_reg       <= reserve_next;
+      pause_reserve_reg <= pause_reserve_next;
+      buf_ready_reg     <= s_buf_ready;
     end
   end
 
