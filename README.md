@@ -82,9 +82,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Item | Reason |
 |---|---|
 | `top_perf_bursty` fails the stability test at 95% load | On the fixed per-class pools its occupancy still grew at 60,000 cycles. On the shared egress store the 200,000-cycle run of `make perf` delivers 1.0000 of offered load, and its occupancy still rises over the last two windows (see the row above), so the 80,000-cycle version in `make test` stays listed. |
-| `top_pause_headroom` fails: class 0 of the paused input delivers 0.828 of offered load against 0.99 | A regression of the shared egress store. With the paused lossless class at its 1,616-cell default cap a lossy packet of the same input is dropped; with that cap at 512 the test passes (1.0000) in a probe run. The cap of a class that can be paused is a configuration choice the specification explains, but the reset default must carry this case, so it stays listed. |
-| `top_min_raise` fails in the full build: two raised minimums wait while class 0 single-cell copies are granted in every cycle, so classes 2 and 3 do not reach their new minimums (cells in use 236, 1,516, 144, 144 after 6,952 cycles) | A raise applies only in a cycle without a grant decision at its output, and a stream of one-cell copies leaves no such cycle. The claims never exceed the store. A fix would hold the grant decision for one cycle when a raise fits. The layout-build version passes. |
-| `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.742 of offered load and the VOQ occupancy grows (721, 775, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains 474 cycles after its enable is cleared with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met. 70% of the port rate is 93% of what three quarter-rate planes carry, and the cause of the shortfall has not been looked into. |
+| `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.75 of offered load and the VOQ occupancy grows (719, 773, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met after two attempts. 70% of the port rate is 93.3% of the slots of three quarter-rate planes. Two causes were measured. Every (output, class) group starts with all offsets at 0, and the tie rule sends its first copies to planes 0 and 1, so the planes are uneven for about 15,000 cycles and after the drain plane 3 is offered up to 1.4 times its port. Even with the drain moved to cycle 20,018 the three planes decide in only 78% to 93% of their slots on this mix of packet lengths (0.83 of offered load), losing 300 to 760 slots per 1,000 cycles to VOQs whose output holds no crosspoint credit. The two-cell crosspoints, the offsets and the tie rule are fixed by the requirements. |
 | `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. |
 | `make pnr` is not built | The layout build synthesizes to about 980,000 cells, far past what can be laid out whole, so it must go unit by unit. Not started. |
 | `make coverage` fails | The full coverage list has not been run to the end on this machine. The subset measured is below 90%, and `lpps_top.v` and `lpps_csr.v` are not measured because their testbenches build far past the budget in Verilator (see `doc/verification.rst`). The input side, plane and egress credit tests are in the list but were not measured. |
