@@ -532,7 +532,7 @@ An errored packet is still delivered whole and in order, and no other packet is 
      - corrected, counted, logged
    * - Double-bit error in a side table
      - the owning unit
-     - counted, logged, ``INT_STATUS.FATAL``. A link or count that cannot be trusted cannot be contained to one packet, so the core must be reset.
+     - counted, logged, ``INT_STATUS.FATAL``. A link or count that cannot be trusted cannot be contained to one packet, so the core must be reset. Until then an output whose buffer or resequencer tables failed stores and starts nothing more, and a packet whose cell link failed is cut at that cell and errored (see ``doc/interface.rst``).
    * - Length mismatch
      - ``lpps_ing``
      - packet cut or ended early, ``m_cell_err`` set, errored at egress, counted

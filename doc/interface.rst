@@ -483,6 +483,8 @@ No other packet is touched by an error.
 
 After an uncorrectable error in the resequencer's packet links, that output starts no further packet until reset. It still finishes the packets it chose before the error, at most seven, and a packet already started leaves whole.
 
+An uncorrectable error in a control table of an output buffer (table codes 8, 9 and 10) also stops that output until reset. The output stores no further cell, and at most nine packets begin on its ``m_axis`` (first beat taken) after the cycle in which the failed word is read. These packets leave whole and unchanged, with one exception. When the failed word is the cell link of the packet being sent, that packet ends at the cell whose link failed. Its cells up to that one leave unchanged, the last of them with ``tlast``, ``tkeep`` all ones and the error flag, and no further beat leaves the output. The flow counters count the cut packet with the bytes that left.
+
 Observation points
 ------------------
 

@@ -111,4 +111,10 @@ Memory error reports
 
 Each input buffer and each output buffer reports its memory errors with ``m_ecc_corr`` and ``m_ecc_uncorr`` (bit 0 for the cell store, bit 1 for any side table, every bit a one-cycle strobe per error) and one logged event per cycle on ``m_ecc_log_valid`` with kind, address, syndrome and ``m_ecc_log_table`` (the table codes of ``ERRLOG1``). ``lpps_reseq`` reports its completed-packet link table the same way with one-bit ``m_ecc_corr`` and ``m_ecc_uncorr``, and its log event carries no kind or table because both are fixed (table, code 11). The register block counts every strobe of a cycle, and logs by the priority order of the interface specification.
 
-``lpps_reseq`` reads a packet link when it refills a list head, in the cycle after the pick that popped the head. Its strobe and log event come two cycles after that read, with the link's address (the first cell of the popped packet) and the syndrome. A corrected link is used as usual. An uncorrectable one may hold a wrong first cell, length or sequence number, so from then on the resequencer picks no further packet until reset. Packets it picked before still leave whole, and the link that failed is never used. The output buffer has no such stop. An uncorrectable context, cell link or ring word is reported and then used as it was read, so after ``FATAL`` that output may deliver or free wrong cells until the core is reset.
+``lpps_reseq`` reads a packet link when it refills a list head, in the cycle after the pick that popped the head. Its strobe and log event come two cycles after that read, with the link's address (the first cell of the popped packet) and the syndrome. A corrected link is used as usual. An uncorrectable one may hold a wrong first cell, length or sequence number, so from then on the resequencer picks no further packet until reset. Packets it picked before still leave whole, and the link that failed is never used.
+
+The output buffer stops in the same way. An uncorrectable context, cell link or ring word may point at a cell of any packet in the store, so in the cycle after the failed word is flagged ``lpps_reasm`` raises ``m_stop`` and holds it until reset. From that cycle it writes no arriving cell, and it drops the link write and the done strobe of the cell written in the cycle before, so every packet already done keeps its cells and links. ``lpps_reseq`` registers ``s_stop`` on entry beside the done strobe and from then on picks no further packet. Reads are still served, so the packets already picked leave whole.
+
+A failed cell link is also flagged with the cell it belongs to: ``s_rd_link_err`` comes with ``s_rd_data_valid`` of the cell whose link failed. The read issued in the cycle before has already followed that link, so the resequencer sends this cell as the last beat of its packet with the error flag, drops the cell of that read and issues no further read. A failed link of a packet's last cell is never used and flags nothing. The read that followed a failed link can hit any cell, so the output buffer leaves its flags out of the report.
+
+For example, take a 5-cell packet whose cell 2 holds a link with a double-bit error. The resequencer reads cell 2 in cycle t and, with room in its output FIFO, follows the bad link in t + 1. In t + 2 cell 2 arrives with ``s_rd_link_err``, so the packet leaves as three beats with ``tlast`` and the error flag on the third, and the output buffer stops in t + 3.

@@ -41,6 +41,8 @@ module lpps_reasm #(
     output wire                    m_rd_data_valid,
     output wire [`LPPS_CELL_W-1:0] m_rd_data,
     output wire                    m_rd_data_err,
+    output wire                    m_rd_link_err,
+    output wire                    m_stop,
 
     output wire [       NUM_PLANES-1:0] m_plane_busy,
     output wire [                  1:0] m_ecc_corr,
@@ -104,7 +106,10 @@ module lpps_reasm #(
       .m_busy         (m_plane_busy)
   );
 
-  assign write_valid = gear_complete[write_plane];
+  // Set by an uncorrectable control word, cleared only by reset
+  reg stopped_reg;
+
+  assign write_valid = gear_complete[write_plane] && !stopped_reg;
   assign write_first = write_hdr[`LPPS_HDR_FIRST];
   assign write_last  = write_hdr[`LPPS_HDR_LAST];
   assign write_err   = write_hdr[`LPPS_HDR_ERR];
@@ -280,7 +285,7 @@ module lpps_reasm #(
       .rd_err_double  (link_double),
       .rd_err_addr    (),
       .rd_err_syndrome(link_syndrome),
-      .wr_en          (link_wr_valid_reg),
+      .wr_en          (link_wr_valid_reg && !stopped_reg),
       .wr_addr        (link_wr_addr_reg),
       .wr_data        (link_wr_data_reg)
   );
@@ -322,7 +327,7 @@ module lpps_reasm #(
 
   assign unused_dest  = write_hdr[`LPPS_HDR_DEST];
 
-  assign m_done_valid = done_valid_reg;
+  assign m_done_valid = done_valid_reg && !stopped_reg;
   assign m_done_plane = done_plane_reg;
   assign m_done_src   = done_src_reg;
   assign m_done_class = done_class_reg;
@@ -431,14 +436,30 @@ module lpps_reasm #(
     end
   end
 
+  // The resequencer ends the packet at a cell whose link failed
+  assign m_rd_link_err = rd_data_valid_reg && link_double_reg;
+
   // Memory error reports. Context flags come in the write cycle of the cell
   // whose tail read the context, and only count when that cell is not the
   // first of its packet, because the first cell ignores the context.
   wire context_used;
   wire link_used;
+  wire read_reported;
+  reg  link_cut_reg;
 
-  assign context_used = write_valid && !write_first;
-  assign link_used    = rd_data_valid_reg && !read_last;
+  assign context_used  = write_valid && !write_first;
+  assign link_used     = rd_data_valid_reg && !read_last;
+  assign read_reported = rd_data_valid_reg && !link_cut_reg;
+
+  // The read issued behind a failed link can hit any cell, free or never
+  // written, and its data is dropped, so we keep its flags out of the report
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_cut_reg <= 1'b0;
+    end else if (link_used && link_double_reg) begin
+      link_cut_reg <= 1'b1;
+    end
+  end
 
   lpps_reasm_errlog #(
       .EBUF_AW   (EBUF_AW),
@@ -450,16 +471,16 @@ module lpps_reasm #(
       .s_context_double  (context_used && context_double),
       .s_context_syndrome(context_syndrome),
       .s_context_addr    (write_context),
-      .s_link_single     (link_used && link_single_reg),
-      .s_link_double     (link_used && link_double_reg),
+      .s_link_single     (read_reported && !read_last && link_single_reg),
+      .s_link_double     (read_reported && !read_last && link_double_reg),
       .s_link_syndrome   (link_syndrome_reg),
       .s_link_addr       (link_addr_reg),
       .s_ring_single     (ring_single),
       .s_ring_double     (ring_double),
       .s_ring_syndrome   (ring_syndrome),
       .s_ring_addr       (ring_addr),
-      .s_cell_corr       (rd_data_valid_reg && cell_single),
-      .s_cell_uncorr     (rd_data_valid_reg && m_rd_data_err),
+      .s_cell_corr       (read_reported && cell_single),
+      .s_cell_uncorr     (read_reported && m_rd_data_err),
       .s_cell_syndrome   (cell_syndrome),
       .s_cell_addr       (cell_addr_reg),
       .m_ecc_corr        (m_ecc_corr),
@@ -470,5 +491,21 @@ module lpps_reasm #(
       .m_ecc_log_syndrome(m_ecc_log_syndrome),
       .m_ecc_log_table   (m_ecc_log_table)
   );
+
+  // An uncorrectable context, link or ring word may point at a cell of any
+  // packet in the store. From the next cycle on we store no further cell and
+  // drop the link write and done strobe of the cell just written, so every
+  // packet already done keeps its cells and links, and the resequencer starts
+  // no further packet. A failed link also ends its own packet there.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stopped_reg <= 1'b0;
+    end else begin
+      stopped_reg <= stopped_reg || (context_used && context_double) || (|ring_double) ||
+          (link_used && link_double_reg);
+    end
+  end
+
+  assign m_stop = stopped_reg;
 
 endmodule

@@ -37,6 +37,8 @@ module lpps_reseq #(
     input  wire                    s_rd_data_valid,
     input  wire [`LPPS_CELL_W-1:0] s_rd_data,
     input  wire                    s_rd_data_err,
+    input  wire                    s_rd_link_err,
+    input  wire                    s_stop,
 
     output wire                         m_axis_tvalid,
     input  wire                         m_axis_tready,
@@ -76,12 +78,15 @@ module lpps_reseq #(
   reg [  `LPPS_LEN_W-1:0] done_len_reg;
   reg [ `LPPS_BCNT_W-1:0] done_bcnt_reg;
   reg                     done_err_reg;
+  reg                     stop_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg <= 1'b0;
+      stop_reg       <= 1'b0;
     end else begin
       done_valid_reg <= s_done_valid;
+      stop_reg       <= s_stop;
     end
   end
 
@@ -130,6 +135,7 @@ module lpps_reseq #(
       .s_done_len        (done_len_reg),
       .s_done_bcnt       (done_bcnt_reg),
       .s_done_err        (done_err_reg),
+      .s_stop            (stop_reg),
       .m_ready           (flow_ready),
       .m_class_ready     (class_ready),
       .m_flow_len        (flow_len),
@@ -186,6 +192,7 @@ module lpps_reseq #(
       .s_rd_data_valid(s_rd_data_valid),
       .s_rd_data      (s_rd_data),
       .s_rd_data_err  (s_rd_data_err),
+      .s_rd_link_err  (s_rd_link_err),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
       .m_axis_tdata   (m_axis_tdata),

@@ -27,6 +27,7 @@ module lpps_reseq_lists #(
     input wire [  `LPPS_LEN_W-1:0] s_done_len,
     input wire [ `LPPS_BCNT_W-1:0] s_done_bcnt,
     input wire                     s_done_err,
+    input wire                     s_stop,
 
     output wire [            NUM_FLOWS-1:0] m_ready,
     output wire [          NUM_CLASSES-1:0] m_class_ready,
@@ -106,7 +107,8 @@ module lpps_reseq_lists #(
   wire                        link_double;
   wire [ `LPPS_ERR_SYN_W-1:0] link_syndrome;
 
-  // Set by an uncorrectable packet link, cleared only by reset
+  // Set by an uncorrectable packet link or a stop of the output buffer,
+  // cleared only by reset
   reg                         stopped_reg;
 
   assign done_context = {s_done_plane[PLANE_IW-1:0], done_flow};
@@ -266,7 +268,7 @@ module lpps_reseq_lists #(
         end
       end
 
-      assign ready = !stopped_reg && (picked ? ready_next : ready_now);
+      assign ready = !stopped_reg && !s_stop && (picked ? ready_next : ready_now);
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -432,7 +434,7 @@ module lpps_reseq_lists #(
       log_addr_reg     <= {`LPPS_ERR_ADDR_W{1'b0}};
       log_syndrome_reg <= {`LPPS_ERR_SYN_W{1'b0}};
     end else begin
-      stopped_reg    <= stopped_reg || link_failed;
+      stopped_reg    <= stopped_reg || link_failed || s_stop;
       ecc_corr_reg   <= link_corrected;
       ecc_uncorr_reg <= link_failed;
       if (link_corrected || link_failed) begin

@@ -29,6 +29,7 @@ module lpps_reseq_out #(
     input  wire                    s_rd_data_valid,
     input  wire [`LPPS_CELL_W-1:0] s_rd_data,
     input  wire                    s_rd_data_err,
+    input  wire                    s_rd_link_err,
 
     output wire                         m_axis_tvalid,
     input  wire                         m_axis_tready,
@@ -117,10 +118,14 @@ module lpps_reseq_out #(
   assign first_read = (cells_read_reg == {LEN_W{1'b0}});
   assign last_read = (cells_read_reg + 1'b1 == pkt_len);
 
-  assign m_rd_valid = pkt_valid && (out_committed < OUT_LIMIT);
-  assign m_rd_addr = first_read ? pkt_head : s_rd_next;
-  assign read_take = m_rd_valid && m_rd_ready;
-  assign pkt_done = read_take && last_read;
+  // Halted after a failed cell link, until reset
+  reg  halted_reg;
+  wire cut;
+
+  assign m_rd_valid = pkt_valid && (out_committed < OUT_LIMIT) && !halted_reg && !cut;
+  assign m_rd_addr  = first_read ? pkt_head : s_rd_next;
+  assign read_take  = m_rd_valid && m_rd_ready;
+  assign pkt_done   = read_take && last_read;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -148,6 +153,7 @@ module lpps_reseq_out #(
   wire [ PORT_W-1:0] meta_src;
   wire [CLASS_W-1:0] meta_class;
   reg                err_run_reg;
+  wire               beat_last;
   wire               beat_err;
   wire [ KEEP_W-1:0] last_keep;
   wire [ KEEP_W-1:0] beat_keep;
@@ -167,7 +173,22 @@ module lpps_reseq_out #(
     end
   end
 
-  assign beat_err = meta_last && (meta_err || err_run_reg || s_rd_data_err);
+  // A cell whose link failed is sent as the last beat of its packet,
+  // errored, and nothing after it leaves. The read issued in the cycle
+  // before already followed the bad link, so its cell is dropped, and the
+  // read of this cycle is held back because its address came from that cell.
+  assign cut = s_rd_data_valid && s_rd_link_err && !meta_last && !halted_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      halted_reg <= 1'b0;
+    end else if (cut) begin
+      halted_reg <= 1'b1;
+    end
+  end
+
+  assign beat_last = meta_last || cut;
+  assign beat_err  = cut || (meta_last && (meta_err || err_run_reg || s_rd_data_err));
 
   generate
     for (byte_index = 1; byte_index < KEEP_W; byte_index = byte_index + 1) begin : g_keep
@@ -184,7 +205,7 @@ module lpps_reseq_out #(
   assign beat_user[`LPPS_TUO_ERR] = beat_err;
   assign beat_user[TUSER_W-1] = 1'b0;
 
-  assign out_entry = {beat_user, meta_last, beat_keep, s_rd_data};
+  assign out_entry = {beat_user, beat_last, beat_keep, s_rd_data};
 
   // Output FIFO; a read only goes out with room reserved for its cell
   lpps_fifo #(
@@ -193,7 +214,7 @@ module lpps_reseq_out #(
   ) u_out_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s_rd_data_valid),
+      .s_valid(s_rd_data_valid && !halted_reg),
       .s_ready(unused_out_ready),
       .s_data (out_entry),
       .m_valid(m_axis_tvalid),

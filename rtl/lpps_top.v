@@ -199,6 +199,8 @@ module lpps_top #(
   wire [NP-1:0]                    rd_data_valid;
   wire [NP*`LPPS_CELL_W-1:0]       rd_data;
   wire [NP-1:0]                    rd_data_err;
+  wire [NP-1:0]                    rd_link_err;
+  wire [NP-1:0]                    ebuf_stop;
 
   // Egress credit return, by output
   wire [NP-1:0]                    ret_valid;
@@ -508,6 +510,8 @@ module lpps_top #(
           .m_rd_data_valid(rd_data_valid[j]),
           .m_rd_data      (rd_data[j*`LPPS_CELL_W+:`LPPS_CELL_W]),
           .m_rd_data_err  (rd_data_err[j]),
+          .m_rd_link_err  (rd_link_err[j]),
+          .m_stop         (ebuf_stop[j]),
           .m_plane_busy   (reasm_busy[j*NK+:NK]),
           .m_ecc_corr     (ebuf_ecc_corr[j*2+:2]),
           .m_ecc_uncorr   (ebuf_ecc_uncorr[j*2+:2]),
@@ -544,6 +548,8 @@ module lpps_top #(
           .s_rd_data_valid(rd_data_valid[j]),
           .s_rd_data      (rd_data[j*`LPPS_CELL_W+:`LPPS_CELL_W]),
           .s_rd_data_err  (rd_data_err[j]),
+          .s_rd_link_err  (rd_link_err[j]),
+          .s_stop         (ebuf_stop[j]),
           .m_axis_tvalid  (m_axis_tvalid[j]),
           .m_axis_tready  (m_axis_tready[j]),
           .m_axis_tdata   (m_axis_tdata[j*`LPPS_CELL_W+:`LPPS_CELL_W]),

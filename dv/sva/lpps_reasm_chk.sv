@@ -24,6 +24,9 @@ module lpps_reasm_chk #(
     input logic                              s_rd_ready,
     input logic [               EBUF_AW-1:0] s_rd_addr,
     input logic                              m_rd_data_valid,
+    input logic                              read_done,
+    input logic                              link_double,
+    input logic                              stopped,
     input logic                              m_done_valid,
     input logic [               EBUF_AW-1:0] m_done_head,
     input logic [           `LPPS_LEN_W-1:0] m_done_len,
@@ -132,9 +135,20 @@ module lpps_reasm_chk #(
       `LPPS_ERR_CELL_CORR))
   else $error("lpps_reasm: logged kind %0d is not the worst of the cycle", m_ecc_log_kind);
 
-  // Cell ownership: every cell is free or holds exactly one stored cell
+  // Cell ownership: every cell is free or holds exactly one stored cell.
+  // A read that follows an uncorrectable link may hit any cell, so ownership
+  // is no longer checked from the first such read on.
   bit allocated[EBUF_CELLS];
   int in_use;
+  bit link_suspect;
+  bit owned;
+
+  assign link_suspect = read_done && link_double;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) owned <= 1'b1;
+    else if (link_suspect || stopped) owned <= 1'b0;
+  end
 
   // The last-cell flag of a cell is written a cycle late, which needs every
   // read at least two cycles after the cell's write
@@ -148,7 +162,7 @@ module lpps_reasm_chk #(
       cycle_count <= 0;
     end else begin
       cycle_count <= cycle_count + 1;
-      if (read_take) begin
+      if (read_take && owned && !link_suspect) begin
         a_read_allocated :
         assert (allocated[s_rd_addr])
         else $error("lpps_reasm: read of free cell %0d", s_rd_addr);
@@ -162,7 +176,7 @@ module lpps_reasm_chk #(
           );
       end
       if (write_valid) written_at[write_addr] <= cycle_count;
-      if (write_valid) begin
+      if (write_valid && owned && !link_suspect) begin
         a_write_free :
         assert (!allocated[write_addr])
         else $error("lpps_reasm: cell %0d allocated twice", write_addr);
@@ -210,6 +224,9 @@ bind lpps_reasm lpps_reasm_chk #(
     .s_rd_ready        (s_rd_ready),
     .s_rd_addr         (s_rd_addr),
     .m_rd_data_valid   (m_rd_data_valid),
+    .read_done         (read_done_reg),
+    .link_double       (link_double),
+    .stopped           (stopped_reg),
     .m_done_valid      (m_done_valid),
     .m_done_head       (m_done_head),
     .m_done_len        (m_done_len),

@@ -30,6 +30,7 @@ module lpps_reseq_chk #(
     input logic                             m_rd_ready,
     input logic [              EBUF_AW-1:0] m_rd_addr,
     input logic                             s_rd_data_valid,
+    input logic                             halted,
     input logic [$clog2(OUT_DEPTH + 1)-1:0] out_count,
     input logic                             m_axis_tvalid,
     input logic                             m_axis_tready,
@@ -82,9 +83,9 @@ module lpps_reseq_chk #(
   // Cell reads and the output FIFO
   a_read_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
+      m_rd_valid && !m_rd_ready |=> halted || (m_rd_valid && $stable(
       m_rd_addr
-  ))
+  )))
   else $error("lpps_reseq: read withdrawn or changed before it was taken");
 
   a_no_lost_beat :
@@ -264,6 +265,7 @@ bind lpps_reseq lpps_reseq_chk #(
     .m_rd_ready     (m_rd_ready),
     .m_rd_addr      (m_rd_addr),
     .s_rd_data_valid(s_rd_data_valid),
+    .halted         (u_out.halted_reg || u_out.cut),
     .out_count      (u_out.out_count),
     .m_axis_tvalid  (m_axis_tvalid),
     .m_axis_tready  (m_axis_tready),

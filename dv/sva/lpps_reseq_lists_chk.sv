@@ -118,5 +118,5 @@ bind lpps_reseq_lists lpps_reseq_lists_chk #(
     .s_pick_valid(s_pick_valid),
     .s_pick_flow (s_pick_flow),
     .pop_seq     (ctx_seq[pop_context*`LPPS_SEQ_W+:`LPPS_SEQ_W]),
-    .stopped     (stopped_reg)
+    .stopped     (stopped_reg || s_stop)
 );

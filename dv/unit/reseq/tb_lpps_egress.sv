@@ -16,6 +16,7 @@ class egress_packet;
   int                  last_beat_cycle;
   longint              first_out_cycle;
   bit                  delivered;
+  int                  cut_beats;
 
   function new(int unsigned id, int src, int cls, int len, int bcnt, int err_rate);
     this.id    = id;
@@ -25,6 +26,7 @@ class egress_packet;
     this.bcnt  = bcnt[5:0];
     ecc_double = 1'b0;
     delivered  = 1'b0;
+    cut_beats  = 0;
     hdr_err    = new[len];
     data       = new[len];
     foreach (data[c]) begin
@@ -162,6 +164,8 @@ module tb_lpps_egress;
   logic                         rd_data_valid;
   logic [           CELL_W-1:0] rd_data;
   logic                         rd_data_err;
+  logic                         rd_link_err;
+  logic                         ebuf_stop;
 
   // Egress port
   logic                         m_axis_tvalid;
@@ -229,6 +233,8 @@ module tb_lpps_egress;
       .m_rd_data_valid(rd_data_valid),
       .m_rd_data      (rd_data),
       .m_rd_data_err  (rd_data_err),
+      .m_rd_link_err  (rd_link_err),
+      .m_stop         (ebuf_stop),
       .m_plane_busy   (plane_busy),
       .m_ecc_corr     (ecc_corr),
       .m_ecc_uncorr   (ecc_uncorr),
@@ -265,6 +271,8 @@ module tb_lpps_egress;
       .s_rd_data_valid(rd_data_valid),
       .s_rd_data      (rd_data),
       .s_rd_data_err  (rd_data_err),
+      .s_rd_link_err  (rd_link_err),
+      .s_stop         (ebuf_stop),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
       .m_axis_tdata   (m_axis_tdata),
@@ -481,19 +489,41 @@ module tb_lpps_egress;
     end
   end
 
+  // The table_double run puts one double error into the data bits of one
+  // output buffer table (table_double=context, link or ring) once
+  // table_after packets have left. The output must report it, stop, and let
+  // through only whole packets, or one packet cut at a failed cell link.
+  string  table_double;
+  int     table_after;
+  bit     table_double_armed;
+  longint table_double_cycle;
+  int     table_double_addr;
+  longint table_read_cycle;
+  bit     table_stopped;
+  longint table_stop_cycle;
+  int     starts_after_read;
+  int     starts_after_table_stop;
+  int     cut_packets;
+
+  // Packets chosen before the failing word is read that may still start:
+  // four cells in the output FIFO or on their way, two packets queued for
+  // readout and three picks made before the stop reaches the scheduler
+  localparam int TABLE_STOP_SLACK = 9;
+
 `ifndef LPPS_LAYOUT
-  // Side tables carry SECDED in the full build only. A double error flips
-  // two check bits, so the word is still read right and traffic goes on.
-  // Words of the free rings are only read once the bank has handed out
-  // every cell that was never used, so their reports may not come.
-  task automatic table_flip(input int code_w, input int data_w, output int first_bit,
-                            output int second_bit, output int kind);
-    kind = ($urandom_range(1) == 1) ? `LPPS_ERR_TABLE_UNCORR : `LPPS_ERR_TABLE_CORR;
-    if (kind == `LPPS_ERR_TABLE_UNCORR) begin
-      first_bit  = data_w + $urandom_range(code_w - data_w - 1);
-      second_bit = data_w + (first_bit - data_w + 1 + $urandom_range(code_w - data_w - 2)) %
-          (code_w - data_w);
+  // Side tables carry SECDED in the full build only. Random errors are
+  // single flips, which are corrected, and the table_double run adds its one
+  // double error in two data bits. Words of the free rings are only read once
+  // the bank has handed out every cell that was never used, so the reports of
+  // their single flips may not come.
+  task automatic table_flip(input int code_w, input int data_w, input bit double,
+                            output int first_bit, output int second_bit, output int kind);
+    if (double) begin
+      kind       = `LPPS_ERR_TABLE_UNCORR;
+      first_bit  = $urandom_range(data_w - 1);
+      second_bit = (first_bit + 1 + $urandom_range(data_w - 2)) % data_w;
     end else begin
+      kind       = `LPPS_ERR_TABLE_CORR;
       first_bit  = $urandom_range(code_w - 1);
       second_bit = -1;
     end
@@ -507,6 +537,7 @@ module tb_lpps_egress;
     int code_w;                                                                              \
     int data_w;                                                                              \
     bit forced;                                                                              \
+    bit double;                                                                              \
     ecc_report report;                                                                       \
     logic [63:0] code;                                                                       \
     code_w = $bits(TABLE.g_ecc.write_code);                                                  \
@@ -519,8 +550,15 @@ module tb_lpps_egress;
         release TABLE.g_ecc.write_code;                                                      \
         forced = 1'b0;                                                                       \
       end                                                                                    \
-      if (rst_n && generating && WRITE && ($urandom_range(999) < table_ecc_rate)) begin      \
-        table_flip(code_w, data_w, first_bit, second_bit, kind);                             \
+      double = table_double_armed && (table_double == `"NAME`");                             \
+      if (rst_n && generating && WRITE && (double || ($urandom_range(999) < table_ecc_rate)))  \
+      begin                                                                                  \
+        table_flip(code_w, data_w, double, first_bit, second_bit, kind);                     \
+        if (double) begin                                                                    \
+          table_double_armed = 1'b0;                                                         \
+          table_double_cycle = cycle;                                                        \
+          table_double_addr  = int'(ADDRESS);                                                \
+        end                                                                                  \
         code = TABLE.g_ecc.write_code;                                                       \
         code[first_bit] ^= 1'b1;                                                             \
         if (second_bit >= 0) code[second_bit] ^= 1'b1;                                       \
@@ -528,7 +566,8 @@ module tb_lpps_egress;
         forced = 1'b1;                                                                       \
         table_injections++;                                                                  \
         report = new(kind, int'(ADDRESS), flip_syndrome(first_bit, second_bit, data_w,       \
-                                                        code_w - data_w), CODE, OPTIONAL,     \
+                                                        code_w - data_w), CODE,               \
+                     OPTIONAL && !double,                                                    \
                      `"NAME`");                                                              \
         expected_reports.push_back(report);                                                  \
       end                                                                                    \
@@ -544,6 +583,29 @@ module tb_lpps_egress;
   `TB_TABLE_INJECT(ring1, u_reasm.g_bank[1].u_free.u_ring, u_reasm.g_bank[1].u_free.push_valid_reg,
                    u_reasm.g_bank[1].u_free.ring_write_reg, `LPPS_TABLE_EGRESS_FREE, 1'b1)
   `undef TB_TABLE_INJECT
+
+  // First read of the corrupted word after the double error was put in
+  always @(posedge clk) begin
+    if ((table_double_cycle != 0) && (table_read_cycle == 0) && (cycle > table_double_cycle)) begin
+      case (table_double)
+        "context":
+        if (u_reasm.u_context.rd_en && (int'(u_reasm.u_context.rd_addr) == table_double_addr))
+          table_read_cycle = cycle;
+        "link":
+        if (u_reasm.u_link.rd_en && (int'(u_reasm.u_link.rd_addr) == table_double_addr))
+          table_read_cycle = cycle;
+        "ring0":
+        if (u_reasm.g_bank[0].u_free.u_ring.rd_en &&
+            (int'(u_reasm.g_bank[0].u_free.u_ring.rd_addr) == table_double_addr))
+          table_read_cycle = cycle;
+        "ring1":
+        if (u_reasm.g_bank[1].u_free.u_ring.rd_en &&
+            (int'(u_reasm.g_bank[1].u_free.u_ring.rd_addr) == table_double_addr))
+          table_read_cycle = cycle;
+        default: ;
+      endcase
+    end
+  end
 `endif
 
   // The resequencer's packet links carry SECDED in every build. A single
@@ -641,7 +703,10 @@ module tb_lpps_egress;
   end
 
   // Reports against the expected list: the strobes agree with the log, and
-  // the log names a word that was corrupted
+  // the log names a word that was corrupted. One table strobe covers every
+  // table, so the errors met in one log are counted at the ranking inputs.
+  int errlog_events;
+
   always @(posedge clk) begin
     int expected_kind;
     int strobes;
@@ -658,7 +723,11 @@ module tb_lpps_egress;
           fail($sformatf("log kind %0d with strobes %b %b", ecc_log_kind, ecc_uncorr, ecc_corr));
         end
         reports_seen[ecc_log_kind]++;
-        merged_reports += strobes - 1;
+        if (ecc_uncorr[1] && !table_stopped) begin
+          table_stopped    = 1'b1;
+          table_stop_cycle = cycle;
+        end
+        merged_reports += errlog_events - 1;
         found = -1;
         foreach (expected_reports[index]) begin
           if ((found < 0) && (expected_reports[index].kind == int'(ecc_log_kind)) &&
@@ -677,6 +746,10 @@ module tb_lpps_egress;
         end
       end
     end
+    errlog_events = $countones(
+        {u_reasm.u_errlog.table_single | u_reasm.u_errlog.table_double,
+         u_reasm.u_errlog.s_cell_corr || u_reasm.u_errlog.s_cell_uncorr}
+    );
   end
 
   // One plane port: a cell in four beats, beat 0 in phase p + 1
@@ -742,6 +815,7 @@ module tb_lpps_egress;
     int                cls;
     int                flow;
     bit                last;
+    bit                cut;
     logic [      63:0] keep;
     logic [CELL_W-1:0] mask;
     src = int'(m_axis_tuser[`LPPS_TUO_SRC]);
@@ -756,6 +830,8 @@ module tb_lpps_egress;
       current_beat            = 0;
       current.first_out_cycle = offer_cycle;
       if (link_stopped) starts_after_stop++;
+      if ((table_read_cycle != 0) && (cycle > table_read_cycle)) starts_after_read++;
+      if (table_stopped) starts_after_table_stop++;
       if (xoff_held[cls]) begin
         starts_in_xoff[cls]++;
         if (starts_in_xoff[cls] > max_starts_in_xoff) max_starts_in_xoff = starts_in_xoff[cls];
@@ -788,7 +864,11 @@ module tb_lpps_egress;
     end
     last = (current_beat == current.len - 1);
     keep = last ? keep_of(current.bcnt) : '1;
-    if (m_axis_tlast !== last) begin
+
+    // One packet may end early at a cell whose link failed, flagged errored
+    cut = (m_axis_tlast === 1'b1) && !last && (test_name == "table_double") &&
+        (table_double == "link") && (table_read_cycle != 0) && (cut_packets == 0);
+    if ((m_axis_tlast !== last) && !cut) begin
       fail($sformatf("packet %0d beat %0d: TLAST %b", current.id, current_beat, m_axis_tlast));
     end
     if (m_axis_tkeep !== keep) begin
@@ -808,13 +888,13 @@ module tb_lpps_egress;
            current_beat
            ));
     end
-    if (m_axis_tuser[`LPPS_TUO_ERR] !== (last && current.errored())) begin
+    if (m_axis_tuser[`LPPS_TUO_ERR] !== (cut || (last && current.errored()))) begin
       fail($sformatf(
            "packet %0d beat %0d: error flag %b, expected %b",
            current.id,
            current_beat,
            m_axis_tuser[`LPPS_TUO_ERR],
-           last && current.errored()
+           cut || (last && current.errored())
            ));
     end
     if (m_axis_tuser[`LPPS_TUSER_OUT_W-1] !== 1'b0) begin
@@ -823,7 +903,14 @@ module tb_lpps_egress;
     if (measuring) window_cells[cls]++;
     last_beat_cycle = cycle;
     current_beat++;
-    if (last) begin
+    if (cut) begin
+      $display("packet %0d of %0d cells cut after %0d beats in cycle %0d", current.id, current.len,
+               current_beat, cycle);
+      cut_packets++;
+      current.cut_beats = current_beat;
+      stat_pending = current;
+      current = null;
+    end else if (last) begin
       bcnt_seen[current.bcnt] = 1'b1;
       if (current.errored()) errored_seen++;
       if (current.ecc_double) ecc_double_done++;
@@ -869,7 +956,8 @@ module tb_lpps_egress;
     int flow = flow_of(pkt.src, pkt.cls);
     stat_pkts_model[flow] = (stat_pkts_model[flow] < PKTS_MAX) ? stat_pkts_model[flow] + 1 :
         PKTS_MAX;
-    stat_bytes_model[flow] += longint'(64 * (pkt.len - 1) + int'(pkt.bcnt) + 1);
+    if (pkt.cut_beats != 0) stat_bytes_model[flow] += longint'(64 * pkt.cut_beats);
+    else stat_bytes_model[flow] += longint'(64 * (pkt.len - 1) + int'(pkt.bcnt) + 1);
     if (stat_bytes_model[flow] > BYTES_MAX) stat_bytes_model[flow] = BYTES_MAX;
   endfunction
 
@@ -1088,6 +1176,54 @@ module tb_lpps_egress;
     end
   endtask
 
+  // Uncorrectable output buffer table: one double error in data bits once
+  // table_after packets have left, then one report and a port that stays
+  // quiet with packets still waiting
+  task automatic run_table_double();
+    int     quiet;
+    int     pending;
+    longint limit;
+    while (delivered < table_after) @(negedge clk);
+    table_double_armed = 1'b1;
+    limit = cycle + 100000;
+    while (table_double_armed && (cycle < limit)) @(negedge clk);
+    if (table_double_armed) begin
+      fail($sformatf("no write of the %s table to put the double error into", table_double));
+      return;
+    end
+    limit = cycle + 300000;
+    while (!table_stopped && (cycle < limit)) @(negedge clk);
+    if (!table_stopped) begin
+      fail($sformatf("double error put into the %s table at cycle %0d was not reported",
+                     table_double, table_double_cycle));
+      return;
+    end
+    quiet = 0;
+    limit = cycle + 20000;
+    while ((quiet < 2000) && (cycle < limit)) begin
+      @(negedge clk);
+      quiet = m_axis_tvalid ? 0 : quiet + 1;
+    end
+    pending = 0;
+    for (int f = 0; f < NF; f++) pending += expected[f].size();
+    $display("%s double error put in at cycle %0d, read at %0d, reported at %0d, %0d packets started after the read, %0d after the report, %0d cut, %0d left waiting",
+             table_double, table_double_cycle, table_read_cycle, table_stop_cycle,
+             starts_after_read, starts_after_table_stop, cut_packets, pending);
+    if (table_read_cycle == 0) fail("the corrupted word was never seen read");
+    if (quiet < 2000) fail("output still sending 20000 cycles after the uncorrectable table error");
+    if (pending == 0) fail("every packet left, so the stop was not exercised");
+    if (starts_after_read > TABLE_STOP_SLACK) begin
+      fail($sformatf("%0d packets started after the failing word was read, at most %0d",
+                     starts_after_read, TABLE_STOP_SLACK));
+    end
+    if ((table_double != "link") && (cut_packets != 0)) fail("packet cut without a failed link");
+    if ((reports_seen[`LPPS_ERR_TABLE_UNCORR] != 1) ||
+        (reports_seen[`LPPS_ERR_TABLE_CORR] != 0)) begin
+      fail($sformatf("%0d uncorrectable and %0d corrected table reports, expected 1 and 0",
+                     reports_seen[`LPPS_ERR_TABLE_UNCORR], reports_seen[`LPPS_ERR_TABLE_CORR]));
+    end
+  endtask
+
   // Counters close to saturation, on flow (input c, class c) of every class.
   // The bound checker counts from reset, so its check is left to this bench.
   task automatic preload_stats();
@@ -1132,6 +1268,8 @@ module tb_lpps_egress;
     if (!$value$plusargs("table_ecc_rate=%d", table_ecc_rate)) table_ecc_rate = 0;
     if (!$value$plusargs("stat_preload=%d", stat_preload)) stat_preload = 0;
     if (!$value$plusargs("link_after=%d", link_after)) link_after = 100;
+    if (!$value$plusargs("table_double=%s", table_double)) table_double = "";
+    if (!$value$plusargs("table_after=%d", table_after)) table_after = 100;
     pool_cells = EBUF / classes_used;
     for (int c = 0; c < NC; c++) begin
       if (test_name == "dwrr") weight[c] = weight_unit * (c + 1);
@@ -1199,9 +1337,10 @@ module tb_lpps_egress;
     if (test_name == "b2b") run_back_to_back();
     if (test_name == "dwrr") run_dwrr();
     if (test_name == "link_double") run_link_double();
+    if (test_name == "table_double") run_table_double();
 
     // Drain, unless the output has stopped
-    while (!link_stopped) begin
+    while (!link_stopped && !table_stopped) begin
       @(negedge clk);
       total = 0;
       for (int c = 0; c < NC; c++) total += generated[c];
@@ -1213,6 +1352,10 @@ module tb_lpps_egress;
     if (link_stopped && (test_name != "link_double")) begin
       fail($sformatf("output stopped by an uncorrectable packet link reported in cycle %0d",
                      link_stop_cycle));
+    end
+    if (table_stopped && (test_name != "table_double")) begin
+      fail($sformatf("output stopped by an uncorrectable table error reported in cycle %0d",
+                     table_stop_cycle));
     end
     generating = 1'b0;
     xoff = '0;
@@ -1246,9 +1389,9 @@ module tb_lpps_egress;
                             reports_seen[`LPPS_ERR_CELL_UNCORR] == 0)) begin
       fail("cell store errors were put in but not both kinds were reported");
     end
-    if ((table_injections != 0) && (reports_seen[`LPPS_ERR_TABLE_CORR] == 0 ||
-                                     reports_seen[`LPPS_ERR_TABLE_UNCORR] == 0)) begin
-      fail("side table errors were put in but not both kinds were reported");
+    if ((table_ecc_rate != 0) && (table_injections != 0) &&
+        (reports_seen[`LPPS_ERR_TABLE_CORR] == 0)) begin
+      fail("side table errors were put in but none was reported");
     end
     foreach (link_reports[index]) begin
       fail($sformatf("no report of the packet link error at %0d (kind %0d)",
@@ -1257,7 +1400,7 @@ module tb_lpps_egress;
     if ((table_ecc_rate != 0) && (link_reports_seen[`LPPS_ERR_TABLE_CORR] == 0)) begin
       fail("no corrected packet link error was reported");
     end
-    if (!link_stopped) check_drained();
+    if (!link_stopped && !table_stopped) check_drained();
     $display("%0d packets delivered, %0d errored, %0d with a double-bit error", delivered,
              errored_seen, ecc_double_done);
     $display("memory error reports: %0d cell corrected, %0d cell uncorrectable, %0d table corrected, %0d table uncorrectable, %0d table errors put in",
