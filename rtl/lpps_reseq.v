@@ -65,6 +65,7 @@ module lpps_reseq #(
 );
 
   localparam NUM_FLOWS = NUM_PORTS * NUM_CLASSES;
+  localparam DESC_W = EBUF_AW + `LPPS_SEQ_W + `LPPS_LEN_W + `LPPS_BCNT_W + 1;
 
   // The done strobe is registered on entry. The done head comes from the
   // output buffer and goes into the packet link write through its SECDED
@@ -79,6 +80,13 @@ module lpps_reseq #(
   reg [ `LPPS_BCNT_W-1:0] done_bcnt_reg;
   reg                     done_err_reg;
   reg                     stop_reg;
+
+  // Second copy of the descriptor for the packet link write only. The first
+  // copy loads every list head, and with that load in front of the encoder
+  // the macro write data misses the clock. The attribute keeps synthesis from
+  // joining the two copies.
+  (* keep *)
+  reg [       DESC_W-1:0] link_desc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -100,6 +108,7 @@ module lpps_reseq #(
       done_len_reg   <= s_done_len;
       done_bcnt_reg  <= s_done_bcnt;
       done_err_reg   <= s_done_err;
+      link_desc_reg  <= {s_done_head, s_done_seq, s_done_len, s_done_bcnt, s_done_err};
     end
   end
 
@@ -136,6 +145,7 @@ module lpps_reseq #(
       .s_done_bcnt       (done_bcnt_reg),
       .s_done_err        (done_err_reg),
       .s_stop            (stop_reg),
+      .s_link_desc       (link_desc_reg),
       .m_ready           (flow_ready),
       .m_class_ready     (class_ready),
       .m_flow_len        (flow_len),

@@ -13,7 +13,8 @@ module lpps_reseq_lists #(
     parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
     parameter EBUF_CELLS  = `LPPS_EBUF_CELLS,
     parameter EBUF_AW     = $clog2(EBUF_CELLS),
-    parameter NUM_FLOWS   = NUM_PORTS * NUM_CLASSES
+    parameter NUM_FLOWS   = NUM_PORTS * NUM_CLASSES,
+    parameter DESC_W      = EBUF_AW + `LPPS_SEQ_W + `LPPS_LEN_W + `LPPS_BCNT_W + 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,6 +29,7 @@ module lpps_reseq_lists #(
     input wire [ `LPPS_BCNT_W-1:0] s_done_bcnt,
     input wire                     s_done_err,
     input wire                     s_stop,
+    input wire [       DESC_W-1:0] s_link_desc,
 
     output wire [            NUM_FLOWS-1:0] m_ready,
     output wire [          NUM_CLASSES-1:0] m_class_ready,
@@ -62,9 +64,6 @@ module lpps_reseq_lists #(
   // Every count must be a power of two, with at least two inputs.
   localparam FLOW_W = CLASS_IW + SRC_W;
   localparam CONTEXT_AW = PLANE_IW + FLOW_W;
-
-  // Descriptor fields as stored in a list link
-  localparam DESC_W = EBUF_AW + SEQ_W + LEN_W + BCNT_W + 1;
 
   genvar x;
   genvar f;
@@ -407,7 +406,7 @@ module lpps_reseq_lists #(
       .rd_err_syndrome(link_syndrome),
       .wr_en          (s_done_valid && done_linked),
       .wr_addr        (done_tail),
-      .wr_data        (done_desc)
+      .wr_data        (s_link_desc)
   );
 
   // Link errors. A corrected link is loaded as usual. An uncorrectable one

@@ -95,6 +95,7 @@ module lpps_reseq_formal #(
       .s_done_bcnt (6'd0),
       .s_done_err  (1'b0),
       .s_stop      (1'b0),
+      .s_link_desc ({done_head, done_seq, 8'd1, 6'd0, 1'b0}),
       .m_ready     (ready),
       .m_flow_len  (flow_len),
       .s_pick_valid(pick_valid),
