@@ -70,6 +70,10 @@ module lpps_reasm #(
 
   genvar b;
 
+  // Set by an uncorrectable control word, cleared only by reset
+  reg                   stopped_reg;
+  wire                  stop_now;
+
   // Gearboxes and write stage
   wire                  tail_valid;
   wire [CONTEXT_AW-1:0] context_rd_addr;
@@ -92,6 +96,7 @@ module lpps_reasm #(
       .clk            (clk),
       .rst_n          (rst_n),
       .slot_phase     (slot_phase),
+      .s_stop         (stopped_reg || stop_now),
       .s_valid        (s_valid),
       .s_sop          (s_sop),
       .s_data         (s_data),
@@ -106,10 +111,7 @@ module lpps_reasm #(
       .m_busy         (m_plane_busy)
   );
 
-  // Set by an uncorrectable control word, cleared only by reset
-  reg stopped_reg;
-
-  assign write_valid = gear_complete[write_plane] && !stopped_reg;
+  assign write_valid = gear_complete[write_plane];
   assign write_first = write_hdr[`LPPS_HDR_FIRST];
   assign write_last  = write_hdr[`LPPS_HDR_LAST];
   assign write_err   = write_hdr[`LPPS_HDR_ERR];
@@ -497,12 +499,14 @@ module lpps_reasm #(
   // drop the link write and done strobe of the cell just written, so every
   // packet already done keeps its cells and links, and the resequencer starts
   // no further packet. A failed link also ends its own packet there.
+  assign stop_now = (context_used && context_double) || (|ring_double) ||
+      (link_used && link_double_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       stopped_reg <= 1'b0;
     end else begin
-      stopped_reg <= stopped_reg || (context_used && context_double) || (|ring_double) ||
-          (link_used && link_double_reg);
+      stopped_reg <= stopped_reg || stop_now;
     end
   end
 

@@ -14,6 +14,7 @@ module lpps_reasm_gearbox #(
     input wire                     clk,
     input wire                     rst_n,
     input wire [`LPPS_PHASE_W-1:0] slot_phase,
+    input wire                     s_stop,
 
     input wire [             NUM_PLANES-1:0] s_valid,
     input wire [             NUM_PLANES-1:0] s_sop,
@@ -53,6 +54,7 @@ module lpps_reasm_gearbox #(
       reg  [HEAD_BEATS_W-1:0] cell_reg;
       reg  [       HDR_W-1:0] hdr_reg;
       reg                     complete_reg;
+      reg                     write_reg;
       wire [             1:0] slot;
       wire [      BEAT_W-1:0] beat;
       wire [`LPPS_PORT_W-1:0] src;
@@ -62,21 +64,29 @@ module lpps_reasm_gearbox #(
       assign beat         = s_data[p*BEAT_W+:BEAT_W];
       assign gear_tail[p] = s_valid[p] && (slot == 2'd3);
 
+      // The write strobe drops a cell that ends while s_stop is high. Taking
+      // the stop here, a cycle ahead of the write, keeps it off the bank
+      // choice and free list paths.
       always @(posedge clk) begin
         if (!rst_n) begin
           beat_reg     <= 2'd0;
           complete_reg <= 1'b0;
+          write_reg    <= 1'b0;
         end else begin
           complete_reg <= gear_tail[p];
+          write_reg    <= gear_tail[p] && !s_stop;
           if (s_valid[p]) begin
             beat_reg <= slot + 2'd1;
           end
         end
       end
 
+      // Beats are placed by the beat count alone. A cell is always four
+      // beats in a row, so the count is 0 whenever s_sop is high, and s_sop
+      // stays off the enables of the 384 data flops.
       always @(posedge clk) begin
         if (s_valid[p]) begin
-          case (slot)
+          case (beat_reg)
             2'd0: cell_reg[0*BEAT_W+:BEAT_W] <= beat;
             2'd1: cell_reg[1*BEAT_W+:BEAT_W] <= beat;
             2'd2: cell_reg[2*BEAT_W+:BEAT_W] <= beat;
@@ -90,7 +100,7 @@ module lpps_reasm_gearbox #(
 
       assign gear_cell[p*HEAD_BEATS_W+:HEAD_BEATS_W] = cell_reg;
       assign gear_hdr[p*HDR_W+:HDR_W] = hdr_reg;
-      assign m_complete[p] = complete_reg;
+      assign m_complete[p] = write_reg;
       assign m_busy[p] = (beat_reg != 2'd0) || complete_reg;
 
       assign src = hdr_reg[`LPPS_HDR_SRC];
