@@ -73,6 +73,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Timing at 600 MHz, each unit synthesized alone at full size | no negative slack | met by the synthesis estimate for every unit but the plane, whose run did not finish (worst +6 ps, `lpps_csr`) | `make synth UNITS=...`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 335 ps, worst path `s_apb_paddr` to the register block's decode registers | `make synth-layout`, see `doc/implementation.rst` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
+| Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed; the layout build keeps these tables in flops without check bits, and the test checks that they report nothing there | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
 | Murphi models of the egress credit protocol and of the grant pipeline with shared store and deferred raises | no error | 1,010,497 and 143,340 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
 | Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33) | `make mutants` |
@@ -90,6 +91,5 @@ Each figure comes from the make target named with it. The stability test is the 
 | The full 16-port core has not been synthesized in one run | Flat it reached 8.2 GB and units kept apart 2.7 GB before the runs were stopped or killed for lack of memory on the shared machine. Paths between the units of the full build are not timed. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. |
 | Open timing paths | Layout build before buffering: the register block's setup-phase decode from `s_apb_paddr` (-518 ps), dispatcher result into the input buffer's VOQ registers (-319 ps), input scheduler into the input buffer free pools (-189 ps), output buffer to resequencer link write (-95 ps). Closing the first without a wait state needs the decode placed at the APB pins or a reduced decode in the setup phase. See `doc/implementation.rst`. |
-| An uncorrectable error in an output-buffer control table is reported and sets `FATAL`, but the word is used as read | Wrong cells may leave the output until the required reset. The resequencer's packet links stop the output instead. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
