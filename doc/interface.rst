@@ -183,7 +183,9 @@ Descriptors. Every packet copy needs a descriptor, and an input has ``IBUF_CELLS
 
 On admission ``F`` drops by ``L`` and ``Q[j][c]`` rises by ``L``. A short packet gives back ``L - k`` to both at its ``tlast``. A cell gives back one to ``Q`` of its (output, class) when it leaves for a plane, and one to ``F`` when its buffer cell is free again (for multicast, after its last copy left).
 
-Pause. For a lossless class ``c`` the pause threshold is ``P_c = alpha_c * F_lossy - HEADROOM_c``, or 0 if that is negative. ``s_pause[c]`` of an input rises when any ``Q[j][c]`` of the input is above ``P_c``, and falls when every ``Q[j][c]`` is at most ``P_c / 2``. Pause is a request to the sender and never drops or blocks anything by itself. ``s_pause`` of a lossy class is always low.
+Pause. For a lossless class ``c`` the pause threshold is ``P_c = alpha_c * max(0, F_lossy - 2 * LMAX) - HEADROOM_c``, or 0 if that is negative. ``s_pause[c]`` of an input rises when any ``Q[j][c]`` of the input is above ``P_c``, and falls when every ``Q[j][c]`` is at most ``P_c / 2``. Pause is a request to the sender and never drops or blocks anything by itself. ``s_pause`` of a lossy class is always low.
+
+The ``2 * LMAX`` cells are left to the lossy classes of the input. A lossless class whose output is paused cannot drain, and with a large alpha it would otherwise hold nearly all of ``F_lossy`` at its pause level. The lossy traffic of the same input to other outputs then has no room for a long packet being stored while the one before it still waits to leave. For example, take the full build with class ``c`` the only lossless class, ``alpha_c`` = 8 and ``HEADROOM_c`` = 288, so ``R`` = 432. When only ``LMAX``-cell packets of class ``c`` arrive, for one output, the class pauses once it holds 1,152 cells instead of 1,440, and ``F_lossy`` keeps 464 cells instead of 176.
 
 Timing of the counters. A packet whose first beat is accepted in cycle ``t`` is decided against counters that include the reservations and releases of every earlier packet of the input, and every cell whose beat 0 was on its plane input (see `Observation points`_) in cycle ``t`` or earlier. A waiting lossless packet is decided again in every later cycle by the same rule, and ``s_axis_tready`` rises in the cycle after the first cycle whose counters fit. ``s_pause`` in cycle ``t + 2`` is computed from the same counters that a first beat accepted in cycle ``t`` is decided against. Class settings written in an access that completes in cycle ``t`` apply to first beats accepted from cycle ``t + 1``. A packet that has started waiting stays lossless even if its class is made lossy meanwhile. Only admitted packets are checked for length errors, so a dropped or malformed packet never counts as one.
 
@@ -251,7 +253,7 @@ As an example, take class 1 paused at 1,516 cells, class 0 single cells at 244 c
 
 Reset values. The reset minimum of every class is ``LMAX``, the smallest minimum the register block accepts. A head copy of up to ``LMAX`` cells then always fits within its class's minimum once the class's own cells are back, whatever the other classes hold, so no class can be starved by the others. The reset cap of every class is ``EBUF_CELLS - 3 x LMAX``, the largest cap that leaves the other three classes their minimums, so any one class alone gets as much of the store as the minimums allow. A copy holds its cells from its grant, through its wait in the VOQ and its crossing of a plane at a quarter of the port rate, until its last cell is read out, so a class that is to carry ``r`` cells per cycle needs about ``r`` times that hold time in use. One class of 144-cell copies alone needs about 4 x 144 = 576 cells just to keep the four planes busy, and more under load, which the reset cap of 1,616 cells gives.
 
-Choosing the cap of a class that can be paused. A class stopped by ``m_xoff`` keeps being granted until it reaches its cap and then holds its cells for the whole pause, so the other classes keep only ``EBUF_CELLS`` less that cap, together with their own minimums. Set the cap of such a class to ``EBUF_CELLS`` less what the other classes need at their shares, each about its share of the output rate times the hold time. With classes 0, 2 and 3 sharing one output at weights 2:1:1 and a hold time near 330 cycles, class 0 needs about 0.5 x 330 = 165 cells and the others about 83 each. A cap of 1,024 for the paused class leaves them ample room, while the reset cap of 1,616 leaves class 0 only its 144-cell minimum, below what it needs. Note that the cap governs only the egress store. A paused lossless class also keeps its copies waiting at the inputs, up to its pause level under `Admission`_, and no pool setting changes that level. For example, with alpha code 7 and a headroom of 288 cells, a class paused at its output held 1,440 cells of the input buffer when the pause rose, which left the lossy classes of that input 176 free cells above the reserve, with its cap at 1,616 (``top_pause_headroom``) and at 512 (a probe run of the same test) alike.
+Choosing the cap of a class that can be paused. A class stopped by ``m_xoff`` keeps being granted until it reaches its cap and then holds its cells for the whole pause, so the other classes keep only ``EBUF_CELLS`` less that cap, together with their own minimums. Set the cap of such a class to ``EBUF_CELLS`` less what the other classes need at their shares, each about its share of the output rate times the hold time. With classes 0, 2 and 3 sharing one output at weights 2:1:1 and a hold time near 330 cycles, class 0 needs about 0.5 x 330 = 165 cells and the others about 83 each. A cap of 1,024 for the paused class leaves them ample room, while the reset cap of 1,616 leaves class 0 only its 144-cell minimum, below what it needs. Note that the cap governs only the egress store. A paused lossless class also keeps its copies waiting at the inputs, up to its pause level under `Admission`_, and no pool setting changes that level, so the lossy classes of those inputs keep what the pause level leaves them at any cap.
 
 In the layout build (``EBUF_CELLS`` = 256, ``LMAX`` = 48) the reset cap is 256 - 3 x 48 = 112 cells. One class of 48-cell copies needs about 4 x 48 = 192 cells for line rate, which cannot be given while the other three minimums of 48 are kept, so that build does not reach line rate with one class of ``LMAX`` packets. This is a property of the layout build's sizes.
 
@@ -493,6 +495,8 @@ Errors
 No other packet is touched by an error.
 
 After an uncorrectable error in the resequencer's packet links, that output starts no further packet until reset. It still finishes the packets it chose before the error, at most seven, and a packet already started leaves whole.
+
+An uncorrectable error in a control table of an output buffer (table codes 8, 9 and 10) also stops that output until reset. The output stores no further cell, and at most nine packets begin on its ``m_axis`` (first beat taken) after the cycle in which the failed word is read. These packets leave whole and unchanged, with one exception. When the failed word is the cell link of the packet being sent, that packet ends at the cell whose link failed. Its cells up to that one leave unchanged, the last of them with ``tlast``, ``tkeep`` all ones and the error flag, and no further beat leaves the output. The flow counters count the cut packet with the bytes that left.
 
 Observation points
 ------------------

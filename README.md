@@ -28,10 +28,10 @@ The specification is in `doc/`: `interface.rst` (ports, registers, behaviour see
 ## Building and testing
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
-This is the command CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). `make test` runs every test of `dv/tests.list` in the simulator and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` runs the tests of `dv/coverage/tests.list` in Verilator and reports line, branch and cover-point coverage of `rtl/` against 90%; it is not in CI yet, because it does not reach 90% (see the known issues). `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make synth` and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+This is the command CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). `make test` runs every test of `dv/tests.list` in the simulator and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make synth`, `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
 ## Features
 
@@ -73,6 +73,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Timing at 600 MHz, each unit synthesized alone at full size | no negative slack | met by the synthesis estimate for every unit but the plane, whose run did not finish (worst +6 ps, `lpps_csr`) | `make synth UNITS=...`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 335 ps, worst path `s_apb_paddr` to the register block's decode registers | `make synth-layout`, see `doc/implementation.rst` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
+| Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
 | Murphi models of the egress credit protocol and of the grant pipeline with shared store and deferred raises | no error | 1,010,497 and 143,340 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
 | Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33) | `make mutants` |
@@ -82,9 +83,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Item | Reason |
 |---|---|
 | `top_perf_bursty` fails the stability test at 95% load | On the fixed per-class pools its occupancy still grew at 60,000 cycles. On the shared egress store the 200,000-cycle run of `make perf` delivers 1.0000 of offered load, and its occupancy still rises over the last two windows (see the row above), so the 80,000-cycle version in `make test` stays listed. |
-| `top_pause_headroom` fails: class 0 of the paused input delivers 0.828 of offered load against 0.99 | A regression of the shared egress store. With the paused lossless class at its 1,616-cell default cap a lossy packet of the same input is dropped; with that cap at 512 the test passes (1.0000) in a probe run. The cap of a class that can be paused is a configuration choice the specification explains, but the reset default must carry this case, so it stays listed. |
-| `top_min_raise` fails in the full build: two raised minimums wait while class 0 single-cell copies are granted in every cycle, so classes 2 and 3 do not reach their new minimums (cells in use 236, 1,516, 144, 144 after 6,952 cycles) | A raise applies only in a cycle without a grant decision at its output, and a stream of one-cell copies leaves no such cycle. The claims never exceed the store. A fix would hold the grant decision for one cycle when a raise fits. The layout-build version passes. |
-| `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.742 of offered load and the VOQ occupancy grows (721, 775, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains 474 cycles after its enable is cleared with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met. 70% of the port rate is 93% of what three quarter-rate planes carry, and the cause of the shortfall has not been looked into. |
+| `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.75 of offered load and the VOQ occupancy grows (719, 773, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met after two attempts. 70% of the port rate is 93.3% of the slots of three quarter-rate planes. Two causes were measured. Every (output, class) group starts with all offsets at 0, and the tie rule sends its first copies to planes 0 and 1, so the planes are uneven for about 15,000 cycles and after the drain plane 3 is offered up to 1.4 times its port. Even with the drain moved to cycle 20,018 the three planes decide in only 78% to 93% of their slots on this mix of packet lengths (0.83 of offered load), losing 300 to 760 slots per 1,000 cycles to VOQs whose output holds no crosspoint credit. The two-cell crosspoints, the offsets and the tie rule are fixed by the requirements. |
 | `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. |
 | `make pnr` is not built | The layout build synthesizes to about 980,000 cells, far past what can be laid out whole, so it must go unit by unit. Not started. |
 | `make coverage` fails | The full coverage list has not been run to the end on this machine. The subset measured is below 90%, and `lpps_top.v` and `lpps_csr.v` are not measured because their testbenches build far past the budget in Verilator (see `doc/verification.rst`). The input side, plane and egress credit tests are in the list but were not measured. |
@@ -92,6 +91,5 @@ Each figure comes from the make target named with it. The stability test is the 
 | The full 16-port core has not been synthesized in one run | Flat it reached 8.2 GB and units kept apart 2.7 GB before the runs were stopped or killed for lack of memory on the shared machine. Paths between the units of the full build are not timed. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. |
 | Open timing paths | Layout build before buffering: the register block's setup-phase decode from `s_apb_paddr` (-518 ps), dispatcher result into the input buffer's VOQ registers (-319 ps), input scheduler into the input buffer free pools (-189 ps), output buffer to resequencer link write (-95 ps). Closing the first without a wait state needs the decode placed at the APB pins or a reduced decode in the setup phase. See `doc/implementation.rst`. |
-| An uncorrectable error in an output-buffer control table is reported and sets `FATAL`, but the word is used as read | Wrong cells may leave the output until the required reset. The resequencer's packet links stop the output instead. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
