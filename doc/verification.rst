@@ -209,7 +209,7 @@ Testbench code, checkers and cover points are not counted (``dv/coverage/coverag
 Results
 ~~~~~~~
 
-We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the shared build machine, whose load average fell from 40 to 14 during the run. All 34 tests passed. The run took 928 s. The top-level build took 636 s of it and the egress unit build 361 s, and the top-level tests ran from 4 s to 71 s each. An earlier run of the same list without the four newest top-level tests took 1,584 s at a load average of 33 to 43. We have not run it on a quiet machine, so the time in CI, where ``JOBS`` defaults to half the cores, is not measured yet.
+We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the shared build machine at a load average of 6 to 16. All 34 tests passed. The run took 712 s. The top-level build took 423 s of it and the egress unit build 169 s, and the top-level tests ran from 3 s to 113 s each. An earlier run of the same list on the RTL before the output buffer error log was split out took 928 s at a load average of 40 falling to 14. In CI ``JOBS`` defaults to half the cores.
 
 .. list-table::
    :header-rows: 1
@@ -230,8 +230,8 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the sh
      - 402 of 408, 98.5%
      - 262 of 269, 97.4%
    * - ingress
-     - 165 of 165
-     - 140 of 140
+     - 169 of 169
+     - 143 of 143
    * - input scheduler
      - 101 of 101
      - 119 of 119
@@ -241,17 +241,17 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the sh
    * - plane, crosspoint and output scheduler
      - 52 of 52
      - 49 of 49
-   * - reassembly
-     - 185 of 185
-     - 222 of 222
+   * - reassembly (``lpps_reasm*``)
+     - 191 of 197, 97.0%
+     - 228 of 236, 96.6%
    * - resequencer
-     - 205 of 205
-     - 264 of 264
+     - 212 of 213, 99.5%
+     - 271 of 273, 99.3%
    * - all of ``rtl/``
-     - 1,770 of 1,781, 99.4%
-     - 1,491 of 1,500, 99.4%
+     - 1,787 of 1,805, 99.0%
+     - 1,507 of 1,526, 98.8%
    * - cover points
      - 33 of 33 hit
      -
 
-The lines missed are the input buffer cell store's report of an error in its cell link, free ring and read count tables (``lpps_ibuf_cell_store.v``, lines 364 to 373), which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, and two counter clears of the register block (``lpps_csr_counters.v``, lines 69 and 98). Five branches of ``lpps_ibuf_write.v`` are missed as well. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
+The lines missed are the input buffer cell store's report of an error in its cell link, free ring and read count tables (``lpps_ibuf_cell_store.v``, lines 364 to 373), which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``, lines 69 and 98), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. We have not yet looked at which tests would reach the last three. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
