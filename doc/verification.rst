@@ -209,7 +209,7 @@ Testbench code, checkers and cover points are not counted (``dv/coverage/coverag
 Results
 ~~~~~~~
 
-We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the shared build machine at a load average of 6 to 16. All 34 tests passed. The run took 712 s. The top-level build took 423 s of it and the egress unit build 169 s, and the top-level tests ran from 3 s to 113 s each. An earlier run of the same list on the RTL before the output buffer error log was split out took 928 s at a load average of 40 falling to 14. In CI ``JOBS`` defaults to half the cores.
+We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the shared build machine at a load average of 6 to 16. All 34 tests passed. The run took 712 s. The top-level build took 423 s of it and the egress unit build 169 s, and the top-level tests ran from 3 s to 113 s each. An earlier run of the same list on the RTL before the latest output buffer and resequencer changes took 928 s at a load average of 40 falling to 14. In CI ``JOBS`` defaults to half the cores.
 
 .. list-table::
    :header-rows: 1
