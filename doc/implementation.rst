@@ -15,16 +15,479 @@ How synthesis is run
 
 ``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build, each in one run. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. The synthesis script can also keep named units apart, so that a unit repeated 16 times is mapped once, and read named units as black boxes. ``tools/README.rst`` gives the variables. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
 
-The constraints are in ``syn/lpps.sdc``. Every input and output has 500 ps outside the block, which stands for a register on the far side and its wire, and the clock has 50 ps of uncertainty. The same file is used for a unit synthesized alone, so a unit's ports are timed as if they were the ports of the core.
+The constraints are in ``syn/lpps.sdc``. Every input and output has 500 ps outside the block, which stands for a register on the far side and its wire, and the clock has 50 ps of uncertainty. Since ``a09b322`` the port delays are given against a virtual copy of the core clock, which layout gives the arrival of the clock tree at the registers. The budgets did not change. The same file is used for a unit synthesized alone, so a unit's ports are timed as if they were the ports of the core.
 
-Every run gives two slacks. The estimate is synthesis's own estimate of the layout, with wires, buffer trees and the clock tree, so it is the slack after buffering. Synthesis spends every picosecond it does not need on area, so a clock that is met shows only a few picoseconds to spare. The second figure times the same netlist with an ideal clock and every net unbuffered, so it is the slack before buffering. It is lower than the estimate, mostly on wide fan-outs and on paths from input ports, which the estimate lets start later by the depth of the clock tree. The run prints the worst of it for each pair of start and end unit, where a unit is the first instance below the top with the generate indices dropped (``g_in.u_disp``) and ``(port)`` stands for the ports of the module that was synthesized.
+Every run gives two slacks. The estimate is synthesis's own estimate of the layout, with wires, buffer trees and the clock tree, so it is the slack after buffering. Synthesis spends every picosecond it does not need on area, so a clock that is met shows only a few picoseconds to spare. The second figure times the same netlist with an ideal clock and every net unbuffered, so it is the slack before buffering. It is lower than the estimate, mostly on wide fan-outs and on paths from input ports. The run prints the worst of it for each pair of start and end unit, where a unit is the first instance below the top with the generate indices dropped (``g_in.u_disp``) and ``(port)`` stands for the ports of the module that was synthesized.
+
+One run is only a rough guide to a single path before buffering. Between two runs of the layout build, paths whose RTL did not change moved by up to 250 ps (the resequencer into the output buffer free ring went from -314 to -52 ps, the input buffer link write from -109 to -355 ps). The estimate moves far less.
+
+Layout build
+------------
+
+``make synth-layout`` synthesizes the whole 4-port core in one run. Synthesis builds each repeated module once in a design of this size and then times the whole, so the paths between units are seen here and nowhere else. Where one path misses the clock by far, synthesis maps the rest of the core for the period it can reach, so a run with such a path says little about the others. Peak memory is the resident size of the run, and wall time depends on the load of the shared machine.
+
+.. list-table:: ``make synth-layout``
+   :header-rows: 1
+
+   * - Commit
+     - Cells
+     - Registers
+     - Area
+     - Estimate (ps)
+     - Worst before buffering (ps)
+     - Register block path (ps)
+     - CPU (s)
+     - Wall time
+     - Peak memory
+   * - ``898c551``
+     - 978,628
+     - 235,554
+     - 199,421
+     - -335
+     - -518
+     - -518
+     - 287
+     - 5 min 32 s
+     - 2.7 GB
+   * - ``4924e0d``
+     - 992,149
+     - 235,916
+     - 200,818
+     - -178
+     - -299
+     - -299
+     - 327
+     - 4 min 25 s
+     - 2.43 GB
+   * - ``dc9a068``
+     - 995,666
+     - 235,994
+     - 201,049
+     - -6
+     - -314
+     - +14
+     - 328
+     - 6 min 40 s
+     - 2.45 GB
+   * - ``3bbc156``
+     - 995,295
+     - 235,995
+     - 201,140
+     - +29
+     - -355
+     - +121
+     - 315
+     - 13 min 32 s
+     - 2.68 GB
+   * - ``168c173``
+     - 995,046
+     - 236,746
+     - 201,163
+     - -106
+     - -425
+     - +18
+     - 347
+     - 9 min 45 s
+     - 2.69 GB
+   * - ``276f623``
+     - 996,618
+     - 236,750
+     - 201,553
+     - -35
+     - -338
+     - +85
+     - 306
+     - 9 min 4 s
+     - 2.46 GB
+   * - ``25c46e3``
+     - 993,422
+     - 236,750
+     - 201,199
+     - -61
+     - -285
+     - +193
+     - 332
+     - 14 min 42 s
+     - 2.45 GB
+
+The register block path runs from ``s_apb_paddr`` into the decode registers of ``u_csr`` and is timed before buffering. ``4924e0d`` is the RTL before the second change to the register block, described below. ``dc9a068`` has the first part of that change and ``3bbc156`` all of it but the shorter room update. ``168c173`` adds the timing changes of the input buffer (the dispatch result and the scheduler decisions registered on entry), of the resequencer (the done strobe of the output buffer registered on entry) and of the egress credit unit (raised minimums applied in steps), ``276f623`` adds the port clock of the constraints and a shorter room update in the register block, and ``25c46e3`` the room update in one add. The last two differ only inside the register block, so their 26 ps apart on the estimate is the spread of the runs.
+
+The best estimate since the three timing changes were merged is a miss of 35 ps, on ``276f623``. On both later runs the latest path runs from ``u_store.min_reg`` of one ``g_out`` slice of the egress credit unit to ``u_store.store_room_reg`` of another. The minimums of every output are loaded from the same register block outputs and are equal from reset on, so synthesis joins them into one register that drives the store logic of all four outputs. The admission settings of ``lpps_ing`` are joined the same way, and on ``168c173`` their path (``g_in[2].u_ing.alpha_reg`` into ``g_in[0].u_ing.u_admit.slack_reg``) was the latest one, at -106 ps. ``lpps_slot_phase`` keeps its register for that reason, and the same would give each slice its own copy of these settings.
+
+.. list-table:: Worst paths before buffering by pair of units, ``make synth-layout``
+   :header-rows: 1
+
+   * - Start
+     - End
+     - ``4924e0d`` (ps)
+     - ``276f623`` (ps)
+     - ``25c46e3`` (ps)
+   * - ``g_out.u_ecred.u_store.min_reg``
+     - ``g_out.u_ecred.u_store.store_room_reg``
+     - -178
+     - -267
+     - -285
+   * - ``g_in.u_ibuf.u_write`` append registers
+     - VOQ and flow list registers of ``g_in.u_ibuf``
+     - -299 (link macro write)
+     - -189
+     - -274
+   * - ``g_in.g_sched.u_isch.sched_valid_reg``
+     - cell link table and VOQ registers of ``g_in.u_ibuf``
+     - -139
+     - -112
+     - -252
+   * - ``g_in.u_ing`` admission settings and free count
+     - ``g_in.u_ing.u_admit.slack_reg``
+     - -110
+     - -208
+     - -222
+   * - ``g_out.u_reseq`` done registers
+     - link macro write data of ``g_out.u_reseq``
+     - -97 (DWRR deficit)
+     - -338
+     - -198
+   * - ``g_out.u_reseq.u_out.cells_read_reg``
+     - free ring of ``g_out.u_reasm``
+     - -117
+     - -16
+     - -95
+   * - ``g_in.u_ing.u_cell_fifo.read_ptr_reg``
+     - skid buffer of ``g_in.u_ibuf``
+     - -62
+     - -34
+     - -58
+   * - ``g_in.g_sched.u_isch.remaining_reg``
+     - ``g_in.g_sched.u_isch.quota_reg``
+     - -29
+     - -68
+     - -28
+   * - ``g_in.u_ibuf.u_write.u_prefetch.read_ptr_reg``
+     - ``g_in.u_disp`` update registers
+     - +2
+     - -71
+     - -9
+   * - ``g_out.u_slot_phase.phase_reg``
+     - free ring of ``g_out.u_reasm``
+     - -3
+     - -52
+     - +55
+   * - registers of ``u_csr``
+     - ``u_csr.u_regs.room_reg`` and counters
+     - +104
+     - -22
+     - +28
+   * - ``g_in.u_disp`` result registers
+     - link macro write data of ``g_in.u_ibuf``
+     - -205
+     - +1,009
+     - +1,009
+   * - ``g_out.u_reasm`` done registers
+     - ``g_out.u_reseq``
+     - -82
+     - +114
+     - +56
+   * - ``s_apb_paddr``
+     - ``u_csr.error_reg``, ``u_csr.write_ok_reg``
+     - -299
+     - +85
+     - +193
+
+Every other pair of units meets before buffering, the switching planes included (512 ps to spare inside, 725 ps into the output buffers on ``25c46e3``). The dispatch result now reaches the input buffer through a register on entry, and the done strobe of the output buffer through one at the resequencer, which moved those paths inside the receiving unit (the second and fifth rows).
+
+Register block decode
+---------------------
+
+The register block decodes each access in the APB setup phase and keeps the result in registers, so that ``s_apb_prdata`` and ``s_apb_pslverr`` come from registers in the access phase and no wait state is needed. That puts the decode on a path from ``s_apb_paddr``, which has 500 ps spent outside the core. Up to ``4924e0d`` the check of a ``POOL_MIN`` write summed the other three minimums of its class in that same cycle. Synthesis shared the four class checks by selecting the class from the address first, so the address ran through a mux, a carry chain and then the decode of the whole map, 32 cells deep. Alone at full size the block met the clock with 25 ps to spare, but in the layout build it missed by up to 518 ps and took the clock of the whole run with it.
+
+We kept the setup-phase decode and took the arithmetic and the wide selects off the address:
+
+* Each class keeps the room that the other three minimums leave it (``EBUF_CELLS`` less their sum) in a register. An accepted ``POOL_MIN`` write moves the room of every other class by the change of the written minimum, in the cycle of the write, so the setup phase of an access that follows it at once sees the new room. A ``POOL_MIN`` write is then refused by three compares of the written value, against ``LMAX``, the class's cap and its room. The class of the access is also kept one-hot from the setup phase, so the room update needs no class decode.
+* The byte strobes choose between compares of the written and the kept byte lanes, instead of merging the written value ahead of the compares. A weight is refused when the written lanes and the kept lanes are both zero.
+* The address is decoded page by page (``paddr[11:8]``), and each register select looks at its page and at most six further address bits. The write data and strobes are registered in the setup phase with the decode, so every register is written from registers in the access phase.
+
+The directed part of the pool test of the register block (``csr_pools``) now runs its writes back to back, so that each check meets the write just before it. With a room that follows the minimums one cycle late, the test fails on the raise of ``POOL_MIN[2]`` into the room that ``POOL_MIN[1]`` has just given up (tried on ``dc9a068``, where the room was summed from the minimums of the next cycle).
+
+.. list-table:: Register block alone at full size, ``make synth UNITS=lpps_csr``
+   :header-rows: 1
+
+   * - Commit
+     - Cells
+     - Estimate (ps)
+     - APB ports to the decode registers, before buffering (ps)
+     - Worst before buffering (ps)
+   * - ``4924e0d``
+     - 27,022
+     - +3
+     - +145 (``s_apb_pstrb`` to ``error_reg``)
+     - -13 (a malformed counter)
+   * - ``dc9a068``
+     - 26,737
+     - +25
+     - -74 (``s_apb_pstrb`` to ``write_ok_reg``)
+     - -74
+   * - ``1cecdeb``
+     - 26,763
+     - +16
+     - +312
+     - +33
+   * - ``276f623``
+     - 26,946
+     - +20
+     - +362
+     - +33
+   * - ``25c46e3``
+     - 27,031
+     - +4
+     - +363
+     - +63
+
+On ``dc9a068`` the strobes still merged the written value in front of the compares of all four classes, and before buffering one strobe drove 113 gates through two inverters. The lane compares of ``1cecdeb`` took that path to +312 ps.
+
+Results by unit
+---------------
+
+Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``276f623``, and the switching plane by ``make synth UNITS=lpps_plane`` on commit ``3bbc156``, whose plane RTL is the same. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths between registers inside the unit and paths from the unit's input ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+     - Estimate (ps)
+     - Registers (ps)
+     - Inputs (ps)
+     - CPU (s)
+     - Memory (MB)
+   * - ``lpps_ing``
+     - 25,255
+     - 3,433
+     - +3
+     - -52
+     - +123
+     - 14
+     - 201
+   * - ``lpps_ibuf``
+     - 206,876
+     - 121,038
+     - -14
+     - -109
+     - -273
+     - 92
+     - 697
+   * - ``lpps_disp``
+     - 12,094
+     - 1,779
+     - +14
+     - +144
+     - +90
+     - 3
+     - 118
+   * - ``lpps_isch``
+     - 2,904
+     - 358
+     - +23
+     - +10
+     - +47
+     - 2
+     - 86
+   * - ``lpps_ecred``
+     - 22,385
+     - 2,903
+     - +3
+     - -73
+     - +37
+     - 20
+     - 167
+   * - ``lpps_reasm``
+     - 29,127
+     - 79,693
+     - +3
+     - +113
+     - -27
+     - 7
+     - 198
+   * - ``lpps_reseq``
+     - 100,759
+     - 18,940
+     - +13
+     - -74
+     - +206
+     - 48
+     - 440
+   * - ``lpps_csr``
+     - 26,946
+     - 3,603
+     - +20
+     - +33
+     - +107
+     - 8
+     - 191
+   * - ``lpps_plane``
+     - 1,006,879
+     - 151,298
+     - +2
+     - +252
+     - -85
+     - 243
+     - 2,547
+
+The plane run is the first one that finished. It holds 287,008 registers, nearly all of them in the 256 crosspoints, and took 11 minutes on the shared machine. Every unit but the input buffer meets 1,667 ps by the estimate. The input buffer misses by 14 ps, and its worst paths start at the scheduler decisions (``s_sched_valid``), which reach the VOQ link table read and the cell store macro enables from a port with the 500 ps budget.
+
+.. list-table:: Worst paths before buffering, units alone, commit ``276f623``
+   :header-rows: 1
+
+   * - Unit
+     - Start
+     - End
+     - Slack (ps)
+   * - ``lpps_ibuf``
+     - ``s_sched_valid``
+     - read row of the VOQ link table in ``u_voq``
+     - -273
+   * - ``lpps_ibuf``
+     - ``u_voq.stage_flow_reg``
+     - ``u_voq.g_voq[47].credited_reg``
+     - -109
+   * - ``lpps_ibuf``
+     - ``u_write.append_dest_reg``
+     - ``u_request.g_flow[47].count_reg``
+     - -102
+   * - ``lpps_plane``
+     - ``s_sop``
+     - ``g_osch.u_osch.select_index_reg``
+     - -85
+   * - ``lpps_reseq``
+     - ``done_src_reg``
+     - ``u_lists.class_ready_reg``
+     - -74
+   * - ``lpps_ecred``
+     - ``u_store.min_reg``
+     - ``u_store.store_room_reg``
+     - -73
+   * - ``lpps_ibuf``
+     - ``u_write.u_desc_pool.fifo_count_reg``
+     - ``u_write.u_desc_pool.fifo_rd_ptr_reg``
+     - -74
+   * - ``lpps_reseq``
+     - ``u_lists.g_flow[28].ready_reg``
+     - ``u_sched.g_class[1].deficit_reg``
+     - -63
+   * - ``lpps_ibuf``
+     - ``s_sched_valid``
+     - macro enable of the cell store
+     - -63
+   * - ``lpps_ecred``
+     - ``grant_valid_reg``
+     - ``u_store.step_min_reg``
+     - -52
+   * - ``lpps_ing``
+     - ``u_admit.free_reg``
+     - ``u_pause.pause_reg``
+     - -52
+   * - ``lpps_ing``
+     - ``reserve_reg``
+     - ``u_admit.slack_reg``
+     - -45
+   * - ``lpps_reasm``
+     - ``s_rd_addr``
+     - ``g_bank[0].u_free.fresh_reg``
+     - -27
 
 Full build
 ----------
 
-The full build has not been synthesized as a whole on this machine. The machine it ran on has 24 GB, shared with other jobs. The first four attempts below were stopped when the free memory of the machine fell below 1 GB, to keep the other jobs from being killed, and the last was ended by the kernel when the machine ran out of memory. None got as far as its first timing of the whole, so the peak memory of a finished run is not known.
+The full build was synthesized in one run for the first time by ``SYNTH_THREADS=4 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq" SYNTH_BLACKBOX=lpps_plane make synth`` on commit ``25c46e3``. The seven repeated units were each built once with their ports kept, and the register block, the slot phase copies and the wiring of the top were built around them. The four switching planes were read as black boxes, because one plane alone is a million cells (see above) and four of them would have more than doubled the run. So no path into or out of a plane is timed in this run. Synthesis takes a black box's outputs as valid at 0.4 of the period and its inputs as due at 0.6. The plane itself meets the clock alone with the same 500 ps port budgets, and in the layout build the paths between the planes and the input and output buffers meet with more than 400 ps to spare.
 
-.. list-table:: Attempts at ``make synth`` (commit, variables)
+.. list-table:: ``make synth`` with repeated units apart and the planes as black boxes, commit ``25c46e3``
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Area
+     - Estimate (ps)
+     - Worst before buffering (ps)
+     - CPU (s)
+     - Wall time
+     - Peak memory
+   * - 6,585,539
+     - 1,308,307
+     - 3,675,340
+     - -78
+     - -423
+     - 1,900
+     - 32 min 34 s
+     - 5.6 GB
+
+Area includes the SRAM macros and leaves out the planes. With units built apart, the estimate covers the paths inside each unit only, and synthesis says that the slack of paths across the borders of units is not known to it. Its latest path runs inside ``lpps_ibuf``, from ``u_read.leave_valid_reg`` to the output ``m_leave_valid``. The timing before buffering does cross the borders, so the paths between units of the full build are listed from it. Here the register block is mapped with the rest of the top, not alone.
+
+.. list-table:: Worst paths before buffering, full build, commit ``25c46e3``
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+   * - ``g_in.u_ibuf.u_write.append_plane_reg``
+     - ``g_in.u_ibuf.u_voq.g_voq.left_reg``
+     - -423
+   * - ``g_in.u_ibuf.u_write.append_class_reg``
+     - ``g_in.u_ibuf.u_request.g_flow.count_reg``
+     - -423
+   * - ``g_in.u_ibuf.u_request.g_flow.count_reg``
+     - ``g_in.u_ibuf.u_request.g_flow.count_reg``
+     - -354
+   * - ``g_out.u_ecred.u_store.min_reg``
+     - ``g_out.u_ecred.u_store.spare_reg``
+     - -273
+   * - ``g_out.u_ecred.grant_valid_reg``
+     - ``g_out.u_ecred.short_reg``
+     - -268
+   * - ``g_in.g_sched.u_isch.sched_valid_reg``
+     - ``g_in.u_ibuf.u_voq.g_voq.left_reg``
+     - -256
+   * - ``g_out.u_ecred`` request FIFO read pointers
+     - request FIFO counts of ``g_out.u_ecred``
+     - -215
+   * - ``g_in.u_ibuf.u_read.leave_cell_reg``
+     - free pool count of ``g_in.u_ibuf.u_cell_store``
+     - -201
+   * - ``g_in.g_sched.u_isch.sched_valid_reg``
+     - cell link table read of ``g_in.u_ibuf``
+     - -197
+   * - ``g_in.u_ibuf.u_voq.stage_flow_reg``
+     - ``g_in.u_ibuf.u_voq.g_voq.credited_reg``
+     - -190
+   * - ``g_out.u_reseq.done_src_reg``
+     - ``g_out.u_reseq.u_lists.class_ready_reg``
+     - -190
+   * - ``g_in.u_ing.alpha_reg``
+     - ``g_in.u_ing.u_pause.pause_reg``
+     - -156
+   * - ``g_out.u_reseq.u_lists.g_flow.ready_reg``
+     - ``g_out.u_reseq.u_sched.g_class.deficit_reg``
+     - -136
+   * - ``u_csr.strobe_reg``
+     - ``u_csr.u_regs.room_reg``
+     - -115
+   * - ``g_in.u_ibuf.u_write.u_prefetch.read_ptr_reg``
+     - ``g_in.u_disp.upd_seq_reg``
+     - -95
+   * - ``g_out.u_reseq`` packet count base
+     - ``g_out.u_reseq.g_stat.pkts_reg``
+     - -73
+   * - ``g_out.u_reasm.u_link`` macro
+     - read row of a cell store macro in ``g_out.u_reasm``
+     - -62
+   * - ``g_in.u_ibuf.u_read.leave_cell_reg``
+     - ``g_in.u_ing.u_admit.free_reg``
+     - -2
+
+The other paths between units meet before buffering: the output buffer into the resequencer (+125), the register block into the ingress (+189), the input buffers into the egress credit units (+439) and the grants back (+490), and every input port into the register block (+90 at worst, from ``rst_n``). The register block's room update, which meets before buffering alone at full size (+69) and in the layout build (+28), is at -115 ps here. It is a path between registers of one cycle through a 12-bit add, so it is a candidate for the next change to the block.
+
+The earlier attempts are kept below for their memory figures. The first four were stopped when the free memory of the shared machine fell below 1 GB, and the last was ended by the kernel when the machine ran out of memory.
+
+.. list-table:: Earlier attempts at ``make synth`` (commit, variables)
    :header-rows: 1
 
    * - Run
@@ -64,321 +527,11 @@ The full build has not been synthesized as a whole on this machine. The machine 
      - 2.7 GB
      - synthesis of the units
 
-So no path between units of the full build has been timed. Every distinct unit but the switching plane was synthesized alone at its full size instead, and the paths between units were timed in the layout build, which has the same units at 4 ports. Units kept apart used far less memory than the flat runs (2.7 GB against 8.2 GB at the point each was stopped), so that is the way to run the full build on a machine with room to spare.
-
-Results by unit
----------------
-
-Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``86c632e``. Area is in square micrometres and includes the SRAM macros. The last four columns are the slacks before buffering between registers inside the unit and from the unit's input ports, CPU time and peak memory.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area
-     - Estimate (ps)
-     - Registers (ps)
-     - Inputs (ps)
-     - CPU (s)
-     - Memory (MB)
-   * - ``lpps_ing``
-     - 25,159
-     - 3,428
-     - 35
-     - -7
-     - 63
-     - 16
-     - 206
-   * - ``lpps_ibuf``
-     - 186,825
-     - 119,095
-     - 23
-     - -146
-     - -663
-     - 97
-     - 717
-   * - ``lpps_disp``
-     - 12,011
-     - 1,761
-     - 33
-     - 155
-     - -15
-     - 3
-     - 118
-   * - ``lpps_isch``
-     - 2,545
-     - 307
-     - 20
-     - 10
-     - -20
-     - 2
-     - 85
-   * - ``lpps_ecred``
-     - 21,759
-     - 2,842
-     - 7
-     - -93
-     - -74
-     - 19
-     - 169
-   * - ``lpps_reasm``
-     - 29,061
-     - 79,707
-     - 21
-     - 60
-     - -96
-     - 14
-     - 198
-   * - ``lpps_reseq``
-     - 100,303
-     - 18,899
-     - 12
-     - -58
-     - -85
-     - 65
-     - 422
-   * - ``lpps_csr``
-     - 28,009
-     - 3,652
-     - 6
-     - 33
-     - 25
-     - 11
-     - 233
-
-Every unit meets 1,667 ps by the estimate. The switching plane (``make synth UNITS=lpps_plane``) has no figures here. On ``e06f380`` it was stopped at 2.9 GB, and on ``86c632e`` the machine ran out of memory after 9 min 42 s while it was mapping to cells at 2.4 GB.
-
-Since ``e06f380`` the register block decodes the address in the APB setup phase, the egress credit unit registers its weights and the credit return, and the reassembly unit registers the cell ahead of its SECDED encoder. Their worst slacks before buffering went from 74, -181 and -175 ps to 25, -93 and -96 ps. The input buffer went from -735 to -663 ps on its inputs and from -61 to -146 ps between its registers.
-
-The large negative input slacks come from inputs that fan out to every queue of a unit. Before buffering each of them is timed as one net with hundreds of loads. The worst paths of each unit are listed below.
-
-.. list-table:: Worst paths before buffering, units alone, commit ``86c632e``
-   :header-rows: 1
-
-   * - Unit
-     - Start
-     - End
-     - Slack (ps)
-   * - ``lpps_ibuf``
-     - ``s_disp_dest``
-     - ``u_request.g_flow[24].head_len_reg``
-     - -663
-   * - ``lpps_ibuf``
-     - ``s_disp_dest``
-     - ``u_voq.g_voq[252].left_reg``
-     - -467
-   * - ``lpps_ibuf``
-     - ``s_sched_valid``
-     - free pool count of ``u_cell_store``
-     - -212
-   * - ``lpps_ibuf``
-     - ``u_request.g_flow[3].count_reg``
-     - ``u_request.g_flow[24].head_len_reg``
-     - -146
-   * - ``lpps_ibuf``
-     - ``u_voq.stage_voq_reg``
-     - ``u_voq.g_voq[78].credited_reg``
-     - -141
-   * - ``lpps_reasm``
-     - ``slot_phase``
-     - ``g_bank[1].u_free.count_reg``
-     - -96
-   * - ``lpps_ecred``
-     - ``grant_valid_reg``
-     - ``u_store.store_room_reg``
-     - -93
-   * - ``lpps_reseq``
-     - ``s_done_src``
-     - ``u_lists.class_ready_reg``
-     - -85
-   * - ``lpps_ecred``
-     - ``s_ret_class``
-     - ``u_store.cap_room_reg``
-     - -74
-   * - ``lpps_reseq``
-     - ``u_sched.g_class[1].deficit_reg``
-     - ``u_sched.g_class[1].u_input_arb.mask_reg``
-     - -58
-   * - ``lpps_isch``
-     - ``s_credit``
-     - ``move_cells_reg``
-     - -20
-   * - ``lpps_disp``
-     - ``s_req_mcast``
-     - ``upd_offset_reg``
-     - -15
-   * - ``lpps_ing``
-     - ``hdr_class_reg``
-     - ``slack_reg``
-     - -7
-
-Layout build
-------------
-
-``make synth-layout`` synthesizes the whole 4-port core in one run. Synthesis builds each repeated module once in a design of this size and then times the whole, so the paths between units are seen here and nowhere else. Wall time depends on the load of the machine, which ran other jobs on all its cores during both runs.
-
-.. list-table:: ``make synth-layout``
-   :header-rows: 1
-
-   * - Commit
-     - Cells
-     - Registers
-     - Area
-     - Estimate (ps)
-     - Before buffering (ps)
-     - CPU (s)
-     - Wall time
-     - Peak memory
-   * - ``e06f380``
-     - 968,515
-     - 234,116
-     - 197,985
-     - -91
-     - -336
-     - 274
-     - 6 min 0 s
-     - 2.7 GB
-   * - ``86c632e``
-     - 979,971
-     - 235,432
-     - 199,530
-     - -170
-     - -319
-     - 351
-     - 12 min 50 s
-     - 2.8 GB
-   * - ``898c551``
-     - 978,628
-     - 235,554
-     - 199,421
-     - -335
-     - -518
-     - 287
-     - 5 min 32 s
-     - 2.7 GB
-
-On ``86c632e`` the estimate misses the clock by 170 ps on the path from ``s_apb_paddr`` into ``u_csr.error_reg``. The register block now decodes the address in the APB setup phase, so that path starts at an input port with 500 ps already spent outside the core and decodes the whole register map in the rest of the cycle. Alone at full size the register block meets it with 25 ps to spare, but in the core the decoder reaches registers spread over a much larger die. On ``e06f380`` the latest path ran from the register block's state into ``s_apb_pslverr`` and missed by 91 ps. On ``898c551`` the same path misses by 335 ps by the estimate and by 518 ps before buffering, and synthesis reports the clock as out of reach. It then maps the rest of the core for the period it can reach, so the other figures of that run are not comparable with those of ``86c632e`` and are not listed below. This path must be fixed first.
-
-.. list-table:: Worst paths before buffering, ``make synth-layout``
-   :header-rows: 1
-
-   * - Start
-     - End
-     - ``e06f380`` (ps)
-     - ``86c632e`` (ps)
-   * - ``g_in.u_disp.res_class_reg``
-     - VOQ counters of ``g_in.u_ibuf.u_voq``
-     - -263
-     - -319
-   * - ``s_apb_paddr``
-     - ``u_csr.error_reg``
-     - meets
-     - -293
-   * - ``g_out.u_ecred`` request FIFOs and store minimums
-     - ``g_out.u_ecred.u_store.store_room_reg``
-     - -150 (into ``room_reg``)
-     - -252
-   * - ``g_in.u_ibuf.u_write.delay_cell_reg``
-     - write data of the VOQ link macro
-     - -148
-     - -196
-   * - ``g_in.g_sched.u_isch.sched_valid_reg``
-     - prefetch and free pool of ``g_in.u_ibuf``
-     - -127
-     - -189
-   * - ``g_out.u_reseq.u_sched``
-     - ``g_out.u_reseq.u_sched.g_class.deficit_reg``
-     - not reported
-     - -133
-   * - ``g_in.g_sched.u_isch.remaining_reg``
-     - ``g_in.g_sched.u_isch.remaining_reg``
-     - -84 (from ``class_reg``)
-     - -128
-   * - ``g_out.u_reasm.done_head_reg``
-     - link macro of ``g_out.u_reseq``
-     - meets
-     - -95
-   * - ``m_axis_tready``
-     - ``g_out.u_reseq.pkts_base_reg``
-     - meets
-     - -83
-   * - ``g_in.u_ing`` admission state
-     - ``g_in.u_ing`` slack and pause registers
-     - -336
-     - -79
-   * - ``g_out.u_reseq.u_out.u_pick_fifo``
-     - free ring of ``g_out.u_reasm``
-     - meets
-     - -21
-   * - ``g_out.u_slot_phase.phase_reg``
-     - write data of a cell store macro in ``g_out.u_reasm``
-     - -135
-     - meets
-   * - ``g_out.u_reseq.count_flow_reg``
-     - ``g_out.u_reseq.g_stat.bytes_reg``
-     - -99
-     - meets
-   * - ``g_in.u_ibuf.u_write.u_prefetch``
-     - ``g_in.u_disp.upd_offset_reg``
-     - -20
-     - meets
-
-Every other pair of units meets before buffering, the switching planes included (653 ps to spare inside, 566 ps from the slot phase, 735 ps from the input buffers).
-
-Most paths that still fail run through one add or compare after another into a wide set of registers, with no register between. Some paths grew worse between the two commits although their RTL did not change (the dispatch result into the VOQ counters). Synthesis maps the whole build for what it can reach once the estimate is missed, so we expect these figures to move with the register block path.
-
-Note that on ``e06f380`` and ``86c632e`` the slot phase of every slice came from one register (``g_out[0].u_slot_phase``), although ``lpps_top`` places one ``lpps_slot_phase`` per slice. Synthesis joins registers that hold the same value from reset on. ``lpps_slot_phase`` keeps its register since ``898c551``, and in that run the input and output slices have a phase register each. The copies of the admission settings in ``lpps_ing`` are still joined.
-
-Input side after the figures above
-----------------------------------
-
-The input buffer takes the dispatch result and the scheduler decisions straight from the registers of ``lpps_disp`` and ``lpps_isch``, and we kept that interface timing. Instead, the wide selects behind those inputs were taken off the paths:
-
-* Each VOQ and each flow list decodes the result into output, class and plane selects and works out its own count, head load and credit on its own. The append no longer goes through a 256-way select of the counts and tails, and the link table write takes the tail as an AND-OR of the selected VOQ.
-* A free pool retires a handed-out index one cycle after the allocation. The allocate strobe, which comes late from the bank steering behind the decision select, now ends in one register per pool.
-* Each input scheduler keeps its own registered copy of the class weights, less one.
-* Each slot phase copy is marked to be kept, because synthesis otherwise joins the copies that are equal from reset.
-
-We ran ``make synth UNITS=lpps_ibuf`` at commit ``7b312f2`` and again at ``5c21f26``, which differs from it only in the free pool's count. Both use the same 500 ps input budget as the table above, and the first column is the synthesis run of the unit at commit ``e06f380``.
-
-.. list-table:: Worst slack before buffering in ``lpps_ibuf`` (ps)
-   :header-rows: 1
-
-   * - Path
-     - ``e06f380``
-     - ``7b312f2``
-     - ``5c21f26``
-   * - Dispatch result inputs to the VOQ registers
-     - -735
-     - -321
-     - -260
-   * - Dispatch result inputs to the flow list registers
-     - -659
-     - -493
-     - -481
-   * - Any input to the free pools of the cell store
-     - -336
-     - -264
-     - -191
-   * - VOQ write-back stage to the VOQ registers
-     - -40
-     - 30
-     - -188
-   * - Estimate of the unit
-     - 63
-     - 76
-     - 39
-
-The unit grew from 186,974 to 203,185 cells. Note that the last two runs differ by more than 200 ps on the VOQ write-back path, which neither change touched, so one run is only a rough guide. That path runs from the registered flow of a decision through the 64-way frontier select into the credited flag of every VOQ.
-
-What is left on the inputs comes from the same-cycle bypass of the flow lists, where a copy appended to an empty flow can be picked by the request arbiter in the cycle it arrives, and from the decision select ahead of the cell store's bank steering and the VOQ counts. Both need the append or the decision one cycle later inside the input buffer. That changes the timing seen at ``m_req_valid`` and ``m_voq_cells`` and has not been done. The layout build has not been run again.
-
 Not run
 -------
 
 The following have not been run or not finished:
 
-- ``make synth`` of the full build as a whole, flat or with its units kept apart, so no path between units of the full build has been timed (see above).
-- ``make synth UNITS=lpps_plane`` at the full size, which did not finish (see above). The planes of the layout build meet before buffering with 653 ps to spare inside and 566 ps from the slot phase on ``86c632e``.
-- Hold, the fast corner, power, place and route, and the equivalence check of the netlists against the RTL.
+- ``make synth`` of the full build with the planes inside, flat or with the planes kept apart. No path into or out of a switching plane of the full build has been timed.
+- Hold, the fast corner and power in synthesis. ``make pnr`` lays the 4-port build out unit by unit at both corners.
+- The equivalence check of the netlists of ``make synth`` and ``make synth-layout`` against the RTL.
