@@ -198,7 +198,7 @@ Every other pair of units meets before buffering, the switching planes included 
 Register block decode
 ---------------------
 
-The register block decodes each access in the APB setup phase and keeps the result in registers, so that ``s_apb_prdata`` and ``s_apb_pslverr`` come from registers in the access phase and no wait state is needed. That puts the decode on a path from ``s_apb_paddr``, which has 500 ps spent outside the core. Up to ``4924e0d`` the check of a ``POOL_MIN`` write summed the other three minimums of its class in that same cycle. Synthesis shared the four class checks by selecting the class from the address first, so the address ran through a mux, a carry chain and then the decode of the whole map, 32 cells deep. Alone at full size the block met the clock with 25 ps to spare, but in the layout build it missed by up to 518 ps and took the clock of the whole run with it.
+The register block decodes each access in the APB setup phase and keeps the result in registers, so that ``s_apb_prdata`` and ``s_apb_pslverr`` come from registers in the access phase and no wait state is needed. That puts the decode on a path from ``s_apb_paddr``, which has 500 ps spent outside the core. Up to ``4924e0d`` the check of a ``POOL_MIN`` write summed the other three minimums of its class in that same cycle. Synthesis shared the four class checks by selecting the class from the address first, so the address ran through a mux, a carry chain and then the decode of the whole map, about 30 cells deep on ``4924e0d``. Alone at full size the block met the clock (table below), but in the layout build the path was at -518 ps before buffering on ``898c551``, and it set the estimate of the whole run (-335 ps).
 
 We kept the setup-phase decode and took the arithmetic and the wide selects off the address:
 
@@ -247,7 +247,7 @@ On ``dc9a068`` the strobes still merged the written value in front of the compar
 Results by unit
 ---------------
 
-Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``276f623``, and the switching plane by ``make synth UNITS=lpps_plane`` on commit ``3bbc156``, whose plane RTL is the same. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths between registers inside the unit and paths from the unit's input ports.
+Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``276f623``, and the switching plane by ``make synth UNITS=lpps_plane`` on commit ``3bbc156``, whose plane RTL is the same. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths between registers inside the unit and paths from the unit's input ports. CPU time and memory are as synthesis reports them at the end of the mapping, while the tables of whole runs give the CPU time and peak resident size of the process.
 
 .. list-table::
    :header-rows: 1
@@ -330,8 +330,8 @@ Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="l
      - +2
      - +252
      - -85
-     - 243
-     - 2,547
+     - 215
+     - 2,487
 
 The plane run is the first one that finished. It holds 287,008 registers, nearly all of them in the 256 crosspoints, and took 11 minutes on the shared machine. Every unit but the input buffer meets 1,667 ps by the estimate. The input buffer misses by 14 ps, and its worst paths start at the scheduler decisions (``s_sched_valid``), which reach the VOQ link table read and the cell store macro enables from a port with the 500 ps budget.
 
