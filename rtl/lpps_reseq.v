@@ -37,6 +37,8 @@ module lpps_reseq #(
     input  wire                    s_rd_data_valid,
     input  wire [`LPPS_CELL_W-1:0] s_rd_data,
     input  wire                    s_rd_data_err,
+    input  wire                    s_rd_link_err,
+    input  wire                    s_stop,
 
     output wire                         m_axis_tvalid,
     input  wire                         m_axis_tready,
@@ -63,6 +65,7 @@ module lpps_reseq #(
 );
 
   localparam NUM_FLOWS = NUM_PORTS * NUM_CLASSES;
+  localparam DESC_W = EBUF_AW + `LPPS_SEQ_W + `LPPS_LEN_W + `LPPS_BCNT_W + 1;
 
   // The done strobe is registered on entry. The done head comes from the
   // output buffer and goes into the packet link write through its SECDED
@@ -76,12 +79,22 @@ module lpps_reseq #(
   reg [  `LPPS_LEN_W-1:0] done_len_reg;
   reg [ `LPPS_BCNT_W-1:0] done_bcnt_reg;
   reg                     done_err_reg;
+  reg                     stop_reg;
+
+  // Second copy of the descriptor for the packet link write only. The first
+  // copy loads every list head, and with that load in front of the encoder
+  // the macro write data misses the clock. The attribute keeps synthesis from
+  // joining the two copies.
+  (* keep *)
+  reg [       DESC_W-1:0] link_desc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg <= 1'b0;
+      stop_reg       <= 1'b0;
     end else begin
       done_valid_reg <= s_done_valid;
+      stop_reg       <= s_stop;
     end
   end
 
@@ -95,6 +108,7 @@ module lpps_reseq #(
       done_len_reg   <= s_done_len;
       done_bcnt_reg  <= s_done_bcnt;
       done_err_reg   <= s_done_err;
+      link_desc_reg  <= {s_done_head, s_done_seq, s_done_len, s_done_bcnt, s_done_err};
     end
   end
 
@@ -130,6 +144,8 @@ module lpps_reseq #(
       .s_done_len        (done_len_reg),
       .s_done_bcnt       (done_bcnt_reg),
       .s_done_err        (done_err_reg),
+      .s_stop            (stop_reg),
+      .s_link_desc       (link_desc_reg),
       .m_ready           (flow_ready),
       .m_class_ready     (class_ready),
       .m_flow_len        (flow_len),
@@ -186,6 +202,7 @@ module lpps_reseq #(
       .s_rd_data_valid(s_rd_data_valid),
       .s_rd_data      (s_rd_data),
       .s_rd_data_err  (s_rd_data_err),
+      .s_rd_link_err  (s_rd_link_err),
       .m_axis_tvalid  (m_axis_tvalid),
       .m_axis_tready  (m_axis_tready),
       .m_axis_tdata   (m_axis_tdata),

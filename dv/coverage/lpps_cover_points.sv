@@ -1,4 +1,11 @@
 // Test plan cover points, bound into the units for coverage runs
+//
+// Each cover point is a coverpoint with a single bin, named after the point.
+// We use covergroups and not cover properties because the error tests call
+// $assertoff on the core before the error they wait for, and that turns cover
+// properties off as well. The groups are sampled with arguments, because a
+// group with a clocking event reads the signals of the first instance of its
+// module only in our Verilator version.
 `include "lpps_defs.vh"
 
 // Dispatcher: offsets at the bound, same-group copies, sequence wrap
@@ -37,22 +44,41 @@ module lpps_disp_cover #(
     else if (same_run != 2'd3) same_run <= same_run + 2'd1;
   end
 
-  c_disp_offset_at_lmax :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_valid && at_lmax);
+  // Events of this cycle
+  logic disp_offset_at_lmax_event;
+  logic disp_lmax_copy_to_zero_event;
+  logic disp_single_behind_lmax_event;
+  logic disp_same_group_four_cycles_event;
+  logic disp_seq_wrap_event;
 
-  c_disp_lmax_copy_to_zero :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      upd_valid && 32'(upd_len) == LMAX && chosen_zero);
+  assign disp_offset_at_lmax_event = rst_n && upd_valid && at_lmax;
+  assign disp_lmax_copy_to_zero_event = rst_n && upd_valid && 32'(upd_len) == LMAX && chosen_zero;
+  assign disp_single_behind_lmax_event = rst_n && take && bypass && req_len == 8'd1 &&
+      32'(upd_len) == LMAX;
+  assign disp_same_group_four_cycles_event = rst_n && take && bypass && same_run == 2'd3;
+  assign disp_seq_wrap_event = rst_n && upd_valid && upd_seq == 12'hfff;
 
-  c_disp_single_behind_lmax :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      take && bypass && req_len == 8'd1 && 32'(upd_len) == LMAX);
+  covergroup cg_disp with function sample (
+      bit disp_offset_at_lmax,
+      bit disp_lmax_copy_to_zero,
+      bit disp_single_behind_lmax,
+      bit disp_same_group_four_cycles,
+      bit disp_seq_wrap
+  );
+    c_disp_offset_at_lmax: coverpoint disp_offset_at_lmax {bins hit = {1};}
+    c_disp_lmax_copy_to_zero: coverpoint disp_lmax_copy_to_zero {bins hit = {1};}
+    c_disp_single_behind_lmax: coverpoint disp_single_behind_lmax {bins hit = {1};}
+    c_disp_same_group_four_cycles: coverpoint disp_same_group_four_cycles {bins hit = {1};}
+    c_disp_seq_wrap: coverpoint disp_seq_wrap {bins hit = {1};}
+  endgroup
 
-  c_disp_same_group_four_cycles :
-  cover property (@(posedge clk) disable iff (!rst_n) take && bypass && same_run == 2'd3);
+  cg_disp points = new();
 
-  c_disp_seq_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_valid && upd_seq == 12'hfff);
+  always @(posedge clk) begin
+    points.sample(disp_offset_at_lmax_event, disp_lmax_copy_to_zero_event,
+                  disp_single_behind_lmax_event, disp_same_group_four_cycles_event,
+                  disp_seq_wrap_event);
+  end
 
 endmodule
 
@@ -92,12 +118,26 @@ module lpps_reseq_lists_cover #(
     last_flow  <= pick_flow;
   end
 
-  c_reseq_same_flow_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      pick_valid && last_valid && pick_flow == last_flow);
+  // Events of this cycle
+  logic reseq_same_flow_back_to_back_event;
+  logic reseq_seq_wrap_event;
 
-  c_reseq_seq_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_expected == 12'hfff);
+  assign reseq_same_flow_back_to_back_event = rst_n && pick_valid && last_valid &&
+      pick_flow == last_flow;
+  assign reseq_seq_wrap_event = rst_n && pick_valid && pick_expected == 12'hfff;
+
+  covergroup cg_reseq_lists with function sample (
+      bit reseq_same_flow_back_to_back, bit reseq_seq_wrap
+  );
+    c_reseq_same_flow_back_to_back: coverpoint reseq_same_flow_back_to_back {bins hit = {1};}
+    c_reseq_seq_wrap: coverpoint reseq_seq_wrap {bins hit = {1};}
+  endgroup
+
+  cg_reseq_lists points = new();
+
+  always @(posedge clk) begin
+    points.sample(reseq_same_flow_back_to_back_event, reseq_seq_wrap_event);
+  end
 
 endmodule
 
@@ -120,8 +160,20 @@ module lpps_ibuf_read_cover (
     input logic bad
 );
 
-  c_ibuf_first_cell_uncorr :
-  cover property (@(posedge clk) disable iff (!rst_n) data_valid && first && bad);
+  // Events of this cycle
+  logic ibuf_first_cell_uncorr_event;
+
+  assign ibuf_first_cell_uncorr_event = rst_n && data_valid && first && bad;
+
+  covergroup cg_ibuf_read with function sample (bit ibuf_first_cell_uncorr);
+    c_ibuf_first_cell_uncorr: coverpoint ibuf_first_cell_uncorr {bins hit = {1};}
+  endgroup
+
+  cg_ibuf_read points = new();
+
+  always @(posedge clk) begin
+    points.sample(ibuf_first_cell_uncorr_event);
+  end
 
 endmodule
 
@@ -150,8 +202,20 @@ module lpps_reseq_out_cover (
     else first_delay <= {first_delay[0], first_take};
   end
 
-  c_ebuf_first_cell_uncorr :
-  cover property (@(posedge clk) disable iff (!rst_n) first_delay[1] && data_valid && data_err);
+  // Events of this cycle
+  logic ebuf_first_cell_uncorr_event;
+
+  assign ebuf_first_cell_uncorr_event = rst_n && first_delay[1] && data_valid && data_err;
+
+  covergroup cg_reseq_out with function sample (bit ebuf_first_cell_uncorr);
+    c_ebuf_first_cell_uncorr: coverpoint ebuf_first_cell_uncorr {bins hit = {1};}
+  endgroup
+
+  cg_reseq_out points = new();
+
+  always @(posedge clk) begin
+    points.sample(ebuf_first_cell_uncorr_event);
+  end
 
 endmodule
 
@@ -190,9 +254,23 @@ module lpps_ecred_cover #(
     end
   end
 
-  c_ecred_pool_at_cap : cover property (@(posedge clk) disable iff (!rst_n) at_cap);
+  // Events of this cycle
+  logic ecred_pool_at_cap_event;
+  logic ecred_claims_full_event;
 
-  c_ecred_claims_full : cover property (@(posedge clk) disable iff (!rst_n) used_sum == EBUF_CELLS);
+  assign ecred_pool_at_cap_event = rst_n && at_cap;
+  assign ecred_claims_full_event = rst_n && used_sum == EBUF_CELLS;
+
+  covergroup cg_ecred with function sample (bit ecred_pool_at_cap, bit ecred_claims_full);
+    c_ecred_pool_at_cap: coverpoint ecred_pool_at_cap {bins hit = {1};}
+    c_ecred_claims_full: coverpoint ecred_claims_full {bins hit = {1};}
+  endgroup
+
+  cg_ecred points = new();
+
+  always @(posedge clk) begin
+    points.sample(ecred_pool_at_cap_event, ecred_claims_full_event);
+  end
 
 endmodule
 
@@ -217,24 +295,63 @@ module lpps_csr_errlog_cover (
     input logic [5:0] int_event
 );
 
-  c_errlog_cell_corr :
-  cover property (@(posedge clk) disable iff (!rst_n) log_load && log_kind == `LPPS_ERR_CELL_CORR);
-  c_errlog_cell_uncorr :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      log_load && log_kind == `LPPS_ERR_CELL_UNCORR);
-  c_errlog_table_corr :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      log_load && log_kind == `LPPS_ERR_TABLE_CORR);
-  c_errlog_table_uncorr :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      log_load && log_kind == `LPPS_ERR_TABLE_UNCORR);
+  logic loading;
+  assign loading = rst_n && log_load;
 
-  c_int_lenerr : cover property (@(posedge clk) disable iff (!rst_n) int_event[0]);
-  c_int_malformed : cover property (@(posedge clk) disable iff (!rst_n) int_event[1]);
-  c_int_ecc_corr : cover property (@(posedge clk) disable iff (!rst_n) int_event[2]);
-  c_int_ecc_uncorr : cover property (@(posedge clk) disable iff (!rst_n) int_event[3]);
-  c_int_fatal : cover property (@(posedge clk) disable iff (!rst_n) int_event[4]);
-  c_int_drained : cover property (@(posedge clk) disable iff (!rst_n) int_event[5]);
+  // Events of this cycle
+  logic errlog_cell_corr_event;
+  logic errlog_cell_uncorr_event;
+  logic errlog_table_corr_event;
+  logic errlog_table_uncorr_event;
+  logic int_lenerr_event;
+  logic int_malformed_event;
+  logic int_ecc_corr_event;
+  logic int_ecc_uncorr_event;
+  logic int_fatal_event;
+  logic int_drained_event;
+
+  assign errlog_cell_corr_event = loading && log_kind == `LPPS_ERR_CELL_CORR;
+  assign errlog_cell_uncorr_event = loading && log_kind == `LPPS_ERR_CELL_UNCORR;
+  assign errlog_table_corr_event = loading && log_kind == `LPPS_ERR_TABLE_CORR;
+  assign errlog_table_uncorr_event = loading && log_kind == `LPPS_ERR_TABLE_UNCORR;
+  assign int_lenerr_event = rst_n && int_event[0];
+  assign int_malformed_event = rst_n && int_event[1];
+  assign int_ecc_corr_event = rst_n && int_event[2];
+  assign int_ecc_uncorr_event = rst_n && int_event[3];
+  assign int_fatal_event = rst_n && int_event[4];
+  assign int_drained_event = rst_n && int_event[5];
+
+  covergroup cg_csr_errlog with function sample (
+      bit errlog_cell_corr,
+      bit errlog_cell_uncorr,
+      bit errlog_table_corr,
+      bit errlog_table_uncorr,
+      bit int_lenerr,
+      bit int_malformed,
+      bit int_ecc_corr,
+      bit int_ecc_uncorr,
+      bit int_fatal,
+      bit int_drained
+  );
+    c_errlog_cell_corr: coverpoint errlog_cell_corr {bins hit = {1};}
+    c_errlog_cell_uncorr: coverpoint errlog_cell_uncorr {bins hit = {1};}
+    c_errlog_table_corr: coverpoint errlog_table_corr {bins hit = {1};}
+    c_errlog_table_uncorr: coverpoint errlog_table_uncorr {bins hit = {1};}
+    c_int_lenerr: coverpoint int_lenerr {bins hit = {1};}
+    c_int_malformed: coverpoint int_malformed {bins hit = {1};}
+    c_int_ecc_corr: coverpoint int_ecc_corr {bins hit = {1};}
+    c_int_ecc_uncorr: coverpoint int_ecc_uncorr {bins hit = {1};}
+    c_int_fatal: coverpoint int_fatal {bins hit = {1};}
+    c_int_drained: coverpoint int_drained {bins hit = {1};}
+  endgroup
+
+  cg_csr_errlog points = new();
+
+  always @(posedge clk) begin
+    points.sample(errlog_cell_corr_event, errlog_cell_uncorr_event, errlog_table_corr_event,
+                  errlog_table_uncorr_event, int_lenerr_event, int_malformed_event,
+                  int_ecc_corr_event, int_ecc_uncorr_event, int_fatal_event, int_drained_event);
+  end
 
 endmodule
 
@@ -246,33 +363,119 @@ bind lpps_csr_errlog lpps_csr_errlog_cover u_errlog_cover (
     .int_event(int_event)
 );
 
-// Register block: refused accesses, as decoded in the setup phase
-module lpps_csr_cover (
-    input logic clk,
-    input logic rst_n,
-    input logic decode,
-    input logic write,
-    input logic in_map,
-    input logic read_only,
-    input logic refused,
-    input logic isch_weight,
-    input logic reseq_weight,
-    input logic pool
+// Register block: refused accesses, as decoded in the setup phase. The pool
+// reasons are worked out here from the register values and the write data.
+module lpps_csr_cover #(
+    parameter int NUM_CLASSES = 4,
+    parameter int LMAX        = 144,
+    parameter int EBUF_CELLS  = 2048,
+    parameter int CNT_W       = 12
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         decode,
+    input logic                         write,
+    input logic                         in_map,
+    input logic                         read_only,
+    input logic                         refused,
+    input logic                         isch_weight,
+    input logic                         reseq_weight,
+    input logic                         pool_min,
+    input logic                         pool_cap,
+    input logic [                  1:0] class_index,
+    input logic [            CNT_W-1:0] data,
+    input logic [            CNT_W-1:0] mask,
+    input logic [NUM_CLASSES*CNT_W-1:0] min_values,
+    input logic [NUM_CLASSES*CNT_W-1:0] cap_values
 );
 
-  c_refused_outside_map : cover property (@(posedge clk) disable iff (!rst_n) decode && !in_map);
-  c_refused_read_only :
-  cover property (@(posedge clk) disable iff (!rst_n) decode && write && in_map && read_only);
-  c_refused_isch_weight_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) decode && write && refused && isch_weight);
-  c_refused_reseq_weight_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) decode && write && refused && reseq_weight);
-  c_refused_pool_size :
-  cover property (@(posedge clk) disable iff (!rst_n) decode && write && refused && pool);
+  int current_min;
+  int current_cap;
+  int new_value;
+  int other_mins;
+
+  always_comb begin
+    current_min = int'(min_values[class_index*CNT_W+:CNT_W]);
+    current_cap = int'(cap_values[class_index*CNT_W+:CNT_W]);
+    new_value   = pool_min ? current_min : current_cap;
+    new_value   = int'((CNT_W'(new_value) & ~mask) | (data & mask));
+    other_mins  = 0;
+    for (int other = 0; other < NUM_CLASSES; other++) begin
+      if (other != int'(class_index)) other_mins += int'(min_values[other*CNT_W+:CNT_W]);
+    end
+  end
+
+  logic decoding;
+  logic refused_write;
+  assign decoding      = rst_n && decode;
+  assign refused_write = decoding && write && refused;
+
+  // Events of this cycle
+  logic refused_write_outside_map_event;
+  logic refused_read_outside_map_event;
+  logic refused_read_only_event;
+  logic refused_isch_weight_zero_event;
+  logic refused_reseq_weight_zero_event;
+  logic refused_pool_min_below_lmax_event;
+  logic refused_pool_min_above_cap_event;
+  logic refused_pool_min_sum_event;
+  logic refused_pool_cap_below_min_event;
+  logic refused_pool_cap_above_ebuf_event;
+
+  assign refused_write_outside_map_event = decoding && write && !in_map;
+  assign refused_read_outside_map_event = decoding && !write && !in_map;
+  assign refused_read_only_event = decoding && write && in_map && read_only;
+  assign refused_isch_weight_zero_event = refused_write && isch_weight;
+  assign refused_reseq_weight_zero_event = refused_write && reseq_weight;
+  assign refused_pool_min_below_lmax_event = refused_write && pool_min && new_value < LMAX;
+  assign refused_pool_min_above_cap_event = refused_write && pool_min && new_value > current_cap;
+  assign refused_pool_min_sum_event = refused_write && pool_min &&
+      other_mins + new_value > EBUF_CELLS;
+  assign refused_pool_cap_below_min_event = refused_write && pool_cap && new_value < current_min;
+  assign refused_pool_cap_above_ebuf_event = refused_write && pool_cap && new_value > EBUF_CELLS;
+
+  covergroup cg_csr with function sample (
+      bit refused_write_outside_map,
+      bit refused_read_outside_map,
+      bit refused_read_only,
+      bit refused_isch_weight_zero,
+      bit refused_reseq_weight_zero,
+      bit refused_pool_min_below_lmax,
+      bit refused_pool_min_above_cap,
+      bit refused_pool_min_sum,
+      bit refused_pool_cap_below_min,
+      bit refused_pool_cap_above_ebuf
+  );
+    c_refused_write_outside_map: coverpoint refused_write_outside_map {bins hit = {1};}
+    c_refused_read_outside_map: coverpoint refused_read_outside_map {bins hit = {1};}
+    c_refused_read_only: coverpoint refused_read_only {bins hit = {1};}
+    c_refused_isch_weight_zero: coverpoint refused_isch_weight_zero {bins hit = {1};}
+    c_refused_reseq_weight_zero: coverpoint refused_reseq_weight_zero {bins hit = {1};}
+    c_refused_pool_min_below_lmax: coverpoint refused_pool_min_below_lmax {bins hit = {1};}
+    c_refused_pool_min_above_cap: coverpoint refused_pool_min_above_cap {bins hit = {1};}
+    c_refused_pool_min_sum: coverpoint refused_pool_min_sum {bins hit = {1};}
+    c_refused_pool_cap_below_min: coverpoint refused_pool_cap_below_min {bins hit = {1};}
+    c_refused_pool_cap_above_ebuf: coverpoint refused_pool_cap_above_ebuf {bins hit = {1};}
+  endgroup
+
+  cg_csr points = new();
+
+  always @(posedge clk) begin
+    points.sample(refused_write_outside_map_event, refused_read_outside_map_event,
+                  refused_read_only_event, refused_isch_weight_zero_event,
+                  refused_reseq_weight_zero_event, refused_pool_min_below_lmax_event,
+                  refused_pool_min_above_cap_event, refused_pool_min_sum_event,
+                  refused_pool_cap_below_min_event, refused_pool_cap_above_ebuf_event);
+  end
 
 endmodule
 
-bind lpps_csr lpps_csr_cover u_csr_cover (
+bind lpps_csr lpps_csr_cover #(
+    .NUM_CLASSES(NUM_CLASSES),
+    .LMAX       (LMAX),
+    .EBUF_CELLS (EBUF_CELLS),
+    .CNT_W      (`LPPS_CNT_W)
+) u_csr_cover (
     .clk         (clk),
     .rst_n       (rst_n),
     .decode      (decode_load),
@@ -282,47 +485,87 @@ bind lpps_csr lpps_csr_cover u_csr_cover (
     .refused     (value_refused),
     .isch_weight (select[SEL_ISCH_WEIGHT]),
     .reseq_weight(select[SEL_RESEQ_WEIGHT]),
-    .pool        (select[SEL_POOL_MIN] || select[SEL_POOL_CAP])
+    .pool_min    (select[SEL_POOL_MIN]),
+    .pool_cap    (select[SEL_POOL_CAP]),
+    .class_index (class_field),
+    .data        (s_apb_pwdata[`LPPS_CNT_W-1:0]),
+    .mask        (lane_mask[`LPPS_CNT_W-1:0]),
+    .min_values  (cfg_pool_min),
+    .cap_values  (cfg_pool_cap)
 );
 
 // Core: a plane disabled while a cell is half written into one of its
-// crosspoints
+// crosspoints, or while a packet copy is part way into it
 module lpps_top_cover #(
     parameter int NUM_PORTS  = 16,
-    parameter int NUM_PLANES = 4
+    parameter int NUM_PLANES = 4,
+    parameter int HDR_W      = 39
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic [          NUM_PLANES-1:0] plane_enable,
-    input logic [NUM_PLANES*NUM_PORTS-1:0] pin_valid,
-    input logic [NUM_PLANES*NUM_PORTS-1:0] pin_sop
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [                NUM_PLANES-1:0] plane_enable,
+    input logic [      NUM_PLANES*NUM_PORTS-1:0] pin_valid,
+    input logic [      NUM_PLANES*NUM_PORTS-1:0] pin_sop,
+    input logic [NUM_PLANES*NUM_PORTS*HDR_W-1:0] pin_hdr
 );
 
-  logic mid_cell_disabled;
+  localparam int PAIRS = NUM_PLANES * NUM_PORTS;
 
-  always_comb begin
-    mid_cell_disabled = 1'b0;
-    for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (!plane_enable[plane] && pin_valid[plane*NUM_PORTS+port] &&
-            !pin_sop[plane*NUM_PORTS+port]) begin
-          mid_cell_disabled = 1'b1;
-        end
+  logic [PAIRS-1:0] in_packet;
+  logic             mid_cell_disabled;
+  logic             mid_packet_disabled;
+
+  // A copy is part way in from its first cell until its last cell starts
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (!rst_n) begin
+        in_packet[pair] <= 1'b0;
+      end else if (pin_valid[pair] && pin_sop[pair]) begin
+        in_packet[pair] <= !pin_hdr[pair*HDR_W+`LPPS_HDR_LAST];
       end
     end
   end
 
-  c_drain_mid_cell : cover property (@(posedge clk) disable iff (!rst_n) mid_cell_disabled);
+  always_comb begin
+    mid_cell_disabled   = 1'b0;
+    mid_packet_disabled = 1'b0;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      if (!plane_enable[pair/NUM_PORTS]) begin
+        if (pin_valid[pair] && !pin_sop[pair]) mid_cell_disabled = 1'b1;
+        if (in_packet[pair]) mid_packet_disabled = 1'b1;
+      end
+    end
+  end
+
+  // Events of this cycle
+  logic drain_mid_cell_event;
+  logic drain_mid_packet_event;
+
+  assign drain_mid_cell_event = rst_n && mid_cell_disabled;
+  assign drain_mid_packet_event = rst_n && mid_packet_disabled;
+
+  covergroup cg_top with function sample (bit drain_mid_cell, bit drain_mid_packet);
+    c_drain_mid_cell: coverpoint drain_mid_cell {bins hit = {1};}
+    c_drain_mid_packet: coverpoint drain_mid_packet {bins hit = {1};}
+  endgroup
+
+  cg_top points = new();
+
+  always @(posedge clk) begin
+    points.sample(drain_mid_cell_event, drain_mid_packet_event);
+  end
 
 endmodule
 
 bind lpps_top lpps_top_cover #(
     .NUM_PORTS (NUM_PORTS),
-    .NUM_PLANES(NUM_PLANES)
+    .NUM_PLANES(NUM_PLANES),
+    .HDR_W     (`LPPS_HDR_W)
 ) u_top_cover (
     .clk         (clk),
     .rst_n       (rst_n),
     .plane_enable(cfg_plane_enable),
     .pin_valid   (pin_valid),
-    .pin_sop     (pin_sop)
+    .pin_sop     (pin_sop),
+    .pin_hdr     (pin_hdr)
 );
