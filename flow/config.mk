@@ -46,6 +46,11 @@ export CORE_MARGIN       = 2
 endif
 export PLACE_DENSITY ?= 0.60
 
+# Pins four tracks apart
+# With the default two, the router left end-of-line and spacing faults on M4
+# among the 1,300 pins of lpps_reseq.
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+
 # Timing repair
 # Hold is repaired on placement estimates, and routed wires took up to a
 # picosecond of it at BC, so repairs aim 20 ps past zero.
