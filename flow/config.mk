@@ -46,9 +46,7 @@ export CORE_MARGIN       = 2
 endif
 export PLACE_DENSITY ?= 0.60
 
-# Pins four tracks apart
-# With the default two, the router left end-of-line and spacing faults on M4
-# among the 1,300 pins of lpps_reseq.
+# Pins four tracks apart, as in the layout figures of doc/implementation.rst
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 
 # Timing repair
