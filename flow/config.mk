@@ -46,9 +46,6 @@ export CORE_MARGIN       = 2
 endif
 export PLACE_DENSITY ?= 0.60
 
-# Pins four tracks apart, as in the layout figures of doc/implementation.rst
-export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
-
 # Timing repair
 # Hold is repaired on placement estimates, and routed wires took up to a
 # picosecond of it at BC, so repairs aim 20 ps past zero.
