@@ -381,4 +381,156 @@ The following have not been run or not finished:
 
 - ``make synth`` of the full build as a whole, flat or with its units kept apart, so no path between units of the full build has been timed (see above).
 - ``make synth UNITS=lpps_plane`` at the full size, which did not finish (see above). The planes of the layout build meet before buffering with 653 ps to spare inside and 566 ps from the slot phase on ``86c632e``.
-- Hold, the fast corner, power, place and route, and the equivalence check of the netlists against the RTL.
+- Power, and hold and the fast corner in synthesis. Place and route, hold at the fast corner and the equivalence check are run unit by unit in the layout below, not on the whole core.
+
+Layout
+------
+
+``make pnr`` lays out the 4-port layout build (``rtl/lpps_layout.f``) on ASAP7 at 600 MHz with the stock OpenROAD flow. That build synthesizes to about 980,000 cells, far past the 40,000 cells up to which we lay out a block whole, so we lay it out unit by unit. Each unit that the top level instantiates is laid out once, at the sizes of the layout build and with the parameters of its first instance (port 0, plane 0). ``make pnr`` runs all of them, smallest first, and ``make pnr UNITS="lpps_isch lpps_disp"`` runs a few. Results go to ``build/pnr/``.
+
+Every unit goes through the same steps, from one config (``flow/config.mk``) and the SDC of ``make synth`` (``syn/lpps.sdc``):
+
+#. Synthesis reads the sources, defines and libraries of the config and writes the netlist of the unit.
+#. The flow takes that netlist from floorplan through placement, clock tree, routing and filling to a GDS. Setup is timed at the WC corner (SS, 0.63 V, 100 C) and hold at the BC corner (FF, 0.77 V, 25 C).
+#. ``flow/check.py`` reads the flow's reports and fails the unit on an unrouted net, a DRC violation left by the router, negative setup slack at WC or negative hold slack at BC. A report or a line that is missing is a failure too.
+#. The equivalence check proves the routed netlist (``6_final.v``) equal to the RTL of the unit.
+
+The tool commands behind these steps are described in ``tools/README.rst``.
+
+The RAM macros are the platform's ``fakeram`` and ``fakeregfile`` cells, read from their LEF and Liberty files. They have no layout in the platform's GDS, so the config lets their cells stay empty in the merged GDS. Macros are placed by the flow with a 2 um halo.
+
+A few settings are not the flow's defaults:
+
+* Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. With an ideal port clock, the 340 ps tree of ``lpps_reasm`` was charged in full to every output.
+* The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
+* The 50 ps clock uncertainty of the SDC counts for hold as well, so at BC most short paths between registers need a hold buffer. Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%.
+* ``lpps_slot_phase`` is too small for the power grid's straps, so it gets a fixed 16 um core.
+
+Note that the paths between units are not timed here. Each unit sees the 500 ps port budgets of the SDC on every port, and the paths that cross units are timed only by the synthesis estimate of ``make synth-layout`` (see above). Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
+
+.. list-table:: ``make pnr``, units of the 4-port layout build
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup at WC (ps)
+     - Hold at BC (ps)
+     - DRC
+     - Equivalence
+     - Commit
+   * - ``lpps_slot_phase``
+     - 17
+     - 5.0
+     - 941.3
+     - 21.7
+     - 0
+     - proved
+     - ``1eb0a51``
+   * - ``lpps_isch``
+     - 2,139
+     - 245.4
+     - 260.2
+     - 19.7
+     - 0
+     - proved
+     - ``1eb0a51``
+   * - ``lpps_disp``
+     - 4,838
+     - 597.4
+     - 355.3
+     - 19.8
+     - 0
+     - proved
+     - ``1eb0a51``
+   * - ``lpps_csr``
+     - 13,616
+     - 1,616.3
+     - 188.8
+     - 17.3
+     - 0
+     - proved
+     - ``1eb0a51``
+   * - ``lpps_ing``
+     - 24,466
+     - 2,945.5
+     - 90.7
+     - 18.0
+     - 0
+     - proved
+     - ``1eb0a51``
+   * - ``lpps_ecred``
+     - 11,481
+     - 1,400.5
+     - 72.4
+     - 18.5
+     - 0
+     - proved
+     - ``1eb0a51``
+   * - ``lpps_reasm``
+     - 67,137
+     - 14,565.6
+     - 32.2
+     - 15.0
+     - 0
+     - proved
+     - ``a09b322``
+   * - ``lpps_plane``
+     - 116,766
+     - 14,166.0
+     - 448.7
+     - 18.3
+     - 0
+     - proved
+     - ``f8ba4bf``
+   * - ``lpps_reseq``
+     - miss, see below
+     - none
+     - none
+     - none
+     - 329
+     - not run
+     - ``f8ba4bf``
+   * - ``lpps_ibuf``
+     - miss, see below
+     - none
+     - none
+     - none
+     - 390
+     - not run
+     - ``f8ba4bf``
+
+Every row is ``make pnr UNITS=<unit>`` on the commit given, and the units changed by the latest input side, egress side and register block work were run after it was merged. The RTL and the flow of ``lpps_reasm`` are the same on ``a09b322`` and ``1eb0a51``. The run of ``lpps_plane`` on ``f8ba4bf`` placed its pins four tracks apart (see below), where ``1eb0a51`` keeps the flow's two. The cell counts are nearly twice those of synthesis in the larger units, because hold repair adds a buffer to most short paths between registers (see above). The equivalence check lets registers be merged, copied or moved, as long as every state the routed netlist can start in acts like some start state of the RTL, cycle by cycle at the ports.
+
+Two units miss. ``lpps_reseq`` and ``lpps_ibuf`` hold ``fakeregfile_128x64`` macros (2 and 6 of them), and the router leaves spacing, end-of-line and short violations on M4 there. The signal pins of this macro lie on M4 at its edge, 24 nm from the macro's own M4 power stripes. In ``lpps_reseq`` every violation lies along that edge of the two macros. In ``lpps_ibuf`` they lie in a few narrow columns, which we take to be the same macro edges, but their places were not checked against the macros. Extraction then refuses the layout because of the shorts, so there is no routed timing for these two units. Their best figures are below.
+
+.. list-table:: Units that miss, ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Attempt
+     - Router DRC left
+     - Setup after global route (ps)
+     - Commit
+   * - ``lpps_reseq``
+     - Pins at the flow's spacing of two tracks
+     - 392
+     - not read
+     - ``a09b322``
+   * - ``lpps_reseq``
+     - Pins four tracks apart
+     - 329
+     - 188.1
+     - ``f8ba4bf``
+   * - ``lpps_ibuf``
+     - Pins four tracks apart, routing stopped after 8 passes (8 min)
+     - 390
+     - 38.4
+     - ``f8ba4bf``
+
+The second attempt on ``lpps_reseq`` placed the pins of the unit four tracks apart. That took the count from 392 to 329, but in both runs the faults lie at the macro pins, so the config went back to the flow's spacing, which the 1,413 pins of ``lpps_csr`` need. ``lpps_ibuf`` had one attempt, which we stopped after eight router passes at 390 violations. A fix needs either a macro whose pins the router can reach on M4 or a different macro in the RAM wrapper, and has not been tried.
+
+Gate-level simulation
+---------------------
+
+The synthesized netlist has not been simulated, and no netlist has been started from X. The layout build synthesizes to about 980,000 cells in one netlist, and the top-level testbench also reads ten nets inside ``lpps_top`` (the dispatch handshake and the plane inputs), which a flat netlist does not keep under their names. A run needs either a netlist with the ports of the units kept, so that these nets survive, or a testbench that reads only the ports. Neither has been done.
