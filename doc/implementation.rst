@@ -476,13 +476,13 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - proved
      - ``a09b322``
    * - ``lpps_plane``
-     - 116,766
-     - 14,166.0
-     - 448.7
-     - 18.3
+     - 113,937
+     - 13,906.9
+     - 495.9
+     - 18.8
      - 0
      - proved
-     - ``f8ba4bf``
+     - ``1eb0a51``
    * - ``lpps_reseq``
      - miss, see below
      - none
@@ -500,7 +500,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - not run
      - ``f8ba4bf``
 
-Every row is ``make pnr UNITS=<unit>`` on the commit given, and the units changed by the latest input side, egress side and register block work were run after it was merged. The RTL and the flow of ``lpps_reasm`` are the same on ``a09b322`` and ``1eb0a51``. The run of ``lpps_plane`` on ``f8ba4bf`` placed its pins four tracks apart (see below), where ``1eb0a51`` keeps the flow's two. The cell counts are nearly twice those of synthesis in the larger units, because hold repair adds a buffer to most short paths between registers (see above). The equivalence check lets registers be merged, copied or moved, as long as every state the routed netlist can start in acts like some start state of the RTL, cycle by cycle at the ports.
+Every row is ``make pnr UNITS=<unit>`` on the commit given, and the units changed by the latest input side, egress side and register block work were run after it was merged. The RTL and the flow of ``lpps_reasm`` are the same on ``a09b322`` and ``1eb0a51``. The cell counts are nearly twice those of synthesis in the larger units, because hold repair adds a buffer to most short paths between registers (see above). The equivalence check lets registers be merged, copied or moved, as long as every state the routed netlist can start in acts like some start state of the RTL, cycle by cycle at the ports.
 
 Two units miss. ``lpps_reseq`` and ``lpps_ibuf`` hold ``fakeregfile_128x64`` macros (2 and 6 of them), and the router leaves spacing, end-of-line and short violations on M4 there. The signal pins of this macro lie on M4 at its edge, 24 nm from the macro's own M4 power stripes. In ``lpps_reseq`` every violation lies along that edge of the two macros. In ``lpps_ibuf`` they lie in a few narrow columns, which we take to be the same macro edges, but their places were not checked against the macros. Extraction then refuses the layout because of the shorts, so there is no routed timing for these two units. Their best figures are below.
 
