@@ -61,7 +61,8 @@ Each figure comes from the make target named with it. The stability test is the 
 | Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.733 : 0.267 at 0.945 cells per cycle | `make test` (`top_class_shares`) |
 | Class isolation, output 0 class 1 paused 20,000 cycles with its cap at 1,024 | shares within 5%, other outputs 99% | shares 0.488, 0.251, 0.261 against 0.50, 0.25, 0.25; other outputs 0.9979; class 1 holds 660 cells at most | `make test` (`top_isolation`) |
 | Class 1 at its cap behind `m_xoff`, class 0 single cells, six 144-cell class 2 packets | class 2 granted and delivered | 1,614 cells held by class 1, six packets delivered in 8,872 cycles | `make test` (`top_starvation`) |
-| Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 33 around the grant of class 1's last copy (layout build, class 1 at 79 of its 112-cell cap) | claims within `EBUF_CELLS`, classes reach their minimums | 11 trials, the grant goes first from a raise written 38 cycles after the copy's first beat, claims at most 256 | `make test` (`top_min_raise_layout`) |
+| Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 33 around the grant of class 1's last copy (layout build, class 1 at 79 of its 112-cell cap) | claims within `EBUF_CELLS`, classes reach their minimums | trials until the grant goes first from a raise written 40 cycles after the copy's first beat, claims at most 256 | `make test` (`top_min_raise_layout`) |
+| Two raised minimums (classes 2 and 3 from `LMAX` to `LMAX` + 100) while class 0 single-cell copies are granted back to back and class 1 holds 1,516 cells (full build) | claims within `EBUF_CELLS`, a raise that fits applies within its bound | cells in use 109, 1,516, 244, 144 after the raises: class 2 reaches its new minimum, and class 3 waits, because both raises together would claim 2,148 cells; class 0 carried 508 cells in 5,020 cycles | `make test` (`top_min_raise`) |
 | Minimums and caps moved at output 0 with the sink stopped, claims bounded every cycle from the observation points (up to 4 cells may already be returned from the output buffer) | claims at most 2,048 | bound reached 2,052, inside the 4-cell allowance, so no excess was seen; most cells per class 1,022, 648, 624, 644 | `make test` (`top_pool_move`) |
 | Plane 2 drained under 70% load | drains, nothing lost or reordered | drained 5,760 cycles after the enable was cleared | `make test` (`top_plane_drain`) |
 | Plane 2 drained under 70% load with a 93-cell copy half through it, then three planes | drains, stable on three planes | drained in 474 cycles, nothing lost or reordered; 0.742 delivered/offered and growing occupancy on three planes, known issue | `make test` (`top_drain_stability`) |
@@ -69,13 +70,15 @@ Each figure comes from the make target named with it. The stability test is the 
 | Long packets from every input to one output, reset pool settings | line rate | 1.0000 cells per cycle | `make test` (`top_plane_balance`) |
 | Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9954 | `make test` (`top_admission`) |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer order bounded at 11 cycles | `make formal` |
-| Line and branch coverage of `rtl/` | at least 90% of lines and branches | 88.7% of lines, 89.8% of branches of the units reached by the dispatcher, input scheduler and egress tests; 14 RTL files not measured; 8 of 27 cover points hit | `make coverage COVERAGE_LIST=dv/coverage/quick.list`, steps run by hand, see `doc/verification.rst` |
-| Timing at 600 MHz, each unit synthesized alone at full size | no negative slack | met by the synthesis estimate for every unit but the plane, whose run did not finish (worst +6 ps, `lpps_csr`) | `make synth UNITS=...`, see `doc/implementation.rst` |
-| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 335 ps, worst path `s_apb_paddr` to the register block's decode registers | `make synth-layout`, see `doc/implementation.rst` |
+| Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.4% of lines (1,770 of 1,781), 99.4% of branches (1,491 of 1,500), 33 of 33 cover points hit | `make coverage` |
+| Timing at 600 MHz, each unit synthesized alone at full size | no negative slack | met by the synthesis estimate for every unit but the input buffer (-14 ps); the plane alone meets (+2 ps) | `make synth UNITS=...` on `276f623`, plane on `3bbc156`, see `doc/implementation.rst` |
+| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 77 ps on `d441771` (best 35 ps after the merged timing changes, on `276f623`); the register block path from `s_apb_paddr` meets with 155 ps to spare before buffering | `make synth-layout`, see `doc/implementation.rst` |
+| Timing at 600 MHz, full 16-port build in one run | no negative slack | finished with the repeated units kept apart and the planes read as black boxes (6,585,539 cells, 5.6 GB, 33 minutes): estimate misses by 78 ps inside the input buffer, worst path before buffering -423 ps (input buffer append into the VOQ registers); paths into and out of the planes not timed | `make synth` on `25c46e3` with units apart, see `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | 8 of 10 units pass: `lpps_slot_phase`, `lpps_isch`, `lpps_disp`, `lpps_csr`, `lpps_ing`, `lpps_ecred`, `lpps_reasm` and `lpps_plane` (2,139 to 113,937 cells, worst setup +32 ps in `lpps_reasm`, worst hold +15 ps, equivalence proved for each); `lpps_reseq` and `lpps_ibuf` miss with 329 and 390 router DRC violations | `make pnr`, per-unit table in `doc/implementation.rst` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
-| Murphi models of the egress credit protocol and of the grant pipeline with shared store and deferred raises | no error | 1,010,497 and 143,340 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
+| Murphi models of the egress credit protocol and of the grant pipeline with shared store and raises applied in steps | no error | 1,010,497 and 476,280 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
 | Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33) | `make mutants` |
 
 ## Known issues
@@ -85,11 +88,11 @@ Each figure comes from the make target named with it. The stability test is the 
 | `top_perf_bursty` fails the stability test at 95% load | On the fixed per-class pools its occupancy still grew at 60,000 cycles. On the shared egress store the 200,000-cycle run of `make perf` delivers 1.0000 of offered load, and its occupancy still rises over the last two windows (see the row above), so the 80,000-cycle version in `make test` stays listed. |
 | `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.75 of offered load and the VOQ occupancy grows (719, 773, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met after two attempts. 70% of the port rate is 93.3% of the slots of three quarter-rate planes. Two causes were measured. Every (output, class) group starts with all offsets at 0, and the tie rule sends its first copies to planes 0 and 1, so the planes are uneven for about 15,000 cycles and after the drain plane 3 is offered up to 1.4 times its port. Even with the drain moved to cycle 20,018 the three planes decide in only 78% to 93% of their slots on this mix of packet lengths (0.83 of offered load), losing 300 to 760 slots per 1,000 cycles to VOQs whose output holds no crosspoint credit. The two-cell crosspoints, the offsets and the tie rule are fixed by the requirements. |
 | `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. |
-| `make pnr` is not built | The layout build synthesizes to about 980,000 cells, far past what can be laid out whole, so it must go unit by unit. Not started. |
-| `make coverage` fails | The full coverage list has not been run to the end on this machine. The subset measured is below 90%, and `lpps_top.v` and `lpps_csr.v` are not measured because their testbenches build far past the budget in Verilator (see `doc/verification.rst`). The input side, plane and egress credit tests are in the list but were not measured. |
+| `make pnr` fails for `lpps_reseq` and `lpps_ibuf` | Both hold the platform's `fakeregfile_128x64` macro, whose signal pins sit on M4 at its edge, 24 nm from its own M4 power stripes. The router leaves 329 violations in `lpps_reseq` after two attempts (pins of the unit spread four tracks apart in the second) and 390 in `lpps_ibuf` after one, all along that macro edge in `lpps_reseq`, so neither has routed timing or an equivalence result. A fix needs another macro in the RAM wrapper. The layout is unit by unit because the build synthesizes to about 990,000 cells, so paths between units are timed only by `make synth-layout`. |
+| The synthesized netlist has not been simulated | Neither the top-level test on the netlist nor the start from X has been run. The top-level testbench reads ten nets inside `lpps_top` (the dispatch handshake and the plane inputs), which a flat netlist does not keep under their names. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. |
-| The full 16-port core has not been synthesized in one run | Flat it reached 8.2 GB and units kept apart 2.7 GB before the runs were stopped or killed for lack of memory on the shared machine. Paths between the units of the full build are not timed. |
+| The full build was synthesized only with the switching planes as black boxes | Paths into and out of the planes of the full build are not timed. The plane alone meets at full size. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. |
-| Open timing paths | Layout build before buffering: the register block's setup-phase decode from `s_apb_paddr` (-518 ps), dispatcher result into the input buffer's VOQ registers (-319 ps), input scheduler into the input buffer free pools (-189 ps), output buffer to resequencer link write (-95 ps). Closing the first without a wait state needs the decode placed at the APB pins or a reduced decode in the setup phase. See `doc/implementation.rst`. |
+| Open timing paths | Both builds miss the clock by the synthesis estimate after two attempts: the layout build by 77 ps (best 35 ps), the full build by 78 ps inside the input buffer. Worst paths before buffering in the layout build on `25c46e3`: egress credit minimums into the store room (-285 ps, the minimum registers of all outputs joined into one by synthesis), input buffer append into the VOQ and flow list registers (-274 ps), scheduler decisions into the input buffer (-252 ps), ingress admission (-222 ps, joined setting registers), resequencer link write (-198 ps), resequencer into the output buffer free ring (-95 ps). In the full build the input buffer append misses by 423 ps and the register block room update by 115 ps. See `doc/implementation.rst`. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
