@@ -406,7 +406,7 @@ Registers are 32 bits wide at word addresses. Outside reset ``s_apb_pready`` is 
      - 0
      - [15:0] destination bitmap of group ``g``
 
-In a build without multicast the ``MCAST_GROUP`` addresses are outside the map, and in a build without flow statistics the ``FLOW_SEL`` to ``FLOW_BYTES_HI`` addresses are.
+A build with fewer ports keeps one ``MCAST_GROUP`` bit per port (bits 3:0 in the 4-port layout build), and the bits above read 0. In a build without multicast the ``MCAST_GROUP`` addresses are outside the map, and in a build without flow statistics the ``FLOW_SEL`` to ``FLOW_BYTES_HI`` addresses are.
 
 Access kinds: RO is read only, RW read and write, W1C clears the bits written as 1, and RC is read only with any write clearing the whole register.
 
