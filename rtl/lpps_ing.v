@@ -91,10 +91,11 @@ module lpps_ing #(
 
   integer                           class_index;
 
-  // Settings as seen by the decision, one cycle after the register bus
-  reg     [        NUM_CLASSES-1:0] lossless_reg;
-  reg     [NUM_CLASSES*ALPHA_W-1:0] alpha_reg;
-  reg     [  NUM_CLASSES*CNT_W-1:0] headroom_reg;
+  // Settings as seen by the decision, one cycle after the register bus. They
+  // are kept per input, so synthesis does not join them across inputs.
+  (* keep *) reg     [        NUM_CLASSES-1:0] lossless_reg;
+  (* keep *) reg     [NUM_CLASSES*ALPHA_W-1:0] alpha_reg;
+  (* keep *) reg     [  NUM_CLASSES*CNT_W-1:0] headroom_reg;
   reg     [             WIDE_W-1:0] reserve_reg;
   reg     [             WIDE_W-1:0] pause_reserve_reg;
   reg     [             WIDE_W-1:0] headroom_sum;
