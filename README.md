@@ -72,7 +72,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer order bounded at 11 cycles | `make formal` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.4% of lines (1,770 of 1,781), 99.4% of branches (1,491 of 1,500), 33 of 33 cover points hit | `make coverage` |
 | Timing at 600 MHz, each unit synthesized alone at full size | no negative slack | met by the synthesis estimate for every unit but the input buffer (-14 ps); the plane alone meets (+2 ps) | `make synth UNITS=...` on `276f623`, plane on `3bbc156`, see `doc/implementation.rst` |
-| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 77 ps on `d441771` (best 35 ps after the merged timing changes, on `276f623`); the register block path from `s_apb_paddr` meets with 155 ps to spare before buffering | `make synth-layout`, see `doc/implementation.rst` |
+| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 35 ps on `39ecaad`, latest path inside one output's egress credit store (minimums into the store room); the register block meets from the APB ports with 278 ps to spare before buffering | `make synth-layout`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run | no negative slack | finished with the repeated units kept apart and the planes read as black boxes (6,585,539 cells, 5.6 GB, 33 minutes): estimate misses by 78 ps inside the input buffer, worst path before buffering -423 ps (input buffer append into the VOQ registers); paths into and out of the planes not timed | `make synth` on `25c46e3` with units apart, see `doc/implementation.rst` |
 | Layout of the 4-port build, unit by unit, WC setup and BC hold | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | 8 of 10 units pass: `lpps_slot_phase`, `lpps_isch`, `lpps_disp`, `lpps_csr`, `lpps_ing`, `lpps_ecred`, `lpps_reasm` and `lpps_plane` (2,139 to 113,937 cells, worst setup +32 ps in `lpps_reasm`, worst hold +15 ps, equivalence proved for each); `lpps_reseq` and `lpps_ibuf` miss with 329 and 390 router DRC violations | `make pnr`, per-unit table in `doc/implementation.rst` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
@@ -93,6 +93,6 @@ Each figure comes from the make target named with it. The stability test is the 
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. |
 | The full build was synthesized only with the switching planes as black boxes | Paths into and out of the planes of the full build are not timed. The plane alone meets at full size. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. |
-| Open timing paths | Both builds miss the clock by the synthesis estimate after two attempts: the layout build by 77 ps (best 35 ps), the full build by 78 ps inside the input buffer. Worst paths before buffering in the layout build on `25c46e3`: egress credit minimums into the store room (-285 ps, the minimum registers of all outputs joined into one by synthesis), input buffer append into the VOQ and flow list registers (-274 ps), scheduler decisions into the input buffer (-252 ps), ingress admission (-222 ps, joined setting registers), resequencer link write (-198 ps), resequencer into the output buffer free ring (-95 ps). In the full build the input buffer append misses by 423 ps and the register block room update by 115 ps. See `doc/implementation.rst`. |
+| Open timing paths | Both builds miss the clock by the synthesis estimate after two attempts: the layout build by 35 ps on `39ecaad`, the full build by 78 ps inside the input buffer on `25c46e3`. Worst paths before buffering in the layout build on `39ecaad`: the resequencer's class deficit into its list refill request (-207 ps), the input buffer append into the macro write data of its link table (-194 ps), the ingress admission settings into its slack registers (-165 ps), the egress credit minimums into the store room (-162 ps). In the full build the input buffer append misses by 423 ps and the register block room update by 115 ps before buffering. See `doc/implementation.rst`. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
