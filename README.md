@@ -90,9 +90,10 @@ Each figure comes from the make target named with it. The stability test is the 
 | `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. |
 | `make pnr` fails for `lpps_reseq` and `lpps_ibuf` | Both hold the platform's `fakeregfile_128x64` macro, whose signal pins sit on M4 at its edge, 24 nm from its own M4 power stripes. The router leaves 329 violations in `lpps_reseq` after two attempts (pins of the unit spread four tracks apart in the second) and 390 in `lpps_ibuf` after one, all along that macro edge in `lpps_reseq`, so neither has routed timing or an equivalence result. A fix needs another macro in the RAM wrapper. The layout is unit by unit because the build synthesizes to about 990,000 cells, so paths between units are timed only by `make synth-layout`. |
 | The synthesized netlist has not been simulated | Neither the top-level test on the netlist nor the start from X has been run. The top-level testbench reads ten nets inside `lpps_top` (the dispatch handshake and the plane inputs), which a flat netlist does not keep under their names. |
-| The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. |
+| The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. The harness ties the output-stop input low, so the stop after an uncorrectable output-buffer word is checked in simulation only. |
 | The full build was synthesized only with the switching planes as black boxes | Paths into and out of the planes of the full build are not timed. The plane alone meets at full size. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. |
+| Three input buffer unit tests (`ibuf_random`, `ibuf_busy`, `ibuf_ecc`) stall at their watchdog when built in Verilator, though they pass in the simulator | Not looked into. The coverage run leaves them out, and the input buffer is measured through the top-level tests. |
 | Open timing paths | Both builds miss the clock by the synthesis estimate after two attempts: the layout build by 35 ps on `39ecaad`, the full build by 78 ps inside the input buffer on `25c46e3`. Worst paths before buffering in the layout build on `39ecaad`: the resequencer's class deficit into its list refill request (-207 ps), the input buffer append into the macro write data of its link table (-194 ps), the ingress admission settings into its slack registers (-165 ps), the egress credit minimums into the store room (-162 ps). In the full build the input buffer append misses by 423 ps and the register block room update by 115 ps before buffering. See `doc/implementation.rst`. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
