@@ -49,26 +49,26 @@ Each figure comes from the make target named with it. The stability test is the 
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| Unloaded latency, single-cell packet, ingress first beat to egress first beat | at most 48 cycles | 26 mean, 27 max | `make test` (`top_latency`) |
+| Unloaded latency, single-cell packet, ingress first beat to egress first beat | at most 48 cycles | 30.1 mean, 31 max | `make test` (`top_latency`) |
 | Uniform single-cell packets, 95% load, 16 ports, delivered/offered | at least 0.99 | 1.0000 | `make test` (`top_perf_uniform`, 20,000 cycles) |
-| Same, mean VOQ occupancy per input over [0, 2.5k], [0, 5k], [0, 10k], [0, 20k] | not growing in every window | 30.05, 30.00, 30.18, 29.84 cells | `make test` (`top_perf_uniform`) |
-| Unbalanced (w = 0.5) at 90% load, delivered/offered and occupancy over [0, 5k], [0, 10k], [0, 20k], [0, 40k] | at least 0.99, stable | 1.0000, 35.86, 38.24, 38.91, 38.24 cells | `make test` (`top_perf_unbalanced`, 40,000 cycles) |
-| Diagonal at 90% load, same over [0, 2.5k] to [0, 20k] | at least 0.99, stable | 1.0000, 19.84, 20.02, 19.87, 19.64 cells | `make test` (`top_perf_diagonal`) |
-| Log-diagonal at 90% load, same | at least 0.99, stable | 1.0000, 23.19, 23.50, 23.27, 23.52 cells | `make test` (`top_perf_logdiag`) |
+| Same, mean VOQ occupancy per input over [0, 2.5k], [0, 5k], [0, 10k], [0, 20k] | not growing in every window | 31.05, 31.00, 31.16, 30.79 cells | `make test` (`top_perf_uniform`) |
+| Unbalanced (w = 0.5) at 90% load, delivered/offered and occupancy over [0, 5k], [0, 10k], [0, 20k], [0, 40k] | at least 0.99, stable | 1.0000, 36.54, 38.88, 39.63, 38.98 cells | `make test` (`top_perf_unbalanced`, 40,000 cycles) |
+| Diagonal at 90% load, same over [0, 2.5k] to [0, 20k] | at least 0.99, stable | 1.0000, 20.80, 20.95, 20.85, 20.59 cells | `make test` (`top_perf_diagonal`) |
+| Log-diagonal at 90% load, same | at least 0.99, stable | 1.0000, 24.14, 24.41, 24.19, 24.40 cells | `make test` (`top_perf_logdiag`) |
 | Use cases 1 and 2 at 200,000 cycles, mean VOQ occupancy per input over [0, 25k], [0, 50k], [0, 100k], [0, 200k] | at least 0.99 delivered/offered, occupancy not growing across every window | uniform at 95%: 1.0000, 29.86, 30.07, 30.17, 30.21 cells, unstable by the rule; bursty at 95%: 1.0000, 295.34, 320.95, 321.44, 329.57 cells, unstable; unbalanced at 90%: 1.0000, 38.12, 38.08, 37.72, 38.63 cells, stable; diagonal at 90%: 1.0000, 20.10, 19.93, 19.82, 19.80 cells, stable; log-diagonal at 90%: 1.0000, 23.97, 24.05, 23.92, 23.78 cells, stable | `make perf` on `4924e0d`, known issue for uniform and bursty |
-| Bursty mix (ON 1, 10, 24 cells) at 95% load | at least 0.99, stable | 0.9935 and occupancy 186, 244, 329, 479 cells on the fixed per-class pools in a 20,000-cycle run, no result yet on the shared store | `make test` (`top_perf_bursty`, 80,000 cycles), known issue |
+| Bursty mix (ON 1, 10, 24 cells) at 95% load | at least 0.99, stable | no verdict on the shared store in `make test`: the CI-length run reached the 20-minute limit of the test runner on the loaded machine (see `make perf` above for the 200,000-cycle run) | `make test` (`top_perf_bursty`, 80,000 cycles), known issue |
 | Back-to-back single-cell packets of one flow | consecutive egress cycles | 2,000 packets, 0 gaps | `make test` (`top_back_to_back`) |
-| Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.733 : 0.267 at 0.945 cells per cycle | `make test` (`top_class_shares`) |
-| Class isolation, output 0 class 1 paused 20,000 cycles with its cap at 1,024 | shares within 5%, other outputs 99% | shares 0.488, 0.251, 0.261 against 0.50, 0.25, 0.25; other outputs 0.9979; class 1 holds 660 cells at most | `make test` (`top_isolation`) |
-| Class 1 at its cap behind `m_xoff`, class 0 single cells, six 144-cell class 2 packets | class 2 granted and delivered | 1,614 cells held by class 1, six packets delivered in 8,872 cycles | `make test` (`top_starvation`) |
-| Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 33 around the grant of class 1's last copy (layout build, class 1 at 79 of its 112-cell cap) | claims within `EBUF_CELLS`, classes reach their minimums | trials until the grant goes first from a raise written 40 cycles after the copy's first beat, claims at most 256 | `make test` (`top_min_raise_layout`) |
-| Two raised minimums (classes 2 and 3 from `LMAX` to `LMAX` + 100) while class 0 single-cell copies are granted back to back and class 1 holds 1,516 cells (full build) | claims within `EBUF_CELLS`, a raise that fits applies within its bound | cells in use 109, 1,516, 244, 144 after the raises: class 2 reaches its new minimum, and class 3 waits, because both raises together would claim 2,148 cells; class 0 carried 508 cells in 5,020 cycles | `make test` (`top_min_raise`) |
-| Minimums and caps moved at output 0 with the sink stopped, claims bounded every cycle from the observation points (up to 4 cells may already be returned from the output buffer) | claims at most 2,048 | bound reached 2,052, inside the 4-cell allowance, so no excess was seen; most cells per class 1,022, 648, 624, 644 | `make test` (`top_pool_move`) |
-| Plane 2 drained under 70% load | drains, nothing lost or reordered | drained 5,760 cycles after the enable was cleared | `make test` (`top_plane_drain`) |
-| Plane 2 drained under 70% load with a 93-cell copy half through it, then three planes | drains, stable on three planes | drained in 474 cycles, nothing lost or reordered; 0.742 delivered/offered and growing occupancy on three planes, known issue | `make test` (`top_drain_stability`) |
+| Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.736 : 0.264 at 0.954 cells per cycle | `make test` (`top_class_shares`) |
+| Class isolation, output 0 class 1 paused 20,000 cycles with its cap at 1,024 | shares within 5%, other outputs 99% | shares 0.493, 0.252, 0.255 against 0.50, 0.25, 0.25; other outputs 0.9907; class 1 holds 560 cells at most | `make test` (`top_isolation`) |
+| Class 1 at its cap behind `m_xoff`, class 0 single cells, six 144-cell class 2 packets | class 2 granted and delivered | 1,486 to 1,491 cells held by class 1, six packets delivered in 7,873 cycles | `make test` (`top_starvation`) |
+| Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 33 around the grant of class 1's last copy (layout build, class 1 at 79 of its 112-cell cap) | claims within `EBUF_CELLS`, classes reach their minimums | 11 trials, the grant goes first from a raise written 40 cycles after the copy's first beat, claims at most 256 | `make test` (`top_min_raise_layout`) |
+| Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 100 around the grant of class 1's last 100-cell copy (full build, class 1 at 1,516 of its 1,616-cell cap), then raises of classes 2 and 3 while class 0 single-cell copies are granted back to back | claims within `EBUF_CELLS`, a raise that fits applies within its bound | 12 trials, the grant goes first from a raise written 133 cycles after the copy's first beat, claims at most 2,048; after the two raises cells in use 109, 1,516, 244, 144, so class 2 reaches its new minimum and class 3 waits, because both raises together would claim 2,148 cells | `make test` (`top_min_raise`) |
+| Minimums and caps moved at output 0 with the sink stopped, claims bounded every cycle from the observation points (up to 4 cells may already be returned from the output buffer) | claims at most 2,048 | bound reached 2,052, inside the 4-cell allowance, so no excess was seen; most cells per class 1,105, 672, 882, 644 | `make test` (`top_pool_move`) |
+| Plane 2 drained under 70% load | drains, nothing lost or reordered | drained 903 cycles after the enable was cleared | `make test` (`top_plane_drain`) |
+| Plane 2 drained under 70% load with a 93-cell copy half through it, then three planes | drains, stable on three planes | drained in 474 cycles, nothing lost or reordered; 0.746 delivered/offered and growing occupancy on three planes, known issue | `make test` (`top_drain_stability`) |
 | APB access spanning reset, and in the first cycle after it | completes after reset on the reset register file | passed, full and layout builds | `make test` (`top_reset_apb`, `top_reset_apb_layout`) |
 | Long packets from every input to one output, reset pool settings | line rate | 1.0000 cells per cycle | `make test` (`top_plane_balance`) |
-| Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9954 | `make test` (`top_admission`) |
+| Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9902 | `make test` (`top_admission`) |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer order bounded at 11 cycles | `make formal` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.0% of lines (1,787 of 1,805), 98.8% of branches (1,507 of 1,526), 33 of 33 cover points hit, on `0a49345` | `make coverage` |
 | Timing at 600 MHz, each unit synthesized alone at full size | no negative slack | met by the synthesis estimate for every unit but the input buffer (-14 ps); the plane alone meets (+2 ps) | `make synth UNITS=...` on `276f623`, plane on `3bbc156`, see `doc/implementation.rst` |
