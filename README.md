@@ -85,7 +85,7 @@ Each figure comes from the make target named with it. The stability test is the 
 
 | Item | Reason |
 |---|---|
-| `top_perf_bursty` fails the stability test at 95% load | On the fixed per-class pools its occupancy still grew at 60,000 cycles. On the shared egress store the 200,000-cycle run of `make perf` delivers 1.0000 of offered load, and its occupancy still rises over the last two windows (see the row above), so the 80,000-cycle version in `make test` stays listed. |
+| `top_perf_bursty` fails the stability test at 95% load | On the fixed per-class pools its occupancy still grew at 60,000 cycles. On the shared egress store the 200,000-cycle run of `make perf` delivers 1.0000 of offered load, and its occupancy still rises over the last two windows (see the results). The 80,000-cycle version in `make test` reached the test runner's 20-minute limit in the final run, with eight tests at a time on the machine, so it gave no verdict there. It stays listed. |
 | `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.75 of offered load and the VOQ occupancy grows (719, 773, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met after two attempts. 70% of the port rate is 93.3% of the slots of three quarter-rate planes. Two causes were measured. Every (output, class) group starts with all offsets at 0, and the tie rule sends its first copies to planes 0 and 1, so the planes are uneven for about 15,000 cycles and after the drain plane 3 is offered up to 1.4 times its port. Even with the drain moved to cycle 20,018 the three planes decide in only 78% to 93% of their slots on this mix of packet lengths (0.83 of offered load), losing 300 to 760 slots per 1,000 cycles to VOQs whose output holds no crosspoint credit. The two-cell crosspoints, the offsets and the tie rule are fixed by the requirements. |
 | `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. |
 | `make pnr` fails for `lpps_reseq` and `lpps_ibuf` | Both hold the platform's `fakeregfile_128x64` macro, whose signal pins sit on M4 at its edge, 24 nm from its own M4 power stripes. The router leaves 329 violations in `lpps_reseq` after two attempts (pins of the unit spread four tracks apart in the second) and 390 in `lpps_ibuf` after one, all along that macro edge in `lpps_reseq`, so neither has routed timing or an equivalence result. A fix needs another macro in the RAM wrapper. The layout is unit by unit because the build synthesizes to about 990,000 cells, so paths between units are timed only by `make synth-layout`. |
