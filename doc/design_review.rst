@@ -47,7 +47,7 @@ First review
      - major
      - The plan claimed that cells to any two planes differ by at most ``LMAX`` over any interval. From offsets (0, 0, 0, 144), 144 single cells go to plane 3, one cell to each of planes 0 to 2, then a 144-cell packet to plane 3. Over that interval plane 3 gets 288 cells and plane 0 one.
      - The invariant is the identity of cells sent plus offset over the enabled planes, counted from reset, with a re-enabled plane rebased.
-     - ``disp_directed`` (this sequence, identity checked every cycle), ``disp_random``, the plane prediction of the top-level scoreboard, the same identity as a bound assertion in ``dv/sva/lpps_disp_chk.sv`` in every test. Planned: formal proof of the identity with three planes and ``LMAX`` = 7, not built yet.
+     - ``disp_directed`` (this sequence, identity checked every cycle), ``disp_random``, the plane prediction of the top-level scoreboard, the same identity as a bound assertion in ``dv/sva/lpps_disp_chk.sv`` in every test. The formal proof of the identity with three planes at ``LMAX`` = 7 and 6, plane disable and re-enable included (``make formal``, tasks ``disp_lmax7`` and ``disp_lmax6``).
    * - DR-7
      - major
      - Side tables in SRAM macros had no ECC. One flipped bit in a cell link walks a copy into another packet's cells and frees them early.
