@@ -10,7 +10,8 @@ module lpps_reseq_formal #(
     input logic       done_src,
     input logic [1:0] done_offset,
     input logic       pick_request,
-    input logic       pick_src
+    input logic       pick_src,
+    input logic       stop
 );
 
   // Two inputs and two planes on class 0. The unit derives its context index
@@ -61,10 +62,21 @@ module lpps_reseq_formal #(
     end
   end
 
+  // The output buffer's stop is sticky until reset, and the resequencer
+  // registers it on entry. We let it rise in any cycle after reset.
+  logic stop_seen;
+
+  always_ff @(posedge clk) stop_seen <= rst_n && (stop_seen || stop);
+
+  always_comb begin
+    if (rst_n && stop_seen) assume (stop);
+  end
+
   // The scheduler picks one ready flow
-  logic [NUM_FLOWS-1:0] ready;
-  logic                 pick_valid;
-  logic [NUM_FLOWS-1:0] pick_flow;
+  logic [  NUM_FLOWS-1:0] ready;
+  logic [NUM_CLASSES-1:0] class_ready;
+  logic                   pick_valid;
+  logic [  NUM_FLOWS-1:0] pick_flow;
 
   assign pick_valid = pick_request && ready[pick_src];
   assign pick_flow  = pick_valid ? (NUM_FLOWS'(1) << pick_src) : '0;
@@ -83,28 +95,29 @@ module lpps_reseq_formal #(
       .EBUF_CELLS (EBUF_CELLS),
       .EBUF_AW    (EBUF_AW)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_done_valid(done_valid && rst_n),
-      .s_done_plane({1'b0, done_plane}),
-      .s_done_src  ({3'b000, done_src}),
-      .s_done_class(2'd0),
-      .s_done_seq  (done_seq),
-      .s_done_head (done_head),
-      .s_done_len  (8'd1),
-      .s_done_bcnt (6'd0),
-      .s_done_err  (1'b0),
-      .s_stop      (1'b0),
-      .s_link_desc ({done_head, done_seq, 8'd1, 6'd0, 1'b0}),
-      .m_ready     (ready),
-      .m_flow_len  (flow_len),
-      .s_pick_valid(pick_valid),
-      .s_pick_flow (pick_flow),
-      .m_pick_plane(out_plane),
-      .m_pick_head (out_head),
-      .m_pick_len  (out_len),
-      .m_pick_bcnt (out_bcnt),
-      .m_pick_err  (out_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_done_valid (done_valid && rst_n),
+      .s_done_plane ({1'b0, done_plane}),
+      .s_done_src   ({3'b000, done_src}),
+      .s_done_class (2'd0),
+      .s_done_seq   (done_seq),
+      .s_done_head  (done_head),
+      .s_done_len   (8'd1),
+      .s_done_bcnt  (6'd0),
+      .s_done_err   (1'b0),
+      .s_stop       (stop),
+      .s_link_desc  ({done_head, done_seq, 8'd1, 6'd0, 1'b0}),
+      .m_ready      (ready),
+      .m_class_ready(class_ready),
+      .m_flow_len   (flow_len),
+      .s_pick_valid (pick_valid),
+      .s_pick_flow  (pick_flow),
+      .m_pick_plane (out_plane),
+      .m_pick_head  (out_head),
+      .m_pick_len   (out_len),
+      .m_pick_bcnt  (out_bcnt),
+      .m_pick_err   (out_err)
   );
 
   always_ff @(posedge clk) begin
@@ -145,7 +158,7 @@ module lpps_reseq_formal #(
   end
 
   // Ready only with the next packet present, and never kept waiting by a
-  // later packet for more than READY_LIMIT cycles
+  // later packet for more than READY_LIMIT cycles before a stop
   logic [2:0] waiting[NUM_PORTS];
 
   always_ff @(posedge clk) begin
@@ -162,9 +175,18 @@ module lpps_reseq_formal #(
     if (rst_n) begin
       for (int src = 0; src < NUM_PORTS; src++) begin
         assert (!ready[src] || held[src][0]);
-        assert (waiting[src] < READY_LIMIT);
+        assert (stop_seen || waiting[src] < READY_LIMIT);
       end
       assert (ready[NUM_FLOWS-1:NUM_PORTS] == '0);
+    end
+  end
+
+  // Nothing is ready from the cycle after a stop, so no further packet is
+  // released until reset
+  always_comb begin
+    if (rst_n && stop_seen) begin
+      assert (ready == '0);
+      assert (class_ready == '0);
     end
   end
 
