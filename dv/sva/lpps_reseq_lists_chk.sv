@@ -13,6 +13,7 @@ module lpps_reseq_lists_chk #(
     input logic [`LPPS_CLASS_W-1:0] s_done_class,
     input logic [  `LPPS_SEQ_W-1:0] s_done_seq,
     input logic [    NUM_FLOWS-1:0] m_ready,
+    input logic [  NUM_CLASSES-1:0] m_class_ready,
     input logic                     s_pick_valid,
     input logic [    NUM_FLOWS-1:0] s_pick_flow,
     input logic [  `LPPS_SEQ_W-1:0] pop_seq,
@@ -102,21 +103,28 @@ module lpps_reseq_lists_chk #(
         ~waiting_ok
     );
 
+  // A stop, from the output buffer or a failed link, leaves nothing ready
+  // from the next cycle, so the scheduler picks no further packet
+  a_stop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped |=> m_ready == '0 && m_class_ready == '0)
+  else $error("lpps_reseq_lists: flows ready after a stop (%b)", $sampled(m_ready));
+
 endmodule
 
 bind lpps_reseq_lists lpps_reseq_lists_chk #(
     .NUM_PORTS  (NUM_PORTS),
     .NUM_CLASSES(NUM_CLASSES)
 ) u_lists_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .s_done_valid(s_done_valid),
-    .s_done_src  (s_done_src),
-    .s_done_class(s_done_class),
-    .s_done_seq  (s_done_seq),
-    .m_ready     (m_ready),
-    .s_pick_valid(s_pick_valid),
-    .s_pick_flow (s_pick_flow),
-    .pop_seq     (ctx_seq[pop_context*`LPPS_SEQ_W+:`LPPS_SEQ_W]),
-    .stopped     (stopped_reg || s_stop)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_done_valid (s_done_valid),
+    .s_done_src   (s_done_src),
+    .s_done_class (s_done_class),
+    .s_done_seq   (s_done_seq),
+    .m_ready      (m_ready),
+    .m_class_ready(m_class_ready),
+    .s_pick_valid (s_pick_valid),
+    .s_pick_flow  (s_pick_flow),
+    .pop_seq      (ctx_seq[pop_context*`LPPS_SEQ_W+:`LPPS_SEQ_W]),
+    .stopped      (stopped_reg || s_stop)
 );
