@@ -617,37 +617,37 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - proved
      - ``1eb0a51``
    * - ``lpps_csr``
-     - 13,616
-     - 1,616.3
-     - 188.8
-     - 17.3
-     - 0
-     - proved
-     - ``1eb0a51``
-   * - ``lpps_ing``
-     - 24,466
-     - 2,945.5
-     - 90.7
-     - 18.0
-     - 0
-     - proved
-     - ``1eb0a51``
-   * - ``lpps_ecred``
-     - 11,481
-     - 1,400.5
-     - 72.4
+     - 14,170
+     - 1,673.7
+     - 166.0
      - 18.5
      - 0
      - proved
-     - ``1eb0a51``
-   * - ``lpps_reasm``
-     - 67,137
-     - 14,565.6
-     - 32.2
-     - 15.0
+     - ``01ab66e``
+   * - ``lpps_ing``
+     - 24,981
+     - 2,966.9
+     - 111.0
+     - 18.7
      - 0
      - proved
-     - ``a09b322``
+     - ``01ab66e``
+   * - ``lpps_ecred``
+     - 11,485
+     - 1,403.6
+     - 87.6
+     - 18.3
+     - 0
+     - proved
+     - ``01ab66e``
+   * - ``lpps_reasm``
+     - 66,506
+     - 14,536.3
+     - 39.0
+     - 13.2
+     - 0
+     - proved
+     - ``01ab66e``
    * - ``lpps_plane``
      - 113,937
      - 13,906.9
@@ -673,7 +673,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - not run
      - ``f8ba4bf``
 
-Every row is ``make pnr UNITS=<unit>`` on the commit given, and the units changed by the latest input side, egress side and register block work were run after it was merged. The RTL and the flow of ``lpps_reasm`` are the same on ``a09b322`` and ``1eb0a51``. The cell counts are nearly twice those of synthesis in the larger units, because hold repair adds a buffer to most short paths between registers (see above). The equivalence check lets registers be merged, copied or moved, as long as every state the routed netlist can start in acts like some start state of the RTL, cycle by cycle at the ports.
+Every row is ``make pnr UNITS=<unit>`` on the commit given. The RTL of ``lpps_slot_phase``, ``lpps_isch``, ``lpps_disp`` and ``lpps_plane`` is the same on ``1eb0a51`` and later commits, and the four units changed by the last timing work were laid out again on ``01ab66e``. The cell counts are nearly twice those of synthesis in the larger units, because hold repair adds a buffer to most short paths between registers (see above). The equivalence check lets registers be merged, copied or moved, as long as every state the routed netlist can start in acts like some start state of the RTL, cycle by cycle at the ports.
 
 Two units miss. ``lpps_reseq`` and ``lpps_ibuf`` hold ``fakeregfile_128x64`` macros (2 and 6 of them), and the router leaves spacing, end-of-line and short violations on M4 there. The signal pins of this macro lie on M4 at its edge, 24 nm from the macro's own M4 power stripes. In ``lpps_reseq`` every violation lies along that edge of the two macros. In ``lpps_ibuf`` they lie in a few narrow columns, which we take to be the same macro edges, but their places were not checked against the macros. Extraction then refuses the layout because of the shorts, so there is no routed timing for these two units. Their best figures are below.
 
