@@ -152,6 +152,10 @@ class lpps_env;
       muted_count++;
       return;
     end
+    report(text);
+  endfunction
+
+  function void report(string text);
     error_count++;
     if (error_count <= shown_errors) $error("cycle %0d: %s", cycle, text);
     else if (error_count == shown_errors + 1)
@@ -162,6 +166,33 @@ class lpps_env;
       $display("TEST FAILED: stopped after %0d errors", error_count);
       $fatal(1, "too many errors");
     end
+  endfunction
+
+  // Known outputs from the first edge after reset
+  // This check stays on while the traffic checks are muted after a fatal table error,
+  // because an unknown handshake output is never allowed, not even then.
+  bit released;
+
+  function void check_known();
+    if (rst_now) released = 1;
+    if (!released) return;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      if ($isunknown(s_tready[i])) report($sformatf("s_axis_tready[%0d] is %b", i, s_tready[i]));
+      if ($isunknown(s_pause[i*NUM_CLASSES+:NUM_CLASSES]))
+        report($sformatf("s_pause of input %0d is %b", i, s_pause[i*NUM_CLASSES+:NUM_CLASSES]));
+      if ($isunknown(m_tvalid[i])) report($sformatf("m_axis_tvalid[%0d] is %b", i, m_tvalid[i]));
+      if (m_tvalid[i] === 1'b1) begin
+        if ($isunknown(m_tkeep[i*KEEP_W+:KEEP_W]))
+          report($sformatf("m_axis_tkeep of output %0d is %h", i, m_tkeep[i*KEEP_W+:KEEP_W]));
+        if ($isunknown(m_tlast[i])) report($sformatf("m_axis_tlast[%0d] is %b", i, m_tlast[i]));
+        if ($isunknown(m_tuser[i*TUSER_OUT_W+:TUSER_OUT_W]))
+          report($sformatf("m_axis_tuser of output %0d is %b", i,
+                           m_tuser[i*TUSER_OUT_W+:TUSER_OUT_W]));
+      end
+    end
+    if ($isunknown(pready)) report($sformatf("s_apb_pready is %b", pready));
+    if ($isunknown(pslverr)) report($sformatf("s_apb_pslverr is %b", pslverr));
+    if ($isunknown(irq)) report($sformatf("irq is %b", irq));
   endfunction
 
   // State that reset clears
@@ -532,6 +563,7 @@ class lpps_env;
   function void tick();
     longint lenerr_before;
     cycle++;
+    check_known();
 
     if (!rst_now) begin
       if (rst_before || !started) begin
