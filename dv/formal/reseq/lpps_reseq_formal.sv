@@ -2,7 +2,8 @@
 `include "lpps_defs.vh"
 
 module lpps_reseq_formal #(
-    parameter int READY_LIMIT = 4
+    parameter int READY_LIMIT  = 4,
+    parameter int ORDER_CHECKS = 1
 ) (
     input logic       clk,
     input logic       done_valid,
@@ -150,7 +151,7 @@ module lpps_reseq_formal #(
 
   // A release is the next packet of its flow, present, and released once
   always_comb begin
-    if (rst_n && pick_valid) begin
+    if (ORDER_CHECKS != 0 && rst_n && pick_valid) begin
       assert (held[pick_src][0]);
       assert (out_head == {pick_src, release_seq[pick_src][1:0]});
       assert (out_plane == {1'b0, held_plane[pick_src][0]});
@@ -172,7 +173,7 @@ module lpps_reseq_formal #(
   end
 
   always_comb begin
-    if (rst_n) begin
+    if (ORDER_CHECKS != 0 && rst_n) begin
       for (int src = 0; src < NUM_PORTS; src++) begin
         assert (!ready[src] || held[src][0]);
         assert (stop_seen || waiting[src] < READY_LIMIT);

@@ -1,15 +1,19 @@
 [tasks]
 order
+stop
 
 [options]
-mode bmc
-depth 11
+order: mode bmc
+order: depth 11
+stop: mode prove
 
 [engines]
-abc bmc3
+order: abc bmc3
+stop: abc pdr
 
 [script]
-read_slang -I . --top lpps_reseq_formal lpps_ram_1r1w.v lpps_secded_enc.v lpps_secded_dec.v lpps_ecc_table.v lpps_reseq_lists.v lpps_reseq_formal.sv
+order: read_slang -I . --top lpps_reseq_formal lpps_ram_1r1w.v lpps_secded_enc.v lpps_secded_dec.v lpps_ecc_table.v lpps_reseq_lists.v lpps_reseq_formal.sv
+stop: read_slang -I . -G ORDER_CHECKS=0 --top lpps_reseq_formal lpps_ram_1r1w.v lpps_secded_enc.v lpps_secded_dec.v lpps_ecc_table.v lpps_reseq_lists.v lpps_reseq_formal.sv
 prep -top lpps_reseq_formal
 flatten
 memory_map
