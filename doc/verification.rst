@@ -25,7 +25,7 @@ Formal proofs
      - offsets in [0, ``LMAX``] in every group; the copy goes to the plane that the dispatch rule picks and the offsets follow the rule; cells sent plus offset equal over the current planes of a group, with a re-enabled plane rebased; cells sent to two current planes differ by at most ``LMAX``; the group read sees the last write, bypass included
      - k-induction, ``smtbmc bitwuzla``, depth 4
      - proved
-     - 15 s
+     - 16 s
      - ``lpps_disp_chk``: ``a_offset_bound``, ``a_res_plane_chosen``, ``a_identity_held``, ``a_balance``
    * - ``disp_lmax6``
      - as above, ``LMAX`` = 6
@@ -33,7 +33,7 @@ Formal proofs
      - as above
      - k-induction, depth 4
      - proved
-     - 15 s
+     - 16 s
      - as above
    * - ``reseq_order``
      - ``lpps_reseq_lists``, 2 inputs, 2 planes, 8 buffer cells
@@ -41,8 +41,16 @@ Formal proofs
      - every release is the next sequence number of its flow and was completed, so no packet is released twice or skipped; a flow is ready only with its next packet present; until a stop, the next packet makes its flow ready within 3 cycles, so it never waits behind a later one; from the cycle after a stop no flow and no class is ready, so no further packet is released
      - bounded, ``abc bmc3``, 11 cycles from reset
      - no failure within the bound
-     - 42 s
+     - 44 s
      - ``lpps_reseq_lists_chk``: ``a_release_next``, ``a_complete_once``, ``a_ready_present``, ``a_ready_within``, ``a_stop_quiet``
+   * - ``reseq_stop``
+     - as above
+     - as above
+     - from the cycle after a stop no flow and no class is ready
+     - ``abc pdr``
+     - proved
+     - 8 s
+     - ``lpps_reseq_lists_chk``: ``a_stop_quiet``
    * - ``xpoint_credit``
      - ``lpps_plane`` with two ``lpps_isch``, 2 inputs, 2 outputs, plane 0, one class
      - the input buffer reduced to its fixed latency; VOQ state, weights and cell data free
@@ -57,10 +65,10 @@ Formal proofs
      - a credit of crosspoint (0, 0) taken by the decision in cycle t0 is back at the scheduler by t0+5 and counted in t0+6, so the decision at t0+8 can use it
      - ``abc pdr``
      - proved
-     - 9 s
+     - 7 s
      - ``lpps_credit_loop_chk``: ``a_loop_return``, ``a_forward_latency``
 
-The times are wall-clock times of one ``make formal`` run on the shared 8-core build machine at a load average of about 24, two tasks at a time. The whole run took 59 s.
+The times are wall-clock times of one ``make formal`` run on the shared 8-core build machine at a load average of about 17, two tasks at a time. The whole run took 62 s.
 
 Credits in flight are the decisions whose cell has not yet reached the crosspoint and the credit strobe on its way back. The crosspoint harness stands in for the input buffer with its fixed latency: beat 0 of a cell is written three cycles after the decision, as in the credit loop table of ``doc/architecture.rst``. The simulation checker ``a_forward_latency`` holds the real input buffer to that latency. In simulation, with up to 16 inputs on one output, the first cell of a crosspoint can be passed over once by every other input and its second cell once more after the first was taken, so ``a_loop_return`` allows four cycles after the decision leaves the scheduler plus two slots per other input (124 cycles with 16 ports).
 
@@ -68,11 +76,11 @@ The dispatcher harness watches one (output, class) group, chosen freely in the r
 
 The resequencer harness gives each completed packet the first cell address made of its input and the low bits of its sequence number, which keeps the addresses of held packets distinct. A plane completes the packets of a flow in sequence order, and each sequence number completes once. The unit is built with four planes and four classes and only planes 0 and 1 and class 0 are used, because ``lpps_reseq_lists`` takes the widths of its context and flow indices from the fixed plane and class fields and mis-indexes its contexts with fewer planes or classes.
 
-The output buffer holds its stop until reset, and ``lpps_reseq`` registers it on the way into the lists. The harness therefore lets the stop rise in any cycle after reset and assumes only that it stays high from then on. The done strobes stay free while it is high, although the output buffer sends none then. A stop seen by the lists in cycle t clears the readiness of every flow and class in cycle t+1, and a packet picked in cycle t itself must still be the right one. The readiness bound is checked up to the stop only, because the stop is meant to hold packets back. The rest of what the stop promises at ``m_axis`` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) depends on the readout and the output buffer, which this harness leaves out, so it is checked in simulation by the ``egress_table_double_*`` and ``top_ecc_egress_fatal`` tests.
+The output buffer holds its stop until reset, and ``lpps_reseq`` registers it on the way into the lists. The harness therefore lets the stop rise in any cycle after reset and assumes only that it stays high from then on. The done strobes stay free while it is high, although the output buffer sends none then. A stop seen by the lists in cycle t clears the readiness of every flow and class in cycle t+1, and a packet picked in cycle t itself must still be the right one. The readiness bound is checked up to the stop only, because the stop is meant to hold packets back. The ``reseq_stop`` task builds the same harness with ``ORDER_CHECKS`` = 0, which leaves only the two stop assertions, and PDR proves them without a bound. The ``reseq_order`` task keeps them as well, within its bound. The rest of what the stop promises at ``m_axis`` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) depends on the readout and the output buffer, which this harness leaves out, so it is checked in simulation by the ``egress_table_double_*`` and ``top_ecc_egress_fatal`` tests.
 
-The proof is bounded because neither PDR nor k-induction closed on the linked lists in the time we had, and each extra cycle of depth about doubles the run time. With the stop free, ``make formal FORMAL=reseq`` took 28 s on its own at 11 cycles with ``abc bmc3``, against 23 s with the stop tied low. We also ran ``sby`` by hand on copies of ``reseq.sby`` with another engine or depth. At 11 cycles ``smtbmc bitwuzla`` took 40 s and ``smtbmc yices`` 69 s, side by side, and ``smtbmc boolector`` 154 s beside a deeper run. With ``abc bmc3`` and another proof beside it, 12 cycles took 128 s and 13 cycles 342 s. We keep 11 cycles with ``abc bmc3``, so that ``make formal`` stays near a minute.
+The order proof is bounded because neither PDR nor k-induction closed on the linked lists in the time we had, and each extra cycle of depth about doubles the run time. With the stop free, ``make formal FORMAL=reseq_order`` took 28 s on its own at 11 cycles with ``abc bmc3``, against 23 s with the stop tied low. PDR on the whole harness with the stop free proved the stop assertions in a few seconds and left the order assertions open after 15 minutes. We also ran ``sby`` by hand on copies of ``reseq.sby`` with another engine or depth. At 11 cycles ``smtbmc bitwuzla`` took 40 s and ``smtbmc yices`` 69 s, side by side, and ``smtbmc boolector`` 154 s beside a deeper run. With ``abc bmc3`` and another proof beside it, 12 cycles took 128 s and 13 cycles 342 s. We keep 11 cycles with ``abc bmc3``, so that ``make formal`` stays near a minute.
 
-We checked that the harnesses can fail by planting faults in copies of the RTL: the dispatcher without its same-group bypass fails ``a_read_offset`` at once, the resequencer without the refill of a head whose successor arrives in the pop cycle fails the readiness bound, and the credit return limit lowered to four cycles fails ``xpoint_loop``. With the stop free, the refill fault still fails the readiness bound (step 7), and lists whose readiness drops only through their own stop register, one cycle after the stop input, fail the stop assertions at step 2. The same fault makes ``a_stop_quiet`` fire in ``egress_table_double_context``.
+We checked that the harnesses can fail by planting faults in copies of the RTL: the dispatcher without its same-group bypass fails ``a_read_offset`` at once, the resequencer without the refill of a head whose successor arrives in the pop cycle fails the readiness bound, and the credit return limit lowered to four cycles fails ``xpoint_loop``. With the stop free, the refill fault still fails the readiness bound (step 7), and lists whose readiness drops only through their own stop register, one cycle after the stop input, fail the stop assertions at step 2 in ``reseq_order`` and at step 3 in ``reseq_stop``. The same fault makes ``a_stop_quiet`` fire in ``egress_table_double_context``.
 
 Coverage
 --------
