@@ -311,6 +311,7 @@ module tb_lpps_egress;
 
   // Delivery state
   egress_packet current;
+  egress_packet stat_pending;
   int           current_beat;
   int           delivered;
   int           window_cells       [NC];
@@ -931,7 +932,6 @@ module tb_lpps_egress;
   logic   [`LPPS_STAT_BYTES_W-1:0] stat_bytes_expected;
   int           stat_checks;
   bit           stat_sweep;
-  egress_packet stat_pending;
 
   task automatic check_stats();
     int source;
