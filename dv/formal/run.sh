@@ -6,7 +6,7 @@ pattern=${1:-.}
 outdir=build/formal
 mkdir -p "$outdir"
 
-for tool in sby yosys yosys-abc; do
+for tool in sby yosys yosys-abc bitwuzla; do
   command -v "$tool" >/dev/null || { echo "formal: missing tool $tool"; exit 1; }
 done
 
