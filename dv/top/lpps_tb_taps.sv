@@ -68,10 +68,10 @@ bind fakeram7_128x64 lpps_tb_tap #(
     .wmask({64{1'b1}})
 );
 
-bind fakeregfile_128x64 lpps_tb_tap #(
-    .DEPTH(128),
+bind fakeregfile_64x64 lpps_tb_tap #(
+    .DEPTH(64),
     .WIDTH(64),
-    .AW   (7)
+    .AW   (6)
 ) u_tap (
     .clk  (rclk),
     .rd   (ren_in),
