@@ -1001,6 +1001,7 @@ module tb_lpps_ibuf;
   // Inputs for the next cycle
   task automatic drive_inputs();
     int plane;
+    logic [NUM_FLOWS-1:0] grants;
 
     // Ingress, admitting a packet only when its cells are free
     if (!(s_cell_valid && !s_cell_ready)) begin
@@ -1044,14 +1045,18 @@ module tb_lpps_ibuf;
     disp_old = disp_new;
     disp_new = null;
 
-    // Egress grants, in request order per flow
+    // Egress grants, in request order per flow. The vector is built here and
+    // assigned once, because Verilator 5.052 keeps only the last of the bit
+    // assignments that a loop it does not unroll makes to s_grant, which the
+    // initial block also assigns.
+    grants = '0;
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-      s_grant[flow] <= !grants_blocked && (grant_at[flow].size() != 0) &&
-          (grant_at[flow][0] <= cyc + 1);
       if (!grants_blocked && grant_at[flow].size() != 0 && grant_at[flow][0] <= cyc + 1) begin
+        grants[flow] = 1'b1;
         void'(grant_at[flow].pop_front());
       end
     end
+    s_grant <= grants;
 
     // Crosspoint credits come back
     for (int p = 0; p < NUM_PLANES; p++) begin
