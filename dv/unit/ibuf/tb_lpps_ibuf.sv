@@ -1174,8 +1174,11 @@ module tb_lpps_ibuf;
     cyc++;
   end
 
-  // Forced bit flips last one cycle, from just after one edge to just after the next
+  // Forced bit flips last one cycle, from just after one edge to just after the next.
+  // The cell force reads its own copy of the flip, because the main loop sets the
+  // flip of the next read on the clock edge that samples this one.
   bit cell_forced = 1'b0;
+  logic [CODE_W-1:0] cell_flip;
   int table_forced = -1;
 
   always @(posedge clk) begin
@@ -1186,10 +1189,11 @@ module tb_lpps_ibuf;
       cell_forced = 1'b0;
     end
     if (inject_request) begin
+      cell_flip = inject_flip;
       force dut.u_cell_store.g_bank[0].u_ram.rdata =
-          dut.u_cell_store.g_bank[0].u_ram.g_macros.row_rdata[CODE_W-1:0] ^ inject_flip;
+          dut.u_cell_store.g_bank[0].u_ram.g_macros.row_rdata[CODE_W-1:0] ^ cell_flip;
       force dut.u_cell_store.g_bank[1].u_ram.rdata =
-          dut.u_cell_store.g_bank[1].u_ram.g_macros.row_rdata[CODE_W-1:0] ^ inject_flip;
+          dut.u_cell_store.g_bank[1].u_ram.g_macros.row_rdata[CODE_W-1:0] ^ cell_flip;
       cell_forced = 1'b1;
       inject_request = 1'b0;
     end
