@@ -74,7 +74,7 @@ Units
      - one
      - wiring only
 
-The leaf modules in ``rtl/lib`` are shared by every unit: the RAM wrappers (single-port and 1R1W), the SECDED encoder and decoder, the SECDED side table that the input and output buffers use for their links, rings and counts, a round-robin arbiter, a round-robin search without a pointer of its own, a FIFO and the slot phase counter. A RAM wrapper maps an array of more than 4,096 bits onto the ASAP7 SRAM macros and keeps smaller arrays in flops. Both wrappers pick their macro with the same cost rule, which is kept in ``lpps_macro_select.vh``. Every input, plane and output slice has its own slot phase register, and synthesis is told to keep the copies apart so that each one only drives its own slice.
+The leaf modules in ``rtl/lib`` are shared by every unit: the RAM wrappers (single-port and 1R1W), the SECDED encoder and decoder, the SECDED side table that the input and output buffers use for their links, rings and counts, a round-robin arbiter, a round-robin search without a pointer of its own, a FIFO and the slot phase counter. A RAM wrapper maps an array of more than 4,096 bits onto the ASAP7 SRAM macros and keeps smaller arrays in flops. Both wrappers pick their macro with the same cost rule, which is kept in ``lpps_macro_select.vh``. The 1R1W wrapper chooses only between the 32x46 and 64x64 register files, because the router cannot reach the pins of the 128x64 one (see the layout section of ``doc/implementation.rst``). Every input, plane and output slice has its own slot phase register, and synthesis is told to keep the copies apart so that each one only drives its own slice.
 
 ::
 

@@ -572,6 +572,40 @@ The tool commands behind these steps are described in ``tools/README.rst``.
 
 The RAM macros are the platform's ``fakeram`` and ``fakeregfile`` cells, read from their LEF and Liberty files. They have no layout in the platform's GDS, so the config lets their cells stay empty in the merged GDS. Macros are placed by the flow with a 2 um halo.
 
+The 1R1W wrapper (``lpps_ram_1r1w``) builds its tables from ``fakeregfile_32x46`` or ``fakeregfile_64x64``, whichever gives the smaller total area with the halo. In both builds every 1R1W table over 4,096 bits comes out as a column of ``fakeregfile_64x64``. We do not use ``fakeregfile_128x64``, though it would be cheaper. Its signal pins lie on M4 at the macro's edge, 24 nm from its own M4 power stripes, where the other two register files leave 72 nm. With it the router left spacing, end-of-line and short violations on M4, 329 in ``lpps_reseq`` after two attempts and 390 in ``lpps_ibuf`` after one (``make pnr`` on ``f8ba4bf``). In ``lpps_reseq`` all of them lay along the pin edge of its two macros, while in ``lpps_ibuf`` they lay in a few narrow columns that were not checked against the macros. Extraction refused both layouts because of the shorts. With the 64x64 register file both units pass (table below), ``lpps_reseq`` with 4 macros where it had 2 and ``lpps_ibuf`` with 12 where it had 6.
+
+The full build doubles its register file macros in the same way. The figures below are arithmetic over the table sizes, the LEF sizes and the 2 um halo of the flow on each side, not a synthesis run. Every port has seven 1R1W tables of 2,048 words, four of 1,024 words and one of 256 words, each at most 64 bits wide with its check bits.
+
+.. list-table:: Register file macros of the full build (16 ports, 2,048-cell buffers), from the LEF sizes
+   :header-rows: 1
+
+   * - Macro
+     - Size (um)
+     - Per input buffer
+     - Per output buffer
+     - Per resequencer
+     - Macros
+     - Area (um2)
+     - Area with the 2 um halo (um2)
+   * - ``fakeregfile_128x64``, up to ``f8ba4bf``
+     - 8.36 x 33.6
+     - 96
+     - 34
+     - 16
+     - 2,336
+     - 656,173
+     - 1,085,623
+   * - ``fakeregfile_64x64``
+     - 8.36 x 28.0
+     - 192
+     - 68
+     - 32
+     - 4,672
+     - 1,093,622
+     - 1,847,869
+
+The register files grow by 437,449 um2, or 762,246 um2 with the halo. For scale, ``make synth`` gave 3,675,340 um2 for the full build without the planes on ``25c46e3``, with the 128x64 macro (see above).
+
 A few settings are not the flow's defaults:
 
 * Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. With an ideal port clock, the 340 ps tree of ``lpps_reasm`` was charged in full to every output.
@@ -640,6 +674,14 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 0
      - proved
      - ``1eb0a51``
+   * - ``lpps_reseq``
+     - 52,605
+     - 7,320.6
+     - 147.1
+     - 17.0
+     - 0
+     - proved
+     - ``45521a7``
    * - ``lpps_reasm``
      - 67,137
      - 14,565.6
@@ -656,52 +698,16 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 0
      - proved
      - ``1eb0a51``
-   * - ``lpps_reseq``
-     - miss, see below
-     - none
-     - none
-     - none
-     - 329
-     - not run
-     - ``f8ba4bf``
    * - ``lpps_ibuf``
-     - miss, see below
-     - none
-     - none
-     - none
-     - 390
-     - not run
-     - ``f8ba4bf``
+     - 136,201
+     - 25,841.4
+     - 71.8
+     - 14.6
+     - 0
+     - proved
+     - ``45521a7``
 
 Every row is ``make pnr UNITS=<unit>`` on the commit given, and the units changed by the latest input side, egress side and register block work were run after it was merged. The RTL and the flow of ``lpps_reasm`` are the same on ``a09b322`` and ``1eb0a51``. The cell counts are nearly twice those of synthesis in the larger units, because hold repair adds a buffer to most short paths between registers (see above). The equivalence check lets registers be merged, copied or moved, as long as every state the routed netlist can start in acts like some start state of the RTL, cycle by cycle at the ports.
-
-Two units miss. ``lpps_reseq`` and ``lpps_ibuf`` hold ``fakeregfile_128x64`` macros (2 and 6 of them), and the router leaves spacing, end-of-line and short violations on M4 there. The signal pins of this macro lie on M4 at its edge, 24 nm from the macro's own M4 power stripes. In ``lpps_reseq`` every violation lies along that edge of the two macros. In ``lpps_ibuf`` they lie in a few narrow columns, which we take to be the same macro edges, but their places were not checked against the macros. Extraction then refuses the layout because of the shorts, so there is no routed timing for these two units. Their best figures are below.
-
-.. list-table:: Units that miss, ``make pnr``
-   :header-rows: 1
-
-   * - Unit
-     - Attempt
-     - Router DRC left
-     - Setup after global route (ps)
-     - Commit
-   * - ``lpps_reseq``
-     - Pins at the flow's spacing of two tracks
-     - 392
-     - not read
-     - ``a09b322``
-   * - ``lpps_reseq``
-     - Pins four tracks apart
-     - 329
-     - 188.1
-     - ``f8ba4bf``
-   * - ``lpps_ibuf``
-     - Pins four tracks apart, routing stopped after 8 passes (8 min)
-     - 390
-     - 38.4
-     - ``f8ba4bf``
-
-The second attempt on ``lpps_reseq`` placed the pins of the unit four tracks apart. That took the count from 392 to 329, but in both runs the faults lie at the macro pins, so the config went back to the flow's spacing, which the 1,413 pins of ``lpps_csr`` need. ``lpps_ibuf`` had one attempt, which we stopped after eight router passes at 390 violations. A fix needs either a macro whose pins the router can reach on M4 or a different macro in the RAM wrapper, and has not been tried.
 
 Gate-level simulation
 ---------------------
