@@ -69,17 +69,34 @@ Each figure comes from the make target named with it. The stability test is the 
 | APB access spanning reset, and in the first cycle after it | completes after reset on the reset register file | passed, full and layout builds | `make test` (`top_reset_apb`, `top_reset_apb_layout`) |
 | Long packets from every input to one output, reset pool settings | line rate | 1.0000 cells per cycle | `make test` (`top_plane_balance`) |
 | Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9902 | `make test` (`top_admission`) |
-| Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer order bounded at 11 cycles | `make formal` |
+| Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order and stop (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer stop proved, resequencer order bounded at 11 cycles with the output-buffer stop free | `make formal` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.0% of lines (1,787 of 1,805), 98.8% of branches (1,507 of 1,526), 33 of 33 cover points hit, on `0a49345` | `make coverage` |
 | Timing at 600 MHz, each unit synthesized alone at full size | no negative slack | met by the synthesis estimate for every unit but the input buffer (-14 ps); the plane alone meets (+2 ps) | `make synth UNITS=...` on `276f623`, plane on `3bbc156`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 35 ps on `39ecaad`, latest path inside one output's egress credit store (minimums into the store room); the register block meets from the APB ports with 278 ps to spare before buffering | `make synth-layout`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run | no negative slack | finished with the repeated units kept apart and the planes read as black boxes (6,585,539 cells, 5.6 GB, 33 minutes): estimate misses by 78 ps inside the input buffer, worst path before buffering -423 ps (input buffer append into the VOQ registers); paths into and out of the planes not timed | `make synth` on `25c46e3` with units apart, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | 8 of 10 units pass: `lpps_slot_phase`, `lpps_isch`, `lpps_disp`, `lpps_csr`, `lpps_ing`, `lpps_ecred`, `lpps_reasm` and `lpps_plane` (2,139 to 113,937 cells, worst setup +32 ps in `lpps_reasm`, worst hold +15 ps, equivalence proved for each); `lpps_reseq` and `lpps_ibuf` miss with 329 and 390 router DRC violations | `make pnr`, per-unit table in `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | all 10 units pass: `lpps_slot_phase`, `lpps_isch`, `lpps_disp`, `lpps_csr`, `lpps_ing`, `lpps_ecred`, `lpps_reseq`, `lpps_reasm`, `lpps_plane` and `lpps_ibuf` (17 to 136,201 cells, worst setup +39.0 ps and worst hold +13.2 ps, both in `lpps_reasm`, 0 DRC and equivalence proved for each; table below) | `make pnr`, per-unit table in `doc/implementation.rst` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
 | Murphi models of the egress credit protocol and of the grant pipeline with shared store and raises applied in steps | no error | 1,010,497 and 476,280 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
 | Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33) | `make mutants` |
+
+### Layout
+
+`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 990,000 cells. Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Paths between units are timed only by `make synth-layout`. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. Every row is `make pnr UNITS=<unit>` on the commit given, and `doc/implementation.rst` has the details.
+
+| Unit | Cells | Area (um2) | Setup at WC (ps) | Hold at BC (ps) | Router DRC | Equivalence | Commit |
+|---|---|---|---|---|---|---|---|
+| `lpps_slot_phase` | 17 | 5.0 | +941.3 | +21.7 | 0 | proved | `1eb0a51` |
+| `lpps_isch` | 2,139 | 245.4 | +260.2 | +19.7 | 0 | proved | `1eb0a51` |
+| `lpps_disp` | 4,838 | 597.4 | +355.3 | +19.8 | 0 | proved | `1eb0a51` |
+| `lpps_csr` | 14,170 | 1,673.7 | +166.0 | +18.5 | 0 | proved | `01ab66e` |
+| `lpps_ing` | 24,981 | 2,966.9 | +111.0 | +18.7 | 0 | proved | `01ab66e` |
+| `lpps_ecred` | 11,485 | 1,403.6 | +87.6 | +18.3 | 0 | proved | `01ab66e` |
+| `lpps_reseq` | 52,605 | 7,320.6 | +147.1 | +17.0 | 0 | proved | `45521a7` |
+| `lpps_reasm` | 66,506 | 14,536.3 | +39.0 | +13.2 | 0 | proved | `01ab66e` |
+| `lpps_plane` | 113,937 | 13,906.9 | +495.9 | +18.8 | 0 | proved | `1eb0a51` |
+| `lpps_ibuf` | 136,201 | 25,841.4 | +71.8 | +14.6 | 0 | proved | `45521a7` |
 
 ## Known issues
 
@@ -88,9 +105,8 @@ Each figure comes from the make target named with it. The stability test is the 
 | `top_perf_bursty` fails the stability test at 95% load | On the fixed per-class pools its occupancy still grew at 60,000 cycles. On the shared egress store the 200,000-cycle run of `make perf` delivers 1.0000 of offered load, and its occupancy still rises over the last two windows (see the results). The 80,000-cycle version in `make test` reached the test runner's 20-minute limit in the final run, with eight tests at a time on the machine, so it gave no verdict there. It stays listed. |
 | `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.75 of offered load and the VOQ occupancy grows (719, 773, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met after two attempts. 70% of the port rate is 93.3% of the slots of three quarter-rate planes. Two causes were measured. Every (output, class) group starts with all offsets at 0, and the tie rule sends its first copies to planes 0 and 1, so the planes are uneven for about 15,000 cycles and after the drain plane 3 is offered up to 1.4 times its port. Even with the drain moved to cycle 20,018 the three planes decide in only 78% to 93% of their slots on this mix of packet lengths (0.83 of offered load), losing 300 to 760 slots per 1,000 cycles to VOQs whose output holds no crosspoint credit. The two-cell crosspoints, the offsets and the tie rule are fixed by the requirements. |
 | `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. |
-| `make pnr` fails for `lpps_reseq` and `lpps_ibuf` | Both hold the platform's `fakeregfile_128x64` macro, whose signal pins sit on M4 at its edge, 24 nm from its own M4 power stripes. The router leaves 329 violations in `lpps_reseq` after two attempts (pins of the unit spread four tracks apart in the second) and 390 in `lpps_ibuf` after one, all along that macro edge in `lpps_reseq`, so neither has routed timing or an equivalence result. A fix needs another macro in the RAM wrapper. The layout is unit by unit because the build synthesizes to about 990,000 cells, so paths between units are timed only by `make synth-layout`. |
 | The synthesized netlist has not been simulated | Neither the top-level test on the netlist nor the start from X has been run. The top-level testbench reads ten nets inside `lpps_top` (the dispatch handshake and the plane inputs), which a flat netlist does not keep under their names. |
-| The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time. See `doc/verification.rst`. The harness ties the output-stop input low, so the stop after an uncorrectable output-buffer word is checked in simulation only. |
+| The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`). The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | The full build was synthesized only with the switching planes as black boxes | Paths into and out of the planes of the full build are not timed. The plane alone meets at full size. |
 | `make test` takes longer than the 10-minute aim, and CI longer than half an hour | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the final run of `.ci/run` on an 8-core machine the six targets took 55 minutes in all, 37 of them in `make test` and about 8 in `make coverage`. |
 | Three input buffer unit tests (`ibuf_random`, `ibuf_busy`, `ibuf_ecc`) stall at their watchdog when built in Verilator, though they pass in the simulator | Not looked into. The coverage run leaves them out, and the input buffer is measured through the top-level tests. |
