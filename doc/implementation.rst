@@ -129,10 +129,22 @@ Layout build
      - 331
      - 3 min 32 s
      - 2.39 GB
+   * - ``5baf898``
+     - 990,436
+     - 237,195
+     - 206,671
+     - -38
+     - -237
+     - +201
+     - 308
+     - 3 min 5 s
+     - 2.41 GB
 
 The register block path runs from ``s_apb_paddr`` into the decode registers of ``u_csr`` and is timed before buffering. ``4924e0d`` is the RTL before the second change to the register block, described below. ``dc9a068`` has the first part of that change and ``3bbc156`` all of it but the shorter room update. ``168c173`` adds the timing changes of the input buffer (the dispatch result and the scheduler decisions registered on entry), of the resequencer (the done strobe of the output buffer registered on entry) and of the egress credit unit (raised minimums applied in steps), ``276f623`` adds the port clock of the constraints and a shorter room update in the register block, and ``25c46e3`` the room update in one add. The last two differ only inside the register block, so their 26 ps apart on the estimate is the spread of the runs. ``d441771`` is the same register block on main with the final changes of the ingress, the egress credit unit and the output buffer.
 
 The best estimate since the three timing changes were merged is a miss of 35 ps, on ``276f623``. On ``276f623`` and ``25c46e3`` the latest path runs from ``u_store.min_reg`` of one ``g_out`` slice of the egress credit unit to ``u_store.store_room_reg`` of another, and on ``d441771`` from ``g_in[2].u_ing.alpha_reg`` to ``g_in[0].u_ing.u_admit.slack_reg`` (-286 ps before buffering). Every register block path meets before buffering on ``d441771`` (+26 ps inside, +155 ps from the APB ports). The minimums of every output are loaded from the same register block outputs and are equal from reset on, so synthesis joins them into one register that drives the store logic of all four outputs. The admission settings of ``lpps_ing`` are joined the same way, and on ``168c173`` their path (``g_in[2].u_ing.alpha_reg`` into ``g_in[0].u_ing.u_admit.slack_reg``) was the latest one, at -106 ps. ``lpps_slot_phase`` keeps its register for that reason. On ``39ecaad`` the sampled pool settings of ``lpps_ecred`` and the admission settings of ``lpps_ing`` carry the same attribute, and the estimate misses by 35 ps with the latest path inside one slice, from ``g_out[2].u_ecred.u_store.min_reg`` to ``store_room_reg`` of the same output (-162 ps before buffering). The worst paths before buffering on that commit are the class deficit of the resequencer's scheduler into its list refill request (-207 ps), the input buffer append into the macro write data of its link table (-194 ps), the ingress admission settings into its slack registers (-165 ps) and the egress credit minimums into the store room (-162 ps). The register block meets from the APB ports with 278 ps to spare before buffering, and -13 ps inside.
+
+``5baf898`` builds the 1R1W tables from the 64x64 register file (see Layout below). The input buffer now holds twice as many register file rows, and the read of its cell store bank rows into the error log (``read_done_reg`` into ``log_syndrome_reg``, -173 ps before buffering) has become its worst path. The estimate misses by 38 ps, again inside one slice of the egress credit unit (``grant_len_reg`` into ``u_store.store_room_reg``), and the worst path before buffering is still the resequencer's class deficit into its list refill request (-237 ps). The area grows by 6,092 um2, most of it in the added macros.
 
 .. list-table:: Worst paths before buffering by pair of units, ``make synth-layout``
    :header-rows: 1

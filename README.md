@@ -72,7 +72,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order and stop (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer stop proved, resequencer order bounded at 11 cycles with the output-buffer stop free | `make formal` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.0% of lines (1,787 of 1,805), 98.8% of branches (1,507 of 1,526), 33 of 33 cover points hit, on `0a49345` | `make coverage` |
 | Timing at 600 MHz, each unit synthesized alone at full size | no negative slack | met by the synthesis estimate for every unit but the input buffer (-14 ps); the plane alone meets (+2 ps) | `make synth UNITS=...` on `276f623`, plane on `3bbc156`, see `doc/implementation.rst` |
-| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 35 ps on `39ecaad`, latest path inside one output's egress credit store (minimums into the store room); the register block meets from the APB ports with 278 ps to spare before buffering | `make synth-layout`, see `doc/implementation.rst` |
+| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 38 ps on `5baf898`, latest path inside one output's egress credit store (granted length into the store room); the register block meets from the APB ports with 201 ps to spare before buffering | `make synth-layout`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run | no negative slack | finished with the repeated units kept apart and the planes read as black boxes (6,585,539 cells, 5.6 GB, 33 minutes): estimate misses by 78 ps inside the input buffer, worst path before buffering -423 ps (input buffer append into the VOQ registers); paths into and out of the planes not timed | `make synth` on `25c46e3` with units apart, see `doc/implementation.rst` |
 | Layout of the 4-port build, unit by unit, WC setup and BC hold | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | all 10 units pass: `lpps_slot_phase`, `lpps_isch`, `lpps_disp`, `lpps_csr`, `lpps_ing`, `lpps_ecred`, `lpps_reseq`, `lpps_reasm`, `lpps_plane` and `lpps_ibuf` (17 to 136,201 cells, worst setup +39.0 ps and worst hold +13.2 ps, both in `lpps_reasm`, 0 DRC and equivalence proved for each; table below) | `make pnr`, per-unit table in `doc/implementation.rst` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
@@ -110,6 +110,6 @@ Each figure comes from the make target named with it. The stability test is the 
 | The full build was synthesized only with the switching planes as black boxes | Paths into and out of the planes of the full build are not timed. The plane alone meets at full size. |
 | `make test` takes longer than the 10-minute aim, and CI longer than half an hour | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the final run of `.ci/run` on an 8-core machine the six targets took 55 minutes in all, 37 of them in `make test` and about 8 in `make coverage`. |
 | Three input buffer unit tests (`ibuf_random`, `ibuf_busy`, `ibuf_ecc`) stall at their watchdog when built in Verilator, though they pass in the simulator | Not looked into. The coverage run leaves them out, and the input buffer is measured through the top-level tests. |
-| Open timing paths | Both builds miss the clock by the synthesis estimate after two attempts: the layout build by 35 ps on `39ecaad`, the full build by 78 ps inside the input buffer on `25c46e3`. Worst paths before buffering in the layout build on `39ecaad`: the resequencer's class deficit into its list refill request (-207 ps), the input buffer append into the macro write data of its link table (-194 ps), the ingress admission settings into its slack registers (-165 ps), the egress credit minimums into the store room (-162 ps). In the full build the input buffer append misses by 423 ps and the register block room update by 115 ps before buffering. See `doc/implementation.rst`. |
+| Open timing paths | Both builds miss the clock by the synthesis estimate after two attempts: the layout build by 38 ps on `5baf898` (35 ps on `39ecaad`, before the 1R1W tables moved to the 64x64 register file), the full build by 78 ps inside the input buffer on `25c46e3`. Worst paths before buffering in the layout build on `39ecaad`: the resequencer's class deficit into its list refill request (-207 ps), the input buffer append into the macro write data of its link table (-194 ps), the ingress admission settings into its slack registers (-165 ps), the egress credit minimums into the store room (-162 ps). In the full build the input buffer append misses by 423 ps and the register block room update by 115 ps before buffering. See `doc/implementation.rst`. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
