@@ -89,6 +89,81 @@ module lpps_tb;
     s_apb_pstrb = '0;
   end
 
+  // Observation points inside the core
+`ifdef LPPS_NETLIST
+  // Synthesis keeps the units apart with their ports but renames the nets between them, so
+  // the netlist run reads the ports of the dispatchers and planes. Their escaped instance
+  // names cannot be indexed, so this list is written out for the layout build.
+  wire [NUM_PORTS-1:0] core_disp_req_valid = {
+    dut.\g_in[3].u_disp .s_req_valid,
+    dut.\g_in[2].u_disp .s_req_valid,
+    dut.\g_in[1].u_disp .s_req_valid,
+    dut.\g_in[0].u_disp .s_req_valid
+  };
+  wire [NUM_PORTS-1:0] core_disp_req_ready = {
+    dut.\g_in[3].u_disp .s_req_ready,
+    dut.\g_in[2].u_disp .s_req_ready,
+    dut.\g_in[1].u_disp .s_req_ready,
+    dut.\g_in[0].u_disp .s_req_ready
+  };
+  wire [NUM_PORTS-1:0] core_disp_res_valid = {
+    dut.\g_in[3].u_disp .m_res_valid,
+    dut.\g_in[2].u_disp .m_res_valid,
+    dut.\g_in[1].u_disp .m_res_valid,
+    dut.\g_in[0].u_disp .m_res_valid
+  };
+  wire [NUM_PORTS*`LPPS_PLANE_W-1:0] core_disp_res_plane = {
+    dut.\g_in[3].u_disp .m_res_plane,
+    dut.\g_in[2].u_disp .m_res_plane,
+    dut.\g_in[1].u_disp .m_res_plane,
+    dut.\g_in[0].u_disp .m_res_plane
+  };
+  wire [NUM_PORTS*`LPPS_PORT_W-1:0] core_disp_res_dest = {
+    dut.\g_in[3].u_disp .m_res_dest,
+    dut.\g_in[2].u_disp .m_res_dest,
+    dut.\g_in[1].u_disp .m_res_dest,
+    dut.\g_in[0].u_disp .m_res_dest
+  };
+  wire [NUM_PORTS*`LPPS_CLASS_W-1:0] core_disp_res_class = {
+    dut.\g_in[3].u_disp .m_res_class,
+    dut.\g_in[2].u_disp .m_res_class,
+    dut.\g_in[1].u_disp .m_res_class,
+    dut.\g_in[0].u_disp .m_res_class
+  };
+  wire [NUM_PORTS*`LPPS_SEQ_W-1:0] core_disp_res_seq = {
+    dut.\g_in[3].u_disp .m_res_seq,
+    dut.\g_in[2].u_disp .m_res_seq,
+    dut.\g_in[1].u_disp .m_res_seq,
+    dut.\g_in[0].u_disp .m_res_seq
+  };
+  wire [NUM_PLANES*NUM_PORTS-1:0] core_pin_valid = {
+    dut.\g_plane[3].u_plane .s_valid,
+    dut.\g_plane[2].u_plane .s_valid,
+    dut.\g_plane[1].u_plane .s_valid,
+    dut.\g_plane[0].u_plane .s_valid
+  };
+  wire [NUM_PLANES*NUM_PORTS-1:0] core_pin_sop = {
+    dut.\g_plane[3].u_plane .s_sop,
+    dut.\g_plane[2].u_plane .s_sop,
+    dut.\g_plane[1].u_plane .s_sop,
+    dut.\g_plane[0].u_plane .s_sop
+  };
+  wire [NUM_PLANES*NUM_PORTS*HDR_W-1:0] core_pin_hdr = {
+    dut.\g_plane[3].u_plane .s_hdr,
+    dut.\g_plane[2].u_plane .s_hdr,
+    dut.\g_plane[1].u_plane .s_hdr,
+    dut.\g_plane[0].u_plane .s_hdr
+  };
+
+  initial
+    if (NUM_PORTS != 4 || NUM_PLANES != 4)
+      $fatal(1, "the netlist run reads the observation points of the layout build only");
+
+  `define LPPS_TB_CORE(name) core_``name
+`else
+  `define LPPS_TB_CORE(name) dut.name
+`endif
+
   lpps_env env;
   event ticked;
 
@@ -107,16 +182,16 @@ module lpps_tb;
       env.pready = s_apb_pready;
       env.pslverr = s_apb_pslverr;
       env.irq = irq;
-      env.disp_req_valid = dut.disp_req_valid;
-      env.disp_req_ready = dut.disp_req_ready;
-      env.disp_res_valid = dut.disp_res_valid;
-      env.disp_res_plane = dut.disp_res_plane;
-      env.disp_res_dest = dut.disp_res_dest;
-      env.disp_res_class = dut.disp_res_class;
-      env.disp_res_seq = dut.disp_res_seq;
-      env.pin_valid = dut.pin_valid;
-      env.pin_sop = dut.pin_sop;
-      env.pin_hdr = dut.pin_hdr;
+      env.disp_req_valid = `LPPS_TB_CORE(disp_req_valid);
+      env.disp_req_ready = `LPPS_TB_CORE(disp_req_ready);
+      env.disp_res_valid = `LPPS_TB_CORE(disp_res_valid);
+      env.disp_res_plane = `LPPS_TB_CORE(disp_res_plane);
+      env.disp_res_dest = `LPPS_TB_CORE(disp_res_dest);
+      env.disp_res_class = `LPPS_TB_CORE(disp_res_class);
+      env.disp_res_seq = `LPPS_TB_CORE(disp_res_seq);
+      env.pin_valid = `LPPS_TB_CORE(pin_valid);
+      env.pin_sop = `LPPS_TB_CORE(pin_sop);
+      env.pin_hdr = `LPPS_TB_CORE(pin_hdr);
 
       env.tick();
 
@@ -143,5 +218,7 @@ module lpps_tb;
   `include "lpps_tb_tests.svh"
   `include "lpps_tb_tests_errors.svh"
   `include "lpps_tb_tests_cover.svh"
+
+  `undef LPPS_TB_CORE
 
 endmodule

@@ -186,8 +186,8 @@ class lpps_env;
           report($sformatf("m_axis_tkeep of output %0d is %h", i, m_tkeep[i*KEEP_W+:KEEP_W]));
         if ($isunknown(m_tlast[i])) report($sformatf("m_axis_tlast[%0d] is %b", i, m_tlast[i]));
         if ($isunknown(m_tuser[i*TUSER_OUT_W+:TUSER_OUT_W]))
-          report($sformatf("m_axis_tuser of output %0d is %b", i,
-                           m_tuser[i*TUSER_OUT_W+:TUSER_OUT_W]));
+          report($sformatf(
+                 "m_axis_tuser of output %0d is %b", i, m_tuser[i*TUSER_OUT_W+:TUSER_OUT_W]));
       end
     end
     if ($isunknown(pready)) report($sformatf("s_apb_pready is %b", pready));

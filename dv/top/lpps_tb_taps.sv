@@ -2,6 +2,7 @@
 `include "lpps_defs.vh"
 
 module lpps_tb_tap #(
+    parameter string MACRO = "fakeram7_128x64",
     parameter int DEPTH = 128,
     parameter int WIDTH = 64,
     parameter int AW = 7
@@ -32,15 +33,31 @@ module lpps_tb_tap #(
       if (handle.pending_word >= 0) begin
         @(negedge clk);
         for (int b = 0; b < WIDTH; b++)
-        if (handle.pending_mask[b])
-          u_macro.mem[handle.pending_word][b] = ~u_macro.mem[handle.pending_word][b];
+        if (handle.pending_mask[b]) g_macro.flip(handle.pending_word, b);
         handle.pending_word = -1;
       end
     end
   end
+
+  // The array is reached upward by the macro's module name, because synthesis renames the
+  // macro instances (u_macro in the RTL).
+  if (MACRO == "fakeram7_256x256") begin : g_macro
+    function automatic void flip(int word, int index);
+      fakeram7_256x256.mem[word][index] = ~fakeram7_256x256.mem[word][index];
+    endfunction
+  end else if (MACRO == "fakeram7_128x64") begin : g_macro
+    function automatic void flip(int word, int index);
+      fakeram7_128x64.mem[word][index] = ~fakeram7_128x64.mem[word][index];
+    endfunction
+  end else begin : g_macro
+    function automatic void flip(int word, int index);
+      fakeregfile_128x64.mem[word][index] = ~fakeregfile_128x64.mem[word][index];
+    endfunction
+  end
 endmodule
 
 bind fakeram7_256x256 lpps_tb_tap #(
+    .MACRO("fakeram7_256x256"),
     .DEPTH(256),
     .WIDTH(256),
     .AW   (8)
@@ -55,6 +72,7 @@ bind fakeram7_256x256 lpps_tb_tap #(
 );
 
 bind fakeram7_128x64 lpps_tb_tap #(
+    .MACRO("fakeram7_128x64"),
     .DEPTH(128),
     .WIDTH(64),
     .AW   (7)
@@ -69,6 +87,7 @@ bind fakeram7_128x64 lpps_tb_tap #(
 );
 
 bind fakeregfile_128x64 lpps_tb_tap #(
+    .MACRO("fakeregfile_128x64"),
     .DEPTH(128),
     .WIDTH(64),
     .AW   (7)

@@ -155,6 +155,7 @@ task automatic finish_test(longint drain_limit = 100000);
         env.stats.latency_max,
         env.stats.latency_count
     );
+  $display("figure: run of %0d cycles", env.cycle);
   if (env.error_count == 0 && env.board.checked > 0) begin
     $display("TEST PASSED: %s", test_name);
   end else begin
