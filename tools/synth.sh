@@ -21,7 +21,7 @@ threads=${SYNTH_THREADS:-2}
 apart=${SYNTH_APART:-}
 boxes=${SYNTH_BLACKBOX:-}
 sdc=syn/lpps.sdc
-build=build/synth/$(basename "$list" .f)
+build=${SYNTH_BUILD:-build/synth/$(basename "$list" .f)}
 
 # Standard cells of the slow corner, one threshold voltage
 cell_libs=("$libdir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib*)

@@ -3,6 +3,7 @@
 SIM_RUN    := tools/sim_test.sh
 ELAB_RUN    = gatesyn lint --top lpps_top --rules chip --no-latches $(foreach macro,$(basename $(notdir $(file <rtl/lpps_macros.f))),--blackbox $(macro)) -f $(1)
 SYNTH_RUN  := tools/synth.sh
+NETLIST_TEST_RUN := tools/netlist_test.sh
 
 TOOLS_USED := poppy gatesyn laypnr eqcheck
 
