@@ -60,6 +60,12 @@ synth:
 synth-layout:
 	@$(SYNTH_RUN) rtl/lpps_layout.f $(UNITS)
 
+# Top-level test on the synthesized layout build from X, not in CI
+.PHONY: netlist-test
+
+netlist-test:
+	@$(NETLIST_TEST_RUN) $(NETLIST_ARGS)
+
 # Layout of the 4-port build one unit at a time, not in CI. UNITS picks units.
 .PHONY: pnr
 
