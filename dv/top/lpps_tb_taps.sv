@@ -33,14 +33,21 @@ module lpps_tb_tap #(
       if (handle.pending_word >= 0) begin
         @(negedge clk);
         for (int b = 0; b < WIDTH; b++)
-        if (handle.pending_mask[b]) g_macro.flip(handle.pending_word, b);
+        if (handle.pending_mask[b]) begin
+`ifdef LPPS_NETLIST
+          g_macro.flip(handle.pending_word, b);
+`else
+          u_macro.mem[handle.pending_word][b] = ~u_macro.mem[handle.pending_word][b];
+`endif
+        end
         handle.pending_word = -1;
       end
     end
   end
 
-  // The array is reached upward by the macro's module name, because synthesis renames the
-  // macro instances (u_macro in the RTL).
+`ifdef LPPS_NETLIST
+  // Synthesis renames the macro instances, so the netlist run reaches the array upward by
+  // the macro's module name. Verilator resolves only the instance name (u_macro).
   if (MACRO == "fakeram7_256x256") begin : g_macro
     function automatic void flip(int word, int index);
       fakeram7_256x256.mem[word][index] = ~fakeram7_256x256.mem[word][index];
@@ -54,6 +61,7 @@ module lpps_tb_tap #(
       fakeregfile_128x64.mem[word][index] = ~fakeregfile_128x64.mem[word][index];
     endfunction
   end
+`endif
 endmodule
 
 bind fakeram7_256x256 lpps_tb_tap #(
