@@ -155,9 +155,11 @@ module lpps_tb;
     dut.\g_plane[0].u_plane .s_hdr
   };
 
-  initial
-    if (NUM_PORTS != 4 || NUM_PLANES != 4)
-      $fatal(1, "the netlist run reads the observation points of the layout build only");
+  // An elaboration check rather than an initial block, which would shift the random seeds of
+  // the test's own processes and change its stimulus against the RTL run.
+  if (NUM_PORTS != 4 || NUM_PLANES != 4) begin : g_netlist_size
+    $fatal(1, "the netlist run reads the observation points of the layout build only");
+  end
 
   `define LPPS_TB_CORE(name) core_``name
 `else

@@ -19,9 +19,28 @@ module lpps_tb_tap #(
 
   lpps_macro_tap handle;
 
+  // Pins as the macro takes them at the next rising edge
+  // They are held from the falling edge, because in a netlist the cells change the pins in the
+  // time step of the rising edge itself, before a #0 there could read the old values.
+  logic rd_held;
+  logic [AW-1:0] raddr_held;
+  logic wr_held;
+  logic [AW-1:0] waddr_held;
+  logic [WIDTH-1:0] wdata_held;
+  logic [WIDTH-1:0] wmask_held;
+
+  always @(negedge clk) begin
+    rd_held = rd;
+    raddr_held = raddr;
+    wr_held = wr;
+    waddr_held = waddr;
+    wdata_held = wdata;
+    wmask_held = wmask;
+  end
+
   // The flip lands at the falling edge, after the macro's own write and before its next read.
-  // Pins are sampled after a #0, once the testbench has numbered the cycle that just ended
-  // and before any register of the edge is updated.
+  // The pins are passed on after a #0, once the testbench has numbered the cycle that just
+  // ended.
   initial begin
     handle = new($sformatf("%m"), DEPTH, WIDTH);
     macro_taps.push_back(handle);
@@ -29,7 +48,8 @@ module lpps_tb_tap #(
       wait (handle.watch);
       @(posedge clk);
       #0;
-      handle.sample(rd === 1'b1, int'(raddr), wr === 1'b1, int'(waddr), 256'(wdata), 256'(wmask));
+      handle.sample(rd_held === 1'b1, int'(raddr_held), wr_held === 1'b1, int'(waddr_held),
+                    256'(wdata_held), 256'(wmask_held));
       if (handle.pending_word >= 0) begin
         @(negedge clk);
         for (int b = 0; b < WIDTH; b++)
