@@ -255,3 +255,63 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the sh
      -
 
 The lines missed are the input buffer cell store's report of an error in its cell link, free ring and read count tables (``lpps_ibuf_cell_store.v``, lines 364 to 373), which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``, lines 69 and 98), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. We have not yet looked at which tests would reach the last three. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
+
+Netlist simulation
+------------------
+
+``make netlist-test`` runs the top-level testbench on the synthesized netlist of the 4-port layout build. Synthesis keeps the ten units of ``lpps_top`` apart with their ports (``lpps_slot_phase``, ``lpps_ing``, ``lpps_ibuf``, ``lpps_disp``, ``lpps_isch``, ``lpps_plane``, ``lpps_ecred``, ``lpps_reasm``, ``lpps_reseq`` and ``lpps_csr``) and writes to ``build/netlist/``, so the netlist of ``make synth-layout`` is left alone. The RAM macros stay cells and run on our models of ``rtl/lpps_macros.f``. The standard cells run on the ASAP7 platform's own behavioural models, read from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The simulator ignores the specify blocks and has no two-state start, so every flop and every macro word of the netlist begins at X and only the reset of the test makes them known. The test is ``smoke`` with seed 1, one single-cell packet from input 0 to output 1. It passes on ``TEST PASSED`` and a zero exit of the simulator, and a missing netlist or cell model, a failed compile or a crash fails it. Other tests can be given as plusargs, for example ``make netlist-test NETLIST_ARGS="+TEST=random +CYCLES=2000"``, and ``NETLIST_SYNTH=0`` reuses the last netlist.
+
+The netlist keeps the unit ports but renames the nets between the units, so ``dut.disp_req_valid`` and the other observation points of the testbench are gone. The run defines ``LPPS_NETLIST``, and the testbench then reads the same signals at the ports of the dispatchers (``s_req_valid``, ``s_req_ready``, ``m_res_*``) and of the planes (``s_valid``, ``s_sop``, ``s_hdr``). Escaped instance names such as ``\g_in[0].u_disp`` cannot be indexed in a loop, so this list is written out for four inputs and four planes, and the testbench stops at once in any other build.
+
+Like every top-level test, the netlist run checks that no control output is X or Z from the first edge after reset is released (``dv/top/README.rst``). In the netlist this covers the X pessimism of the cell models too, which the RTL does not have.
+
+Some things are not covered by this run:
+
+* the bound checkers of ``dv/sva``, which read signals inside the units that synthesis renames or removes,
+* timing, because the netlist runs with zero delays and no SDF,
+* the full 16-port build and the routed netlists of ``make pnr``.
+
+We measured the target with ``make netlist-test`` on ``cd457c4`` on the shared build machine at a load average of 15 to 19. The netlist has 995,242 cells, 239,819 of them flops. An earlier synthesis with the same settings took 4 min 44 s, and an earlier run of the whole target 5 min 41 s with 5 min 12 s of synthesis, so the target takes three to six minutes on this machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak resident memory
+   * - synthesis
+     - 2 min 30 s
+     - 1.06 GB
+   * - compile of the netlist, models and testbench
+     - 7.7 s
+     - 1.41 GB
+   * - ``smoke``, 320 cycles from the first reset cycle
+     - 14.8 s
+     - 2.10 GB
+   * - ``make netlist-test`` in all
+     - 2 min 53 s
+     - 2.20 GB
+
+We also ran two longer tests on the same netlist with ``NETLIST_SYNTH=0``. Both passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Wall time of the run
+     - Peak resident memory
+   * - ``random``, seed 13, ``+CYCLES=20000 +LOAD=0.6`` (the settings of ``top_random_layout``)
+     - 27,966
+     - 5 min 56 s
+     - 2.52 GB
+   * - ``ecc_corrected``, seed 62, ``+LOAD=0.5`` (the settings of ``top_ecc_corrected_layout``)
+     - 6,206
+     - 1 min 51 s
+     - 2.33 GB
+
+The testbench samples the core at the clock edge, as it does in the RTL. With zero-delay cells this relies on the simulator changing a flop's output only after every process woken by the same edge has read its inputs. The ``+TRACE`` lines of ``smoke``, and of ``random`` with seed 13 over 600 cycles, match those of the RTL run cycle for cycle, so it does here. Every ingress beat, plane header and egress beat is in those lines.
+
+The memory taps are the exception. A ``#0`` after the rising edge is still before the RTL registers update, but in the netlist the cells have already changed the macro pins by then. A tap that read the pins there took the address of the next write, flipped the word before that write and lost the error, so ``ecc_corrected`` failed on the netlist with nothing logged. The taps now hold the pins from the falling edge. With that, ``ecc_corrected`` flips the same five words on the netlist as in the RTL run without the bound checkers, and passes on both.
+
+The stimulus comes from the seed alone, but only while the testbench keeps its processes in the same order, because each one draws its random numbers from a seed handed out in that order. For that reason the build check of the netlist run is made at elaboration rather than in an initial block.
