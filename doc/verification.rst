@@ -271,7 +271,7 @@ Some things are not covered by this run:
 * timing, because the netlist runs with zero delays and no SDF,
 * the full 16-port build and the routed netlists of ``make pnr``.
 
-We measured the target with ``make netlist-test`` on ``cd457c4`` on the shared build machine at a load average of 15 to 19. The netlist has 995,242 cells, 239,819 of them flops. An earlier synthesis with the same settings took 4 min 44 s, and an earlier run of the whole target 5 min 41 s with 5 min 12 s of synthesis, so the target takes three to six minutes on this machine.
+We measured the target with ``make netlist-test`` on ``f7ebb46`` on the shared build machine at a load average of 3 to 7. The netlist has 995,242 cells, 239,819 of them flops. Two earlier runs of the target at a load average of 15 to 19 took 2 min 53 s and 5 min 41 s, with 2 min 30 s and 5 min 12 s of synthesis, so the target takes between two and a half and six minutes on this machine.
 
 .. list-table::
    :header-rows: 1
@@ -280,19 +280,19 @@ We measured the target with ``make netlist-test`` on ``cd457c4`` on the shared b
      - Wall time
      - Peak resident memory
    * - synthesis
-     - 2 min 30 s
-     - 1.06 GB
+     - 2 min 9 s
+     - 1.02 GB
    * - compile of the netlist, models and testbench
-     - 7.7 s
-     - 1.41 GB
+     - 5.2 s
+     - 1.40 GB
    * - ``smoke``, 320 cycles from the first reset cycle
-     - 14.8 s
-     - 2.10 GB
+     - 11.5 s
+     - 2.11 GB
    * - ``make netlist-test`` in all
-     - 2 min 53 s
-     - 2.20 GB
+     - 2 min 27 s
+     - 2.22 GB
 
-We also ran two longer tests on the same netlist with ``NETLIST_SYNTH=0``. Both passed.
+We also ran two longer tests on the same netlist with ``NETLIST_SYNTH=0``. Both passed. The ``random`` run admitted 4,558 packets, dropped 297 and checked 4,654 copies with a mean latency of 157.1 cycles, exactly the figures of ``top_random_layout`` in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -302,15 +302,15 @@ We also ran two longer tests on the same netlist with ``NETLIST_SYNTH=0``. Both 
      - Wall time of the run
      - Peak resident memory
    * - ``random``, seed 13, ``+CYCLES=20000 +LOAD=0.6`` (the settings of ``top_random_layout``)
-     - 27,966
-     - 5 min 56 s
-     - 2.52 GB
+     - 30,537
+     - 5 min 45 s
+     - 2.36 GB
    * - ``ecc_corrected``, seed 62, ``+LOAD=0.5`` (the settings of ``top_ecc_corrected_layout``)
      - 6,206
      - 1 min 51 s
      - 2.33 GB
 
-The testbench samples the core at the clock edge, as it does in the RTL. With zero-delay cells this relies on the simulator changing a flop's output only after every process woken by the same edge has read its inputs. The ``+TRACE`` lines of ``smoke``, and of ``random`` with seed 13 over 600 cycles, match those of the RTL run cycle for cycle, so it does here. Every ingress beat, plane header and egress beat is in those lines.
+The testbench samples the core at the clock edge, as it does in the RTL. With zero-delay cells this relies on the simulator changing a flop's output only after every process woken by the same edge has read its inputs. The ``+TRACE`` lines of ``smoke``, and of ``random`` with seed 13 over 600 cycles, match those of the RTL run of the layout build without the bound checkers cycle for cycle, so it does here. Every ingress beat, plane header and egress beat is in those lines.
 
 The memory taps are the exception. A ``#0`` after the rising edge is still before the RTL registers update, but in the netlist the cells have already changed the macro pins by then. A tap that read the pins there took the address of the next write, flipped the word before that write and lost the error, so ``ecc_corrected`` failed on the netlist with nothing logged. The taps now hold the pins from the falling edge. With that, ``ecc_corrected`` flips the same five words on the netlist as in the RTL run without the bound checkers, and passes on both.
 
