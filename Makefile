@@ -60,7 +60,7 @@ synth:
 synth-layout:
 	@$(SYNTH_RUN) rtl/lpps_layout.f $(UNITS)
 
-# Top-level test on the synthesized layout build from X, not in CI
+# Top-level test on the synthesized layout build from X
 .PHONY: netlist-test
 
 netlist-test:

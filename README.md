@@ -28,10 +28,10 @@ The specification is in `doc/`: `interface.rst` (ports, registers, behaviour see
 ## Building and testing
 
 ```
-make lint test elab coverage formal mutants
+make lint test elab coverage formal mutants netlist-test
 ```
 
-This is the command CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). `make test` runs every test of `dv/tests.list` in the simulator and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make pnr` (the layout, see `doc/implementation.rst`), `make netlist-test` and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+This is the command CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). `make test` runs every test of `dv/tests.list` in the simulator and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
 ## Features
 
@@ -75,6 +75,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 38 ps on `5baf898`, latest path inside one output's egress credit store (granted length into the store room); the register block meets from the APB ports with 201 ps to spare before buffering | `make synth-layout`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run | no negative slack | finished with the repeated units kept apart and the planes read as black boxes (6,585,539 cells, 5.6 GB, 33 minutes): estimate misses by 78 ps inside the input buffer, worst path before buffering -423 ps (input buffer append into the VOQ registers); paths into and out of the planes not timed | `make synth` on `25c46e3` with units apart, see `doc/implementation.rst` |
 | Layout of the 4-port build, unit by unit, WC setup and BC hold | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | all 10 units pass: `lpps_slot_phase`, `lpps_isch`, `lpps_disp`, `lpps_csr`, `lpps_ing`, `lpps_ecred`, `lpps_reseq`, `lpps_reasm`, `lpps_plane` and `lpps_ibuf` (17 to 136,201 cells, worst setup +39.0 ps and worst hold +13.2 ps, both in `lpps_reasm`, 0 DRC and equivalence proved for each; table below) | `make pnr`, per-unit table in `doc/implementation.rst` |
+| Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
@@ -105,7 +106,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `top_perf_bursty` fails the stability test at 95% load | On the fixed per-class pools its occupancy still grew at 60,000 cycles. On the shared egress store the 200,000-cycle run of `make perf` delivers 1.0000 of offered load, and its occupancy still rises over the last two windows (see the results). The 80,000-cycle version in `make test` reached the test runner's 20-minute limit in the final run, with eight tests at a time on the machine, so it gave no verdict there. It stays listed. |
 | `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.75 of offered load and the VOQ occupancy grows (719, 773, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met after two attempts. 70% of the port rate is 93.3% of the slots of three quarter-rate planes. Two causes were measured. Every (output, class) group starts with all offsets at 0, and the tie rule sends its first copies to planes 0 and 1, so the planes are uneven for about 15,000 cycles and after the drain plane 3 is offered up to 1.4 times its port. Even with the drain moved to cycle 20,018 the three planes decide in only 78% to 93% of their slots on this mix of packet lengths (0.83 of offered load), losing 300 to 760 slots per 1,000 cycles to VOQs whose output holds no crosspoint credit. The two-cell crosspoints, the offsets and the tie rule are fixed by the requirements. |
 | `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. |
-| The synthesized netlist has not been simulated | Neither the top-level test on the netlist nor the start from X has been run. The top-level testbench reads ten nets inside `lpps_top` (the dispatch handshake and the plane inputs), which a flat netlist does not keep under their names. |
+| The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. `random` and `ecc_corrected` also passed on that netlist when run by hand. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`). The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | The full build was synthesized only with the switching planes as black boxes | Paths into and out of the planes of the full build are not timed. The plane alone meets at full size. |
 | `make test` takes longer than the 10-minute aim, and CI longer than half an hour | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the final run of `.ci/run` on an 8-core machine the six targets took 55 minutes in all, 37 of them in `make test` and about 8 in `make coverage`. |
