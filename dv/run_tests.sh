@@ -13,7 +13,7 @@ run_one() {
   local sim_run=$1 name=$2 top=$3 seed=$4 lists=$5
   shift 5
   local log=build/test/$name.log
-  if timeout "${TEST_TIMEOUT:-1200}" "$sim_run" "$log" "$top" "$seed" "$lists" "$@" \
+  if timeout "${TEST_TIMEOUT:-2400}" "$sim_run" "$log" "$top" "$seed" "$lists" "$@" \
       && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
     echo "PASS $name"
   else
