@@ -297,7 +297,7 @@ Some things are not covered by this run:
 * timing, because the netlist runs with zero delays and no SDF,
 * the full 16-port build and the routed netlists of ``make pnr``.
 
-We measured the target with ``make netlist-test`` on ``f7ebb46`` on the shared build machine at a load average of 3 to 7. The netlist has 995,242 cells, 239,819 of them flops. Two earlier runs of the target at a load average of 15 to 19 took 2 min 53 s and 5 min 41 s, with 2 min 30 s and 5 min 12 s of synthesis, so the target takes between two and a half and six minutes on this machine.
+We measured the target with ``make netlist-test`` on ``f7ebb46`` on the shared build machine at a load average of 3 to 7. The netlist has 995,242 cells, 239,819 of them flops. Two earlier runs of the target at a load average of 15 to 19 took 2 min 53 s and 5 min 41 s, with 2 min 30 s and 5 min 12 s of synthesis, so the target takes between two and a half and six minutes on a machine that is not overloaded. On ``4e87b20``, whose 1R1W tables are built from the 64x64 register file, ``smoke`` passed again, with 13 min 39 s of synthesis at a load average of about 30, a compile of 17 s and a run of 48 s at 2.09 GB.
 
 .. list-table::
    :header-rows: 1
@@ -318,7 +318,7 @@ We measured the target with ``make netlist-test`` on ``f7ebb46`` on the shared b
      - 2 min 27 s
      - 2.22 GB
 
-We also ran two longer tests on the same netlist with ``NETLIST_SYNTH=0``. Both passed. The ``random`` run admitted 4,558 packets, dropped 297 and checked 4,654 copies with a mean latency of 157.1 cycles, exactly the figures of ``top_random_layout`` in the RTL.
+We also ran two longer tests on the netlist of ``f7ebb46`` with ``NETLIST_SYNTH=0``. Both passed. On the netlist of ``4e87b20`` ``ecc_corrected`` passed again, in a run of 5 min 26 s at a load average of about 22, with five flipped words each read once with one bad bit, in the input and output cell stores and in input buffer tables 4, 5 and 6. The ``random`` run admitted 4,558 packets, dropped 297 and checked 4,654 copies with a mean latency of 157.1 cycles, exactly the figures of ``top_random_layout`` in the RTL.
 
 .. list-table::
    :header-rows: 1
