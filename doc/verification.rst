@@ -170,7 +170,9 @@ Verilator inlines every module by default, which for the top level gave 124 MB o
 * ``-fno-gate`` stops Verilator from copying a wire's expression into each reader. Without it every SECDED syndrome tree is copied into each of the 512 corrected data bits.
 * ``--unroll-count 4 --unroll-stmts 64`` keeps the per-bit loops of the testbench's memory taps as loops.
 
-Verilator warns that ``-fno-gate`` may cause ordering problems. The top-level, dispatcher, egress and library tests listed below pass with it. The input buffer unit tests are not in the list: ``ibuf_random`` stalls at its 200,000-cycle watchdog in Verilator after 98 of 3,000 packets, with ``-fno-gate`` and without it, and ``ibuf_busy`` and ``ibuf_ecc`` stall the same way, while all three pass in the simulator. We have not found out why. The top-level tests reach the input buffer instead. ``--x-assign fast`` replaces the random values for X assignments, and ``--x-initial unique`` stays, so that ``+verilator+rand+reset+2`` can start registers at random values. The C++ is compiled with ``-O1`` for the model and ``-O0`` for the rest.
+Verilator warns that ``-fno-gate`` may cause ordering problems. The top-level, dispatcher, input buffer, egress and library tests listed below pass with it. ``--x-assign fast`` replaces the random values for X assignments, and ``--x-initial unique`` stays, so that ``+verilator+rand+reset+2`` can start registers at random values. The C++ is compiled with ``-O1`` for the model and ``-O0`` for the rest.
+
+The short unroll limits leave the loops over flows and ports rolled, and Verilator 5.052 gets one kind of non-blocking assignment wrong in a rolled loop. When the loop assigns single bits of a vector with non-blocking assignments, and another process also assigns that vector with a non-blocking assignment, only the bit of the last iteration is written. A testbench built for coverage should therefore build such a vector with blocking assignments and drive it in one assignment. The input buffer testbench does this for its 64 grant inputs, which its initial block also clears. Driven bit by bit, only flow 63 was granted in Verilator, and ``ibuf_random``, ``ibuf_busy`` and ``ibuf_ecc`` stalled at their watchdog while they passed in the simulator.
 
 Tests under coverage
 ~~~~~~~~~~~~~~~~~~~~
@@ -183,7 +185,7 @@ The top-level tests run in the 4-port layout build (``rtl/lpps_layout.f``). Its 
 
 The register block testbench (``dv/unit/csr``) is not used either. It drives everything from tasks of its module, which Verilator inlines at every call, giving one 32 MB C++ function. Verilator refuses ``no_inline`` for tasks. The register block is measured through the top-level tests instead.
 
-The unit tests in the list are the ones that add to the top-level tests: the library tests, the dispatcher tests, which interleave ``LMAX`` and single-cell copies of one group hundreds of times where the top-level tests do it once, and four egress tests (table errors and the flow counter preload). The input scheduler, egress credit, ingress and plane tests added no line, branch or cover point to the top-level tests in a run of the whole unit list without the input buffer tests. They are left out, because each costs a build of 40 s to 2.5 minutes on the loaded machine.
+The unit tests in the list are the ones that add to the top-level tests: the library tests, the dispatcher tests, which interleave ``LMAX`` and single-cell copies of one group hundreds of times where the top-level tests do it once, ``ibuf_ecc``, whose bit flips in the full build's cell link table reach the cell store's report of a corrected side-table error, and four egress tests (table errors and the flow counter preload). The input scheduler, egress credit, ingress and plane tests added no line, branch or cover point to the top-level tests in a run of the whole unit list without the input buffer tests. They are left out, because each costs a build of 40 s to 2.5 minutes on the loaded machine. ``ibuf_random`` and ``ibuf_busy`` pass in Verilator as well, but in a run with all three input buffer tests their data added no line or branch to that of ``ibuf_ecc``, and they ran for 321 s and 354 s, so they are left out too.
 
 Exclusions
 ~~~~~~~~~~
