@@ -110,7 +110,6 @@ Each figure comes from the make target named with it. The stability test is the 
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`). The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | The full build was synthesized only with the switching planes as black boxes | Paths into and out of the planes of the full build are not timed. The plane alone meets at full size. |
 | `make test` takes longer than the 10-minute aim, and CI longer than half an hour | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the final run of `.ci/run` on an 8-core machine the six targets took 55 minutes in all, 37 of them in `make test` and about 8 in `make coverage`. |
-| Three input buffer unit tests (`ibuf_random`, `ibuf_busy`, `ibuf_ecc`) stall at their watchdog when built in Verilator, though they pass in the simulator | Not looked into. The coverage run leaves them out, and the input buffer is measured through the top-level tests. |
 | Open timing paths | Both builds miss the clock by the synthesis estimate after two attempts: the layout build by 38 ps on `5baf898` (35 ps on `39ecaad`, before the 1R1W tables moved to the 64x64 register file), the full build by 78 ps inside the input buffer on `25c46e3`. Worst paths before buffering in the layout build on `39ecaad`: the resequencer's class deficit into its list refill request (-207 ps), the input buffer append into the macro write data of its link table (-194 ps), the ingress admission settings into its slack registers (-165 ps), the egress credit minimums into the store room (-162 ps). In the full build the input buffer append misses by 423 ps and the register block room update by 115 ps before buffering. See `doc/implementation.rst`. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
