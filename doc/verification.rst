@@ -211,7 +211,7 @@ Testbench code, checkers and cover points are not counted (``dv/coverage/coverag
 Results
 ~~~~~~~
 
-We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the shared build machine at a load average of 6 to 16. All 34 tests passed. The run took 712 s. The top-level build took 423 s of it and the egress unit build 169 s, and the top-level tests ran from 3 s to 113 s each. An earlier run of the same list on the RTL before the latest output buffer and resequencer changes took 928 s at a load average of 40 falling to 14. In CI ``JOBS`` defaults to half the cores.
+We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the shared build machine at a load average of 24 to 30. All 35 tests passed. The run took 1,200 s. The top-level build took 534 s of it, the egress unit build 285 s and the input buffer unit build 248 s, ``ibuf_ecc`` ran for 230 s, and the top-level tests ran from 4 s to 127 s each. With two build jobs the input buffer build lengthens the build phase, because the unit builds then take longer in all than the top-level build. The list without ``ibuf_ecc`` had taken 712 s at a load average of 6 to 16, and a run with all three input buffer tests took 1,465 s at a load average of 4 to 18. In CI ``JOBS`` defaults to half the cores.
 
 .. list-table::
    :header-rows: 1
@@ -229,8 +229,8 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the sh
      - 184 of 184
      - 82 of 82
    * - input buffer (``lpps_ibuf*``)
-     - 402 of 408, 98.5%
-     - 262 of 269, 97.4%
+     - 405 of 408, 99.3%
+     - 477 of 486, 98.1%
    * - ingress
      - 169 of 169
      - 143 of 143
@@ -250,10 +250,10 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the sh
      - 212 of 213, 99.5%
      - 271 of 273, 99.3%
    * - all of ``rtl/``
-     - 1,787 of 1,805, 99.0%
-     - 1,507 of 1,526, 98.8%
+     - 1,790 of 1,805, 99.2%
+     - 1,722 of 1,743, 98.8%
    * - cover points
      - 33 of 33 hit
      -
 
-The lines missed are the input buffer cell store's report of an error in its cell link, free ring and read count tables (``lpps_ibuf_cell_store.v``, lines 364 to 373), which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``, lines 69 and 98), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. We have not yet looked at which tests would reach the last three. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
+The lines missed are the input buffer cell store's report of an uncorrectable error in its cell link, free ring and read count tables (``lpps_ibuf_cell_store.v``, lines 374 to 376), which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``, lines 69 and 98), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. We have not yet looked at which tests would reach the last three. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
