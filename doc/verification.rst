@@ -13,48 +13,74 @@ Formal proofs
 
    * - Task
      - Unit and size
+     - Assumed
      - Properties
-     - Engine
+     - Engine and depth
      - Result
+     - Time
      - Checker in simulation
    * - ``disp_lmax7``
      - ``lpps_disp``, 3 planes, ``LMAX`` = 7, 2 outputs, 4 classes
+     - unicast requests of 1 to ``LMAX`` cells to an output of the build; plane enables free
      - offsets in [0, ``LMAX``] in every group; the copy goes to the plane that the dispatch rule picks and the offsets follow the rule; cells sent plus offset equal over the current planes of a group, with a re-enabled plane rebased; cells sent to two current planes differ by at most ``LMAX``; the group read sees the last write, bypass included
      - k-induction, ``smtbmc bitwuzla``, depth 4
      - proved
+     - 16 s
      - ``lpps_disp_chk``: ``a_offset_bound``, ``a_res_plane_chosen``, ``a_identity_held``, ``a_balance``
    * - ``disp_lmax6``
      - as above, ``LMAX`` = 6
      - as above
+     - as above
      - k-induction, depth 4
      - proved
+     - 16 s
      - as above
    * - ``reseq_order``
      - ``lpps_reseq_lists``, 2 inputs, 2 planes, 8 buffer cells
-     - every release is the next sequence number of its flow and was completed, so no packet is released twice or skipped; a flow is ready only with its next packet present; the next packet makes its flow ready within 3 cycles, so it never waits behind a later one
+     - each sequence number completes once, at most 3 ahead of the next to release, and a plane completes the packets of a flow in sequence order; only a ready flow is picked; the output buffer's stop can rise in any cycle after reset and then stays high
+     - every release is the next sequence number of its flow and was completed, so no packet is released twice or skipped; a flow is ready only with its next packet present; until a stop, the next packet makes its flow ready within 3 cycles, so it never waits behind a later one; from the cycle after a stop no flow and no class is ready, so no further packet is released
      - bounded, ``abc bmc3``, 11 cycles from reset
      - no failure within the bound
-     - ``lpps_reseq_lists_chk``: ``a_release_next``, ``a_complete_once``, ``a_ready_present``, ``a_ready_within``
+     - 44 s
+     - ``lpps_reseq_lists_chk``: ``a_release_next``, ``a_complete_once``, ``a_ready_present``, ``a_ready_within``, ``a_stop_quiet``
+   * - ``reseq_stop``
+     - as above
+     - as above
+     - from the cycle after a stop no flow and no class is ready
+     - ``abc pdr``
+     - proved
+     - 8 s
+     - ``lpps_reseq_lists_chk``: ``a_stop_quiet``
    * - ``xpoint_credit``
      - ``lpps_plane`` with two ``lpps_isch``, 2 inputs, 2 outputs, plane 0, one class
+     - the input buffer reduced to its fixed latency; VOQ state, weights and cell data free
      - crosspoint occupancy in [0, 2]; credits held plus credits in flight plus cells in the crosspoint equal 2 at every crosspoint
      - ``abc pdr``
      - proved
+     - 10 s
      - ``lpps_credit_loop_chk``: ``a_loop_sum``, ``a_loop_occupancy``; ``lpps_isch_chk``: ``a_credit_held``
    * - ``xpoint_loop``
      - as above, input 1 never sends to output 0
+     - as above
      - a credit of crosspoint (0, 0) taken by the decision in cycle t0 is back at the scheduler by t0+5 and counted in t0+6, so the decision at t0+8 can use it
      - ``abc pdr``
      - proved
+     - 7 s
      - ``lpps_credit_loop_chk``: ``a_loop_return``, ``a_forward_latency``
+
+The times are wall-clock times of one ``make formal`` run on the shared 8-core build machine at a load average of about 17, two tasks at a time. The whole run took 62 s.
 
 Credits in flight are the decisions whose cell has not yet reached the crosspoint and the credit strobe on its way back. The crosspoint harness stands in for the input buffer with its fixed latency: beat 0 of a cell is written three cycles after the decision, as in the credit loop table of ``doc/architecture.rst``. The simulation checker ``a_forward_latency`` holds the real input buffer to that latency. In simulation, with up to 16 inputs on one output, the first cell of a crosspoint can be passed over once by every other input and its second cell once more after the first was taken, so ``a_loop_return`` allows four cycles after the decision leaves the scheduler plus two slots per other input (124 cycles with 16 ports).
 
 The dispatcher harness watches one (output, class) group, chosen freely in the reset cycle, and counts the cells sent to each plane of it modulo 256. The counts of two current planes never differ by more than ``LMAX``, so equality modulo 256 is exact equality. A plane is current in a group while it has not been disabled since the group was last used, which is the plane's stale bit. Note that with ``LMAX`` = 7 the 3-bit offset cannot exceed ``LMAX`` by its width alone, so the ``LMAX`` = 6 task is there to make the range check bite. Requests are unicast.
 
-The resequencer harness gives each completed packet the first cell address made of its input and the low bits of its sequence number, which keeps the addresses of held packets distinct. A plane completes the packets of a flow in sequence order, and each sequence number completes once. The unit is built with four planes and four classes and only planes 0 and 1 and class 0 are used, because ``lpps_reseq_lists`` takes the widths of its context and flow indices from the fixed plane and class fields and mis-indexes its contexts with fewer planes or classes. The proof is bounded because neither PDR nor k-induction closed on the linked lists in the time we had, and each extra cycle of depth about doubles the run time (11 cycles take about a minute).
+The resequencer harness gives each completed packet the first cell address made of its input and the low bits of its sequence number, which keeps the addresses of held packets distinct. A plane completes the packets of a flow in sequence order, and each sequence number completes once. The unit is built with four planes and four classes and only planes 0 and 1 and class 0 are used, because ``lpps_reseq_lists`` takes the widths of its context and flow indices from the fixed plane and class fields and mis-indexes its contexts with fewer planes or classes.
 
-We checked that the harnesses can fail by planting faults in copies of the RTL: the dispatcher without its same-group bypass fails ``a_read_offset`` at once, the resequencer without the refill of a head whose successor arrives in the pop cycle fails the readiness bound, and the credit return limit lowered to four cycles fails ``xpoint_loop``.
+The output buffer holds its stop until reset, and ``lpps_reseq`` registers it on the way into the lists. The harness therefore lets the stop rise in any cycle after reset and assumes only that it stays high from then on. The done strobes stay free while it is high, although the output buffer sends none then. A stop seen by the lists in cycle t clears the readiness of every flow and class in cycle t+1, and a packet picked in cycle t itself must still be the right one. The readiness bound is checked up to the stop only, because the stop is meant to hold packets back. The ``reseq_stop`` task builds the same harness with ``ORDER_CHECKS`` = 0, which leaves only the two stop assertions, and PDR proves them without a bound. The ``reseq_order`` task keeps them as well, within its bound. The rest of what the stop promises at ``m_axis`` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) depends on the readout and the output buffer, which this harness leaves out, so it is checked in simulation by the ``egress_table_double_*`` and ``top_ecc_egress_fatal`` tests.
+
+The order proof is bounded because neither PDR nor k-induction closed on the linked lists in the time we had, and each extra cycle of depth about doubles the run time. With the stop free, ``make formal FORMAL=reseq_order`` took 28 s on its own at 11 cycles with ``abc bmc3``, against 23 s with the stop tied low. PDR on the whole harness with the stop free proved the stop assertions in a few seconds and left the order assertions open after 15 minutes. We also ran ``sby`` by hand on copies of ``reseq.sby`` with another engine or depth. At 11 cycles ``smtbmc bitwuzla`` took 40 s and ``smtbmc yices`` 69 s, side by side, and ``smtbmc boolector`` 154 s beside a deeper run. With ``abc bmc3`` and another proof beside it, 12 cycles took 128 s and 13 cycles 342 s. We keep 11 cycles with ``abc bmc3``, so that ``make formal`` stays near a minute.
+
+We checked that the harnesses can fail by planting faults in copies of the RTL: the dispatcher without its same-group bypass fails ``a_read_offset`` at once, the resequencer without the refill of a head whose successor arrives in the pop cycle fails the readiness bound, and the credit return limit lowered to four cycles fails ``xpoint_loop``. With the stop free, the refill fault still fails the readiness bound (step 7), and lists whose readiness drops only through their own stop register, one cycle after the stop input, fail the stop assertions at step 2 in ``reseq_order`` and at step 3 in ``reseq_stop``. The same fault makes ``a_stop_quiet`` fire in ``egress_table_double_context``.
 
 Coverage
 --------
@@ -211,7 +237,7 @@ Testbench code, checkers and cover points are not counted (``dv/coverage/coverag
 Results
 ~~~~~~~
 
-We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the shared build machine at a load average of 24 to 30. All 35 tests passed. The run took 1,200 s. The top-level build took 534 s of it, the egress unit build 285 s and the input buffer unit build 248 s, ``ibuf_ecc`` ran for 230 s, and the top-level tests ran from 4 s to 127 s each. With two build jobs the input buffer build lengthens the build phase, because the unit builds then take longer in all than the top-level build. The list without ``ibuf_ecc`` had taken 712 s at a load average of 6 to 16, and a run with all three input buffer tests took 1,465 s at a load average of 4 to 18. In CI ``JOBS`` defaults to half the cores.
+We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on ``a8f5c41`` on the shared build machine at a load average of 24 to 30. All 35 tests passed. The run took 1,200 s. The top-level build took 534 s of it, the egress unit build 285 s and the input buffer unit build 248 s, ``ibuf_ecc`` ran for 230 s, and the top-level tests ran from 4 s to 127 s each. With two build jobs the input buffer build lengthens the build phase, because the unit builds then take longer in all than the top-level build. The list without ``ibuf_ecc`` had taken 712 s at a load average of 6 to 16, and a run with all three input buffer tests took 1,465 s at a load average of 4 to 18. In CI ``JOBS`` defaults to half the cores.
 
 .. list-table::
    :header-rows: 1
@@ -257,3 +283,63 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on the sh
      -
 
 The lines missed are the input buffer cell store's report of an uncorrectable error in its cell link, free ring and read count tables (``lpps_ibuf_cell_store.v``, lines 374 to 376), which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``, lines 69 and 98), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. We have not yet looked at which tests would reach the last three. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
+
+Netlist simulation
+------------------
+
+``make netlist-test`` runs the top-level testbench on the synthesized netlist of the 4-port layout build. Synthesis keeps the ten units of ``lpps_top`` apart with their ports (``lpps_slot_phase``, ``lpps_ing``, ``lpps_ibuf``, ``lpps_disp``, ``lpps_isch``, ``lpps_plane``, ``lpps_ecred``, ``lpps_reasm``, ``lpps_reseq`` and ``lpps_csr``) and writes to ``build/netlist/``, so the netlist of ``make synth-layout`` is left alone. The RAM macros stay cells and run on our models of ``rtl/lpps_macros.f``. The standard cells run on the ASAP7 platform's own behavioural models, read from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``. The simulator ignores the specify blocks and has no two-state start, so every flop and every macro word of the netlist begins at X and only the reset of the test makes them known. The test is ``smoke`` with seed 1, one single-cell packet from input 0 to output 1. It passes on ``TEST PASSED`` and a zero exit of the simulator, and a missing netlist or cell model, a failed compile or a crash fails it. Other tests can be given as plusargs, for example ``make netlist-test NETLIST_ARGS="+TEST=random +CYCLES=2000"``, and ``NETLIST_SYNTH=0`` reuses the last netlist.
+
+The netlist keeps the unit ports but renames the nets between the units, so ``dut.disp_req_valid`` and the other observation points of the testbench are gone. The run defines ``LPPS_NETLIST``, and the testbench then reads the same signals at the ports of the dispatchers (``s_req_valid``, ``s_req_ready``, ``m_res_*``) and of the planes (``s_valid``, ``s_sop``, ``s_hdr``). Escaped instance names such as ``\g_in[0].u_disp`` cannot be indexed in a loop, so this list is written out for four inputs and four planes, and the testbench stops at once in any other build.
+
+Like every top-level test, the netlist run checks that no control output is X or Z from the first edge after reset is released (``dv/top/README.rst``). In the netlist this covers the X pessimism of the cell models too, which the RTL does not have.
+
+Some things are not covered by this run:
+
+* the bound checkers of ``dv/sva``, which read signals inside the units that synthesis renames or removes,
+* timing, because the netlist runs with zero delays and no SDF,
+* the full 16-port build and the routed netlists of ``make pnr``.
+
+We measured the target with ``make netlist-test`` on ``f7ebb46`` on the shared build machine at a load average of 3 to 7. The netlist has 995,242 cells, 239,819 of them flops. Two earlier runs of the target at a load average of 15 to 19 took 2 min 53 s and 5 min 41 s, with 2 min 30 s and 5 min 12 s of synthesis, so the target takes between two and a half and six minutes on this machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak resident memory
+   * - synthesis
+     - 2 min 9 s
+     - 1.02 GB
+   * - compile of the netlist, models and testbench
+     - 5.2 s
+     - 1.40 GB
+   * - ``smoke``, 320 cycles from the first reset cycle
+     - 11.5 s
+     - 2.11 GB
+   * - ``make netlist-test`` in all
+     - 2 min 27 s
+     - 2.22 GB
+
+We also ran two longer tests on the same netlist with ``NETLIST_SYNTH=0``. Both passed. The ``random`` run admitted 4,558 packets, dropped 297 and checked 4,654 copies with a mean latency of 157.1 cycles, exactly the figures of ``top_random_layout`` in the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Wall time of the run
+     - Peak resident memory
+   * - ``random``, seed 13, ``+CYCLES=20000 +LOAD=0.6`` (the settings of ``top_random_layout``)
+     - 30,537
+     - 5 min 45 s
+     - 2.36 GB
+   * - ``ecc_corrected``, seed 62, ``+LOAD=0.5`` (the settings of ``top_ecc_corrected_layout``)
+     - 6,206
+     - 1 min 51 s
+     - 2.33 GB
+
+The testbench samples the core at the clock edge, as it does in the RTL. With zero-delay cells this relies on the simulator changing a flop's output only after every process woken by the same edge has read its inputs. The ``+TRACE`` lines of ``smoke``, and of ``random`` with seed 13 over 600 cycles, match those of the RTL run of the layout build without the bound checkers cycle for cycle, so it does here. Every ingress beat, plane header and egress beat is in those lines.
+
+The memory taps are the exception. A ``#0`` after the rising edge is still before the RTL registers update, but in the netlist the cells have already changed the macro pins by then. A tap that read the pins there took the address of the next write, flipped the word before that write and lost the error, so ``ecc_corrected`` failed on the netlist with nothing logged. The taps now hold the pins from the falling edge. With that, ``ecc_corrected`` flips the same five words on the netlist as in the RTL run without the bound checkers, and passes on both.
+
+The stimulus comes from the seed alone, but only while the testbench keeps its processes in the same order, because each one draws its random numbers from a seed handed out in that order. For that reason the build check of the netlist run is made at elaboration rather than in an initial block.
