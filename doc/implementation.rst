@@ -645,7 +645,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 21.7
      - 0
      - proved
-     - ``1eb0a51``
+     - ``115154d``
    * - ``lpps_isch``
      - 2,139
      - 245.4
@@ -653,7 +653,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 19.7
      - 0
      - proved
-     - ``1eb0a51``
+     - ``115154d``
    * - ``lpps_disp``
      - 4,838
      - 597.4
@@ -661,7 +661,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 19.8
      - 0
      - proved
-     - ``1eb0a51``
+     - ``115154d``
    * - ``lpps_csr``
      - 14,170
      - 1,673.7
@@ -669,7 +669,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 18.5
      - 0
      - proved
-     - ``01ab66e``
+     - ``115154d``
    * - ``lpps_ing``
      - 24,981
      - 2,966.9
@@ -677,7 +677,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 18.7
      - 0
      - proved
-     - ``01ab66e``
+     - ``115154d``
    * - ``lpps_ecred``
      - 11,485
      - 1,403.6
@@ -685,7 +685,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 18.3
      - 0
      - proved
-     - ``01ab66e``
+     - ``115154d``
    * - ``lpps_reseq``
      - 52,605
      - 7,320.6
@@ -693,7 +693,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 17.0
      - 0
      - proved
-     - ``45521a7``
+     - ``115154d``
    * - ``lpps_reasm``
      - 66,506
      - 14,536.3
@@ -701,7 +701,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 13.2
      - 0
      - proved
-     - ``01ab66e``
+     - ``115154d``
    * - ``lpps_plane``
      - 113,937
      - 13,906.9
@@ -709,7 +709,7 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 18.8
      - 0
      - proved
-     - ``1eb0a51``
+     - ``115154d``
    * - ``lpps_ibuf``
      - 136,201
      - 25,841.4
@@ -717,9 +717,9 @@ Note that the paths between units are not timed here. Each unit sees the 500 ps 
      - 14.6
      - 0
      - proved
-     - ``45521a7``
+     - ``115154d``
 
-Every row is ``make pnr UNITS=<unit>`` on the commit given. The RTL of ``lpps_slot_phase``, ``lpps_isch``, ``lpps_disp`` and ``lpps_plane`` is the same on ``1eb0a51`` and later commits, and the four units changed by the last timing work were laid out again on ``01ab66e``. ``lpps_reseq`` and ``lpps_ibuf`` were laid out on ``45521a7``, which changes only the RAM wrapper's choice of register file. The cell counts are nearly twice those of synthesis in the larger units, because hold repair adds a buffer to most short paths between registers (see above). The equivalence check lets registers be merged, copied or moved, as long as every state the routed netlist can start in acts like some start state of the RTL, cycle by cycle at the ports.
+Every row comes from one run of ``make pnr`` for all ten units on ``115154d``, which took 50 minutes with four cores on the shared machine. Earlier runs of single units on ``1eb0a51``, ``01ab66e`` and ``45521a7`` gave the same figures for the units whose RTL they share with it, because the flow has a fixed seed. The cell counts are nearly twice those of synthesis in the larger units, because hold repair adds a buffer to most short paths between registers (see above). The equivalence check lets registers be merged, copied or moved, as long as every state the routed netlist can start in acts like some start state of the RTL, cycle by cycle at the ports.
 
 Gate-level simulation
 ---------------------

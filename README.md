@@ -84,20 +84,20 @@ Each figure comes from the make target named with it. The stability test is the 
 
 ### Layout
 
-`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 990,000 cells. Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Paths between units are timed only by `make synth-layout`. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. Every row is `make pnr UNITS=<unit>` on the commit given, and `doc/implementation.rst` has the details.
+`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 990,000 cells. Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Paths between units are timed only by `make synth-layout`. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. Every row is from one run of `make pnr` for all ten units on `115154d`, whose RTL is that of this release, and `doc/implementation.rst` has the details.
 
 | Unit | Cells | Area (um2) | Setup at WC (ps) | Hold at BC (ps) | Router DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|
-| `lpps_slot_phase` | 17 | 5.0 | +941.3 | +21.7 | 0 | proved | `1eb0a51` |
-| `lpps_isch` | 2,139 | 245.4 | +260.2 | +19.7 | 0 | proved | `1eb0a51` |
-| `lpps_disp` | 4,838 | 597.4 | +355.3 | +19.8 | 0 | proved | `1eb0a51` |
-| `lpps_csr` | 14,170 | 1,673.7 | +166.0 | +18.5 | 0 | proved | `01ab66e` |
-| `lpps_ing` | 24,981 | 2,966.9 | +111.0 | +18.7 | 0 | proved | `01ab66e` |
-| `lpps_ecred` | 11,485 | 1,403.6 | +87.6 | +18.3 | 0 | proved | `01ab66e` |
-| `lpps_reseq` | 52,605 | 7,320.6 | +147.1 | +17.0 | 0 | proved | `45521a7` |
-| `lpps_reasm` | 66,506 | 14,536.3 | +39.0 | +13.2 | 0 | proved | `01ab66e` |
-| `lpps_plane` | 113,937 | 13,906.9 | +495.9 | +18.8 | 0 | proved | `1eb0a51` |
-| `lpps_ibuf` | 136,201 | 25,841.4 | +71.8 | +14.6 | 0 | proved | `45521a7` |
+| `lpps_slot_phase` | 17 | 5.0 | +941.3 | +21.7 | 0 | proved | `115154d` |
+| `lpps_isch` | 2,139 | 245.4 | +260.2 | +19.7 | 0 | proved | `115154d` |
+| `lpps_disp` | 4,838 | 597.4 | +355.3 | +19.8 | 0 | proved | `115154d` |
+| `lpps_csr` | 14,170 | 1,673.7 | +166.0 | +18.5 | 0 | proved | `115154d` |
+| `lpps_ing` | 24,981 | 2,966.9 | +111.0 | +18.7 | 0 | proved | `115154d` |
+| `lpps_ecred` | 11,485 | 1,403.6 | +87.6 | +18.3 | 0 | proved | `115154d` |
+| `lpps_reseq` | 52,605 | 7,320.6 | +147.1 | +17.0 | 0 | proved | `115154d` |
+| `lpps_reasm` | 66,506 | 14,536.3 | +39.0 | +13.2 | 0 | proved | `115154d` |
+| `lpps_plane` | 113,937 | 13,906.9 | +495.9 | +18.8 | 0 | proved | `115154d` |
+| `lpps_ibuf` | 136,201 | 25,841.4 | +71.8 | +14.6 | 0 | proved | `115154d` |
 
 ## Known issues
 
