@@ -25,6 +25,18 @@ Lifford-PPS is a 16-port, 4.9 Tb/s parallel packet switch core in Verilog-2005 f
 
 The specification is in `doc/`: `interface.rst` (ports, registers, behaviour seen from outside), `architecture.rst` (the design) and `design_review.rst` (review findings and the tests that cover them). The register header for software is `sw/lpps_regs.h`.
 
+## Release 1.0
+
+This is release 1.0 of Lifford-PPS. Every feature of the requirements is in the RTL and exercised by a top-level test, every acceptance target is met or listed under known issues below, no data corruption or hang is known, and every unit of the 4-port layout build passes `make pnr`. The targets that are listed rather than met are the stability of uniform and bursty traffic at 95% load, the stability on three planes after a drain, and 600 MHz by the synthesis estimate of the whole layout and full builds, while every unit laid out alone meets it at the WC corner. The checks behind the release:
+
+| Check | Commit | Result |
+|---|---|---|
+| `make pnr`, all ten units of the layout build | `115154d` | every unit passes (table below) |
+| `make synth-layout` | `5baf898` | estimate misses by 38 ps, listed |
+| `make synth`, full build with repeated units apart and the planes as black boxes | `25c46e3` | estimate misses by 78 ps, listed, not run again since the 1R1W tables moved to the 64x64 register file |
+| `make perf`, 200,000 cycles | `4924e0d` | uniform and bursty unstable by the rule, listed, not run again since |
+| `make model` | `0ad7b11` | 1,010,497 and 476,280 states, no error; the planted raise-in-a-grant-cycle fault breaks the claim bound as expected |
+
 ## Building and testing
 
 ```
