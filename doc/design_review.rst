@@ -130,7 +130,7 @@ The fixed per-class pools were replaced by one store per output with a guarantee
      - major
      - The fixed pools partition the store, so one class never gets more than its pool. Every input sends 144-cell copies of one class to output 0: a 512-cell pool holds three copies, which bounds the output near 0.66 cells per cycle, against about 576 cells needed to keep four planes busy. The bursty mix at 95 percent load is bounded by the pools' hold time in the same way.
      - One store per output shared by the classes. A grant fits when the class stays within its cap and the claims (cells in use or applied minimum, whichever is larger) stay within the store.
-     - ``ecred_balance``, ``ecred_balance_layout``, ``top_plane_balance`` and ``top_perf_bursty`` at the reset values (not yet run to the end with the new pool registers. With every cap still at 512 cells, ``top_plane_balance`` read 0.658.)
+     - ``ecred_balance``, ``ecred_balance_layout``, ``top_plane_balance`` and ``top_perf_bursty`` at the reset values (1.0000 of offered load and stable over its 80,000 cycles on ``7cde582``. With every cap still at 512 cells, ``top_plane_balance`` read 0.658.)
    * - R3-2
      - critical
      - A minimum of 0 is accepted. Class 1 is paused holding its 1,024-cell cap, class 0 single cells fill the claims to 2,048, and every class-0 return is taken by another one-cell head, so class 2's 144-cell head never fits. Class 2 starves for the whole pause, and if it is lossless every input raises pause for it.

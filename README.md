@@ -31,6 +31,7 @@ This is release 1.0 of Lifford-PPS. Every feature of the requirements is in the 
 
 | Check | Commit | Result |
 |---|---|---|
+| `.ci/run` (`make lint test elab coverage formal mutants netlist-test`) on a fresh clone, 8 cores | `7cde582` | passed in 56 minutes: lint clean on 5 builds, `make test` 204 passed and 0 failed with `top_drain_stability` run and listed, elab clean, coverage 99.2% of lines and 98.8% of branches with 33 of 33 cover points, 6 proofs passed, 30 mutants (27 killed, 1 proved equivalent, 2 waived), `smoke` passed on the netlist |
 | `make pnr`, all ten units of the layout build | `115154d` | every unit passes (table below) |
 | `make synth-layout` | `5baf898` | estimate misses by 38 ps, listed |
 | `make synth`, full build with repeated units apart and the planes as black boxes | `25c46e3` | estimate misses by 78 ps, listed, not run again since the 1R1W tables moved to the 64x64 register file |
@@ -68,7 +69,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Diagonal at 90% load, same over [0, 2.5k] to [0, 20k] | at least 0.99, stable | 1.0000, 20.80, 20.95, 20.85, 20.59 cells | `make test` (`top_perf_diagonal`) |
 | Log-diagonal at 90% load, same | at least 0.99, stable | 1.0000, 24.14, 24.41, 24.19, 24.40 cells | `make test` (`top_perf_logdiag`) |
 | Use cases 1 and 2 at 200,000 cycles, mean VOQ occupancy per input over [0, 25k], [0, 50k], [0, 100k], [0, 200k] | at least 0.99 delivered/offered, occupancy not growing across every window | uniform at 95%: 1.0000, 29.86, 30.07, 30.17, 30.21 cells, unstable by the rule; bursty at 95%: 1.0000, 295.34, 320.95, 321.44, 329.57 cells, unstable; unbalanced at 90%: 1.0000, 38.12, 38.08, 37.72, 38.63 cells, stable; diagonal at 90%: 1.0000, 20.10, 19.93, 19.82, 19.80 cells, stable; log-diagonal at 90%: 1.0000, 23.97, 24.05, 23.92, 23.78 cells, stable | `make perf` on `4924e0d`, known issue for uniform and bursty |
-| Bursty mix (ON 1, 10, 24 cells) at 95% load | at least 0.99, stable | no verdict on the shared store in `make test`: the CI-length run reached the 20-minute limit of the test runner on the loaded machine (see `make perf` above for the 200,000-cycle run) | `make test` (`top_perf_bursty`, 80,000 cycles), known issue |
+| Bursty mix (ON 1, 10, 24 cells) at 95% load, delivered/offered and occupancy over [0, 10k], [0, 20k], [0, 40k], [0, 80k] | at least 0.99, stable | 1.0000, 255.34, 291.44, 322.53, 317.64 cells, stable by the rule, on `7cde582` (the 200,000-cycle run of `make perf` is not, see above) | `make test` (`top_perf_bursty`, 80,000 cycles) |
 | Back-to-back single-cell packets of one flow | consecutive egress cycles | 2,000 packets, 0 gaps | `make test` (`top_back_to_back`) |
 | Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.736 : 0.264 at 0.954 cells per cycle | `make test` (`top_class_shares`) |
 | Class isolation, output 0 class 1 paused 20,000 cycles with its cap at 1,024 | shares within 5%, other outputs 99% | shares 0.493, 0.252, 0.255 against 0.50, 0.25, 0.25; other outputs 0.9907; class 1 holds 560 cells at most | `make test` (`top_isolation`) |
@@ -115,13 +116,13 @@ Each figure comes from the make target named with it. The stability test is the 
 
 | Item | Reason |
 |---|---|
-| `top_perf_bursty` fails the stability test at 95% load | On the fixed per-class pools its occupancy still grew at 60,000 cycles. On the shared egress store the 200,000-cycle run of `make perf` delivers 1.0000 of offered load, and its occupancy still rises over the last two windows (see the results). The 80,000-cycle version in `make test` reached the test runner's 20-minute limit in the final run, with eight tests at a time on the machine, so it gave no verdict there. It stays listed. |
 | `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.75 of offered load and the VOQ occupancy grows (719, 773, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met after two attempts. 70% of the port rate is 93.3% of the slots of three quarter-rate planes. Two causes were measured. Every (output, class) group starts with all offsets at 0, and the tie rule sends its first copies to planes 0 and 1, so the planes are uneven for about 15,000 cycles and after the drain plane 3 is offered up to 1.4 times its port. Even with the drain moved to cycle 20,018 the three planes decide in only 78% to 93% of their slots on this mix of packet lengths (0.83 of offered load), losing 300 to 760 slots per 1,000 cycles to VOQs whose output holds no crosspoint credit. The two-cell crosspoints, the offsets and the tie rule are fixed by the requirements. |
-| `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. |
+| `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. The 80,000-cycle bursty run of `make test` is stable by the rule on `7cde582`. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. `random` and `ecc_corrected` also passed on that netlist when run by hand. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`). The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | The full build was synthesized only with the switching planes as black boxes | Paths into and out of the planes of the full build are not timed. The plane alone meets at full size. |
-| `make test` takes longer than the 10-minute aim, and CI longer than half an hour | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the final run of `.ci/run` on an 8-core machine the six targets took 55 minutes in all, 37 of them in `make test` and about 8 in `make coverage`. |
+| `make test` takes longer than the 10-minute aim, and CI longer than half an hour | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `7cde582` on an 8-core machine the seven targets took 56 minutes in all: by the times of their output files about 5 in `make lint`, 35 in `make test`, 11 in `make elab`, `make coverage` and `make formal` together, and 5 in `make mutants` and `make netlist-test`. |
+| The full build needs twice the register file macros of a 128x64 tiling | The platform's `fakeregfile_128x64` cannot be routed: its M4 signal pins sit 24 nm from its own M4 power stripes, and the router left 329 and 390 violations there in `lpps_reseq` and `lpps_ibuf`. The 1R1W wrapper therefore tiles from the 64x64 register file. By arithmetic over the table and LEF sizes (not a synthesis run) the full build goes from 2,336 to 4,672 register file macros, 437,449 um2 more macro area, or 762,246 um2 with the 2 um halo. See `doc/implementation.rst`. |
 | Open timing paths | Both builds miss the clock by the synthesis estimate after two attempts: the layout build by 38 ps on `5baf898` (35 ps on `39ecaad`, before the 1R1W tables moved to the 64x64 register file), the full build by 78 ps inside the input buffer on `25c46e3`. Worst paths before buffering in the layout build on `39ecaad`: the resequencer's class deficit into its list refill request (-207 ps), the input buffer append into the macro write data of its link table (-194 ps), the ingress admission settings into its slack registers (-165 ps), the egress credit minimums into the store room (-162 ps). In the full build the input buffer append misses by 423 ps and the register block room update by 115 ps before buffering. See `doc/implementation.rst`. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
