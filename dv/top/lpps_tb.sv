@@ -93,67 +93,28 @@ module lpps_tb;
 `ifdef LPPS_NETLIST
   // Synthesis keeps the units apart with their ports but renames the nets between them, so
   // the netlist run reads the ports of the dispatchers and planes. Their escaped instance
-  // names cannot be indexed, so this list is written out for the layout build.
-  wire [NUM_PORTS-1:0] core_disp_req_valid = {
-    dut.\g_in[3].u_disp .s_req_valid,
-    dut.\g_in[2].u_disp .s_req_valid,
-    dut.\g_in[1].u_disp .s_req_valid,
-    dut.\g_in[0].u_disp .s_req_valid
-  };
-  wire [NUM_PORTS-1:0] core_disp_req_ready = {
-    dut.\g_in[3].u_disp .s_req_ready,
-    dut.\g_in[2].u_disp .s_req_ready,
-    dut.\g_in[1].u_disp .s_req_ready,
-    dut.\g_in[0].u_disp .s_req_ready
-  };
-  wire [NUM_PORTS-1:0] core_disp_res_valid = {
-    dut.\g_in[3].u_disp .m_res_valid,
-    dut.\g_in[2].u_disp .m_res_valid,
-    dut.\g_in[1].u_disp .m_res_valid,
-    dut.\g_in[0].u_disp .m_res_valid
-  };
-  wire [NUM_PORTS*`LPPS_PLANE_W-1:0] core_disp_res_plane = {
-    dut.\g_in[3].u_disp .m_res_plane,
-    dut.\g_in[2].u_disp .m_res_plane,
-    dut.\g_in[1].u_disp .m_res_plane,
-    dut.\g_in[0].u_disp .m_res_plane
-  };
-  wire [NUM_PORTS*`LPPS_PORT_W-1:0] core_disp_res_dest = {
-    dut.\g_in[3].u_disp .m_res_dest,
-    dut.\g_in[2].u_disp .m_res_dest,
-    dut.\g_in[1].u_disp .m_res_dest,
-    dut.\g_in[0].u_disp .m_res_dest
-  };
-  wire [NUM_PORTS*`LPPS_CLASS_W-1:0] core_disp_res_class = {
-    dut.\g_in[3].u_disp .m_res_class,
-    dut.\g_in[2].u_disp .m_res_class,
-    dut.\g_in[1].u_disp .m_res_class,
-    dut.\g_in[0].u_disp .m_res_class
-  };
-  wire [NUM_PORTS*`LPPS_SEQ_W-1:0] core_disp_res_seq = {
-    dut.\g_in[3].u_disp .m_res_seq,
-    dut.\g_in[2].u_disp .m_res_seq,
-    dut.\g_in[1].u_disp .m_res_seq,
-    dut.\g_in[0].u_disp .m_res_seq
-  };
-  wire [NUM_PLANES*NUM_PORTS-1:0] core_pin_valid = {
-    dut.\g_plane[3].u_plane .s_valid,
-    dut.\g_plane[2].u_plane .s_valid,
-    dut.\g_plane[1].u_plane .s_valid,
-    dut.\g_plane[0].u_plane .s_valid
-  };
-  wire [NUM_PLANES*NUM_PORTS-1:0] core_pin_sop = {
-    dut.\g_plane[3].u_plane .s_sop,
-    dut.\g_plane[2].u_plane .s_sop,
-    dut.\g_plane[1].u_plane .s_sop,
-    dut.\g_plane[0].u_plane .s_sop
-  };
-  wire [NUM_PLANES*NUM_PORTS*HDR_W-1:0] core_pin_hdr = {
-    dut.\g_plane[3].u_plane .s_hdr,
-    dut.\g_plane[2].u_plane .s_hdr,
-    dut.\g_plane[1].u_plane .s_hdr,
-    dut.\g_plane[0].u_plane .s_hdr
-  };
+  // names cannot be indexed, so the two macros below name the four instances of the layout
+  // build.
+  `define LPPS_TB_DISP(port) \
+    {dut.\g_in[3].u_disp .port, dut.\g_in[2].u_disp .port, \
+     dut.\g_in[1].u_disp .port, dut.\g_in[0].u_disp .port}
+  `define LPPS_TB_PLANE(port) \
+    {dut.\g_plane[3].u_plane .port, dut.\g_plane[2].u_plane .port, \
+     dut.\g_plane[1].u_plane .port, dut.\g_plane[0].u_plane .port}
+
+  wire [NUM_PORTS-1:0] core_disp_req_valid = `LPPS_TB_DISP(s_req_valid);
+  wire [NUM_PORTS-1:0] core_disp_req_ready = `LPPS_TB_DISP(s_req_ready);
+  wire [NUM_PORTS-1:0] core_disp_res_valid = `LPPS_TB_DISP(m_res_valid);
+  wire [NUM_PORTS*`LPPS_PLANE_W-1:0] core_disp_res_plane = `LPPS_TB_DISP(m_res_plane);
+  wire [NUM_PORTS*`LPPS_PORT_W-1:0] core_disp_res_dest = `LPPS_TB_DISP(m_res_dest);
+  wire [NUM_PORTS*`LPPS_CLASS_W-1:0] core_disp_res_class = `LPPS_TB_DISP(m_res_class);
+  wire [NUM_PORTS*`LPPS_SEQ_W-1:0] core_disp_res_seq = `LPPS_TB_DISP(m_res_seq);
+  wire [NUM_PLANES*NUM_PORTS-1:0] core_pin_valid = `LPPS_TB_PLANE(s_valid);
+  wire [NUM_PLANES*NUM_PORTS-1:0] core_pin_sop = `LPPS_TB_PLANE(s_sop);
+  wire [NUM_PLANES*NUM_PORTS*HDR_W-1:0] core_pin_hdr = `LPPS_TB_PLANE(s_hdr);
+
+  `undef LPPS_TB_DISP
+  `undef LPPS_TB_PLANE
 
   // An elaboration check rather than an initial block, which would shift the random seeds of
   // the test's own processes and change its stimulus against the RTL run.
