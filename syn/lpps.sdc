@@ -1,8 +1,6 @@
 # Lifford-PPS core clock, 600 MHz (times in ps)
 
 set clock_period 1667
-set io_max 500
-set io_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -10,14 +8,81 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # the arrival of the clock tree at the registers, so that the ports of a unit
 # are timed against a neighbour on the same tree.
 create_clock -name clk_ports -period $clock_period
-set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
 
-# Port budgets
-# Every port is registered on the far side, so a third of the cycle is left
-# outside the core. Reset is synchronous but not yet buffered, so it is timed
-# from a register outside the core with the same budget as the data inputs.
+# Uncertainty
+# Hold compares two edges of the same clock cycle at one register, so jitter
+# drops out and only the skew estimate of placement is covered.
+set setup_uncertainty 50
+set hold_uncertainty 10
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_ports}]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_ports}]
+
+# Core ports
+# Every core port is registered on the far side, so a third of the cycle is
+# left outside the core. Reset is synchronous but not yet buffered, so it is
+# timed from a register outside the core with the same budget as the data
+# inputs. The same names mark the core ports of a unit built alone.
+set io_max 500
+set io_min 50
+set core_inputs {
+  rst_n s_axis_tvalid s_axis_tdata s_axis_tkeep s_axis_tlast s_axis_tuser
+  m_axis_tready m_xoff s_xoff
+  s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr s_apb_pwdata s_apb_pstrb s_apb_pprot
+}
+set core_outputs {
+  s_axis_tready s_pause
+  m_axis_tvalid m_axis_tdata m_axis_tkeep m_axis_tlast m_axis_tuser
+  s_apb_prdata s_apb_pready s_apb_pslverr irq
+}
+
+# Unit boundaries
+# A unit output that feeds another unit leaves a register through at most a
+# few gates and its port buffer, within unit_out_logic. The receiving unit
+# gets the rest of the cycle. Both ends of a boundary therefore add up to one
+# period less the setup uncertainty, and a unit that meets alone also meets
+# inside the core.
+set unit_out_logic 300
+set unit_in_max $unit_out_logic
+set unit_out_max [expr {$clock_period - $setup_uncertainty - $unit_out_logic}]
+
+# Late boundaries
+# Ports where the receiving unit takes the signal into a register through at
+# most unit_out_logic of logic, so the driving unit may spend the rest. Each
+# name is given at both of its ends.
+set late_inputs {}
+set late_outputs {}
+
+# Defaults for unit ports
 set inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk_ports $inputs
+set_input_delay -max $unit_in_max -clock clk_ports $inputs
 set_input_delay -min $io_min -clock clk_ports $inputs
-set_output_delay -max $io_max -clock clk_ports [all_outputs]
+set_output_delay -max $unit_out_max -clock clk_ports [all_outputs]
 set_output_delay -min $io_min -clock clk_ports [all_outputs]
+
+# Late boundary ports
+foreach name $late_inputs {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] > 0} {
+    set_input_delay -max $unit_out_max -clock clk_ports $ports
+  }
+}
+foreach name $late_outputs {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] > 0} {
+    set_output_delay -max $unit_in_max -clock clk_ports $ports
+  }
+}
+
+# Core ports, last so that they take precedence
+foreach name $core_inputs {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] > 0} {
+    set_input_delay -max $io_max -clock clk_ports $ports
+  }
+}
+foreach name $core_outputs {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] > 0} {
+    set_output_delay -max $io_max -clock clk_ports $ports
+  }
+}
