@@ -391,6 +391,7 @@ module lpps_csr #(
       .s_data              (write_data),
       .s_mask              (write_mask),
       .s_check_class       (class_field),
+      .s_check_load        (decode_load),
       .s_check_isch_weight (select[SEL_ISCH_WEIGHT]),
       .s_check_reseq_weight(select[SEL_RESEQ_WEIGHT]),
       .s_check_pool_min    (select[SEL_POOL_MIN]),

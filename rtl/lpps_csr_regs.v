@@ -24,6 +24,7 @@ module lpps_csr_regs #(
     input wire [              27:0] s_mask,
 
     input  wire [1:0] s_check_class,
+    input  wire       s_check_load,
     input  wire       s_check_isch_weight,
     input  wire       s_check_reseq_weight,
     input  wire       s_check_pool_min,
@@ -253,40 +254,39 @@ module lpps_csr_regs #(
   endgenerate
 
   // Room of the next cycle. A POOL_MIN write moves one minimum, and the room
-  // of every other class moves by the same amount the other way, so each
-  // room takes back the old value and gives up the new one in a single add.
-  // The minimums never sum above EBUF_CELLS, so CNT_W bits hold every room.
-  reg     [CNT_W-1:0] min_old;
-  wire    [CNT_W-1:0] min_new;
-  integer             class_index;
+  // of every other class moves by the same amount the other way. The change
+  // (old minimum less new) is worked out in the setup phase with the decode,
+  // so the access phase only adds it to the rooms. No register changes
+  // between the two phases, so the old minimum read in setup is still the
+  // one written over. The minimums never sum above EBUF_CELLS, so CNT_W bits
+  // hold every room and the change can wrap.
+  wire [CNT_W-1:0] setup_min_old;
+  wire [CNT_W-1:0] setup_min_new;
+  reg  [CNT_W-1:0] room_change_reg;
 
-  always @(*) begin
-    min_old = {CNT_W{1'b0}};
-    for (class_index = 0; class_index < NC; class_index = class_index + 1) begin
-      min_old = min_old |
-          (pool_min_reg[class_index*CNT_W+:CNT_W] & {CNT_W{s_access_select[class_index]}});
+  assign setup_min_old = pool_min_reg[s_check_class*CNT_W+:CNT_W];
+  assign setup_min_new = {
+    s_check_strobe[1] ? check_count[CNT_W-1:8] : setup_min_old[CNT_W-1:8],
+    s_check_strobe[0] ? check_count[7:0] : setup_min_old[7:0]
+  };
+
+  always @(posedge clk) begin
+    if (s_check_load) begin
+      room_change_reg <= setup_min_old - setup_min_new;
     end
   end
 
-  assign min_new = (min_old & ~s_mask[CNT_W-1:0]) | (s_data[CNT_W-1:0] & s_mask[CNT_W-1:0]);
-
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_room
-      wire             moved;
-      wire [CNT_W-1:0] taken_back;
-      wire [CNT_W-1:0] given_up;
-      wire [CNT_W-1:0] room_next;
+      wire moved;
 
       assign moved = s_write_pool_min && !s_access_select[c];
-      assign taken_back = moved ? min_old : {CNT_W{1'b0}};
-      assign given_up = moved ? min_new : {CNT_W{1'b0}};
-      assign room_next = room_reg[c*CNT_W+:CNT_W] + taken_back - given_up;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           room_reg[c*CNT_W+:CNT_W] <= ROOM_RESET;
-        end else begin
-          room_reg[c*CNT_W+:CNT_W] <= room_next;
+        end else if (moved) begin
+          room_reg[c*CNT_W+:CNT_W] <= room_reg[c*CNT_W+:CNT_W] + room_change_reg;
         end
       end
     end
