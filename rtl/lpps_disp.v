@@ -305,15 +305,29 @@ module lpps_disp #(
   assign m_res_seq   = res_seq_reg;
   assign m_res_tag   = res_tag_reg;
 
-  // Drain status, from the plane choice to the result
+  // Drain status. The plane choice is too late in the cycle to leave the
+  // unit, so we register it. A copy then shows busy in its result cycle and
+  // the cycle after, when the input buffer already holds it. The drain
+  // status waits longer than that after an enable falls, so the copy is
+  // still covered from its choice on.
+  reg [NUM_PLANES-1:0] busy_reg;
+
   generate
     for (p = 0; p < NUM_PLANES; p = p + 1) begin : g_busy
       localparam [PLANE_W-1:0] PLANE_INDEX = p;
 
-      assign m_plane_busy[p] = (upd_valid_reg && chosen[p]) ||
-          (res_valid_reg && (res_plane_reg == PLANE_INDEX));
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          busy_reg[p] <= 1'b0;
+        end else begin
+          busy_reg[p] <= (upd_valid_reg && chosen[p]) ||
+              (res_valid_reg && (res_plane_reg == PLANE_INDEX));
+        end
+      end
     end
   endgenerate
+
+  assign m_plane_busy = busy_reg;
 
   // Length bits above LMAX
   wire unused_len_bits;

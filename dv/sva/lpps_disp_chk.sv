@@ -115,24 +115,25 @@ module lpps_disp_chk #(
   else $error("lpps_disp: multicast request with no destination");
 `endif
 
-  // Drain status covers a copy from its plane choice to its result, and
+  // Drain status covers a copy in its result cycle and the cycle after, and
   // nothing else
-  a_busy_result :
-  assert property (@(posedge clk) disable iff (!rst_n) m_res_valid |-> m_plane_busy[m_res_plane])
-  else $error("lpps_disp: result for plane %0d with busy %b", m_res_plane, m_plane_busy);
+  logic [NUM_PLANES-1:0] result_planes;
+  logic [NUM_PLANES-1:0] result_planes_prev;
 
-  a_busy_choice :
-  assert property (@(posedge clk) disable iff (!rst_n) m_res_valid |-> ($past(
-      m_plane_busy
-  ) & (NUM_PLANES'(1) << m_res_plane)) != '0)
-  else $error("lpps_disp: plane %0d not busy while its copy was updated", m_res_plane);
+  assign result_planes = m_res_valid ? NUM_PLANES'(1) << m_res_plane : '0;
+
+  always_ff @(posedge clk) begin
+    result_planes_prev <= rst_n ? result_planes : '0;
+  end
+
+  a_busy_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (result_planes & ~m_plane_busy) == '0 && (result_planes_prev & ~m_plane_busy) == '0)
+  else $error("lpps_disp: busy %b misses a result plane", m_plane_busy);
 
   a_busy_explained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_plane_busy & ~(m_res_valid ? NUM_PLANES'(1) << m_res_plane : '0)) != '0 |->
-          upd_valid && $onehot(
-      m_plane_busy & ~(m_res_valid ? NUM_PLANES'(1) << m_res_plane : '0)
-  ))
+      (m_plane_busy & ~result_planes & ~result_planes_prev) == '0)
   else $error("lpps_disp: plane busy %b with no copy for it", m_plane_busy);
 
   // Ready is low exactly while every plane is disabled for this cycle's copies

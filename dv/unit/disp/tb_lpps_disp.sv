@@ -95,6 +95,7 @@ module tb_lpps_disp;
   int                       multicast_copies;
   int                       full_fanouts;
   int                       busy_checks;
+  logic    [NUM_PLANES-1:0] busy_prev;
   bit                       multicast_on;
 
   // Identity is checked on the design's stored offsets every cycle while
@@ -122,6 +123,7 @@ module tb_lpps_disp;
       end
     end
     enable_prev = '1;
+    busy_prev   = '0;
     expected.delete();
     last_take_group = -1;
   endtask
@@ -274,20 +276,22 @@ module tb_lpps_disp;
       end
       if (s_req_valid && !s_req_ready) waits_all_disabled++;
 
-      // Drain status: the plane of a copy in its update cycle and in its result cycle
+      // Drain status: the plane of a copy in its result cycle and in the
+      // cycle after, one cycle behind the update and result of the copy
       begin
-        logic [NUM_PLANES-1:0] busy_expected;
-        busy_expected = '0;
+        logic [NUM_PLANES-1:0] busy_now;
+        busy_now = '0;
         foreach (expected[n]) begin
           if (expected[n].cycle == cycle || expected[n].cycle == cycle + 1) begin
-            busy_expected[expected[n].plane] = 1'b1;
+            busy_now[expected[n].plane] = 1'b1;
           end
         end
-        if (m_plane_busy !== busy_expected) begin
-          fail($sformatf(
-               "cycle %0d: m_plane_busy %b, expected %b", cycle, m_plane_busy, busy_expected));
+        if (m_plane_busy !== busy_prev) begin
+          fail($sformatf("cycle %0d: m_plane_busy %b, expected %b", cycle, m_plane_busy, busy_prev
+               ));
         end
-        if (busy_expected != '0) busy_checks++;
+        if (busy_prev != '0) busy_checks++;
+        busy_prev = busy_now;
       end
 
       // Results due now
