@@ -66,14 +66,21 @@ module lpps_ing #(
 
   // Alpha code 4 is a factor of one, and code 7 the largest shift up
   localparam [ALPHA_W-1:0] ALPHA_ONE = 4;
+  localparam ALPHA_CODES = 1 << ALPHA_W;
   localparam SHIFT_UP_MAX = 3;
 
   // Wide enough for four headrooms plus LMAX, or for 8 F
   localparam WIDE_W = CNT_W + SHIFT_UP_MAX;
 
-  // Line rate needs two entries, and the other two absorb bank stalls
+  // Line rate needs two entries, and the other two absorb bank stalls. One
+  // of the four is the output register.
   localparam FIFO_DEPTH = 4;
   localparam FIFO_CW = $clog2(FIFO_DEPTH + 1);
+  localparam QUEUE_DEPTH = FIFO_DEPTH - 1;
+  localparam QUEUE_CW = $clog2(QUEUE_DEPTH + 1);
+  localparam QUEUE_PW = $clog2(QUEUE_DEPTH);
+  localparam [QUEUE_CW-1:0] QUEUE_FULL = QUEUE_DEPTH;
+  localparam [QUEUE_PW-1:0] QUEUE_LAST = QUEUE_DEPTH - 1;
 `ifdef LPPS_NO_MCAST
   localparam CELL_INFO_W = 1 + 1 + PORT_W + CLASS_W + LEN_W + BCNT_W + 1;
 `else
@@ -89,88 +96,103 @@ module lpps_ing #(
   // lossless class stuck behind a paused output cannot starve them
   localparam [WIDE_W-1:0] LOSSY_FLOOR = 2 * LMAX;
 
-  integer                           class_index;
+  integer                               class_index;
 
   // Settings as seen by the decision, one cycle after the register bus. They
-  // are kept per input, so synthesis does not join them across inputs.
-  (* keep *) reg     [        NUM_CLASSES-1:0] lossless_reg;
-  (* keep *) reg     [NUM_CLASSES*ALPHA_W-1:0] alpha_reg;
-  (* keep *) reg     [  NUM_CLASSES*CNT_W-1:0] headroom_reg;
-  reg     [             WIDE_W-1:0] reserve_reg;
-  reg     [             WIDE_W-1:0] pause_reserve_reg;
-  reg     [             WIDE_W-1:0] headroom_sum;
-  reg     [             WIDE_W-1:0] pause_reserve_next;
-  reg     [             WIDE_W-1:0] reserve_next;
-  reg                               buf_ready_reg;
+  // are kept per input, so synthesis does not join them across inputs. Alpha
+  // is kept as a one-hot code.
+  (* keep *)reg     [            NUM_CLASSES-1:0] lossless_reg;
+  (* keep *)reg     [NUM_CLASSES*ALPHA_CODES-1:0] scale_reg;
+  (* keep *)reg     [      NUM_CLASSES*CNT_W-1:0] headroom_reg;
+  reg     [            ALPHA_CODES-1:0] hdr_scale_reg;
+  reg     [NUM_CLASSES*ALPHA_CODES-1:0] scale_next;
+  reg     [                 WIDE_W-1:0] reserve_reg;
+  reg     [                 WIDE_W-1:0] pause_reserve_reg;
+  reg     [                 WIDE_W-1:0] headroom_sum;
+  reg     [                 WIDE_W-1:0] pause_reserve_next;
+  reg     [                 WIDE_W-1:0] reserve_next;
+  reg                                   buf_ready_reg;
 
   // Beat and header
-  wire                              beat_valid;
-  wire                              beat_first;
-  wire                              beat_last;
-  wire    [             CELL_W-1:0] beat_data;
-  wire    [             BCNT_W-1:0] beat_bcnt;
-  wire                              waiting;
-  wire    [             PORT_W-1:0] hdr_dest;
-  wire    [            CLASS_W-1:0] hdr_class;
-  wire    [              LEN_W-1:0] hdr_len;
-  wire                              hdr_mcast;
-  wire    [          NUM_PORTS-1:0] hdr_dests;
-  wire                              malformed;
+  wire                                  beat_valid;
+  wire                                  beat_first;
+  wire                                  beat_last;
+  wire    [                 CELL_W-1:0] beat_data;
+  wire    [                 BCNT_W-1:0] beat_bcnt;
+  wire                                  waiting;
+  wire    [                 PORT_W-1:0] hdr_dest;
+  wire    [                CLASS_W-1:0] hdr_class;
+  wire    [                  LEN_W-1:0] hdr_len;
+  wire                                  hdr_mcast;
+  wire    [              NUM_PORTS-1:0] hdr_dests;
+  wire                                  malformed;
 
   // Packet being stored or discarded
-  reg                               pkt_store_reg;
-  reg     [             PORT_W-1:0] pkt_dest_reg;
-  reg     [            CLASS_W-1:0] pkt_class_reg;
-  reg     [              LEN_W-1:0] pkt_count_reg;
-  reg     [              LEN_W-1:0] pkt_remaining_reg;
-  reg                               pkt_mcast_reg;
-  reg     [          NUM_PORTS-1:0] pkt_dests_reg;
+  reg                                   pkt_store_reg;
+  reg     [                 PORT_W-1:0] pkt_dest_reg;
+  reg     [                CLASS_W-1:0] pkt_class_reg;
+  reg     [                  LEN_W-1:0] pkt_count_reg;
+  reg     [                  LEN_W-1:0] pkt_remaining_reg;
+  reg                                   pkt_mcast_reg;
+  reg     [              NUM_PORTS-1:0] pkt_dests_reg;
 
   // Event strobes
-  reg                               drop_valid_reg;
-  reg     [            CLASS_W-1:0] drop_class_reg;
-  reg                               malformed_reg;
-  reg                               lenerr_reg;
+  reg                                   drop_valid_reg;
+  reg     [                CLASS_W-1:0] drop_class_reg;
+  reg                                   malformed_reg;
+  reg                                   lenerr_reg;
 
-  wire                              accept;
-  wire                              room;
-  wire                              hold;
-  wire                              advance;
-  wire    [            FIFO_CW-1:0] fifo_count;
-  wire                              fifo_ready;
-  wire    [             FIFO_W-1:0] fifo_in;
-  wire    [             FIFO_W-1:0] fifo_out;
+  wire                                  accept;
+  wire                                  room;
+  wire                                  hold;
+  wire                                  advance;
+  wire    [                FIFO_CW-1:0] fifo_count;
+  wire    [                 FIFO_W-1:0] fifo_in;
+  reg     [                 FIFO_W-1:0] queue_reg          [0:QUEUE_DEPTH-1];
+  reg     [               QUEUE_PW-1:0] queue_write_reg;
+  reg     [               QUEUE_PW-1:0] queue_read_reg;
+  reg     [               QUEUE_CW-1:0] queue_count_reg;
+  reg     [               QUEUE_CW-1:0] queue_count_next;
+  reg     [                 FIFO_W-1:0] queue_head;
+  wire                                  queue_valid;
+  wire                                  queue_full;
+  wire                                  queue_push;
+  wire                                  queue_pop;
+  wire                                  head_free;
+  reg                                   head_valid_reg;
+  integer                               queue_entry;
+  reg     [                 FIFO_W-1:0] head_reg;
 
-  wire                              lossless;
-  wire                              fits;
-  wire                              lossy_fits;
-  wire                              desc_fits;
-  wire                              admit;
-  wire    [             WIDE_W-1:0] free_lossy;
-  wire    [             WIDE_W-1:0] free_pause;
-  wire    [ NUM_CLASSES*WIDE_W-1:0] threshold;
-  wire    [   NUM_QUEUES*CNT_W-1:0] queue_count;
-  wire    [        NUM_CLASSES-1:0] pause;
+  wire                                  lossless;
+  wire                                  fits;
+  wire                                  lossy_fits;
+  wire                                  desc_fits;
+  wire                                  admit;
+  wire    [                 WIDE_W-1:0] free_lossy;
+  wire    [                 WIDE_W-1:0] free_pause;
+  wire    [                 WIDE_W-1:0] hdr_threshold;
+  wire    [       NUM_QUEUES*CNT_W-1:0] queue_count;
+  wire    [            NUM_CLASSES-1:0] pause;
 
-  wire                              first_event;
-  wire                              admit_event;
-  wire                              drop_event;
-  wire                              malformed_event;
-  wire                              stored;
-  wire                              cell_last;
-  wire                              cut_long;
-  wire                              ended_short;
-  wire                              release_event;
-  wire    [              LEN_W-1:0] release_cells;
-  wire    [              LEN_W-1:0] reserve_cells;
-  wire    [              LEN_W-1:0] remaining_after;
-  wire    [              LEN_W-1:0] cell_len;
-  wire    [             BCNT_W-1:0] cell_bcnt;
-  wire    [             PORT_W-1:0] cell_dest;
-  wire    [            CLASS_W-1:0] cell_class;
-  wire    [            CLASS_W-1:0] target_class;
-  wire    [          NUM_PORTS-1:0] target_dests;
-  wire                              packet_end;
+  wire                                  first_event;
+  wire                                  admit_event;
+  wire                                  drop_event;
+  wire                                  malformed_event;
+  wire                                  stored;
+  wire                                  cell_last;
+  wire                                  cut_long;
+  wire                                  ended_short;
+  wire                                  release_event;
+  wire    [                  LEN_W-1:0] release_cells;
+  wire    [                  LEN_W-1:0] reserve_cells;
+  wire    [                  LEN_W-1:0] remaining_after;
+  wire    [                  LEN_W-1:0] cell_len;
+  wire    [                 BCNT_W-1:0] cell_bcnt;
+  wire    [                 PORT_W-1:0] cell_dest;
+  wire    [                CLASS_W-1:0] cell_class;
+  wire    [                CLASS_W-1:0] target_class;
+  wire    [              NUM_PORTS-1:0] target_dests;
+  wire                                  packet_end;
 
   // Settings
   always @(*) begin
@@ -183,23 +205,43 @@ module lpps_ing #(
     end
     reserve_next = headroom_sum + ((|cfg_lossless) ? LMAX_WIDE : {WIDE_W{1'b0}});
     pause_reserve_next = headroom_sum + ((|cfg_lossless) ? LMAX_WIDE + LOSSY_FLOOR : LOSSY_FLOOR);
+    for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
+      scale_next[class_index*ALPHA_CODES+:ALPHA_CODES] =
+          one_hot(cfg_alpha[class_index*ALPHA_W+:ALPHA_W]);
+    end
   end
+
+  function [ALPHA_CODES-1:0] one_hot;
+    input [ALPHA_W-1:0] code;
+    begin
+      one_hot = {{(ALPHA_CODES - 1) {1'b0}}, 1'b1} << code;
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lossless_reg      <= {NUM_CLASSES{1'b0}};
-      alpha_reg         <= {NUM_CLASSES{ALPHA_ONE}};
+      scale_reg         <= {NUM_CLASSES{one_hot(ALPHA_ONE)}};
       headroom_reg      <= {(NUM_CLASSES * CNT_W) {1'b0}};
       reserve_reg       <= {WIDE_W{1'b0}};
       pause_reserve_reg <= LOSSY_FLOOR;
       buf_ready_reg     <= 1'b0;
     end else begin
       lossless_reg      <= cfg_lossless;
-      alpha_reg         <= cfg_alpha;
+      scale_reg         <= scale_next;
       headroom_reg      <= cfg_headroom;
       reserve_reg       <= reserve_next;
       pause_reserve_reg <= pause_reserve_next;
       buf_ready_reg     <= s_buf_ready;
+    end
+  end
+
+  // Alpha of the class of every accepted beat. Only the decision of a first
+  // beat reads it, in the cycle after, when scale_reg holds the same value.
+  // Taking it here keeps the class select off the decision path.
+  always @(posedge clk) begin
+    if (accept) begin
+      hdr_scale_reg <= scale_next[s_axis_tuser[`LPPS_TUI_CLASS]*ALPHA_CODES+:ALPHA_CODES];
     end
   end
 
@@ -254,7 +296,7 @@ module lpps_ing #(
       .target_dests (target_dests),
       .reserve      (reserve_reg),
       .pause_reserve(pause_reserve_reg),
-      .threshold    (threshold),
+      .hdr_threshold(hdr_threshold),
       .first_event  (first_event),
       .admit_event  (admit_event),
       .release_event(release_event),
@@ -280,16 +322,17 @@ module lpps_ing #(
       .NUM_CLASSES(NUM_CLASSES),
       .WIDE_W     (WIDE_W)
   ) u_pause (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .lossless   (lossless_reg),
-      .alpha      (alpha_reg),
-      .headroom   (headroom_reg),
-      .free_lossy (free_lossy),
-      .free_pause (free_pause),
-      .queue_count(queue_count),
-      .threshold  (threshold),
-      .pause      (pause)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lossless     (lossless_reg),
+      .scale        (scale_reg),
+      .hdr_scale    (hdr_scale_reg),
+      .headroom     (headroom_reg),
+      .free_lossy   (free_lossy),
+      .free_pause   (free_pause),
+      .queue_count  (queue_count),
+      .hdr_threshold(hdr_threshold),
+      .pause        (pause)
   );
 
   assign s_pause = pause & {NUM_CLASSES{rst_n}};
@@ -391,20 +434,73 @@ module lpps_ing #(
   };
 `endif
 
-  lpps_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(FIFO_W)
-  ) u_cell_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(stored),
-      .s_ready(fifo_ready),
-      .s_data (fifo_in),
-      .m_valid(m_cell_valid),
-      .m_ready(m_cell_ready),
-      .m_data (fifo_out),
-      .count  (fifo_count)
-  );
+  // Cell FIFO. Its head sits in an output register, so a cell leaves the
+  // unit straight from a flop, and a cell goes into the head register at once
+  // when it is free and nothing waits behind it. The cells therefore take the
+  // same cycles as through a plain FIFO of FIFO_DEPTH entries. The entry at
+  // the write pointer and the head register load whenever they are free,
+  // because the late store decision only needs to move the pointers.
+  assign head_free   = !head_valid_reg || m_cell_ready;
+  assign queue_valid = (queue_count_reg != {QUEUE_CW{1'b0}});
+  assign queue_full  = (queue_count_reg == QUEUE_FULL);
+  assign queue_pop   = head_free && queue_valid;
+  assign queue_push  = stored && !(head_free && !queue_valid);
+
+  always @(*) begin
+    queue_count_next = queue_count_reg;
+    if (queue_push && !queue_pop) begin
+      queue_count_next = queue_count_reg + 1'b1;
+    end else if (queue_pop && !queue_push) begin
+      queue_count_next = queue_count_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_write_reg <= {QUEUE_PW{1'b0}};
+      queue_read_reg  <= {QUEUE_PW{1'b0}};
+      queue_count_reg <= {QUEUE_CW{1'b0}};
+      head_valid_reg  <= 1'b0;
+    end else begin
+      if (queue_push) begin
+        queue_write_reg <= (queue_write_reg == QUEUE_LAST) ? {QUEUE_PW{1'b0}} :
+            queue_write_reg + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_read_reg <= (queue_read_reg == QUEUE_LAST) ? {QUEUE_PW{1'b0}} : queue_read_reg + 1'b1;
+      end
+      queue_count_reg <= queue_count_next;
+      if (head_free) begin
+        head_valid_reg <= queue_valid || stored;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (queue_entry = 0; queue_entry < QUEUE_DEPTH; queue_entry = queue_entry + 1) begin
+      if (!queue_full && (queue_write_reg == queue_entry[QUEUE_PW-1:0])) begin
+        queue_reg[queue_entry] <= fifo_in;
+      end
+    end
+  end
+
+  always @(*) begin
+    queue_head = {FIFO_W{1'b0}};
+    for (queue_entry = 0; queue_entry < QUEUE_DEPTH; queue_entry = queue_entry + 1) begin
+      queue_head = queue_head |
+          (queue_reg[queue_entry] & {FIFO_W{queue_read_reg == queue_entry[QUEUE_PW-1:0]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_free) begin
+      head_reg <= queue_valid ? queue_head : fifo_in;
+    end
+  end
+
+  assign fifo_count   = {{(FIFO_CW - QUEUE_CW) {1'b0}}, queue_count_reg} +
+      {{(FIFO_CW - 1) {1'b0}}, head_valid_reg};
+  assign m_cell_valid = head_valid_reg;
 
 `ifdef LPPS_NO_MCAST
   assign {m_cell_data,
@@ -414,7 +510,7 @@ module lpps_ing #(
           m_cell_class,
           m_cell_len,
           m_cell_bcnt,
-          m_cell_err} = fifo_out;
+          m_cell_err} = head_reg;
 `else
   assign {m_cell_data,
           m_cell_first,
@@ -425,7 +521,7 @@ module lpps_ing #(
           m_cell_bcnt,
           m_cell_err,
           m_cell_mcast,
-          m_cell_dests} = fifo_out;
+          m_cell_dests} = head_reg;
 `endif
 
   // Events
@@ -452,7 +548,5 @@ module lpps_ing #(
   assign m_malformed_valid = malformed_reg;
   assign m_lenerr_valid    = lenerr_reg;
 
-  wire unused_ok;
-  assign unused_ok = fifo_ready;
 
 endmodule

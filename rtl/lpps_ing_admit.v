@@ -15,15 +15,15 @@ module lpps_ing_admit #(
     input wire clk,
     input wire rst_n,
 
-    input wire                          beat_first,
-    input wire [     `LPPS_CLASS_W-1:0] hdr_class,
-    input wire [       `LPPS_LEN_W-1:0] hdr_len,
-    input wire [         NUM_PORTS-1:0] hdr_dests,
-    input wire [     `LPPS_CLASS_W-1:0] target_class,
-    input wire [         NUM_PORTS-1:0] target_dests,
-    input wire [            WIDE_W-1:0] reserve,
-    input wire [            WIDE_W-1:0] pause_reserve,
-    input wire [NUM_CLASSES*WIDE_W-1:0] threshold,
+    input wire                     beat_first,
+    input wire [`LPPS_CLASS_W-1:0] hdr_class,
+    input wire [  `LPPS_LEN_W-1:0] hdr_len,
+    input wire [    NUM_PORTS-1:0] hdr_dests,
+    input wire [`LPPS_CLASS_W-1:0] target_class,
+    input wire [    NUM_PORTS-1:0] target_dests,
+    input wire [       WIDE_W-1:0] reserve,
+    input wire [       WIDE_W-1:0] pause_reserve,
+    input wire [       WIDE_W-1:0] hdr_threshold,
 
     input wire                   first_event,
     input wire                   admit_event,
@@ -59,12 +59,11 @@ module lpps_ing_admit #(
   integer                       queue;
 
   reg     [          CNT_W-1:0] free_reg;
-  reg     [          CNT_W-1:0] queue_reg     [0:NUM_QUEUES-1];
+  reg     [          CNT_W-1:0] queue_reg    [0:NUM_QUEUES-1];
 
   wire    [        QUEUE_W-1:0] leave_queue;
   wire    [         DIFF_W-1:0] free_margin;
   wire    [         DIFF_W-1:0] pause_margin;
-  wire    [         WIDE_W-1:0] hdr_threshold;
   wire    [      NUM_PORTS-1:0] target_fits;
   wire    [NUM_PORTS*CNT_W-1:0] target_next;
   wire    [          CNT_W-1:0] free_base;
@@ -78,7 +77,6 @@ module lpps_ing_admit #(
   assign free_lossy = free_margin[DIFF_W-1] ? {WIDE_W{1'b0}} : free_margin[WIDE_W-1:0];
   assign pause_margin = {{(DIFF_W - CNT_W) {1'b0}}, free_reg} - {1'b0, pause_reserve};
   assign free_pause = pause_margin[DIFF_W-1] ? {WIDE_W{1'b0}} : pause_margin[WIDE_W-1:0];
-  assign hdr_threshold = threshold[hdr_class*WIDE_W+:WIDE_W];
 
   // Per destination, the queue of the packet's class. A first beat checks and
   // reserves in the queues of its header, a later beat releases in those of
@@ -89,11 +87,15 @@ module lpps_ing_admit #(
       localparam [DEST_W-1:0] DEST_INDEX = dest;
 
       wire [ CNT_W-1:0] count;
+      wire [ CNT_W-1:0] hdr_count;
       wire [WIDE_W-1:0] sum;
       wire              leave_here;
 
+      // Only a first beat is checked, so the check reads the header's class
+      // straight from its register
+      assign hdr_count = queue_reg[{DEST_INDEX, hdr_class}];
+      assign sum = {{(WIDE_W - CNT_W) {1'b0}}, hdr_count} + {{(WIDE_W - LEN_W) {1'b0}}, hdr_len};
       assign count = queue_reg[{DEST_INDEX, target_class}];
-      assign sum = {{(WIDE_W - CNT_W) {1'b0}}, count} + {{(WIDE_W - LEN_W) {1'b0}}, hdr_len};
       assign target_fits[dest] = !hdr_dests[dest] || (sum <= hdr_threshold);
 
       // Only a queue of the packet can take a reservation or a release, and
@@ -172,7 +174,13 @@ module lpps_ing_admit #(
   wire    [FANOUT_W-1:0] end_copies;
   wire    [   CNT_W-1:0] end_slack      [ 0:NUM_PORTS-1];
   wire                   leave_targeted;
-  wire                   leave_trim;
+  wire    [   CNT_W-1:0] leave_slack;
+  wire    [   CNT_W-1:0] leave_kept;
+  wire    [   CNT_W-1:0] leave_ended;
+  wire                   trim_kept;
+  wire                   trim_ended;
+  wire    [   CNT_W-1:0] room_kept;
+  wire    [   CNT_W-1:0] room_ended;
   integer                copy_port;
 
   always @(*) begin
@@ -192,10 +200,18 @@ module lpps_ing_admit #(
   assign end_copies = beat_first ? hdr_fanout : pkt_fanout_reg;
 
   // A leave on a queue that the packet end of the same cycle grows by one
-  // cell only cannot take the new copy back, and with more cells it takes none
+  // cell only cannot take the new copy back, and with more cells it takes none.
+  // The admission decision makes the packet end late in the cycle, so every
+  // value it picks from is worked out beside it.
   assign leave_targeted = (s_leave_class == target_class) && target_dests[s_leave_dest[DEST_W-1:0]];
-  assign leave_trim = s_leave_valid && (slack_reg[leave_queue] == {CNT_W{1'b0}}) &&
-      !(packet_end && leave_targeted && (cell_len != ONE_CELL));
+  assign leave_slack = slack_reg[leave_queue];
+  assign leave_kept = slack_left(leave_slack);
+  assign leave_ended = slack_left(leave_slack + {{(CNT_W - LEN_W) {1'b0}}, cell_len} - 1'b1);
+  assign trim_kept = s_leave_valid && (leave_slack == {CNT_W{1'b0}});
+  assign trim_ended = trim_kept && !(leave_targeted && (cell_len != ONE_CELL));
+  assign room_kept = desc_room_reg + {{(CNT_W - 1) {1'b0}}, trim_kept};
+  assign room_ended = desc_room_reg + {{(CNT_W - 1) {1'b0}}, trim_ended} -
+      {{(CNT_W - FANOUT_W) {1'b0}}, end_copies};
 
   generate
     for (dest = 0; dest < NUM_PORTS; dest = dest + 1) begin : g_slack
@@ -213,12 +229,10 @@ module lpps_ing_admit #(
         slack_reg[queue] <= {CNT_W{1'b0}};
       end
     end else begin
-      desc_room_reg <= desc_room_reg + {{(CNT_W - 1) {1'b0}}, leave_trim} -
-          (packet_end ? {{(CNT_W - FANOUT_W) {1'b0}}, end_copies} : {CNT_W{1'b0}});
+      desc_room_reg <= packet_end ? room_ended : room_kept;
       for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
         if (s_leave_valid && (leave_queue == queue[QUEUE_W-1:0])) begin
-          slack_reg[queue] <= slack_left((packet_end && leave_targeted) ?
-                                         end_slack[queue/NUM_CLASSES] : slack_reg[queue]);
+          slack_reg[queue] <= (packet_end && leave_targeted) ? leave_ended : leave_kept;
         end else if (packet_end && (queue[CLASS_W-1:0] == target_class) &&
                      target_dests[queue/NUM_CLASSES]) begin
           slack_reg[queue] <= end_slack[queue/NUM_CLASSES];

@@ -7,7 +7,8 @@
 // paused until all of them are back at half that level. The pause level scales
 // the lossy free count less 2 x LMAX and takes off the headroom, so a lossless
 // class that cannot drain still leaves the lossy classes room for a packet
-// being stored and one leaving.
+// being stored and one leaving. Alpha comes as a one-hot code, so each scaling
+// is one level of selects.
 module lpps_ing_pause #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
@@ -17,56 +18,60 @@ module lpps_ing_pause #(
     input wire rst_n,
 
     input wire [                      NUM_CLASSES-1:0] lossless,
-    input wire [        NUM_CLASSES*`LPPS_ALPHA_W-1:0] alpha,
+    input wire [   NUM_CLASSES*(1<<`LPPS_ALPHA_W)-1:0] scale,
+    input wire [               (1<<`LPPS_ALPHA_W)-1:0] hdr_scale,
     input wire [          NUM_CLASSES*`LPPS_CNT_W-1:0] headroom,
     input wire [                           WIDE_W-1:0] free_lossy,
     input wire [                           WIDE_W-1:0] free_pause,
     input wire [NUM_PORTS*NUM_CLASSES*`LPPS_CNT_W-1:0] queue_count,
 
-    output wire [NUM_CLASSES*WIDE_W-1:0] threshold,
-    output wire [       NUM_CLASSES-1:0] pause
+    output wire [WIDE_W-1:0] hdr_threshold,
+    output wire [NUM_CLASSES-1:0] pause
 );
 
-  localparam ALPHA_W = `LPPS_ALPHA_W;
   localparam CNT_W = `LPPS_CNT_W;
+  localparam ALPHA_CODES = 1 << `LPPS_ALPHA_W;
 
   // Alpha code 4 is a factor of one
-  localparam [ALPHA_W-1:0] ALPHA_ONE = 4;
+  localparam ALPHA_ONE = 4;
 
-  integer                          pause_class;
-  integer                          port;
+  integer                   pause_class;
+  integer                   port;
 
-  reg     [            WIDE_W-1:0] class_threshold;
-  reg     [            WIDE_W-1:0] class_headroom;
-  reg     [            WIDE_W-1:0] class_count;
-  reg     [            WIDE_W-1:0] pause_level;
-  reg     [            WIDE_W-1:0] calm_level;
-  reg                              above;
-  reg                              calm;
-  reg     [       NUM_CLASSES-1:0] pause_next;
-  reg     [       NUM_CLASSES-1:0] pause_reg;
-  reg     [NUM_CLASSES*WIDE_W-1:0] threshold_all;
+  reg     [     WIDE_W-1:0] class_threshold;
+  reg     [     WIDE_W-1:0] class_headroom;
+  reg     [     WIDE_W-1:0] class_count;
+  reg     [     WIDE_W-1:0] pause_level;
+  reg     [     WIDE_W-1:0] calm_level;
+  reg                       above;
+  reg                       calm;
+  reg     [NUM_CLASSES-1:0] pause_next;
+  reg     [NUM_CLASSES-1:0] pause_reg;
 
-  // F times alpha, as a shift
+  // F times alpha, as a shift picked by the one-hot alpha code
   function [WIDE_W-1:0] scaled;
     input [WIDE_W-1:0] value;
-    input [ALPHA_W-1:0] code;
+    input [ALPHA_CODES-1:0] code;
+    integer shift_code;
     begin
-      if (code >= ALPHA_ONE) begin
-        scaled = value << (code - ALPHA_ONE);
-      end else begin
-        scaled = value >> (ALPHA_ONE - code);
+      scaled = {WIDE_W{1'b0}};
+      for (shift_code = 0; shift_code < ALPHA_CODES; shift_code = shift_code + 1) begin
+        if (shift_code >= ALPHA_ONE) begin
+          scaled = scaled | ((value << (shift_code - ALPHA_ONE)) & {WIDE_W{code[shift_code]}});
+        end else begin
+          scaled = scaled | ((value >> (ALPHA_ONE - shift_code)) & {WIDE_W{code[shift_code]}});
+        end
       end
     end
   endfunction
 
+  // Admission threshold of the packet in decision
+  assign hdr_threshold = scaled(free_lossy, hdr_scale);
+
   // Pause with hysteresis, from the counters of the cycle before
   always @(*) begin
-    threshold_all = {(NUM_CLASSES * WIDE_W) {1'b0}};
     for (pause_class = 0; pause_class < NUM_CLASSES; pause_class = pause_class + 1) begin
-      threshold_all[pause_class*WIDE_W+:WIDE_W] =
-          scaled(free_lossy, alpha[pause_class*ALPHA_W+:ALPHA_W]);
-      class_threshold = scaled(free_pause, alpha[pause_class*ALPHA_W+:ALPHA_W]);
+      class_threshold = scaled(free_pause, scale[pause_class*ALPHA_CODES+:ALPHA_CODES]);
       class_headroom = {{(WIDE_W - CNT_W) {1'b0}}, headroom[pause_class*CNT_W+:CNT_W]};
       pause_level = (class_threshold > class_headroom) ?
           class_threshold - class_headroom : {WIDE_W{1'b0}};
@@ -97,7 +102,6 @@ module lpps_ing_pause #(
     end
   end
 
-  assign threshold = threshold_all;
   assign pause = pause_reg;
 
 endmodule
