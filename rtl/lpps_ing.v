@@ -169,7 +169,7 @@ module lpps_ing #(
   wire                                  desc_fits;
   wire                                  admit;
   wire    [                 WIDE_W-1:0] free_lossy;
-  wire    [                 WIDE_W-1:0] free_pause;
+  wire    [                  CNT_W-1:0] free_count;
   wire    [                 WIDE_W-1:0] hdr_threshold;
   wire    [       NUM_QUEUES*CNT_W-1:0] queue_count;
   wire    [            NUM_CLASSES-1:0] pause;
@@ -295,7 +295,6 @@ module lpps_ing #(
       .target_class (target_class),
       .target_dests (target_dests),
       .reserve      (reserve_reg),
-      .pause_reserve(pause_reserve_reg),
       .hdr_threshold(hdr_threshold),
       .first_event  (first_event),
       .admit_event  (admit_event),
@@ -312,7 +311,7 @@ module lpps_ing #(
       .lossy_fits   (lossy_fits),
       .desc_fits    (desc_fits),
       .free_lossy   (free_lossy),
-      .free_pause   (free_pause),
+      .free_count   (free_count),
       .queue_count  (queue_count)
   );
 
@@ -329,7 +328,8 @@ module lpps_ing #(
       .hdr_scale    (hdr_scale_reg),
       .headroom     (headroom_reg),
       .free_lossy   (free_lossy),
-      .free_pause   (free_pause),
+      .free_count   (free_count),
+      .pause_reserve(pause_reserve_reg),
       .queue_count  (queue_count),
       .hdr_threshold(hdr_threshold),
       .pause        (pause)

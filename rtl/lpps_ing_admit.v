@@ -22,7 +22,6 @@ module lpps_ing_admit #(
     input wire [`LPPS_CLASS_W-1:0] target_class,
     input wire [    NUM_PORTS-1:0] target_dests,
     input wire [       WIDE_W-1:0] reserve,
-    input wire [       WIDE_W-1:0] pause_reserve,
     input wire [       WIDE_W-1:0] hdr_threshold,
 
     input wire                   first_event,
@@ -42,7 +41,7 @@ module lpps_ing_admit #(
     output wire                                         lossy_fits,
     output wire                                         desc_fits,
     output wire [                           WIDE_W-1:0] free_lossy,
-    output wire [                           WIDE_W-1:0] free_pause,
+    output wire [                      `LPPS_CNT_W-1:0] free_count,
     output wire [NUM_PORTS*NUM_CLASSES*`LPPS_CNT_W-1:0] queue_count
 );
 
@@ -63,7 +62,6 @@ module lpps_ing_admit #(
 
   wire    [        QUEUE_W-1:0] leave_queue;
   wire    [         DIFF_W-1:0] free_margin;
-  wire    [         DIFF_W-1:0] pause_margin;
   wire    [      NUM_PORTS-1:0] target_fits;
   wire    [NUM_PORTS*CNT_W-1:0] target_next;
   wire    [          CNT_W-1:0] free_base;
@@ -75,8 +73,7 @@ module lpps_ing_admit #(
   assign fits = {{(CNT_W - LEN_W) {1'b0}}, hdr_len} <= free_reg;
   assign free_margin = {{(DIFF_W - CNT_W) {1'b0}}, free_reg} - {1'b0, reserve};
   assign free_lossy = free_margin[DIFF_W-1] ? {WIDE_W{1'b0}} : free_margin[WIDE_W-1:0];
-  assign pause_margin = {{(DIFF_W - CNT_W) {1'b0}}, free_reg} - {1'b0, pause_reserve};
-  assign free_pause = pause_margin[DIFF_W-1] ? {WIDE_W{1'b0}} : pause_margin[WIDE_W-1:0];
+  assign free_count = free_reg;
 
   // Per destination, the queue of the packet's class. A first beat checks and
   // reserves in the queues of its header, a later beat releases in those of

@@ -22,7 +22,8 @@ module lpps_ing_pause #(
     input wire [               (1<<`LPPS_ALPHA_W)-1:0] hdr_scale,
     input wire [          NUM_CLASSES*`LPPS_CNT_W-1:0] headroom,
     input wire [                           WIDE_W-1:0] free_lossy,
-    input wire [                           WIDE_W-1:0] free_pause,
+    input wire [                      `LPPS_CNT_W-1:0] free_count,
+    input wire [                           WIDE_W-1:0] pause_reserve,
     input wire [NUM_PORTS*NUM_CLASSES*`LPPS_CNT_W-1:0] queue_count,
 
     output wire [WIDE_W-1:0] hdr_threshold,
@@ -35,14 +36,22 @@ module lpps_ing_pause #(
   // Alpha code 4 is a factor of one
   localparam ALPHA_ONE = 4;
 
+  // Wide enough for the reserve shifted up by 3 or the headroom by 4, added
+  localparam LEVEL_W = WIDE_W + 4;
+
   integer                   pause_class;
   integer                   port;
 
-  reg     [     WIDE_W-1:0] class_threshold;
-  reg     [     WIDE_W-1:0] class_headroom;
-  reg     [     WIDE_W-1:0] class_count;
-  reg     [     WIDE_W-1:0] pause_level;
-  reg     [     WIDE_W-1:0] calm_level;
+  reg     [    LEVEL_W-1:0] class_free;
+  reg     [ALPHA_CODES-1:0] class_code;
+  reg     [    LEVEL_W-1:0] class_reserve;
+  reg     [    LEVEL_W-1:0] class_headroom;
+  reg     [    LEVEL_W-1:0] class_offset;
+  reg     [      LEVEL_W:0] class_margin;
+  reg     [    LEVEL_W-1:0] class_above;
+  reg     [    LEVEL_W-1:0] class_count;
+  reg     [    LEVEL_W-1:0] pause_level;
+  reg     [    LEVEL_W-1:0] calm_level;
   reg                       above;
   reg                       calm;
   reg     [NUM_CLASSES-1:0] pause_next;
@@ -68,19 +77,70 @@ module lpps_ing_pause #(
   // Admission threshold of the packet in decision
   assign hdr_threshold = scaled(free_lossy, hdr_scale);
 
+  // Pause level. With R the pause reserve and H the headroom, the level
+  // max(0, alpha x max(0, F - R) - H) takes a single subtraction from F:
+  // max(0, (F << k) - ((R << k) + H)) for alpha = 2^k, and
+  // max(0, F - (R + (H << k))) >> k for alpha = 2^-k. The second form is
+  // exact because H << k is a whole number of 2^k steps. The offset depends
+  // on the settings alone, so it is ready well before the free count.
+  function [LEVEL_W-1:0] scaled_level;
+    input [LEVEL_W-1:0] value;
+    input [ALPHA_CODES-1:0] code;
+    input up;
+    input down;
+    integer shift_code;
+    begin
+      scaled_level = {LEVEL_W{1'b0}};
+      for (shift_code = 0; shift_code < ALPHA_CODES; shift_code = shift_code + 1) begin
+        if (up && (shift_code > ALPHA_ONE)) begin
+          scaled_level = scaled_level |
+              ((value << (shift_code - ALPHA_ONE)) & {LEVEL_W{code[shift_code]}});
+        end else if (down && (shift_code < ALPHA_ONE)) begin
+          scaled_level = scaled_level |
+              ((value >> (ALPHA_ONE - shift_code)) & {LEVEL_W{code[shift_code]}});
+        end else begin
+          scaled_level = scaled_level | (value & {LEVEL_W{code[shift_code]}});
+        end
+      end
+    end
+  endfunction
+
+  function [LEVEL_W-1:0] headroom_offset;
+    input [LEVEL_W-1:0] value;
+    input [ALPHA_CODES-1:0] code;
+    integer shift_code;
+    begin
+      headroom_offset = {LEVEL_W{1'b0}};
+      for (shift_code = 0; shift_code < ALPHA_CODES; shift_code = shift_code + 1) begin
+        if (shift_code < ALPHA_ONE) begin
+          headroom_offset = headroom_offset |
+              ((value << (ALPHA_ONE - shift_code)) & {LEVEL_W{code[shift_code]}});
+        end else begin
+          headroom_offset = headroom_offset | (value & {LEVEL_W{code[shift_code]}});
+        end
+      end
+    end
+  endfunction
+
   // Pause with hysteresis, from the counters of the cycle before
   always @(*) begin
     for (pause_class = 0; pause_class < NUM_CLASSES; pause_class = pause_class + 1) begin
-      class_threshold = scaled(free_pause, scale[pause_class*ALPHA_CODES+:ALPHA_CODES]);
-      class_headroom = {{(WIDE_W - CNT_W) {1'b0}}, headroom[pause_class*CNT_W+:CNT_W]};
-      pause_level = (class_threshold > class_headroom) ?
-          class_threshold - class_headroom : {WIDE_W{1'b0}};
+      class_code = scale[pause_class*ALPHA_CODES+:ALPHA_CODES];
+      class_free = scaled_level({{(LEVEL_W - CNT_W) {1'b0}}, free_count}, class_code, 1'b1, 1'b0);
+      class_reserve =
+          scaled_level({{(LEVEL_W - WIDE_W) {1'b0}}, pause_reserve}, class_code, 1'b1, 1'b0);
+      class_headroom = headroom_offset({{(LEVEL_W - CNT_W) {1'b0}},
+                                        headroom[pause_class*CNT_W+:CNT_W]}, class_code);
+      class_offset = class_reserve + class_headroom;
+      class_margin = {1'b0, class_free} - {1'b0, class_offset};
+      class_above = class_margin[LEVEL_W] ? {LEVEL_W{1'b0}} : class_margin[LEVEL_W-1:0];
+      pause_level = scaled_level(class_above, class_code, 1'b0, 1'b1);
       calm_level = pause_level >> 1;
       above = 1'b0;
       calm = 1'b1;
       for (port = 0; port < NUM_PORTS; port = port + 1) begin
         class_count = {
-          {(WIDE_W - CNT_W) {1'b0}}, queue_count[(port*NUM_CLASSES+pause_class)*CNT_W+:CNT_W]
+          {(LEVEL_W - CNT_W) {1'b0}}, queue_count[(port*NUM_CLASSES+pause_class)*CNT_W+:CNT_W]
         };
         if (class_count > pause_level) begin
           above = 1'b1;
