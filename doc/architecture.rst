@@ -563,7 +563,7 @@ Clearing a ``PLANE_EN`` bit stops new copies going to the plane from the dispatc
 * no cell is between an input buffer read and the plane input,
 * the plane reports ``m_empty`` (every crosspoint empty and no beat on its way to a gearbox).
 
-``PLANE_STATUS.DRAINED`` rises only while the plane is disabled and all four terms hold. Setting the enable bit again clears it, and the plane rejoins each group as described under `Dispatcher`_. In a build without drain all planes stay enabled.
+``PLANE_STATUS.DRAINED`` rises only while the plane is disabled and all four terms hold. The register block counts the terms only once the enable has been low for four cycles, because a copy can still be given the plane in the second cycle after the enable falls, and the dispatcher shows it busy from a register one cycle after its plane choice. Setting the enable bit again clears it, and the plane rejoins each group as described under `Dispatcher`_. In a build without drain all planes stay enabled.
 
 Register block
 ==============
@@ -584,7 +584,7 @@ Register block
    * - ``lpps_csr_flow``
      - the flow statistics select and fetch
 
-APB holds the address, direction and write data from the setup phase to the end of the access phase, so we decode in the setup phase and keep the result in registers: a one-hot register select, the class index, one-hot selects of the counter and multicast group entries, and two flags that say whether the access fails and whether the write may go ahead. The value checks of the weights and pools run in the setup phase as well, against the register values of that cycle. For a ``POOL_MIN`` write that compare is against a room per class, ``EBUF_CELLS`` less the other three minimums, which the block keeps in a register and moves with every accepted ``POOL_MIN`` write, so an access right after a pool write already sees the new minimums. The address is decoded page by page, each select from at most six address bits, and the write data and strobes are registered in the setup phase with the decode, so every register is written from registers. That is safe because these registers change only by an APB write, and no write can complete between a setup phase and its access phase. In the access phase ``s_apb_pslverr`` comes straight from a register, ``s_apb_prdata`` from a one-hot select of register values, and the write enables and counter clears from the registered selects, so no APB input reaches them in that cycle.
+APB holds the address, direction and write data from the setup phase to the end of the access phase, so we decode in the setup phase and keep the result in registers: a one-hot register select, the class index, one-hot selects of the counter and multicast group entries, and two flags that say whether the access fails and whether the write may go ahead. The value checks of the weights and pools run in the setup phase as well, against the register values of that cycle. For a ``POOL_MIN`` write that compare is against a room per class, ``EBUF_CELLS`` less the other three minimums, which the block keeps in a register and moves with every accepted ``POOL_MIN`` write, so an access right after a pool write already sees the new minimums. The change of the written minimum (old less new) is worked out in the setup phase and registered with the decode, so the access phase only adds it to the other three rooms. The address is decoded page by page, each select from at most six address bits, and the write data and strobes are registered in the setup phase with the decode, so every register is written from registers. That is safe because these registers change only by an APB write, and no write can complete between a setup phase and its access phase. In the access phase ``s_apb_pslverr`` comes straight from a register, ``s_apb_prdata`` from a one-hot select of register values, and the write enables and counter clears from the registered selects, so no APB input reaches them in that cycle.
 
 The pool check needs the sum of the other classes' minimums, and an adder behind the address and data inputs would not fit in the setup cycle. The block therefore keeps, for every class, the highest minimum it may take: the smaller of its cap and ``EBUF_CELLS`` less the other three minimums, computed from the registers alone. A write of ``POOL_MIN[c]`` then only compares the new value with the limit of class ``c`` and with ``LMAX``. For example, with the full build's reset values and ``POOL_CAP[1]`` raised to 2,048, class 1 may take up to 2,048 - 3 x 144 = 1,616.
 

@@ -50,7 +50,7 @@ Input buffer to dispatcher
 
 ``lpps_ibuf`` offers each stored packet copy with ``m_disp_valid``, its (dest, class, len) and a tag. The copy is dispatched in the cycle ``m_disp_valid`` and ``m_disp_ready`` are both high. Exactly two cycles later ``lpps_disp`` returns ``s_disp_valid`` with the same dest, class and tag, the chosen plane and the sequence number. ``m_disp_ready`` is low only while every plane is disabled. The dispatcher takes a copy every cycle, including back-to-back copies of one (output, class).
 
-The input buffer registers the result as it arrives and appends the copy to its flow list and its VOQ in the next cycle, three cycles after the dispatch. The result decodes into every flow and VOQ register of the buffer, and the register keeps the wire from the dispatcher off those paths. For the drain status the dispatcher counts a copy up to and including its result cycle, and the input buffer from the append on.
+The input buffer registers the result as it arrives and appends the copy to its flow list and its VOQ in the next cycle, three cycles after the dispatch. The result decodes into every flow and VOQ register of the buffer, and the register keeps the wire from the dispatcher off those paths. For the drain status the dispatcher counts a copy on ``m_plane_busy`` in its result cycle and the cycle after, from a register, and the input buffer from the append on. The busy flag comes one cycle after the plane choice, which the drain wait of the register block covers (see Plane drain in ``doc/architecture.rst``).
 
 Egress credit requests and grants
 ---------------------------------
