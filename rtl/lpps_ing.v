@@ -79,8 +79,9 @@ module lpps_ing #(
   localparam QUEUE_DEPTH = FIFO_DEPTH - 1;
   localparam QUEUE_CW = $clog2(QUEUE_DEPTH + 1);
   localparam QUEUE_PW = $clog2(QUEUE_DEPTH);
-  localparam [QUEUE_CW-1:0] QUEUE_FULL = QUEUE_DEPTH;
-  localparam [QUEUE_PW-1:0] QUEUE_LAST = QUEUE_DEPTH - 1;
+  localparam integer QUEUE_LAST_ENTRY = QUEUE_DEPTH - 1;
+  localparam [QUEUE_CW-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_CW-1:0];
+  localparam [QUEUE_PW-1:0] QUEUE_LAST = QUEUE_LAST_ENTRY[QUEUE_PW-1:0];
 `ifdef LPPS_NO_MCAST
   localparam CELL_INFO_W = 1 + 1 + PORT_W + CLASS_W + LEN_W + BCNT_W + 1;
 `else

@@ -176,6 +176,7 @@ module lpps_ing_admit #(
   wire    [   CNT_W-1:0] leave_ended;
   wire                   trim_kept;
   wire                   trim_ended;
+  wire    [   CNT_W-1:0] room_up;
   wire    [   CNT_W-1:0] room_kept;
   wire    [   CNT_W-1:0] room_ended;
   integer                copy_port;
@@ -206,8 +207,13 @@ module lpps_ing_admit #(
   assign leave_ended = slack_left(leave_slack + {{(CNT_W - LEN_W) {1'b0}}, cell_len} - 1'b1);
   assign trim_kept = s_leave_valid && (leave_slack == {CNT_W{1'b0}});
   assign trim_ended = trim_kept && !(leave_targeted && (cell_len != ONE_CELL));
-  assign room_kept = desc_room_reg + {{(CNT_W - 1) {1'b0}}, trim_kept};
-  assign room_ended = desc_room_reg + {{(CNT_W - 1) {1'b0}}, trim_ended} -
+
+  // The room takes a trimmed copy back as a select between the count and the
+  // count plus one. An add of the trim bit would be shared by synthesis with
+  // the packet end's subtraction, which puts the packet end in front of it.
+  assign room_up = desc_room_reg + 1'b1;
+  assign room_kept = trim_kept ? room_up : desc_room_reg;
+  assign room_ended = (trim_ended ? room_up : desc_room_reg) -
       {{(CNT_W - FANOUT_W) {1'b0}}, end_copies};
 
   generate

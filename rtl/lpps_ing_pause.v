@@ -46,7 +46,6 @@ module lpps_ing_pause #(
   reg     [ALPHA_CODES-1:0] class_code;
   reg     [    LEVEL_W-1:0] class_reserve;
   reg     [    LEVEL_W-1:0] class_headroom;
-  reg     [    LEVEL_W-1:0] class_offset;
   reg     [      LEVEL_W:0] class_margin;
   reg     [    LEVEL_W-1:0] class_above;
   reg     [    LEVEL_W-1:0] class_count;
@@ -81,8 +80,8 @@ module lpps_ing_pause #(
   // max(0, alpha x max(0, F - R) - H) takes a single subtraction from F:
   // max(0, (F << k) - ((R << k) + H)) for alpha = 2^k, and
   // max(0, F - (R + (H << k))) >> k for alpha = 2^-k. The second form is
-  // exact because H << k is a whole number of 2^k steps. The offset depends
-  // on the settings alone, so it is ready well before the free count.
+  // exact because H << k is a whole number of 2^k steps. The three terms go
+  // into one sum, so the settings and the free count each meet one adder.
   function [LEVEL_W-1:0] scaled_level;
     input [LEVEL_W-1:0] value;
     input [ALPHA_CODES-1:0] code;
@@ -131,8 +130,7 @@ module lpps_ing_pause #(
           scaled_level({{(LEVEL_W - WIDE_W) {1'b0}}, pause_reserve}, class_code, 1'b1, 1'b0);
       class_headroom = headroom_offset({{(LEVEL_W - CNT_W) {1'b0}},
                                         headroom[pause_class*CNT_W+:CNT_W]}, class_code);
-      class_offset = class_reserve + class_headroom;
-      class_margin = {1'b0, class_free} - {1'b0, class_offset};
+      class_margin = {1'b0, class_free} - {1'b0, class_reserve} - {1'b0, class_headroom};
       class_above = class_margin[LEVEL_W] ? {LEVEL_W{1'b0}} : class_margin[LEVEL_W-1:0];
       pause_level = scaled_level(class_above, class_code, 1'b0, 1'b1);
       calm_level = pause_level >> 1;
