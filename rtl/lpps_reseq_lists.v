@@ -90,6 +90,7 @@ module lpps_reseq_lists #(
   // Picked packet
   wire [        CONTEXTS-1:0] pop_hot;
   wire [      CONTEXT_AW-1:0] pop_context;
+  wire [       NUM_FLOWS-1:0] flow_refill;
   wire                        pop_refill;
 
   // Refill of a popped head from the link table
@@ -299,6 +300,10 @@ module lpps_reseq_lists #(
       assign cand_bcnt[f*BCNT_W+:BCNT_W] = ctx_bcnt[cand_context*BCNT_W+:BCNT_W];
       assign cand_err[f] = ctx_err[cand_context];
 
+      // Refill wanted if this flow's candidate is popped
+      assign flow_refill[f] = ctx_more[cand_context] ||
+          (s_done_valid && (done_context == cand_context));
+
       for (p = 0; p < NUM_PLANES; p = p + 1) begin : g_pop
         localparam [PLANE_W-1:0] PLANE = p;
         assign pop_hot[p*NUM_FLOWS+f] = picked && (plane_reg == PLANE);
@@ -359,9 +364,10 @@ module lpps_reseq_lists #(
   assign m_pick_err   = pick_err;
 
   // A popped head is refilled when more packets wait behind it, including
-  // one that is being linked in this very cycle.
+  // one that is being linked in this very cycle. Every flow works this out
+  // for its own candidate, so the pick only selects a flag.
   assign pop_context  = {pick_plane[PLANE_IW-1:0], pick_flow_index};
-  assign pop_refill   = ctx_more[pop_context] || (s_done_valid && (done_context == pop_context));
+  assign pop_refill   = |(s_pick_flow & flow_refill);
 
   always @(posedge clk) begin
     if (!rst_n) begin
