@@ -17,14 +17,16 @@ module lpps_reseq_lists_chk #(
     input logic                     s_pick_valid,
     input logic [    NUM_FLOWS-1:0] s_pick_flow,
     input logic [  `LPPS_SEQ_W-1:0] pop_seq,
-    input logic                     stopped
+    input logic                     stopped,
+    input logic                     stop_seen
 );
 
   localparam int SEQ_MOD = 1 << `LPPS_SEQ_W;
 
   // The flow's next packet must make it ready within this many cycles, the
   // time to load a head from the link table after the packet ahead left.
-  // An uncorrectable link stops the unit until reset, and readiness with it.
+  // A stop ends the bound from the cycle after it, as in the formal proof,
+  // because readiness in the stop cycle was registered before it.
   localparam int READY_LIMIT = 4;
 
   logic [  SEQ_MOD-1:0] completed   [NUM_FLOWS];
@@ -50,7 +52,7 @@ module lpps_reseq_lists_chk #(
         completed[pick_index][pop_seq]);
     for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       ready_ok[flow]   = !m_ready[flow] || completed[flow][next_seq[flow]];
-      waiting_ok[flow] = waiting[flow] < READY_LIMIT || stopped;
+      waiting_ok[flow] = waiting[flow] < READY_LIMIT || stop_seen;
     end
   end
 
@@ -126,5 +128,6 @@ bind lpps_reseq_lists lpps_reseq_lists_chk #(
     .s_pick_valid (s_pick_valid),
     .s_pick_flow  (s_pick_flow),
     .pop_seq      (ctx_seq[pop_context*`LPPS_SEQ_W+:`LPPS_SEQ_W]),
-    .stopped      (stopped_reg || s_stop)
+    .stopped      (stopped_reg || s_stop),
+    .stop_seen    (stopped_reg)
 );
