@@ -109,7 +109,6 @@ module lpps_ecred #(
   reg  [  NUM_PLANES*PLANE_IW-1:0] rank_next;
   reg  [           NUM_PLANES-1:0] short_reg;
   reg  [           NUM_PLANES-1:0] short_next;
-  reg  [               ROOM_W-1:0] reserved_max;
   reg                              ret_seen_reg;
   reg  [             PLANE_IW-1:0] ret_plane_reg;
 
@@ -434,6 +433,7 @@ module lpps_ecred #(
   integer plane;
   integer other_plane;
   reg [NUM_PLANES*ROOM_W-1:0] reserved_sum;
+  reg [NUM_PLANES*ROOM_W-1:0] reserved_gap;
   wire [NUM_PLANES-1:0] plane_granted;
   wire [NUM_PLANES-1:0] plane_returned;
 
@@ -446,25 +446,29 @@ module lpps_ecred #(
     end
   endgenerate
 
+  // A plane is short when any other plane is SHORT_GAP ahead of it, which
+  // compares the planes in pairs instead of behind a running maximum
   always @(*) begin
-    reserved_max = {ROOM_W{1'b0}};
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin
       reserved_sum[plane*ROOM_W+:ROOM_W] = widen_use(reserved_reg[plane*USE_W+:USE_W]) +
           (plane_granted[plane] ? widen_len(pending_len) : {ROOM_W{1'b0}}) -
           {{(ROOM_W - 1) {1'b0}}, plane_returned[plane]};
+      reserved_gap[plane*ROOM_W+:ROOM_W] = widen_use(reserved_reg[plane*USE_W+:USE_W]) +
+          (plane_granted[plane] ? widen_len(pending_len) : {ROOM_W{1'b0}}) -
+          {{(ROOM_W - 1) {1'b0}}, plane_returned[plane]} + SHORT_GAP;
       reserved_next[plane*USE_W+:USE_W] = reserved_sum[plane*ROOM_W+:USE_W];
-      if (reserved_sum[plane*ROOM_W+:ROOM_W] > reserved_max) begin
-        reserved_max = reserved_sum[plane*ROOM_W+:ROOM_W];
-      end
     end
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin
       rank_next[plane*PLANE_IW+:PLANE_IW] = {PLANE_IW{1'b0}};
+      short_next[plane] = 1'b0;
       for (other_plane = 0; other_plane < NUM_PLANES; other_plane = other_plane + 1) begin
         if (reserved_sum[other_plane*ROOM_W+:ROOM_W] < reserved_sum[plane*ROOM_W+:ROOM_W]) begin
           rank_next[plane*PLANE_IW+:PLANE_IW] = rank_next[plane*PLANE_IW+:PLANE_IW] + 1'b1;
         end
+        if (reserved_gap[plane*ROOM_W+:ROOM_W] <= reserved_sum[other_plane*ROOM_W+:ROOM_W]) begin
+          short_next[plane] = 1'b1;
+        end
       end
-      short_next[plane] = (reserved_sum[plane*ROOM_W+:ROOM_W] + SHORT_GAP) <= reserved_max;
     end
   end
 

@@ -34,7 +34,8 @@ module lpps_ecred_chk #(
     input logic [             CLASS_W-1:0]  s_ret_class,
     input logic [             PLANE_W-1:0]  s_ret_plane,
     input logic [           APPLIED_W-1:0]  applied,
-    input logic [         GRANT_LEN_W-1:0]  grant_len
+    input logic [         GRANT_LEN_W-1:0]  grant_len,
+    input logic                             step
 );
 
   localparam int NUM_QUEUES = NUM_CLASSES * NUM_PORTS;
@@ -206,6 +207,11 @@ module lpps_ecred_chk #(
     end
   end
 
+  // The store works out the rooms of a step cycle with no grant term
+  a_step_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) step |-> m_grant_valid == '0)
+  else $error("lpps_ecred: grant presented in the cycle of a raise step");
+
 endmodule
 
 bind lpps_ecred lpps_ecred_chk #(
@@ -229,5 +235,6 @@ bind lpps_ecred lpps_ecred_chk #(
     .s_ret_class  (s_ret_class),
     .s_ret_plane  (s_ret_plane),
     .applied      (u_store.applied_reg),
-    .grant_len    (grant_len_reg)
+    .grant_len    (grant_len_reg),
+    .step         (u_store.step_reg)
 );
