@@ -6,7 +6,8 @@
 // the bank that is not being read when that bank has a free cell, and
 // otherwise the read yields for a cycle. A context per (plane, source, class)
 // holds the first and last cell of the packet being rebuilt, and the cells of
-// a packet are chained through a link table that the resequencer walks.
+// a packet are chained through a link table. The resequencer gives the head
+// of a packet and then asks for one cell per read, and we follow the links.
 module lpps_reasm #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_PLANES  = `LPPS_NUM_PLANES,
@@ -35,9 +36,10 @@ module lpps_reasm #(
     output wire                     m_done_err,
 
     input  wire                    s_rd_valid,
-    output wire                    s_rd_ready,
+    output wire [             1:0] s_rd_ready,
+    input  wire                    s_rd_first,
     input  wire [     EBUF_AW-1:0] s_rd_addr,
-    output wire [     EBUF_AW-1:0] m_rd_next,
+    output wire                    m_rd_next_bank,
     output wire                    m_rd_data_valid,
     output wire [`LPPS_CELL_W-1:0] m_rd_data,
     output wire                    m_rd_data_err,
@@ -77,7 +79,6 @@ module lpps_reasm #(
   // Gearboxes and write stage
   wire                  tail_valid;
   wire [CONTEXT_AW-1:0] context_rd_addr;
-  wire [NUM_PLANES-1:0] gear_complete;
   wire [   PLANE_W-1:0] write_plane;
   wire                  write_valid;
   wire [    CELL_W-1:0] write_cell;
@@ -103,7 +104,7 @@ module lpps_reasm #(
       .s_hdr          (s_hdr),
       .m_tail_valid   (tail_valid),
       .m_tail_context (context_rd_addr),
-      .m_complete     (gear_complete),
+      .m_write_valid  (write_valid),
       .m_write_plane  (write_plane),
       .m_write_cell   (write_cell),
       .m_write_hdr    (write_hdr),
@@ -111,7 +112,6 @@ module lpps_reasm #(
       .m_busy         (m_plane_busy)
   );
 
-  assign write_valid = gear_complete[write_plane];
   assign write_first = write_hdr[`LPPS_HDR_FIRST];
   assign write_last  = write_hdr[`LPPS_HDR_LAST];
   assign write_err   = write_hdr[`LPPS_HDR_ERR];
@@ -125,6 +125,8 @@ module lpps_reasm #(
   );
 
   // Bank choice
+  wire [  EBUF_AW-1:0] read_addr;
+  wire [  EBUF_AW-1:0] link_next;
   wire                 read_bank;
   wire [  BANK_AW-1:0] read_index;
   wire                 read_take;
@@ -141,8 +143,10 @@ module lpps_reasm #(
   wire [  BANK_AW-1:0] write_index;
   wire [  EBUF_AW-1:0] write_addr;
 
-  assign read_bank  = s_rd_addr[EBUF_AW-1];
-  assign read_index = s_rd_addr[BANK_AW-1:0];
+  // A read takes the packet head or the link of the cell read before it
+  assign read_addr  = s_rd_first ? s_rd_addr : link_next;
+  assign read_bank  = read_addr[EBUF_AW-1];
+  assign read_index = read_addr[BANK_AW-1:0];
   assign other_free = free_valid[!read_bank];
 
   // With no read we fill the emptier bank, which keeps reads and writes on
@@ -159,13 +163,17 @@ module lpps_reasm #(
     end
   end
 
-  assign spare_bank  = (free_valid == 2'b11) ? emptier_bank_reg : free_valid[1];
-  assign write_bank  = s_rd_valid ? (other_free ? !read_bank : read_bank) : spare_bank;
-  assign write_index = free_addr[write_bank*BANK_AW+:BANK_AW];
-  assign write_addr  = {write_bank, write_index};
+  assign spare_bank    = (free_valid == 2'b11) ? emptier_bank_reg : free_valid[1];
+  assign write_bank    = s_rd_valid ? (other_free ? !read_bank : read_bank) : spare_bank;
+  assign write_index   = free_addr[write_bank*BANK_AW+:BANK_AW];
+  assign write_addr    = {write_bank, write_index};
 
-  assign s_rd_ready  = !(write_valid && s_rd_valid && !other_free);
-  assign read_take   = s_rd_valid && s_rd_ready;
+  // Readiness is given per bank, from registers, so that it does not wait
+  // for the read address. A read of a bank yields to a write that cannot go
+  // to the other bank.
+  assign s_rd_ready[0] = !(write_valid && !free_valid[1]);
+  assign s_rd_ready[1] = !(write_valid && !free_valid[0]);
+  assign read_take     = s_rd_valid && s_rd_ready[read_bank];
 
   // Cell store banks and their free lists
   wire [2*CODE_W-1:0] bank_rdata;
@@ -281,8 +289,8 @@ module lpps_reasm #(
       .clk            (clk),
       .rst_n          (rst_n),
       .rd_en          (read_take),
-      .rd_addr        (s_rd_addr),
-      .rd_data        (m_rd_next),
+      .rd_addr        (read_addr),
+      .rd_data        (link_next),
       .rd_err_single  (link_single),
       .rd_err_double  (link_double),
       .rd_err_addr    (),
@@ -339,17 +347,25 @@ module lpps_reasm #(
   assign m_done_bcnt  = done_bcnt_reg;
   assign m_done_err   = done_err_reg;
 
+  assign m_rd_next_bank = link_next[EBUF_AW-1];
+
   // Read data. We register the code word as it comes out of the bank and
   // correct it in the next cycle, because the macro access and the decoder
-  // do not fit in one cycle together.
+  // do not fit in one cycle together. The corrected cell is registered again
+  // before it leaves, three cycles after the read.
   reg                read_done_reg;
   reg                rd_data_valid_reg;
   reg  [EBUF_AW-1:0] read_addr_reg;
   reg  [EBUF_AW-1:0] cell_addr_reg;
   reg  [ CODE_W-1:0] read_code_reg;
   wire [ CODE_W-1:0] read_code;
+  wire [ CELL_W-1:0] cell_data;
   wire               cell_single;
+  wire               cell_double;
   wire [  ECC_W-1:0] cell_syndrome;
+  reg                cell_valid_reg;
+  reg  [ CELL_W-1:0] cell_data_reg;
+  reg                cell_err_reg;
 
   assign read_code = bank_rdata[read_addr_reg[EBUF_AW-1]*CODE_W+:CODE_W];
 
@@ -365,7 +381,7 @@ module lpps_reasm #(
 
   always @(posedge clk) begin
     if (read_take) begin
-      read_addr_reg <= s_rd_addr;
+      read_addr_reg <= read_addr;
     end
     if (read_done_reg) begin
       read_code_reg <= read_code;
@@ -378,13 +394,30 @@ module lpps_reasm #(
       .ECC_W (ECC_W)
   ) u_cell_dec (
       .code      (read_code_reg),
-      .data      (m_rd_data),
+      .data      (cell_data),
       .syndrome  (cell_syndrome),
       .err_single(cell_single),
-      .err_double(m_rd_data_err)
+      .err_double(cell_double)
   );
 
-  assign m_rd_data_valid = rd_data_valid_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cell_valid_reg <= 1'b0;
+    end else begin
+      cell_valid_reg <= rd_data_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_data_valid_reg) begin
+      cell_data_reg <= cell_data;
+      cell_err_reg  <= cell_double;
+    end
+  end
+
+  assign m_rd_data_valid = cell_valid_reg;
+  assign m_rd_data       = cell_data_reg;
+  assign m_rd_data_err   = cell_err_reg;
 
   // The link of the last cell of a packet is never written, so its word can
   // be anything from an earlier packet or from power-up. We keep a last-cell
@@ -438,7 +471,9 @@ module lpps_reasm #(
     end
   end
 
-  // The resequencer ends the packet at a cell whose link failed
+  // The resequencer ends the packet at a cell whose link failed. The flag
+  // leaves a cycle ahead of the cell, so that the resequencer can register it
+  // before it holds back the next read.
   assign m_rd_link_err = rd_data_valid_reg && link_double_reg;
 
   // Memory error reports. Context flags come in the write cycle of the cell
@@ -482,7 +517,7 @@ module lpps_reasm #(
       .s_ring_syndrome   (ring_syndrome),
       .s_ring_addr       (ring_addr),
       .s_cell_corr       (read_reported && cell_single),
-      .s_cell_uncorr     (read_reported && m_rd_data_err),
+      .s_cell_uncorr     (read_reported && cell_double),
       .s_cell_syndrome   (cell_syndrome),
       .s_cell_addr       (cell_addr_reg),
       .m_ecc_corr        (m_ecc_corr),

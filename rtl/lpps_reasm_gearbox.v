@@ -24,7 +24,7 @@ module lpps_reasm_gearbox #(
     output wire                  m_tail_valid,
     output wire [CONTEXT_AW-1:0] m_tail_context,
 
-    output wire [   NUM_PLANES-1:0] m_complete,
+    output wire                     m_write_valid,
     output wire [`LPPS_PLANE_W-1:0] m_write_plane,
     output wire [ `LPPS_CELL_W-1:0] m_write_cell,
     output wire [  `LPPS_HDR_W-1:0] m_write_hdr,
@@ -54,7 +54,6 @@ module lpps_reasm_gearbox #(
       reg  [HEAD_BEATS_W-1:0] cell_reg;
       reg  [       HDR_W-1:0] hdr_reg;
       reg                     complete_reg;
-      reg                     write_reg;
       wire [             1:0] slot;
       wire [      BEAT_W-1:0] beat;
       wire [`LPPS_PORT_W-1:0] src;
@@ -64,17 +63,12 @@ module lpps_reasm_gearbox #(
       assign beat         = s_data[p*BEAT_W+:BEAT_W];
       assign gear_tail[p] = s_valid[p] && (slot == 2'd3);
 
-      // The write strobe drops a cell that ends while s_stop is high. Taking
-      // the stop here, a cycle ahead of the write, keeps it off the bank
-      // choice and free list paths.
       always @(posedge clk) begin
         if (!rst_n) begin
           beat_reg     <= 2'd0;
           complete_reg <= 1'b0;
-          write_reg    <= 1'b0;
         end else begin
           complete_reg <= gear_tail[p];
-          write_reg    <= gear_tail[p] && !s_stop;
           if (s_valid[p]) begin
             beat_reg <= slot + 2'd1;
           end
@@ -100,7 +94,6 @@ module lpps_reasm_gearbox #(
 
       assign gear_cell[p*HEAD_BEATS_W+:HEAD_BEATS_W] = cell_reg;
       assign gear_hdr[p*HDR_W+:HDR_W] = hdr_reg;
-      assign m_complete[p] = write_reg;
       assign m_busy[p] = (beat_reg != 2'd0) || complete_reg;
 
       assign src = hdr_reg[`LPPS_HDR_SRC];
@@ -115,21 +108,33 @@ module lpps_reasm_gearbox #(
     end
   endgenerate
 
-  // Plane on beat 3 now, and the plane whose cell is written now
+  // Plane on beat 3 now
   wire [PLANE_W-1:0] tail_plane;
 
   assign tail_plane     = slot_phase;
-  assign m_write_plane  = slot_phase - 1'b1;
-
   assign m_tail_valid   = gear_tail[tail_plane];
   assign m_tail_context = gear_context[tail_plane*CONTEXT_AW+:CONTEXT_AW];
 
-  // Write stage
+  // Write stage. The write strobe drops a cell that ends while s_stop is
+  // high. Taking the stop here, a cycle ahead of the write, keeps it off the
+  // bank choice and free list paths, and the strobe and plane leave a
+  // register, so the slot phase does not reach the read handshake.
+  reg                  write_valid_reg;
+  reg [   PLANE_W-1:0] write_plane_reg;
   reg [    CELL_W-1:0] write_cell_reg;
   reg [     HDR_W-1:0] write_hdr_reg;
   reg [CONTEXT_AW-1:0] write_context_reg;
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_reg <= 1'b0;
+    end else begin
+      write_valid_reg <= m_tail_valid && !s_stop;
+    end
+  end
+
+  always @(posedge clk) begin
+    write_plane_reg <= tail_plane;
     if (m_tail_valid) begin
       write_cell_reg <= {
         s_data[tail_plane*BEAT_W+:BEAT_W], gear_cell[tail_plane*HEAD_BEATS_W+:HEAD_BEATS_W]
@@ -139,6 +144,8 @@ module lpps_reasm_gearbox #(
     end
   end
 
+  assign m_write_valid   = write_valid_reg;
+  assign m_write_plane   = write_plane_reg;
   assign m_write_cell    = write_cell_reg;
   assign m_write_hdr     = write_hdr_reg;
   assign m_write_context = write_context_reg;

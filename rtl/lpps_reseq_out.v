@@ -3,9 +3,10 @@
 
 // Picked packets wait in a two-entry queue, the head being the packet under
 // readout. We read one cell per cycle, the first from the packet's head
-// address and the others from the link returned for the previous read. Reads
-// are only issued while the output FIFO has room for every cell still on its
-// way, so m_axis_tready backpressure never drops or repeats a beat.
+// address and the others by following the link of the previous read, which
+// the output buffer does itself. Reads are only issued while the output FIFO
+// has room for every cell still on its way, so m_axis_tready backpressure
+// never drops or repeats a beat.
 module lpps_reseq_out #(
     parameter EBUF_AW = 11
 ) (
@@ -23,9 +24,10 @@ module lpps_reseq_out #(
     input  wire [`LPPS_PLANE_W-1:0] s_pick_plane,
 
     output wire                    m_rd_valid,
-    input  wire                    m_rd_ready,
+    input  wire [             1:0] m_rd_ready,
+    output wire                    m_rd_first,
     output wire [     EBUF_AW-1:0] m_rd_addr,
-    input  wire [     EBUF_AW-1:0] s_rd_next,
+    input  wire                    s_rd_next_bank,
     input  wire                    s_rd_data_valid,
     input  wire [`LPPS_CELL_W-1:0] s_rd_data,
     input  wire                    s_rd_data_err,
@@ -55,8 +57,9 @@ module lpps_reseq_out #(
   localparam PICK_DEPTH = 2;
   localparam PICK_W = EBUF_AW + LEN_W + BCNT_W + 1 + PORT_W + CLASS_W + PLANE_W;
 
-  // Cells between the read and the output port: two in flight, the rest queued
-  localparam OUT_DEPTH = 4;
+  // Cells between the read and the output port: three in flight, the rest
+  // queued
+  localparam OUT_DEPTH = 5;
   localparam OUT_CW = $clog2(OUT_DEPTH + 1);
   localparam OUT_W = TUSER_W + 1 + KEEP_W + CELL_W;
   localparam [OUT_CW-1:0] OUT_LIMIT = OUT_DEPTH;
@@ -101,53 +104,66 @@ module lpps_reseq_out #(
 
   assign {pkt_head, pkt_len, pkt_bcnt, pkt_err, pkt_src, pkt_class, pkt_plane} = pkt;
 
-  // Cell reads
+  // Cell reads. The cells read and not yet out of the output FIFO are
+  // counted in a register, so the read strobe leaves through a few gates.
   reg  [ LEN_W-1:0] cells_read_reg;
-  reg               read_d1_reg;
-  reg               read_d2_reg;
+  reg  [OUT_CW-1:0] committed_reg;
   reg  [META_W-1:0] meta_d1_reg;
   reg  [META_W-1:0] meta_d2_reg;
-  wire [OUT_CW-1:0] out_count;
-  wire [OUT_CW-1:0] out_committed;
+  reg  [META_W-1:0] meta_d3_reg;
+  wire [OUT_CW-1:0] unused_out_count;
   wire              first_read;
   wire              last_read;
+  wire              read_bank;
   wire              read_take;
+  wire              out_push;
+  wire              out_pop;
+  wire              out_drop;
 
-  assign out_committed = out_count + {{(OUT_CW - 1) {1'b0}}, read_d1_reg} +
-      {{(OUT_CW - 1) {1'b0}}, read_d2_reg};
   assign first_read = (cells_read_reg == {LEN_W{1'b0}});
-  assign last_read = (cells_read_reg + 1'b1 == pkt_len);
+  assign last_read  = (cells_read_reg + 1'b1 == pkt_len);
 
   // Halted after a failed cell link, until reset
   reg  halted_reg;
+  reg  cut_reg;
+  reg  drop_reg;
   wire cut;
 
-  assign m_rd_valid = pkt_valid && (out_committed < OUT_LIMIT) && !halted_reg && !cut;
-  assign m_rd_addr  = first_read ? pkt_head : s_rd_next;
-  assign read_take  = m_rd_valid && m_rd_ready;
+  // The output buffer is ready per bank, and a read that follows a link is
+  // on the bank of the link it has just read
+  assign read_bank  = first_read ? pkt_head[EBUF_AW-1] : s_rd_next_bank;
+  assign m_rd_valid = pkt_valid && (committed_reg < OUT_LIMIT) && !halted_reg;
+  assign m_rd_first = first_read;
+  assign m_rd_addr  = pkt_head;
+  assign read_take  = m_rd_valid && m_rd_ready[read_bank];
   assign pkt_done   = read_take && last_read;
+
+  assign out_push   = s_rd_data_valid && !drop_reg;
+  assign out_drop   = s_rd_data_valid && drop_reg;
+  assign out_pop    = m_axis_tvalid && m_axis_tready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cells_read_reg <= {LEN_W{1'b0}};
-      read_d1_reg    <= 1'b0;
-      read_d2_reg    <= 1'b0;
+      committed_reg  <= {OUT_CW{1'b0}};
     end else begin
       if (read_take) begin
         cells_read_reg <= last_read ? {LEN_W{1'b0}} : cells_read_reg + 1'b1;
       end
-      read_d1_reg <= read_take;
-      read_d2_reg <= read_d1_reg;
+      committed_reg <= committed_reg + {{(OUT_CW - 1) {1'b0}}, read_take} -
+          {{(OUT_CW - 1) {1'b0}}, out_pop} - {{(OUT_CW - 1) {1'b0}}, out_drop};
     end
   end
 
   always @(posedge clk) begin
     meta_d1_reg <= {last_read, pkt_bcnt, pkt_err, pkt_src, pkt_class};
     meta_d2_reg <= meta_d1_reg;
+    meta_d3_reg <= meta_d2_reg;
   end
 
   // Beat assembly
   wire               meta_last;
+  wire               link_meta_last;
   wire [ BCNT_W-1:0] meta_bcnt;
   wire               meta_err;
   wire [ PORT_W-1:0] meta_src;
@@ -162,7 +178,8 @@ module lpps_reseq_out #(
   wire [  OUT_W-1:0] out_head;
   wire               unused_out_ready;
 
-  assign {meta_last, meta_bcnt, meta_err, meta_src, meta_class} = meta_d2_reg;
+  assign {meta_last, meta_bcnt, meta_err, meta_src, meta_class} = meta_d3_reg;
+  assign link_meta_last = meta_d2_reg[META_W-1];
 
   // An uncorrectable cell anywhere in the packet marks its last beat
   always @(posedge clk) begin
@@ -174,21 +191,26 @@ module lpps_reseq_out #(
   end
 
   // A cell whose link failed is sent as the last beat of its packet,
-  // errored, and nothing after it leaves. The read issued in the cycle
-  // before already followed the bad link, so its cell is dropped, and the
-  // read of this cycle is held back because its address came from that cell.
-  assign cut = s_rd_data_valid && s_rd_link_err && !meta_last && !halted_reg;
+  // errored, and nothing after it leaves. Its link flag comes a cycle ahead
+  // of the cell and is registered, so the reads stop from the cycle the cell
+  // arrives. The two reads issued after it followed the bad link, so their
+  // cells are dropped.
+  assign cut = s_rd_link_err && !link_meta_last && !halted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       halted_reg <= 1'b0;
-    end else if (cut) begin
-      halted_reg <= 1'b1;
+      cut_reg    <= 1'b0;
+      drop_reg   <= 1'b0;
+    end else begin
+      halted_reg <= halted_reg || cut;
+      cut_reg    <= cut;
+      drop_reg   <= halted_reg;
     end
   end
 
-  assign beat_last = meta_last || cut;
-  assign beat_err  = cut || (meta_last && (meta_err || err_run_reg || s_rd_data_err));
+  assign beat_last = meta_last || cut_reg;
+  assign beat_err  = cut_reg || (meta_last && (meta_err || err_run_reg || s_rd_data_err));
 
   generate
     for (byte_index = 1; byte_index < KEEP_W; byte_index = byte_index + 1) begin : g_keep
@@ -214,13 +236,13 @@ module lpps_reseq_out #(
   ) u_out_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s_rd_data_valid && !halted_reg),
+      .s_valid(out_push),
       .s_ready(unused_out_ready),
       .s_data (out_entry),
       .m_valid(m_axis_tvalid),
       .m_ready(m_axis_tready),
       .m_data (out_head),
-      .count  (out_count)
+      .count  (unused_out_count)
   );
 
   assign {m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata} = out_head;

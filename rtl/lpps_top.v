@@ -195,9 +195,10 @@ module lpps_top #(
   wire [NP-1:0]                    done_err;
 
   wire [NP-1:0]                    rd_valid;
-  wire [NP-1:0]                    rd_ready;
+  wire [2*NP-1:0]                  rd_ready;
+  wire [NP-1:0]                    rd_first;
   wire [NP*$clog2(EBUF_CELLS)-1:0] rd_addr;
-  wire [NP*$clog2(EBUF_CELLS)-1:0] rd_next;
+  wire [NP-1:0]                    rd_next_bank;
   wire [NP-1:0]                    rd_data_valid;
   wire [NP*`LPPS_CELL_W-1:0]       rd_data;
   wire [NP-1:0]                    rd_data_err;
@@ -510,9 +511,10 @@ module lpps_top #(
           .m_done_bcnt    (done_bcnt[j*`LPPS_BCNT_W+:`LPPS_BCNT_W]),
           .m_done_err     (done_err[j]),
           .s_rd_valid     (rd_valid[j]),
-          .s_rd_ready     (rd_ready[j]),
+          .s_rd_ready     (rd_ready[2*j+:2]),
+          .s_rd_first     (rd_first[j]),
           .s_rd_addr      (rd_addr[j*$clog2(EBUF_CELLS)+:$clog2(EBUF_CELLS)]),
-          .m_rd_next      (rd_next[j*$clog2(EBUF_CELLS)+:$clog2(EBUF_CELLS)]),
+          .m_rd_next_bank (rd_next_bank[j]),
           .m_rd_data_valid(rd_data_valid[j]),
           .m_rd_data      (rd_data[j*`LPPS_CELL_W+:`LPPS_CELL_W]),
           .m_rd_data_err  (rd_data_err[j]),
@@ -548,9 +550,10 @@ module lpps_top #(
           .s_done_bcnt    (done_bcnt[j*`LPPS_BCNT_W+:`LPPS_BCNT_W]),
           .s_done_err     (done_err[j]),
           .m_rd_valid     (rd_valid[j]),
-          .m_rd_ready     (rd_ready[j]),
+          .m_rd_ready     (rd_ready[2*j+:2]),
+          .m_rd_first     (rd_first[j]),
           .m_rd_addr      (rd_addr[j*$clog2(EBUF_CELLS)+:$clog2(EBUF_CELLS)]),
-          .s_rd_next      (rd_next[j*$clog2(EBUF_CELLS)+:$clog2(EBUF_CELLS)]),
+          .s_rd_next_bank (rd_next_bank[j]),
           .s_rd_data_valid(rd_data_valid[j]),
           .s_rd_data      (rd_data[j*`LPPS_CELL_W+:`LPPS_CELL_W]),
           .s_rd_data_err  (rd_data_err[j]),

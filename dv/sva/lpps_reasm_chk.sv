@@ -13,7 +13,7 @@ module lpps_reasm_chk #(
     input logic [            NUM_PLANES-1:0] s_valid,
     input logic [            NUM_PLANES-1:0] s_sop,
     input logic [NUM_PLANES*`LPPS_HDR_W-1:0] s_hdr,
-    input logic [            NUM_PLANES-1:0] gear_complete,
+    input logic [            NUM_PLANES-1:0] gear_tail,
     input logic                              write_valid,
     input logic [         `LPPS_PLANE_W-1:0] write_plane,
     input logic                              write_bank,
@@ -21,8 +21,8 @@ module lpps_reasm_chk #(
     input logic [                       1:0] free_valid,
     input logic [             2*EBUF_AW-1:0] free_count,
     input logic                              s_rd_valid,
-    input logic                              s_rd_ready,
-    input logic [               EBUF_AW-1:0] s_rd_addr,
+    input logic                              read_take,
+    input logic [               EBUF_AW-1:0] read_addr,
     input logic                              m_rd_data_valid,
     input logic                              read_done,
     input logic                              link_double,
@@ -38,10 +38,6 @@ module lpps_reasm_chk #(
     input logic [      `LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
     input logic [       `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome
 );
-
-  logic read_take;
-
-  assign read_take = s_rd_valid && s_rd_ready;
 
   // Plane ports
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_plane
@@ -74,8 +70,15 @@ module lpps_reasm_chk #(
   // One write per cycle, in its plane's phase
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gear_complete & ~(NUM_PLANES'(1) << write_plane)) == '0)
-  else $error("lpps_reasm: cell completed outside its write phase (%b)", gear_complete);
+      (gear_tail & ~(NUM_PLANES'(1) << slot_phase)) == '0)
+  else $error("lpps_reasm: cell completed outside its write phase (%b)", gear_tail);
+
+  // The write strobe is registered from the plane on beat 3, so it must fall
+  // in the phase after that plane's
+  a_write_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> write_plane == `LPPS_PLANE_W'(slot_phase - 1'b1))
+  else $error("lpps_reasm: write of plane %0d in phase %0d", write_plane, slot_phase);
 
   a_free_cell :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> free_valid != 2'b00)
@@ -88,21 +91,21 @@ module lpps_reasm_chk #(
   // Reads
   a_yield_only_for_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_rd_valid && !s_rd_ready |-> write_valid && (write_bank == s_rd_addr[EBUF_AW-1]))
+      s_rd_valid && !read_take |-> write_valid && (write_bank == read_addr[EBUF_AW-1]))
   else $error("lpps_reasm: read refused with no write on its bank");
 
   a_bank_conflict :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_take && write_valid |-> write_bank != s_rd_addr[EBUF_AW-1])
+      read_take && write_valid |-> write_bank != read_addr[EBUF_AW-1])
   else $error("lpps_reasm: read and write on bank %0d in one cycle", write_bank);
 
   a_read_known :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid |-> !$isunknown(s_rd_addr))
+  assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid |-> !$isunknown(read_addr))
   else $error("lpps_reasm: read address has X bits");
 
   a_data_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_data_valid == $past(read_take, 2))
-  else $error("lpps_reasm: read data not two cycles after the read");
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_data_valid == $past(read_take, 3))
+  else $error("lpps_reasm: read data not three cycles after the read");
 
   a_done_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_done_valid |-> !$isunknown(
@@ -112,7 +115,8 @@ module lpps_reasm_chk #(
 
   // Drain status and memory error reports
   a_busy_until_written :
-  assert property (@(posedge clk) disable iff (!rst_n) (gear_complete & ~m_plane_busy) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> m_plane_busy[write_plane])
   else $error("lpps_reasm: completed cell waits for its write with the plane idle");
 
   a_reports_known :
@@ -164,15 +168,15 @@ module lpps_reasm_chk #(
       cycle_count <= cycle_count + 1;
       if (read_take && owned && !link_suspect) begin
         a_read_allocated :
-        assert (allocated[s_rd_addr])
-        else $error("lpps_reasm: read of free cell %0d", s_rd_addr);
+        assert (allocated[read_addr])
+        else $error("lpps_reasm: read of free cell %0d", read_addr);
         a_read_after_write :
-        assert (cycle_count - written_at[s_rd_addr] >= 2)
+        assert (cycle_count - written_at[read_addr] >= 2)
         else
           $error(
               "lpps_reasm: cell %0d read %0d cycles after its write",
-              s_rd_addr,
-              cycle_count - written_at[s_rd_addr]
+              read_addr,
+              cycle_count - written_at[read_addr]
           );
       end
       if (write_valid) written_at[write_addr] <= cycle_count;
@@ -181,7 +185,7 @@ module lpps_reasm_chk #(
         assert (!allocated[write_addr])
         else $error("lpps_reasm: cell %0d allocated twice", write_addr);
       end
-      if (read_take) allocated[s_rd_addr] <= 1'b0;
+      if (read_take) allocated[read_addr] <= 1'b0;
       if (write_valid) allocated[write_addr] <= 1'b1;
       in_use <= in_use + int'(write_valid) - int'(read_take);
     end
@@ -213,7 +217,7 @@ bind lpps_reasm lpps_reasm_chk #(
     .s_valid           (s_valid),
     .s_sop             (s_sop),
     .s_hdr             (s_hdr),
-    .gear_complete     (gear_complete),
+    .gear_tail         (u_gearbox.gear_tail),
     .write_valid       (write_valid),
     .write_plane       (write_plane),
     .write_bank        (write_bank),
@@ -221,8 +225,8 @@ bind lpps_reasm lpps_reasm_chk #(
     .free_valid        (free_valid),
     .free_count        (free_count),
     .s_rd_valid        (s_rd_valid),
-    .s_rd_ready        (s_rd_ready),
-    .s_rd_addr         (s_rd_addr),
+    .read_take         (read_take),
+    .read_addr         (read_addr),
     .m_rd_data_valid   (m_rd_data_valid),
     .read_done         (read_done_reg),
     .link_double       (link_double),

@@ -7,7 +7,7 @@ module lpps_reseq_chk #(
     parameter int EBUF_CELLS  = 2048,
     parameter int EBUF_AW     = $clog2(EBUF_CELLS),
     parameter int NUM_FLOWS   = NUM_PORTS * NUM_CLASSES,
-    parameter int OUT_DEPTH   = 4
+    parameter int OUT_DEPTH   = 5
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -27,7 +27,8 @@ module lpps_reseq_chk #(
     input logic [              EBUF_AW-1:0] pick_head,
     input logic [          NUM_CLASSES-1:0] s_xoff,
     input logic                             m_rd_valid,
-    input logic                             m_rd_ready,
+    input logic                             read_take,
+    input logic                             m_rd_first,
     input logic [              EBUF_AW-1:0] m_rd_addr,
     input logic                             s_rd_data_valid,
     input logic                             halted,
@@ -83,8 +84,8 @@ module lpps_reseq_chk #(
   // Cell reads and the output FIFO
   a_read_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_rd_valid && !m_rd_ready |=> halted || (m_rd_valid && $stable(
-      m_rd_addr
+      m_rd_valid && !read_take |=> halted || (m_rd_valid && $stable(
+      {m_rd_first, m_rd_addr}
   )))
   else $error("lpps_reseq: read withdrawn or changed before it was taken");
 
@@ -94,9 +95,7 @@ module lpps_reseq_chk #(
   else $error("lpps_reseq: cell returned with the output FIFO full");
 
   a_return_per_read :
-  assert property (@(posedge clk) disable iff (!rst_n) m_ret_valid == $past(
-      m_rd_valid && m_rd_ready
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) m_ret_valid == $past(read_take))
   else $error("lpps_reseq: pool return does not match the cell reads");
 
   // Picks
@@ -262,11 +261,12 @@ bind lpps_reseq lpps_reseq_chk #(
     .pick_head      (pick_head),
     .s_xoff         (s_xoff),
     .m_rd_valid     (m_rd_valid),
-    .m_rd_ready     (m_rd_ready),
+    .read_take      (u_out.read_take),
+    .m_rd_first     (m_rd_first),
     .m_rd_addr      (m_rd_addr),
     .s_rd_data_valid(s_rd_data_valid),
-    .halted         (u_out.halted_reg || u_out.cut),
-    .out_count      (u_out.out_count),
+    .halted         (u_out.halted_reg),
+    .out_count      (u_out.unused_out_count),
     .m_axis_tvalid  (m_axis_tvalid),
     .m_axis_tready  (m_axis_tready),
     .m_axis_tdata   (m_axis_tdata),

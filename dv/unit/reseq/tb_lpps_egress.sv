@@ -88,7 +88,7 @@ module tb_lpps_egress;
   localparam int XOFF_SLACK = 6;
 
   // Unloaded cycles from beat 3 of a single-cell packet to its first beat out
-  localparam int LATENCY_LIMIT = 8;
+  localparam int LATENCY_LIMIT = 9;
 
   // Settings
   string                      test_name;
@@ -158,9 +158,10 @@ module tb_lpps_egress;
   logic [     `LPPS_BCNT_W-1:0] done_bcnt;
   logic                         done_err;
   logic                         rd_valid;
-  logic                         rd_ready;
+  logic [                  1:0] rd_ready;
+  logic                         rd_first;
   logic [               AW-1:0] rd_addr;
-  logic [               AW-1:0] rd_next;
+  logic                         rd_next_bank;
   logic                         rd_data_valid;
   logic [           CELL_W-1:0] rd_data;
   logic                         rd_data_err;
@@ -228,8 +229,9 @@ module tb_lpps_egress;
       .m_done_err     (done_err),
       .s_rd_valid     (rd_valid),
       .s_rd_ready     (rd_ready),
+      .s_rd_first     (rd_first),
       .s_rd_addr      (rd_addr),
-      .m_rd_next      (rd_next),
+      .m_rd_next_bank (rd_next_bank),
       .m_rd_data_valid(rd_data_valid),
       .m_rd_data      (rd_data),
       .m_rd_data_err  (rd_data_err),
@@ -266,8 +268,9 @@ module tb_lpps_egress;
       .s_done_err     (done_err),
       .m_rd_valid     (rd_valid),
       .m_rd_ready     (rd_ready),
+      .m_rd_first     (rd_first),
       .m_rd_addr      (rd_addr),
-      .s_rd_next      (rd_next),
+      .s_rd_next_bank (rd_next_bank),
       .s_rd_data_valid(rd_data_valid),
       .s_rd_data      (rd_data),
       .s_rd_data_err  (rd_data_err),
@@ -1013,7 +1016,7 @@ module tb_lpps_egress;
       if (m_axis_tvalid && !offer_waiting) offer_cycle = cycle;
       offer_waiting = m_axis_tvalid && !m_axis_tready;
       if (m_axis_tvalid && m_axis_tready) check_beat();
-      if (rd_valid && !rd_ready) read_yields++;
+      if (rd_valid && !u_reasm.read_take) read_yields++;
       if (ret_valid) begin
         returned_cells[ret_class][ret_plane]++;
         pool_used[ret_class]--;
