@@ -207,7 +207,7 @@ The loop is eight cycles, two slots, so two credits per crosspoint let one flow 
 Latency
 =======
 
-The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 36 cycles against the 48-cycle requirement, so units may spend the 12 spare cycles on timing. The test ``top_latency`` measures the total.
+The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 37 cycles against the 48-cycle requirement, so units may spend the 11 spare cycles on timing. The test ``top_latency`` measures the total.
 
 .. list-table:: Unloaded latency budget
    :header-rows: 1
@@ -232,10 +232,33 @@ The budget below is for an unloaded single-cell packet, from the first beat acce
      - 7
    * - Gearbox, SECDED encode, egress write, context update
      - 3
-   * - Done register at the resequencer, readiness, class pick, egress read with SECDED, output register
-     - 6
+   * - Done register at the resequencer, readiness, class pick, egress read with SECDED, read data register, output register
+     - 7
    * - Total
-     - 36
+     - 37
+
+Unit boundaries
+===============
+
+The constraints in ``syn/lpps.sdc`` give a unit output that feeds another unit 300 ps from its register to the port, and the receiving unit the rest of the cycle. So every such output of the egress units leaves a register through a few gates, and a unit that meets alone also meets inside the core. One output is a late boundary instead, listed below.
+
+The egress read was the one path through two units. The resequencer used to put the link returned by the output buffer back on its read address in the same cycle, and the output buffer's readiness depended on that address and on the slot phase. Now the chase from one cell to the next stays inside ``lpps_reasm``. The resequencer only says whether a read is the first of its packet and gives the head address, and the output buffer reads either that address or the link it read last. Readiness is given per bank from registers: the gearbox registers the write strobe a cycle ahead, from the plane on beat 3, and the free cell queues are flops. The resequencer picks the bit of its read's bank, which it knows from the head address or from the bank bit of the link, and counts the cells read and not yet out of its output FIFO in ``committed_reg``, so ``m_rd_valid`` is an AND of registers.
+
+The SECDED decoder of the read data does not fit into the 300 ps, so the corrected cell is registered once more in the output buffer. This costs one cycle of latency, counted in the last step of the budget above. The output FIFO of the resequencer grows from four to five cells, three in flight and one queued, so one read per cycle still fits with the sink taking a beat per cycle. A failed cell link is flagged a cycle ahead of its cell and registered in the resequencer, so two reads follow the bad link instead of one, and both cells are dropped.
+
+The loops with a cycle budget keep their cycles. The egress credit changes stay within the cycle of the grant decision, so the grant pipeline and the one-cycle loop from one grant to the next are as before. The crosspoint credit loop is not changed.
+
+.. list-table:: Late boundaries of the egress units
+   :header-rows: 1
+
+   * - Port
+     - Driving unit
+     - Registered at
+     - Reason
+   * - ``m_empty`` (``s_plane_empty`` at the register block)
+     - ``lpps_plane``
+     - ``drained_reg`` of ``lpps_csr_regs``, through the AND with the busy flags of the inputs
+     - an OR over every crosspoint and output column of the plane. Registered in the plane it would be a cycle older than the busy flags it is combined with, and whether the drain status would then still cover a copy as it passes from an input buffer into the plane was not checked.
 
 Dispatcher
 ==========
@@ -300,6 +323,10 @@ The egress store of an output (``EBUF_CELLS`` cells) is shared by the four class
      - cells granted and not returned, without the grant being presented
    * - ``applied_reg``
      - minimum used by the fit check
+   * - ``lowered_reg``
+     - the applied minimum lowered by the configured one sampled with it, worked out a cycle ahead
+   * - ``headroom_reg``
+     - the part of the lowered minimum above the settled cells in use, 0 when the class is at or above it
    * - ``cap_room_reg``
      - cap less cells in use
    * - ``store_room_reg``
@@ -313,11 +340,13 @@ The egress store of an output (``EBUF_CELLS`` cells) is shared by the four class
 
 In the decision cycle the fit check takes the presented grant off both headrooms and compares. The granted class loses the grant's length from both. Every other class loses only ``delta_reg`` from its store room, because the granted class's claim grows by the part of the grant above its unused minimum. So the loop from one grant to the next is one subtraction and two compares in parallel, and the claim sums are computed a cycle ahead from registers. A return is counted at the end of its cycle as a carry into the last adder of the headrooms.
 
+The store room of the next cycle is a sum of the settled claims, which come from ``used_reg``, ``lowered_reg`` and ``headroom_reg`` through one select each, and one last term. That term is the presented grant's length for its own class and its claim growth for the others. The growth is the grant's length less ``headroom_reg``, when positive, so the grant's length meets one subtraction before it joins the sum. For example, a class holding 100 cells under a minimum of 144 has a headroom of 44, and a 50-cell grant grows its claim by 6. In the second cycle of a raise step no grant is presented, and the last term is the step's claim change instead.
+
 The configuration arrives from the register block on long wires to every output, so minimums, caps and weights are sampled on entry. A cap change or a lower minimum reaches the fit check two cycles after it appears on the port. A lower minimum only makes more room and a cap only limits its own class, so neither needs more care than that.
 
 A raise needs more. Take class 1 paused holding 1,516 cells under a cap of 1,616, classes 0, 2 and 3 at their minimums of 144, and the claims at 1,948. Software raises ``POOL_MIN[2]`` from 144 to 244 in the cycle where class 1's 100-cell head is decided. Each check alone sees 2,048 and passes, and together they claim 2,148 cells. So a raise must never be applied in a cycle that decides a grant against the old minimum.
 
-We apply a raise in steps, one class at a time, lowest class first. A step starts in a cycle where the store has spare cells (``spare_reg``, less ``delta_reg`` while a grant is presented) or where the new minimum is within the class's settled cells in use, and no step is under way. The output decides nothing in that cycle and the next, which ``lpps_ecred`` treats like a closed pace. The step's minimum is the class's claim plus the spare cells, up to the configured value. It waits in ``step_min_reg`` and is applied at the end of the second cycle, when ``applied_reg``, ``store_room_reg`` and ``spare_reg`` take the versions computed with it. The second cycle is needed because the step's minimum is known only late in the first, and feeding it into the headrooms of the same cycle would lengthen the room update by two adders. Both versions of the headrooms are computed in parallel and the registered ``step_reg`` only selects one, and the hold itself comes from registers and enters the grant as one more gate, so neither touches the grant-to-grant loop.
+We apply a raise in steps, one class at a time, lowest class first. A step starts in a cycle where the store has spare cells (``spare_reg``, less ``delta_reg`` while a grant is presented) or where the new minimum is within the class's settled cells in use, and no step is under way. The output decides nothing in that cycle and the next, which ``lpps_ecred`` treats like a closed pace. The step's minimum is the class's claim plus the spare cells, up to the configured value. It waits in ``step_min_reg`` and is applied at the end of the second cycle, when ``applied_reg``, ``store_room_reg`` and ``spare_reg`` take the values computed with it. The second cycle is needed because the step's minimum is known only late in the first, and feeding it into the headrooms of the same cycle would lengthen the room update by two adders. In the second cycle the step's claim change enters the room sums as their last term, selected by the registered ``step_reg``, and the hold itself comes from registers and enters the grant as one more gate, so neither touches the grant-to-grant loop.
 
 The first version applied all pending raises together, in a cycle without a grant decision, when the claims with every pending minimum fit. That waited forever in two ways, both seen in ``top_min_raise``. Two raises that fit only one after the other never fit together: with class 1 paused at 1,516 cells, raising classes 2 and 3 from 144 to 244 claims 2,148 cells. And a raise that has to find its whole size free loses every freed cell to a class that is granted next, so class 0 single cells took the last 100 spare cells as they came back (class 0 reached 236 cells while classes 2 and 3 stayed at 144). A step takes whatever is spare, and while its raise is incomplete each freed claim cell starts another step before a grant can reach it. One class at a time keeps the step's check to a single claim.
 

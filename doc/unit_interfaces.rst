@@ -101,14 +101,34 @@ A plane port carries a cell in four consecutive beats of 128 bits, bytes ``16b``
    * - [38]
      - errored (length mismatch, or an uncorrectable error in this or an earlier cell)
 
-On plane ``p`` beat 0 enters in cycles with ``slot_phase == p + 3`` and leaves on the outputs in cycles with ``slot_phase == p + 1``. ``m_credit`` bit ``input*NUM_PORTS + output`` of the plane is strobed two cycles after the beat 0 of the cell entered, when the output scheduler picks the cell. Each input scheduler starts with two credits per output on its plane. ``m_empty`` is high when the plane holds no cell and no beat is on its outputs.
+On plane ``p`` beat 0 enters in cycles with ``slot_phase == p + 3`` and leaves on the outputs in cycles with ``slot_phase == p + 1``. ``m_credit`` bit ``input*NUM_PORTS + output`` of the plane is strobed two cycles after the beat 0 of the cell entered, when the output scheduler picks the cell. Each input scheduler starts with two credits per output on its plane. ``m_empty`` is high when the plane holds no cell and no beat is on its outputs. It is an OR over every crosspoint of the plane and is not registered, so it is a late boundary: the register block takes it into ``drained_reg`` through a few gates, in the same cycle as the busy flags of the input side (see Unit boundaries in ``doc/architecture.rst``).
 
 Output buffer and resequencer
 -----------------------------
 
 ``lpps_reasm`` strobes ``m_done_valid`` once for each packet whose last cell has been written, with the plane, source, class, sequence number, first cell address, length, byte count and error flag. Per (plane, source, class) the packets come in sequence order.
 
-``lpps_reseq`` reads cells through ``m_rd_valid``/``m_rd_ready`` with ``m_rd_addr``. A read is taken in a cycle where both are high. ``s_rd_next``, the link to the next cell of the packet, is valid in the cycle after the read is taken, so the next read of the same packet can be issued then. ``s_rd_data_valid`` with the corrected ``s_rd_data`` and ``s_rd_data_err`` (uncorrectable) come two cycles after the read is taken. The output buffer frees the cell when the read is taken. ``m_rd_ready`` is low only in a cycle where the write of an arriving cell has to use the bank being read.
+``lpps_reseq`` reads cells through ``m_rd_valid`` and ``m_rd_ready``, which has one bit per bank. The first read of a packet has ``m_rd_first`` high and gives the packet's first cell on ``m_rd_addr``. Every later read has ``m_rd_first`` low, and the output buffer reads the cell that the link of its previous read points to, so the chase from one cell to the next stays inside ``lpps_reasm``. The resequencer works out the bank of a read itself, from the top bit of ``m_rd_addr`` for a first read and from ``s_rd_next_bank``, the bank of the link read before, otherwise. A read is taken in a cycle where ``m_rd_valid`` and the ``m_rd_ready`` bit of its bank are both high. ``m_rd_ready[b]`` is low only in a cycle where the write of an arriving cell has to use bank ``b``, because the other bank has no free cell. ``s_rd_data_valid`` with the corrected ``s_rd_data`` and ``s_rd_data_err`` (uncorrectable) come three cycles after the read is taken. The output buffer frees the cell when the read is taken.
+
+Every one of these signals leaves a register through a few gates, so the read takes one cell per cycle without a path from one unit through the other. The table gives the sources.
+
+.. list-table:: Read interface sources
+   :header-rows: 1
+
+   * - Signal
+     - Driven from
+   * - ``m_rd_valid``
+     - the pick queue, ``committed_reg`` (cells read and not yet out of the output FIFO) and ``halted_reg``
+   * - ``m_rd_first``, ``m_rd_addr``
+     - ``cells_read_reg`` and the head entry of the pick queue
+   * - ``m_rd_ready``
+     - the gearbox's ``write_valid_reg`` and the free cell queues
+   * - ``s_rd_next_bank``
+     - the link table's read register
+   * - ``s_rd_data_valid``, ``s_rd_data``, ``s_rd_data_err``
+     - ``cell_valid_reg``, ``cell_data_reg`` and ``cell_err_reg``, after the SECDED decoder
+   * - ``s_rd_link_err``
+     - ``rd_data_valid_reg`` and ``link_double_reg``
 
 Memory error reports
 --------------------
@@ -119,6 +139,6 @@ Each input buffer and each output buffer reports its memory errors with ``m_ecc_
 
 The output buffer stops in the same way. An uncorrectable context, cell link or ring word may point at a cell of any packet in the store, so in the cycle after the failed word is flagged ``lpps_reasm`` raises ``m_stop`` and holds it until reset. From that cycle it writes no arriving cell, and it drops the link write and the done strobe of the cell written in the cycle before, so every packet already done keeps its cells and links. ``lpps_reseq`` registers ``s_stop`` on entry beside the done strobe and from then on picks no further packet. Reads are still served, so the packets already picked leave whole.
 
-A failed cell link is also flagged with the cell it belongs to: ``s_rd_link_err`` comes with ``s_rd_data_valid`` of the cell whose link failed. The read issued in the cycle before has already followed that link, so the resequencer sends this cell as the last beat of its packet with the error flag, drops the cell of that read and issues no further read. A failed link of a packet's last cell is never used and flags nothing. The read that followed a failed link can hit any cell, so the output buffer leaves its flags out of the report.
+A failed cell link is also flagged for the cell it belongs to: ``s_rd_link_err`` comes two cycles after the read of that cell, one cycle ahead of its ``s_rd_data_valid``, so that the resequencer can register it before it stops reading. The two reads issued after it have followed the bad link, so the resequencer sends the cell as the last beat of its packet with the error flag, drops the cells of those two reads and issues no further read. A failed link of a packet's last cell is never used and the resequencer ignores its flag. A read that followed a failed link can hit any cell, so the output buffer leaves its flags out of the report.
 
-For example, take a 5-cell packet whose cell 2 holds a link with a double-bit error. The resequencer reads cell 2 in cycle t and, with room in its output FIFO, follows the bad link in t + 1. In t + 2 cell 2 arrives with ``s_rd_link_err``, so the packet leaves as three beats with ``tlast`` and the error flag on the third, and the output buffer stops in t + 3.
+For example, take a 5-cell packet whose cell 2 holds a link with a double-bit error. The resequencer reads cell 2 in cycle t and, with room in its output FIFO, follows the bad link in t + 1 and t + 2. In t + 2 ``s_rd_link_err`` arrives and the output buffer sees the failed link itself, in t + 3 cell 2 arrives and no read is issued, so the packet leaves as three beats with ``tlast`` and the error flag on the third. The output buffer stops in t + 3 and writes no arriving cell from then on.

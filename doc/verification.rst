@@ -76,7 +76,7 @@ The dispatcher harness watches one (output, class) group, chosen freely in the r
 
 The resequencer harness gives each completed packet the first cell address made of its input and the low bits of its sequence number, which keeps the addresses of held packets distinct. A plane completes the packets of a flow in sequence order, and each sequence number completes once. The unit is built with four planes and four classes and only planes 0 and 1 and class 0 are used, because ``lpps_reseq_lists`` takes the widths of its context and flow indices from the fixed plane and class fields and mis-indexes its contexts with fewer planes or classes.
 
-The output buffer holds its stop until reset, and ``lpps_reseq`` registers it on the way into the lists. The harness therefore lets the stop rise in any cycle after reset and assumes only that it stays high from then on. The done strobes stay free while it is high, although the output buffer sends none then. A stop seen by the lists in cycle t clears the readiness of every flow and class in cycle t+1, and a packet picked in cycle t itself must still be the right one. The readiness bound is checked up to the stop only, because the stop is meant to hold packets back. The ``reseq_stop`` task builds the same harness with ``ORDER_CHECKS`` = 0, which leaves only the two stop assertions, and PDR proves them without a bound. The ``reseq_order`` task keeps them as well, within its bound. The rest of what the stop promises at ``m_axis`` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) depends on the readout and the output buffer, which this harness leaves out, so it is checked in simulation by the ``egress_table_double_*`` and ``top_ecc_egress_fatal`` tests.
+The output buffer holds its stop until reset, and ``lpps_reseq`` registers it on the way into the lists. The harness therefore lets the stop rise in any cycle after reset and assumes only that it stays high from then on. The done strobes stay free while it is high, although the output buffer sends none then. A stop seen by the lists in cycle t clears the readiness of every flow and class in cycle t+1, and a packet picked in cycle t itself must still be the right one. The readiness bound is checked up to and including the cycle of the stop, because from the cycle after it the stop is meant to hold packets back. ``a_ready_within`` of the simulation checker ends the bound at the same cycle. The ``reseq_stop`` task builds the same harness with ``ORDER_CHECKS`` = 0, which leaves only the two stop assertions, and PDR proves them without a bound. The ``reseq_order`` task keeps them as well, within its bound. The rest of what the stop promises at ``m_axis`` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) depends on the readout and the output buffer, which this harness leaves out, so it is checked in simulation by the ``egress_table_double_*`` and ``top_ecc_egress_fatal`` tests.
 
 The order proof is bounded because neither PDR nor k-induction closed on the linked lists in the time we had, and each extra cycle of depth about doubles the run time. With the stop free, ``make formal FORMAL=reseq_order`` took 28 s on its own at 11 cycles with ``abc bmc3``, against 23 s with the stop tied low. PDR on the whole harness with the stop free proved the stop assertions in a few seconds and left the order assertions open after 15 minutes. We also ran ``sby`` by hand on copies of ``reseq.sby`` with another engine or depth. At 11 cycles ``smtbmc bitwuzla`` took 40 s and ``smtbmc yices`` 69 s, side by side, and ``smtbmc boolector`` 154 s beside a deeper run. With ``abc bmc3`` and another proof beside it, 12 cycles took 128 s and 13 cycles 342 s. We keep 11 cycles with ``abc bmc3``, so that ``make formal`` stays near a minute.
 
