@@ -226,7 +226,7 @@ Every admitted packet copy leaves exactly once at its output, with its cells in 
 
 ``m_axis_tkeep`` is all ones on every beat but the last, where it holds the stored byte count contiguous from byte 0. Bytes outside ``tkeep`` are undefined. A packet is errored when its length did not match, or when a cell of it was read with an uncorrectable memory error.
 
-The output picks among classes that are not under ``m_xoff`` by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and among inputs of a class round robin. ``m_xoff[c]`` high in cycle ``t`` stops the choice of new packets of class ``c`` from cycle ``t + 1``. A packet already started is finished, and at most six further packets of the class that were chosen before ``t + 1`` can still start after ``t``: two chosen packets wait ahead of the cell read, and the four-cell output buffer can hold the cells of up to four more single-cell packets. A receiver must keep room for them.
+The output picks among classes that are not under ``m_xoff`` by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and among inputs of a class round robin. ``m_xoff[c]`` high in cycle ``t`` stops the choice of new packets of class ``c`` from cycle ``t + 1``. A packet already started is finished, and at most seven further packets of the class that were chosen before ``t + 1`` can still start after ``t``: two chosen packets wait ahead of the cell read, and the five-cell output buffer can hold the cells of up to five more single-cell packets. A receiver must keep room for them.
 
 Egress space and credits
 ------------------------

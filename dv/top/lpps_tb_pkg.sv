@@ -37,10 +37,10 @@ package lpps_tb_pkg;
   typedef logic [KEEP_W-1:0] keep_t;
 
   // Packets of a class that may still start after its m_xoff rises
-  localparam int XOFF_LATE_STARTS = 6;
+  localparam int XOFF_LATE_STARTS = 7;
 
   // Cells the egress may have read into its output buffer ahead of tready
-  localparam int EGRESS_READ_AHEAD = 4;
+  localparam int EGRESS_READ_AHEAD = 5;
 
   `include "lpps_tb_packet.svh"
   `include "lpps_tb_scoreboard.svh"

@@ -84,8 +84,8 @@ module tb_lpps_egress;
   localparam longint BYTES_MAX = 64'hFFFF_FFFF_FFFF;
 
   // Packets picked before XOFF that may still start: two queued for readout
-  // and four single cells in the output FIFO or on their way to it.
-  localparam int XOFF_SLACK = 6;
+  // and five single cells in the output FIFO or on their way to it.
+  localparam int XOFF_SLACK = 7;
 
   // Unloaded cycles from beat 3 of a single-cell packet to its first beat out
   localparam int LATENCY_LIMIT = 9;
