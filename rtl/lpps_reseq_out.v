@@ -69,10 +69,14 @@ module lpps_reseq_out #(
 
   genvar byte_index;
 
-  // Pick queue
+  // Pick queue. The packet under readout always sits in the same register
+  // and the second entry moves up behind it, so the head address goes to the
+  // read port with no select in between. A full queue refuses a pick even in
+  // a cycle where the head leaves.
+  localparam [1:0] PICK_FULL = PICK_DEPTH;
+
   wire               pkt_valid;
   wire               pkt_done;
-  wire [ PICK_W-1:0] pkt;
   wire [EBUF_AW-1:0] pkt_head;
   wire [  LEN_W-1:0] pkt_len;
   wire [ BCNT_W-1:0] pkt_bcnt;
@@ -80,29 +84,42 @@ module lpps_reseq_out #(
   wire [ PORT_W-1:0] pkt_src;
   wire [CLASS_W-1:0] pkt_class;
   wire [PLANE_W-1:0] pkt_plane;
-  wire [        1:0] unused_pick_count;
   wire [ PICK_W-1:0] pick_entry;
+  reg  [        1:0] pick_count_reg;
+  reg  [ PICK_W-1:0] pick_head_reg;
+  reg  [ PICK_W-1:0] pick_next_reg;
+  wire               pick_push;
+  wire               pick_pop;
 
   assign pick_entry = {
     s_pick_head, s_pick_len, s_pick_bcnt, s_pick_err, s_pick_src, s_pick_class, s_pick_plane
   };
 
-  lpps_fifo #(
-      .DEPTH(PICK_DEPTH),
-      .WIDTH(PICK_W)
-  ) u_pick_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_pick_valid),
-      .s_ready(s_pick_ready),
-      .s_data (pick_entry),
-      .m_valid(pkt_valid),
-      .m_ready(pkt_done),
-      .m_data (pkt),
-      .count  (unused_pick_count)
-  );
+  assign s_pick_ready = (pick_count_reg != PICK_FULL);
+  assign pkt_valid = (pick_count_reg != 2'd0);
+  assign pick_push = s_pick_valid && s_pick_ready;
+  assign pick_pop = pkt_valid && pkt_done;
 
-  assign {pkt_head, pkt_len, pkt_bcnt, pkt_err, pkt_src, pkt_class, pkt_plane} = pkt;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_count_reg <= 2'd0;
+    end else begin
+      pick_count_reg <= pick_count_reg + {1'b0, pick_push} - {1'b0, pick_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_pop && (pick_count_reg == PICK_FULL)) begin
+      pick_head_reg <= pick_next_reg;
+    end else if (pick_push && ((pick_count_reg == 2'd0) || pick_pop)) begin
+      pick_head_reg <= pick_entry;
+    end
+    if (pick_push && (pick_count_reg == 2'd1) && !pick_pop) begin
+      pick_next_reg <= pick_entry;
+    end
+  end
+
+  assign {pkt_head, pkt_len, pkt_bcnt, pkt_err, pkt_src, pkt_class, pkt_plane} = pick_head_reg;
 
   // Cell reads. The cells read and not yet out of the output FIFO are
   // counted in a register, so the read strobe leaves through a few gates.
@@ -112,6 +129,7 @@ module lpps_reseq_out #(
   reg  [META_W-1:0] meta_d2_reg;
   reg  [META_W-1:0] meta_d3_reg;
   wire [OUT_CW-1:0] unused_out_count;
+  reg               first_read_reg;
   wire              first_read;
   wire              last_read;
   wire              read_bank;
@@ -120,8 +138,7 @@ module lpps_reseq_out #(
   wire              out_pop;
   wire              out_drop;
 
-  assign first_read = (cells_read_reg == {LEN_W{1'b0}});
-  assign last_read  = (cells_read_reg + 1'b1 == pkt_len);
+  assign last_read = (cells_read_reg + 1'b1 == pkt_len);
 
   // Halted after a failed cell link, until reset
   reg  halted_reg;
@@ -131,6 +148,7 @@ module lpps_reseq_out #(
 
   // The output buffer is ready per bank, and a read that follows a link is
   // on the bank of the link it has just read
+  assign first_read = first_read_reg;
   assign read_bank  = first_read ? pkt_head[EBUF_AW-1] : s_rd_next_bank;
   assign m_rd_valid = pkt_valid && (committed_reg < OUT_LIMIT) && !halted_reg;
   assign m_rd_first = first_read;
@@ -145,10 +163,12 @@ module lpps_reseq_out #(
   always @(posedge clk) begin
     if (!rst_n) begin
       cells_read_reg <= {LEN_W{1'b0}};
+      first_read_reg <= 1'b1;
       committed_reg  <= {OUT_CW{1'b0}};
     end else begin
       if (read_take) begin
         cells_read_reg <= last_read ? {LEN_W{1'b0}} : cells_read_reg + 1'b1;
+        first_read_reg <= last_read;
       end
       committed_reg <= committed_reg + {{(OUT_CW - 1) {1'b0}}, read_take} -
           {{(OUT_CW - 1) {1'b0}}, out_pop} - {{(OUT_CW - 1) {1'b0}}, out_drop};
