@@ -43,14 +43,14 @@ Ingress to input buffer
 
 ``lpps_ing`` hands stored cells to ``lpps_ibuf`` as a valid/ready stream, one cell per cycle. ``m_cell_first`` marks the first cell of a packet and ``m_cell_last`` the last cell that is stored (the declared last cell of a long packet, the ``tlast`` cell of a short one). On the last cell ``m_cell_dest``, ``m_cell_class``, ``m_cell_len`` (stored cells), ``m_cell_bcnt`` (bytes of the last cell minus one) and ``m_cell_err`` are valid. Dropped and malformed packets never appear here. ``s_cell_ready`` can fall when the write must wait for a free bank.
 
-``m_buf_ready`` rises when the input buffer can take cells after reset. ``m_leave_valid`` with ``m_leave_dest`` and ``m_leave_class`` is strobed in the cycle a cell's beat 0 is on its plane input. ``m_free_valid`` is strobed in the cycle a buffer cell becomes free. For unicast both come together.
+``m_buf_ready`` rises when the input buffer can take cells after reset. ``m_leave_valid`` with ``m_leave_dest`` and ``m_leave_class`` is strobed in the cycle a cell's beat 0 is on its plane input. ``m_free_valid`` is strobed in the cycle a buffer cell becomes free. For unicast both come together. For a multicast cell the free depends on the read count read in the cycle before, so ``m_free_valid`` is the one output of the input buffer that passes more than a register: the compare of that count with the fan-out, a 4-bit compare and two gates.
 
 Input buffer to dispatcher
 --------------------------
 
-``lpps_ibuf`` offers each stored packet copy with ``m_disp_valid``, its (dest, class, len) and a tag. The copy is dispatched in the cycle ``m_disp_valid`` and ``m_disp_ready`` are both high. Exactly two cycles later ``lpps_disp`` returns ``s_disp_valid`` with the same dest, class and tag, the chosen plane and the sequence number. ``m_disp_ready`` is low only while every plane is disabled. The dispatcher takes a copy every cycle, including back-to-back copies of one (output, class).
+``lpps_ibuf`` offers each stored packet copy with ``m_disp_valid``, its (dest, class, len) and a tag, all from the offer register. A copy enters that register when it is empty or handed over in the same cycle, so back-to-back copies still go at one per cycle. The copy is dispatched in the cycle ``m_disp_valid`` and ``m_disp_ready`` are both high. Exactly two cycles later ``lpps_disp`` returns ``s_disp_valid`` with the same dest, class and tag, the chosen plane and the sequence number. ``m_disp_ready`` is low only while every plane is disabled. The dispatcher takes a copy every cycle, including back-to-back copies of one (output, class).
 
-The input buffer registers the result as it arrives and appends the copy to its flow list and its VOQ in the next cycle, three cycles after the dispatch. The result decodes into every flow and VOQ register of the buffer, and the register keeps the wire from the dispatcher off those paths. For the drain status the dispatcher counts a copy up to and including its result cycle, and the input buffer from the append on.
+The input buffer registers the result as it arrives and appends the copy to its flow list and its VOQ in the next cycle, three cycles after the dispatch. In the cycle the result arrives, each flow list and each VOQ also decodes whether the copy is its own into a flop of its own, so the append reaches them from a register each. For the drain status the dispatcher counts a copy up to and including its result cycle, and the input buffer from the cycle after the result. ``m_plane_busy`` is registered, so the input buffer takes the arriving result as one of its terms, and the status stays high one cycle after the last beat of the plane's last cell.
 
 Egress credit requests and grants
 ---------------------------------
@@ -114,6 +114,8 @@ Memory error reports
 --------------------
 
 Each input buffer and each output buffer reports its memory errors with ``m_ecc_corr`` and ``m_ecc_uncorr`` (bit 0 for the cell store, bit 1 for any side table, every bit a one-cycle strobe per error) and one logged event per cycle on ``m_ecc_log_valid`` with kind, address, syndrome and ``m_ecc_log_table`` (the table codes of ``ERRLOG1``). ``lpps_reseq`` reports its completed-packet link table the same way with one-bit ``m_ecc_corr`` and ``m_ecc_uncorr``, and its log event carries no kind or table because both are fixed (table, code 11). The register block counts every strobe of a cycle, and logs by the priority order of the interface specification.
+
+The input buffer registers the decoder flags before it ranks them, so its strobes and log event come two cycles after a side-table word is read and three cycles after the scheduler decision that reads a cell. Among the events of one cycle it logs an uncorrectable side-table error first, then an uncorrectable cell, then a corrected side table, then a corrected cell, and among side tables the cell store's own tables before the write side, the flow links and the VOQ links. The output buffer ranks its tables in the same way, with the same selection logic.
 
 ``lpps_reseq`` reads a packet link when it refills a list head, in the cycle after the pick that popped the head. Its strobe and log event come two cycles after that read, with the link's address (the first cell of the popped packet) and the syndrome. A corrected link is used as usual. An uncorrectable one may hold a wrong first cell, length or sequence number, so from then on the resequencer picks no further packet until reset. Packets it picked before still leave whole, and the link that failed is never used.
 

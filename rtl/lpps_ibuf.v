@@ -74,13 +74,13 @@ module lpps_ibuf #(
     output wire [NUM_PLANES*`LPPS_BEAT_W-1:0] m_plane_data,
     output wire [ NUM_PLANES*`LPPS_HDR_W-1:0] m_plane_hdr,
 
-    output wire [      NUM_PLANES-1:0] m_plane_busy,
-    output wire [                 1:0] m_ecc_corr,
-    output wire [                 1:0] m_ecc_uncorr,
-    output wire                        m_ecc_log_valid,
-    output wire [`LPPS_ERR_KIND_W-1:0] m_ecc_log_kind,
-    output wire [`LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
-    output wire [ `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome,
+    output wire [       NUM_PLANES-1:0] m_plane_busy,
+    output wire [                  1:0] m_ecc_corr,
+    output wire [                  1:0] m_ecc_uncorr,
+    output wire                         m_ecc_log_valid,
+    output wire [ `LPPS_ERR_KIND_W-1:0] m_ecc_log_kind,
+    output wire [ `LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr,
+    output wire [  `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome,
     output wire [`LPPS_ERR_TABLE_W-1:0] m_ecc_log_table
 );
 
@@ -115,6 +115,7 @@ module lpps_ibuf #(
   wire [          IBUF_AW-1:0] append_desc;
   wire [          IBUF_AW-1:0] append_cell;
   wire [            LEN_W-1:0] append_len;
+  wire [            LEN_W-1:0] append_len_less;
   wire [           BCNT_W-1:0] append_bcnt;
   wire                         append_err;
   wire [           PORT_W-1:0] append_fanout;
@@ -212,6 +213,7 @@ module lpps_ibuf #(
       .m_append_desc     (append_desc),
       .m_append_cell     (append_cell),
       .m_append_len      (append_len),
+      .m_append_len_less (append_len_less),
       .m_append_bcnt     (append_bcnt),
       .m_append_err      (append_err),
       .m_append_fanout   (append_fanout),
@@ -269,9 +271,10 @@ module lpps_ibuf #(
   ) u_request (
       .clk              (clk),
       .rst_n            (rst_n),
+      .s_result_valid   (s_disp_valid),
+      .s_result_dest    (s_disp_dest),
+      .s_result_class   (s_disp_class),
       .s_append_valid   (append_valid),
-      .s_append_dest    (append_dest),
-      .s_append_class   (append_class),
       .s_append_plane   (append_plane),
       .s_append_desc    (append_desc),
       .s_append_len     (append_len),
@@ -298,14 +301,16 @@ module lpps_ibuf #(
   ) u_voq (
       .clk              (clk),
       .rst_n            (rst_n),
+      .s_result_valid   (s_disp_valid),
+      .s_result_plane   (s_disp_plane),
+      .s_result_dest    (s_disp_dest),
+      .s_result_class   (s_disp_class),
       .s_append_valid   (append_valid),
-      .s_append_plane   (append_plane),
-      .s_append_dest    (append_dest),
-      .s_append_class   (append_class),
       .s_append_seq     (append_seq),
       .s_append_desc    (append_desc),
       .s_append_cell    (append_cell),
       .s_append_len     (append_len),
+      .s_append_len_less(append_len_less),
       .s_append_bcnt    (append_bcnt),
       .s_append_err     (append_err),
       .s_append_fanout  (append_fanout),
@@ -340,6 +345,10 @@ module lpps_ibuf #(
       .link_err_addr    (unit_err_addr[3]),
       .link_err_syndrome(unit_err_syndrome[3])
   );
+
+  // The checkers follow the VOQ counts from these append fields
+  wire unused_append_fields;
+  assign unused_append_fields = |{append_dest, append_class};
 
   assign unit_err_table[2] = `LPPS_TABLE_FLOW_LINK;
   assign unit_err_table[3] = `LPPS_TABLE_VOQ_LINK;
@@ -393,81 +402,127 @@ module lpps_ibuf #(
 
   assign m_buf_ready = buf_ready_reg;
 
-  // Drain status. A copy counts here from its append, in the cycle after its
-  // dispatch result, until the last beat of its last cell leaves the serializer.
-  // The dispatcher covers the cycles up to and including the result.
+  // Drain status. A copy counts here from the cycle after its dispatch result
+  // until the cycle after the last beat of its last cell leaves the serializer.
+  // The dispatcher covers the cycles up to and including the result. The status
+  // is registered for the other units, so its terms are taken a cycle early,
+  // the dispatch result among them.
+  reg [NUM_PLANES-1:0] plane_busy_reg;
+
   genvar plane;
   generate
     for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin : g_busy
       localparam [PLANE_W-1:0] PLANE_INDEX = plane;
 
-      assign m_plane_busy[plane] = (|m_voq_cells[plane*NUM_FLOWS*CNT_W+:NUM_FLOWS*CNT_W]) ||
-          (append_valid && (append_plane == PLANE_INDEX)) || pipe_busy[plane];
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          plane_busy_reg[plane] <= 1'b0;
+        end else begin
+          plane_busy_reg[plane] <= (|m_voq_cells[plane*NUM_FLOWS*CNT_W+:NUM_FLOWS*CNT_W]) ||
+              (s_disp_valid && (s_disp_plane == PLANE_INDEX)) ||
+              (append_valid && (append_plane == PLANE_INDEX)) || pipe_busy[plane];
+        end
+      end
     end
   endgenerate
 
-  // Memory error reports, registered. The log takes one event per cycle:
-  // uncorrectable before corrected, a side table before the cell store.
-  reg                   table_single;
-  reg                   table_double;
-  reg     [IBUF_AW-1:0] table_addr;
-  reg     [  SYN_W-1:0] table_syndrome;
-  reg     [TABLE_W-1:0] table_code;
-  reg                   log_valid_next;
-  reg     [ KIND_W-1:0] log_kind_next;
-  reg     [IBUF_AW-1:0] log_addr_next;
-  reg     [  SYN_W-1:0] log_syndrome_next;
-  reg     [TABLE_W-1:0] log_table_next;
-  reg     [        1:0] ecc_corr_reg;
-  reg     [        1:0] ecc_uncorr_reg;
-  reg                   log_valid_reg;
-  reg     [ KIND_W-1:0] log_kind_reg;
-  reg     [IBUF_AW-1:0] log_addr_reg;
-  reg     [  SYN_W-1:0] log_syndrome_reg;
-  reg     [TABLE_W-1:0] log_table_reg;
-  integer               unit;
+  assign m_plane_busy = plane_busy_reg;
 
-  always @(*) begin
-    table_single   = |unit_err_single;
-    table_double   = |unit_err_double;
-    table_addr     = {IBUF_AW{1'b0}};
-    table_syndrome = {SYN_W{1'b0}};
-    table_code     = `LPPS_TABLE_NONE;
-    for (unit = NUM_TABLE_UNITS - 1; unit >= 0; unit = unit - 1) begin
-      if (unit_err_single[unit] && !table_double) begin
-        table_addr     = unit_err_addr[unit];
-        table_syndrome = unit_err_syndrome[unit];
-        table_code     = unit_err_table[unit];
-      end
-    end
-    for (unit = NUM_TABLE_UNITS - 1; unit >= 0; unit = unit - 1) begin
-      if (unit_err_double[unit]) begin
-        table_addr     = unit_err_addr[unit];
-        table_syndrome = unit_err_syndrome[unit];
-        table_code     = unit_err_table[unit];
-      end
+  // Memory error reports. The flags come straight out of the decoders, so we
+  // register them before they are ranked. The log takes one event per cycle:
+  // uncorrectable before corrected, a side table before the cell store.
+  reg  [        NUM_TABLE_UNITS-1:0] unit_single_reg;
+  reg  [        NUM_TABLE_UNITS-1:0] unit_double_reg;
+  reg  [NUM_TABLE_UNITS*IBUF_AW-1:0] unit_addr_reg;
+  reg  [  NUM_TABLE_UNITS*SYN_W-1:0] unit_syndrome_reg;
+  reg  [NUM_TABLE_UNITS*TABLE_W-1:0] unit_table_reg;
+  reg                                cell_single_reg;
+  reg                                cell_double_reg;
+  reg  [                IBUF_AW-1:0] cell_addr_reg;
+  reg  [                  SYN_W-1:0] cell_syndrome_reg;
+  wire                               table_single;
+  wire                               table_double;
+  wire [                IBUF_AW-1:0] table_addr;
+  wire [                  SYN_W-1:0] table_syndrome;
+  wire [                TABLE_W-1:0] table_code;
+  reg                                log_valid_next;
+  reg  [                 KIND_W-1:0] log_kind_next;
+  reg  [                IBUF_AW-1:0] log_addr_next;
+  reg  [                  SYN_W-1:0] log_syndrome_next;
+  reg  [                TABLE_W-1:0] log_table_next;
+  reg  [                        1:0] ecc_corr_reg;
+  reg  [                        1:0] ecc_uncorr_reg;
+  reg                                log_valid_reg;
+  reg  [                 KIND_W-1:0] log_kind_reg;
+  reg  [                IBUF_AW-1:0] log_addr_reg;
+  reg  [                  SYN_W-1:0] log_syndrome_reg;
+  reg  [                TABLE_W-1:0] log_table_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unit_single_reg <= {NUM_TABLE_UNITS{1'b0}};
+      unit_double_reg <= {NUM_TABLE_UNITS{1'b0}};
+      cell_single_reg <= 1'b0;
+      cell_double_reg <= 1'b0;
+    end else begin
+      unit_single_reg <= unit_err_single;
+      unit_double_reg <= unit_err_double;
+      cell_single_reg <= read_err_single;
+      cell_double_reg <= read_err_double;
     end
   end
+
+  genvar table_unit;
+  generate
+    for (table_unit = 0; table_unit < NUM_TABLE_UNITS; table_unit = table_unit + 1) begin : g_report
+      always @(posedge clk) begin
+        unit_addr_reg[table_unit*IBUF_AW+:IBUF_AW]  <= unit_err_addr[table_unit];
+        unit_syndrome_reg[table_unit*SYN_W+:SYN_W]  <= unit_err_syndrome[table_unit];
+        unit_table_reg[table_unit*TABLE_W+:TABLE_W] <= unit_err_table[table_unit];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    cell_addr_reg     <= read_err_cell;
+    cell_syndrome_reg <= read_err_syndrome;
+  end
+
+  lpps_errlog_select #(
+      .TABLES(NUM_TABLE_UNITS),
+      .ADDR_W(IBUF_AW)
+  ) u_select (
+      .s_single  (unit_single_reg),
+      .s_double  (unit_double_reg),
+      .s_addr    (unit_addr_reg),
+      .s_syndrome(unit_syndrome_reg),
+      .s_table   (unit_table_reg),
+      .m_single  (table_single),
+      .m_double  (table_double),
+      .m_addr    (table_addr),
+      .m_syndrome(table_syndrome),
+      .m_table   (table_code)
+  );
 
   always @(*) begin
     log_valid_next    = 1'b1;
     log_kind_next     = `LPPS_ERR_CELL_CORR;
-    log_addr_next     = read_err_cell;
-    log_syndrome_next = read_err_syndrome;
+    log_addr_next     = cell_addr_reg;
+    log_syndrome_next = cell_syndrome_reg;
     log_table_next    = `LPPS_TABLE_NONE;
     if (table_double) begin
       log_kind_next     = `LPPS_ERR_TABLE_UNCORR;
       log_addr_next     = table_addr;
       log_syndrome_next = table_syndrome;
       log_table_next    = table_code;
-    end else if (read_err_double) begin
+    end else if (cell_double_reg) begin
       log_kind_next = `LPPS_ERR_CELL_UNCORR;
     end else if (table_single) begin
       log_kind_next     = `LPPS_ERR_TABLE_CORR;
       log_addr_next     = table_addr;
       log_syndrome_next = table_syndrome;
       log_table_next    = table_code;
-    end else if (!read_err_single) begin
+    end else if (!cell_single_reg) begin
       log_valid_next = 1'b0;
     end
   end
@@ -478,8 +533,8 @@ module lpps_ibuf #(
       ecc_uncorr_reg <= 2'b00;
       log_valid_reg  <= 1'b0;
     end else begin
-      ecc_corr_reg   <= {table_single, read_err_single};
-      ecc_uncorr_reg <= {table_double, read_err_double};
+      ecc_corr_reg   <= {table_single, cell_single_reg};
+      ecc_uncorr_reg <= {table_double, cell_double_reg};
       log_valid_reg  <= log_valid_next;
     end
   end

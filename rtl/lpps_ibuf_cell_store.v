@@ -39,9 +39,9 @@ module lpps_ibuf_cell_store #(
     input wire               s_free_valid,
     input wire [IBUF_AW-1:0] s_free_cell,
 
-    output wire                       pool_ready,
-    output wire                       table_err_single,
-    output wire                       table_err_double,
+    output wire                         pool_ready,
+    output wire                         table_err_single,
+    output wire                         table_err_double,
     output wire [          IBUF_AW-1:0] table_err_addr,
     output wire [  `LPPS_ERR_SYN_W-1:0] table_err_syndrome,
     output wire [`LPPS_ERR_TABLE_W-1:0] table_err_table
@@ -207,7 +207,18 @@ module lpps_ibuf_cell_store #(
 
   // Read counts
 `ifdef LPPS_NO_MCAST
-  assign m_read_free = 1'b1;
+  // Every read frees its cell, in the beat-0 cycle
+  reg free_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_reg <= 1'b0;
+    end else begin
+      free_reg <= read_done_reg;
+    end
+  end
+
+  assign m_read_free = free_reg;
   assign count_err_single = 2'b00;
   assign count_err_double = 2'b00;
   assign count_err_row[0] = {ROW_W{1'b0}};
@@ -234,15 +245,19 @@ module lpps_ibuf_cell_store #(
   reg  [         1:0] fresh_valid_reg;
   reg  [         1:0] fresh_bank_reg;
   reg  [   ROW_W-1:0] fresh_row_reg    [0:1];
-  reg                 update_valid_reg;
-  reg  [ IBUF_AW-1:0] update_cell_reg;
   reg  [FANOUT_W-1:0] update_count_reg;
   wire [FANOUT_W-1:0] bank_count       [0:1];
+  reg                 forward_reg;
+  reg                 free_sure_reg;
+  reg  [         1:0] free_check_reg;
   wire                counting;
   wire                counted;
+  wire                forward;
+  wire                forward_last;
   wire [FANOUT_W-1:0] count_seen;
   wire                last_copy;
   wire [FANOUT_W-1:0] count_next;
+  wire [         1:0] bank_last;
 
   always @(posedge clk) begin
     if (s_read_valid) begin
@@ -258,13 +273,11 @@ module lpps_ibuf_cell_store #(
   // of the allocation cycle, which held the other bank.
   always @(posedge clk) begin
     if (!rst_n) begin
-      fresh_valid_reg  <= 2'b00;
-      count_valid_reg  <= 1'b0;
-      update_valid_reg <= 1'b0;
+      fresh_valid_reg <= 2'b00;
+      count_valid_reg <= 1'b0;
     end else begin
-      fresh_valid_reg  <= {fresh_valid_reg[0], s_write_accept && pool_head_fresh[write_bank]};
-      count_valid_reg  <= read_done_reg;
-      update_valid_reg <= counted;
+      fresh_valid_reg <= {fresh_valid_reg[0], s_write_accept && pool_head_fresh[write_bank]};
+      count_valid_reg <= read_done_reg;
     end
   end
 
@@ -281,18 +294,43 @@ module lpps_ibuf_cell_store #(
       count_fanout_reg <= read_fanout_reg;
     end
     if (counted) begin
-      update_cell_reg  <= count_cell_reg;
       update_count_reg <= count_next;
     end
   end
 
-  // A count written last cycle is not yet in the RAM word read for this cycle
+  // A count written last cycle is not yet in the RAM word read for this cycle,
+  // so it is forwarded. Whether to forward, and whether the forwarded count
+  // frees the cell, are decided a cycle ahead from the count stage.
   assign counted = count_valid_reg && count_shared_reg;
-  assign count_seen = (update_valid_reg && (update_cell_reg == count_cell_reg)) ?
-      update_count_reg : bank_count[count_cell_reg[0]];
+  assign forward = counted && (count_cell_reg == read_cell_reg);
+  assign forward_last = (count_next == read_fanout_reg);
+
+  always @(posedge clk) begin
+    if (read_done_reg) begin
+      forward_reg <= forward;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_sure_reg  <= 1'b0;
+      free_check_reg <= 2'b00;
+    end else begin
+      free_sure_reg <= read_done_reg && ((read_fanout_reg == UNICAST) || (forward && forward_last));
+      free_check_reg <= {2{read_done_reg && (read_fanout_reg != UNICAST) && !forward}} &
+          {read_cell_reg[0], !read_cell_reg[0]};
+    end
+  end
+
+  assign count_seen = forward_reg ? update_count_reg : bank_count[count_cell_reg[0]];
   assign last_copy = (count_seen == count_fanout_reg);
   assign count_next = last_copy ? {FANOUT_W{1'b0}} : count_seen + ONE_COPY;
-  assign m_read_free = !count_shared_reg || last_copy;
+
+  // The free strobe goes to the ingress in the beat-0 cycle, so only the
+  // compare of the count just read is left between the registers and the port
+  assign bank_last[0] = (bank_count[0] == count_fanout_reg);
+  assign bank_last[1] = (bank_count[1] == count_fanout_reg);
+  assign m_read_free = free_sure_reg || |(free_check_reg & bank_last);
 
   generate
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_count

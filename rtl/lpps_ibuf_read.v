@@ -133,7 +133,7 @@ module lpps_ibuf_read #(
   assign m_leave_valid     = leave_valid_reg;
   assign m_leave_dest      = leave_dest_reg;
   assign m_leave_class     = leave_class_reg;
-  assign m_free_valid      = leave_valid_reg && s_cell_free;
+  assign m_free_valid      = s_cell_free;
   assign m_free_cell       = leave_cell_reg;
   assign m_desc_free_valid = leave_valid_reg && leave_pop_reg;
   assign m_desc_free       = leave_desc_reg;

@@ -19,9 +19,11 @@ module lpps_ibuf_request #(
     input wire clk,
     input wire rst_n,
 
+    input wire                     s_result_valid,
+    input wire [ `LPPS_PORT_W-1:0] s_result_dest,
+    input wire [`LPPS_CLASS_W-1:0] s_result_class,
+
     input wire                     s_append_valid,
-    input wire [ `LPPS_PORT_W-1:0] s_append_dest,
-    input wire [`LPPS_CLASS_W-1:0] s_append_class,
     input wire [`LPPS_PLANE_W-1:0] s_append_plane,
     input wire [      IBUF_AW-1:0] s_append_desc,
     input wire [  `LPPS_LEN_W-1:0] s_append_len,
@@ -51,6 +53,7 @@ module lpps_ibuf_request #(
   localparam OUT_W = 3;
   localparam [OUT_W-1:0] OUT_LIMIT = `LPPS_REQ_FIFO_DEPTH;
   localparam [LIST_CW-1:0] ONE_ENTRY = 1;
+  localparam [LIST_CW-1:0] TWO_ENTRIES = 2;
 
   // Link entry: {successor, its length, its plane}
   localparam LINK_W = IBUF_AW + LEN_W + PLANE_W;
@@ -59,8 +62,6 @@ module lpps_ibuf_request #(
   wire                            append_direct;
   wire    [        NUM_FLOWS-1:0] append_hit_flat;
   wire    [        NUM_FLOWS-1:0] append_direct_flat;
-  wire    [      (1<<DEST_W)-1:0] append_dest_hit;
-  wire    [      NUM_CLASSES-1:0] append_class_hit;
   reg     [          IBUF_AW-1:0] append_tail_any;
   integer                         tail_flow;
 
@@ -100,7 +101,7 @@ module lpps_ibuf_request #(
   generate
     if (DEST_W < PORT_W) begin : g_unused_dest
       wire unused_dest_bits;
-      assign unused_dest_bits = |s_append_dest[PORT_W-1:DEST_W];
+      assign unused_dest_bits = |s_result_dest[PORT_W-1:DEST_W];
     end
   endgenerate
 
@@ -138,20 +139,6 @@ module lpps_ibuf_request #(
   assign pick_desc = pick_pending ? link_desc : head_desc;
   assign pick_len = pick_bypass ? s_append_len : (pick_pending ? link_len : head_len);
   assign pick_plane = pick_bypass ? s_append_plane : (pick_pending ? link_plane : head_plane);
-
-  // Append. The flow is decoded into output and class selects once, and each
-  // flow works out its own update from them.
-  genvar select;
-  generate
-    for (select = 0; select < (1 << DEST_W); select = select + 1) begin : g_dest_hit
-      localparam [DEST_W-1:0] INDEX = select;
-      assign append_dest_hit[select] = (s_append_dest[DEST_W-1:0] == INDEX);
-    end
-    for (select = 0; select < NUM_CLASSES; select = select + 1) begin : g_class_hit
-      localparam [CLASS_W-1:0] INDEX = select;
-      assign append_class_hit[select] = (s_append_class == INDEX);
-    end
-  endgenerate
 
   // An empty list, or one whose only copy is popped now, takes the copy as its
   // head. Otherwise the copy is linked behind the tail.
@@ -203,40 +190,84 @@ module lpps_ibuf_request #(
     for (flow = 0; flow < NUM_FLOWS; flow = flow + 1) begin : g_flow
       localparam DEST = flow / NUM_CLASSES;
       localparam CLASS = flow % NUM_CLASSES;
+      localparam [DEST_W-1:0] DEST_INDEX = DEST[DEST_W-1:0];
+      localparam [CLASS_W-1:0] CLASS_INDEX = CLASS[CLASS_W-1:0];
 
-      reg  [LIST_CW-1:0] count_reg;
+      reg  [LIST_CW-1:0] appended_reg;
+      reg  [LIST_CW-1:0] picked_reg;
+      reg                nonempty_reg;
+      reg                more_reg;
+      reg                room_reg;
       reg  [IBUF_AW-1:0] head_desc_reg;
       reg  [  LEN_W-1:0] head_len_reg;
       reg  [PLANE_W-1:0] head_plane_reg;
       reg  [IBUF_AW-1:0] tail_reg;
       reg  [  OUT_W-1:0] outstanding_reg;
       reg  [  SEQ_W-1:0] frontier_reg;
+      reg                append_hit_reg;
 
       wire               append_hit;
       wire               pick_hit;
       wire               load_append;
       wire               load_link;
       wire               direct;
+      wire [LIST_CW-1:0] count;
+      wire               several;
+      wire [  OUT_W-1:0] outstanding_kept;
+      wire [  OUT_W-1:0] outstanding_picked;
 
-      assign append_hit  = s_append_valid && append_dest_hit[DEST] && append_class_hit[CLASS];
-      assign pick_hit    = pick_onehot[flow];
-      assign direct      = (count_reg == {LIST_CW{1'b0}}) || (pick_hit && (count_reg == ONE_ENTRY));
-      assign load_append = append_hit && direct;
-      assign load_link   = pending_reg[flow] && !pick_hit;
+      // The append select comes from the dispatch result a cycle ahead, registered
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          append_hit_reg <= 1'b0;
+        end else begin
+          append_hit_reg <= s_result_valid && (s_result_dest[DEST_W-1:0] == DEST_INDEX) &&
+              (s_result_class == CLASS_INDEX);
+        end
+      end
+
+      assign append_hit         = append_hit_reg;
+      assign pick_hit           = pick_onehot[flow];
+      assign direct             = !nonempty_reg || (pick_hit && !more_reg);
+      assign load_append        = append_hit && direct;
+      assign load_link          = pending_reg[flow] && !pick_hit;
+
+      // List length as appends less picks. The pick comes out of the arbiter
+      // late in the cycle, so it only enables a counter and selects among
+      // flags that are worked out ahead from the registers: whether the list
+      // holds a copy, more than one, and whether a request may go out.
+      assign count              = appended_reg - picked_reg;
+      assign several            = (count > TWO_ENTRIES);
+      assign outstanding_kept   = outstanding_reg - {{(OUT_W - 1) {1'b0}}, s_grant[flow]};
+      assign outstanding_picked = outstanding_kept + 1'b1;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          count_reg       <= {LIST_CW{1'b0}};
+          appended_reg    <= {LIST_CW{1'b0}};
+          picked_reg      <= {LIST_CW{1'b0}};
+          nonempty_reg    <= 1'b0;
+          more_reg        <= 1'b0;
+          room_reg        <= 1'b1;
           outstanding_reg <= {OUT_W{1'b0}};
           frontier_reg    <= {SEQ_W{1'b0}};
         end else begin
           if (append_hit) begin
-            count_reg <= count_reg + ONE_ENTRY - {{(LIST_CW - 1) {1'b0}}, pick_hit};
-          end else if (pick_hit) begin
-            count_reg <= count_reg - ONE_ENTRY;
+            appended_reg <= appended_reg + ONE_ENTRY;
           end
-          outstanding_reg <= outstanding_reg + {{(OUT_W - 1) {1'b0}}, pick_hit} -
-              {{(OUT_W - 1) {1'b0}}, s_grant[flow]};
+          if (pick_hit) begin
+            picked_reg <= picked_reg + ONE_ENTRY;
+          end
+          if (pick_hit) begin
+            nonempty_reg    <= append_hit ? nonempty_reg : more_reg;
+            more_reg        <= append_hit ? more_reg : several;
+            room_reg        <= (outstanding_picked != OUT_LIMIT);
+            outstanding_reg <= outstanding_picked;
+          end else begin
+            nonempty_reg    <= append_hit || nonempty_reg;
+            more_reg        <= append_hit ? nonempty_reg : more_reg;
+            room_reg        <= (outstanding_kept != OUT_LIMIT);
+            outstanding_reg <= outstanding_kept;
+          end
           frontier_reg <= frontier_reg + {{(SEQ_W - 1) {1'b0}}, s_grant[flow]};
         end
       end
@@ -256,10 +287,9 @@ module lpps_ibuf_request #(
         end
       end
 
-      assign bypass[flow] = append_hit && (count_reg == {LIST_CW{1'b0}});
-      assign eligible[flow] = ((count_reg != {LIST_CW{1'b0}}) || bypass[flow]) &&
-          (outstanding_reg != OUT_LIMIT);
-      assign more[flow] = (count_reg > ONE_ENTRY);
+      assign bypass[flow] = append_hit && !nonempty_reg;
+      assign eligible[flow] = (nonempty_reg || append_hit) && room_reg;
+      assign more[flow] = more_reg;
 
       assign append_hit_flat[flow] = append_hit;
       assign append_direct_flat[flow] = direct;

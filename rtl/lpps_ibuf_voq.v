@@ -21,17 +21,20 @@ module lpps_ibuf_voq #(
     input wire clk,
     input wire rst_n,
 
-    input wire                     s_append_valid,
-    input wire [`LPPS_PLANE_W-1:0] s_append_plane,
-    input wire [ `LPPS_PORT_W-1:0] s_append_dest,
-    input wire [`LPPS_CLASS_W-1:0] s_append_class,
-    input wire [  `LPPS_SEQ_W-1:0] s_append_seq,
-    input wire [      IBUF_AW-1:0] s_append_desc,
-    input wire [      IBUF_AW-1:0] s_append_cell,
-    input wire [  `LPPS_LEN_W-1:0] s_append_len,
-    input wire [ `LPPS_BCNT_W-1:0] s_append_bcnt,
-    input wire                     s_append_err,
-    input wire [ `LPPS_PORT_W-1:0] s_append_fanout,
+    input wire                     s_result_valid,
+    input wire [`LPPS_PLANE_W-1:0] s_result_plane,
+    input wire [ `LPPS_PORT_W-1:0] s_result_dest,
+    input wire [`LPPS_CLASS_W-1:0] s_result_class,
+
+    input wire                    s_append_valid,
+    input wire [ `LPPS_SEQ_W-1:0] s_append_seq,
+    input wire [     IBUF_AW-1:0] s_append_desc,
+    input wire [     IBUF_AW-1:0] s_append_cell,
+    input wire [ `LPPS_LEN_W-1:0] s_append_len,
+    input wire [ `LPPS_LEN_W-1:0] s_append_len_less,
+    input wire [`LPPS_BCNT_W-1:0] s_append_bcnt,
+    input wire                    s_append_err,
+    input wire [`LPPS_PORT_W-1:0] s_append_fanout,
 
     input wire [            NUM_FLOWS-1:0] s_grant,
     input wire [NUM_FLOWS*`LPPS_SEQ_W-1:0] s_frontier,
@@ -128,17 +131,18 @@ module lpps_ibuf_voq #(
   wire    [             NUM_FLOWS-1:0] flow_credited;
   reg     [               IBUF_AW-1:0] app_tail_any;
   integer                              tail_voq;
-  wire    [            NUM_PLANES-1:0] app_plane_hit;
-  wire    [           (1<<DEST_W)-1:0] app_dest_hit;
-  wire    [           NUM_CLASSES-1:0] app_class_hit;
   wire    [NUM_PLANES*(1<<DEST_W)-1:0] dec_dest_hit;
   wire    [NUM_PLANES*NUM_CLASSES-1:0] dec_class_hit;
 
   reg                                  load_valid_reg;
   reg                                  step_valid_reg;
-  reg     [                FLOW_W-1:0] stage_flow_reg;
-  wire    [                FLOW_W-1:0] stage_flow;
-  wire    [                 SEQ_W-1:0] stage_frontier_next;
+  reg     [             NUM_FLOWS-1:0] stage_flow_reg;
+  reg     [                 SEQ_W-1:0] stage_frontier_reg;
+  reg     [                 SEQ_W-1:0] stage_frontier_more_reg;
+  reg     [                 SEQ_W-1:0] dec_frontier;
+  wire    [             NUM_FLOWS-1:0] dec_flow_hit;
+  wire    [                 SEQ_W-1:0] dec_frontier_next;
+  wire                                 stage_grant;
   wire                                 load_credited;
 
   wire    [                LINK_W-1:0] link_rd_data;
@@ -229,19 +233,12 @@ module lpps_ibuf_voq #(
   assign m_read_desc = dec_desc;
   assign m_read_fanout = dec_fanout;
 
-  // Append. The VOQ index is decoded into plane, output and class selects once,
-  // and every VOQ works out its own update from them, so the dispatch result
-  // never goes through a wide select before the VOQ registers.
+  // Decision selects, decoded per plane
   genvar select;
   genvar sched_plane;
   generate
-    for (select = 0; select < NUM_PLANES; select = select + 1) begin : g_plane_hit
-      localparam [PLANE_W-1:0] INDEX = select;
-      assign app_plane_hit[select] = (s_append_plane == INDEX);
-    end
     for (select = 0; select < (1 << DEST_W); select = select + 1) begin : g_dest_hit
       localparam [DEST_W-1:0] INDEX = select;
-      assign app_dest_hit[select] = (s_append_dest[DEST_W-1:0] == INDEX);
       for (sched_plane = 0; sched_plane < NUM_PLANES; sched_plane = sched_plane + 1) begin : g_plane
         assign dec_dest_hit[sched_plane*(1<<DEST_W)+select] = s_sched_valid[sched_plane] &&
             (s_sched_dest[sched_plane*PORT_W+:DEST_W] == INDEX);
@@ -249,7 +246,6 @@ module lpps_ibuf_voq #(
     end
     for (select = 0; select < NUM_CLASSES; select = select + 1) begin : g_class_hit
       localparam [CLASS_W-1:0] INDEX = select;
-      assign app_class_hit[select] = (s_append_class == INDEX);
       for (sched_plane = 0; sched_plane < NUM_PLANES; sched_plane = sched_plane + 1) begin : g_plane
         assign dec_class_hit[sched_plane*NUM_CLASSES+select] =
             (s_sched_class[sched_plane*CLASS_W+:CLASS_W] == INDEX);
@@ -285,7 +281,7 @@ module lpps_ibuf_voq #(
   generate
     if (DEST_W < PORT_W) begin : g_unused_dest
       wire unused_dest_bits;
-      assign unused_dest_bits = |{s_append_dest[PORT_W-1:DEST_W], dec_dest[PORT_W-1:DEST_W]};
+      assign unused_dest_bits = |{s_result_dest[PORT_W-1:DEST_W], dec_dest[PORT_W-1:DEST_W]};
     end
   endgenerate
 
@@ -339,14 +335,40 @@ module lpps_ibuf_voq #(
     end
   end
 
-  always @(posedge clk) begin
-    stage_flow_reg <= dec_flow;
+  // Frontier of the decided flow, taken in the decision cycle. With this
+  // cycle's grant it is the frontier of the write-back cycle, and a grant in
+  // the write-back cycle picks the second register.
+  genvar flow_select;
+  generate
+    for (flow_select = 0; flow_select < NUM_FLOWS; flow_select = flow_select + 1) begin : g_flow_hit
+      localparam [FLOW_W-1:0] INDEX = flow_select;
+      assign dec_flow_hit[flow_select] = (dec_flow == INDEX);
+    end
+  endgenerate
+
+  integer frontier_flow;
+  always @(*) begin
+    dec_frontier = {SEQ_W{1'b0}};
+    for (frontier_flow = 0; frontier_flow < NUM_FLOWS; frontier_flow = frontier_flow + 1) begin
+      dec_frontier = dec_frontier |
+          (s_frontier[frontier_flow*SEQ_W+:SEQ_W] & {SEQ_W{dec_flow_hit[frontier_flow]}});
+    end
   end
 
-  assign stage_flow = stage_flow_reg;
-  assign stage_frontier_next = s_frontier[stage_flow*SEQ_W+:SEQ_W] +
-      {{(SEQ_W - 1) {1'b0}}, s_grant[stage_flow]};
-  assign load_credited = credited(stage_frontier_next, link_seq);
+  assign dec_frontier_next = dec_frontier + {{(SEQ_W - 1) {1'b0}}, |(s_grant & dec_flow_hit)};
+
+  always @(posedge clk) begin
+    stage_flow_reg          <= dec_flow_hit;
+    stage_frontier_reg      <= dec_frontier_next;
+    stage_frontier_more_reg <= dec_frontier_next + 1'b1;
+  end
+
+  assign stage_grant = |(s_grant & stage_flow_reg);
+  assign load_credited = stage_grant ? credited(
+      stage_frontier_more_reg, link_seq
+  ) : credited(
+      stage_frontier_reg, link_seq
+  );
 
   // Per-VOQ state
   genvar voq;
@@ -356,6 +378,9 @@ module lpps_ibuf_voq #(
       localparam PLANE = voq / NUM_FLOWS;
       localparam DEST = FLOW / NUM_CLASSES;
       localparam CLASS = FLOW % NUM_CLASSES;
+      localparam [PLANE_W-1:0] PLANE_INDEX = PLANE[PLANE_W-1:0];
+      localparam [DEST_W-1:0] DEST_INDEX = DEST[DEST_W-1:0];
+      localparam [CLASS_W-1:0] CLASS_INDEX = CLASS[CLASS_W-1:0];
 
       reg  [   CNT_W-1:0] cells_reg;
       reg  [ IBUF_AW-1:0] tail_reg;
@@ -370,6 +395,8 @@ module lpps_ibuf_voq #(
       reg  [FANOUT_W-1:0] fanout_reg;
       reg                 credited_reg;
       reg                 stage_hit_reg;
+      reg                 app_hit_reg;
+      reg  [   CNT_W-1:0] cells_next;
 
       wire                app_hit;
       wire                dec_hit;
@@ -380,10 +407,20 @@ module lpps_ibuf_voq #(
       wire                grant_hit;
       wire                direct;
 
+      // The append select is decoded from the dispatch result as it arrives and
+      // registered here, so the append reaches each VOQ from its own flop
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          app_hit_reg <= 1'b0;
+        end else begin
+          app_hit_reg <= s_result_valid && (s_result_plane == PLANE_INDEX) &&
+              (s_result_dest[DEST_W-1:0] == DEST_INDEX) && (s_result_class == CLASS_INDEX);
+        end
+      end
+
       // We tell a last-cell read from this VOQ's own count, not from the decision mux, to keep the
       // mux off the enable path
-      assign app_hit = s_append_valid && app_plane_hit[PLANE] && app_dest_hit[DEST] &&
-          app_class_hit[CLASS];
+      assign app_hit = app_hit_reg;
       assign dec_hit = dec_dest_hit[PLANE*(1<<DEST_W)+DEST] &&
           dec_class_hit[PLANE*NUM_CLASSES+CLASS];
       assign dec_last = dec_hit && (left_reg == ONE_CELL);
@@ -391,6 +428,19 @@ module lpps_ibuf_voq #(
       assign direct = (cells_reg == {CNT_W{1'b0}}) || (dec_hit && (cells_reg == ONE_COUNT));
       assign load_app = app_hit && direct;
       assign load_link = load_valid_reg && stage_hit_reg;
+
+      // Count update. The sums are formed ahead of the decision, which only
+      // picks one of them at the end.
+      always @(*) begin
+        case ({
+          app_hit, dec_hit
+        })
+          2'b10:   cells_next = cells_reg + {{(CNT_W - LEN_W) {1'b0}}, s_append_len};
+          2'b11:   cells_next = cells_reg + {{(CNT_W - LEN_W) {1'b0}}, s_append_len_less};
+          2'b01:   cells_next = cells_reg - ONE_COUNT;
+          default: cells_next = cells_reg;
+        endcase
+      end
 
       // The grant that moves the frontier past the head's sequence number
       assign grant_hit = s_grant[FLOW] && (cells_reg != {CNT_W{1'b0}}) &&
@@ -402,12 +452,7 @@ module lpps_ibuf_voq #(
           credited_reg <= 1'b0;
           bad_reg      <= 1'b0;
         end else begin
-          if (app_hit) begin
-            cells_reg <= cells_reg + {{(CNT_W - LEN_W) {1'b0}}, s_append_len} -
-                {{(CNT_W - 1) {1'b0}}, dec_hit};
-          end else if (dec_hit) begin
-            cells_reg <= cells_reg - ONE_COUNT;
-          end
+          cells_reg <= cells_next;
 
           if (load_app) begin
             credited_reg <= flow_credited[FLOW];

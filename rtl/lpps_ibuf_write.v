@@ -4,9 +4,10 @@
 // the cell store one per cycle, linking each cell to the one before it. At the
 // last cell the packet joins the offer queue, which holds every stored packet
 // that still has copies to dispatch. The head packet is offered once per
-// destination, lowest first, and every copy takes its own descriptor at the
-// handshake. The dispatch result comes two cycles after the handshake and is
-// appended a cycle later, with the fields it lacks taken from a delay line.
+// destination, lowest first, from an offer register, and every copy takes its
+// own descriptor as it enters that register. The dispatch result comes two
+// cycles after the handshake and is appended a cycle later, with the fields it
+// lacks taken from a delay line.
 `include "lpps_defs.vh"
 
 module lpps_ibuf_write #(
@@ -61,15 +62,16 @@ module lpps_ibuf_write #(
     output wire [      IBUF_AW-1:0] m_append_desc,
     output wire [      IBUF_AW-1:0] m_append_cell,
     output wire [  `LPPS_LEN_W-1:0] m_append_len,
+    output wire [  `LPPS_LEN_W-1:0] m_append_len_less,
     output wire [ `LPPS_BCNT_W-1:0] m_append_bcnt,
     output wire                     m_append_err,
     output wire [ `LPPS_PORT_W-1:0] m_append_fanout,
 
-    input  wire                       s_desc_free_valid,
-    input  wire [        IBUF_AW-1:0] s_desc_free,
-    output wire                       desc_ready,
-    output wire                       table_err_single,
-    output wire                       table_err_double,
+    input  wire                         s_desc_free_valid,
+    input  wire [          IBUF_AW-1:0] s_desc_free,
+    output wire                         desc_ready,
+    output wire                         table_err_single,
+    output wire                         table_err_double,
     output wire [          IBUF_AW-1:0] table_err_addr,
     output wire [  `LPPS_ERR_SYN_W-1:0] table_err_syndrome,
     output wire [`LPPS_ERR_TABLE_W-1:0] table_err_table
@@ -144,6 +146,7 @@ module lpps_ibuf_write #(
   wire [   OFFER_CW-1:0] offer_count_next;
   wire [    IBUF_AW-1:0] offer_cell;
   wire [   TARGET_W-1:0] offer_targets;
+  wire [    CLASS_W-1:0] offer_class;
   wire [   FANOUT_W-1:0] offer_fanout;
   wire                   offer_mcast;
   wire [      LEN_W-1:0] offer_len;
@@ -151,6 +154,11 @@ module lpps_ibuf_write #(
   wire                   offer_err;
 
   wire                   copy_last;
+  wire [     PORT_W-1:0] offer_dest;
+  wire [  NUM_PORTS-1:0] offer_dests;
+  wire                   offer_copy_mcast;
+  wire                   offer_ready;
+  wire                   offer_load;
   wire                   handshake;
   wire                   desc_valid;
   wire [    IBUF_AW-1:0] desc_index;
@@ -172,6 +180,18 @@ module lpps_ibuf_write #(
   reg  [    IBUF_AW-1:0] offer_rd_ptr_reg;
   reg  [   OFFER_CW-1:0] offer_count_reg;
   reg                    offer_inflight_reg;
+
+  reg                    disp_valid_reg;
+  reg  [     PORT_W-1:0] disp_dest_reg;
+  reg  [    CLASS_W-1:0] disp_class_reg;
+  reg  [      LEN_W-1:0] disp_len_reg;
+  reg  [    IBUF_AW-1:0] disp_tag_reg;
+  reg                    disp_mcast_reg;
+  reg  [  NUM_PORTS-1:0] disp_dests_reg;
+  reg  [    IBUF_AW-1:0] disp_cell_reg;
+  reg  [     BCNT_W-1:0] disp_bcnt_reg;
+  reg                    disp_err_reg;
+  reg  [   FANOUT_W-1:0] disp_fanout_reg;
 
   reg  [    IBUF_AW-1:0] delay_cell_reg        [0:1];
   reg  [      LEN_W-1:0] delay_len_reg         [0:1];
@@ -258,7 +278,7 @@ module lpps_ibuf_write #(
   // A new packet goes straight to the prefetch queue only while nothing older
   // is in the RAM. A RAM read is issued only when its word will find room
   // even if nothing is popped, which keeps the late handshake off its path.
-  assign prefetch_pop = handshake && copy_last;
+  assign prefetch_pop = offer_load && copy_last;
   assign prefetch_room = ({1'b0, prefetch_count} + {{PREFETCH_CW{1'b0}}, offer_inflight_reg}) <
       {1'b0, PREFETCH_FULL};
   assign offer_bypass = packet_done && (offer_count_reg == {OFFER_CW{1'b0}}) &&
@@ -336,7 +356,7 @@ module lpps_ibuf_write #(
       .count  (prefetch_count)
   );
 
-  assign {offer_cell, offer_targets, offer_mcast, m_disp_class, offer_len, offer_bcnt,
+  assign {offer_cell, offer_targets, offer_mcast, offer_class, offer_len, offer_bcnt,
           offer_err} = offer_out;
 
   // Descriptors, one per copy
@@ -348,7 +368,7 @@ module lpps_ibuf_write #(
       .head_valid  (desc_valid),
       .head_index  (desc_index),
       .head_fresh  (unused_desc_fresh),
-      .alloc       (handshake),
+      .alloc       (offer_load),
       .free_valid  (s_desc_free_valid),
       .free_index  (s_desc_free),
       .free_count  (unused_desc_count),
@@ -363,9 +383,9 @@ module lpps_ibuf_write #(
   // Copies of the head packet
 `ifdef LPPS_NO_MCAST
   assign copy_last    = 1'b1;
-  assign m_disp_dest  = offer_targets;
-  assign m_disp_mcast = 1'b0;
-  assign m_disp_dests = {NUM_PORTS{1'b0}};
+  assign offer_dest   = offer_targets;
+  assign offer_dests  = {NUM_PORTS{1'b0}};
+  assign offer_copy_mcast = 1'b0;
   assign offer_fanout = {FANOUT_W{1'b0}};
 
   wire unused_offer_mcast;
@@ -399,28 +419,64 @@ module lpps_ibuf_write #(
   always @(posedge clk) begin
     if (!rst_n) begin
       sent_reg <= {NUM_PORTS{1'b0}};
-    end else if (handshake) begin
+    end else if (offer_load) begin
       sent_reg <= copy_last ? {NUM_PORTS{1'b0}} : (sent_reg | lowest);
     end
   end
 
-  assign m_disp_dest  = lowest_dest;
-  assign m_disp_mcast = offer_mcast;
-  assign m_disp_dests = remaining;
+  assign offer_dest = lowest_dest;
+  assign offer_dests = remaining;
+  assign offer_copy_mcast = offer_mcast;
 `endif
 
-  assign m_disp_valid = offer_valid && desc_valid;
-  assign handshake    = m_disp_valid && m_disp_ready;
-  assign m_disp_len   = offer_len;
-  assign m_disp_tag   = desc_index;
+  // Offer register. The dispatcher sees the copy straight from flops, so the
+  // prefetch select and the destination pick stay inside this unit. A copy is
+  // loaded when the register is empty or handed over in the same cycle, which
+  // keeps one copy per cycle.
+  assign offer_ready = offer_valid && desc_valid;
+  assign handshake   = disp_valid_reg && m_disp_ready;
+  assign offer_load  = offer_ready && (!disp_valid_reg || m_disp_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disp_valid_reg <= 1'b0;
+    end else if (offer_load) begin
+      disp_valid_reg <= 1'b1;
+    end else if (handshake) begin
+      disp_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (offer_load) begin
+      disp_dest_reg   <= offer_dest;
+      disp_class_reg  <= offer_class;
+      disp_len_reg    <= offer_len;
+      disp_tag_reg    <= desc_index;
+      disp_mcast_reg  <= offer_copy_mcast;
+      disp_dests_reg  <= offer_dests;
+      disp_cell_reg   <= offer_cell;
+      disp_bcnt_reg   <= offer_bcnt;
+      disp_err_reg    <= offer_err;
+      disp_fanout_reg <= offer_fanout;
+    end
+  end
+
+  assign m_disp_valid = disp_valid_reg;
+  assign m_disp_dest  = disp_dest_reg;
+  assign m_disp_class = disp_class_reg;
+  assign m_disp_len   = disp_len_reg;
+  assign m_disp_tag   = disp_tag_reg;
+  assign m_disp_mcast = disp_mcast_reg;
+  assign m_disp_dests = disp_dests_reg;
 
   // Fields held for the dispatch result
   always @(posedge clk) begin
-    delay_cell_reg[0]   <= offer_cell;
-    delay_len_reg[0]    <= offer_len;
-    delay_bcnt_reg[0]   <= offer_bcnt;
-    delay_err_reg[0]    <= offer_err;
-    delay_fanout_reg[0] <= offer_fanout;
+    delay_cell_reg[0]   <= disp_cell_reg;
+    delay_len_reg[0]    <= disp_len_reg;
+    delay_bcnt_reg[0]   <= disp_bcnt_reg;
+    delay_err_reg[0]    <= disp_err_reg;
+    delay_fanout_reg[0] <= disp_fanout_reg;
     delay_cell_reg[1]   <= delay_cell_reg[0];
     delay_len_reg[1]    <= delay_len_reg[0];
     delay_bcnt_reg[1]   <= delay_bcnt_reg[0];
@@ -429,7 +485,8 @@ module lpps_ibuf_write #(
   end
 
   // Append to the flow and VOQ lists. The dispatch result is registered on
-  // entry, because it decodes into every VOQ and flow register of the buffer.
+  // entry, and the lists decode their own selects from it into flops, so
+  // nothing wide lies between these registers and theirs.
   reg                     append_valid_reg;
   reg [`LPPS_PLANE_W-1:0] append_plane_reg;
   reg [       PORT_W-1:0] append_dest_reg;
@@ -438,6 +495,7 @@ module lpps_ibuf_write #(
   reg [      IBUF_AW-1:0] append_desc_reg;
   reg [      IBUF_AW-1:0] append_cell_reg;
   reg [        LEN_W-1:0] append_len_reg;
+  reg [        LEN_W-1:0] append_len_less_reg;
   reg [       BCNT_W-1:0] append_bcnt_reg;
   reg                     append_err_reg;
   reg [     FANOUT_W-1:0] append_fanout_reg;
@@ -459,6 +517,7 @@ module lpps_ibuf_write #(
       append_desc_reg   <= s_disp_tag;
       append_cell_reg   <= delay_cell_reg[1];
       append_len_reg    <= delay_len_reg[1];
+      append_len_less_reg <= delay_len_reg[1] - 1'b1;
       append_bcnt_reg   <= delay_bcnt_reg[1];
       append_err_reg    <= delay_err_reg[1];
       append_fanout_reg <= delay_fanout_reg[1];
@@ -473,6 +532,7 @@ module lpps_ibuf_write #(
   assign m_append_desc = append_desc_reg;
   assign m_append_cell = append_cell_reg;
   assign m_append_len = append_len_reg;
+  assign m_append_len_less = append_len_less_reg;
   assign m_append_bcnt = append_bcnt_reg;
   assign m_append_err = append_err_reg;
   assign m_append_fanout = append_fanout_reg;

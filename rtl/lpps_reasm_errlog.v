@@ -81,24 +81,19 @@ module lpps_reasm_errlog #(
   end
 
   // Tables by priority: contexts, cell links, then the free rings of both banks
-  wire    [           TABLES-1:0] table_single;
-  wire    [           TABLES-1:0] table_double;
-  wire    [           TABLES-1:0] table_hit;
-  wire    [TABLES*ERR_ADDR_W-1:0] table_addrs;
-  wire    [     TABLES*SYN_W-1:0] table_syndromes;
-  wire    [   TABLES*TABLE_W-1:0] table_codes;
-  wire                            table_corr;
-  wire                            table_uncorr;
-  reg     [       ERR_ADDR_W-1:0] table_addr;
-  reg     [            SYN_W-1:0] table_syndrome;
-  reg     [          TABLE_W-1:0] table_code;
-  integer                         table_index;
+  wire [           TABLES-1:0] table_single;
+  wire [           TABLES-1:0] table_double;
+  wire [TABLES*ERR_ADDR_W-1:0] table_addrs;
+  wire [     TABLES*SYN_W-1:0] table_syndromes;
+  wire [   TABLES*TABLE_W-1:0] table_codes;
+  wire                         table_corr;
+  wire                         table_uncorr;
+  wire [       ERR_ADDR_W-1:0] table_addr;
+  wire [            SYN_W-1:0] table_syndrome;
+  wire [          TABLE_W-1:0] table_code;
 
   assign table_single = {ring_single_reg, s_link_single, context_single_reg};
   assign table_double = {ring_double_reg, s_link_double, context_double_reg};
-  assign table_corr = |table_single;
-  assign table_uncorr = |table_double;
-  assign table_hit = table_uncorr ? table_double : table_single;
 
   assign table_addrs = {
     {(ERR_ADDR_W - BANK_AW) {1'b0}},
@@ -115,18 +110,21 @@ module lpps_reasm_errlog #(
     `LPPS_TABLE_EGRESS_FREE, `LPPS_TABLE_EGRESS_FREE, `LPPS_TABLE_EGRESS_LINK, `LPPS_TABLE_CONTEXT
   };
 
-  always @(*) begin
-    table_addr     = {ERR_ADDR_W{1'b0}};
-    table_syndrome = {SYN_W{1'b0}};
-    table_code     = `LPPS_TABLE_NONE;
-    for (table_index = TABLES - 1; table_index >= 0; table_index = table_index - 1) begin
-      if (table_hit[table_index]) begin
-        table_addr     = table_addrs[table_index*ERR_ADDR_W+:ERR_ADDR_W];
-        table_syndrome = table_syndromes[table_index*SYN_W+:SYN_W];
-        table_code     = table_codes[table_index*TABLE_W+:TABLE_W];
-      end
-    end
-  end
+  lpps_errlog_select #(
+      .TABLES(TABLES),
+      .ADDR_W(ERR_ADDR_W)
+  ) u_select (
+      .s_single  (table_single),
+      .s_double  (table_double),
+      .s_addr    (table_addrs),
+      .s_syndrome(table_syndromes),
+      .s_table   (table_codes),
+      .m_single  (table_corr),
+      .m_double  (table_uncorr),
+      .m_addr    (table_addr),
+      .m_syndrome(table_syndrome),
+      .m_table   (table_code)
+  );
 
   // Event of the cycle
   reg [    KIND_W-1:0] event_kind;

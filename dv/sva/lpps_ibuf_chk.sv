@@ -445,7 +445,7 @@ bind lpps_ibuf lpps_ibuf_chk #(
     .bank_head_valid({u_cell_store.g_bank[1].u_pool.head_valid, u_cell_store.g_bank[0].u_pool.head_valid}),
     .bank_free_count(u_cell_store.bank_free_count),
     .desc_head_valid(u_write.u_desc_pool.head_valid),
-    .desc_alloc     (u_write.handshake),
+    .desc_alloc     (u_write.offer_load),
     .desc_free_count(u_write.u_desc_pool.free_count),
     .offer_count    (u_write.offer_count_reg + u_write.prefetch_count),
 `ifdef LPPS_NO_MCAST

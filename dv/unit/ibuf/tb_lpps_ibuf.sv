@@ -323,7 +323,8 @@ module tb_lpps_ibuf;
     bit free;
   } expect_leave_t;
 
-  // Memory error reports, due two cycles after the read they come from
+  // Memory error reports, registered on entry to the log, so due three cycles
+  // after a cell store read and two after a side-table read
   typedef struct {
     longint cycle;
     int kind;
@@ -346,6 +347,7 @@ module tb_lpps_ibuf;
 
   expect_cell_t  plane_expect [NUM_PLANES][$];
   expect_leave_t leave_expect [$];
+  bit            busy_before    [NUM_PLANES];
 
   // Bit flips for the cell read of this cycle's decision, forced by the injection process
   bit          inject_request;
@@ -427,6 +429,7 @@ module tb_lpps_ibuf;
     disp_result = null;
     append_packet = null;
     leave_expect.delete();
+    busy_before = '{default: 1'b0};
     for (int flow = 0; flow < NUM_FLOWS; flow++) begin
       req_q[flow].delete();
       grant_at[flow].delete();
@@ -543,11 +546,14 @@ module tb_lpps_ibuf;
 
   // Outputs seen in this cycle against the model of earlier cycles
   task automatic check_outputs();
-    // Drain status: queued cells of the plane, a copy being appended to it and
-    // its cells from the read to the last beat
+    // Drain status, registered: queued cells of the plane, a copy being appended
+    // to it and its cells from the read to the last beat, all of the cycle
+    // before, and a copy appended in this cycle
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       bit busy;
-      busy = (append_packet != null) && (append_packet.plane == plane);
+      bit appending;
+      appending = (append_packet != null) && (append_packet.plane == plane);
+      busy = appending;
       for (int flow = 0; flow < NUM_FLOWS; flow++) begin
         if (voq_count[plane * NUM_FLOWS + flow] != 0) begin
           busy = 1'b1;
@@ -558,12 +564,14 @@ module tb_lpps_ibuf;
           busy = 1'b1;
         end
       end
-      if (m_plane_busy[plane] !== busy) begin
-        fail($sformatf("plane %0d busy %b, expected %b", plane, m_plane_busy[plane], busy));
+      if (m_plane_busy[plane] !== (busy_before[plane] || appending)) begin
+        fail($sformatf("plane %0d busy %b, expected %b", plane, m_plane_busy[plane],
+                       busy_before[plane] || appending));
       end
       if (busy) begin
         cov_busy_checks++;
       end
+      busy_before[plane] = busy;
     end
 
     for (int voq = 0; voq < NUM_VOQS; voq++) begin
@@ -911,7 +919,7 @@ module tb_lpps_ibuf;
           expected.data = expected.data ^ flip[`LPPS_CELL_W-1:0];
         end
         if (flip != '0) begin
-          report_expect.push_back('{cyc + 2,
+          report_expect.push_back('{cyc + 3,
                                     ($countones(flip) == 2) ? `LPPS_ERR_CELL_UNCORR : `LPPS_ERR_CELL_CORR,
                                     read_cell_seen, cell_syndrome(flip), 0});
         end
@@ -1234,7 +1242,7 @@ module tb_lpps_ibuf;
       endcase
       if (reading) begin
         cov_table_errors++;
-        report_expect.push_back('{cyc + 1, `LPPS_ERR_TABLE_CORR, link_addr_seen[table_forced],
+        report_expect.push_back('{cyc + 2, `LPPS_ERR_TABLE_CORR, link_addr_seen[table_forced],
                                   table_syndrome(flip_bit, width), LINK_TABLE_CODE[table_forced]});
       end
     end
