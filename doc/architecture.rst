@@ -207,7 +207,7 @@ The loop is eight cycles, two slots, so two credits per crosspoint let one flow 
 Latency
 =======
 
-The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 36 cycles against the 48-cycle requirement, so units may spend the 12 spare cycles on timing. The test ``top_latency`` measures the total.
+The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 37 cycles against the 48-cycle requirement, so units may spend the 11 spare cycles on timing. The test ``top_latency`` measures the total.
 
 .. list-table:: Unloaded latency budget
    :header-rows: 1
@@ -218,8 +218,8 @@ The budget below is for an unloaded single-cell packet, from the first beat acce
      - 3
    * - SECDED encode and cell write
      - 2
-   * - Dispatch and sequence stamp, result registered at the input buffer
-     - 3
+   * - Offer register, dispatch and sequence stamp, result registered at the input buffer
+     - 4
    * - Flow list append and request issue (the list is bypassed when empty)
      - 2
    * - Request, grant, grant strobe at the input
@@ -235,7 +235,7 @@ The budget below is for an unloaded single-cell packet, from the first beat acce
    * - Done register at the resequencer, readiness, class pick, egress read with SECDED, output register
      - 6
    * - Total
-     - 36
+     - 37
 
 Dispatcher
 ==========

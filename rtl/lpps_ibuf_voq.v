@@ -508,7 +508,10 @@ module lpps_ibuf_voq #(
         end
       end
 
-      assign m_voq_ready[voq] = (cells_reg != {CNT_W{1'b0}}) && credited_reg;
+      // A credited head is always queued. The flag is set only on a queued
+      // head and cleared with its last cell, so it is the ready bit by itself
+      // and the port leaves the flop.
+      assign m_voq_ready[voq] = credited_reg;
       assign m_voq_cells[voq*CNT_W+:CNT_W] = cells_reg;
       assign m_voq_bank[voq] = cell_reg[0];
 

@@ -343,6 +343,9 @@ module lpps_ibuf_chk #(
         assert (32'(m_voq_cells[voq*CNT_W+:CNT_W]) == voq_count[voq])
         else $error("lpps_ibuf: VOQ %0d shows %0d cells, %0d queued", voq,
                     m_voq_cells[voq*CNT_W+:CNT_W], voq_count[voq]);
+        a_ready_queued :
+        assert (!m_voq_ready[voq] || voq_count[voq] != 0)
+        else $error("lpps_ibuf: VOQ %0d ready with no cell queued", voq);
       end
       if (append_valid) begin
         counts_next[(int'(append_plane) * NUM_PORTS + int'(append_dest)) * NUM_CLASSES +
