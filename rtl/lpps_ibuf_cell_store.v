@@ -322,14 +322,11 @@ module lpps_ibuf_cell_store #(
     end
   end
 
-  assign count_seen = forward_reg ? update_count_reg : bank_count[count_cell_reg[0]];
-  assign last_copy = (count_seen == count_fanout_reg);
-  assign count_next = last_copy ? {FANOUT_W{1'b0}} : count_seen + ONE_COPY;
+  assign count_seen  = forward_reg ? update_count_reg : bank_count[count_cell_reg[0]];
+  assign last_copy   = (count_seen == count_fanout_reg);
+  assign count_next  = last_copy ? {FANOUT_W{1'b0}} : count_seen + ONE_COPY;
 
-  // The free strobe goes to the ingress in the beat-0 cycle, so only the
-  // compare of the count just read is left between the registers and the port
-  assign bank_last[0] = (bank_count[0] == count_fanout_reg);
-  assign bank_last[1] = (bank_count[1] == count_fanout_reg);
+  // The free strobe goes to the ingress in the beat-0 cycle from registers
   assign m_read_free = free_sure_reg || |(free_check_reg & bank_last);
 
   generate
@@ -340,24 +337,31 @@ module lpps_ibuf_cell_store #(
       assign updating = counted && (count_cell_reg[0] == bank);
       assign clearing = fresh_valid_reg[1] && (fresh_bank_reg[1] == bank);
 
-      lpps_ecc_table #(
-          .DEPTH     (BANK_CELLS),
-          .WIDTH     (FANOUT_W),
-          .READ_FLAGS(1)
-      ) u_count_ram (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .rd_en          (counting && (read_bank_reg == bank)),
-          .rd_addr        (read_cell_reg[IBUF_AW-1:1]),
-          .rd_data        (bank_count[bank]),
-          .rd_err_single  (count_err_single[bank]),
-          .rd_err_double  (count_err_double[bank]),
-          .rd_err_addr    (count_err_row[bank]),
-          .rd_err_syndrome(count_err_syndrome[bank]),
-          .wr_en          (updating || clearing),
-          .wr_addr        (updating ? count_cell_reg[IBUF_AW-1:1] : fresh_row_reg[1]),
-          .wr_data        (updating ? count_next : {FANOUT_W{1'b0}})
-      );
+      // The counts are held in flops here rather than in a table, so that the
+      // compare with the fan-out is registered with the read. At full size a
+      // bank is 4,096 bits, which a table would keep in flops without check
+      // bits as well.
+      reg [FANOUT_W-1:0] count_mem      [0:BANK_CELLS-1];
+      reg [FANOUT_W-1:0] read_count_reg;
+      reg                read_last_reg;
+
+      always @(posedge clk) begin
+        if (updating || clearing) begin
+          count_mem[updating ? count_cell_reg[IBUF_AW-1:1] : fresh_row_reg[1]] <=
+              updating ? count_next : {FANOUT_W{1'b0}};
+        end
+        if (counting && (read_bank_reg == bank)) begin
+          read_count_reg <= count_mem[read_cell_reg[IBUF_AW-1:1]];
+          read_last_reg  <= (count_mem[read_cell_reg[IBUF_AW-1:1]] == read_fanout_reg);
+        end
+      end
+
+      assign bank_count[bank] = read_count_reg;
+      assign bank_last[bank] = read_last_reg;
+      assign count_err_single[bank] = 1'b0;
+      assign count_err_double[bank] = 1'b0;
+      assign count_err_row[bank] = {ROW_W{1'b0}};
+      assign count_err_syndrome[bank] = {SYN_W{1'b0}};
     end
   endgenerate
 `endif
