@@ -43,7 +43,7 @@ Ingress to input buffer
 
 ``lpps_ing`` hands stored cells to ``lpps_ibuf`` as a valid/ready stream, one cell per cycle. ``m_cell_first`` marks the first cell of a packet and ``m_cell_last`` the last cell that is stored (the declared last cell of a long packet, the ``tlast`` cell of a short one). On the last cell ``m_cell_dest``, ``m_cell_class``, ``m_cell_len`` (stored cells), ``m_cell_bcnt`` (bytes of the last cell minus one) and ``m_cell_err`` are valid. Dropped and malformed packets never appear here. ``s_cell_ready`` can fall when the write must wait for a free bank.
 
-``m_buf_ready`` rises when the input buffer can take cells after reset. ``m_leave_valid`` with ``m_leave_dest`` and ``m_leave_class`` is strobed in the cycle a cell's beat 0 is on its plane input. ``m_free_valid`` is strobed in the cycle a buffer cell becomes free. For unicast both come together. For a multicast cell the free depends on the read count read in the cycle before, so ``m_free_valid`` is the one output of the input buffer that passes more than a register: the compare of that count with the fan-out, a 4-bit compare and two gates.
+``m_buf_ready`` rises when the input buffer can take cells after reset. ``m_leave_valid`` with ``m_leave_dest`` and ``m_leave_class`` is strobed in the cycle a cell's beat 0 is on its plane input. ``m_free_valid`` is strobed in the cycle a buffer cell becomes free. For unicast both come together. Every output of the input buffer leaves a register through at most a few gates. For ``m_free_valid`` of a multicast cell, the read count is compared with the fan-out as it is read, a cycle before the strobe.
 
 Input buffer to dispatcher
 --------------------------
