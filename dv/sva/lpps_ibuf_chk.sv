@@ -343,6 +343,9 @@ module lpps_ibuf_chk #(
         assert (32'(m_voq_cells[voq*CNT_W+:CNT_W]) == voq_count[voq])
         else $error("lpps_ibuf: VOQ %0d shows %0d cells, %0d queued", voq,
                     m_voq_cells[voq*CNT_W+:CNT_W], voq_count[voq]);
+        a_ready_queued :
+        assert (!m_voq_ready[voq] || voq_count[voq] != 0)
+        else $error("lpps_ibuf: VOQ %0d ready with no cell queued", voq);
       end
       if (append_valid) begin
         counts_next[(int'(append_plane) * NUM_PORTS + int'(append_dest)) * NUM_CLASSES +
@@ -445,7 +448,7 @@ bind lpps_ibuf lpps_ibuf_chk #(
     .bank_head_valid({u_cell_store.g_bank[1].u_pool.head_valid, u_cell_store.g_bank[0].u_pool.head_valid}),
     .bank_free_count(u_cell_store.bank_free_count),
     .desc_head_valid(u_write.u_desc_pool.head_valid),
-    .desc_alloc     (u_write.handshake),
+    .desc_alloc     (u_write.offer_load),
     .desc_free_count(u_write.u_desc_pool.free_count),
     .offer_count    (u_write.offer_count_reg + u_write.prefetch_count),
 `ifdef LPPS_NO_MCAST
