@@ -58,3 +58,10 @@ export PRE_FLOORPLAN_TCL     = $(LPPS_ROOT)/flow/unplaced.tcl
 export PRE_CTS_TCL           = $(LPPS_ROOT)/flow/placed.tcl
 export POST_CTS_TCL          = $(LPPS_ROOT)/flow/cts.tcl
 export POST_FINAL_REPORT_TCL = $(LPPS_ROOT)/flow/report.tcl
+
+# Routing
+# M5 keep-out over the pin edge of each 128x64 register file, this far to
+# either side in microns (flow/regfile_pins.tcl). No layers, no keep-out.
+export REGFILE_PIN_KEEPOUT        ?= 0.2
+export REGFILE_PIN_KEEPOUT_LAYERS ?= M5
+export PRE_GLOBAL_ROUTE_TCL        = $(LPPS_ROOT)/flow/regfile_pins.tcl
