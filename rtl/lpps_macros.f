@@ -7,3 +7,4 @@ rtl/lib/macros/fakeram_512x8.v
 rtl/lib/macros/fakeram7_2048x39.v
 rtl/lib/macros/fakeregfile_32x46.v
 rtl/lib/macros/fakeregfile_64x64.v
+rtl/lib/macros/fakeregfile_128x64.v

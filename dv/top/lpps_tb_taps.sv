@@ -76,6 +76,10 @@ module lpps_tb_tap #(
     function automatic void flip(int word, int index);
       fakeram7_128x64.mem[word][index] = ~fakeram7_128x64.mem[word][index];
     endfunction
+  end else if (MACRO == "fakeregfile_128x64") begin : g_macro
+    function automatic void flip(int word, int index);
+      fakeregfile_128x64.mem[word][index] = ~fakeregfile_128x64.mem[word][index];
+    endfunction
   end else begin : g_macro
     function automatic void flip(int word, int index);
       fakeregfile_64x64.mem[word][index] = ~fakeregfile_64x64.mem[word][index];
@@ -119,6 +123,21 @@ bind fakeregfile_64x64 lpps_tb_tap #(
     .DEPTH(64),
     .WIDTH(64),
     .AW   (6)
+) u_tap (
+    .clk  (rclk),
+    .rd   (ren_in),
+    .raddr(raddr_in),
+    .wr   (wen_in),
+    .waddr(waddr_in),
+    .wdata(wdata_in),
+    .wmask(wmask_in)
+);
+
+bind fakeregfile_128x64 lpps_tb_tap #(
+    .MACRO("fakeregfile_128x64"),
+    .DEPTH(128),
+    .WIDTH(64),
+    .AW   (7)
 ) u_tap (
     .clk  (rclk),
     .rd   (ren_in),

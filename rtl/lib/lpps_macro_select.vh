@@ -15,6 +15,7 @@ localparam RAM_2048X39 = 6;
 // 1R1W register file macros
 localparam REGFILE_32X46 = 7;
 localparam REGFILE_64X64 = 8;
+localparam REGFILE_128X64 = 9;
 
 // Keep-out around every macro, added to each side length (0.1 um)
 localparam HALO = 100;
@@ -23,13 +24,14 @@ function integer macro_depth;
   input integer macro;
   begin
     case (macro)
-      RAM_32X46:     macro_depth = 32;
-      RAM_128X64:    macro_depth = 128;
-      RAM_512X8:     macro_depth = 512;
-      RAM_2048X39:   macro_depth = 2048;
-      REGFILE_32X46: macro_depth = 32;
-      REGFILE_64X64: macro_depth = 64;
-      default:       macro_depth = 256;
+      RAM_32X46:      macro_depth = 32;
+      RAM_128X64:     macro_depth = 128;
+      RAM_512X8:      macro_depth = 512;
+      RAM_2048X39:    macro_depth = 2048;
+      REGFILE_32X46:  macro_depth = 32;
+      REGFILE_64X64:  macro_depth = 64;
+      REGFILE_128X64: macro_depth = 128;
+      default:        macro_depth = 256;
     endcase
   end
 endfunction
@@ -62,7 +64,8 @@ function integer macro_area;
       RAM_512X8:     macro_area = (42 + HALO) * (420 + HALO);
       RAM_2048X39:   macro_area = (203 + HALO) * (1666 + HALO);
       REGFILE_32X46: macro_area = (61 + HALO) * (168 + HALO);
-      default:       macro_area = (84 + HALO) * (280 + HALO);
+      REGFILE_64X64: macro_area = (84 + HALO) * (280 + HALO);
+      default:       macro_area = (84 + HALO) * (336 + HALO);
     endcase
   end
 endfunction

@@ -41,9 +41,9 @@ module lpps_ram_1r1w #(
       assign rd_data = rd_data_reg;
 
     end else begin : g_macros
-      // The 128x64 register file is left out, because its M4 signal pins lie
-      // 24 nm from its own M4 power stripes and the router leaves shorts there.
-      localparam MACRO = best_macro(REGFILE_32X46, REGFILE_64X64);
+      // The 128x64 register file routes clean only with the keep-out over its
+      // pin edge that the layout flow adds (flow/regfile_pins.tcl).
+      localparam MACRO = best_macro(REGFILE_32X46, REGFILE_128X64);
       localparam TILE_DEPTH = macro_depth(MACRO);
       localparam TILE_WIDTH = macro_width(MACRO);
       localparam TILE_AW = $clog2(TILE_DEPTH);
@@ -113,6 +113,18 @@ module lpps_ram_1r1w #(
             );
           end else if (MACRO == REGFILE_64X64) begin : g_regfile
             fakeregfile_64x64 u_macro (
+                .rclk     (clk),
+                .ren_in   (read_enable),
+                .raddr_in (rd_tile_addr),
+                .rdata_out(tile_rdata[row*PAD_W+col*TILE_WIDTH+:TILE_WIDTH]),
+                .wclk     (clk),
+                .wen_in   (write_enable),
+                .waddr_in (wr_tile_addr),
+                .wdata_in (wr_data_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+                .wmask_in (write_mask[col*TILE_WIDTH+:TILE_WIDTH])
+            );
+          end else if (MACRO == REGFILE_128X64) begin : g_regfile
+            fakeregfile_128x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (read_enable),
                 .raddr_in (rd_tile_addr),
