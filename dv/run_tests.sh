@@ -8,44 +8,99 @@ list=dv/tests.list
 known=dv/known_failures.list
 outdir=build/test
 mkdir -p "$outdir"
+run=$(mktemp -d "$outdir/run.XXXXXX")
+results=$run/results.txt
+
+# Threads per test and tests at a time fill the cores
+cores=$(nproc)
+threads=${SIM_THREADS:-1}
+jobs=${JOBS:-$((cores / threads > 0 ? cores / threads : 1))}
+export SIM_THREADS=$threads
+echo "test: $jobs at a time, $threads simulator threads each, $cores cores, results in $results"
+
+# Last times, newest first: this tree's last runs, then the committed list
+times_new=$outdir/times.txt
+times_old=dv/test_times.txt
+last_times() {
+  cat "$times_new" "$times_old" 2>/dev/null | grep -v '^#' | awk 'NF >= 3 && !seen[$1]++'
+}
+
+# A build is a top and its file lists with the simulator options (--x), so
+# its tests share one compile. Its shortest test compiles it while the
+# others wait. Then the longest tests start first, and a test with no time
+# yet counts as long.
+grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -E "^\S*($pattern)\S*\s" >"$run/selected.txt"
+awk 'FILENAME == ARGV[1] { cpu[$1] = $3; next }
+  {
+    build = $2 " " $4
+    for (i = 5; i <= NF; i++) if ($i ~ /^--/) build = build " " $i
+    cost = ($1 in cpu) ? cpu[$1] : 600
+    key[NR] = build; line[NR] = $0; c[NR] = cost
+    if (!(build in first) || cost < c[first[build]]) first[build] = NR
+    if (cost > longest[build]) longest[build] = cost
+    count[build]++
+  }
+  END {
+    n = 0
+    for (b in first) if (count[b] > 1) id[b] = ++n
+    for (r in line) {
+      b = key[r]
+      if (count[b] > 1 && first[b] == r) printf "0 %012.1f lead%d -  %s\n", longest[b], id[b], line[r]
+      else printf "1 %012.1f -  %s %s\n", c[r], (count[b] > 1) ? "lead" id[b] : "-", line[r]
+    }
+  }' <(last_times) "$run/selected.txt" \
+  | sort -s -k1,1n -k2,2r | cut -d' ' -f3- >"$run/queue.txt"
 
 run_one() {
-  local sim_run=$1 name=$2 top=$3 seed=$4 lists=$5
-  shift 5
-  local log=build/test/$name.log
-  if timeout "${TEST_TIMEOUT:-2400}" "$sim_run" "$log" "$top" "$seed" "$lists" "$@" \
+  local sim_run=$1 run=$2 lead=$3 wait_for=$4 name=$5 top=$6 seed=$7 lists=$8
+  shift 8
+  local log=build/test/$name.log verdict=FAIL
+  while [ "$wait_for" != - ] && [ ! -e "$run/$wait_for.done" ]; do
+    sleep 2
+  done
+  if /usr/bin/time -f '%e %U %S' -o "$run/$name.time" \
+      timeout "${TEST_TIMEOUT:-2400}" "$sim_run" "$log" "$top" "$seed" "$lists" "$@" \
       && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
-    echo "PASS $name"
-  else
-    echo "FAIL $name"
+    verdict=PASS
   fi
+  [ "$lead" != - ] && touch "$run/$lead.done"
+  awk -v v=$verdict -v n="$name" '/^[0-9.]+ [0-9.]+ [0-9.]+$/ { w = $1; c = $2 + $3 }
+    END { printf "%s %s %.0f %.0f\n", v, n, w, c }' "$run/$name.time"
 }
 export -f run_one
 
-grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -E "^\S*($pattern)\S*\s" \
-  | xargs -P "${JOBS:-$(nproc)}" -L 1 bash -c 'run_one "$0" "$@"' "$sim_run" \
-  | sort >"$outdir/results.txt"
+xargs -r -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$sim_run" "$run" <"$run/queue.txt" \
+  | sort >"$results"
+
+# Times of this run over the last ones
+{
+  echo "# Wall and CPU seconds of each test in its last run, written by dv/run_tests.sh"
+  echo "# at $threads simulator threads per test; the runner starts the longest first."
+  { awk '{ print $2, $3, $4 }' "$results"; last_times; } | awk '!seen[$1]++' | sort -k3,3nr -k1,1
+} >"$run/times.txt"
+mv "$run/times.txt" "$times_new"
 
 pass=0
 fail=0
 xfail=0
-while read -r verdict name; do
+while read -r verdict name wall cpu; do
   if [ "$verdict" = PASS ]; then
     pass=$((pass + 1))
-    echo "PASS  $name"
+    echo "PASS  $name ($wall s wall, $cpu s CPU)"
   elif grep -qE "^$name(\s|$)" "$known" 2>/dev/null; then
     xfail=$((xfail + 1))
-    echo "KNOWN $name (failing, listed in README known issues)"
+    echo "KNOWN $name ($wall s wall, $cpu s CPU, failing, listed in README known issues)"
   else
     fail=$((fail + 1))
-    echo "FAIL  $name (log: $outdir/$name.log)"
+    echo "FAIL  $name ($wall s wall, $cpu s CPU, log: $outdir/$name.log)"
   fi
-done <"$outdir/results.txt"
+done <"$results"
 
 if [ $((pass + fail + xfail)) -eq 0 ]; then
   echo "no test matched"
   fail=1
 fi
+awk '{ wall += $3; cpu += $4 } END { printf "test: %.0f s of test wall time and %.0f s of CPU time in all\n", wall, cpu }' "$results"
 [ "$xfail" -gt 0 ] && echo "$xfail known failing tests were run and are not counted below"
 echo "test: $pass passed, $fail failed"
 [ "$fail" -eq 0 ]
