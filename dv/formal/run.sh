@@ -17,14 +17,18 @@ tasks_of() {
 
 run_one() {
   local file=$1 task=$2
-  local name
+  local name start=$SECONDS
   name=$(basename "$file" .sby)_$task
   # Paths in a .sby file are relative to its own folder
-  if (cd "$(dirname "$file")" && sby -f "$(basename "$file")" "$task" -d "$OLDPWD/build/formal/$name") \
-      >"build/formal/$name.log" 2>&1; then
-    echo "PASS $name"
+  (cd "$(dirname "$file")" && timeout "${FORMAL_TIMEOUT:-1800}" sby -f "$(basename "$file")" "$task" -d "$OLDPWD/build/formal/$name") \
+    >"build/formal/$name.log" 2>&1
+  local status=$? seconds=$((SECONDS - start))
+  if [ $status -eq 0 ]; then
+    echo "PASS $name ($seconds s)"
+  elif [ $status -eq 124 ]; then
+    echo "FAIL $name TIMEOUT after $seconds s"
   else
-    echo "FAIL $name $(grep -o 'DONE ([A-Z]*' "build/formal/$name.log" | tail -1 | cut -c7-)"
+    echo "FAIL $name $(grep -o 'DONE ([A-Z]*' "build/formal/$name.log" | tail -1 | cut -c7-) ($seconds s)"
   fi
 }
 export -f run_one
