@@ -70,11 +70,23 @@ run_mutant() {
 }
 export -f run_mutant
 
+# Each verdict with the seconds its mutant took
+run_timed() {
+  local start=$SECONDS verdict
+  verdict=$(run_mutant "$@")
+  echo "$verdict, $((SECONDS - start)) s"
+}
+export -f run_timed
+
+# One simulator thread per mutant, and a mutant per core
+export SIM_THREADS=${SIM_THREADS:-1}
+jobs=${JOBS:-$(($(nproc) / SIM_THREADS > 0 ? $(nproc) / SIM_THREADS : 1))}
+
 grep -E '^M[0-9]' "$table" | awk -F'\t' -v p="$pattern" '$5 ~ p' \
   | while IFS=$'\t' read -r id path line kind unit old new tests; do
       printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$root" "$sim_run" "$id" "$path" "$line" "$unit" "$old" "$new" "$tests" ""
     done \
-  | xargs -0 -n 10 -P "${JOBS:-$(nproc)}" bash -c 'run_mutant "$0" "$@"' \
+  | xargs -0 -n 10 -P "$jobs" bash -c 'run_timed "$0" "$@"' \
   | sort -k2 >"$work/results.txt"
 
 cat "$work/results.txt"
