@@ -8,6 +8,7 @@ netlist=$build/synth/lpps_top/lpps_top.v
 log=$build/sim.log
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
 seed=${NETLIST_SEED:-1}
+threads=${SIM_THREADS:-1}
 plusargs=("$@")
 if [ ${#plusargs[@]} -eq 0 ]; then
   plusargs=(+TEST=smoke)
@@ -73,7 +74,7 @@ status=0
 (
   ulimit -v 12000000
   /usr/bin/time -v -o "$build/compile.time" \
-    poppy elab --timescale 1ns/1ps -nospecify --cache "$cache" "${sources[@]}" --top lpps_tb
+    poppy elab --timescale 1ns/1ps -nospecify --cache "$cache" --threads "$threads" "${sources[@]}" --top lpps_tb
 ) >"$build/compile.log" 2>&1 || status=$?
 measure compile
 if [ $status -ne 0 ]; then
@@ -85,7 +86,7 @@ fi
 (
   ulimit -v 12000000
   /usr/bin/time -v -o "$build/run.time" \
-    poppy sim --timescale 1ns/1ps -nospecify --cache "$cache" "${sources[@]}" --top lpps_tb \
+    poppy sim --timescale 1ns/1ps -nospecify --cache "$cache" --threads "$threads" "${sources[@]}" --top lpps_tb \
     --seed "$seed" "${plusargs[@]}"
 ) >"$log" 2>&1 || status=$?
 measure run

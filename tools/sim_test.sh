@@ -2,7 +2,7 @@
 # Runs one testbench in the simulator: sim_test.sh LOG TOP SEED FILELISTS [PLUSARGS...]
 # FILELISTS is a comma-separated list of .f files. Extra words starting with
 # --two-state are passed to the simulator for a random start state.
-# SIM_THREADS caps the simulator's threads for the test.
+# SIM_THREADS sets the simulator's threads for the test (1 if unset).
 set -u
 log=$1
 top=$2
@@ -27,4 +27,4 @@ done
 mkdir -p "$(dirname "$log")"
 cache=${SIM_CACHE:-build/sim_cache}
 mkdir -p "$cache"
-poppy sim --timescale 1ns/1ps --cache "$cache" ${SIM_THREADS:+--threads "$SIM_THREADS"} "${args[@]}" --top "$top" --seed "$seed" "${extra[@]}" >"$log" 2>&1
+poppy sim --timescale 1ns/1ps --cache "$cache" --threads "${SIM_THREADS:-1}" "${args[@]}" --top "$top" --seed "$seed" "${extra[@]}" >"$log" 2>&1
