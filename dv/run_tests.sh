@@ -11,9 +11,10 @@ mkdir -p "$outdir"
 run=$(mktemp -d "$outdir/run.XXXXXX")
 results=$run/results.txt
 
-# Threads per test and tests at a time fill the cores
+# Threads per test and tests at a time fill the cores. A top-level test ran
+# several times faster at four threads than at one, for less CPU time.
 cores=$(nproc)
-threads=${SIM_THREADS:-1}
+threads=${SIM_THREADS:-$((cores >= 8 ? 4 : cores >= 4 ? 2 : 1))}
 jobs=${JOBS:-$((cores / threads > 0 ? cores / threads : 1))}
 export SIM_THREADS=$threads
 echo "test: $jobs at a time, $threads simulator threads each, $cores cores, results in $results"
@@ -25,10 +26,11 @@ last_times() {
   cat "$times_new" "$times_old" 2>/dev/null | grep -v '^#' | awk 'NF >= 3 && !seen[$1]++'
 }
 
-# A build is a top and its file lists with the simulator options (--x), so
-# its tests share one compile. Its shortest test compiles it while the
-# others wait. Then the longest tests start first, and a test with no time
-# yet counts as long.
+# A build is a top, its file lists and the words for the simulator itself
+# (those that begin with --), and its tests share one compile. The shortest
+# test of a build compiles it while the others wait, because a test that
+# starts during the compile would compile again. Then the longest tests
+# start first. A test with no time yet counts as ten minutes of CPU time.
 grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -E "^\S*($pattern)\S*\s" >"$run/selected.txt"
 awk 'FILENAME == ARGV[1] { cpu[$1] = $3; next }
   {
@@ -75,7 +77,7 @@ xargs -r -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$sim_run" "$run" <"$run/qu
 # Times of this run over the last ones
 {
   echo "# Wall and CPU seconds of each test in its last run, written by dv/run_tests.sh"
-  echo "# at $threads simulator threads per test; the runner starts the longest first."
+  echo "# at SIM_THREADS=$threads; the runner starts the longest tests first."
   { awk '{ print $2, $3, $4 }' "$results"; last_times; } | awk '!seen[$1]++' | sort -k3,3nr -k1,1
 } >"$run/times.txt"
 mv "$run/times.txt" "$times_new"
