@@ -17,7 +17,7 @@ cores=$(nproc)
 threads=${SIM_THREADS:-$((cores >= 8 ? 4 : cores >= 4 ? 2 : 1))}
 jobs=${JOBS:-$((cores / threads > 0 ? cores / threads : 1))}
 export SIM_THREADS=$threads
-echo "test: $jobs at a time, $threads simulator threads each, $cores cores, results in $results"
+echo "test: $jobs at a time with SIM_THREADS=$threads on $cores cores, results in $results"
 
 # Last times, newest first: this tree's last runs, then the committed list
 times_new=$outdir/times.txt
@@ -67,7 +67,7 @@ run_one() {
   fi
   [ "$lead" != - ] && touch "$run/$lead.done"
   awk -v v=$verdict -v n="$name" '/^[0-9.]+ [0-9.]+ [0-9.]+$/ { w = $1; c = $2 + $3 }
-    END { printf "%s %s %.0f %.0f\n", v, n, w, c }' "$run/$name.time"
+    END { printf "%s %s %.1f %.1f\n", v, n, w, c }' "$run/$name.time"
 }
 export -f run_one
 
