@@ -49,8 +49,11 @@ set unit_out_max [expr {$clock_period - $setup_uncertainty - $unit_out_logic}]
 # Ports where the receiving unit takes the signal into a register through at
 # most unit_out_logic of logic, so the driving unit may spend the rest. Each
 # name is given at both of its ends.
-set late_inputs {}
-set late_outputs {}
+# The empty flag of a plane is an OR over all its crosspoints and columns,
+# and the register block takes it into its drain status register beside the
+# busy flags of the same cycle.
+set late_inputs {s_plane_empty}
+set late_outputs {m_empty}
 
 # Defaults for unit ports
 set inputs [all_inputs -no_clocks]
