@@ -40,8 +40,10 @@ set core_outputs {
 # few gates and its port buffer, within unit_out_logic. The receiving unit
 # gets the rest of the cycle. Both ends of a boundary therefore add up to one
 # period less the setup uncertainty, and a unit that meets alone also meets
-# inside the core.
-set unit_out_logic 300
+# inside the core. Layout times a port against the earliest clock arrival of
+# the unit's registers, and the larger units spread their arrivals over about
+# 130 ps, so the output side is given 400 ps rather than a bare clock-to-output.
+set unit_out_logic 400
 set unit_in_max $unit_out_logic
 set unit_out_max [expr {$clock_period - $setup_uncertainty - $unit_out_logic}]
 
