@@ -54,6 +54,11 @@ class lpps_stats;
     return voq_sum[k] / voq_window[k] / NUM_PORTS;
   endfunction
 
+  // Mean over the cycles that window k adds to window k - 1
+  function real voq_segment_mean(int k);
+    return (voq_sum[k] - voq_sum[k-1]) / (voq_window[k] - voq_window[k-1]) / NUM_PORTS;
+  endfunction
+
   function longint sum_offered(int src = -1, int dest = -1, int cls = -1);
     longint total = 0;
     foreach (offered[i, j, c])

@@ -872,11 +872,34 @@ task automatic test_isolation();
   if (env.stats.out_cells[0][1] != 0) env.fail("class 1 left output 0 under m_xoff");
 endtask
 
+// Stability test of the quota-based dual-pointer round-robin paper, Section 3: the load is
+// unstable when the mean VOQ occupancy grows from each window to the next. The segment
+// means are printed only to tell the fill of the empty fabric from real growth.
+function automatic bit voq_growing(longint windows[$]);
+  real means[4], segments[3];
+  bit growing;
+  growing = 1;
+  foreach (means[k]) begin
+    means[k] = env.stats.voq_mean(k);
+    if (k > 0) begin
+      segments[k-1] = env.stats.voq_segment_mean(k);
+      if (!(means[k] > means[k-1])) growing = 0;
+    end
+  end
+  $display(
+      "figure: mean VOQ occupancy per input over [0, %0d], [0, %0d], [0, %0d], [0, %0d]: %.2f, %.2f, %.2f, %.2f cells (%s)",
+      windows[0], windows[1], windows[2], windows[3], means[0], means[1], means[2], means[3],
+      growing ? "grows in every window, unstable" : "stable");
+  $display(
+      "figure: segment means over [%0d, %0d], [%0d, %0d], [%0d, %0d]: %.2f, %.2f, %.2f cells",
+      windows[0], windows[1], windows[1], windows[2], windows[2], windows[3], segments[0],
+      segments[1], segments[2]);
+  return growing;
+endfunction
+
 task automatic test_perf();
   longint warm, offered, delivered;
   longint windows[$];
-  real means[4];
-  bit growing;
   warm = run_cycles / 10;
   windows = '{run_cycles / 8, run_cycles / 4, run_cycles / 2, run_cycles};
   foreach (env.source[i]) begin
@@ -901,18 +924,7 @@ task automatic test_perf();
            ratio(delivered, offered), delivered, offered);
   if (ratio(delivered, offered) < 0.99) env.fail("delivered load below 99% of offered");
 
-  // Stability test of the quota-based dual-pointer round-robin paper, Section 3: the load
-  // is unstable when the mean VOQ occupancy grows from each window to the next.
-  growing = 1;
-  foreach (means[k]) begin
-    means[k] = env.stats.voq_mean(k);
-    if (k > 0 && !(means[k] > means[k-1])) growing = 0;
-  end
-  $display(
-      "figure: mean VOQ occupancy per input over [0, %0d], [0, %0d], [0, %0d], [0, %0d]: %.2f, %.2f, %.2f, %.2f cells (%s)",
-      windows[0], windows[1], windows[2], windows[3], means[0], means[1], means[2], means[3],
-      growing ? "grows in every window, unstable" : "stable");
-  if (growing) env.fail("mean VOQ occupancy grows across every window");
+  if (voq_growing(windows)) env.fail("mean VOQ occupancy grows across every window");
 endtask
 
 // Egress pool registers, each write checked against the other registers' values
