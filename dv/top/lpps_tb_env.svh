@@ -123,6 +123,8 @@ class lpps_env;
   longint dispatch_cycle[NUM_PORTS][$];
 
   bit trace;
+  longint voq_profile;
+  longint voq_profile_sum;
   int shown_errors = 30;
   longint voq_cells;
   longint last_progress;
@@ -599,6 +601,14 @@ class lpps_env;
       board.check_space(cycle);
       drain_model_errors();
       stats.sample_voq(cycle, voq_cells);
+      if (voq_profile > 0) begin
+        voq_profile_sum += voq_cells;
+        if (cycle % voq_profile == 0) begin
+          $display("voq: mean %.2f cells per input over the %0d cycles to %0d",
+                   real'(voq_profile_sum) / voq_profile / NUM_PORTS, voq_profile, cycle);
+          voq_profile_sum = 0;
+        end
+      end
       if (stall_limit > 0 && board.outstanding > 0 && cycle - last_progress > stall_limit) begin
         report_pending(10);
         $display("TEST FAILED: no egress beat for %0d cycles with %0d packets pending",

@@ -890,10 +890,9 @@ function automatic bit voq_growing(longint windows[$]);
       "figure: mean VOQ occupancy per input over [0, %0d], [0, %0d], [0, %0d], [0, %0d]: %.2f, %.2f, %.2f, %.2f cells (%s)",
       windows[0], windows[1], windows[2], windows[3], means[0], means[1], means[2], means[3],
       growing ? "grows in every window, unstable" : "stable");
-  $display(
-      "figure: segment means over [%0d, %0d], [%0d, %0d], [%0d, %0d]: %.2f, %.2f, %.2f cells",
-      windows[0], windows[1], windows[1], windows[2], windows[2], windows[3], segments[0],
-      segments[1], segments[2]);
+  $display("figure: segment means over [%0d, %0d], [%0d, %0d], [%0d, %0d]: %.2f, %.2f, %.2f cells",
+           windows[0], windows[1], windows[1], windows[2], windows[2], windows[3], segments[0],
+           segments[1], segments[2]);
   return growing;
 endfunction
 
@@ -910,7 +909,10 @@ task automatic test_perf();
       "logdiag":    env.source[i].set_dest_model(DEST_LOGDIAG, 0.0, 0);
       default:      env.source[i].set_dest_model(DEST_UNIFORM, 0.0, 0);
     endcase
-    start_traffic(i, run_load, (traffic_model == "bursty") ? LEN_BURSTY : LEN_ONE);
+    if (traffic_model == "mix") uniform_classes(i);
+    start_traffic(
+        i, run_load,
+        (traffic_model == "bursty") ? LEN_BURSTY : (traffic_model == "mix") ? LEN_MIX : LEN_ONE);
   end
   env.stats.set_voq_windows(env.cycle, windows);
   env.stats.open_window(env.cycle + warm, env.cycle + run_cycles);
@@ -1090,6 +1092,7 @@ initial begin
   env = new();
   env.trace = $test$plusargs("TRACE");
   void'($value$plusargs("MAX_ERRORS=%d", env.shown_errors));
+  void'($value$plusargs("VOQ_PROFILE=%d", env.voq_profile));
   env.request_reset(4);
   while (!(env.started && env.rst_before)) @(ticked);
   while (env.tready_seen != '1 && env.cycle < env.t_release + 20) @(ticked);

@@ -670,29 +670,54 @@ task automatic test_ecc_egress_fatal();
   wait_cycles(1500);
 endtask
 
-// Use case 4: plane 2 drained under 70% load while a long packet crosses it, then three planes
+// Use case 4: plane 2 drained under load while a long packet crosses it, then three planes
 
-task automatic test_drain_stability();
-  logic [31:0] data;
-  longint start, warm, offered, delivered, written;
-  longint windows[$];
-  lpps_copy crossing, copy;
-  real mean[4];
-  bit growing;
-  foreach (env.source[i]) begin
-    uniform_classes(i);
-    start_traffic(i, run_load, LEN_MIX);
+// Dispatch cycle from which plane 2 must take no copy, or -1
+longint plane2_closed = -1;
+
+always @(ticked) begin
+  if (plane2_closed >= 0 && env.cycle - 2 >= plane2_closed)
+    for (int i = 0; i < NUM_PORTS; i++)
+    if (env.disp_res_valid[i] === 1'b1 && env.disp_res_plane[i*`LPPS_PLANE_W+:`LPPS_PLANE_W] == 2)
+      env.fail($sformatf(
+               "input %0d: copy dispatched to plane 2 in cycle %0d, after its enable was cleared",
+               i,
+               env.cycle - 2
+               ));
+end
+
+// Sends an LMAX-cell packet from input src to a group whose offsets would put it on plane 2
+// now. Copies of the group that are dispatched before it can still move it elsewhere.
+function automatic void send_toward_plane2(int src);
+  int dest, cls;
+  for (int k = 0; k < 64; k++) begin
+    int offset[NUM_PLANES];
+    dest   = $urandom_range(NUM_PORTS - 1);
+    cls    = $urandom_range(NUM_CLASSES - 1);
+    offset = env.model[src].flow[dest][cls].offset;
+    if (offset[2] > offset[0] && offset[2] > offset[1] && offset[2] >= offset[3]) break;
   end
-  wait_cycles(1500);
+  void'(send(src, dest, cls, LMAX));
+endfunction
 
-  // Wait for a long copy to be half way into plane 2, from the plane input beats
+// A copy of at least LMAX / 2 cells half way onto plane 2, from the plane input beats. With
+// inject set, one input after the other sends an LMAX-cell packet every 300 cycles until one
+// is found, for traffic that has no long packets of its own.
+task automatic wait_crossing(bit inject, output lpps_copy crossing, output int injected);
+  longint start;
   crossing = null;
   start = env.cycle;
+  injected = 0;
   while (crossing == null && env.cycle - start < 20000) begin
+    if (inject && (env.cycle - start) % 300 == 0) begin
+      send_toward_plane2(injected % NUM_PORTS);
+      injected++;
+    end
     @(ticked);
     for (int i = 0; i < NUM_PORTS; i++) begin
       int index, dest, cls, seq;
       logic [HDR_W-1:0] header;
+      lpps_copy copy;
       index = 2 * NUM_PORTS + i;
       if (env.pin_valid[index] !== 1'b1 || env.pin_sop[index] !== 1'b1) continue;
       header = env.pin_hdr[index*HDR_W+:HDR_W];
@@ -705,31 +730,50 @@ task automatic test_drain_stability();
         crossing = copy;
     end
   end
-  if (crossing == null) begin
-    env.fail("no long packet crossed plane 2");
-    return;
-  end
-  apb_write(ADDR_PLANE_EN, 'hB);
-  written = env.cycle;
+endtask
+
+// Clears plane 2's enable with the crossing copy half way in, and waits for the drain
+task automatic drain_plane2(lpps_copy crossing, output longint drained);
+  lpps_apb_request request;
+  logic [31:0] data;
+  longint written;
+  int left;
+  if (irq !== 1'b0) env.fail("irq high before plane 2 was disabled");
+  request = env.apb_start(1, ADDR_PLANE_EN, 'hB);
+  while (!request.done) @(ticked);
+  written = request.t_done;
+  plane2_closed = written + 2;
   $display("figure: PLANE_EN cleared in cycle %0d with %0d of %0d cells of %s on plane 2", written,
            crossing.cells_sent, crossing.packet.stored_cells, crossing.describe());
   if (crossing.cells_sent >= crossing.packet.stored_cells)
     env.fail("the long copy had left plane 2's input before PLANE_EN was written");
 
-  // Drained: status, interrupt, and no further beat on plane 2
+  // Status, interrupt, and nothing left for plane 2 at any input
   data = 0;
   while (data[2] == 0 && env.cycle - written < 20000) apb_read(ADDR_PLANE_STATUS, data);
-  $display("figure: plane 2 drained %0d cycles after its enable was cleared", env.cycle - written);
+  drained = env.cycle;
+  $display("figure: plane 2 drained %0d cycles after its enable was cleared", drained - written);
   if (data[7:0] != 8'hB4) env.fail($sformatf("PLANE_STATUS %h with plane 2 disabled", data));
+  left = 0;
+  foreach (env.model[i])
+    foreach (env.model[i].flow[j, c])
+      foreach (env.model[i].flow[j][c].on_plane[seq])
+        if (env.model[i].flow[j][c].on_plane[seq].plane == 2) left++;
+  if (left > 0)
+    env.fail($sformatf("%0d copies of plane 2 not yet sent when it read drained", left));
   apb_read(ADDR_INT_STATUS, data);
   if (data[5] != 1'b1) env.fail("INT_STATUS.DRAINED not set");
+  if (irq !== 1'b1) env.fail("irq low with INT_STATUS.DRAINED set");
+endtask
 
-  // Three planes: throughput and the growing-window test
-  warm = run_cycles / 10;
-  windows = '{run_cycles / 8, run_cycles / 4, run_cycles / 2, run_cycles};
-  env.stats.set_voq_windows(env.cycle, windows);
-  env.stats.open_window(env.cycle + warm, env.cycle + run_cycles);
-  for (longint t = 0; t < run_cycles + SETTLE_CYCLES; t++) begin
+// Delivered load of the packets that arrive from cycle first, and the stability windows
+// counted from cycle origin, with no beat on plane 2 meanwhile. A packet that arrives in
+// the cycle after the call is already queued, so first must be at least two cycles ahead.
+task automatic measure_three_planes(longint first, longint origin, longint windows[$]);
+  longint offered, delivered;
+  env.stats.set_voq_windows(origin, windows);
+  env.stats.open_window(first, origin + windows[3]);
+  while (env.cycle < origin + windows[3] + SETTLE_CYCLES) begin
     @(ticked);
     for (int i = 0; i < NUM_PORTS; i++)
     if (env.pin_valid[2*NUM_PORTS+i] === 1'b1)
@@ -738,22 +782,95 @@ task automatic test_drain_stability();
   offered   = env.stats.sum_offered();
   delivered = env.stats.sum_delivered();
   $display(
-      "figure: plane 2 out, load %.2f, delivered/offered after %0d cycles of warm-up %.4f (%0d of %0d cells)",
-      run_load, warm, ratio(delivered, offered), delivered, offered);
+      "figure: plane 2 out, %s traffic at load %.2f, delivered/offered over cycles %0d to %0d %.4f (%0d of %0d cells)",
+      traffic_model, run_load, first, origin + windows[3], ratio(delivered, offered), delivered,
+      offered);
   if (ratio(delivered, offered) < 0.99)
     env.fail("delivered load below 99% of offered on three planes");
-  growing = 1;
-  foreach (windows[k]) begin
-    mean[k] = env.stats.voq_mean(k);
-    $display("figure: plane 2 out, mean VOQ occupancy over [0, %0d] is %.2f cells per input",
-             windows[k], mean[k]);
-    if (k > 0 && !(mean[k] > mean[k-1] * 1.1 + 2.0)) growing = 0;
-  end
-  if (growing) env.fail("VOQ occupancy grows across every window on three planes");
+  $display("figure: plane 2 out, stability windows counted from cycle %0d", origin);
+  if (voq_growing(windows)) env.fail("VOQ occupancy grows across every window on three planes");
+endtask
 
+// Long-packet mix, windows from the drain
+task automatic test_drain_stability();
+  longint drained;
+  int injected;
+  lpps_copy crossing;
+  foreach (env.source[i]) begin
+    uniform_classes(i);
+    start_traffic(i, run_load, LEN_MIX);
+  end
+  wait_cycles(1500);
+  wait_crossing(0, crossing, injected);
+  if (crossing == null) begin
+    env.fail("no long packet crossed plane 2");
+    return;
+  end
+  drain_plane2(crossing, drained);
+  measure_three_planes(drained + run_cycles / 10, drained,
+                       '{run_cycles / 8, run_cycles / 4, run_cycles / 2, run_cycles});
+
+  plane2_closed = -1;
   apb_write(ADDR_PLANE_EN, 'hF);
   apb_expect(ADDR_PLANE_STATUS, 'hF0, "after plane 2 was enabled again");
   wait_cycles(1000);
+endtask
+
+// Traffic models of the documents on all classes, windows from a settling point after the
+// drain, then plane 2 back in service until every group has used it again. The occupancy of
+// uniform single cells at 70% took about 9,600 cycles after the drain to come down to its
+// level on three planes, and the bursty mix about 5,000 cycles to reach its own.
+localparam longint DRAIN_SETTLE_CYCLES = 10000;
+
+task automatic test_drain_return();
+  longint drained, origin, enabled, start;
+  int epoch, stale, injected;
+  plane_era_t era;
+  lpps_copy   crossing;
+  foreach (env.source[i]) begin
+    uniform_classes(i);
+    start_traffic(
+        i, run_load,
+        (traffic_model == "bursty") ? LEN_BURSTY : (traffic_model == "mix") ? LEN_MIX : LEN_ONE);
+  end
+  wait_cycles(1500);
+  wait_crossing(traffic_model != "mix", crossing, injected);
+  if (crossing == null) begin
+    env.fail("no long packet crossed plane 2");
+    return;
+  end
+  $display("figure: %0d LMAX-cell packets sent before one was half way onto plane 2", injected);
+  drain_plane2(crossing, drained);
+  origin = drained + DRAIN_SETTLE_CYCLES;
+  measure_three_planes(env.cycle + 2, origin,
+                       '{run_cycles / 8, run_cycles / 4, run_cycles / 2, run_cycles});
+
+  // Back in service: each group's first copy meets plane 2 at the group's largest offset,
+  // which the plane prediction of the model checks
+  plane2_closed = -1;
+  apb_write(ADDR_PLANE_EN, 'hF);
+  enabled = env.cycle;
+  apb_expect(ADDR_PLANE_STATUS, 'hF0, "after plane 2 was enabled again");
+  era   = env.settings.planes_at(enabled + 2);
+  epoch = era.epoch[2];
+  start = env.cycle;
+  do begin
+    wait_cycles(100);
+    stale = 0;
+    foreach (env.model[i])
+    foreach (env.model[i].flow[j, c]) if (env.model[i].flow[j][c].epoch_seen[2] != epoch) stale++;
+  end while (stale > 0 && env.cycle - start < 50000);
+  if (stale > 0)
+    env.fail($sformatf(
+             "%0d groups sent no copy in %0d cycles after plane 2 was enabled again",
+             stale,
+             env.cycle - enabled
+             ));
+  else
+    $display(
+        "figure: every group sent a copy within %0d cycles after plane 2 was enabled again",
+        env.cycle - enabled
+    );
 endtask
 
 // Flow statistics
@@ -1115,6 +1232,7 @@ task automatic error_test(string name, output bit known);
     "ecc_packet_links":  test_ecc_packet_links();
     "ecc_egress_fatal":  test_ecc_egress_fatal();
     "drain_stability":   test_drain_stability();
+    "drain_return":      test_drain_return();
     "flow_stats":        test_flow_stats();
     "mcast_rewrite":     test_mcast_rewrite();
     "reset_flow_stats":  test_reset_flow_stats();

@@ -1,7 +1,8 @@
 # Full-length performance runs of the top-level testbench, side by side
 
 PERF_DIR    := build/perf
-PERF_RUNS   ?= uniform:0.95 bursty:0.95 unbalanced:0.90 diagonal:0.90 logdiag:0.90
+PERF_RUNS   ?= perf:uniform:0.95 perf:bursty:0.95 perf:unbalanced:0.90 perf:diagonal:0.90 \
+               perf:logdiag:0.90 drain_return:uniform:0.70 drain_return:bursty:0.70
 PERF_CYCLES ?= 200000
 
 .PHONY: perf
@@ -9,17 +10,19 @@ PERF_CYCLES ?= 200000
 perf:
 	@mkdir -p $(PERF_DIR)
 	@for run in $(PERF_RUNS); do \
-	  model=$${run%%:*}; load=$${run##*:}; \
-	  $(SIM_RUN) $(PERF_DIR)/perf_$$model.log lpps_tb 1 rtl/lpps.f,dv/sva/lpps_sva.f,dv/top/tb.f \
-	    +TEST=perf +MODEL=$$model +LOAD=$$load +W=0.5 +CYCLES=$(PERF_CYCLES) & \
+	  test=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; load=$${rest##*:}; \
+	  $(SIM_RUN) $(PERF_DIR)/$${test}_$${model}_$${load}.log lpps_tb 1 \
+	    rtl/lpps.f,dv/sva/lpps_sva.f,dv/top/tb.f \
+	    +TEST=$$test +MODEL=$$model +LOAD=$$load +W=0.5 +CYCLES=$(PERF_CYCLES) & \
 	done; wait
 	@status=0; \
 	for run in $(PERF_RUNS); do \
-	  model=$${run%%:*}; log=$(PERF_DIR)/perf_$$model.log; \
+	  test=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; load=$${rest##*:}; \
+	  name=$${test}_$${model}_$${load}; log=$(PERF_DIR)/$$name.log; \
 	  if grep -q "TEST PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
-	    echo "PASS  perf_$$model"; \
+	    echo "PASS  $$name"; \
 	  else \
-	    echo "FAIL  perf_$$model (log: $$log)"; status=1; \
+	    echo "FAIL  $$name (log: $$log)"; status=1; \
 	  fi; \
 	  grep "^figure:" $$log | sed 's/^/      /'; \
 	done; \
