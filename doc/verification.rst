@@ -207,7 +207,7 @@ The top-level tests run in the 4-port layout build (``rtl/lpps_layout.f``). Its 
 
 * ``top_ecc_fatal``, ``top_starvation`` and ``top_admission`` expect the full build's sizes, so they fail in the layout build (no macro holds the ingress cell links, a class 2 packet is dropped, and the other outputs run below 99%). ``top_interrupts_layout`` raises FATAL from the ingress VOQ links instead.
 * ``top_random_init`` fails at once, because ``+verilator+rand+reset+2`` starts the checkers and the testbench at random values too, while the simulator starts only the core's registers at random.
-* ``top_drain_stability`` and the performance runs are known failures or measure throughput, which coverage does not need.
+* ``top_drain_stability``, ``top_drain_uniform``, ``top_drain_bursty`` and the performance runs measure throughput over tens of thousands of cycles, which coverage does not need. The drain and return of a plane are reached by ``top_plane_drain`` and ``top_drain_mid_cell``.
 
 The register block testbench (``dv/unit/csr``) is not used either. It drives everything from tasks of its module, which Verilator inlines at every call, giving one 32 MB C++ function. Verilator refuses ``no_inline`` for tasks. The register block is measured through the top-level tests instead.
 

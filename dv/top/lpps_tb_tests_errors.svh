@@ -796,6 +796,7 @@ task automatic test_drain_stability();
   longint drained;
   int injected;
   lpps_copy crossing;
+  traffic_model = "mix";
   foreach (env.source[i]) begin
     uniform_classes(i);
     start_traffic(i, run_load, LEN_MIX);
