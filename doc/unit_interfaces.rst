@@ -120,7 +120,7 @@ Every one of these signals leaves a register through a few gates, so the read ta
    * - ``m_rd_valid``
      - the pick queue, ``committed_reg`` (cells read and not yet out of the output FIFO) and ``halted_reg``
    * - ``m_rd_first``, ``m_rd_addr``
-     - ``cells_read_reg`` and the head entry of the pick queue
+     - ``first_read_reg`` and the head register of the pick queue
    * - ``m_rd_ready``
      - the gearbox's ``write_valid_reg`` and the free cell queues
    * - ``s_rd_next_bank``
