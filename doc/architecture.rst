@@ -207,7 +207,7 @@ The loop is eight cycles, two slots, so two credits per crosspoint let one flow 
 Latency
 =======
 
-The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 37 cycles against the 48-cycle requirement, so units may spend the 11 spare cycles on timing. The test ``top_latency`` measures the total.
+The budget below is for an unloaded single-cell packet, from the first beat accepted at the ingress to the first beat valid at the egress. It is planned at 39 cycles against the 48-cycle requirement, so units may spend the 9 spare cycles on timing. The test ``top_latency`` measures the total.
 
 .. list-table:: Unloaded latency budget
    :header-rows: 1
@@ -235,20 +235,55 @@ The budget below is for an unloaded single-cell packet, from the first beat acce
    * - Done register at the resequencer, readiness, class pick, egress read with SECDED, read data register, output register
      - 7
    * - Total
-     - 37
+     - 39
 
 Unit boundaries
 ===============
 
-The constraints in ``syn/lpps.sdc`` give a unit output that feeds another unit 300 ps from its register to the port, and the receiving unit the rest of the cycle. So every such output of the egress units leaves a register through a few gates, and a unit that meets alone also meets inside the core. One output is a late boundary instead, listed below.
+Every boundary between two units is a timing boundary, so a unit that meets the clock alone also meets it inside the core. A unit output that feeds another unit leaves a register through at most a few gates and its port buffer, and the receiving unit has the rest of the cycle. ``syn/lpps.sdc`` states this as port budgets that add up to one period less the setup uncertainty at the two ends of every boundary, and the same file times a unit alone in ``make synth UNITS=...`` and ``make pnr``.
+
+.. list-table:: Port budgets at 1,667 ps
+   :header-rows: 1
+
+   * - Port
+     - Outside the unit (ps)
+     - Inside the unit (ps)
+   * - unit output
+     - 1,217
+     - 400
+   * - unit input
+     - 400
+     - 1,217
+   * - late unit output (``late_outputs``)
+     - 400
+     - 1,217
+   * - late unit input (``late_inputs``)
+     - 1,217
+     - 400
+   * - core input or output
+     - 500
+     - 1,117
+
+The 400 ps on the output side hold the clock-to-output time, a few gates and the port buffer, and also the spread of the unit's own clock tree. Layout times a port against the earliest clock arrival among the unit's registers, and in the input and output buffers and the planes the arrivals spread over about 130 ps. Core ports keep a third of the cycle outside the core, because every one is registered on the far side.
+
+The rule changed these outputs from logic to registers:
+
+- ``lpps_ing`` hands cells over from an output register at the head of its cell FIFO. A cell enters it in the cycle it arrives when the FIFO is empty, so cells leave on the same cycles as before.
+- ``lpps_disp`` drives ``m_plane_busy`` from a register. A copy is now busy in its result cycle and the cycle after, and the drain wait of the register block covers the later start (see Plane drain).
+- ``lpps_ibuf`` offers copies to the dispatcher from an offer register, which is loaded when it is empty or handed over in the same cycle, so back-to-back copies still go one per cycle. Its drain status, its free strobe and its error reports also come from registers. The error reports come one cycle later than before.
+- ``lpps_reasm`` and ``lpps_reseq`` exchange only registered read signals, as described below.
+
+Two outputs keep a little logic behind their register and meet the 400 ps with room: ``s_req_ready`` of ``lpps_disp`` (an OR of the four plane enables) and ``m_free_valid`` of ``lpps_ibuf`` (about two gates). ``s_axis_tready`` of ``lpps_ing`` follows the AXI4-Stream handshake and is timed as a core port.
 
 The egress read was the one path through two units. The resequencer used to put the link returned by the output buffer back on its read address in the same cycle, and the output buffer's readiness depended on that address and on the slot phase. Now the chase from one cell to the next stays inside ``lpps_reasm``. The resequencer only says whether a read is the first of its packet and gives the head address, and the output buffer reads either that address or the link it read last. Readiness is given per bank from registers: the gearbox registers the write strobe a cycle ahead, from the plane on beat 3, and the free cell queues are flops. The resequencer picks the bit of its read's bank, which it knows from the head address or from the bank bit of the link, and counts the cells read and not yet out of its output FIFO in ``committed_reg``, so ``m_rd_valid`` is an AND of registers.
 
-The SECDED decoder of the read data does not fit into the 300 ps, so the corrected cell is registered once more in the output buffer. This costs one cycle of latency, counted in the last step of the budget above. The output FIFO of the resequencer grows from four to five cells, three in flight and one queued, so one read per cycle still fits with the sink taking a beat per cycle. A failed cell link is flagged a cycle ahead of its cell and registered in the resequencer, so two reads follow the bad link instead of one, and both cells are dropped.
+The SECDED decoder of the read data does not fit into the 400 ps of an output, so the corrected cell is registered once more in the output buffer. This costs one cycle of latency, counted in the last step of the budget above. The output FIFO of the resequencer grows from four to five cells, three in flight and one queued, so one read per cycle still fits with the sink taking a beat per cycle. A failed cell link is flagged a cycle ahead of its cell and registered in the resequencer, so two reads follow the bad link instead of one, and both cells are dropped.
 
-The loops with a cycle budget keep their cycles. The egress credit changes stay within the cycle of the grant decision, so the grant pipeline and the one-cycle loop from one grant to the next are as before. The crosspoint credit loop is not changed.
+None of the loops with a cycle budget lost a cycle. The dispatcher still returns its result exactly two cycles after the dispatch and takes a copy every cycle. The egress credit changes stay within the cycle of the grant decision, so the grant pipeline and the loop from one grant to the next are as before. The crosspoint credit loop is unchanged at eight cycles.
 
-.. list-table:: Late boundaries of the egress units
+One port is a late boundary, where the receiving unit registers the signal and the driving unit may use most of the cycle:
+
+.. list-table:: Late boundaries
    :header-rows: 1
 
    * - Port
@@ -258,7 +293,7 @@ The loops with a cycle budget keep their cycles. The egress credit changes stay 
    * - ``m_empty`` (``s_plane_empty`` at the register block)
      - ``lpps_plane``
      - ``drained_reg`` of ``lpps_csr_regs``, through the AND with the busy flags of the inputs
-     - an OR over every crosspoint and output column of the plane. Registered in the plane it would be a cycle older than the busy flags it is combined with, and whether the drain status would then still cover a copy as it passes from an input buffer into the plane was not checked.
+     - It is an OR over every crosspoint and output column of the plane. Registered in the plane, it would be a cycle older than the busy flags it is combined with, and we have not checked that the drain status would then still cover a copy as it passes from an input buffer into the plane.
 
 Dispatcher
 ==========
