@@ -3,6 +3,11 @@
 SIM_RUN    := tools/sim_test.sh
 ELAB_RUN    = gatesyn lint --top lpps_top --rules chip --no-latches $(foreach macro,$(basename $(notdir $(file <rtl/lpps_macros.f))),--blackbox $(macro)) -f $(1)
 SYNTH_RUN  := tools/synth.sh
+
+# The whole full build maps each repeated unit once, the planes included
+ifeq ($(UNITS),)
+synth: export SYNTH_APART ?= lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq
+endif
 NETLIST_TEST_RUN := tools/netlist_test.sh
 
 TOOLS_USED := poppy gatesyn laypnr eqcheck
