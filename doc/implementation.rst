@@ -13,18 +13,47 @@ We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a
 How synthesis is run
 --------------------
 
-``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build, each in one run. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. The synthesis script can also keep named units apart, so that a unit repeated 16 times is mapped once, and read named units as black boxes. ``tools/README.rst`` gives the variables. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
+``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build, each in one run. In the full build every unit that the top repeats (``lpps_ing``, ``lpps_ibuf``, ``lpps_disp``, ``lpps_isch``, ``lpps_plane``, ``lpps_ecred``, ``lpps_reasm`` and ``lpps_reseq``) is mapped once and kept apart with its ports, and the register block, the slot phase copies and the wiring of the top are mapped around them. The paths between units are still timed over the whole core. The layout build is small enough to be mapped whole. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. ``tools/README.rst`` gives the variables of the synthesis script. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
 
-The constraints are in ``syn/lpps.sdc``. Every input and output has 500 ps outside the block, which stands for a register on the far side and its wire, and the clock has 50 ps of uncertainty. Since ``a09b322`` the port delays are given against a virtual copy of the core clock, which layout gives the arrival of the clock tree at the registers. The budgets did not change. The same file is used for a unit synthesized alone, so a unit's ports are timed as if they were the ports of the core.
+The constraints are in ``syn/lpps.sdc``. The clock has 50 ps of setup uncertainty and 10 ps of hold uncertainty. Hold compares two edges of the same cycle at one register, so jitter drops out of it and only the skew estimate of placement is left. Port delays are given against a virtual copy of the core clock, which layout gives the arrival of the clock tree at the registers. The same file is used for the core and for a unit synthesized alone, and it tells the two kinds of port apart by name:
 
-Every run gives two slacks. The estimate is synthesis's own estimate of the layout, with wires, buffer trees and the clock tree, so it is the slack after buffering. Synthesis spends every picosecond it does not need on area, so a clock that is met shows only a few picoseconds to spare. The second figure times the same netlist with an ideal clock and every net unbuffered, so it is the slack before buffering. It is lower than the estimate, mostly on wide fan-outs and on paths from input ports. The run prints the worst of it for each pair of start and end unit, where a unit is the first instance below the top with the generate indices dropped (``g_in.u_disp``) and ``(port)`` stands for the ports of the module that was synthesized.
+.. list-table:: Port budgets of ``syn/lpps.sdc`` (period 1,667 ps)
+   :header-rows: 1
 
-One run is only a rough guide to a single path before buffering. Between two runs of the layout build, paths whose RTL did not change moved by up to 250 ps (the resequencer into the output buffer free ring went from -314 to -52 ps, the input buffer link write from -109 to -355 ps). The estimate moves far less.
+   * - Port
+     - Outside the block (ps)
+     - Inside the block (ps)
+   * - core input (``s_axis_*``, ``m_axis_tready``, ``m_xoff``, ``s_xoff``, ``s_apb_*``, ``rst_n``)
+     - 500
+     - 1,117
+   * - core output (``s_axis_tready``, ``s_pause``, ``m_axis_*``, ``s_apb_prdata``, ``s_apb_pready``, ``s_apb_pslverr``, ``irq``)
+     - 500
+     - 1,117
+   * - unit input
+     - 300
+     - 1,317
+   * - unit output
+     - 1,317
+     - 300
+   * - late unit input, listed in ``late_inputs``
+     - 1,317
+     - 300
+   * - late unit output, listed in ``late_outputs``
+     - 300
+     - 1,317
+
+Every core port is registered on the far side, so a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 300 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 300 ps of logic. No port is listed as late yet. The hold budget of every port is 50 ps outside the block.
+
+Synthesis times setup only. Hold uncertainty and minimum delays are read but change nothing (see the synthesis notes in ``tools/README.rst``), so hold is timed only by the layout (see Layout below).
+
+Every run gives two slacks. The estimate is synthesis's own estimate of the layout, with wires, buffer trees and the clock tree, so it is the slack after buffering. Synthesis spends every picosecond it does not need on area, so a clock that is met shows only a few picoseconds to spare. The second figure times the same netlist with an ideal clock and every net unbuffered, so it is the slack before buffering. It is lower than the estimate, mostly on wide fan-outs and on paths from input ports. The run prints the worst of it for each pair of start and end unit, where a unit is the first instance below the top with the generate indices dropped (``g_in.u_disp``) and ``(port)`` stands for the ports of the module that was synthesized. When units are kept apart and the core has more than about four million cells, the estimate covers only the paths inside each unit, and the paths between units are timed before buffering alone.
+
+One run is only a rough guide to a single path before buffering. Between two runs of the layout build, paths whose RTL did not change moved by up to 250 ps. The estimate moves far less.
 
 Layout build
 ------------
 
-``make synth-layout`` synthesizes the whole 4-port core in one run. Synthesis builds each repeated module once in a design of this size and then times the whole, so the paths between units are seen here and nowhere else. Where one path misses the clock by far, synthesis maps the rest of the core for the period it can reach, so a run with such a path says little about the others. Peak memory is the resident size of the run, and wall time depends on the load of the shared machine.
+``make synth-layout`` synthesizes the whole 4-port core in one run, so the paths between units of the layout build are seen here and nowhere else. The only ports of such a run are core ports, so the unit boundary budgets do not enter it. Where one path misses the clock by far, synthesis maps the rest of the core for the period it can reach, so a run with such a path says little about the others. Peak memory is the resident size of the run, and wall time depends on the load of the shared machine.
 
 .. list-table:: ``make synth-layout``
    :header-rows: 1
@@ -32,200 +61,94 @@ Layout build
    * - Commit
      - Cells
      - Registers
-     - Area
+     - Area (um2)
      - Estimate (ps)
      - Worst before buffering (ps)
-     - Register block path (ps)
      - CPU (s)
      - Wall time
      - Peak memory
-   * - ``898c551``
-     - 978,628
-     - 235,554
-     - 199,421
-     - -335
-     - -518
-     - -518
-     - 287
-     - 5 min 32 s
-     - 2.7 GB
-   * - ``4924e0d``
-     - 992,149
-     - 235,916
-     - 200,818
-     - -178
-     - -299
-     - -299
-     - 327
-     - 4 min 25 s
-     - 2.43 GB
-   * - ``dc9a068``
-     - 995,666
-     - 235,994
-     - 201,049
-     - -6
-     - -314
-     - +14
-     - 328
-     - 6 min 40 s
-     - 2.45 GB
-   * - ``3bbc156``
-     - 995,295
-     - 235,995
-     - 201,140
-     - +29
-     - -355
-     - +121
-     - 315
-     - 13 min 32 s
-     - 2.68 GB
-   * - ``168c173``
-     - 995,046
-     - 236,746
-     - 201,163
-     - -106
-     - -425
-     - +18
-     - 347
-     - 9 min 45 s
-     - 2.69 GB
-   * - ``276f623``
-     - 996,618
-     - 236,750
-     - 201,553
-     - -35
-     - -338
-     - +85
-     - 306
-     - 9 min 4 s
-     - 2.46 GB
-   * - ``25c46e3``
-     - 993,422
-     - 236,750
-     - 201,199
-     - -61
-     - -285
-     - +193
-     - 332
-     - 14 min 42 s
-     - 2.45 GB
-   * - ``d441771``
-     - 990,318
-     - 236,667
-     - 200,632
-     - -77
-     - -286
-     - +155
-     - 314
-     - 4 min 21 s
-     - 2.41 GB
-   * - ``39ecaad``
-     - 988,626
-     - 237,147
-     - 200,579
-     - -35
-     - -207
-     - +278
-     - 331
-     - 3 min 32 s
-     - 2.39 GB
    * - ``5baf898``
      - 990,436
      - 237,195
      - 206,671
      - -38
      - -237
-     - +201
      - 308
      - 3 min 5 s
      - 2.41 GB
+   * - ``425aa12``
+     - 990,436
+     - 237,195
+     - 206,671
+     - -38
+     - -237
+     - 211
+     - 3 min 1 s
+     - 2.67 GB
 
-The register block path runs from ``s_apb_paddr`` into the decode registers of ``u_csr`` and is timed before buffering. ``4924e0d`` is the RTL before the second change to the register block, described below. ``dc9a068`` has the first part of that change and ``3bbc156`` all of it but the shorter room update. ``168c173`` adds the timing changes of the input buffer (the dispatch result and the scheduler decisions registered on entry), of the resequencer (the done strobe of the output buffer registered on entry) and of the egress credit unit (raised minimums applied in steps), ``276f623`` adds the port clock of the constraints and a shorter room update in the register block, and ``25c46e3`` the room update in one add. The last two differ only inside the register block, so their 26 ps apart on the estimate is the spread of the runs. ``d441771`` is the same register block on main with the final changes of the ingress, the egress credit unit and the output buffer.
-
-The best estimate since the three timing changes were merged is a miss of 35 ps, on ``276f623``. On ``276f623`` and ``25c46e3`` the latest path runs from ``u_store.min_reg`` of one ``g_out`` slice of the egress credit unit to ``u_store.store_room_reg`` of another, and on ``d441771`` from ``g_in[2].u_ing.alpha_reg`` to ``g_in[0].u_ing.u_admit.slack_reg`` (-286 ps before buffering). Every register block path meets before buffering on ``d441771`` (+26 ps inside, +155 ps from the APB ports). The minimums of every output are loaded from the same register block outputs and are equal from reset on, so synthesis joins them into one register that drives the store logic of all four outputs. The admission settings of ``lpps_ing`` are joined the same way, and on ``168c173`` their path (``g_in[2].u_ing.alpha_reg`` into ``g_in[0].u_ing.u_admit.slack_reg``) was the latest one, at -106 ps. ``lpps_slot_phase`` keeps its register for that reason. On ``39ecaad`` the sampled pool settings of ``lpps_ecred`` and the admission settings of ``lpps_ing`` carry the same attribute, and the estimate misses by 35 ps with the latest path inside one slice, from ``g_out[2].u_ecred.u_store.min_reg`` to ``store_room_reg`` of the same output (-162 ps before buffering). The worst paths before buffering on that commit are the class deficit of the resequencer's scheduler into its list refill request (-207 ps), the input buffer append into the macro write data of its link table (-194 ps), the ingress admission settings into its slack registers (-165 ps) and the egress credit minimums into the store room (-162 ps). The register block meets from the APB ports with 278 ps to spare before buffering, and -13 ps inside.
-
-``5baf898`` builds the 1R1W tables from the 64x64 register file (see Layout below). The input buffer now holds twice as many register file rows, and the read of its cell store bank rows into the error log (``read_done_reg`` into ``log_syndrome_reg``, -173 ps before buffering) has become its worst path. The estimate misses by 38 ps, again inside one slice of the egress credit unit (``grant_len_reg`` into ``u_store.store_room_reg``), and the worst path before buffering is still the resequencer's class deficit into its list refill request (-237 ps). The area grows by 6,092 um2, most of it in the added macros.
+``5baf898`` is the last run before release 1.0. The estimate of this build came down from -335 ps on ``898c551`` to between -35 and -77 ps on the commits from ``276f623`` to ``39ecaad``, through the register block decode (below) and three timing changes: the input buffer takes the dispatch result and the scheduler decisions into registers on entry, the resequencer does the same with the done strobe of the output buffer, and the egress credit unit applies a raised minimum in steps. ``5baf898`` then built the 1R1W tables from the 64x64 register file (see Layout below). ``425aa12`` has the RTL of release 1.0 and the constraints of ``1fe7ca9``, and its netlist has exactly the cell count, area and slacks of ``5baf898``. The new constraints change nothing in this run, because its ports keep their 500 ps and synthesis does not time hold. The estimate misses by 38 ps, and its latest path runs inside one slice of the egress credit unit, from ``g_out[2].u_ecred.grant_len_reg`` into ``u_store.store_room_reg``.
 
 .. list-table:: Worst paths before buffering by pair of units, ``make synth-layout``
    :header-rows: 1
 
    * - Start
      - End
-     - ``4924e0d`` (ps)
-     - ``276f623`` (ps)
-     - ``25c46e3`` (ps)
-   * - ``g_out.u_ecred.u_store.min_reg``
-     - ``g_out.u_ecred.u_store.store_room_reg``
-     - -178
-     - -267
-     - -285
-   * - ``g_in.u_ibuf.u_write`` append registers
-     - VOQ and flow list registers of ``g_in.u_ibuf``
-     - -299 (link macro write)
-     - -189
-     - -274
-   * - ``g_in.g_sched.u_isch.sched_valid_reg``
-     - cell link table and VOQ registers of ``g_in.u_ibuf``
-     - -139
-     - -112
-     - -252
-   * - ``g_in.u_ing`` admission settings and free count
-     - ``g_in.u_ing.u_admit.slack_reg``
-     - -110
-     - -208
-     - -222
-   * - ``g_out.u_reseq`` done registers
-     - link macro write data of ``g_out.u_reseq``
-     - -97 (DWRR deficit)
-     - -338
-     - -198
-   * - ``g_out.u_reseq.u_out.cells_read_reg``
-     - free ring of ``g_out.u_reasm``
-     - -117
-     - -16
-     - -95
-   * - ``g_in.u_ing.u_cell_fifo.read_ptr_reg``
-     - skid buffer of ``g_in.u_ibuf``
-     - -62
-     - -34
-     - -58
-   * - ``g_in.g_sched.u_isch.remaining_reg``
-     - ``g_in.g_sched.u_isch.quota_reg``
-     - -29
-     - -68
-     - -28
-   * - ``g_in.u_ibuf.u_write.u_prefetch.read_ptr_reg``
-     - ``g_in.u_disp`` update registers
-     - +2
-     - -71
-     - -9
-   * - ``g_out.u_slot_phase.phase_reg``
-     - free ring of ``g_out.u_reasm``
-     - -3
-     - -52
-     - +55
-   * - registers of ``u_csr``
-     - ``u_csr.u_regs.room_reg`` and counters
-     - +104
-     - -22
-     - +28
-   * - ``g_in.u_disp`` result registers
-     - link macro write data of ``g_in.u_ibuf``
-     - -205
-     - +1,009
-     - +1,009
-   * - ``g_out.u_reasm`` done registers
+     - Worst path
+     - ``425aa12`` (ps)
+   * - ``g_out.u_reseq``
      - ``g_out.u_reseq``
-     - -82
-     - +114
-     - +56
-   * - ``s_apb_paddr``
-     - ``u_csr.error_reg``, ``u_csr.write_ok_reg``
-     - -299
-     - +85
-     - +193
+     - ``u_sched.g_class.deficit_reg`` into ``u_lists.refill_request_reg``
+     - -237
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ibuf``
+     - cell store bank ``read_done_reg`` into the error log (``log_syndrome_reg``)
+     - -173
+   * - ``g_out.u_ecred``
+     - ``g_out.u_ecred``
+     - ``grant_len_reg`` into ``u_store.store_room_reg``
+     - -169
+   * - ``g_in.u_ing``
+     - ``g_in.u_ing``
+     - ``u_admit.free_reg`` into ``u_cell_fifo.entry_reg``
+     - -133
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.g_sched.u_isch``
+     - ``remaining_reg`` into ``quota_reg``
+     - -86
+   * - core inputs
+     - ``g_in.u_ing``
+     - ``s_axis_tuser`` into ``u_hdr.hdr_dests_reg``
+     - -66
+   * - ``u_csr``
+     - ``g_in.u_ing``
+     - ``u_regs.lossless_reg`` into ``reserve_reg``
+     - -30
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ing``
+     - ``u_cell_store.count_cell_reg`` into ``u_admit.free_reg``
+     - -2
+   * - ``g_out.u_reasm``
+     - ``g_out.u_reasm``
+     - gearbox ``write_cell_reg`` into the macro write data of a bank
+     - +19
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.u_ibuf``
+     - ``sched_dest_reg`` into the link table read register
+     - +20
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_disp``
+     - prefetch ``read_ptr_reg`` into ``upd_offset_reg``
+     - +38
+   * - ``u_csr``
+     - ``u_csr``
+     - ``class_select_reg`` into ``u_regs.room_reg``
+     - +45
+   * - core inputs
+     - ``u_csr``
+     - ``s_apb_pstrb`` into ``write_ok_reg``
+     - +201
 
-Every other pair of units meets before buffering, the switching planes included (512 ps to spare inside, 725 ps into the output buffers on ``25c46e3``). The dispatch result now reaches the input buffer through a register on entry, and the done strobe of the output buffer through one at the resequencer, which moved those paths inside the receiving unit (the second and fifth rows).
+Every other pair of units meets before buffering. The switching planes meet with 544 ps to spare inside, 785 ps from the input buffers and 1,116 ps into the output buffers.
 
 Register block decode
 ---------------------
@@ -279,7 +202,7 @@ On ``dc9a068`` the strobes still merged the written value in front of the compar
 Results by unit
 ---------------
 
-Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``276f623``, and the switching plane by ``make synth UNITS=lpps_plane`` on commit ``3bbc156``, whose plane RTL is the same. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths between registers inside the unit and paths from the unit's input ports. CPU time and memory are as synthesis reports them at the end of the mapping, while the tables of whole runs give the CPU time and peak resident size of the process.
+Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``276f623``, under the earlier constraints with 500 ps outside the unit on every port. These units have not been run alone under the unit boundary budgets. The switching plane has, see Full build below. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths between registers inside the unit and paths from the unit's input ports. CPU time and memory are as synthesis reports them at the end of the mapping, while the tables of whole runs give the CPU time and peak resident size of the process.
 
 .. list-table::
    :header-rows: 1
@@ -356,16 +279,8 @@ Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="l
      - +107
      - 8
      - 191
-   * - ``lpps_plane``
-     - 1,006,879
-     - 151,298
-     - +2
-     - +252
-     - -85
-     - 215
-     - 2,487
 
-The plane run is the first one that finished. It holds 287,008 registers, nearly all of them in the 256 crosspoints, and took 11 minutes on the shared machine. Every unit but the input buffer meets 1,667 ps by the estimate. The input buffer misses by 14 ps, and its worst paths start at the scheduler decisions (``s_sched_valid``), which reach the VOQ link table read and the cell store macro enables from a port with the 500 ps budget.
+Every unit but the input buffer meets 1,667 ps by the estimate. The input buffer misses by 14 ps, and its worst paths start at the scheduler decisions (``s_sched_valid``), which reach the VOQ link table read and the cell store macro enables from a port with the 500 ps budget. Under the unit boundary budgets that port arrives 200 ps earlier, which has not been run.
 
 .. list-table:: Worst paths before buffering, units alone, commit ``276f623``
    :header-rows: 1
@@ -386,10 +301,6 @@ The plane run is the first one that finished. It holds 287,008 registers, nearly
      - ``u_write.append_dest_reg``
      - ``u_request.g_flow[47].count_reg``
      - -102
-   * - ``lpps_plane``
-     - ``s_sop``
-     - ``g_osch.u_osch.select_index_reg``
-     - -85
    * - ``lpps_reseq``
      - ``done_src_reg``
      - ``u_lists.class_ready_reg``
@@ -430,14 +341,32 @@ The plane run is the first one that finished. It holds 287,008 registers, nearly
 Full build
 ----------
 
-The full build was synthesized in one run for the first time by ``SYNTH_THREADS=4 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq" SYNTH_BLACKBOX=lpps_plane make synth`` on commit ``25c46e3``. The seven repeated units were each built once with their ports kept, and the register block, the slot phase copies and the wiring of the top were built around them. The four switching planes were read as black boxes, because one plane alone is a million cells (see above) and four of them would have more than doubled the run. So no path into or out of a plane is timed in this run. Synthesis takes a black box's outputs as valid at 0.4 of the period and its inputs as due at 0.6. The plane itself meets the clock alone with the same 500 ps port budgets, and in the layout build the paths between the planes and the input and output buffers meet with more than 400 ps to spare.
+``make synth`` maps each of the eight repeated units once, the switching plane included, and times the whole core with them. It has not finished. On ``425aa12`` (the RTL of release 1.0 with the constraints of ``1fe7ca9``) we ran ``SYNTH_THREADS=4 make synth`` and stopped it when the available memory of the shared machine fell below 2 GB. The front end still elaborates all four planes before they are mapped once, so the run was in the bit-level expansion of 1,024 crosspoints when it was stopped, at a resident size that had grown from 4.3 GB to 8.8 GB in its last two minutes.
 
-.. list-table:: ``make synth`` with repeated units apart and the planes as black boxes, commit ``25c46e3``
+.. list-table:: ``make synth`` with the planes kept apart, runs that did not finish
+   :header-rows: 1
+
+   * - Commit
+     - Threads
+     - Stopped after
+     - Peak memory, sampled every 20 s
+     - Stage reached
+     - Reason
+   * - ``425aa12``
+     - 4
+     - 4 min 41 s
+     - 8.8 GB
+     - bit-level expansion
+     - available memory of the machine 1.2 GB
+
+The full build has finished only once, with the planes read as black boxes, on ``25c46e3`` before the 1R1W tables moved to the 64x64 register file (``SYNTH_THREADS=4 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq" SYNTH_BLACKBOX=lpps_plane make synth``). Earlier attempts, flat or with the units apart and the planes inside, were stopped at 6.4 to 8.2 GB.
+
+.. list-table:: ``make synth`` with the planes as black boxes, commit ``25c46e3``
    :header-rows: 1
 
    * - Cells
      - Registers
-     - Area
+     - Area (um2)
      - Estimate (ps)
      - Worst before buffering (ps)
      - CPU (s)
@@ -452,120 +381,84 @@ The full build was synthesized in one run for the first time by ``SYNTH_THREADS=
      - 32 min 34 s
      - 5.6 GB
 
-Area includes the SRAM macros and leaves out the planes. With units built apart, the estimate covers the paths inside each unit only, and synthesis says that the slack of paths across the borders of units is not known to it. Its latest path runs inside ``lpps_ibuf``, from ``u_read.leave_valid_reg`` to the output ``m_leave_valid``. The timing before buffering does cross the borders, so the paths between units of the full build are listed from it. Here the register block is mapped with the rest of the top, not alone.
+Area includes the SRAM macros and leaves out the planes. The estimate covers the paths inside each unit only, and its latest path ran inside ``lpps_ibuf``, from ``u_read.leave_valid_reg`` to the output ``m_leave_valid``. Before buffering, the worst paths were the input buffer append into its VOQ and flow request registers (-423 ps), the egress credit minimums into the store (-273 ps), the scheduler decisions into the VOQ registers of the input buffer (-256 ps), the resequencer's done source into its class ready flags (-190 ps) and the room update of the register block (-115 ps). Between units, the scheduler decisions into the input buffer (-256 ps), the input buffer's prefetch into the dispatcher (-95 ps) and the input buffer into the ingress admission (-2 ps) missed.
 
-.. list-table:: Worst paths before buffering, full build, commit ``25c46e3``
+Switching plane alone
+~~~~~~~~~~~~~~~~~~~~~
+
+Since the planes inside the full build have not been timed, we synthesized one plane alone at full size (``make synth UNITS=lpps_plane``) under the unit boundary budgets. Every plane port other than ``clk`` and ``rst_n`` is a unit boundary, so by the rule of the SDC the plane's side of its ports is covered when each output leaves a register within 300 ps and each input meets with 300 ps spent outside.
+
+.. list-table:: ``make synth UNITS=lpps_plane``
    :header-rows: 1
 
-   * - Start
-     - End
-     - Slack (ps)
-   * - ``g_in.u_ibuf.u_write.append_plane_reg``
-     - ``g_in.u_ibuf.u_voq.g_voq.left_reg``
-     - -423
-   * - ``g_in.u_ibuf.u_write.append_class_reg``
-     - ``g_in.u_ibuf.u_request.g_flow.count_reg``
-     - -423
-   * - ``g_in.u_ibuf.u_request.g_flow.count_reg``
-     - ``g_in.u_ibuf.u_request.g_flow.count_reg``
-     - -354
-   * - ``g_out.u_ecred.u_store.min_reg``
-     - ``g_out.u_ecred.u_store.spare_reg``
-     - -273
-   * - ``g_out.u_ecred.grant_valid_reg``
-     - ``g_out.u_ecred.short_reg``
-     - -268
-   * - ``g_in.g_sched.u_isch.sched_valid_reg``
-     - ``g_in.u_ibuf.u_voq.g_voq.left_reg``
-     - -256
-   * - ``g_out.u_ecred`` request FIFO read pointers
-     - request FIFO counts of ``g_out.u_ecred``
-     - -215
-   * - ``g_in.u_ibuf.u_read.leave_cell_reg``
-     - free pool count of ``g_in.u_ibuf.u_cell_store``
-     - -201
-   * - ``g_in.g_sched.u_isch.sched_valid_reg``
-     - cell link table read of ``g_in.u_ibuf``
-     - -197
-   * - ``g_in.u_ibuf.u_voq.stage_flow_reg``
-     - ``g_in.u_ibuf.u_voq.g_voq.credited_reg``
-     - -190
-   * - ``g_out.u_reseq.done_src_reg``
-     - ``g_out.u_reseq.u_lists.class_ready_reg``
-     - -190
-   * - ``g_in.u_ing.alpha_reg``
-     - ``g_in.u_ing.u_pause.pause_reg``
-     - -156
-   * - ``g_out.u_reseq.u_lists.g_flow.ready_reg``
-     - ``g_out.u_reseq.u_sched.g_class.deficit_reg``
-     - -136
-   * - ``u_csr.strobe_reg``
-     - ``u_csr.u_regs.room_reg``
-     - -115
-   * - ``g_in.u_ibuf.u_write.u_prefetch.read_ptr_reg``
-     - ``g_in.u_disp.upd_seq_reg``
-     - -95
-   * - ``g_out.u_reseq`` packet count base
-     - ``g_out.u_reseq.g_stat.pkts_reg``
-     - -73
-   * - ``g_out.u_reasm.u_link`` macro
-     - read row of a cell store macro in ``g_out.u_reasm``
-     - -62
-   * - ``g_in.u_ibuf.u_read.leave_cell_reg``
-     - ``g_in.u_ing.u_admit.free_reg``
-     - -2
-
-The other paths between units meet before buffering: the output buffer into the resequencer (+125), the register block into the ingress (+189), the input buffers into the egress credit units (+439) and the grants back (+490), and every input port into the register block (+90 at worst, from ``rst_n``). The register block's room update, which meets before buffering alone at full size (+69) and in the layout build (+28), is at -115 ps here. It is a path between registers of one cycle through a 12-bit add, so it is a candidate for the next change to the block.
-
-The earlier attempts are kept below for their memory figures. The first four were stopped when the free memory of the shared machine fell below 1 GB, and the last was ended by the kernel when the machine ran out of memory.
-
-.. list-table:: Earlier attempts at ``make synth`` (commit, variables)
-   :header-rows: 1
-
-   * - Run
-     - Commit
-     - Stopped after
-     - CPU time
+   * - Commit
+     - Cells
+     - Registers
+     - Area (um2)
+     - Estimate (ps)
+     - Worst before buffering (ps)
+     - CPU (s)
+     - Wall time
      - Peak memory
-     - Stage reached
-   * - flat, 4 threads
-     - ``e06f380``
-     - 11 min 20 s
-     - 852 s
-     - 8.2 GB
-     - mapping to cells
-   * - flat, 4 threads
-     - ``e06f380``
-     - 7 min 15 s
-     - 399 s
-     - 6.4 GB
-     - word-level optimisation
-   * - repeated units kept apart, 4 threads
-     - ``8385eef``
-     - 11 min 48 s
-     - 630 s
-     - 6.4 GB
-     - synthesis of the units
-   * - units apart, planes as black boxes, 2 threads
-     - ``8385eef``
-     - 4 min 0 s
-     - 74 s
-     - 0.4 GB
-     - word-level optimisation
-   * - units apart, planes as black boxes, 4 threads
-     - ``86c632e``
-     - 26 min 30 s
-     - 897 s
-     - 2.7 GB
-     - synthesis of the units
+   * - ``425aa12``
+     - 1,007,054
+     - 287,008
+     - 151,232
+     - -151
+     - -94
+     - 138
+     - 2 min 23 s
+     - 3.0 GB
+
+.. list-table:: Plane ports before buffering, commit ``425aa12``
+   :header-rows: 1
+
+   * - Port
+     - Worst path
+     - Slack (ps)
+   * - ``m_empty``
+     - ``g_in.g_out.u_xpoint.cells_reg`` of 256 crosspoints, through the reduction of all of them
+     - -94
+   * - ``m_data``
+     - ``g_osch.u_osch.data_reg``
+     - +192
+   * - ``m_hdr``
+     - ``g_osch.u_osch.hdr_reg``
+     - +193
+   * - ``m_valid``
+     - ``g_osch.u_osch.valid_reg``
+     - +199
+   * - ``m_credit``
+     - ``g_osch.u_osch.credit_reg``
+     - +209
+   * - ``m_sop``
+     - ``g_osch.u_osch.sop_reg``
+     - +213
+   * - ``s_sop``
+     - ``g_osch.u_osch.select_index_reg``
+     - +167
+   * - ``s_valid``
+     - ``g_osch.u_osch.select_index_reg``
+     - +184
+   * - ``s_hdr``
+     - ``g_osch.u_osch.select_index_reg``
+     - +239
+   * - ``s_data``
+     - crosspoint words, no endpoint below +311
+     - above +311
+
+Every data, header and credit output comes from a register of the output scheduler with at least 192 ps of its 300 ps left, and every input meets with 300 ps spent outside, so those ports are covered. The plane empty flag is not. ``m_empty`` is the reduction of the occupancy of all 256 crosspoints and the idle flags of the 16 output schedulers, it misses its 300 ps by 94 ps before buffering, and it sets the estimate of the run (-151 ps, latest path ``cells_reg`` into ``m_empty``). Because that one path misses by far, synthesis mapped the rest of the plane for a slower clock, so the other figures of this run are pessimistic. The register block reads the flag (``s_plane_empty``) in the same cycle as the busy flags of the dispatchers, input buffers and output buffers to decide that a drained plane is idle. A register on the flag in the plane alone would put it one cycle behind those busy flags, so a copy that moves from an input buffer into the plane could go unseen for a cycle. The flag needs either a register that keeps it in step with the busy flags, or a late boundary, where the register block takes ``s_plane_empty`` into its drain state through at most 300 ps.
+
+The rows inside the plane meet before buffering: the output scheduler's own paths with 206 ps to spare, the crosspoints into the schedulers with 492 ps, and the input rows into the crosspoints with 580 ps.
 
 Not run
 -------
 
 The following have not been run or not finished:
 
-- ``make synth`` of the full build with the planes inside, flat or with the planes kept apart. No path into or out of a switching plane of the full build has been timed.
-- Hold, the fast corner and power in synthesis. ``make pnr`` lays the 4-port build out unit by unit at both corners.
+- ``make synth`` of the full build with the planes kept apart, which was stopped for memory (see Full build). No path into or out of a switching plane of the full build has been timed in one run, and the plane's own side of its ports is covered only by the plane run alone.
+- The units other than the plane synthesized alone under the unit boundary budgets, and ``make pnr`` with them and with the hold uncertainty of 10 ps.
+- Hold in synthesis, which times setup only, so hold is timed only by the layout. The fast corner and power are not estimated in synthesis either.
 - The equivalence check of the netlists of ``make synth`` and ``make synth-layout`` against the RTL.
 
 Layout
@@ -622,10 +515,10 @@ A few settings are not the flow's defaults:
 
 * Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. With an ideal port clock, the 340 ps tree of ``lpps_reasm`` was charged in full to every output.
 * The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
-* The 50 ps clock uncertainty of the SDC counts for hold as well, so at BC most short paths between registers need a hold buffer. Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%.
+* Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The table below was laid out when the SDC gave 50 ps of clock uncertainty for hold as well as setup, so at BC most short paths between registers needed a hold buffer. The SDC now gives hold 10 ps, and the units have not been laid out with it.
 * ``lpps_slot_phase`` is too small for the power grid's straps, so it gets a fixed 16 um core.
 
-Note that the paths between units are not timed here. Each unit sees the 500 ps port budgets of the SDC on every port, and the paths that cross units are timed only by the synthesis estimate of ``make synth-layout`` (see above). Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
+Note that the paths between units are not timed here. The table was laid out with 500 ps outside the unit on every port. With the unit boundary budgets of the SDC now in force, a unit that meets alone also meets at its boundaries inside the core, but the units have not been laid out with them yet. Until then the paths that cross units are timed only by ``make synth-layout`` (see above). Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
 
 .. list-table:: ``make pnr``, units of the 4-port layout build
    :header-rows: 1
@@ -724,4 +617,4 @@ Every row comes from one run of ``make pnr`` for all ten units on ``115154d``, w
 Gate-level simulation
 ---------------------
 
-The synthesized netlist has not been simulated, and no netlist has been started from X. The layout build synthesizes to about 980,000 cells in one netlist, and the top-level testbench also reads ten nets inside ``lpps_top`` (the dispatch handshake and the plane inputs), which a flat netlist does not keep under their names. A run needs either a netlist with the ports of the units kept, so that these nets survive, or a testbench that reads only the ports. Neither has been done.
+``make netlist-test`` runs the top-level test on the synthesized netlist of the layout build, started from X (see ``doc/verification.rst``). The netlists of the full build and the routed netlists of ``make pnr`` have not been simulated.
