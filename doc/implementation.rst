@@ -42,7 +42,7 @@ The constraints are in ``syn/lpps.sdc``. The clock has 50 ps of setup uncertaint
      - 300
      - 1,317
 
-Every core port is registered on the far side, so a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 300 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 300 ps of logic. No port is listed as late yet. The hold budget of every port is 50 ps outside the block.
+Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 300 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 300 ps of logic. No port is listed as late yet. The hold budget of every port is 50 ps outside the block.
 
 Synthesis times setup only. Hold uncertainty and minimum delays are read but change nothing (see the synthesis notes in ``tools/README.rst``), so hold is timed only by the layout (see Layout below).
 
@@ -202,213 +202,152 @@ On ``dc9a068`` the strobes still merged the written value in front of the compar
 Results by unit
 ---------------
 
-Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``276f623``, under the earlier constraints with 500 ps outside the unit on every port. These units have not been run alone under the unit boundary budgets. The switching plane has, see Full build below. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths between registers inside the unit and paths from the unit's input ports. CPU time and memory are as synthesis reports them at the end of the mapping, while the tables of whole runs give the CPU time and peak resident size of the process.
+Under the unit boundary budgets a unit that meets the clock alone also meets it at its ports inside the core, so the runs of single units at full size are the check of the paths between units that the full build cannot yet give in one run (see Full build). ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` synthesizes the eight smaller units one after the other, and ``make synth UNITS=lpps_plane`` the plane. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths to the unit's outputs (with feed-through paths from an input), from its inputs and between its own registers.
 
-.. list-table::
+.. list-table:: Units alone at full size, commit ``000b029`` (RTL of release 1.0), plane on ``425aa12``
    :header-rows: 1
 
    * - Unit
      - Cells
      - Area
      - Estimate (ps)
-     - Registers (ps)
+     - Outputs (ps)
      - Inputs (ps)
-     - CPU (s)
-     - Memory (MB)
+     - Registers (ps)
    * - ``lpps_ing``
-     - 25,255
-     - 3,433
-     - +3
-     - -52
-     - +123
-     - 14
-     - 201
+     - 25,788
+     - 3,520
+     - -90
+     - -165
+     - +74
+     - -350
    * - ``lpps_ibuf``
-     - 206,876
-     - 121,038
-     - -14
-     - -109
-     - -273
-     - 92
-     - 697
+     - 198,784
+     - 138,534
+     - -247
+     - -280
+     - -51
+     - -345
    * - ``lpps_disp``
-     - 12,094
-     - 1,779
-     - +14
-     - +144
-     - +90
-     - 3
-     - 118
+     - 12,245
+     - 1,786
+     - -110
+     - -75
+     - +59
+     - -29
    * - ``lpps_isch``
-     - 2,904
-     - 358
-     - +23
-     - +10
-     - +47
-     - 2
-     - 86
+     - 2,935
+     - 360
+     - +6
+     - +202
+     - +97
+     - +2
    * - ``lpps_ecred``
-     - 22,385
-     - 2,903
-     - +3
-     - -73
-     - +37
-     - 20
-     - 167
+     - 22,111
+     - 2,882
+     - +1
+     - +91
+     - +255
+     - -67
    * - ``lpps_reasm``
-     - 29,127
-     - 79,693
-     - +3
-     - +113
-     - -27
-     - 7
-     - 198
+     - 31,527
+     - 86,196
+     - -592
+     - -656
+     - -524
+     - -416
    * - ``lpps_reseq``
-     - 100,759
-     - 18,940
-     - +13
-     - -74
-     - +206
-     - 48
-     - 440
+     - 101,323
+     - 22,021
+     - -72
+     - -259
+     - +376
+     - -79
    * - ``lpps_csr``
-     - 26,946
-     - 3,603
-     - +20
-     - +33
-     - +107
-     - 8
-     - 191
+     - 26,868
+     - 3,585
+     - +7
+     - +124
+     - +300
+     - +12
+   * - ``lpps_plane``
+     - 1,007,054
+     - 151,232
+     - -151
+     - -94
+     - +167
+     - +206
 
-Every unit but the input buffer meets 1,667 ps by the estimate. The input buffer misses by 14 ps, and its worst paths start at the scheduler decisions (``s_sched_valid``), which reach the VOQ link table read and the cell store macro enables from a port with the 500 ps budget. Under the unit boundary budgets that port arrives 200 ps earlier, which has not been run.
+The eight smaller units took 2 min 30 s and 137 s of CPU together, at a peak of 1.07 GB, and the plane 2 min 23 s, 138 s and 3.0 GB. On the release RTL five units miss because an output is not yet taken from a register, or an input reaches a register through more than the receiving unit's share:
 
-.. list-table:: Worst paths before buffering, units alone, commit ``276f623``
+.. list-table:: Unit ports that miss the boundary budgets before buffering, commit ``000b029``
    :header-rows: 1
 
    * - Unit
      - Start
      - End
      - Slack (ps)
-   * - ``lpps_ibuf``
-     - ``s_sched_valid``
-     - read row of the VOQ link table in ``u_voq``
-     - -273
-   * - ``lpps_ibuf``
-     - ``u_voq.stage_flow_reg``
-     - ``u_voq.g_voq[47].credited_reg``
-     - -109
-   * - ``lpps_ibuf``
-     - ``u_write.append_dest_reg``
-     - ``u_request.g_flow[47].count_reg``
-     - -102
-   * - ``lpps_reseq``
-     - ``done_src_reg``
-     - ``u_lists.class_ready_reg``
-     - -74
-   * - ``lpps_ecred``
-     - ``u_store.min_reg``
-     - ``u_store.store_room_reg``
-     - -73
-   * - ``lpps_ibuf``
-     - ``u_write.u_desc_pool.fifo_count_reg``
-     - ``u_write.u_desc_pool.fifo_rd_ptr_reg``
-     - -74
-   * - ``lpps_reseq``
-     - ``u_lists.g_flow[28].ready_reg``
-     - ``u_sched.g_class[1].deficit_reg``
-     - -63
-   * - ``lpps_ibuf``
-     - ``s_sched_valid``
-     - macro enable of the cell store
-     - -63
-   * - ``lpps_ecred``
-     - ``grant_valid_reg``
-     - ``u_store.step_min_reg``
-     - -52
-   * - ``lpps_ing``
-     - ``u_admit.free_reg``
-     - ``u_pause.pause_reg``
-     - -52
-   * - ``lpps_ing``
-     - ``reserve_reg``
-     - ``u_admit.slack_reg``
-     - -45
    * - ``lpps_reasm``
-     - ``s_rd_addr``
-     - ``g_bank[0].u_free.fresh_reg``
-     - -27
+     - ``read_code_reg``, through the check-bit decode
+     - ``m_rd_data`` to the resequencer
+     - -656
+   * - ``lpps_reasm``
+     - ``s_rd_addr`` from the resequencer
+     - ``g_bank.u_free.ring_count_reg``
+     - -524
+   * - ``lpps_reasm``
+     - read clock of the link table macro
+     - ``m_rd_next``
+     - -500
+   * - ``lpps_reasm``
+     - ``slot_phase``
+     - ``s_rd_ready``, without a register
+     - -209
+   * - ``lpps_ibuf``
+     - ``u_write.u_prefetch.read_ptr_reg``
+     - ``m_disp_dest`` to the dispatcher
+     - -280
+   * - ``lpps_ibuf``
+     - ``u_read.leave_cell_reg``
+     - ``m_free_valid`` to the ingress
+     - -162
+   * - ``lpps_ibuf``
+     - ``u_voq.g_voq.cells_reg``
+     - ``m_plane_busy``
+     - -88
+   * - ``lpps_ibuf``
+     - ``s_sched_class`` from the scheduler
+     - ``u_voq.g_voq.cells_reg``
+     - -51
+   * - ``lpps_reseq``
+     - ``u_out.u_pick_fifo.read_ptr_reg``
+     - ``m_rd_addr`` to the output buffer
+     - -259
+   * - ``lpps_reseq``
+     - ``s_rd_link_err``
+     - ``m_rd_valid``, without a register
+     - -54
+   * - ``lpps_ing``
+     - ``u_cell_fifo.read_ptr_reg``
+     - ``m_cell_dests`` to the input buffer
+     - -165
+   * - ``lpps_disp``
+     - ``upd_offset_reg``
+     - ``m_plane_busy``
+     - -75
+   * - ``lpps_plane``
+     - ``g_in.g_out.u_xpoint.cells_reg``
+     - ``m_empty`` to the register block
+     - -94
 
-Full build
-----------
+The read port between the output buffer and the resequencer misses at both ends and through both units, because the address, the macro read, the check-bit decode and the link come back in one cycle. A path from an input straight to an output has no time at all under the budgets, so each such port must get a register or be listed as a late boundary.
 
-``make synth`` maps each of the eight repeated units once, the switching plane included, and times the whole core with them. It has not finished. On ``425aa12`` (the RTL of release 1.0 with the constraints of ``1fe7ca9``) we ran ``SYNTH_THREADS=4 make synth`` and stopped it when the available memory of the shared machine fell below 2 GB. The front end still elaborates all four planes before they are mapped once, so the run was in the bit-level expansion of 1,024 crosspoints when it was stopped, at a resident size that had grown from 4.3 GB to 8.8 GB in its last two minutes.
-
-.. list-table:: ``make synth`` with the planes kept apart, runs that did not finish
-   :header-rows: 1
-
-   * - Commit
-     - Threads
-     - Stopped after
-     - Peak memory, sampled every 20 s
-     - Stage reached
-     - Reason
-   * - ``425aa12``
-     - 4
-     - 4 min 41 s
-     - 8.8 GB
-     - bit-level expansion
-     - available memory of the machine 1.2 GB
-
-The full build has finished only once, with the planes read as black boxes, on ``25c46e3`` before the 1R1W tables moved to the 64x64 register file (``SYNTH_THREADS=4 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq" SYNTH_BLACKBOX=lpps_plane make synth``). Earlier attempts, flat or with the units apart and the planes inside, were stopped at 6.4 to 8.2 GB.
-
-.. list-table:: ``make synth`` with the planes as black boxes, commit ``25c46e3``
-   :header-rows: 1
-
-   * - Cells
-     - Registers
-     - Area (um2)
-     - Estimate (ps)
-     - Worst before buffering (ps)
-     - CPU (s)
-     - Wall time
-     - Peak memory
-   * - 6,585,539
-     - 1,308,307
-     - 3,675,340
-     - -78
-     - -423
-     - 1,900
-     - 32 min 34 s
-     - 5.6 GB
-
-Area includes the SRAM macros and leaves out the planes. The estimate covers the paths inside each unit only, and its latest path ran inside ``lpps_ibuf``, from ``u_read.leave_valid_reg`` to the output ``m_leave_valid``. Before buffering, the worst paths were the input buffer append into its VOQ and flow request registers (-423 ps), the egress credit minimums into the store (-273 ps), the scheduler decisions into the VOQ registers of the input buffer (-256 ps), the resequencer's done source into its class ready flags (-190 ps) and the room update of the register block (-115 ps). Between units, the scheduler decisions into the input buffer (-256 ps), the input buffer's prefetch into the dispatcher (-95 ps) and the input buffer into the ingress admission (-2 ps) missed.
+Inside the units the worst paths before buffering on ``000b029`` are the ingress header into the admission slack (``u_hdr.beat_first_reg`` into ``u_admit.slack_reg``, -350 ps), the input buffer append into its flow request counts (-345 ps), the free ring of the output buffer (-416 ps, in a run that synthesis mapped for a slower clock because of the read port) and the resequencer's weights into its list contexts (-79 ps).
 
 Switching plane alone
 ~~~~~~~~~~~~~~~~~~~~~
 
-Since the planes inside the full build have not been timed, we synthesized one plane alone at full size (``make synth UNITS=lpps_plane``) under the unit boundary budgets. Every plane port other than ``clk`` and ``rst_n`` is a unit boundary, so by the rule of the SDC the plane's side of its ports is covered when each output leaves a register within 300 ps and each input meets with 300 ps spent outside.
-
-.. list-table:: ``make synth UNITS=lpps_plane``
-   :header-rows: 1
-
-   * - Commit
-     - Cells
-     - Registers
-     - Area (um2)
-     - Estimate (ps)
-     - Worst before buffering (ps)
-     - CPU (s)
-     - Wall time
-     - Peak memory
-   * - ``425aa12``
-     - 1,007,054
-     - 287,008
-     - 151,232
-     - -151
-     - -94
-     - 138
-     - 2 min 23 s
-     - 3.0 GB
+Every plane port other than ``clk`` and ``rst_n`` is a unit boundary, so the plane's side of its ports is covered when each output leaves a register within 300 ps and each input meets with 300 ps spent outside. The plane run below is the one of the table above.
 
 .. list-table:: Plane ports before buffering, commit ``425aa12``
    :header-rows: 1
@@ -451,13 +390,64 @@ Every data, header and credit output comes from a register of the output schedul
 
 The rows inside the plane meet before buffering: the output scheduler's own paths with 206 ps to spare, the crosspoints into the schedulers with 492 ps, and the input rows into the crosspoints with 580 ps.
 
+Full build
+----------
+
+``make synth`` maps each of the eight repeated units once, the switching plane included, and times the whole core with them. It has not finished. On the RTL of release 1.0 with the constraints of ``1fe7ca9`` we ran ``SYNTH_THREADS=4 make synth`` twice, on ``425aa12`` and on ``000b029``, which differ only in ``tools/README.rst``. Each run was stopped when the available memory of the shared machine fell below 2 GB. The front end elaborates all four planes, 1,024 crosspoints, before each unit is mapped once, and both runs were still growing when they were stopped (the first from 4.3 GB to 8.8 GB in its last 2 min 20 s). The full build without the planes peaked at 5.6 GB, so with them it needs well over 9 GB, more than this shared machine kept free for the length of a run.
+
+.. list-table:: ``make synth`` with the planes kept apart, runs that did not finish
+   :header-rows: 1
+
+   * - Commit
+     - Threads
+     - Stopped after
+     - Peak memory
+     - Stage reached
+     - Reason
+   * - ``425aa12``
+     - 4
+     - 4 min 41 s
+     - 8.8 GB, sampled every 20 s
+     - bit-level expansion after word-level optimisation
+     - available memory of the machine 1.2 GB
+   * - ``000b029``
+     - 4
+     - 8 min 25 s
+     - 7.5 GB
+     - synthesis after word-level optimisation
+     - available memory of the machine 1.7 GB
+
+The full build has finished only once, with the planes read as black boxes, on ``25c46e3`` before the 1R1W tables moved to the 64x64 register file (``SYNTH_THREADS=4 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq" SYNTH_BLACKBOX=lpps_plane make synth``). Earlier attempts, flat or with the units apart and the planes inside, were stopped at 6.4 to 8.2 GB.
+
+.. list-table:: ``make synth`` with the planes as black boxes, commit ``25c46e3``
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Area (um2)
+     - Estimate (ps)
+     - Worst before buffering (ps)
+     - CPU (s)
+     - Wall time
+     - Peak memory
+   * - 6,585,539
+     - 1,308,307
+     - 3,675,340
+     - -78
+     - -423
+     - 1,900
+     - 32 min 34 s
+     - 5.6 GB
+
+Area includes the SRAM macros and leaves out the planes. The estimate covers the paths inside each unit only, and its latest path ran inside ``lpps_ibuf``, from ``u_read.leave_valid_reg`` to the output ``m_leave_valid``. Before buffering, the worst paths were the input buffer append into its VOQ and flow request registers (-423 ps), the egress credit minimums into the store (-273 ps), the scheduler decisions into the VOQ registers of the input buffer (-256 ps), the resequencer's done source into its class ready flags (-190 ps) and the room update of the register block (-115 ps). Between units, the scheduler decisions into the input buffer (-256 ps), the input buffer's prefetch into the dispatcher (-95 ps) and the input buffer into the ingress admission (-2 ps) missed.
+
 Not run
 -------
 
 The following have not been run or not finished:
 
-- ``make synth`` of the full build with the planes kept apart, which was stopped for memory (see Full build). No path into or out of a switching plane of the full build has been timed in one run, and the plane's own side of its ports is covered only by the plane run alone.
-- The units other than the plane synthesized alone under the unit boundary budgets, and ``make pnr`` with them and with the hold uncertainty of 10 ps.
+- ``make synth`` of the full build with the planes kept apart, which was stopped for memory (see Full build). No path into or out of a switching plane of the full build has been timed in one run, and the ports between units are covered only by the runs of single units under the boundary budgets (see Results by unit).
+- ``make pnr`` under the unit boundary budgets and the hold uncertainty of 10 ps.
 - Hold in synthesis, which times setup only, so hold is timed only by the layout. The fast corner and power are not estimated in synthesis either.
 - The equivalence check of the netlists of ``make synth`` and ``make synth-layout`` against the RTL.
 
