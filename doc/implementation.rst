@@ -204,7 +204,7 @@ Results by unit
 
 Under the unit boundary budgets a unit that meets the clock alone also meets it at its ports inside the core, so the runs of single units at full size are the check of the paths between units that the full build cannot yet give in one run (see Full build). ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` synthesizes the eight smaller units one after the other, and ``make synth UNITS=lpps_plane`` the plane. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths to the unit's outputs (with feed-through paths from an input), from its inputs and between its own registers.
 
-.. list-table:: Units alone at full size, commit ``000b029`` (RTL of release 1.0), plane on ``425aa12``
+.. list-table:: Units alone at full size, commit ``d4a2cdb``
    :header-rows: 1
 
    * - Unit
@@ -215,26 +215,26 @@ Under the unit boundary budgets a unit that meets the clock alone also meets it 
      - Inputs (ps)
      - Registers (ps)
    * - ``lpps_ing``
-     - 25,788
-     - 3,520
-     - -90
-     - -165
-     - +74
-     - -350
+     - 23,340
+     - 3,303
+     - +1
+     - +191
+     - +30
+     - -39
    * - ``lpps_ibuf``
-     - 198,784
-     - 138,534
-     - -247
-     - -280
-     - -51
-     - -345
+     - 203,444
+     - 121,102
+     - +42
+     - +124
+     - -27
+     - -160
    * - ``lpps_disp``
-     - 12,245
-     - 1,786
-     - -110
-     - -75
-     - +59
-     - -29
+     - 12,024
+     - 1,763
+     - +75
+     - +151
+     - +115
+     - +92
    * - ``lpps_isch``
      - 2,935
      - 360
@@ -243,33 +243,33 @@ Under the unit boundary budgets a unit that meets the clock alone also meets it 
      - +97
      - +2
    * - ``lpps_ecred``
-     - 22,111
-     - 2,882
-     - +1
-     - +91
-     - +255
-     - -67
+     - 22,662
+     - 2,973
+     - +4
+     - +76
+     - +62
+     - -62
    * - ``lpps_reasm``
-     - 31,527
-     - 86,196
-     - -592
-     - -656
-     - -524
-     - -416
+     - 31,837
+     - 80,037
+     - -347
+     - -335
+     - +134
+     - -101
    * - ``lpps_reseq``
-     - 101,323
-     - 22,021
-     - -72
-     - -259
-     - +376
-     - -79
-   * - ``lpps_csr``
-     - 26,868
-     - 3,585
+     - 103,394
+     - 19,324
      - +7
-     - +124
-     - +300
-     - +12
+     - +96
+     - +396
+     - -50
+   * - ``lpps_csr``
+     - 27,163
+     - 3,598
+     - +2
+     - +112
+     - +144
+     - +77
    * - ``lpps_plane``
      - 1,007,054
      - 151,232
@@ -278,71 +278,87 @@ Under the unit boundary budgets a unit that meets the clock alone also meets it 
      - +167
      - +206
 
-The eight smaller units took 2 min 30 s and 137 s of CPU together, at a peak of 1.07 GB, and the plane 2 min 23 s, 138 s and 3.0 GB. On the release RTL five units miss because an output is not yet taken from a register, or an input reaches a register through more than the receiving unit's share:
+The eight smaller units took 1 min 18 s and 100 s of CPU together, at a peak of 1.07 GB. The plane row is the run on ``425aa12``. The plane's sources (``lpps_plane``, ``lpps_xpoint``, ``lpps_osch``, ``lpps_slot_phase``, ``lpps_rr_arb`` and ``lpps_defs.vh``) are the same on ``d4a2cdb``. It took 2 min 23 s, 138 s of CPU and 3.0 GB.
 
-.. list-table:: Unit ports that miss the boundary budgets before buffering, commit ``000b029``
+Seven of the nine units meet the clock alone by the estimate, so the boundary rule covers their side of every port. Two do not, the output buffer and the plane, and each misses at an output that is not taken straight from a register. The table gives every port that missed before buffering on the release RTL (``000b029``, plane on ``425aa12``) and what is left of it on ``d4a2cdb``.
+
+.. list-table:: Unit ports that miss the boundary budgets before buffering
    :header-rows: 1
 
    * - Unit
      - Start
      - End
-     - Slack (ps)
+     - ``000b029`` (ps)
+     - ``d4a2cdb`` (ps)
+   * - ``lpps_reasm``
+     - read data of the link table macro
+     - ``m_rd_next_bank`` to the resequencer, no register
+     - -500 (``m_rd_next``)
+     - -335
    * - ``lpps_reasm``
      - ``read_code_reg``, through the check-bit decode
      - ``m_rd_data`` to the resequencer
      - -656
+     - meets
    * - ``lpps_reasm``
      - ``s_rd_addr`` from the resequencer
      - ``g_bank.u_free.ring_count_reg``
      - -524
+     - meets
    * - ``lpps_reasm``
-     - read clock of the link table macro
-     - ``m_rd_next``
-     - -500
-   * - ``lpps_reasm``
-     - ``slot_phase``
-     - ``s_rd_ready``, without a register
+     - ``slot_phase``, later ``u_gearbox.write_valid_reg``
+     - ``s_rd_ready``
      - -209
-   * - ``lpps_ibuf``
-     - ``u_write.u_prefetch.read_ptr_reg``
-     - ``m_disp_dest`` to the dispatcher
-     - -280
-   * - ``lpps_ibuf``
-     - ``u_read.leave_cell_reg``
-     - ``m_free_valid`` to the ingress
-     - -162
-   * - ``lpps_ibuf``
-     - ``u_voq.g_voq.cells_reg``
-     - ``m_plane_busy``
-     - -88
-   * - ``lpps_ibuf``
-     - ``s_sched_class`` from the scheduler
-     - ``u_voq.g_voq.cells_reg``
-     - -51
-   * - ``lpps_reseq``
-     - ``u_out.u_pick_fifo.read_ptr_reg``
-     - ``m_rd_addr`` to the output buffer
-     - -259
-   * - ``lpps_reseq``
-     - ``s_rd_link_err``
-     - ``m_rd_valid``, without a register
-     - -54
-   * - ``lpps_ing``
-     - ``u_cell_fifo.read_ptr_reg``
-     - ``m_cell_dests`` to the input buffer
-     - -165
-   * - ``lpps_disp``
-     - ``upd_offset_reg``
-     - ``m_plane_busy``
-     - -75
+     - -23
    * - ``lpps_plane``
      - ``g_in.g_out.u_xpoint.cells_reg``
      - ``m_empty`` to the register block
      - -94
+     - -94 (same RTL)
+   * - ``lpps_ibuf``
+     - ``s_sched_class`` from the scheduler
+     - ``u_voq.g_voq`` registers
+     - -51
+     - -27
+   * - ``lpps_ibuf``
+     - ``u_write.u_prefetch.read_ptr_reg``
+     - ``m_disp_dest`` to the dispatcher
+     - -280
+     - meets
+   * - ``lpps_ibuf``
+     - ``u_read.leave_cell_reg``
+     - ``m_free_valid`` to the ingress
+     - -162
+     - +124
+   * - ``lpps_ibuf``
+     - ``u_voq.g_voq.cells_reg``
+     - ``m_plane_busy``
+     - -88
+     - meets
+   * - ``lpps_reseq``
+     - ``u_out.u_pick_fifo.read_ptr_reg``
+     - ``m_rd_addr`` to the output buffer
+     - -259
+     - meets
+   * - ``lpps_reseq``
+     - ``s_rd_link_err``
+     - ``m_rd_valid``, no register
+     - -54
+     - meets, from ``u_out.pick_count_reg`` (+96)
+   * - ``lpps_ing``
+     - ``u_cell_fifo.read_ptr_reg``
+     - ``m_cell_dests`` to the input buffer
+     - -165
+     - meets
+   * - ``lpps_disp``
+     - ``upd_offset_reg``
+     - ``m_plane_busy``
+     - -75
+     - meets
 
-The read port between the output buffer and the resequencer misses at both ends and through both units, because the address, the macro read, the check-bit decode and the link come back in one cycle. A path from an input straight to an output has no time at all under the budgets, so each such port must get a register or be listed as a late boundary.
+``m_rd_next_bank`` is the bank bit of the next cell link, read from the link table macro of the output buffer and passed on without a register. The resequencer selects the ready flag of that bank with it and counts the read, and after 300 ps in it still has 557 ps to spare on that path (into ``u_out.pick_next_reg``). So the whole path from the macro through both units takes about 635 + 760 ps before buffering, which fits in one period, but neither end fits the other's share: as a late boundary the resequencer would have 300 ps for 760 ps of logic. It needs a change in the RTL, a register on the bank bit in the output buffer or a shorter path behind it in the resequencer. The latest path of the output buffer's estimate (-347 ps) is this one, and synthesis mapped the rest of the unit for a slower clock because of it, so its own free ring paths (-101 ps) may be better than shown.
 
-Inside the units the worst paths before buffering on ``000b029`` are the ingress header into the admission slack (``u_hdr.beat_first_reg`` into ``u_admit.slack_reg``, -350 ps), the input buffer append into its flow request counts (-345 ps), the free ring of the output buffer (-416 ps, in a run that synthesis mapped for a slower clock because of the read port) and the resequencer's weights into its list contexts (-79 ps).
+Inside the units the worst paths before buffering on ``d4a2cdb`` are the flow request picks of the input buffer (``u_request.g_flow.append_hit_reg`` into ``picked_reg``, -160 ps, where the release had the append into the request counts at -345 ps), the output buffer's free ring (-101 ps), the egress credit grant into its rank (-62 ps), the resequencer's flow ready flags into its class deficits (-50 ps) and the ingress pause level (-39 ps). Each of these units still meets by the estimate.
 
 Switching plane alone
 ~~~~~~~~~~~~~~~~~~~~~
@@ -500,6 +516,8 @@ The full build doubles its register file macros in the same way. The figures bel
      - 1,847,869
 
 The register files grow by 437,449 um2, or 762,246 um2 with the halo. For scale, ``make synth`` gave 3,675,340 um2 for the full build without the planes on ``25c46e3``, with the 128x64 macro (see above).
+
+Since ``4c5055e`` the wrapper picks the 128x64 register file again, for every 1R1W table over 4,096 bits, and the layout puts an M5 keep-out over the pin edge of each one (``flow/regfile_pins.tcl``). The full build is then back at the first row of the table above. The unit layouts below were made with the 64x64 tiling, and no unit has been laid out with the keep-out in the runs of this page.
 
 A few settings are not the flow's defaults:
 
