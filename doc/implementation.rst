@@ -85,70 +85,100 @@ Layout build
      - 211
      - 3 min 1 s
      - 2.67 GB
+   * - ``d4a2cdb``
+     - 1,012,969
+     - 243,831
+     - 203,930
+     - -53
+     - -291
+     - 156
+     - 1 min 52 s
+     - 2.82 GB
 
 ``5baf898`` is the last run before release 1.0. The estimate of this build came down from -335 ps on ``898c551`` to between -35 and -77 ps on the commits from ``276f623`` to ``39ecaad``, through the register block decode (below) and three timing changes: the input buffer takes the dispatch result and the scheduler decisions into registers on entry, the resequencer does the same with the done strobe of the output buffer, and the egress credit unit applies a raised minimum in steps. ``5baf898`` then built the 1R1W tables from the 64x64 register file (see Layout below). ``425aa12`` has the RTL of release 1.0 and the constraints of ``1fe7ca9``, and its netlist has exactly the cell count, area and slacks of ``5baf898``. The new constraints change nothing in this run, because its ports keep their 500 ps and synthesis does not time hold. The estimate misses by 38 ps, and its latest path runs inside one slice of the egress credit unit, from ``g_out[2].u_ecred.grant_len_reg`` into ``u_store.store_room_reg``.
+
+``d4a2cdb`` is main at 07:20 with the timing changes of the ingress, the input buffer, the dispatcher, the egress credit unit, the output buffer, the resequencer and the register block, and with the 1R1W tables tiled from the 128x64 register file again. Its estimate misses by 53 ps. The latest path runs from ``g_in[0].u_ing.pause_reserve_reg`` into ``g_in[3].u_ing.u_pause.pause_reg``, from one ingress slice into another, through a ripple chain of 12 full adders. ``pause_reserve_reg`` is equal in every slice from reset on, so synthesis joined the four copies into one register that drives all four slices, as it did with the admission settings before they were marked to be kept (``scale_reg``, ``headroom_reg`` and ``lossless_reg`` in ``lpps_ing``). Within one slice the pause level misses by 111 ps before buffering (``scale_reg`` into ``u_pause.pause_reg``). The worst path before buffering is the ingress header into the admission queue (-291 ps), and the egress credit store room (-194 ps) and the resequencer's byte count base (-153 ps) follow. The paths between units that miss are the scheduler decisions into the input buffer's cell store (-85 ps), the egress credit weights into the resequencer's list contexts (-26 ps) and the resequencer's first read into the free ring of the output buffer (-8 ps).
 
 .. list-table:: Worst paths before buffering by pair of units, ``make synth-layout``
    :header-rows: 1
 
    * - Start
      - End
-     - Worst path
      - ``425aa12`` (ps)
-   * - ``g_out.u_reseq``
-     - ``g_out.u_reseq``
-     - ``u_sched.g_class.deficit_reg`` into ``u_lists.refill_request_reg``
-     - -237
-   * - ``g_in.u_ibuf``
-     - ``g_in.u_ibuf``
-     - cell store bank ``read_done_reg`` into the error log (``log_syndrome_reg``)
-     - -173
-   * - ``g_out.u_ecred``
-     - ``g_out.u_ecred``
-     - ``grant_len_reg`` into ``u_store.store_room_reg``
-     - -169
+     - ``d4a2cdb`` (ps)
+     - Worst path on ``d4a2cdb``
    * - ``g_in.u_ing``
      - ``g_in.u_ing``
-     - ``u_admit.free_reg`` into ``u_cell_fifo.entry_reg``
      - -133
-   * - ``g_in.g_sched.u_isch``
-     - ``g_in.g_sched.u_isch``
-     - ``remaining_reg`` into ``quota_reg``
-     - -86
-   * - core inputs
-     - ``g_in.u_ing``
-     - ``s_axis_tuser`` into ``u_hdr.hdr_dests_reg``
-     - -66
-   * - ``u_csr``
-     - ``g_in.u_ing``
-     - ``u_regs.lossless_reg`` into ``reserve_reg``
-     - -30
+     - -291
+     - ``u_hdr.beat_first_reg`` into ``u_admit.queue_reg``
+   * - ``g_out.u_ecred``
+     - ``g_out.u_ecred``
+     - -169
+     - -194
+     - ``u_store.step_min_reg`` into ``u_store.store_room_reg``
+   * - ``g_out.u_reseq``
+     - ``g_out.u_reseq``
+     - -237
+     - -153
+     - ``count_bytes_reg`` into ``bytes_base_reg``
    * - ``g_in.u_ibuf``
-     - ``g_in.u_ing``
-     - ``u_cell_store.count_cell_reg`` into ``u_admit.free_reg``
-     - -2
-   * - ``g_out.u_reasm``
-     - ``g_out.u_reasm``
-     - gearbox ``write_cell_reg`` into the macro write data of a bank
-     - +19
+     - ``g_in.u_ibuf``
+     - -173
+     - -113
+     - cell store bank ``read_done_reg`` into ``u_read.g_plane.shift_reg``
    * - ``g_in.g_sched.u_isch``
      - ``g_in.u_ibuf``
-     - ``sched_dest_reg`` into the link table read register
      - +20
-   * - ``g_in.u_ibuf``
-     - ``g_in.u_disp``
-     - prefetch ``read_ptr_reg`` into ``upd_offset_reg``
-     - +38
+     - -85
+     - ``sched_valid_reg`` into the link table read register of the cell store
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.g_sched.u_isch``
+     - -86
+     - -67
+     - ``class_reg`` into ``quota_reg``
+   * - ``g_out.u_ecred``
+     - ``g_out.u_reseq``
+     - +43
+     - -26
+     - ``weight_reg`` into ``u_lists.g_context.more_reg``
+   * - ``g_out.u_reseq``
+     - ``g_out.u_reasm``
+     - +53
+     - -8
+     - ``u_out.first_read_reg`` into the free ring count of a bank
    * - ``u_csr``
-     - ``u_csr``
-     - ``class_select_reg`` into ``u_regs.room_reg``
-     - +45
+     - ``g_in.u_ing``
+     - -30
+     - +2
+     - ``u_regs.lossless_reg`` into ``reserve_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ing``
+     - -2
+     - +3
+     - ``u_read.leave_class_reg`` into ``u_admit.slack_reg``
+   * - core inputs
+     - ``g_in.u_ing``
+     - -66
+     - +125
+     - ``s_axis_tkeep`` into ``u_hdr.beat_bcnt_reg``
+   * - ``g_out.u_reasm``
+     - ``g_out.u_reasm``
+     - +19
+     - +151
+     - ``read_code_reg`` into ``cell_data_reg``
    * - core inputs
      - ``u_csr``
-     - ``s_apb_pstrb`` into ``write_ok_reg``
      - +201
+     - +152
+     - ``s_apb_paddr`` into ``u_regs.room_change_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_disp``
+     - +38
+     - +356
+     - ``u_write.disp_mcast_reg`` into ``upd_offset_reg``
 
-Every other pair of units meets before buffering. The switching planes meet with 544 ps to spare inside, 785 ps from the input buffers and 1,116 ps into the output buffers.
+Every other pair of units meets before buffering on both commits. On ``d4a2cdb`` the switching planes meet with 508 ps to spare inside, 728 ps from the input buffers, 586 ps into the output buffers and 765 ps into the schedulers.
 
 Register block decode
 ---------------------
@@ -278,9 +308,9 @@ Under the unit boundary budgets a unit that meets the clock alone also meets it 
      - +167
      - +206
 
-The eight smaller units took 1 min 18 s and 100 s of CPU together, at a peak of 1.07 GB. The plane row is the run on ``425aa12``. The plane's sources (``lpps_plane``, ``lpps_xpoint``, ``lpps_osch``, ``lpps_slot_phase``, ``lpps_rr_arb`` and ``lpps_defs.vh``) are the same on ``d4a2cdb``. It took 2 min 23 s, 138 s of CPU and 3.0 GB.
+The eight smaller units took 1 min 18 s and 100 s of CPU together, at a peak of 1.07 GB. The plane's sources (``lpps_plane``, ``lpps_xpoint``, ``lpps_osch``, ``lpps_slot_phase``, ``lpps_rr_arb`` and ``lpps_defs.vh``) did not change from ``425aa12`` to ``d4a2cdb``, and the runs on both commits gave the same cells, area and slacks. On ``d4a2cdb`` the plane took 1 min 23 s, 146 s of CPU and 3.0 GB.
 
-Seven of the nine units meet the clock alone by the estimate, so the boundary rule covers their side of every port. Two do not, the output buffer and the plane, and each misses at an output that is not taken straight from a register. The table gives every port that missed before buffering on the release RTL (``000b029``, plane on ``425aa12``) and what is left of it on ``d4a2cdb``.
+Seven of the nine units meet the clock alone by the estimate, so the boundary rule covers their side of every port. Two do not, the output buffer and the plane, and each misses at an output that is not taken straight from a register. The table gives every port that missed before buffering on the release RTL (``000b029``, the plane on ``425aa12``) and what is left of it on ``d4a2cdb``.
 
 .. list-table:: Unit ports that miss the boundary budgets before buffering
    :header-rows: 1
@@ -314,7 +344,7 @@ Seven of the nine units meet the clock alone by the estimate, so the boundary ru
      - ``g_in.g_out.u_xpoint.cells_reg``
      - ``m_empty`` to the register block
      - -94
-     - -94 (same RTL)
+     - -94
    * - ``lpps_ibuf``
      - ``s_sched_class`` from the scheduler
      - ``u_voq.g_voq`` registers
@@ -363,9 +393,9 @@ Inside the units the worst paths before buffering on ``d4a2cdb`` are the flow re
 Switching plane alone
 ~~~~~~~~~~~~~~~~~~~~~
 
-Every plane port other than ``clk`` and ``rst_n`` is a unit boundary, so the plane's side of its ports is covered when each output leaves a register within 300 ps and each input meets with 300 ps spent outside. The plane run below is the one of the table above.
+Every plane port other than ``clk`` and ``rst_n`` is a unit boundary, so the plane's side of its ports is covered when each output leaves a register within 300 ps and each input meets with 300 ps spent outside. The figures below hold for ``425aa12`` and ``d4a2cdb`` alike.
 
-.. list-table:: Plane ports before buffering, commit ``425aa12``
+.. list-table:: Plane ports before buffering, ``make synth UNITS=lpps_plane``
    :header-rows: 1
 
    * - Port
