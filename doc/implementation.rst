@@ -97,7 +97,7 @@ Layout build
 
 ``5baf898`` is the last run before release 1.0. The estimate of this build came down from -335 ps on ``898c551`` to between -35 and -77 ps on the commits from ``276f623`` to ``39ecaad``, through the register block decode (below) and three timing changes: the input buffer takes the dispatch result and the scheduler decisions into registers on entry, the resequencer does the same with the done strobe of the output buffer, and the egress credit unit applies a raised minimum in steps. ``5baf898`` then built the 1R1W tables from the 64x64 register file (see Layout below). ``425aa12`` has the RTL of release 1.0 and the constraints of ``1fe7ca9``, and its netlist has exactly the cell count, area and slacks of ``5baf898``. The new constraints change nothing in this run, because its ports keep their 500 ps and synthesis does not time hold. The estimate misses by 38 ps, and its latest path runs inside one slice of the egress credit unit, from ``g_out[2].u_ecred.grant_len_reg`` into ``u_store.store_room_reg``.
 
-``d4a2cdb`` is main at 07:20 with the timing changes of the ingress, the input buffer, the dispatcher, the egress credit unit, the output buffer, the resequencer and the register block, and with the 1R1W tables tiled from the 128x64 register file again. Its estimate misses by 53 ps. The latest path runs from ``g_in[0].u_ing.pause_reserve_reg`` into ``g_in[3].u_ing.u_pause.pause_reg``, from one ingress slice into another, through a ripple chain of 12 full adders. ``pause_reserve_reg`` is equal in every slice from reset on, so synthesis joined the four copies into one register that drives all four slices, as it did with the admission settings before they were marked to be kept (``scale_reg``, ``headroom_reg`` and ``lossless_reg`` in ``lpps_ing``). Within one slice the pause level misses by 111 ps before buffering (``scale_reg`` into ``u_pause.pause_reg``). The worst path before buffering is the ingress header into the admission queue (-291 ps), and the egress credit store room (-194 ps) and the resequencer's byte count base (-153 ps) follow. The paths between units that miss are the scheduler decisions into the input buffer's cell store (-85 ps), the egress credit weights into the resequencer's list contexts (-26 ps) and the resequencer's first read into the free ring of the output buffer (-8 ps).
+``d4a2cdb`` brings in the timing changes of the ingress, the input buffer, the dispatcher, the egress credit unit, the output buffer, the resequencer and the register block, and with the 1R1W tables tiled from the 128x64 register file again. Its estimate misses by 53 ps. The latest path runs from ``g_in[0].u_ing.pause_reserve_reg`` into ``g_in[3].u_ing.u_pause.pause_reg``, from one ingress slice into another, through a ripple chain of 12 full adders. ``pause_reserve_reg`` is equal in every slice from reset on, so synthesis joined the four copies into one register that drives all four slices, as it did with the admission settings before they were marked to be kept (``scale_reg``, ``headroom_reg`` and ``lossless_reg`` in ``lpps_ing``). Within one slice the pause level misses by 111 ps before buffering (``scale_reg`` into ``u_pause.pause_reg``). The worst path before buffering is the ingress header into the admission queue (-291 ps), and the egress credit store room (-194 ps) and the resequencer's byte count base (-153 ps) follow. The paths between units that miss are the scheduler decisions into the input buffer's cell store (-85 ps), the egress credit weights into the resequencer's list contexts (-26 ps) and the resequencer's first read into the free ring of the output buffer (-8 ps).
 
 .. list-table:: Worst paths before buffering by pair of units, ``make synth-layout``
    :header-rows: 1
@@ -386,9 +386,9 @@ Seven of the nine units meet the clock alone by the estimate, so the boundary ru
      - -75
      - meets
 
-``m_rd_next_bank`` is the bank bit of the next cell link, read from the link table macro of the output buffer and passed on without a register. The resequencer selects the ready flag of that bank with it and counts the read, and after 300 ps in it still has 557 ps to spare on that path (into ``u_out.pick_next_reg``). So the whole path from the macro through both units takes about 635 + 760 ps before buffering, which fits in one period, but neither end fits the other's share: as a late boundary the resequencer would have 300 ps for 760 ps of logic. It needs a change in the RTL, a register on the bank bit in the output buffer or a shorter path behind it in the resequencer. The latest path of the output buffer's estimate (-347 ps) is this one, and synthesis mapped the rest of the unit for a slower clock because of it, so its own free ring paths (-101 ps) may be better than shown.
+``m_rd_next_bank`` is the bank bit of the next cell link, read from the link table macro of the output buffer and passed on without a register. The resequencer selects the ready flag of that bank with it and counts the read, and after 300 ps in it still has 557 ps to spare on that path (into ``u_out.pick_next_reg``). So the whole path from the macro through both units takes about 635 + 760 ps before buffering, which fits in one period, but it cannot be split by the budgets of the SDC. As a normal boundary the output buffer has 300 ps for its 635 ps, and as a late boundary the resequencer has 300 ps for its 760 ps. It needs a change in the RTL, a register on the bank bit in the output buffer or a shorter path behind it in the resequencer. The latest path of the output buffer's estimate (-347 ps) is this one, and synthesis mapped the rest of the unit for a slower clock because of it, so its own free ring paths (-101 ps) may be better than shown.
 
-Inside the units the worst paths before buffering on ``d4a2cdb`` are the flow request picks of the input buffer (``u_request.g_flow.append_hit_reg`` into ``picked_reg``, -160 ps, where the release had the append into the request counts at -345 ps), the output buffer's free ring (-101 ps), the egress credit grant into its rank (-62 ps), the resequencer's flow ready flags into its class deficits (-50 ps) and the ingress pause level (-39 ps). Each of these units still meets by the estimate.
+Inside the units the worst paths before buffering on ``d4a2cdb`` are the flow request picks of the input buffer (``u_request.g_flow.append_hit_reg`` into ``picked_reg``, -160 ps, where the release had the append into the request counts at -345 ps), the output buffer's free ring (-101 ps), the egress credit grant into its rank (-62 ps), the resequencer's flow ready flags into its class deficits (-50 ps) and the ingress pause level (-39 ps). Apart from the output buffer, each of these units meets by the estimate.
 
 Switching plane alone
 ~~~~~~~~~~~~~~~~~~~~~
