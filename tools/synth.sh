@@ -100,7 +100,7 @@ summarize() {
 
   # Endpoints are grouped by the unit their path starts in and the unit it
   # ends in. A unit is the first instance below the top, with generate
-  # indices dropped.
+  # indices dropped. Kept modules are joined to their cells by a slash.
   awk -v top="$top" '
     function unit(point, cell, count, parts, i, key) {
       cell = point
@@ -108,6 +108,7 @@ summarize() {
       if (cell == point && point !~ /\$/) {
         return "(port)"
       }
+      gsub(/\//, ".", cell)
       count = split(cell, parts, ".")
       key = ""
       for (i = 1; i < count; i++) {
@@ -122,6 +123,7 @@ summarize() {
     function word(point, name) {
       name = point
       sub(/\/[^\/]*$/, "", name)
+      gsub(/\//, ".", name)
       sub(/\$.*$/, "", name)
       gsub(/\[[^]]*\]/, "", name)
       return name
