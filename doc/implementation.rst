@@ -232,7 +232,7 @@ On ``dc9a068`` the strobes still merged the written value in front of the compar
 Results by unit
 ---------------
 
-Under the unit boundary budgets a unit that meets the clock alone also meets it at its ports inside the core, so the runs of single units at full size are the check of the paths between units that the full build cannot yet give in one run (see Full build). ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` synthesizes the eight smaller units one after the other, and ``make synth UNITS=lpps_plane`` the plane. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths to the unit's outputs (with feed-through paths from an input), from its inputs and between its own registers.
+Under the unit boundary budgets a unit that meets the clock alone also meets it at its ports inside the core, so the runs of single units at full size check each unit's side of the paths between units, and the full build checks the paths themselves (see Full build). ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` synthesizes the eight smaller units one after the other, and ``make synth UNITS=lpps_plane`` the plane. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths to the unit's outputs (with feed-through paths from an input), from its inputs and between its own registers.
 
 .. list-table:: Units alone at full size, commit ``d4a2cdb``
    :header-rows: 1
@@ -439,36 +439,14 @@ The rows inside the plane meet before buffering: the output scheduler's own path
 Full build
 ----------
 
-``make synth`` maps each of the eight repeated units once, the switching plane included, and times the whole core with them. It has not finished. On the RTL of release 1.0 with the constraints of ``1fe7ca9`` we ran ``SYNTH_THREADS=4 make synth`` twice, on ``425aa12`` and on ``000b029``, which differ only in ``tools/README.rst``. Each run was stopped when the available memory of the shared machine fell below 2 GB. The front end elaborates all four planes, 1,024 crosspoints, before each unit is mapped once, and both runs were still growing when they were stopped (the first from 4.3 GB to 8.8 GB in its last 2 min 20 s). The full build without the planes peaked at 5.6 GB, so with them it needs well over 9 GB, more than this shared machine kept free for the length of a run.
+``make synth`` maps each of the eight repeated units once, the switching plane included, and times the whole core with them. On ``d4a2cdb`` it finished (``SYNTH_THREADS=4 make synth``). The estimate covers the paths inside each unit only, since synthesis does not know the slack of paths across the borders of kept modules in a design of this size, and the timing before buffering crosses them. Area includes the SRAM macros and the four planes.
 
-.. list-table:: ``make synth`` with the planes kept apart, runs that did not finish
+.. list-table:: ``make synth``, full build
    :header-rows: 1
 
    * - Commit
-     - Threads
-     - Stopped after
-     - Peak memory
-     - Stage reached
-     - Reason
-   * - ``425aa12``
-     - 4
-     - 4 min 41 s
-     - 8.8 GB, sampled every 20 s
-     - bit-level expansion after word-level optimisation
-     - available memory of the machine 1.2 GB
-   * - ``000b029``
-     - 4
-     - 8 min 25 s
-     - 7.5 GB
-     - synthesis after word-level optimisation
-     - available memory of the machine 1.7 GB
-
-The full build has finished only once, with the planes read as black boxes, on ``25c46e3`` before the 1R1W tables moved to the 64x64 register file (``SYNTH_THREADS=4 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq" SYNTH_BLACKBOX=lpps_plane make synth``). Earlier attempts, flat or with the units apart and the planes inside, were stopped at 6.4 to 8.2 GB.
-
-.. list-table:: ``make synth`` with the planes as black boxes, commit ``25c46e3``
-   :header-rows: 1
-
-   * - Cells
+     - Planes
+     - Cells
      - Registers
      - Area (um2)
      - Estimate (ps)
@@ -476,7 +454,9 @@ The full build has finished only once, with the planes read as black boxes, on `
      - CPU (s)
      - Wall time
      - Peak memory
-   * - 6,585,539
+   * - ``25c46e3``
+     - black boxes
+     - 6,585,539
      - 1,308,307
      - 3,675,340
      - -78
@@ -484,15 +464,103 @@ The full build has finished only once, with the planes read as black boxes, on `
      - 1,900
      - 32 min 34 s
      - 5.6 GB
+   * - ``d4a2cdb``
+     - kept apart
+     - 10,958,474
+     - 2,501,807
+     - 4,320,121
+     - -54
+     - -401
+     - 1,629
+     - 12 min 25 s
+     - 9.7 GB
 
-Area includes the SRAM macros and leaves out the planes. The estimate covers the paths inside each unit only, and its latest path ran inside ``lpps_ibuf``, from ``u_read.leave_valid_reg`` to the output ``m_leave_valid``. Before buffering, the worst paths were the input buffer append into its VOQ and flow request registers (-423 ps), the egress credit minimums into the store (-273 ps), the scheduler decisions into the VOQ registers of the input buffer (-256 ps), the resequencer's done source into its class ready flags (-190 ps) and the room update of the register block (-115 ps). Between units, the scheduler decisions into the input buffer (-256 ps), the input buffer's prefetch into the dispatcher (-95 ps) and the input buffer into the ingress admission (-2 ps) missed.
+The latest path of the estimate on ``d4a2cdb`` runs inside ``lpps_ibuf``, from ``u_write.disp_len_reg`` to its output ``m_disp_len``. On the release RTL the same run was stopped twice when the available memory of the shared machine fell below 2 GB, at 8.8 GB after 4 min 41 s (``425aa12``, sampled every 20 s) and at 7.5 GB after 8 min 25 s (``000b029``). Both were still growing, because the front end elaborates all four planes, 1,024 crosspoints, before each unit is mapped once. So the full build needs about 10 GB, and on a shared machine it can only be run while that much is free.
+
+.. list-table:: Worst paths before buffering by pair of units, ``make synth`` on ``d4a2cdb``
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+     - Worst path
+   * - ``rst_n``
+     - ``u_csr``
+     - -401
+     - into ``u_csr.select_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ibuf``
+     - -230
+     - ``u_request.g_flow.append_hit_reg`` into ``u_request.g_flow.picked_reg``
+   * - ``g_out.u_ecred``
+     - ``g_out.u_ecred``
+     - -212
+     - ``grant_plane_reg`` into ``short_reg``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.g_sched.u_isch``
+     - -185
+     - ``primary_reg`` into ``move_cells_reg``
+   * - ``g_in.u_ing``
+     - ``g_in.u_ing``
+     - -176
+     - ``u_admit.free_reg`` into ``u_admit.slack_reg``
+   * - ``g_in.u_disp``
+     - ``g_in.u_disp``
+     - -130
+     - ``upd_offset_reg`` into ``offset_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ing``
+     - -94
+     - ``u_read.leave_dest_reg`` into ``u_admit.desc_room_reg``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.u_ibuf``
+     - -83
+     - ``sched_valid_reg`` into ``u_voq.g_voq.left_reg``
+   * - ``g_out.u_reseq``
+     - ``g_out.u_reseq``
+     - -76
+     - ``u_lists.g_flow.ready_reg`` into ``u_sched.g_class.deficit_reg``
+   * - ``g_out.u_reasm``
+     - ``g_out.u_reasm``
+     - -48
+     - link table macro into ``g_bank.u_free.count_reg``
+   * - ``u_csr``
+     - core outputs
+     - -32
+     - ``class_reg`` into ``s_apb_prdata``
+   * - ``g_out.u_ecred``
+     - ``g_in.u_ibuf``
+     - +24
+     - ``grant_input_reg`` into ``u_voq.g_voq.credited_reg``
+   * - ``g_plane.u_plane``
+     - ``g_plane.u_plane``
+     - +105
+     - ``g_osch.u_osch.select_index_reg`` into ``g_osch.u_osch.data_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_plane.u_plane``
+     - +252
+     - ``u_read.g_plane.beat_reg`` into ``g_osch.u_osch.select_index_reg``
+   * - ``g_out.u_reasm``
+     - ``g_out.u_reseq``
+     - +341
+     - link table macro into ``u_out.committed_reg``
+   * - ``g_plane.u_plane``
+     - ``g_out.u_reasm``
+     - +675
+     - ``g_osch.u_osch.valid_reg`` into the gearbox
+   * - ``g_plane.u_plane``
+     - ``u_csr``
+     - +726
+     - ``g_osch.u_osch.active_reg`` into ``u_errlog.irq_reg``
+
+Every other pair of units meets before buffering. The planes meet inside and at both ends, and the two paths that miss the boundary budgets in the runs of single units meet here, because a path between units has the whole period: the plane empty flag into the register block, and the bank bit of the next link from the output buffer into the resequencer (+341 ps). The reset input is the worst path before buffering because the register block is mapped with the top here, not alone, and takes the reset from the top's net before any buffer tree. The same input reaches the kept units with at least 38 ps to spare. Paths inside a unit come out worse here than in the run of the unit alone (the dispatcher's offsets at -130 ps against +92 ps), while the estimate, which includes buffering, misses by 54 ps.
 
 Not run
 -------
 
 The following have not been run or not finished:
 
-- ``make synth`` of the full build with the planes kept apart, which was stopped for memory (see Full build). No path into or out of a switching plane of the full build has been timed in one run, and the ports between units are covered only by the runs of single units under the boundary budgets (see Results by unit).
+- ``make synth`` on the release RTL, which was stopped for memory twice (see Full build).
 - ``make pnr`` under the unit boundary budgets and the hold uncertainty of 10 ps.
 - Hold in synthesis, which times setup only, so hold is timed only by the layout. The fast corner and power are not estimated in synthesis either.
 - The equivalence check of the netlists of ``make synth`` and ``make synth-layout`` against the RTL.
