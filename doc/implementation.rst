@@ -13,18 +13,47 @@ We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a
 How synthesis is run
 --------------------
 
-``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build, each in one run. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. The synthesis script can also keep named units apart, so that a unit repeated 16 times is mapped once, and read named units as black boxes. ``tools/README.rst`` gives the variables. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
+``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build, each in one run. In the full build every unit that the top repeats (``lpps_ing``, ``lpps_ibuf``, ``lpps_disp``, ``lpps_isch``, ``lpps_plane``, ``lpps_ecred``, ``lpps_reasm`` and ``lpps_reseq``) is mapped once and kept apart with its ports, and the register block, the slot phase copies and the wiring of the top are mapped around them. The paths between units are still timed over the whole core. The layout build is small enough to be mapped whole. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. ``tools/README.rst`` gives the variables of the synthesis script. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
 
-The constraints are in ``syn/lpps.sdc``. Every input and output has 500 ps outside the block, which stands for a register on the far side and its wire, and the clock has 50 ps of uncertainty. Since ``a09b322`` the port delays are given against a virtual copy of the core clock, which layout gives the arrival of the clock tree at the registers. The budgets did not change. The same file is used for a unit synthesized alone, so a unit's ports are timed as if they were the ports of the core.
+The constraints are in ``syn/lpps.sdc``. The clock has 50 ps of setup uncertainty and 10 ps of hold uncertainty. Hold compares two edges of the same cycle at one register, so jitter drops out of it and only the skew estimate of placement is left. Port delays are given against a virtual copy of the core clock, which layout gives the arrival of the clock tree at the registers. The same file is used for the core and for a unit synthesized alone, and it tells the two kinds of port apart by name:
 
-Every run gives two slacks. The estimate is synthesis's own estimate of the layout, with wires, buffer trees and the clock tree, so it is the slack after buffering. Synthesis spends every picosecond it does not need on area, so a clock that is met shows only a few picoseconds to spare. The second figure times the same netlist with an ideal clock and every net unbuffered, so it is the slack before buffering. It is lower than the estimate, mostly on wide fan-outs and on paths from input ports. The run prints the worst of it for each pair of start and end unit, where a unit is the first instance below the top with the generate indices dropped (``g_in.u_disp``) and ``(port)`` stands for the ports of the module that was synthesized.
+.. list-table:: Port budgets of ``syn/lpps.sdc`` (period 1,667 ps)
+   :header-rows: 1
 
-One run is only a rough guide to a single path before buffering. Between two runs of the layout build, paths whose RTL did not change moved by up to 250 ps (the resequencer into the output buffer free ring went from -314 to -52 ps, the input buffer link write from -109 to -355 ps). The estimate moves far less.
+   * - Port
+     - Outside the block (ps)
+     - Inside the block (ps)
+   * - core input (``s_axis_*``, ``m_axis_tready``, ``m_xoff``, ``s_xoff``, ``s_apb_*``, ``rst_n``)
+     - 500
+     - 1,117
+   * - core output (``s_axis_tready``, ``s_pause``, ``m_axis_*``, ``s_apb_prdata``, ``s_apb_pready``, ``s_apb_pslverr``, ``irq``)
+     - 500
+     - 1,117
+   * - unit input
+     - 300
+     - 1,317
+   * - unit output
+     - 1,317
+     - 300
+   * - late unit input, listed in ``late_inputs``
+     - 1,317
+     - 300
+   * - late unit output, listed in ``late_outputs``
+     - 300
+     - 1,317
+
+Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 300 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 300 ps of logic. No port is listed as late yet. The hold budget of every port is 50 ps outside the block.
+
+Synthesis times setup only. Hold uncertainty and minimum delays are read but change nothing (see the synthesis notes in ``tools/README.rst``), so hold is timed only by the layout (see Layout below).
+
+Every run gives two slacks. The estimate is synthesis's own estimate of the layout, with wires, buffer trees and the clock tree, so it is the slack after buffering. Synthesis spends every picosecond it does not need on area, so a clock that is met shows only a few picoseconds to spare. The second figure times the same netlist with an ideal clock and every net unbuffered, so it is the slack before buffering. It is lower than the estimate, mostly on wide fan-outs and on paths from input ports. The run prints the worst of it for each pair of start and end unit, where a unit is the first instance below the top with the generate indices dropped (``g_in.u_disp``) and ``(port)`` stands for the ports of the module that was synthesized. When units are kept apart and the core has more than about four million cells, the estimate covers only the paths inside each unit, and the paths between units are timed before buffering alone.
+
+One run is only a rough guide to a single path before buffering. Between two runs of the layout build, paths whose RTL did not change moved by up to 250 ps. The estimate moves far less.
 
 Layout build
 ------------
 
-``make synth-layout`` synthesizes the whole 4-port core in one run. Synthesis builds each repeated module once in a design of this size and then times the whole, so the paths between units are seen here and nowhere else. Where one path misses the clock by far, synthesis maps the rest of the core for the period it can reach, so a run with such a path says little about the others. Peak memory is the resident size of the run, and wall time depends on the load of the shared machine.
+``make synth-layout`` synthesizes the whole 4-port core in one run, so the paths between units of the layout build are seen here and nowhere else. The only ports of such a run are core ports, so the unit boundary budgets do not enter it. Where one path misses the clock by far, synthesis maps the rest of the core for the period it can reach, so a run with such a path says little about the others. Peak memory is the resident size of the run, and wall time depends on the load of the shared machine.
 
 .. list-table:: ``make synth-layout``
    :header-rows: 1
@@ -32,200 +61,124 @@ Layout build
    * - Commit
      - Cells
      - Registers
-     - Area
+     - Area (um2)
      - Estimate (ps)
      - Worst before buffering (ps)
-     - Register block path (ps)
      - CPU (s)
      - Wall time
      - Peak memory
-   * - ``898c551``
-     - 978,628
-     - 235,554
-     - 199,421
-     - -335
-     - -518
-     - -518
-     - 287
-     - 5 min 32 s
-     - 2.7 GB
-   * - ``4924e0d``
-     - 992,149
-     - 235,916
-     - 200,818
-     - -178
-     - -299
-     - -299
-     - 327
-     - 4 min 25 s
-     - 2.43 GB
-   * - ``dc9a068``
-     - 995,666
-     - 235,994
-     - 201,049
-     - -6
-     - -314
-     - +14
-     - 328
-     - 6 min 40 s
-     - 2.45 GB
-   * - ``3bbc156``
-     - 995,295
-     - 235,995
-     - 201,140
-     - +29
-     - -355
-     - +121
-     - 315
-     - 13 min 32 s
-     - 2.68 GB
-   * - ``168c173``
-     - 995,046
-     - 236,746
-     - 201,163
-     - -106
-     - -425
-     - +18
-     - 347
-     - 9 min 45 s
-     - 2.69 GB
-   * - ``276f623``
-     - 996,618
-     - 236,750
-     - 201,553
-     - -35
-     - -338
-     - +85
-     - 306
-     - 9 min 4 s
-     - 2.46 GB
-   * - ``25c46e3``
-     - 993,422
-     - 236,750
-     - 201,199
-     - -61
-     - -285
-     - +193
-     - 332
-     - 14 min 42 s
-     - 2.45 GB
-   * - ``d441771``
-     - 990,318
-     - 236,667
-     - 200,632
-     - -77
-     - -286
-     - +155
-     - 314
-     - 4 min 21 s
-     - 2.41 GB
-   * - ``39ecaad``
-     - 988,626
-     - 237,147
-     - 200,579
-     - -35
-     - -207
-     - +278
-     - 331
-     - 3 min 32 s
-     - 2.39 GB
    * - ``5baf898``
      - 990,436
      - 237,195
      - 206,671
      - -38
      - -237
-     - +201
      - 308
      - 3 min 5 s
      - 2.41 GB
+   * - ``425aa12``
+     - 990,436
+     - 237,195
+     - 206,671
+     - -38
+     - -237
+     - 211
+     - 3 min 1 s
+     - 2.67 GB
+   * - ``d4a2cdb``
+     - 1,012,969
+     - 243,831
+     - 203,930
+     - -53
+     - -291
+     - 156
+     - 1 min 52 s
+     - 2.82 GB
 
-The register block path runs from ``s_apb_paddr`` into the decode registers of ``u_csr`` and is timed before buffering. ``4924e0d`` is the RTL before the second change to the register block, described below. ``dc9a068`` has the first part of that change and ``3bbc156`` all of it but the shorter room update. ``168c173`` adds the timing changes of the input buffer (the dispatch result and the scheduler decisions registered on entry), of the resequencer (the done strobe of the output buffer registered on entry) and of the egress credit unit (raised minimums applied in steps), ``276f623`` adds the port clock of the constraints and a shorter room update in the register block, and ``25c46e3`` the room update in one add. The last two differ only inside the register block, so their 26 ps apart on the estimate is the spread of the runs. ``d441771`` is the same register block on main with the final changes of the ingress, the egress credit unit and the output buffer.
+``5baf898`` is the last run before release 1.0. The estimate of this build came down from -335 ps on ``898c551`` to between -35 and -77 ps on the commits from ``276f623`` to ``39ecaad``, through the register block decode (below) and three timing changes: the input buffer takes the dispatch result and the scheduler decisions into registers on entry, the resequencer does the same with the done strobe of the output buffer, and the egress credit unit applies a raised minimum in steps. ``5baf898`` then built the 1R1W tables from the 64x64 register file (see Layout below). ``425aa12`` has the RTL of release 1.0 and the constraints of ``1fe7ca9``, and its netlist has exactly the cell count, area and slacks of ``5baf898``. The new constraints change nothing in this run, because its ports keep their 500 ps and synthesis does not time hold. The estimate misses by 38 ps, and its latest path runs inside one slice of the egress credit unit, from ``g_out[2].u_ecred.grant_len_reg`` into ``u_store.store_room_reg``.
 
-The best estimate since the three timing changes were merged is a miss of 35 ps, on ``276f623``. On ``276f623`` and ``25c46e3`` the latest path runs from ``u_store.min_reg`` of one ``g_out`` slice of the egress credit unit to ``u_store.store_room_reg`` of another, and on ``d441771`` from ``g_in[2].u_ing.alpha_reg`` to ``g_in[0].u_ing.u_admit.slack_reg`` (-286 ps before buffering). Every register block path meets before buffering on ``d441771`` (+26 ps inside, +155 ps from the APB ports). The minimums of every output are loaded from the same register block outputs and are equal from reset on, so synthesis joins them into one register that drives the store logic of all four outputs. The admission settings of ``lpps_ing`` are joined the same way, and on ``168c173`` their path (``g_in[2].u_ing.alpha_reg`` into ``g_in[0].u_ing.u_admit.slack_reg``) was the latest one, at -106 ps. ``lpps_slot_phase`` keeps its register for that reason. On ``39ecaad`` the sampled pool settings of ``lpps_ecred`` and the admission settings of ``lpps_ing`` carry the same attribute, and the estimate misses by 35 ps with the latest path inside one slice, from ``g_out[2].u_ecred.u_store.min_reg`` to ``store_room_reg`` of the same output (-162 ps before buffering). The worst paths before buffering on that commit are the class deficit of the resequencer's scheduler into its list refill request (-207 ps), the input buffer append into the macro write data of its link table (-194 ps), the ingress admission settings into its slack registers (-165 ps) and the egress credit minimums into the store room (-162 ps). The register block meets from the APB ports with 278 ps to spare before buffering, and -13 ps inside.
-
-``5baf898`` builds the 1R1W tables from the 64x64 register file (see Layout below). The input buffer now holds twice as many register file rows, and the read of its cell store bank rows into the error log (``read_done_reg`` into ``log_syndrome_reg``, -173 ps before buffering) has become its worst path. The estimate misses by 38 ps, again inside one slice of the egress credit unit (``grant_len_reg`` into ``u_store.store_room_reg``), and the worst path before buffering is still the resequencer's class deficit into its list refill request (-237 ps). The area grows by 6,092 um2, most of it in the added macros.
+``d4a2cdb`` brings in the timing changes of the ingress, the input buffer, the dispatcher, the egress credit unit, the output buffer, the resequencer and the register block, and with the 1R1W tables tiled from the 128x64 register file again. Its estimate misses by 53 ps. The latest path runs from ``g_in[0].u_ing.pause_reserve_reg`` into ``g_in[3].u_ing.u_pause.pause_reg``, from one ingress slice into another, through a ripple chain of 12 full adders. ``pause_reserve_reg`` is equal in every slice from reset on, so synthesis joined the four copies into one register that drives all four slices, as it did with the admission settings before they were marked to be kept (``scale_reg``, ``headroom_reg`` and ``lossless_reg`` in ``lpps_ing``). Within one slice the pause level misses by 111 ps before buffering (``scale_reg`` into ``u_pause.pause_reg``). The worst path before buffering is the ingress header into the admission queue (-291 ps), and the egress credit store room (-194 ps) and the resequencer's byte count base (-153 ps) follow. The paths between units that miss are the scheduler decisions into the input buffer's cell store (-85 ps), the egress credit weights into the resequencer's list contexts (-26 ps) and the resequencer's first read into the free ring of the output buffer (-8 ps).
 
 .. list-table:: Worst paths before buffering by pair of units, ``make synth-layout``
    :header-rows: 1
 
    * - Start
      - End
-     - ``4924e0d`` (ps)
-     - ``276f623`` (ps)
-     - ``25c46e3`` (ps)
-   * - ``g_out.u_ecred.u_store.min_reg``
-     - ``g_out.u_ecred.u_store.store_room_reg``
-     - -178
-     - -267
-     - -285
-   * - ``g_in.u_ibuf.u_write`` append registers
-     - VOQ and flow list registers of ``g_in.u_ibuf``
-     - -299 (link macro write)
-     - -189
-     - -274
-   * - ``g_in.g_sched.u_isch.sched_valid_reg``
-     - cell link table and VOQ registers of ``g_in.u_ibuf``
-     - -139
-     - -112
-     - -252
-   * - ``g_in.u_ing`` admission settings and free count
-     - ``g_in.u_ing.u_admit.slack_reg``
-     - -110
-     - -208
-     - -222
-   * - ``g_out.u_reseq`` done registers
-     - link macro write data of ``g_out.u_reseq``
-     - -97 (DWRR deficit)
-     - -338
-     - -198
-   * - ``g_out.u_reseq.u_out.cells_read_reg``
-     - free ring of ``g_out.u_reasm``
-     - -117
-     - -16
-     - -95
-   * - ``g_in.u_ing.u_cell_fifo.read_ptr_reg``
-     - skid buffer of ``g_in.u_ibuf``
-     - -62
-     - -34
-     - -58
-   * - ``g_in.g_sched.u_isch.remaining_reg``
-     - ``g_in.g_sched.u_isch.quota_reg``
-     - -29
-     - -68
-     - -28
-   * - ``g_in.u_ibuf.u_write.u_prefetch.read_ptr_reg``
-     - ``g_in.u_disp`` update registers
-     - +2
-     - -71
-     - -9
-   * - ``g_out.u_slot_phase.phase_reg``
-     - free ring of ``g_out.u_reasm``
-     - -3
-     - -52
-     - +55
-   * - registers of ``u_csr``
-     - ``u_csr.u_regs.room_reg`` and counters
-     - +104
-     - -22
-     - +28
-   * - ``g_in.u_disp`` result registers
-     - link macro write data of ``g_in.u_ibuf``
-     - -205
-     - +1,009
-     - +1,009
-   * - ``g_out.u_reasm`` done registers
+     - ``425aa12`` (ps)
+     - ``d4a2cdb`` (ps)
+     - Worst path on ``d4a2cdb``
+   * - ``g_in.u_ing``
+     - ``g_in.u_ing``
+     - -133
+     - -291
+     - ``u_hdr.beat_first_reg`` into ``u_admit.queue_reg``
+   * - ``g_out.u_ecred``
+     - ``g_out.u_ecred``
+     - -169
+     - -194
+     - ``u_store.step_min_reg`` into ``u_store.store_room_reg``
+   * - ``g_out.u_reseq``
      - ``g_out.u_reseq``
-     - -82
-     - +114
-     - +56
-   * - ``s_apb_paddr``
-     - ``u_csr.error_reg``, ``u_csr.write_ok_reg``
-     - -299
-     - +85
-     - +193
+     - -237
+     - -153
+     - ``count_bytes_reg`` into ``bytes_base_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ibuf``
+     - -173
+     - -113
+     - cell store bank ``read_done_reg`` into ``u_read.g_plane.shift_reg``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.u_ibuf``
+     - +20
+     - -85
+     - ``sched_valid_reg`` into the link table read register of the cell store
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.g_sched.u_isch``
+     - -86
+     - -67
+     - ``class_reg`` into ``quota_reg``
+   * - ``g_out.u_ecred``
+     - ``g_out.u_reseq``
+     - +43
+     - -26
+     - ``weight_reg`` into ``u_lists.g_context.more_reg``
+   * - ``g_out.u_reseq``
+     - ``g_out.u_reasm``
+     - +53
+     - -8
+     - ``u_out.first_read_reg`` into the free ring count of a bank
+   * - ``u_csr``
+     - ``g_in.u_ing``
+     - -30
+     - +2
+     - ``u_regs.lossless_reg`` into ``reserve_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ing``
+     - -2
+     - +3
+     - ``u_read.leave_class_reg`` into ``u_admit.slack_reg``
+   * - core inputs
+     - ``g_in.u_ing``
+     - -66
+     - +125
+     - ``s_axis_tkeep`` into ``u_hdr.beat_bcnt_reg``
+   * - ``g_out.u_reasm``
+     - ``g_out.u_reasm``
+     - +19
+     - +151
+     - ``read_code_reg`` into ``cell_data_reg``
+   * - core inputs
+     - ``u_csr``
+     - +201
+     - +152
+     - ``s_apb_paddr`` into ``u_regs.room_change_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_disp``
+     - +38
+     - +356
+     - ``u_write.disp_mcast_reg`` into ``upd_offset_reg``
 
-Every other pair of units meets before buffering, the switching planes included (512 ps to spare inside, 725 ps into the output buffers on ``25c46e3``). The dispatch result now reaches the input buffer through a register on entry, and the done strobe of the output buffer through one at the resequencer, which moved those paths inside the receiving unit (the second and fifth rows).
+Every other pair of units meets before buffering on both commits. On ``d4a2cdb`` the switching planes meet with 508 ps to spare inside, 728 ps from the input buffers, 586 ps into the output buffers and 765 ps into the schedulers.
 
 Register block decode
 ---------------------
@@ -279,171 +232,231 @@ On ``dc9a068`` the strobes still merged the written value in front of the compar
 Results by unit
 ---------------
 
-Each unit was synthesized alone at the full-build sizes by ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` on commit ``276f623``, and the switching plane by ``make synth UNITS=lpps_plane`` on commit ``3bbc156``, whose plane RTL is the same. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths between registers inside the unit and paths from the unit's input ports. CPU time and memory are as synthesis reports them at the end of the mapping, while the tables of whole runs give the CPU time and peak resident size of the process.
+Under the unit boundary budgets a unit that meets the clock alone also meets it at its ports inside the core, so the runs of single units at full size check each unit's side of the paths between units, and the full build checks the paths themselves (see Full build). ``make synth UNITS="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_csr"`` synthesizes the eight smaller units one after the other, and ``make synth UNITS=lpps_plane`` the plane. Area is in square micrometres and includes the SRAM macros. The slacks before buffering are split into paths to the unit's outputs (with feed-through paths from an input), from its inputs and between its own registers.
 
-.. list-table::
+.. list-table:: Units alone at full size, commit ``d4a2cdb``
    :header-rows: 1
 
    * - Unit
      - Cells
      - Area
      - Estimate (ps)
-     - Registers (ps)
+     - Outputs (ps)
      - Inputs (ps)
-     - CPU (s)
-     - Memory (MB)
+     - Registers (ps)
    * - ``lpps_ing``
-     - 25,255
-     - 3,433
-     - +3
-     - -52
-     - +123
-     - 14
-     - 201
+     - 23,340
+     - 3,303
+     - +1
+     - +191
+     - +30
+     - -39
    * - ``lpps_ibuf``
-     - 206,876
-     - 121,038
-     - -14
-     - -109
-     - -273
-     - 92
-     - 697
-   * - ``lpps_disp``
-     - 12,094
-     - 1,779
-     - +14
-     - +144
-     - +90
-     - 3
-     - 118
-   * - ``lpps_isch``
-     - 2,904
-     - 358
-     - +23
-     - +10
-     - +47
-     - 2
-     - 86
-   * - ``lpps_ecred``
-     - 22,385
-     - 2,903
-     - +3
-     - -73
-     - +37
-     - 20
-     - 167
-   * - ``lpps_reasm``
-     - 29,127
-     - 79,693
-     - +3
-     - +113
+     - 203,444
+     - 121,102
+     - +42
+     - +124
      - -27
-     - 7
-     - 198
-   * - ``lpps_reseq``
-     - 100,759
-     - 18,940
-     - +13
-     - -74
-     - +206
-     - 48
-     - 440
-   * - ``lpps_csr``
-     - 26,946
-     - 3,603
-     - +20
-     - +33
-     - +107
-     - 8
-     - 191
-   * - ``lpps_plane``
-     - 1,006,879
-     - 151,298
+     - -160
+   * - ``lpps_disp``
+     - 12,024
+     - 1,763
+     - +75
+     - +151
+     - +115
+     - +92
+   * - ``lpps_isch``
+     - 2,935
+     - 360
+     - +6
+     - +202
+     - +97
      - +2
-     - +252
-     - -85
-     - 215
-     - 2,487
+   * - ``lpps_ecred``
+     - 22,662
+     - 2,973
+     - +4
+     - +76
+     - +62
+     - -62
+   * - ``lpps_reasm``
+     - 31,837
+     - 80,037
+     - -347
+     - -335
+     - +134
+     - -101
+   * - ``lpps_reseq``
+     - 103,394
+     - 19,324
+     - +7
+     - +96
+     - +396
+     - -50
+   * - ``lpps_csr``
+     - 27,163
+     - 3,598
+     - +2
+     - +112
+     - +144
+     - +77
+   * - ``lpps_plane``
+     - 1,007,054
+     - 151,232
+     - -151
+     - -94
+     - +167
+     - +206
 
-The plane run is the first one that finished. It holds 287,008 registers, nearly all of them in the 256 crosspoints, and took 11 minutes on the shared machine. Every unit but the input buffer meets 1,667 ps by the estimate. The input buffer misses by 14 ps, and its worst paths start at the scheduler decisions (``s_sched_valid``), which reach the VOQ link table read and the cell store macro enables from a port with the 500 ps budget.
+The eight smaller units took 1 min 18 s and 100 s of CPU together, at a peak of 1.07 GB. The plane's sources (``lpps_plane``, ``lpps_xpoint``, ``lpps_osch``, ``lpps_slot_phase``, ``lpps_rr_arb`` and ``lpps_defs.vh``) did not change from ``425aa12`` to ``d4a2cdb``, and the runs on both commits gave the same cells, area and slacks. On ``d4a2cdb`` the plane took 1 min 23 s, 146 s of CPU and 3.0 GB.
 
-.. list-table:: Worst paths before buffering, units alone, commit ``276f623``
+Seven of the nine units meet the clock alone by the estimate, so the boundary rule covers their side of every port. Two do not, the output buffer and the plane, and each misses at an output that is not taken straight from a register. The table gives every port that missed before buffering on the release RTL (``000b029``, the plane on ``425aa12``) and what is left of it on ``d4a2cdb``.
+
+.. list-table:: Unit ports that miss the boundary budgets before buffering
    :header-rows: 1
 
    * - Unit
      - Start
      - End
-     - Slack (ps)
-   * - ``lpps_ibuf``
-     - ``s_sched_valid``
-     - read row of the VOQ link table in ``u_voq``
-     - -273
-   * - ``lpps_ibuf``
-     - ``u_voq.stage_flow_reg``
-     - ``u_voq.g_voq[47].credited_reg``
-     - -109
-   * - ``lpps_ibuf``
-     - ``u_write.append_dest_reg``
-     - ``u_request.g_flow[47].count_reg``
-     - -102
-   * - ``lpps_plane``
-     - ``s_sop``
-     - ``g_osch.u_osch.select_index_reg``
-     - -85
-   * - ``lpps_reseq``
-     - ``done_src_reg``
-     - ``u_lists.class_ready_reg``
-     - -74
-   * - ``lpps_ecred``
-     - ``u_store.min_reg``
-     - ``u_store.store_room_reg``
-     - -73
-   * - ``lpps_ibuf``
-     - ``u_write.u_desc_pool.fifo_count_reg``
-     - ``u_write.u_desc_pool.fifo_rd_ptr_reg``
-     - -74
-   * - ``lpps_reseq``
-     - ``u_lists.g_flow[28].ready_reg``
-     - ``u_sched.g_class[1].deficit_reg``
-     - -63
-   * - ``lpps_ibuf``
-     - ``s_sched_valid``
-     - macro enable of the cell store
-     - -63
-   * - ``lpps_ecred``
-     - ``grant_valid_reg``
-     - ``u_store.step_min_reg``
-     - -52
-   * - ``lpps_ing``
-     - ``u_admit.free_reg``
-     - ``u_pause.pause_reg``
-     - -52
-   * - ``lpps_ing``
-     - ``reserve_reg``
-     - ``u_admit.slack_reg``
-     - -45
+     - ``000b029`` (ps)
+     - ``d4a2cdb`` (ps)
    * - ``lpps_reasm``
-     - ``s_rd_addr``
-     - ``g_bank[0].u_free.fresh_reg``
+     - read data of the link table macro
+     - ``m_rd_next_bank`` to the resequencer, no register
+     - -500 (``m_rd_next``)
+     - -335
+   * - ``lpps_reasm``
+     - ``read_code_reg``, through the check-bit decode
+     - ``m_rd_data`` to the resequencer
+     - -656
+     - meets
+   * - ``lpps_reasm``
+     - ``s_rd_addr`` from the resequencer
+     - ``g_bank.u_free.ring_count_reg``
+     - -524
+     - meets
+   * - ``lpps_reasm``
+     - ``slot_phase``, later ``u_gearbox.write_valid_reg``
+     - ``s_rd_ready``
+     - -209
+     - -23
+   * - ``lpps_plane``
+     - ``g_in.g_out.u_xpoint.cells_reg``
+     - ``m_empty`` to the register block
+     - -94
+     - -94
+   * - ``lpps_ibuf``
+     - ``s_sched_class`` from the scheduler
+     - ``u_voq.g_voq`` registers
+     - -51
      - -27
+   * - ``lpps_ibuf``
+     - ``u_write.u_prefetch.read_ptr_reg``
+     - ``m_disp_dest`` to the dispatcher
+     - -280
+     - meets
+   * - ``lpps_ibuf``
+     - ``u_read.leave_cell_reg``
+     - ``m_free_valid`` to the ingress
+     - -162
+     - +124
+   * - ``lpps_ibuf``
+     - ``u_voq.g_voq.cells_reg``
+     - ``m_plane_busy``
+     - -88
+     - meets
+   * - ``lpps_reseq``
+     - ``u_out.u_pick_fifo.read_ptr_reg``
+     - ``m_rd_addr`` to the output buffer
+     - -259
+     - meets
+   * - ``lpps_reseq``
+     - ``s_rd_link_err``
+     - ``m_rd_valid``, no register
+     - -54
+     - meets, from ``u_out.pick_count_reg`` (+96)
+   * - ``lpps_ing``
+     - ``u_cell_fifo.read_ptr_reg``
+     - ``m_cell_dests`` to the input buffer
+     - -165
+     - meets
+   * - ``lpps_disp``
+     - ``upd_offset_reg``
+     - ``m_plane_busy``
+     - -75
+     - meets
+
+``m_rd_next_bank`` is the bank bit of the next cell link, read from the link table macro of the output buffer and passed on without a register. The resequencer selects the ready flag of that bank with it and counts the read, and after 300 ps in it still has 557 ps to spare on that path (into ``u_out.pick_next_reg``). So the whole path from the macro through both units takes about 635 + 760 ps before buffering, which fits in one period, but it cannot be split by the budgets of the SDC. As a normal boundary the output buffer has 300 ps for its 635 ps, and as a late boundary the resequencer has 300 ps for its 760 ps. It needs a change in the RTL, a register on the bank bit in the output buffer or a shorter path behind it in the resequencer. The latest path of the output buffer's estimate (-347 ps) is this one, and synthesis mapped the rest of the unit for a slower clock because of it, so its own free ring paths (-101 ps) may be better than shown.
+
+Inside the units the worst paths before buffering on ``d4a2cdb`` are the flow request picks of the input buffer (``u_request.g_flow.append_hit_reg`` into ``picked_reg``, -160 ps, where the release had the append into the request counts at -345 ps), the output buffer's free ring (-101 ps), the egress credit grant into its rank (-62 ps), the resequencer's flow ready flags into its class deficits (-50 ps) and the ingress pause level (-39 ps). Apart from the output buffer, each of these units meets by the estimate.
+
+Switching plane alone
+~~~~~~~~~~~~~~~~~~~~~
+
+Every plane port other than ``clk`` and ``rst_n`` is a unit boundary, so the plane's side of its ports is covered when each output leaves a register within 300 ps and each input meets with 300 ps spent outside. The figures below hold for ``425aa12`` and ``d4a2cdb`` alike.
+
+.. list-table:: Plane ports before buffering, ``make synth UNITS=lpps_plane``
+   :header-rows: 1
+
+   * - Port
+     - Worst path
+     - Slack (ps)
+   * - ``m_empty``
+     - ``g_in.g_out.u_xpoint.cells_reg`` of 256 crosspoints, through the reduction of all of them
+     - -94
+   * - ``m_data``
+     - ``g_osch.u_osch.data_reg``
+     - +192
+   * - ``m_hdr``
+     - ``g_osch.u_osch.hdr_reg``
+     - +193
+   * - ``m_valid``
+     - ``g_osch.u_osch.valid_reg``
+     - +199
+   * - ``m_credit``
+     - ``g_osch.u_osch.credit_reg``
+     - +209
+   * - ``m_sop``
+     - ``g_osch.u_osch.sop_reg``
+     - +213
+   * - ``s_sop``
+     - ``g_osch.u_osch.select_index_reg``
+     - +167
+   * - ``s_valid``
+     - ``g_osch.u_osch.select_index_reg``
+     - +184
+   * - ``s_hdr``
+     - ``g_osch.u_osch.select_index_reg``
+     - +239
+   * - ``s_data``
+     - crosspoint words, no endpoint below +311
+     - above +311
+
+Every data, header and credit output comes from a register of the output scheduler with at least 192 ps of its 300 ps left, and every input meets with 300 ps spent outside, so those ports are covered. The plane empty flag is not. ``m_empty`` is the reduction of the occupancy of all 256 crosspoints and the idle flags of the 16 output schedulers, it misses its 300 ps by 94 ps before buffering, and it sets the estimate of the run (-151 ps, latest path ``cells_reg`` into ``m_empty``). Because that one path misses by far, synthesis mapped the rest of the plane for a slower clock, so the other figures of this run are pessimistic. The register block reads the flag (``s_plane_empty``) in the same cycle as the busy flags of the dispatchers, input buffers and output buffers to decide that a drained plane is idle. A register on the flag in the plane alone would put it one cycle behind those busy flags, so a copy that moves from an input buffer into the plane could go unseen for a cycle. The flag needs either a register that keeps it in step with the busy flags, or a late boundary, where the register block takes ``s_plane_empty`` into its drain state through at most 300 ps.
+
+The rows inside the plane meet before buffering: the output scheduler's own paths with 206 ps to spare, the crosspoints into the schedulers with 492 ps, and the input rows into the crosspoints with 580 ps.
 
 Full build
 ----------
 
-The full build was synthesized in one run for the first time by ``SYNTH_THREADS=4 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq" SYNTH_BLACKBOX=lpps_plane make synth`` on commit ``25c46e3``. The seven repeated units were each built once with their ports kept, and the register block, the slot phase copies and the wiring of the top were built around them. The four switching planes were read as black boxes, because one plane alone is a million cells (see above) and four of them would have more than doubled the run. So no path into or out of a plane is timed in this run. Synthesis takes a black box's outputs as valid at 0.4 of the period and its inputs as due at 0.6. The plane itself meets the clock alone with the same 500 ps port budgets, and in the layout build the paths between the planes and the input and output buffers meet with more than 400 ps to spare.
+``make synth`` maps each of the eight repeated units once, the switching plane included, and times the whole core with them. On ``d4a2cdb`` it finished (``SYNTH_THREADS=4 make synth``). The estimate covers the paths inside each unit only, since synthesis does not know the slack of paths across the borders of kept modules in a design of this size, and the timing before buffering crosses them. Area includes the SRAM macros and the four planes.
 
-.. list-table:: ``make synth`` with repeated units apart and the planes as black boxes, commit ``25c46e3``
+.. list-table:: ``make synth``, full build
    :header-rows: 1
 
-   * - Cells
+   * - Commit
+     - Planes
+     - Cells
      - Registers
-     - Area
+     - Area (um2)
      - Estimate (ps)
      - Worst before buffering (ps)
      - CPU (s)
      - Wall time
      - Peak memory
-   * - 6,585,539
+   * - ``25c46e3``
+     - black boxes
+     - 6,585,539
      - 1,308,307
      - 3,675,340
      - -78
@@ -451,121 +464,105 @@ The full build was synthesized in one run for the first time by ``SYNTH_THREADS=
      - 1,900
      - 32 min 34 s
      - 5.6 GB
+   * - ``d4a2cdb``
+     - kept apart
+     - 10,958,474
+     - 2,501,807
+     - 4,320,121
+     - -54
+     - -401
+     - 1,629
+     - 12 min 25 s
+     - 9.7 GB
 
-Area includes the SRAM macros and leaves out the planes. With units built apart, the estimate covers the paths inside each unit only, and synthesis says that the slack of paths across the borders of units is not known to it. Its latest path runs inside ``lpps_ibuf``, from ``u_read.leave_valid_reg`` to the output ``m_leave_valid``. The timing before buffering does cross the borders, so the paths between units of the full build are listed from it. Here the register block is mapped with the rest of the top, not alone.
+The latest path of the estimate on ``d4a2cdb`` runs inside ``lpps_ibuf``, from ``u_write.disp_len_reg`` to its output ``m_disp_len``. On the release RTL the same run was stopped twice when the available memory of the shared machine fell below 2 GB, at 8.8 GB after 4 min 41 s (``425aa12``, sampled every 20 s) and at 7.5 GB after 8 min 25 s (``000b029``). Both were still growing, because the front end elaborates all four planes, 1,024 crosspoints, before each unit is mapped once. So the full build needs about 10 GB, and on a shared machine it can only be run while that much is free.
 
-.. list-table:: Worst paths before buffering, full build, commit ``25c46e3``
+.. list-table:: Worst paths before buffering by pair of units, ``make synth`` on ``d4a2cdb``
    :header-rows: 1
 
    * - Start
      - End
      - Slack (ps)
-   * - ``g_in.u_ibuf.u_write.append_plane_reg``
-     - ``g_in.u_ibuf.u_voq.g_voq.left_reg``
-     - -423
-   * - ``g_in.u_ibuf.u_write.append_class_reg``
-     - ``g_in.u_ibuf.u_request.g_flow.count_reg``
-     - -423
-   * - ``g_in.u_ibuf.u_request.g_flow.count_reg``
-     - ``g_in.u_ibuf.u_request.g_flow.count_reg``
-     - -354
-   * - ``g_out.u_ecred.u_store.min_reg``
-     - ``g_out.u_ecred.u_store.spare_reg``
-     - -273
-   * - ``g_out.u_ecred.grant_valid_reg``
-     - ``g_out.u_ecred.short_reg``
-     - -268
-   * - ``g_in.g_sched.u_isch.sched_valid_reg``
-     - ``g_in.u_ibuf.u_voq.g_voq.left_reg``
-     - -256
-   * - ``g_out.u_ecred`` request FIFO read pointers
-     - request FIFO counts of ``g_out.u_ecred``
-     - -215
-   * - ``g_in.u_ibuf.u_read.leave_cell_reg``
-     - free pool count of ``g_in.u_ibuf.u_cell_store``
-     - -201
-   * - ``g_in.g_sched.u_isch.sched_valid_reg``
-     - cell link table read of ``g_in.u_ibuf``
-     - -197
-   * - ``g_in.u_ibuf.u_voq.stage_flow_reg``
-     - ``g_in.u_ibuf.u_voq.g_voq.credited_reg``
-     - -190
-   * - ``g_out.u_reseq.done_src_reg``
-     - ``g_out.u_reseq.u_lists.class_ready_reg``
-     - -190
-   * - ``g_in.u_ing.alpha_reg``
-     - ``g_in.u_ing.u_pause.pause_reg``
-     - -156
-   * - ``g_out.u_reseq.u_lists.g_flow.ready_reg``
-     - ``g_out.u_reseq.u_sched.g_class.deficit_reg``
-     - -136
-   * - ``u_csr.strobe_reg``
-     - ``u_csr.u_regs.room_reg``
-     - -115
-   * - ``g_in.u_ibuf.u_write.u_prefetch.read_ptr_reg``
-     - ``g_in.u_disp.upd_seq_reg``
-     - -95
-   * - ``g_out.u_reseq`` packet count base
-     - ``g_out.u_reseq.g_stat.pkts_reg``
-     - -73
-   * - ``g_out.u_reasm.u_link`` macro
-     - read row of a cell store macro in ``g_out.u_reasm``
-     - -62
-   * - ``g_in.u_ibuf.u_read.leave_cell_reg``
-     - ``g_in.u_ing.u_admit.free_reg``
-     - -2
+     - Worst path
+   * - ``rst_n``
+     - ``u_csr``
+     - -401
+     - into ``u_csr.select_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ibuf``
+     - -230
+     - ``u_request.g_flow.append_hit_reg`` into ``u_request.g_flow.picked_reg``
+   * - ``g_out.u_ecred``
+     - ``g_out.u_ecred``
+     - -212
+     - ``grant_plane_reg`` into ``short_reg``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.g_sched.u_isch``
+     - -185
+     - ``primary_reg`` into ``move_cells_reg``
+   * - ``g_in.u_ing``
+     - ``g_in.u_ing``
+     - -176
+     - ``u_admit.free_reg`` into ``u_admit.slack_reg``
+   * - ``g_in.u_disp``
+     - ``g_in.u_disp``
+     - -130
+     - ``upd_offset_reg`` into ``offset_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ing``
+     - -94
+     - ``u_read.leave_dest_reg`` into ``u_admit.desc_room_reg``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.u_ibuf``
+     - -83
+     - ``sched_valid_reg`` into ``u_voq.g_voq.left_reg``
+   * - ``g_out.u_reseq``
+     - ``g_out.u_reseq``
+     - -76
+     - ``u_lists.g_flow.ready_reg`` into ``u_sched.g_class.deficit_reg``
+   * - ``g_out.u_reasm``
+     - ``g_out.u_reasm``
+     - -48
+     - link table macro into ``g_bank.u_free.count_reg``
+   * - ``u_csr``
+     - core outputs
+     - -32
+     - ``class_reg`` into ``s_apb_prdata``
+   * - ``g_out.u_ecred``
+     - ``g_in.u_ibuf``
+     - +24
+     - ``grant_input_reg`` into ``u_voq.g_voq.credited_reg``
+   * - ``g_plane.u_plane``
+     - ``g_plane.u_plane``
+     - +105
+     - ``g_osch.u_osch.select_index_reg`` into ``g_osch.u_osch.data_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_plane.u_plane``
+     - +252
+     - ``u_read.g_plane.beat_reg`` into ``g_osch.u_osch.select_index_reg``
+   * - ``g_out.u_reasm``
+     - ``g_out.u_reseq``
+     - +341
+     - link table macro into ``u_out.committed_reg``
+   * - ``g_plane.u_plane``
+     - ``g_out.u_reasm``
+     - +675
+     - ``g_osch.u_osch.valid_reg`` into the gearbox
+   * - ``g_plane.u_plane``
+     - ``u_csr``
+     - +726
+     - ``g_osch.u_osch.active_reg`` into ``u_errlog.irq_reg``
 
-The other paths between units meet before buffering: the output buffer into the resequencer (+125), the register block into the ingress (+189), the input buffers into the egress credit units (+439) and the grants back (+490), and every input port into the register block (+90 at worst, from ``rst_n``). The register block's room update, which meets before buffering alone at full size (+69) and in the layout build (+28), is at -115 ps here. It is a path between registers of one cycle through a 12-bit add, so it is a candidate for the next change to the block.
-
-The earlier attempts are kept below for their memory figures. The first four were stopped when the free memory of the shared machine fell below 1 GB, and the last was ended by the kernel when the machine ran out of memory.
-
-.. list-table:: Earlier attempts at ``make synth`` (commit, variables)
-   :header-rows: 1
-
-   * - Run
-     - Commit
-     - Stopped after
-     - CPU time
-     - Peak memory
-     - Stage reached
-   * - flat, 4 threads
-     - ``e06f380``
-     - 11 min 20 s
-     - 852 s
-     - 8.2 GB
-     - mapping to cells
-   * - flat, 4 threads
-     - ``e06f380``
-     - 7 min 15 s
-     - 399 s
-     - 6.4 GB
-     - word-level optimisation
-   * - repeated units kept apart, 4 threads
-     - ``8385eef``
-     - 11 min 48 s
-     - 630 s
-     - 6.4 GB
-     - synthesis of the units
-   * - units apart, planes as black boxes, 2 threads
-     - ``8385eef``
-     - 4 min 0 s
-     - 74 s
-     - 0.4 GB
-     - word-level optimisation
-   * - units apart, planes as black boxes, 4 threads
-     - ``86c632e``
-     - 26 min 30 s
-     - 897 s
-     - 2.7 GB
-     - synthesis of the units
+Every other pair of units meets before buffering. The planes meet inside and at both ends, and the two paths that miss the boundary budgets in the runs of single units meet here, because a path between units has the whole period: the plane empty flag into the register block, and the bank bit of the next link from the output buffer into the resequencer (+341 ps). The reset input is the worst path before buffering because the register block is mapped with the top here, not alone, and takes the reset from the top's net before any buffer tree. The same input reaches the kept units with at least 38 ps to spare. Paths inside a unit come out worse here than in the run of the unit alone (the dispatcher's offsets at -130 ps against +92 ps), while the estimate, which includes buffering, misses by 54 ps.
 
 Not run
 -------
 
 The following have not been run or not finished:
 
-- ``make synth`` of the full build with the planes inside, flat or with the planes kept apart. No path into or out of a switching plane of the full build has been timed.
-- Hold, the fast corner and power in synthesis. ``make pnr`` lays the 4-port build out unit by unit at both corners.
+- ``make synth`` on the release RTL, which was stopped for memory twice (see Full build).
+- ``make pnr`` under the unit boundary budgets and the hold uncertainty of 10 ps.
+- Hold in synthesis, which times setup only, so hold is timed only by the layout. The fast corner and power are not estimated in synthesis either.
 - The equivalence check of the netlists of ``make synth`` and ``make synth-layout`` against the RTL.
 
 Layout
@@ -618,14 +615,16 @@ The full build doubles its register file macros in the same way. The figures bel
 
 The register files grow by 437,449 um2, or 762,246 um2 with the halo. For scale, ``make synth`` gave 3,675,340 um2 for the full build without the planes on ``25c46e3``, with the 128x64 macro (see above).
 
+Since ``4c5055e`` the wrapper picks the 128x64 register file again, for every 1R1W table over 4,096 bits, and the layout puts an M5 keep-out over the pin edge of each one (``flow/regfile_pins.tcl``). The full build is then back at the first row of the table above. The unit layouts below were made with the 64x64 tiling, and no unit has been laid out with the keep-out in the runs of this page.
+
 A few settings are not the flow's defaults:
 
 * Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. With an ideal port clock, the 340 ps tree of ``lpps_reasm`` was charged in full to every output.
 * The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
-* The 50 ps clock uncertainty of the SDC counts for hold as well, so at BC most short paths between registers need a hold buffer. Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%.
+* Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The table below was laid out when the SDC gave 50 ps of clock uncertainty for hold as well as setup, so at BC most short paths between registers needed a hold buffer. The SDC now gives hold 10 ps, and the units have not been laid out with it.
 * ``lpps_slot_phase`` is too small for the power grid's straps, so it gets a fixed 16 um core.
 
-Note that the paths between units are not timed here. Each unit sees the 500 ps port budgets of the SDC on every port, and the paths that cross units are timed only by the synthesis estimate of ``make synth-layout`` (see above). Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
+Note that the paths between units are not timed here. The table was laid out with 500 ps outside the unit on every port. With the unit boundary budgets of the SDC now in force, a unit that meets alone also meets at its boundaries inside the core, but the units have not been laid out with them yet. Until then the paths that cross units are timed only by ``make synth-layout`` (see above). Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
 
 .. list-table:: ``make pnr``, units of the 4-port layout build
    :header-rows: 1
@@ -724,4 +723,4 @@ Every row comes from one run of ``make pnr`` for all ten units on ``115154d``, w
 Gate-level simulation
 ---------------------
 
-The synthesized netlist has not been simulated, and no netlist has been started from X. The layout build synthesizes to about 980,000 cells in one netlist, and the top-level testbench also reads ten nets inside ``lpps_top`` (the dispatch handshake and the plane inputs), which a flat netlist does not keep under their names. A run needs either a netlist with the ports of the units kept, so that these nets survive, or a testbench that reads only the ports. Neither has been done.
+``make netlist-test`` runs the top-level test on the synthesized netlist of the layout build, started from X (see ``doc/verification.rst``). The netlists of the full build and the routed netlists of ``make pnr`` have not been simulated.
