@@ -30,19 +30,21 @@ The constraints are in ``syn/lpps.sdc``. The clock has 50 ps of setup uncertaint
      - 500
      - 1,117
    * - unit input
-     - 300
-     - 1,317
+     - 400
+     - 1,217
    * - unit output
-     - 1,317
-     - 300
+     - 1,217
+     - 400
    * - late unit input, listed in ``late_inputs``
-     - 1,317
-     - 300
+     - 1,217
+     - 400
    * - late unit output, listed in ``late_outputs``
-     - 300
-     - 1,317
+     - 400
+     - 1,217
 
-Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 300 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 300 ps of logic. No port is listed as late yet. The hold budget of every port is 50 ps outside the block.
+Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 400 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary (``doc/architecture.rst``, Unit boundaries). The hold budget of every port is 50 ps outside the block.
+
+Up to ``5878755`` the output side had 300 ps and the input side 1,317 ps. Layout showed that 300 ps leave too little for the spread of the clock tree in the larger units (see Layout below), so ``726bb8a`` moved 100 ps to the output side. The runs of units alone in this section were made with 300 ps, before that change, so their input paths had 100 ps more than they have now and their outputs 100 ps less.
 
 Synthesis times setup only. Hold uncertainty and minimum delays are read but change nothing (see the synthesis notes in ``tools/README.rst``), so hold is timed only by the layout (see Layout below).
 
@@ -581,50 +583,20 @@ The tool commands behind these steps are described in ``tools/README.rst``.
 
 The RAM macros are the platform's ``fakeram`` and ``fakeregfile`` cells, read from their LEF and Liberty files. They have no layout in the platform's GDS, so the config lets their cells stay empty in the merged GDS. Macros are placed by the flow with a 2 um halo.
 
-The 1R1W wrapper (``lpps_ram_1r1w``) builds its tables from ``fakeregfile_32x46`` or ``fakeregfile_64x64``, whichever gives the smaller total area with the halo. In both builds every 1R1W table over 4,096 bits comes out as a column of ``fakeregfile_64x64``. We do not use ``fakeregfile_128x64``, though it would be cheaper. Its signal pins lie on M4 at the macro's edge, 24 nm from its own M4 power stripes, where the other two register files leave 72 nm. With it the router left spacing, end-of-line and short violations on M4, 329 in ``lpps_reseq`` after two attempts and 390 in ``lpps_ibuf`` after one (``make pnr`` on ``f8ba4bf``). In ``lpps_reseq`` all of them lay along the pin edge of its two macros, while in ``lpps_ibuf`` they lay in a few narrow columns that were not checked against the macros. Extraction refused both layouts because of the shorts. With the 64x64 register file both units pass (table below), ``lpps_reseq`` with 4 macros where it had 2 and ``lpps_ibuf`` with 12 where it had 6.
+The 1R1W wrapper (``lpps_ram_1r1w``) builds its tables from ``fakeregfile_32x46``, ``fakeregfile_64x64`` or ``fakeregfile_128x64``, whichever gives the smallest total area with the halo. In both builds every 1R1W table over 4,096 bits comes out as a column of ``fakeregfile_128x64``, so ``lpps_reseq`` has 2 register files and ``lpps_ibuf`` 6, where a 64x64 tiling gives them 4 and 12. The layout build keeps the tables of ``lpps_reasm`` in flops.
 
-The full build doubles its register file macros in the same way. The figures below are arithmetic over the table sizes, the LEF sizes and the 2 um halo of the flow on each side, not a synthesis run. Every port has seven 1R1W tables of 2,048 words, four of 1,024 words and one of 256 words, each at most 64 bits wide with its check bits.
+The 128x64 register file needs help from the flow. Its signal pins lie on M4 at the macro's edge, 24 nm from its own 96 nm wide M4 power stripes, and 131 of its 210 signal pins are nearer a stripe than the 72 nm that wide metal asks for. Left to itself, the router drops vias on or beside these pins and cannot clear the result. ``lpps_reseq`` ended with 507 violations, every one within 0.3 um of the pin edge of one of its two macros, and extraction refused the layout (``REGFILE_PIN_KEEPOUT_LAYERS= make pnr UNITS=lpps_reseq`` on ``4c5055e``). So ``flow/regfile_pins.tcl`` puts an M5 routing obstruction 0.2 um to either side of the pin edge of every 128x64 register file before global routing. With no M5 there, each pin is reached by a straight M4 wire that ends at the pin's inner edge, and no metal comes nearer a stripe than the pin itself. ``lpps_reseq`` and ``lpps_ibuf`` then route with no violation, and a check of the routed designs that also pairs fixed shapes finds none.
 
-.. list-table:: Register file macros of the full build (16 ports, 2,048-cell buffers), from the LEF sizes
-   :header-rows: 1
-
-   * - Macro
-     - Size (um)
-     - Per input buffer
-     - Per output buffer
-     - Per resequencer
-     - Macros
-     - Area (um2)
-     - Area with the 2 um halo (um2)
-   * - ``fakeregfile_128x64``, up to ``f8ba4bf``
-     - 8.36 x 33.6
-     - 96
-     - 34
-     - 16
-     - 2,336
-     - 656,173
-     - 1,085,623
-   * - ``fakeregfile_64x64``
-     - 8.36 x 28.0
-     - 192
-     - 68
-     - 32
-     - 4,672
-     - 1,093,622
-     - 1,847,869
-
-The register files grow by 437,449 um2, or 762,246 um2 with the halo. For scale, ``make synth`` gave 3,675,340 um2 for the full build without the planes on ``25c46e3``, with the 128x64 macro (see above).
-
-Since ``4c5055e`` the wrapper picks the 128x64 register file again, for every 1R1W table over 4,096 bits, and the layout puts an M5 keep-out over the pin edge of each one (``flow/regfile_pins.tcl``). The full build is then back at the first row of the table above. The unit layouts below were made with the 64x64 tiling, and no unit has been laid out with the keep-out in the runs of this page.
+In the full build this gives 2,336 register file macros with 656,173 um2 of macro area, or 1,085,623 um2 with the 2 um halo, where the 64x64 tiling needed 4,672 macros and 1,093,622 um2 (1,847,869 um2 with the halo). That saves 437,449 um2, or 762,246 um2 with the halo. These figures are arithmetic over the table sizes (every port has seven 1R1W tables of 2,048 words, four of 1,024 words and one of 256 words, each at most 64 bits wide with its check bits), the LEF sizes and the halo, not a synthesis run.
 
 A few settings are not the flow's defaults:
 
-* Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. With an ideal port clock, the 340 ps tree of ``lpps_reasm`` was charged in full to every output.
+* Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. The early latency is the earliest arrival at any register of the unit and the late one the latest, so a port is timed against the neighbour register that is worst for it. In the input buffer, the output buffer and the planes the arrivals spread over about 130 ps, which is why an output gets 400 ps of the cycle (see ``doc/architecture.rst``, Unit boundaries).
 * The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
-* Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The table below was laid out when the SDC gave 50 ps of clock uncertainty for hold as well as setup, so at BC most short paths between registers needed a hold buffer. The SDC now gives hold 10 ps, and the units have not been laid out with it.
+* Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The SDC gives hold 10 ps of clock uncertainty, against 50 ps for setup.
 * ``lpps_slot_phase`` is too small for the power grid's straps, so it gets a fixed 16 um core.
 
-Note that the paths between units are not timed here. The table was laid out with 500 ps outside the unit on every port. With the unit boundary budgets of the SDC now in force, a unit that meets alone also meets at its boundaries inside the core, but the units have not been laid out with them yet. Until then the paths that cross units are timed only by ``make synth-layout`` (see above). Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
+Every port of a unit that faces another unit is timed with the boundary budgets of ``syn/lpps.sdc``, so a path between two units is covered at both of its ends: the driving unit meets its output budget and the receiving unit its input budget, and the two add up to one period less the setup uncertainty. Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
 
 .. list-table:: ``make pnr``, units of the 4-port layout build
    :header-rows: 1
@@ -638,87 +610,123 @@ Note that the paths between units are not timed here. The table was laid out wit
      - Equivalence
      - Commit
    * - ``lpps_slot_phase``
-     - 17
-     - 5.0
-     - 941.3
-     - 21.7
+     - 13
+     - 4.7
+     - 261.9
+     - 32.3
      - 0
      - proved
-     - ``115154d``
+     - ``726bb8a``
    * - ``lpps_isch``
-     - 2,139
-     - 245.4
-     - 260.2
-     - 19.7
+     - 1,767
+     - 217.4
+     - 217.4
+     - 25.1
      - 0
      - proved
-     - ``115154d``
+     - ``726bb8a``
    * - ``lpps_disp``
-     - 4,838
-     - 597.4
-     - 355.3
-     - 19.8
+     - 3,411
+     - 481.8
+     - 163.6
+     - 24.6
      - 0
      - proved
-     - ``115154d``
+     - ``726bb8a``
    * - ``lpps_csr``
-     - 14,170
-     - 1,673.7
-     - 166.0
-     - 18.5
+     - 11,490
+     - 1,444.9
+     - 131.8
+     - 20.1
      - 0
      - proved
-     - ``115154d``
+     - ``726bb8a``
    * - ``lpps_ing``
-     - 24,981
-     - 2,966.9
-     - 111.0
-     - 18.7
+     - 17,322
+     - 2,321.7
+     - 112.2
+     - 24.1
      - 0
      - proved
-     - ``115154d``
+     - ``726bb8a``
    * - ``lpps_ecred``
-     - 11,485
-     - 1,403.6
-     - 87.6
-     - 18.3
+     - 10,691
+     - 1,378.1
+     - 122.2
+     - 32.0
      - 0
      - proved
-     - ``115154d``
+     - ``726bb8a``
    * - ``lpps_reseq``
-     - 52,605
-     - 7,320.6
-     - 147.1
-     - 17.0
+     - 39,493
+     - 6,003.6
+     - 64.0
+     - 18.9
      - 0
      - proved
-     - ``115154d``
+     - ``726bb8a``
    * - ``lpps_reasm``
-     - 66,506
-     - 14,536.3
-     - 39.0
-     - 13.2
+     - 45,605
+     - 12,828.8
+     - 49.3
+     - 16.2
      - 0
      - proved
-     - ``115154d``
+     - ``726bb8a``
    * - ``lpps_plane``
-     - 113,937
-     - 13,906.9
-     - 495.9
-     - 18.8
+     - 73,569
+     - 10,463.9
+     - 72.4
+     - 22.4
      - 0
      - proved
-     - ``115154d``
+     - ``726bb8a``
    * - ``lpps_ibuf``
-     - 136,201
-     - 25,841.4
-     - 71.8
-     - 14.6
+     - 95,489
+     - 21,326.4
+     - 14.1
+     - -13.1
      - 0
      - proved
-     - ``115154d``
+     - ``726bb8a``
 
-Every row comes from one run of ``make pnr`` for all ten units on ``115154d``, which took 50 minutes with four cores on the shared machine. Earlier runs of single units on ``1eb0a51``, ``01ab66e`` and ``45521a7`` gave the same figures for the units whose RTL they share with it, because the flow has a fixed seed. The cell counts are nearly twice those of synthesis in the larger units, because hold repair adds a buffer to most short paths between registers (see above). The equivalence check lets registers be merged, copied or moved, as long as every state the routed netlist can start in acts like some start state of the RTL, cycle by cycle at the ports.
+Every row comes from ``make pnr`` on ``726bb8a``, run as three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units) on the shared machine. Nine units pass. ``lpps_ibuf`` is routed with no DRC violation and proved equal to its RTL, but it misses hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sit a few gates behind their registers. The port clock's late latency at BC is the latest clock arrival of the unit (266 ps) while these registers are clocked at 145 ps, and at WC its early latency is the earliest arrival (142 ps against 274 ps), so the same outputs are squeezed at both corners and hold repair cannot add the 15 ps without breaking setup. The attempts are listed below.
+
+.. list-table:: Layout attempts of ``lpps_ibuf`` under the unit boundary budgets
+   :header-rows: 1
+
+   * - Output budget
+     - Other change
+     - Setup at WC (ps)
+     - Hold at BC (ps)
+     - Commit
+   * - 300 ps
+     - 64x64 register file
+     - -60.4
+     - -2.3
+     - ``ef2b1c9``
+   * - 300 ps
+     - 64x64 register file, 55% utilization
+     - -46.3
+     - -23.3
+     - ``ef2b1c9``
+   * - 300 ps
+     - 128x64 register file
+     - -40.7
+     - -13.9
+     - ``edfd994``
+   * - 400 ps
+     - 128x64 register file
+     - 14.1
+     - -13.1
+     - ``726bb8a``
+   * - 400 ps
+     - 50 ps hold margin (``HOLD_SLACK_MARGIN=50``)
+     - 14.0
+     - -14.3
+     - ``726bb8a``
+
+With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps. A change that would close the input buffer is a hold budget per boundary (a larger minimum output delay at the driver against a matching input path at the receiver), which changes the constraints of every unit and needs a full layout run; it has not been tried.
 
 Gate-level simulation
 ---------------------
