@@ -103,8 +103,11 @@ module lpps_reasm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid |-> !$isunknown(read_addr))
   else $error("lpps_reasm: read address has X bits");
 
+  // A read taken in the first cycle of a reset is cleared from the pipeline,
+  // so the expected strobe also needs the three cycles since to be out of reset.
   a_data_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_data_valid == $past(read_take, 3))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rd_data_valid == ($past(read_take, 3) && $past(rst_n, 3) && $past(rst_n, 2) && $past(rst_n)))
   else $error("lpps_reasm: read data not three cycles after the read");
 
   a_done_known :
