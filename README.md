@@ -25,18 +25,18 @@ Lifford-PPS is a 16-port, 4.9 Tb/s parallel packet switch core in Verilog-2005 f
 
 The specification is in `doc/`: `interface.rst` (ports, registers, behaviour seen from outside), `architecture.rst` (the design) and `design_review.rst` (review findings and the tests that cover them). The register header for software is `sw/lpps_regs.h`.
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0 of Lifford-PPS. Every feature of the requirements is in the RTL and exercised by a top-level test, every acceptance target is met or listed under known issues below, no data corruption or hang is known, and every unit of the 4-port layout build passes `make pnr`. The targets that are listed rather than met are the stability of uniform and bursty traffic at 95% load, the stability on three planes after a drain, and 600 MHz by the synthesis estimate of the whole layout and full builds, while every unit laid out alone meets it at the WC corner. The checks behind the release:
+This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the RTL and exercised by a top-level test, every acceptance target is met or listed under known issues below, and no data corruption or hang is known. Since release 1.0 every boundary between units is a timing boundary, with port budgets that add up to one period at the two ends of each boundary (`doc/architecture.rst`, Unit boundaries), and the paths that the whole-core runs named were fixed in the RTL. The 1R1W tables are tiled from the 128x64 register file again, which halves the register file macros of the full build. Use case 4 has its acceptance test under the documents' uniform traffic, and CI runs its checks side by side. The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core, hold of the input buffer in `make pnr` (-13.1 ps), the stability rule for uniform traffic at 95% over 200,000 cycles, stability on three planes under the long-packet mix, and CI's CPU time (200 minutes against the 180 aimed at). The checks behind the release:
 
 | Check | Commit | Result |
 |---|---|---|
-| `.ci/run` (`make lint test elab coverage formal mutants netlist-test`) on a fresh clone, 8 cores | `7cde582` | passed in 56 minutes: lint clean on 5 builds, `make test` 204 passed and 0 failed with `top_drain_stability` run and listed, elab clean, coverage 99.2% of lines and 98.8% of branches with 33 of 33 cover points, 6 proofs passed, 30 mutants (27 killed, 1 proved equivalent, 2 waived), `smoke` passed on the netlist |
-| `make pnr`, all ten units of the layout build | `115154d` | every unit passes (table below) |
-| `make synth-layout` | `5baf898` | estimate misses by 38 ps, listed |
-| `make synth`, full build with repeated units apart and the planes as black boxes | `25c46e3` | estimate misses by 78 ps, listed, not run again since the 1R1W tables moved to the 64x64 register file |
-| `make perf`, 200,000 cycles | `4924e0d` | uniform and bursty unstable by the rule, listed, not run again since |
-| `make model` | `0ad7b11` | 1,010,497 and 476,280 states, no error; the planted raise-in-a-grant-cycle fault breaks the claim bound as expected |
+| `.ci/run` (`make lint test elab coverage formal mutants netlist-test`) on a fresh clone, 8 cores | `14f4543` | 27 minutes 37 seconds of wall time and 199.6 minutes of CPU time (182.0 user, 17.6 system, from `time`; the run's own CPU line printed 0.0, a fault since fixed); lint clean on 5 builds; `make test` 205 passed and 1 failed, with `top_drain_stability` run and listed: `top_reset_flow_stats` failed on an output buffer checker that expected read data for a read cleared by a reset in traffic, fixed in the checker (`3f3706f`), after which the test passes; elab clean; coverage 99.0% of lines and 98.3% of branches with 33 of 33 cover points; 6 proofs passed; 30 mutants (27 killed, 1 proved equivalent, 2 waived); `smoke` passed on the netlist. The checker fix and the commits after it were not run through `.ci/run` in full before hand-over |
+| `make pnr`, all ten units of the layout build | `726bb8a` | nine units pass; `lpps_ibuf` routes with 0 DRC and is proved equal but misses hold at BC by 13.1 ps, listed (table below) |
+| `make synth`, full build in one run, repeated units and the planes each mapped once and kept apart | `d4a2cdb` | estimate misses by 54 ps, inside the units, listed; 10,958,474 cells, 12 minutes, 9.7 GB |
+| `make synth-layout` | `d4a2cdb` | estimate misses by 53 ps, listed |
+| `make perf`, 200,000 cycles | `bcb4ef3` | uniform at 95% unstable by the rule with flat segment means, listed; bursty, unbalanced, diagonal and log-diagonal stable; use case 4 on three planes stable under uniform and bursty traffic |
+| `make model` | `0ad7b11` | 1,010,497 and 476,280 states, no error; the planted raise-in-a-grant-cycle fault breaks the claim bound as expected; not run again, since neither model changed |
 
 ## Building and testing
 
@@ -44,7 +44,7 @@ This is release 1.0 of Lifford-PPS. Every feature of the requirements is in the 
 make lint test elab coverage formal mutants netlist-test
 ```
 
-This is the command CI runs (`.ci/run`). `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). `make test` runs every test of `dv/tests.list` in the simulator and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, with the simulator's threads per test and the tests at a time set from the cores there are (four threads on eight cores), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
 ## Features
 
@@ -62,13 +62,13 @@ Each figure comes from the make target named with it. The stability test is the 
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| Unloaded latency, single-cell packet, ingress first beat to egress first beat | at most 48 cycles | 30.1 mean, 32 max on `6f318aa` | `make test` (`top_latency`) |
+| Unloaded latency, single-cell packet, ingress first beat to egress first beat | at most 48 cycles | 30.1 mean, 32 max on `ff1ddec` | `make test` (`top_latency`) |
 | Uniform single-cell packets, 95% load, 16 ports, delivered/offered | at least 0.99 | 1.0000 | `make test` (`top_perf_uniform`, 20,000 cycles) |
 | Same, mean VOQ occupancy per input over [0, 2.5k], [0, 5k], [0, 10k], [0, 20k] | not growing in every window | 31.05, 31.00, 31.16, 30.79 cells | `make test` (`top_perf_uniform`) |
 | Unbalanced (w = 0.5) at 90% load, delivered/offered and occupancy over [0, 5k], [0, 10k], [0, 20k], [0, 40k] | at least 0.99, stable | 1.0000, 36.54, 38.88, 39.63, 38.98 cells | `make test` (`top_perf_unbalanced`, 40,000 cycles) |
 | Diagonal at 90% load, same over [0, 2.5k] to [0, 20k] | at least 0.99, stable | 1.0000, 20.80, 20.95, 20.85, 20.59 cells | `make test` (`top_perf_diagonal`) |
 | Log-diagonal at 90% load, same | at least 0.99, stable | 1.0000, 24.14, 24.41, 24.19, 24.40 cells | `make test` (`top_perf_logdiag`) |
-| Use cases 1 and 2 at 200,000 cycles, mean VOQ occupancy per input over [0, 25k], [0, 50k], [0, 100k], [0, 200k] | at least 0.99 delivered/offered, occupancy not growing across every window | uniform at 95%: 1.0000, 29.86, 30.07, 30.17, 30.21 cells, unstable by the rule; bursty at 95%: 1.0000, 295.34, 320.95, 321.44, 329.57 cells, unstable; unbalanced at 90%: 1.0000, 38.12, 38.08, 37.72, 38.63 cells, stable; diagonal at 90%: 1.0000, 20.10, 19.93, 19.82, 19.80 cells, stable; log-diagonal at 90%: 1.0000, 23.97, 24.05, 23.92, 23.78 cells, stable | `make perf` on `4924e0d`, known issue for uniform and bursty |
+| Use cases 1 and 2 at 200,000 cycles, delivered/offered and mean VOQ occupancy per input over [0, 25k], [0, 50k], [0, 100k], [0, 200k], with the segment means over [25k, 50k], [50k, 100k], [100k, 200k] as a reading aid | at least 0.99 delivered/offered, occupancy not growing across every window | uniform at 95%: 1.0000, 31.76, 31.97, 32.07, 32.11 cells (segments 32.19, 32.17, 32.16), unstable by the rule; bursty at 95%: 1.0000, 296.02, 322.89, 322.54, 330.72 cells (segments 349.76, 322.20, 338.90), stable by the rule; unbalanced at 90%: 1.0000, 39.84, 39.85, 39.47, 40.41 cells, stable; diagonal at 90%: 1.0000, 21.93, 21.72, 21.63, 21.60 cells, stable; log-diagonal at 90%: 1.0000, 25.75, 25.85, 25.70, 25.58 cells, stable. On the release 1.0 RTL (`8945022`) uniform gave 1.0000, 30.79, 31.02, 31.12, 31.16 (segments 31.24, 31.23, 31.20) and bursty 1.0000, 296.08, 321.23, 321.35, 329.94 (segments 346.39, 321.46, 338.54), both unstable by the rule | `make perf` on `bcb4ef3`, known issue for uniform |
 | Bursty mix (ON 1, 10, 24 cells) at 95% load, delivered/offered and occupancy over [0, 10k], [0, 20k], [0, 40k], [0, 80k] | at least 0.99, stable | 1.0000, 255.34, 291.44, 322.53, 317.64 cells, stable by the rule, on `7cde582` (the 200,000-cycle run of `make perf` is not, see above) | `make test` (`top_perf_bursty`, 80,000 cycles) |
 | Back-to-back single-cell packets of one flow | consecutive egress cycles | 2,000 packets, 0 gaps | `make test` (`top_back_to_back`) |
 | Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.736 : 0.264 at 0.954 cells per cycle | `make test` (`top_class_shares`) |
@@ -78,51 +78,57 @@ Each figure comes from the make target named with it. The stability test is the 
 | Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 100 around the grant of class 1's last 100-cell copy (full build, class 1 at 1,516 of its 1,616-cell cap), then raises of classes 2 and 3 while class 0 single-cell copies are granted back to back | claims within `EBUF_CELLS`, a raise that fits applies within its bound | 12 trials, the grant goes first from a raise written 133 cycles after the copy's first beat, claims at most 2,048; after the two raises cells in use 109, 1,516, 244, 144, so class 2 reaches its new minimum and class 3 waits, because both raises together would claim 2,148 cells | `make test` (`top_min_raise`) |
 | Minimums and caps moved at output 0 with the sink stopped, claims bounded every cycle from the observation points (up to 5 cells may already be returned from the output buffer) | claims at most 2,048 | bound reached 2,053 on `f7849b8`, inside the 5-cell allowance, so no excess was seen; most cells per class 1,108, 687, 882, 644 | `make test` (`top_pool_move`) |
 | Plane 2 drained under 70% load | drains, nothing lost or reordered | drained 903 cycles after the enable was cleared | `make test` (`top_plane_drain`) |
-| Plane 2 drained under 70% load with a 93-cell copy half through it, then three planes | drains, stable on three planes | drained in 474 cycles, nothing lost or reordered; 0.746 delivered/offered and growing occupancy on three planes, known issue | `make test` (`top_drain_stability`) |
+| Plane 2 drained under 70% load of the long-packet mix with a 93-cell copy half through it, then three planes | drains, stable on three planes | drained in 474 cycles, nothing lost or reordered; 0.746 delivered/offered, occupancy 716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain (segments 827, 970, 1,199), unstable, known issue | `make test` (`top_drain_stability`) on `f774892` |
+| Use case 4: plane 2 drained under 70% uniform load (single cells, all classes, Bernoulli arrivals) with a 144-cell copy half through it, then three planes, then plane 2 returned | no copy to plane 2 after the enable falls, queues empty, status bit and interrupt, nothing lost or reordered; at least 0.99 delivered on three planes and stable; a returned plane starts at its group's largest offset | drained 579 cycles after the write; 1.0000 delivered/offered on three planes; occupancy 21.04, 20.97, 20.91, 20.83 cells over [0, 2.5k] to [0, 20k] counted from 10,000 cycles after the drain (segments 20.90, 20.84, 20.76), stable; every one of the 1,024 (input, output, class) groups dispatched again within 803 cycles of the return, each checked against the model's plane. The 200,000-cycle run: 1.0000, 20.54, 20.53, 20.57, 20.57 cells, stable (`make perf` on `bcb4ef3`) | `make test` (`top_drain_uniform`) in the CI run on `14f4543` |
+| Use case 4 with the bursty mix at 70% load, the same steps | as for the uniform run | drained 750 cycles after the write; 0.9993 delivered/offered on three planes; occupancy 293.18, 297.68, 282.96, 273.35 cells (segments 302.18, 268.24, 263.75), stable by the rule; every group dispatched again within 6,203 cycles. The 200,000-cycle run: 0.9999, 280.48, 277.37, 281.14, 275.02 cells (segments 274.27, 284.91, 268.89), stable (`make perf` on `bcb4ef3`) | `make test` (`top_drain_bursty`) in the CI run on `14f4543` |
+| Highest load of the long-packet mix that stays stable with at least 0.99 delivered/offered, runs of 40,000 cycles in 5% steps (a limit of the two-cell crosspoints, not a target) | for users of the core | four planes 70% (0.9933 and stable at 70%; 0.9848 at 75%, on `f774892`); three planes after a drain 50% (0.9967 and stable at 50%; 0.9896 at 55%, 0.9855 at 60%, 0.9693 and unstable at 65%, 0.746 at 70%, on `bcb4ef3`) | `make perf PERF_RUNS="perf:mix:LOAD" PERF_CYCLES=40000` for four planes, `make perf PERF_RUNS="drain_return:mix:LOAD" PERF_CYCLES=40000` for three |
 | APB access spanning reset, and in the first cycle after it | completes after reset on the reset register file | passed, full and layout builds | `make test` (`top_reset_apb`, `top_reset_apb_layout`) |
 | Long packets from every input to one output, reset pool settings | line rate | 1.0000 cells per cycle | `make test` (`top_plane_balance`) |
 | Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9902 | `make test` (`top_admission`) |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order and stop (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer stop proved, resequencer order bounded at 11 cycles with the output-buffer stop free | `make formal` |
-| Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.2% of lines (1,790 of 1,805), 98.8% of branches (1,722 of 1,743), 33 of 33 cover points hit, with `ibuf_ecc` in the list (`dd68276`) | `make coverage` |
-| Timing at 600 MHz, each unit synthesized alone at full size | no negative slack | met by the synthesis estimate for every unit but the input buffer (-14 ps); the plane alone meets (+2 ps) | `make synth UNITS=...` on `276f623`, plane on `3bbc156`, see `doc/implementation.rst` |
-| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 38 ps on `5baf898`, latest path inside one output's egress credit store (granted length into the store room); the register block meets from the APB ports with 201 ps to spare before buffering | `make synth-layout`, see `doc/implementation.rst` |
-| Timing at 600 MHz, full 16-port build in one run | no negative slack | finished with the repeated units kept apart and the planes read as black boxes (6,585,539 cells, 5.6 GB, 33 minutes): estimate misses by 78 ps inside the input buffer, worst path before buffering -423 ps (input buffer append into the VOQ registers); paths into and out of the planes not timed | `make synth` on `25c46e3` with units apart, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | all 10 units pass: `lpps_slot_phase`, `lpps_isch`, `lpps_disp`, `lpps_csr`, `lpps_ing`, `lpps_ecred`, `lpps_reseq`, `lpps_reasm`, `lpps_plane` and `lpps_ibuf` (17 to 136,201 cells, worst setup +39.0 ps and worst hold +13.2 ps, both in `lpps_reasm`, 0 DRC and equivalence proved for each; table below) | `make pnr`, per-unit table in `doc/implementation.rst` |
+| Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.0% of lines (1,988 of 2,008), 98.3% of branches (1,927 of 1,961), 33 of 33 cover points hit, in the CI run on `14f4543` | `make coverage` |
+| Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate; `lpps_reasm` misses by 347 ps on `m_rd_next_bank`, which comes from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary) | `make synth UNITS=...` on `d4a2cdb`, see `doc/implementation.rst` |
+| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 53 ps; latest path from `pause_reserve_reg` of one ingress slice into the pause register of another, because synthesis merged the four equal copies of that register into one | `make synth-layout` on `d4a2cdb`, see `doc/implementation.rst` |
+| Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 10,958,474 cells, 4,320,121 um2, 12 minutes 25 seconds, 9.7 GB: estimate misses by 54 ps inside the units (latest path inside `lpps_ibuf` into `m_disp_len`); before buffering the worst path between units is -94 ps (`lpps_ibuf` into the admission registers of `lpps_ing`) | `make synth` on `d4a2cdb`, see `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | nine of ten units pass; `lpps_ibuf` is routed with 0 DRC and proved equal, with +14.1 ps setup and -13.1 ps hold, known issue (table below) | `make pnr` on `726bb8a`, per-unit table in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
 | Murphi models of the egress credit protocol and of the grant pipeline with shared store and raises applied in steps | no error | 1,010,497 and 476,280 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
-| Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33) | `make mutants` |
+| Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33), in the CI run on `14f4543` | `make mutants` |
 
 ### Layout
 
-`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 990,000 cells. Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Paths between units are timed only by `make synth-layout`. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. Every row is from one run of `make pnr` for all ten units on `115154d`, whose RTL is that of this release, and `doc/implementation.rst` has the details.
+`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 1,000,000 cells. Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Every port of a unit that faces another unit is timed with the boundary budgets of `syn/lpps.sdc`, so the paths between units are covered at both ends. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. `doc/implementation.rst` has the details.
 
 | Unit | Cells | Area (um2) | Setup at WC (ps) | Hold at BC (ps) | Router DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|
-| `lpps_slot_phase` | 17 | 5.0 | +941.3 | +21.7 | 0 | proved | `115154d` |
-| `lpps_isch` | 2,139 | 245.4 | +260.2 | +19.7 | 0 | proved | `115154d` |
-| `lpps_disp` | 4,838 | 597.4 | +355.3 | +19.8 | 0 | proved | `115154d` |
-| `lpps_csr` | 14,170 | 1,673.7 | +166.0 | +18.5 | 0 | proved | `115154d` |
-| `lpps_ing` | 24,981 | 2,966.9 | +111.0 | +18.7 | 0 | proved | `115154d` |
-| `lpps_ecred` | 11,485 | 1,403.6 | +87.6 | +18.3 | 0 | proved | `115154d` |
-| `lpps_reseq` | 52,605 | 7,320.6 | +147.1 | +17.0 | 0 | proved | `115154d` |
-| `lpps_reasm` | 66,506 | 14,536.3 | +39.0 | +13.2 | 0 | proved | `115154d` |
-| `lpps_plane` | 113,937 | 13,906.9 | +495.9 | +18.8 | 0 | proved | `115154d` |
-| `lpps_ibuf` | 136,201 | 25,841.4 | +71.8 | +14.6 | 0 | proved | `115154d` |
+| `lpps_slot_phase` | 13 | 4.7 | +261.9 | +32.3 | 0 | proved | `726bb8a` |
+| `lpps_isch` | 1,767 | 217.4 | +217.4 | +25.1 | 0 | proved | `726bb8a` |
+| `lpps_disp` | 3,411 | 481.8 | +163.6 | +24.6 | 0 | proved | `726bb8a` |
+| `lpps_csr` | 11,490 | 1,444.9 | +131.8 | +20.1 | 0 | proved | `726bb8a` |
+| `lpps_ing` | 17,322 | 2,321.7 | +112.2 | +24.1 | 0 | proved | `726bb8a` |
+| `lpps_ecred` | 10,691 | 1,378.1 | +122.2 | +32.0 | 0 | proved | `726bb8a` |
+| `lpps_reseq` | 39,493 | 6,003.6 | +64.0 | +18.9 | 0 | proved | `726bb8a` |
+| `lpps_reasm` | 45,605 | 12,828.8 | +49.3 | +16.2 | 0 | proved | `726bb8a` |
+| `lpps_plane` | 73,569 | 10,463.9 | +72.4 | +22.4 | 0 | proved | `726bb8a` |
+| `lpps_ibuf` | 95,489 | 21,326.4 | +14.1 | **-13.1** | 0 | proved | `726bb8a` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| `top_drain_stability` fails: with plane 2 out at 70% uniform load the three planes deliver 0.75 of offered load and the VOQ occupancy grows (719, 773, 872, 1,032 cells per input over 1k, 2k, 4k and 8k cycles) | Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered, but use case 4's stability on three planes is not met after two attempts. 70% of the port rate is 93.3% of the slots of three quarter-rate planes. Two causes were measured. Every (output, class) group starts with all offsets at 0, and the tie rule sends its first copies to planes 0 and 1, so the planes are uneven for about 15,000 cycles and after the drain plane 3 is offered up to 1.4 times its port. Even with the drain moved to cycle 20,018 the three planes decide in only 78% to 93% of their slots on this mix of packet lengths (0.83 of offered load), losing 300 to 760 slots per 1,000 cycles to VOQs whose output holds no crosspoint credit. The two-cell crosspoints, the offsets and the tie rule are fixed by the requirements. |
-| `make perf` fails the stability rule for uniform single cells and the bursty mix at 95% load | Both deliver 1.0000 of offered load. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, 1.2% in all. Every window starts at cycle 0, so the fill of the empty fabric in the first few hundred cycles weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The bursty means still rise by 0.5 and 8.1 cells over the last two windows, with a mean latency of 755 cycles. Both runs were taken on `4924e0d`, before the last timing registers, which add a cycle to the dispatch append and to the resequencer entry. The 80,000-cycle bursty run of `make test` is stable by the rule on `7cde582`. |
-| The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. `random` and `ecc_corrected` also passed on that netlist when run by hand. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
-| The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`). The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
-| The full build was synthesized only with the switching planes as black boxes | Paths into and out of the planes of the full build are not timed. The plane alone meets at full size. |
-| `make test` takes longer than the 10-minute aim, and CI longer than half an hour | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `7cde582` on an 8-core machine the seven targets took 56 minutes in all: by the times of their output files about 5 in `make lint`, 35 in `make test`, 11 in `make elab`, `make coverage` and `make formal` together, and 5 in `make mutants` and `make netlist-test`. |
-| The full build needs twice the register file macros of a 128x64 tiling | The platform's `fakeregfile_128x64` cannot be routed: its M4 signal pins sit 24 nm from its own M4 power stripes, and the router left 329 and 390 violations there in `lpps_reseq` and `lpps_ibuf`. The 1R1W wrapper therefore tiles from the 64x64 register file. By arithmetic over the table and LEF sizes (not a synthesis run) the full build goes from 2,336 to 4,672 register file macros, 437,449 um2 more macro area, or 762,246 um2 with the 2 um halo. See `doc/implementation.rst`. |
-| Open timing paths | Both builds miss the clock by the synthesis estimate after two attempts: the layout build by 38 ps on `5baf898` (35 ps on `39ecaad`, before the 1R1W tables moved to the 64x64 register file), the full build by 78 ps inside the input buffer on `25c46e3`. Worst paths before buffering in the layout build on `39ecaad`: the resequencer's class deficit into its list refill request (-207 ps), the input buffer append into the macro write data of its link table (-194 ps), the ingress admission settings into its slack registers (-165 ps), the egress credit minimums into the store room (-162 ps). In the full build the input buffer append misses by 423 ps and the register block room update by 115 ps before buffering. See `doc/implementation.rst`. |
+| `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
+| `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
+| Open timing paths | Both builds miss 600 MHz by the synthesis estimate after the fixes of this release: the full build with the planes by 54 ps inside the units, the layout build by 53 ps (`d4a2cdb`). The paths that remain, before buffering: in `lpps_ing` the pause level (-111 ps in one slice; in the layout build a merged copy of `pause_reserve_reg` drives all four slices) and the header into the admission queue (-291 ps, layout build); in `lpps_ibuf` the request append into its pick (-230 ps, full build); in `lpps_ecred` the granted plane into the short-plane flags (-212 ps, full build); in `lpps_isch` the primary pointer into the move count (-185 ps); in `lpps_disp` the offset update (-130 ps in the full build, +92 ps alone); between units `lpps_ibuf` into the admission registers of `lpps_ing` (-94 ps) and `lpps_isch` into the VOQ counts of `lpps_ibuf` (-83 ps). See `doc/implementation.rst`. |
+| `m_rd_next_bank` of `lpps_reasm` breaks the unit boundary rule at full size | In the full build the output buffer's link table is a register file macro, and the bank bit of the next link goes from the macro's read port straight to the resequencer. Synthesized alone under the boundary budgets, the output buffer misses by 347 ps there (`make synth UNITS=lpps_reasm` on `d4a2cdb`). Inside the full build the path has the whole period and meets. The layout build keeps the table in flops, so its layout is not affected. |
+| `lpps_ibuf` misses hold at BC by 13.1 ps in `make pnr` | The worst paths are the outputs `m_plane_valid` and `m_free_valid`, a few gates behind their registers. Layout times a port against the virtual port clock, whose late latency at BC is the latest clock arrival of the unit (266 ps) while these registers are clocked at 145 ps, and whose early latency at WC is the earliest arrival (142 ps against 274 ps). Hold repair cannot add the 15 ps on these outputs without breaking setup at WC. Attempts: 300 ps output budget (-60.4 setup, -2.3 hold; with 55% utilization -46.3 and -23.3; with the 128x64 register file -40.7 and -13.9), 400 ps output budget (+14.1 and -13.1, the row above), and the same with a 50 ps hold margin (+14.0 and -14.3). Every other unit passes. |
+| The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
+| The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
+| `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. | 
+| CI uses 200 minutes of CPU time, more than the 180 minutes aimed at | Measured with `time` around `.ci/run` on `14f4543`: 182.0 minutes user and 17.6 system, of which the tests took 154 minutes. At four threads a top-level test used 1.0 to 2.2 times the CPU time of the same test at one thread (`top_drain_uniform` 245 against 239 s, `top_ecc_fatal` 615 against 284 s), so fewer threads per test and more tests at a time should bring it down, but that split has not been measured in a whole run. On a 2-core machine the runner takes one thread and two tests at a time. | |
+| The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. |
+| Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
