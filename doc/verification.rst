@@ -282,7 +282,7 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on ``a8f5
      - 33 of 33 hit
      -
 
-The lines missed are the input buffer cell store's report of an uncorrectable error in its cell link, free ring and read count tables (``lpps_ibuf_cell_store.v``, lines 374 to 376), which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``, lines 69 and 98), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. We have not yet looked at which tests would reach the last three. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
+The table is from the run on ``a8f5c41``. In the CI run on ``14f4543``, after the timing changes at the unit boundaries, all 35 tests of the list passed and ``rtl/`` came to 1,988 of 2,008 lines (99.0%) and 1,927 of 1,961 branches (98.3%), with 33 of 33 cover points hit. We have not broken that run down by unit. Below 95% in it are ``lpps_csr_counters.v`` (44 of 49 lines, 19 of 21 branches) and the branches of ``lpps_ing.v`` (120 of 136). On ``a8f5c41`` the lines missed were the input buffer cell store's report of an uncorrectable error in its cell link, free ring and read count tables, which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``, lines 69 and 98), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. We have not yet looked at which tests would reach the last three. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
 
 Netlist simulation
 ------------------
