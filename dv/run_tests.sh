@@ -11,8 +11,9 @@ mkdir -p "$outdir"
 run=$(mktemp -d "$outdir/run.XXXXXX")
 results=$run/results.txt
 
-# Threads per test and tests at a time fill the cores. A top-level test ran
-# several times faster at four threads than at one, for less CPU time.
+# Threads per test and tests at a time fill the cores. Four threads gave the
+# shortest wall time measured on eight cores, but a top-level test then used
+# 1.0 to 2.2 times the CPU time it takes at one thread.
 cores=$(nproc)
 threads=${SIM_THREADS:-$((cores >= 8 ? 4 : cores >= 4 ? 2 : 1))}
 jobs=${JOBS:-$((cores / threads > 0 ? cores / threads : 1))}
