@@ -541,3 +541,73 @@ Cycle figures for the tests
      - one beat, one cell and one copy per cycle per port
    * - Back-to-back single-cell packets of one flow
      - leave on consecutive cycles with ``m_axis_tready`` high
+
+Die build and the die-to-die link
+---------------------------------
+
+In the die build each plane sits on its own fabric die (``lpps_plane_die``) and everything else on the port die (``lpps_port_die``). The two kinds of die are joined by one lane pair per (port, plane): a transmit lane that carries the cells of input ``i`` to plane ``p``, and a receive lane that carries the cells of plane ``p`` for output ``i``. The single-die core ``lpps_top`` is unchanged and stays the default build.
+
+Each die has its own clock and its own synchronous reset. The clocks run at the same frequency from a common reference, so the link needs no clock crossing. The PHY below the link is outside the core. Per lane and direction it takes one flit per cycle from the transmitter and delivers it to the receiver a fixed number of cycles later, the channel latency, which is at most ``LINK_LAT_MAX`` = 8 cycles and does not change while the lane is up. The PHY may flip any bit of ``data`` and ``side``. It never flips ``valid``, which is its own framing.
+
+.. list-table:: Lane signals, one set per lane and direction
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``phy_up``
+     - 1
+     - PHY status of the lane, given to each die in its own clock
+   * - ``valid``
+     - 1
+     - a flit is present
+   * - ``data``
+     - 128
+     - flit data, one beat of a cell
+   * - ``side``
+     - 40
+     - flit sideband, 40 bits of the frame sideband
+
+A frame is four flits with ``valid`` high in consecutive cycles. The receiver counts flits from the first cycle with ``valid`` high, and a low ``valid`` restarts the count, so a frame cut short by a low ``valid`` is discarded. A transmitter keeps ``valid`` low in reset and while ``phy_up`` is low, and otherwise sends frames back to back. Flit ``f`` carries cell bytes ``16f`` to ``16f + 15`` on ``data`` and bits ``[40f +: 40]`` of the frame sideband on ``side``.
+
+.. list-table:: Frame sideband
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Part
+   * - [1:0]
+     - type: 0 idle, 1 cell, 2 init, 3 reserved
+     - live
+   * - [2]
+     - seen (init frames)
+     - live
+   * - [10:3]
+     - acknowledgement: the frame number that the receiver of the opposite direction expects next
+     - live
+   * - [11]
+     - NAK: replay from the acknowledged number
+     - live
+   * - [12]
+     - plane empty (frames from a plane die; 0 from the port die)
+     - live
+   * - [13]
+     - reserved, 0
+     - live
+   * - [21:14]
+     - frame number (cell frames)
+     - sequenced
+   * - [60:22]
+     - cell header (cell frames), as on a plane port
+     - sequenced
+   * - [124:61]
+     - crosspoint take counts of the row, four bits per output ``j`` at ``[61 + 4j +: 4]`` (frames from a plane die; 0 from the port die and for outputs outside the build)
+     - live
+   * - [127:125]
+     - reserved, 0
+     - live
+   * - [159:128]
+     - CRC
+     -
+
+The CRC is CRC-32C (polynomial 0x1EDC6F41, reflected, initial value and final XOR 0xFFFFFFFF). It covers the 84 bytes of the frame in flit order, each flit as its 16 data bytes followed by its 5 sideband bytes, byte ``k`` of a flit being bits ``[8k +: 8]`` of ``{side, data}``, with the CRC field itself read as zero. The transmitter computes it at every transmission, first or replayed, and a receiver uses nothing of a frame whose CRC does not match.

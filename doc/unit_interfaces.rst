@@ -144,3 +144,114 @@ The output buffer stops in the same way. An uncorrectable context, cell link or 
 A failed cell link is also flagged for the cell it belongs to: ``s_rd_link_err`` comes two cycles after the read of that cell, one cycle ahead of its ``s_rd_data_valid``, so that the resequencer can register it before it stops reading. The two reads issued after it have followed the bad link, so the resequencer sends the cell as the last beat of its packet with the error flag, drops the cells of those two reads and issues no further read. A failed link of a packet's last cell is never used and the resequencer ignores its flag. A read that followed a failed link can hit any cell, so the output buffer leaves its flags out of the report.
 
 For example, take a 5-cell packet whose cell 2 holds a link with a double-bit error. The resequencer reads cell 2 in cycle t and, with room in its output FIFO, follows the bad link in t + 1 and t + 2. In t + 2 ``s_rd_link_err`` arrives and the output buffer sees the failed link itself, in t + 3 cell 2 arrives and no read is issued, so the packet leaves as three beats with ``tlast`` and the error flag on the third. The output buffer stops in t + 3 and writes no arriving cell from then on.
+
+Link endpoints
+--------------
+
+The die build carries every plane port across the die boundary with two units, ``lpps_link_tx`` and ``lpps_link_rx``. The same two units serve both dies and both directions. One transmitter and one receiver make a lane pair: on the port die the transmitter of (port ``i``, plane ``p``) sends input ``i``'s cells and its receiver delivers output ``i``'s cells, and on the plane die the receiver of row ``i`` takes those cells and the transmitter of column ``i`` sends the cells for output ``i``. The receiver keeps the lane state of its pair and passes the acknowledgement state to the transmitter beside it.
+
+On the die side both units speak the plane port of `Plane ports`_: four beats of 128 bits with ``sop`` and the header on beat 0. The transmitter stores each cell in its replay buffer, and the receiver releases each accepted cell with beat 0 in a cycle with ``slot_phase == RELEASE_PHASE``.
+
+.. list-table:: ``lpps_link_tx``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_valid``, ``s_sop``, ``s_data``, ``s_hdr``
+     - in
+     - 1, 1, 128, 39
+     - cell beats from the die
+   * - ``m_room``
+     - out
+     - 1
+     - lane room: the lane is up and the replay buffer has a free entry for every cell that a scheduler may already have decided for it
+   * - ``s_live_take``, ``s_live_empty``
+     - in
+     - 64, 1
+     - live fields, sampled at the start of each frame (tied to 0 on the port die)
+   * - ``s_lane_state``
+     - in
+     - 2
+     - lane state from the receiver of the pair
+   * - ``s_hold``
+     - in
+     - 1
+     - send no init while the die flushes its plane
+   * - ``s_rx_expect``, ``s_rx_nak``
+     - in
+     - 8, 1
+     - acknowledgement to send, and a strobe asking for one NAK, from the receiver of the pair
+   * - ``s_far_valid``, ``s_far_ack``, ``s_far_nak``
+     - in
+     - 1, 8, 1
+     - acknowledgement and NAK of every good frame received by the pair's receiver
+   * - ``m_acked``
+     - out
+     - 1
+     - every stored frame is acknowledged
+   * - ``m_limit``, ``m_replay``, ``m_nak_sent``
+     - out
+     - 1 each
+     - strobes: ``REPLAY_LIMIT`` reached, replay started, NAK sent
+   * - ``m_ecc_corr``, ``m_ecc_uncorr``, ``m_ecc_fatal``
+     - out
+     - 1 each
+     - replay buffer errors: corrected, double-bit in a cell body (the cell leaves with its error flag), double-bit in a stored header
+   * - ``s_phy_up``, ``m_phy_valid``, ``m_phy_data``, ``m_phy_side``
+     - in, out
+     - 1, 1, 128, 40
+     - lane toward the PHY
+
+.. list-table:: ``lpps_link_rx``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``slot_phase``
+     - in
+     - 2
+     - slot phase of the receiving die
+   * - ``s_phy_up``, ``s_phy_valid``, ``s_phy_data``, ``s_phy_side``
+     - in
+     - 1, 1, 128, 40
+     - lane from the PHY
+   * - ``m_valid``, ``m_sop``, ``m_data``, ``m_hdr``
+     - out
+     - 1, 1, 128, 39
+     - accepted cells to the die, beat 0 at ``RELEASE_PHASE``
+   * - ``m_live_valid``, ``m_live_take``, ``m_live_empty``
+     - out
+     - 1, 64, 1
+     - live fields of every good frame received while the lane is up
+   * - ``m_lane_state``
+     - out
+     - 2
+     - down, seen or up
+   * - ``m_rx_expect``, ``m_rx_nak``
+     - out
+     - 8, 1
+     - to the transmitter of the pair
+   * - ``m_far_valid``, ``m_far_ack``, ``m_far_nak``
+     - out
+     - 1, 8, 1
+     - to the transmitter of the pair
+   * - ``s_tx_limit``, ``s_force_down``, ``s_hold``
+     - in
+     - 1 each
+     - down causes from outside the receiver: the pair's replay limit, any other lane of the plane going down on this die, and the plane flush in progress
+   * - ``m_down``
+     - out
+     - 1
+     - strobe: the lane left up by a cause of its own (PHY down, replay limit, or an init with the seen bit clear)
+   * - ``m_crc_err``
+     - out
+     - 1
+     - strobe: a frame with a bad CRC was discarded
+   * - ``m_empty``
+     - out
+     - 1
+     - no cell in the alignment FIFO and no frame being collected

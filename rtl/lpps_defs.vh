@@ -102,4 +102,42 @@
 `define LPPS_STAT_PKTS_W 32
 `define LPPS_STAT_BYTES_W 48
 
+// Die build: die-to-die link
+`define LPPS_LINK_LAT_MAX 8
+`define LPPS_LINK_SIDE_W 40
+`define LPPS_LINK_FLITS 4
+`define LPPS_LINK_FRAME_SIDE_W 160
+`define LPPS_LINK_SEQ_W 8
+`define LPPS_LINK_DEPTH 16
+`define LPPS_LINK_TIMER 64
+`define LPPS_LINK_REPLAY_LIMIT 4
+
+// Link frame sideband, flit f carries bits [f*40 +: 40]
+`define LPPS_LF_TYPE 1:0
+`define LPPS_LF_SEEN 2
+`define LPPS_LF_ACK 10:3
+`define LPPS_LF_NAK 11
+`define LPPS_LF_EMPTY 12
+`define LPPS_LF_SEQ 21:14
+`define LPPS_LF_HDR 60:22
+`define LPPS_LF_TAKE 124:61
+`define LPPS_LF_CRC 159:128
+
+`define LPPS_LINK_TYPE_W 2
+`define LPPS_LINK_IDLE 2'd0
+`define LPPS_LINK_CELL 2'd1
+`define LPPS_LINK_INIT 2'd2
+
+// Lane state, kept by the receiver of each lane pair
+`define LPPS_LANE_STATE_W 2
+`define LPPS_LANE_DOWN 2'd0
+`define LPPS_LANE_SEEN 2'd1
+`define LPPS_LANE_UP 2'd2
+
+// Crosspoint depth and the take counts that travel on the link
+`define LPPS_XP_CELLS_SINGLE 2
+`define LPPS_XP_CELLS_DIE 11
+`define LPPS_XP_COUNT_W 4
+`define LPPS_LINK_TAKE_W 64
+
 `endif
