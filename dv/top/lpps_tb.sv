@@ -181,6 +181,7 @@ module lpps_tb;
   `include "lpps_tb_tests.svh"
   `include "lpps_tb_tests_errors.svh"
   `include "lpps_tb_tests_cover.svh"
+  `include "lpps_tb_tests_egress.svh"
 
   `undef LPPS_TB_CORE
 

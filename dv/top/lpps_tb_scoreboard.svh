@@ -239,7 +239,7 @@ class lpps_scoreboard;
                user !== held_user[port])
         error($sformatf("out %0d cycle %0d: beat changed while waiting for tready", port, cycle));
     end
-    // Packets chosen before m_xoff rose may still start (six at most)
+    // Packets chosen before m_xoff rose may still start (seven at most)
     for (int c = 0; c < NUM_CLASSES; c++) if (!xoff_before[c]) xoff_starts[port][c] = 0;
     if (valid && !held[port]) begin
       beat_start[port] = cycle;

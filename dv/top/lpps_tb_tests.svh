@@ -1124,6 +1124,7 @@ initial begin
       bit known;
       error_test(test_name, known);
       if (!known) cover_test(test_name, known);
+      if (!known) egress_test(test_name, known);
       if (!known) begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");
