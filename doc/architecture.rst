@@ -659,7 +659,7 @@ The memory error reports of all buffers are registered in ``lpps_csr_errlog`` be
 Reset
 =====
 
-There is one clock and one synchronous active-low reset, and every unit resets all of its control state. RAM contents are not cleared. Every entry is written before it is read, and the valid state (free list counters, list heads, counts) lives in flops, so no RAM is walked after reset. The free lists start as a never-used counter per bank plus a FIFO of returned cells, which lets ``m_buf_ready`` rise within the 16 cycles allowed for ``s_axis_tready``. The flow counters are flops and are cleared by reset. The port behaviour during and after reset is given in ``doc/interface.rst``.
+There is one clock and one synchronous active-low reset, and every unit resets all of its control state. RAM contents are not cleared. Every entry is written before it is used, and the valid state (free list counters, list heads, counts) lives in flops, so no RAM is walked after reset. The one word that is read without having been written is the cell link of a packet's last cell at the egress, which is read with the cell and is never used or checked. The free lists start as a never-used counter per bank plus a FIFO of returned cells, which lets ``m_buf_ready`` rise within the 16 cycles allowed for ``s_axis_tready``. The flow counters are flops and are cleared by reset. The port behaviour during and after reset is given in ``doc/interface.rst``.
 
 Protocol models
 ===============

@@ -156,3 +156,35 @@ The fixed per-class pools were replaced by one store per output with a guarantee
      - In the layout build (256 cells, ``LMAX`` = 48) one class needs about 192 cells for line rate with 48-cell copies, which leaves 64 cells for three minimums of at least 48.
      - The reset values are the same expressions, which give a cap of 112 cells. The line-rate limit of one class of ``LMAX`` copies is stated in the interface specification as a property of the layout build.
      - ``doc/interface.rst``, the ``ecred_*_layout`` tests at that build's sizes
+
+Egress read interface
+=====================
+
+The egress read interface was changed after the reviews above. The output buffer now follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its ``m_xoff`` rises, where six could before. This change was reviewed from the requirements, the architecture and the interface specification, by working the read interface and the memory error reports of the output buffer and the resequencer through cycle by cycle.
+
+These cases held. Back-to-back single-cell packets of one flow make a first read every cycle, each with its bank taken from the head address. One read per cycle needs the five FIFO cells, because a read in cycle r has its data in r + 3 and its beat in r + 4, so its place in the count frees for a read in r + 5. A read refused by ``m_rd_ready`` of its bank is held with its address, and the output buffer keeps the link of the last read taken. A failed link in the first or a middle cell of a packet cuts the packet at that cell and no further beat leaves. The output buffer stop meets reads in flight and first reads of packets already picked without harm, because reads are still served and the done strobes that reach the resequencer are those of packets whose cells and links are written. A reset of the minimum two cycles clears every read still in the three-cycle read pipeline, and the first read after it is a first read. The XOFF allowance was recomputed: picks stop from t + 1, so the packets chosen by t that have not begun are at most two in the pick queue and five single cells in the output FIFO, one of which may be the beat held on ``m_axis``, seven in all. After a failed cell link the resequencer issues no further read, so only the packets already in the output FIFO begin after it, well within the nine allowed after an output buffer stop. That allowance was not recomputed for a context or ring word, because the documents do not give the cycle in which such a word is flagged. The unit outputs that moved into registers elsewhere (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and reports) were not part of this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R4-1
+     - major
+     - The link word of a packet's last cell is never written for that packet, so it holds whatever an earlier packet or the power-up state of the RAM left there, and the output buffer reads it with the cell. The interface specification made an uncorrectable word there fatal and cut the packet at that cell with the error flag, and the unit interfaces let the output buffer stop on it. A design built to either would report ``FATAL`` and stop an output on power-up contents, of which close to half decode as uncorrectable. Case: a 6-cell packet to output 5 right after a reset, a second reset, two bits flipped in each link that packet wrote, then a 3-cell packet whose last cell reads a flipped stale link. The RTL reports nothing, does not stop, and the packet leaves unchanged.
+     - The link of a packet's last cell is not checked, and an error in it is neither counted nor logged (interface specification, Errors; the memory error reports of the unit interfaces; architecture, Reset).
+     - ``top_link_cells`` (the stale link of a last cell, and failed links of a first and a middle cell under the cut rule), ``egress_table_double_link``, ``top_ecc_egress_fatal``
+   * - R4-2
+     - minor
+     - The XOFF rule did not say when a packet starts. Case: output 1 with a stream of class 1 single-cell packets, and the sink not ready from eight cycles before the rise of ``m_xoff`` to three cycles after it. Six packets have their first beat valid for the first time after the rise, and seven have it taken after the rise. Counted by first valid, as the scoreboard counts, the bound is six, so its check against seven cannot see one packet too many. The testbench README still gave two.
+     - A packet starts when its first beat is taken, as in the stop rule (interface specification, Egress packets). The testbench README is corrected. The scoreboard keeps its count by first valid, which stays within seven.
+     - ``top_xoff_window`` (the rise at four phases and four fill levels of the output FIFO, seven reached and never passed), ``egress_xoff``
+   * - R4-3
+     - minor
+     - The resequencer checker's ``a_return_per_read`` fails on a reset of the minimum two cycles. The testbench releases ``rst_n`` at the edge that ends the reset, so ``disable iff`` does not mask that edge, and the check compares the return of the second reset cycle with a read taken in the first. It fails at every two-cycle reset of ``top_reset_reads`` and not at its three-cycle one. Nothing is wrong at the ports.
+     - Open: the check also needs ``rst_n`` in the cycle of the read. ``top_reset_reads`` is a known failure until then.
+     - ``top_reset_reads``

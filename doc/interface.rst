@@ -226,7 +226,7 @@ Every admitted packet copy leaves exactly once at its output, with its cells in 
 
 ``m_axis_tkeep`` is all ones on every beat but the last, where it holds the stored byte count contiguous from byte 0. Bytes outside ``tkeep`` are undefined. A packet is errored when its length did not match, or when a cell of it was read with an uncorrectable memory error.
 
-The output picks among classes that are not under ``m_xoff`` by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and among inputs of a class round robin. ``m_xoff[c]`` high in cycle ``t`` stops the choice of new packets of class ``c`` from cycle ``t + 1``. A packet already started is finished, and at most seven further packets of the class that were chosen before ``t + 1`` can still start after ``t``: two chosen packets wait ahead of the cell read, and the five-cell output buffer can hold the cells of up to five more single-cell packets. A receiver must keep room for them.
+The output picks among classes that are not under ``m_xoff`` by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and among inputs of a class round robin. ``m_xoff[c]`` high in cycle ``t`` stops the choice of new packets of class ``c`` from cycle ``t + 1``. A packet already started is finished, and at most seven further packets of the class that were chosen before ``t + 1`` can still start (first beat taken) after ``t``: two chosen packets wait ahead of the cell read, and the five-cell output buffer can hold the cells of up to five more single-cell packets. A receiver must keep room for them.
 
 Egress space and credits
 ------------------------
@@ -496,7 +496,9 @@ No other packet is touched by an error.
 
 After an uncorrectable error in the resequencer's packet links, that output starts no further packet until reset. It still finishes the packets it chose before the error, at most seven, and a packet already started leaves whole.
 
-An uncorrectable error in a control table of an output buffer (table codes 8, 9 and 10) also stops that output until reset. The output stores no further cell, and at most nine packets begin on its ``m_axis`` (first beat taken) after the cycle in which the failed word is read. These packets leave whole and unchanged, with one exception. When the failed word is the cell link of the packet being sent, that packet ends at the cell whose link failed. Its cells up to that one leave unchanged, the last of them with ``tlast``, ``tkeep`` all ones and the error flag, and no further beat leaves the output. The flow counters count the cut packet with the bytes that left.
+An uncorrectable error in a control table of an output buffer (table codes 8, 9 and 10) also stops that output until reset. The output stores no further cell, and at most nine packets begin on its ``m_axis`` (first beat taken) after the cycle in which the failed word is read. These packets leave whole and unchanged, with one exception. When the failed word is the cell link of a cell of the packet being sent, other than its last cell, that packet ends at the cell whose link failed. Its cells up to that one leave unchanged, the last of them with ``tlast``, ``tkeep`` all ones and the error flag, and no further beat leaves the output. The flow counters count the cut packet with the bytes that left.
+
+The cell link of a packet's last cell is never written for that packet, so after a reset or at power-up it can hold any value. It is therefore not checked: an error in it is neither counted nor logged, and the packet and the output go on as usual.
 
 Observation points
 ------------------

@@ -141,7 +141,7 @@ The input buffer registers the decoder flags before it ranks them, so its strobe
 
 The output buffer stops in the same way. An uncorrectable context, cell link or ring word may point at a cell of any packet in the store, so in the cycle after the failed word is flagged ``lpps_reasm`` raises ``m_stop`` and holds it until reset. From that cycle it writes no arriving cell, and it drops the link write and the done strobe of the cell written in the cycle before, so every packet already done keeps its cells and links. ``lpps_reseq`` registers ``s_stop`` on entry beside the done strobe and from then on picks no further packet. Reads are still served, so the packets already picked leave whole.
 
-A failed cell link is also flagged for the cell it belongs to: ``s_rd_link_err`` comes two cycles after the read of that cell, one cycle ahead of its ``s_rd_data_valid``, so that the resequencer can register it before it stops reading. The two reads issued after it have followed the bad link, so the resequencer sends the cell as the last beat of its packet with the error flag, drops the cells of those two reads and issues no further read. A failed link of a packet's last cell is never used and the resequencer ignores its flag. A read that followed a failed link can hit any cell, so the output buffer leaves its flags out of the report.
+A failed cell link is also flagged for the cell it belongs to: ``s_rd_link_err`` comes two cycles after the read of that cell, one cycle ahead of its ``s_rd_data_valid``, so that the resequencer can register it before it stops reading. The two reads issued after it have followed the bad link, so the resequencer sends the cell as the last beat of its packet with the error flag, drops the cells of those two reads and issues no further read. The link of a packet's last cell is never written for that packet, so it can hold any value, and neither unit acts on an error in it: the output buffer neither reports it nor stops, and the resequencer ignores its flag. A read that followed a failed link can hit any cell, so the output buffer leaves its flags out of the report.
 
 For example, take a 5-cell packet whose cell 2 holds a link with a double-bit error. The resequencer reads cell 2 in cycle t and, with room in its output FIFO, follows the bad link in t + 1 and t + 2. In t + 2 ``s_rd_link_err`` arrives and the output buffer sees the failed link itself, in t + 3 cell 2 arrives and no read is issued, so the packet leaves as three beats with ``tlast`` and the error flag on the third. The output buffer stops in t + 3 and writes no arriving cell from then on.
 
