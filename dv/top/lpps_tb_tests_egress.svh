@@ -67,8 +67,11 @@ task automatic xoff_trial(int mode, int phase, output int valid_count, output in
   end
   wait_cycles(60);
   if (env.board.xoff_rise[port*NUM_CLASSES+cls] != rise)
-    env.fail($sformatf("m_xoff rose in cycle %0d, the trial meant %0d",
-                       env.board.xoff_rise[port*NUM_CLASSES+cls], rise));
+    env.fail($sformatf(
+             "m_xoff rose in cycle %0d, the trial meant %0d",
+             env.board.xoff_rise[port*NUM_CLASSES+cls],
+             rise
+             ));
   valid_count = starts_valid;
   taken_count = starts_taken;
   if (starts_taken > XOFF_LATE_STARTS)
@@ -86,8 +89,9 @@ task automatic xoff_trial(int mode, int phase, output int valid_count, output in
   env.sink[port].xoff_forced[cls] = 0;
   env.sink[port].ready_prob = 1.0;
   wait_delivered(3000);
-  if (env.board.outstanding > 0) env.fail($sformatf("trial mode %0d phase %0d: %0d copies left",
-                                                    mode, phase, env.board.outstanding));
+  if (env.board.outstanding > 0)
+    env.fail($sformatf(
+             "trial mode %0d phase %0d: %0d copies left", mode, phase, env.board.outstanding));
 endtask
 
 task automatic test_xoff_window();
@@ -101,19 +105,25 @@ task automatic test_xoff_window();
     for (int phase = 0; phase < 4; phase++) begin
       int valid_count, taken_count;
       xoff_trial(mode, phase, valid_count, taken_count);
-      $display("figure: mode %0d phase %0d: %0d packets first valid and %0d first taken after the rise",
-               mode, phase, valid_count, taken_count);
+      $display(
+          "figure: mode %0d phase %0d: %0d packets first valid and %0d first taken after the rise",
+          mode, phase, valid_count, taken_count);
       if (valid_count > most_valid[mode]) most_valid[mode] = valid_count;
       if (taken_count > most_taken[mode]) most_taken[mode] = taken_count;
     end
   end
   for (int mode = 0; mode < 4; mode++)
-    $display("figure: mode %0d, most packets started after m_xoff rose: %0d first valid, %0d first taken (at most %0d)",
-             mode, most_valid[mode], most_taken[mode], XOFF_LATE_STARTS);
+    $display(
+        "figure: mode %0d, most packets started after m_xoff rose: %0d first valid, %0d first taken (at most %0d)",
+        mode,
+        most_valid[mode],
+        most_taken[mode],
+        XOFF_LATE_STARTS
+    );
   xoff_port = -1;
 endtask
 
-// Resets of the minimum length with reads in flight
+// Resets of two and three cycles with reads in flight
 
 // Every output reads about a cell per cycle when the reset comes, so reads are taken in the
 // cycles before it and their data would arrive in the first cycle after it. A packet offered
@@ -146,13 +156,15 @@ task automatic test_reset_reads();
     stop_traffic();
     wait_delivered(20000);
     if (!env.valid_at_release[0] || packet.t_first < env.t_release || !packet.admitted)
-      env.fail($sformatf("trial %0d: the packet offered in the first cycle after the reset was not taken",
-                         trial));
+      env.fail(
+          $sformatf(
+          "trial %0d: the packet offered in the first cycle after the reset was not taken", trial));
     else if (env.board.flow_packets[0][dest][2] == 0)
-      env.fail($sformatf("trial %0d: the packet from input 0 did not leave at out %0d", trial,
-                         dest));
-    $display("figure: trial %0d, reset of %0d cycles released in cycle %0d, first packet after it entered in cycle %0d, %0d copies checked",
-             trial, lengths[trial], env.t_release, packet.t_first, env.board.checked);
+      env.fail($sformatf("trial %0d: the packet from input 0 did not leave at out %0d", trial, dest
+               ));
+    $display(
+        "figure: trial %0d, reset of %0d cycles released in cycle %0d, first packet after it entered in cycle %0d, %0d copies checked",
+        trial, lengths[trial], env.t_release, packet.t_first, env.board.checked);
   end
 endtask
 
@@ -167,7 +179,7 @@ class lpps_link_shot extends lpps_flip_shot;
   lpps_packet_catalog catalog;
   lpps_scoreboard board;
   int port;
-  int position;  // 0 the first cell, 1 a middle cell, 2 the last cell
+  int position;  // 0 the first cell, 1 a middle cell
   lpps_packet packet;
   int beat;
 
@@ -192,10 +204,11 @@ class lpps_link_shot extends lpps_flip_shot;
     newest = -1;
     foreach (cells[a]) begin
       while (cells[a].writes.size() > 0 && cells[a].writes[0].cycle < lpps_macro_tap::now - 3000)
-        void'(cells[a].writes.pop_front());
+      void'(cells[a].writes.pop_front());
       foreach (cells[a].writes[m])
-      if (cells[a].cell_entry(cells[a].writes[m].word, lpps_macro_tap::interleaved[1]) == linked &&
-          cells[a].writes[m].cycle > newest) begin
+      if (cells[a].cell_entry(
+              cells[a].writes[m].word, lpps_macro_tap::interleaved[1]
+          ) == linked && cells[a].writes[m].cycle > newest) begin
         newest = cells[a].writes[m].cycle;
         held   = cells[a].writes[m].data;
       end
@@ -207,13 +220,14 @@ class lpps_link_shot extends lpps_flip_shot;
     candidate = catalog.by_id[id];
     if (candidate.mcast || candidate.dest != port || candidate.ecc_errored || candidate.errored)
       return 0;
-    if (index >= candidate.stored_cells || held[CELL_W/2-1:0] !== cell_pattern(id, index)
-        [CELL_W/2-1:0])
+    if (index >= candidate.stored_cells || held[CELL_W/2-1:0] !== cell_pattern(
+            id, index
+        ) [CELL_W/2-1:0])
       return 0;
     case (position)
       0: if (index != 0 || candidate.stored_cells < 3 || candidate.stored_cells > 8) return 0;
-      1: if (index < 1 || index > candidate.stored_cells - 2 || candidate.stored_cells > 8) return 0;
-      default: if (index != candidate.stored_cells - 1 || candidate.stored_cells < 2) return 0;
+      default:
+      if (index < 1 || index > candidate.stored_cells - 2 || candidate.stored_cells > 8) return 0;
     endcase
     packet = candidate;
     beat   = index;
@@ -227,7 +241,7 @@ endclass
 // further beat leave the output. The output stores nothing more, at most nine packets begin
 // after the read of the failed word, and the other outputs go on delivering.
 task automatic link_error(int position, int port);
-  string names[3] = '{"first", "middle", "last"};
+  string names[2] = '{"first", "middle"};
   lpps_link_shot shot;
   lpps_macro_tap tap;
   lpps_macro_tap cells[$], links[$];
@@ -278,8 +292,8 @@ task automatic link_error(int position, int port);
   if (irq !== 1'b1) env.fail($sformatf("%s: irq low", what));
   apb_read(ADDR_ECC_UNCORR, data);
   if (data == 0 || data > tap.hits.size())
-    env.fail($sformatf("%s: ECC_UNCORR_COUNT %0d after %0d reads of the word", what, data,
-                       tap.hits.size()));
+    env.fail($sformatf(
+             "%s: ECC_UNCORR_COUNT %0d after %0d reads of the word", what, data, tap.hits.size()));
 
   // The cut packet leaves, other outputs keep delivering, and everything for them leaves
   wait_cycles(600);
@@ -288,16 +302,19 @@ task automatic link_error(int position, int port);
       env.fail($sformatf("%s: out %0d delivered nothing after the error", what, j));
   stop_traffic();
   start = env.cycle;
-  while ((!env.sources_idle() || pending_elsewhere(port) > 0) && env.cycle - start < 20000)
+  while ((!env.sources_idle() || pending_elsewhere(
+      port
+  ) > 0) && env.cycle - start < 20000)
     @(ticked);
-  $display("figure: %s: read in cycle %0d, %0d packets began at out %0d after it (at most 9), %0d held there",
-           what, t_error, env.board.stop_starts[port], port, env.board.pending_at(port));
+  $display(
+      "figure: %s: read in cycle %0d, %0d packets began at out %0d after it (at most 9), %0d held there",
+      what, t_error, env.board.stop_starts[port], port, env.board.pending_at(port));
   if (pending_elsewhere(port) > 0)
-    env.fail($sformatf("%s: %0d copies for other outputs not delivered", what,
-                       pending_elsewhere(port)));
+    env.fail($sformatf(
+             "%s: %0d copies for other outputs not delivered", what, pending_elsewhere(port)));
   if (!env.board.cut_done[port])
-    env.fail($sformatf("%s: %s did not leave cut after beat %0d", what, shot.packet.describe(),
-                       shot.beat));
+    env.fail($sformatf(
+             "%s: %s did not leave cut after beat %0d", what, shot.packet.describe(), shot.beat));
 
   // The reset that must follow
   heal_flips();
@@ -328,8 +345,8 @@ task automatic stale_link_error(int port);
   bit primed[int];
   lpps_macro_tap hit_tap;
   string what;
-  what = $sformatf("double-bit error in the stale link of the last cell of a packet at out %0d",
-                   port);
+  what =
+      $sformatf("double-bit error in the stale link of the last cell of a packet at out %0d", port);
   find_macros(links, 1, port, `LPPS_TABLE_EGRESS_LINK, 0);
   find_macros(cells, 1, port, 0, 0);
   stop_traffic();
@@ -361,15 +378,15 @@ task automatic stale_link_error(int port);
   words = 0;
   foreach (links[k]) flipped.push_back(links[k]);
   foreach (links[k])
-  foreach (primed[entry])
-  if (links[k].entry(entry % links[k].depth) == entry) begin
-    while (links[k].pending_word >= 0) @(ticked);
-    links[k].armed[entry%links[k].depth] = mask;
-    links[k].pending_word = entry % links[k].depth;
-    links[k].pending_mask = mask;
-    words++;
-    @(ticked);
-  end
+    foreach (primed[entry])
+      if (links[k].entry(entry % links[k].depth) == entry) begin
+        while (links[k].pending_word >= 0) @(ticked);
+        links[k].armed[entry%links[k].depth] = mask;
+        links[k].pending_word = entry % links[k].depth;
+        links[k].pending_mask = mask;
+        words++;
+        @(ticked);
+      end
   wait_cycles(2);
   $display("figure: %s: links of %0d cells written by a 6-cell packet after a reset, flipped",
            what, words);
@@ -392,9 +409,9 @@ task automatic stale_link_error(int port);
   end
   last_cell = -1;
   foreach (cells[k])
-  foreach (cells[k].writes[n])
-  if (cells[k].writes[n].data[31:0] == packet.id && cells[k].writes[n].data[63:32] == 2)
-    last_cell = cells[k].cell_entry(cells[k].writes[n].word, lpps_macro_tap::interleaved[1]);
+    foreach (cells[k].writes[n])
+      if (cells[k].writes[n].data[31:0] == packet.id && cells[k].writes[n].data[63:32] == 2)
+        last_cell = cells[k].cell_entry(cells[k].writes[n].word, lpps_macro_tap::interleaved[1]);
   foreach (cells[k]) cells[k].forget();
   $display("figure: %s: the last cell is cell %0d, whose link %0s flipped", what, last_cell,
            primed.exists(last_cell) ? "was" : "was not");
@@ -402,7 +419,7 @@ task automatic stale_link_error(int port);
     env.fail($sformatf("%s: no flipped link word was read in 600 cycles", what));
     return;
   end
-  t_error = hit_tap.hits[0].cycle;
+  t_error   = hit_tap.hits[0].cycle;
   hit_entry = hit_tap.entry(hit_tap.hits[0].word);
   for (int k = 0; k < 12; k++) void'(send(2 % NUM_PORTS, port, 1, 1));
 

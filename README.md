@@ -71,6 +71,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Use cases 1 and 2 at 200,000 cycles, delivered/offered and mean VOQ occupancy per input over [0, 25k], [0, 50k], [0, 100k], [0, 200k], with the segment means over [25k, 50k], [50k, 100k], [100k, 200k] as a reading aid | at least 0.99 delivered/offered, occupancy not growing across every window | uniform at 95%: 1.0000, 31.76, 31.97, 32.07, 32.11 cells (segments 32.19, 32.17, 32.16), unstable by the rule; bursty at 95%: 1.0000, 296.02, 322.89, 322.54, 330.72 cells (segments 349.76, 322.20, 338.90), stable by the rule; unbalanced at 90%: 1.0000, 39.84, 39.85, 39.47, 40.41 cells, stable; diagonal at 90%: 1.0000, 21.93, 21.72, 21.63, 21.60 cells, stable; log-diagonal at 90%: 1.0000, 25.75, 25.85, 25.70, 25.58 cells, stable. On the release 1.0 RTL (`8945022`) uniform gave 1.0000, 30.79, 31.02, 31.12, 31.16 (segments 31.24, 31.23, 31.20) and bursty 1.0000, 296.08, 321.23, 321.35, 329.94 (segments 346.39, 321.46, 338.54), both unstable by the rule | `make perf` on `bcb4ef3`, known issue for uniform |
 | Bursty mix (ON 1, 10, 24 cells) at 95% load, delivered/offered and occupancy over [0, 10k], [0, 20k], [0, 40k], [0, 80k] | at least 0.99, stable | 1.0000, 255.34, 291.44, 322.53, 317.64 cells, stable by the rule, on `7cde582` (the 200,000-cycle run of `make perf` is not, see above) | `make test` (`top_perf_bursty`, 80,000 cycles) |
 | Back-to-back single-cell packets of one flow | consecutive egress cycles | 2,000 packets, 0 gaps | `make test` (`top_back_to_back`) |
+| Packets of a class started (first beat taken) after its `m_xoff` rises, output 1, a stream of single-cell packets, the rise at four phases and four fill levels of the output FIFO | at most seven | 7 at most, reached with the sink not ready across the rise (6 counted by first beat valid) on `fb0d0fd` | `make test` (`top_xoff_window`) |
 | Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.736 : 0.264 at 0.954 cells per cycle | `make test` (`top_class_shares`) |
 | Class isolation, output 0 class 1 paused 20,000 cycles with its cap at 1,024 | shares within 5%, other outputs 99% | shares 0.493, 0.252, 0.255 against 0.50, 0.25, 0.25; other outputs 0.9907; class 1 holds 560 cells at most | `make test` (`top_isolation`) |
 | Class 1 at its cap behind `m_xoff`, class 0 single cells, six 144-cell class 2 packets | class 2 granted and delivered | 1,486 to 1,491 cells held by class 1, six packets delivered in 7,873 cycles | `make test` (`top_starvation`) |
@@ -94,6 +95,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
+| Double-bit error in the cell link of a packet's first cell, a middle cell and its last cell, full build | the first two cut the packet at that cell with the error flag and stop the output; the link of a last cell is never written for its packet and is not checked | passed: both cuts as specified; the stale link of the last cell was read and nothing was reported, the packet left unchanged and the output went on | `make test` (`top_link_cells`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
 | Murphi models of the egress credit protocol and of the grant pipeline with shared store and raises applied in steps | no error | 1,010,497 and 476,280 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
 | Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33), in the CI run on `14f4543` | `make mutants` |
@@ -128,7 +130,8 @@ Each figure comes from the make target named with it. The stability test is the 
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. | 
 | CI uses 200 minutes of CPU time, more than the 180 minutes aimed at | Measured with `time` around `.ci/run` on `14f4543`: 182.0 minutes user and 17.6 system, of which the tests took 154 minutes. At four threads a top-level test used 1.0 to 2.2 times the CPU time of the same test at one thread (`top_drain_uniform` 245 against 239 s, `top_ecc_fatal` 615 against 284 s), so fewer threads per test and more tests at a time should bring it down, but that split has not been measured in a whole run. On a 2-core machine the runner takes one thread and two tests at a time. | |
-| The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. |
+| The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
+| `top_reset_reads` fails on a checker assertion | With a reset of the minimum two cycles, `a_return_per_read` in the resequencer's checker compares the pool return of the second reset cycle with a read taken in the first, because the testbench releases `rst_n` at the edge that ends the reset and `disable iff` does not mask that edge. It fails at each two-cycle reset of the test and not at its three-cycle one. The ports behave as specified: no cell from before a reset leaves, and the packet offered in the first cycle after each reset is delivered. The check needs `rst_n` in the cycle of the read (`doc/design_review.rst`, R4-3). |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
