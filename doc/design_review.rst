@@ -162,7 +162,7 @@ Egress read interface
 
 The egress read interface was changed after the reviews above. The output buffer now follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its ``m_xoff`` rises, where six could before. This change was reviewed from the requirements, the architecture and the interface specification, by working the read interface and the memory error reports of the output buffer and the resequencer through cycle by cycle.
 
-These cases held. Back-to-back single-cell packets of one flow make a first read every cycle, each with its bank taken from the head address. One read per cycle needs the five FIFO cells, because a read in cycle r has its data in r + 3 and its beat in r + 4, so its place in the count frees for a read in r + 5. A read refused by ``m_rd_ready`` of its bank is held with its address, and the output buffer keeps the link of the last read taken. A failed link in the first or a middle cell of a packet cuts the packet at that cell and no further beat leaves. The output buffer stop meets reads in flight and first reads of packets already picked without harm, because reads are still served and the done strobes that reach the resequencer are those of packets whose cells and links are written. A reset of the minimum two cycles clears every read still in the three-cycle read pipeline, and the first read after it is a first read. The XOFF allowance was recomputed: picks stop from t + 1, so the packets chosen by t that have not begun are at most two in the pick queue and five single cells in the output FIFO, one of which may be the beat held on ``m_axis``, seven in all. After a failed cell link the resequencer issues no further read, so only the packets already in the output FIFO begin after it, well within the nine allowed after an output buffer stop. That allowance was not recomputed for a context or ring word, because the documents do not give the cycle in which such a word is flagged. The unit outputs that moved into registers elsewhere (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and reports) were not part of this review.
+These cases held. Back-to-back single-cell packets of one flow make a first read every cycle, each with its bank taken from the head address (``top_back_to_back``, ``egress_b2b``). One read per cycle needs the five FIFO cells, because a read in cycle r has its data in r + 3 and its beat in r + 4, so its place in the count frees for a read in r + 5 (``top_back_to_back``, no egress gap in 2,000 packets). A read refused by ``m_rd_ready`` of its bank is held with its address, and the output buffer keeps the link of the last read taken (``egress_full`` and ``egress_full_layout``, which fail unless a read yielded to a write, and ``a_yield_only_for_write`` and ``a_read_hold`` of the checkers in every test). A failed link in the first or a middle cell of a packet cuts the packet at that cell and no further beat leaves (``top_link_cells``, ``top_ecc_egress_fatal``, ``egress_table_double_link``). The output buffer stop meets reads in flight and first reads of packets already picked without harm, because reads are still served and the done strobes that reach the resequencer are those of packets whose cells and links are written (``top_ecc_egress_fatal``, ``egress_table_double_context``, ``egress_table_double_ring``). A reset of the minimum two cycles clears every read still in the three-cycle read pipeline, and the first read after it is a first read (``top_reset_reads`` with ``a_data_latency`` of the output buffer checker, ``top_reset``). The XOFF allowance was recomputed: picks stop from t + 1, so the packets chosen by t that have not begun are at most two in the pick queue and five single cells in the output FIFO, one of which may be the beat held on ``m_axis``, seven in all. After a failed cell link the resequencer issues no further read, so only the packets already in the output FIFO begin after it, well within the nine allowed after an output buffer stop. That allowance was not recomputed for a context or ring word, because the documents do not give the cycle in which such a word is flagged. The unit outputs that moved into registers elsewhere (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and reports) were not part of this review.
 
 .. list-table::
    :header-rows: 1
