@@ -2,7 +2,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, and the change to a shared egress store was reviewed again before its RTL, by working concrete cases through it: ordinary traffic, operations that meet on the same state, full queues, errors, resets and mode changes in mid-operation, and every budget recomputed. Each fault found is listed below with its failing case, its severity, the fix as it now stands in ``doc/interface.rst`` and ``doc/architecture.rst``, and the test or run that covers it. A test not yet in ``dv/tests.list`` is marked planned.
+The plan was reviewed twice before design work, the change to a shared egress store again before its RTL, and the change to the egress read interface after its RTL, by working concrete cases through it: ordinary traffic, operations that meet on the same state, full queues, errors, resets and mode changes in mid-operation, and every budget recomputed. Each fault found is listed below with its failing case, its severity, the fix as it now stands in ``doc/interface.rst`` and ``doc/architecture.rst``, and the test or run that covers it. A test not yet in ``dv/tests.list`` is marked planned.
 
 These budgets were recomputed and held: the crosspoint credit loop (a credit taken at decision t0 is usable at t0+8, and the next cell into the freed half is written three cycles after the old one has left), the 35-cycle unloaded latency against 48, one write and one read per cycle on the cell-store banks, and the 12-bit sequence number.
 
@@ -177,12 +177,12 @@ These cases held. Back-to-back single-cell packets of one flow make a first read
      - major
      - The link word of a packet's last cell is never written for that packet, so it holds whatever an earlier packet or the power-up state of the RAM left there, and the output buffer reads it with the cell. The interface specification made an uncorrectable word there fatal and cut the packet at that cell with the error flag, and the unit interfaces let the output buffer stop on it. A design built to either would report ``FATAL`` and stop an output on power-up contents, of which close to half decode as uncorrectable. Case: a 6-cell packet to output 5 right after a reset, a second reset, two bits flipped in each link that packet wrote, then a 3-cell packet whose last cell reads a flipped stale link. The RTL reports nothing, does not stop, and the packet leaves unchanged.
      - The link of a packet's last cell is not checked, and an error in it is neither counted nor logged (interface specification, Errors; the memory error reports of the unit interfaces; architecture, Reset).
-     - ``top_link_cells`` (the stale link of a last cell, and failed links of a first and a middle cell under the cut rule), ``egress_table_double_link``, ``top_ecc_egress_fatal``
+     - ``top_link_cells`` (the stale link of a last cell, and failed links of a first and a middle cell under the cut rule)
    * - R4-2
      - minor
      - The XOFF rule did not say when a packet starts. Case: output 1 with a stream of class 1 single-cell packets, and the sink not ready from eight cycles before the rise of ``m_xoff`` to three cycles after it. Six packets have their first beat valid for the first time after the rise, and seven have it taken after the rise. Counted by first valid, as the scoreboard counts, the bound is six, so its check against seven cannot see one packet too many. The testbench README still gave two.
      - A packet starts when its first beat is taken, as in the stop rule (interface specification, Egress packets). The testbench README is corrected. The scoreboard keeps its count by first valid, which stays within seven.
-     - ``top_xoff_window`` (the rise at four phases and four fill levels of the output FIFO, seven reached and never passed), ``egress_xoff``
+     - ``top_xoff_window`` (the rise at four phases and four fill levels of the output FIFO, seven reached and never passed)
    * - R4-3
      - minor
      - The resequencer checker's ``a_return_per_read`` fails on a reset of the minimum two cycles. The testbench releases ``rst_n`` at the edge that ends the reset, so ``disable iff`` does not mask that edge, and the check compares the return of the second reset cycle with a read taken in the first. It fails at every two-cycle reset of ``top_reset_reads`` and not at its three-cycle one. Nothing is wrong at the ports.
