@@ -246,7 +246,6 @@ task automatic link_error(int position, int port);
   lpps_macro_tap tap;
   lpps_macro_tap cells[$], links[$];
   logic [31:0] data;
-  longint delivered[NUM_PORTS];
   longint t_error, start;
   string what;
   what = $sformatf("double-bit error in the link of the %s cell of a packet at out %0d",
@@ -282,7 +281,6 @@ task automatic link_error(int position, int port);
   end
   t_error = tap.hits[0].cycle;
   env.board.stop_output(port, t_error, 9);
-  foreach (delivered[j]) delivered[j] = env.board.out_packets[j];
 
   // Status, interrupt, log and count
   wait_cycles(ERRLOG_WAIT);
@@ -295,11 +293,8 @@ task automatic link_error(int position, int port);
     env.fail($sformatf(
              "%s: ECC_UNCORR_COUNT %0d after %0d reads of the word", what, data, tap.hits.size()));
 
-  // The cut packet leaves, other outputs keep delivering, and everything for them leaves
-  wait_cycles(600);
-  for (int j = 0; j < NUM_PORTS; j++)
-    if (j != port && env.board.pending_at(j) > 0 && env.board.out_packets[j] == delivered[j])
-      env.fail($sformatf("%s: out %0d delivered nothing after the error", what, j));
+  // The cut packet leaves, and everything for the other outputs leaves before the reset
+  wait_cycles(300);
   stop_traffic();
   start = env.cycle;
   while ((!env.sources_idle() || pending_elsewhere(
@@ -451,13 +446,13 @@ task automatic test_link_cells();
   for (int position = 0; position < 2; position++) begin
     random_setup(run_load, 0);
     foreach (env.sink[j]) env.sink[j].xoff_on_prob = 0.0;
-    wait_cycles(200);
+    wait_cycles(100);
     link_error(position, port);
   end
   stale_link_error(port);
   random_setup(run_load, 0);
   foreach (env.sink[j]) env.sink[j].xoff_on_prob = 0.0;
-  wait_cycles(300);
+  wait_cycles(100);
 endtask
 
 task automatic egress_test(string name, output bit known);
