@@ -95,7 +95,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
-| Double-bit error in the cell link of a packet's first cell, a middle cell and its last cell, full build | the first two cut the packet at that cell with the error flag and stop the output; the link of a last cell is never written for its packet and is not checked | passed: both cuts as specified; the stale link of the last cell was read and nothing was reported, the packet left unchanged and the output went on | `make test` (`top_link_cells`) |
+| Double-bit error in the cell link of a packet's first cell, a middle cell and its last cell, full build | the first two cut the packet at that cell with the error flag and stop the output; the link of a last cell is never written for its packet and is not checked | passed: both cuts as specified; the stale link of the last cell was read and nothing was reported, the packet left unchanged and the output went on, on `5c073c3` | `make test` (`top_link_cells`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
 | Murphi models of the egress credit protocol and of the grant pipeline with shared store and raises applied in steps | no error | 1,010,497 and 476,280 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
 | Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33), in the CI run on `14f4543` | `make mutants` |
