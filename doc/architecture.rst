@@ -661,6 +661,118 @@ Reset
 
 There is one clock and one synchronous active-low reset, and every unit resets all of its control state. RAM contents are not cleared. Every entry is written before it is read, and the valid state (free list counters, list heads, counts) lives in flops, so no RAM is walked after reset. The free lists start as a never-used counter per bank plus a FIFO of returned cells, which lets ``m_buf_ready`` rise within the 16 cycles allowed for ``s_axis_tready``. The flow counters are flops and are cleared by reset. The port behaviour during and after reset is given in ``doc/interface.rst``.
 
+Die build and the link
+======================
+
+In the die build the sixteen port slices and the register block sit on a port die, and each plane on a fabric die of its own. Every (port, plane) pair of plane ports crosses the die boundary as a lane pair, served on each die by ``lpps_link_tx`` and ``lpps_link_rx``. The dispatch, ordering and egress credit rules are those of the single die. A cell still enters a plane only with a crosspoint credit and reserved egress space, so the link must deliver every cell exactly once and in order, and it may only add latency. The lanes, frames and protocol rules are specified under "Die build and the die-to-die link" in ``doc/interface.rst``. This section explains why they are as they are and gives the cycle budgets.
+
+Why go-back-N
+-------------
+
+A lane carries one frame per slot, the same rate as a plane port, and all link overhead rides in the 40-bit sideband of each flit. There is no speedup to spend on retransmission, so we keep it simple: a receiver takes cells only in order, and the transmitter resends everything from the first missing frame. At the error rates of a die-to-die channel a replay is rare, and go-back-N needs no reordering store at the receiver, which would have to hold a full ack loop of cells per lane (64 lanes on the port die). The acknowledgement is cumulative and rides in every frame, so a lost acknowledgement is repaired by the next one without any timer.
+
+Two details keep one error from costing more than one replay. A receiver sends exactly one NAK per error episode. Without that rule, a receiver that NAKs in every frame until the replay arrives sends about eight NAKs at a channel latency of 8, and each one rewinds the transmitter. The replay timer only covers the cases the NAK cannot: a lost NAK, and a replay whose first frame was itself hit while the receiver was already in the NAK state. The timer is twice the longest acknowledgement loop, so it never fires while an acknowledgement is on its way.
+
+The live part of a frame (acknowledgement, NAK, take counts, empty bit) is filled in at each transmission and never stored. A replayed frame therefore carries fresh values, and the receiver can use the live part of every good frame, duplicates included.
+
+Credits as counts
+-----------------
+
+A credit strobe that rode in a frame would be lost with the frame, or counted twice by a replay. The plane die instead sends, in every frame toward port ``i``, the running take count of each crosspoint of row ``i``, and the input scheduler compares it with its own running send count. Both counts are 4 bits, which is enough because ``sent - taken`` never exceeds ``XP_CELLS`` = 11. A lost frame delays a credit by a slot, and a replayed frame carries the count as it is when the replay is sent.
+
+Sessions, bring-up and flush
+----------------------------
+
+A session is the time a lane pair spends up, and every number and count starts from 0 with it. The hazards are all about a frame from one session being taken as part of another. Inits carry a seen bit for that reason. With a two-way exchange, each end would go up on the far end's first init and then see the far end's later inits, all sent before the far end had seen anything, as a new reset, and both ends would go down again forever when both dies leave reset together. With the seen bit, an end goes up only on evidence that the far end has heard it, and because the channel keeps order every stale init is behind it by then.
+
+A plane is one unit, so every lane pair of a plane goes down together on a die, and the plane die empties the whole plane before its lanes can come up again. Otherwise a port die reset alone would meet crosspoints that still hold cells of the earlier session, with take counts that no longer match the new send counts. While the plane die flushes, its transmitters keep sending inits with the seen bit clear, which takes the port die's lanes down at once and keeps them from coming up until the flush is done. The port die has nothing to flush in the plane itself. Its link endpoints empty themselves, and a down while the plane was in use is fatal anyway.
+
+The port die's effective enable keeps the dispatcher off a plane whose lanes are not all up, and lane room keeps the schedulers off a lane that is down, so no cell is ever handed to a transmitter that would drop it while the plane is in use.
+
+Drain across dies
+-----------------
+
+A cell that left the port die is visible there only as an unacknowledged transmit frame until the plane die acknowledges it. From then on only the plane die's empty bit covers it. The empty bit in a frame describes the plane no earlier than the acknowledgement in the same frame, so a frame that acknowledges a cell either reports the plane not empty or the cell is already through the plane and acknowledged on the port die's receive side. The port die keeps one empty bit per receive lane and needs all sixteen. A single bit for the plane is not enough: take a cell sent on a lane with a channel latency of 1 and a frame on another lane with a latency of 8 whose empty bit was sampled just before the cell arrived. That stale bit would arrive after the cell's acknowledgement and report the plane empty while the cell sits in a crosspoint.
+
+Link budgets
+------------
+
+The budgets below are at a channel latency ``L`` of ``LINK_LAT_MAX`` = 8 cycles, counted from a flit on ``m_phy_*`` to the same flit on ``s_phy_*`` of the far die. The phases of the two dies are unrelated, so every wait for a phase or a frame start on the far die is taken at its worst, 3 cycles. On its own die the transmitter's frames are aligned by ``FRAME_PHASE`` to start one cycle after the cell's beat 0, and the receiver checks the CRC as flit 3 arrives and registers the result.
+
+.. list-table:: Crosspoint credit loop, decision in cycle t0, ``L`` = 8
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t0
+     - the input scheduler decides and counts the cell as sent
+   * - t0+3
+     - beat 0 reaches the transmitter and is written to the replay buffer
+   * - t0+4 to t0+9
+     - frame starts, flit 3 with the CRC on the lane in t0+9
+   * - t0+17
+     - flit 3 at the plane die, CRC checked, cell accepted
+   * - t0+18 to t0+21
+     - released into the crosspoint at the row phase (wait up to 3)
+   * - t0+22
+     - picked by the output scheduler
+   * - t0+23
+     - take count updated
+   * - t0+24
+     - the frame of the reverse lane starts and takes the count
+   * - t0+29
+     - flit 3 on the reverse lane
+   * - t0+37
+     - flit 3 at the port die, live fields registered in t0+38
+   * - t0+39
+     - counted at the input scheduler
+   * - t0+40
+     - next decision of the plane that can use the credit
+
+A credit is back 40 cycles after it was taken, ten slots, so ten crosspoint cells let one input keep its lane busy toward one output. ``XP_CELLS`` = 11 leaves one slot for a register that layout may need on either die. The single-die build keeps two cells, with its 8-cycle loop.
+
+.. list-table:: Acknowledgement loop, frame started in cycle f, ``L`` = 8
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - f to f+5
+     - flits 0 to 3, flit 3 on the lane in f+5
+   * - f+13
+     - flit 3 at the far receiver, frame accepted, expected number updated
+   * - f+14
+     - ``s_rx_expect`` of the reverse transmitter shows it
+   * - f+15 to f+18
+     - the reverse frame that carries it starts (taken the cycle before, wait up to 3)
+   * - f+23
+     - its flit 3 on the lane
+   * - f+31
+     - flit 3 at the transmitter's side, CRC checked
+   * - f+32
+     - ``m_far_ack`` registered, the entry freed
+
+A frame is acknowledged at most 32 cycles after it started, so at most nine frames are sent and unacknowledged at full rate. With the cell written and not yet sent, the one decided and not yet written, and the one being decided, about eleven entries are in use. ``m_room`` needs at most 14, so the 16-entry buffer keeps the lane at full rate with room to spare. After an error, cells queue behind the replay until the first replayed frame is acknowledged, so a replay costs about two acknowledgement loops of lane time. The window never holds more than 16 numbers, so an 8-bit frame number tells duplicates (up to 16 behind the expected number) from frames ahead (up to 15) with a wide margin. A NAK reaches the transmitter no later than 32 cycles after the start of the bad frame, and a replayed frame is acknowledged no later than 36 cycles after the replay starts, so the 64-cycle timer fires only when a NAK or a replay was lost.
+
+.. list-table:: Latency added per hop, beat 0 at the transmitter in cycle c
+   :header-rows: 1
+
+   * - Cycles
+     - Step
+   * - 1
+     - wait for the next frame start (aligned by ``FRAME_PHASE``)
+   * - 5
+     - buffer read, output register and four flits, flit 3 on the lane in c+6
+   * - ``L``
+     - channel
+   * - 1
+     - CRC check and acceptance registered
+   * - 0 to 3
+     - wait for ``RELEASE_PHASE`` of the far die
+   * - ``L`` + 7 to ``L`` + 10
+     - total, from beat 0 at the transmitter to beat 0 released where the single die would have written it
+
+An unloaded cell crosses two hops, so the die build adds between 2 x (``L`` + 7) and 2 x (``L`` + 10) cycles, and the sum is a whole number of slots because the cell starts and ends on the port die. At ``L`` = 8 that is 32 or 36 cycles, depending on the phase of the plane die, against the target of 2 x (``L`` + 10) = 36. The budget has no spare cycle in the worst phase, so any register added on the link path must be taken from one of these steps.
+
 Protocol models
 ===============
 

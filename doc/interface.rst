@@ -611,3 +611,103 @@ A frame is four flits with ``valid`` high in consecutive cycles. The receiver co
      -
 
 The CRC is CRC-32C (polynomial 0x1EDC6F41, reflected, initial value and final XOR 0xFFFFFFFF). It covers the 84 bytes of the frame in flit order, each flit as its 16 data bytes followed by its 5 sideband bytes, byte ``k`` of a flit being bits ``[8k +: 8]`` of ``{side, data}``, with the CRC field itself read as zero. The transmitter computes it at every transmission, first or replayed, and a receiver uses nothing of a frame whose CRC does not match.
+
+Lane states and bring-up
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A lane pair (a transmit lane and the receive lane beside it, on one die) is in one of three states, kept by its receiver: down, seen or up. A lane pair leaves reset down. Bring-up is a three-way exchange of init frames, and the seen bit of an init says that its sender has received an init from the far end since it last went down.
+
+.. list-table:: What a lane pair sends and does with each good frame, by state
+   :header-rows: 1
+
+   * - State
+     - Sends
+     - Init, seen clear
+     - Init, seen set
+     - Idle or cell frame
+   * - down
+     - inits with the seen bit clear
+     - goes to seen
+     - goes up
+     - ignored
+   * - seen
+     - inits with the seen bit set (clear while ``s_hold`` is high)
+     - ignored
+     - goes up
+     - goes up, and the frame is then used as in the up state
+   * - up
+     - cell and idle frames
+     - goes down
+     - ignored
+     - used
+
+A frame is good when all four of its flits arrived with ``valid`` high, its CRC matches and its type is not 3. Fields that the table does not use are sent as 0 and ignored on receipt: an init carries only its type and seen bit, and an idle frame carries no frame number or header. A transmitter decides what a frame carries in the cycle it starts the frame and finishes every frame as it started it, whatever happens to the lane meanwhile.
+
+Because the channel keeps order, every init with the seen bit clear that a die sent in one bring-up reaches the far end before anything that can take the far end up. An up lane that receives an init with the seen bit clear therefore knows that the far end has gone down or was reset since this session began. Both ends start a session at frame number 0 with empty replay buffers, and the take counts of the row and the matching send counts are 0 at the start of every session.
+
+A lane pair goes down, from any state, when one of these holds:
+
+* ``phy_up`` of its receive lane is low,
+* its transmitter reaches ``REPLAY_LIMIT``,
+* it is up and receives a good init with the seen bit clear,
+* another lane pair of the same plane on the same die goes down by a cause of its own (``s_force_down``),
+* its die holds the plane for a flush (``s_hold``, plane die only).
+
+The first three are the lane's own causes, strobed on ``m_down`` when the lane was up. The fourth makes every lane pair of a plane go down together on a die, so the plane is one unit on both dies. A transmitter whose lane is not up holds no frame: its replay buffer is emptied in the cycle the lane leaves up, and a cell that reaches it while the lane is not up is dropped. A receiver whose lane is not up empties its alignment FIFO and drops the frame it is collecting.
+
+The plane die flushes its plane whenever its lanes go down. It raises ``s_hold`` on every link endpoint of the plane from the cycle after the down until every crosspoint, output scheduler and alignment FIFO is empty and every take count is 0. While ``s_hold`` is high the receivers stay down and the transmitters send inits with the seen bit clear, so the port die goes down too but cannot come up before the flush is done. The port die holds nothing: its endpoints empty themselves when they go down, and its cells for the plane stay in the VOQs.
+
+Frame numbers and acknowledgements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only cell frames are numbered. The first cell frame of a session is number 0, and each new cell frame takes the next number modulo 256. A replayed frame keeps its number. Every frame of an up lane carries in its acknowledgement field the number that the receiver beside the transmitter expects next, which acknowledges every frame before it.
+
+A receiver that is up (or goes up on the frame) handles each frame as follows, with ``E`` its expected number:
+
+* A good cell frame numbered ``E`` is accepted: its cell enters the alignment FIFO and ``E`` rises by one. This ends the NAK state if the receiver was in it.
+* A good cell frame numbered ``n`` with ``(E - n) mod 256`` in 1 to 128 is a duplicate of an accepted frame. It is dropped and changes nothing. Its acknowledgement is repeated simply because every frame carries ``E``.
+* Any other good cell frame (a number ahead of ``E``) is discarded and puts the receiver into the NAK state.
+* A frame that is not good is discarded and puts the receiver into the NAK state.
+
+A receiver that enters the NAK state strobes ``m_rx_nak`` once, and its transmitter sets the NAK bit in the next frame it starts, with the acknowledgement ``E``. The NAK bit means "replay from the acknowledged number". No other NAK is sent until the receiver has left the NAK state by accepting frame ``E``, so one error episode costs exactly one NAK. The live part of every good idle or cell frame is used whether its cell is accepted, dropped or discarded: its acknowledgement and NAK go to the transmitter beside the receiver (``m_far_*``) and its take counts and empty bit to the die (``m_live_*``). This is safe because the live part is filled in at each transmission and the channel keeps order, so a replayed frame carries fresh values.
+
+Transmitter and replay
+~~~~~~~~~~~~~~~~~~~~~~
+
+The transmitter keeps its cell frames in a replay buffer of ``LINK_DEPTH`` = 16 entries, a ring indexed by the low four bits of the frame number, with three 8-bit pointers: the oldest unacknowledged number ``A``, the next number to send ``R`` and the next number to write ``W``, in that order around the ring (``A`` <= ``R`` <= ``W`` <= ``A`` + 16, modulo 256). A cell takes entry ``W`` when its beat 0 arrives and ``W`` rises by one in that cycle. Flits 0 to 3 of a frame start in cycles with ``slot_phase == FRAME_PHASE`` (a parameter of ``lpps_link_tx``, counted by the transmitter's own flit counter from reset), so a cell whose beat 0 arrived in cycle ``c`` leaves in the frame that starts in ``c + 1``. When an up lane starts a frame with ``R`` != ``W`` it sends cell frame ``R`` and ``R`` rises by one. Otherwise it sends an idle frame. New cells written during a replay simply queue behind it in the same ring.
+
+In every cycle the transmitter applies the acknowledgement of a good received frame (``s_far_valid``) as follows, with ``a`` the acknowledged number:
+
+#. ``A`` becomes ``a``, which frees every entry before it. If ``a`` is beyond ``R`` (a replay is resending frames that were already received), ``R`` becomes ``a`` as well.
+#. If the NAK bit is set and a sent frame is still unacknowledged (``R`` != ``A`` after step 1), a replay starts: ``R`` becomes ``a``.
+
+An acknowledgement outside ``A`` to ``W`` cannot come from a correct far end and is ignored. In a cycle where a frame starts and a replay starts, the frame is sent as decided from the old ``R``, and ``R`` then takes the replay's value.
+
+The replay timer covers a NAK that was lost and a replay that was itself hit. It is loaded with ``LINK_TIMER`` = 64 in every cycle in which no sent frame is unacknowledged (``R`` == ``A``), in which an acknowledgement frees at least one entry, or in which a replay starts, and counts down by one in every other cycle. When it has counted down to 0, which is 64 cycles after its last load, a replay starts with ``R`` = ``A``. A replay, by NAK or by timer, strobes ``m_replay`` and counts one in a replay count, which is cleared by every acknowledgement that frees at least one entry (this is progress). A replay due while the count already stands at ``REPLAY_LIMIT`` = 4 is not made: the transmitter strobes ``m_limit`` and the lane goes down. So four replays in a row without progress take the lane down at the fifth cause.
+
+``m_room`` tells the die's scheduler that it may decide one more cell for the lane. It is a register, high in cycle ``t`` when the lane was up in cycle ``t - 1`` and ``W - A`` <= ``LINK_DEPTH`` - 2 in that cycle. This covers the decision made in cycle ``t`` and one earlier decision whose beat 0 has not yet reached the transmitter, on the condition that a scheduler decides at most once per slot for a lane and that beat 0 of its cell reaches the transmitter at most three cycles after the decision. Both schedulers meet this: the input scheduler's cell arrives three cycles after its decision and the output scheduler's one cycle after its pick. The schedulers take ``m_room`` as one more eligibility term of the whole lane. ``m_acked`` is high when ``A`` == ``W``.
+
+Live fields
+~~~~~~~~~~~
+
+Frames from a plane die carry, for the row of their lane pair, the take count of every crosspoint ``(i, j)``: the number of cells the output scheduler of ``j`` has picked from it in this session, modulo 16. The input scheduler of ``(i, p)`` counts the cells it has sent to each output in the same way and keeps the latest take counts of each good frame. A crosspoint has room when ``(sent - taken) mod 16 < XP_CELLS``. The counts are taken at the start of each frame, so a lost or replayed frame only delays a credit. Both counts are 0 whenever the lane pair is not up.
+
+The plane empty bit is high when every crosspoint and output column of the plane is empty, every transmit lane of the plane die is fully acknowledged and every receive alignment FIFO is empty. It must describe the plane no earlier than the acknowledgement in the same frame, so that a cell acknowledged by a frame is either counted by its empty bit or already through the plane. The transmitter therefore takes ``s_rx_expect`` and the NAK request in the cycle before the frame starts and ``s_live_empty`` and ``s_live_take`` in the cycle it starts, and the plane die may register the empty term once. The port die keeps the empty bit separately for each receive lane, from the same frame as that lane's acknowledgement, and clears it when the lane goes down. A single bit for the plane would not do, because lanes have different channel latencies and a bit from one lane can predate a cell that arrived on another.
+
+A plane on the port die
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The port die uses a plane only through its effective enable, which takes the place of ``PLANE_EN[p]`` in the dispatcher. It is clear from reset and after any down of the plane's lanes, and it rises only when every lane pair of the plane is up, from then on following ``PLANE_EN[p]``. Each rise is a re-enable, so the plane rejoins each group at the group's largest offset as after a drain. ``PLANE_STATUS.enabled`` reads the effective enable. In a build without drain the ingress ports keep ``s_axis_tready`` low until every lane pair of every plane is up.
+
+Plane ``p`` is drained on the port die when the drain conditions of `Plane drain`_ hold for its input side, and also every transmit lane of ``p`` is fully acknowledged (``m_acked``), every receive lane of ``p`` is empty (``m_empty``) with no beat on its way to a gearbox, and the latest empty bit of each of the sixteen receive lanes of ``p`` is set.
+
+A plane is in use from a rise of its effective enable until ``PLANE_STATUS.DRAINED[p]`` next reads 1. When the lanes of a plane go down on the port die, the port die sets the down status of the lanes and the link interrupt cause. If the plane was in use at that moment, cells may have been lost, so the port die also sets ``INT_STATUS.FATAL`` and the core must be reset. A down during bring-up, or after a completed drain, is not fatal.
+
+Reset of the dies
+~~~~~~~~~~~~~~~~~
+
+Each die has its own ``rst_n`` with the rules of `Reset`_, and no port takes a transfer while the logic behind it is in reset. A die in reset keeps ``valid`` low on every transmit lane and ignores its receive lanes. The plane die's APB port completes no access in reset or in the first cycle after it, as ``lpps_csr`` does.
+
+* Reset of the port die: its lanes start down and send inits. The up lanes of the plane dies meet frames cut short by ``valid`` and then an init with the seen bit clear, go down, flush their planes and bring the lanes up again with new sessions. Cells that were in the planes are flushed, which is safe because the port die's own buffers and egress reservations were reset with it.
+* Reset of a plane die alone: allowed only while its plane is drained and disabled. Its lanes go down on the port die without fatal status, come up by the same exchange, and the plane is used again once software sets ``PLANE_EN[p]``. If the plane was in use, the port die sets ``INT_STATUS.FATAL``.
+* Reset of both dies at once: both ends send inits with the seen bit clear, then with the seen bit set, and the lanes come up once and stay up.

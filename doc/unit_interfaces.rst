@@ -150,7 +150,22 @@ Link endpoints
 
 The die build carries every plane port across the die boundary with two units, ``lpps_link_tx`` and ``lpps_link_rx``. The same two units serve both dies and both directions. One transmitter and one receiver make a lane pair: on the port die the transmitter of (port ``i``, plane ``p``) sends input ``i``'s cells and its receiver delivers output ``i``'s cells, and on the plane die the receiver of row ``i`` takes those cells and the transmitter of column ``i`` sends the cells for output ``i``. The receiver keeps the lane state of its pair and passes the acknowledgement state to the transmitter beside it.
 
-On the die side both units speak the plane port of `Plane ports`_: four beats of 128 bits with ``sop`` and the header on beat 0. The transmitter stores each cell in its replay buffer, and the receiver releases each accepted cell with beat 0 in a cycle with ``slot_phase == RELEASE_PHASE``.
+On the die side both units speak the plane port of `Plane ports`_: four beats of 128 bits with ``sop`` and the header on beat 0. The transmitter stores each cell in its replay buffer and starts its frames in cycles with slot phase ``FRAME_PHASE``, counted by its own flit counter from reset. The receiver releases each accepted cell with beat 0 in a cycle with ``slot_phase == RELEASE_PHASE``. Both phases are parameters, chosen so that a frame starts one cycle after beat 0 reaches the transmitter and a cell is released where the plane port of the single die would carry it:
+
+.. list-table:: Phases of the link endpoints of plane ``p`` (modulo 4)
+   :header-rows: 1
+
+   * - Die
+     - ``FRAME_PHASE``
+     - ``RELEASE_PHASE``
+   * - port die
+     - ``p``
+     - ``p + 1``
+   * - plane die
+     - ``p + 2``
+     - ``p + 3``
+
+The protocol between the two units and across the lanes is specified under "Die build and the die-to-die link" in ``doc/interface.rst``.
 
 .. list-table:: ``lpps_link_tx``
    :header-rows: 1
@@ -178,7 +193,7 @@ On the die side both units speak the plane port of `Plane ports`_: four beats of
    * - ``s_hold``
      - in
      - 1
-     - send no init while the die flushes its plane
+     - the die flushes its plane: send only inits with the seen bit clear
    * - ``s_rx_expect``, ``s_rx_nak``
      - in
      - 8, 1
