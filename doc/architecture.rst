@@ -685,6 +685,10 @@ Sessions, bring-up and flush
 
 A session is the time a lane pair spends up, and every number and count starts from 0 with it. The hazards are all about a frame from one session being taken as part of another. Inits carry a seen bit for that reason. With a two-way exchange, each end would go up on the far end's first init and then see the far end's later inits, all sent before the far end had seen anything, as a new reset, and both ends would go down again forever when both dies leave reset together. With the seen bit, an end goes up only on evidence that the far end has heard it, and because the channel keeps order every stale init is behind it by then.
 
+The seen bit alone is not enough after a reset, because the far end may be answering the inits of the die's previous life. If the port die is reset just as a plane die lane goes up on the port die's last normal frame, the plane die's last init (seen bit set) and then its first normal frames are still on the lane. The reset die would go up on that init and take the old session's acknowledgements and cells as its own. The Murphi model found this case. We therefore make every down, and every reset, start with a quiet time in which the receiver ignores all frames. It lasts until everything the far end sent before it heard the first new init has arrived, which takes at most 32 cycles at a channel latency of 8, and we reuse the 64-cycle timer value for it.
+
+The model found a second case of the same kind, across lanes. The port die is reset while the plane die has lane 1 up and lane 0 still in its bring-up, with a cell from input 1 in crosspoint (1, 0). Lane 0 completes a new bring-up before the port die's first init on lane 1 has arrived, the plane die never goes down, and the old cell leaves through lane 0 into the new session. A lane pair therefore goes up only while every lane pair of its plane on its die has heard an init since the plane last went down. A far lane pair that is still up in an earlier session sends no init, so the die waits until the far die has taken that lane down too, and for the plane die that means after its flush.
+
 A plane is one unit, so every lane pair of a plane goes down together on a die, and the plane die empties the whole plane before its lanes can come up again. Otherwise a port die reset alone would meet crosspoints that still hold cells of the earlier session, with take counts that no longer match the new send counts. While the plane die flushes, its transmitters keep sending inits with the seen bit clear, which takes the port die's lanes down at once and keeps them from coming up until the flush is done. The port die has nothing to flush in the plane itself. Its link endpoints empty themselves, and a down while the plane was in use is fatal anyway.
 
 The port die's effective enable keeps the dispatcher off a plane whose lanes are not all up, and lane room keeps the schedulers off a lane that is down, so no cell is ever handed to a transmitter that would drop it while the plane is in use.
@@ -829,3 +833,4 @@ Both models pass. The runs below, each with one rule changed, show which rules a
 These decisions came out of the models and are part of this specification: the fit check counts the presented grant, a raised minimum is applied in steps of one class that each hold the grant decision for two cycles, a class whose candidate does not fit holds it, a grant strobe is assigned to the oldest ungranted copy of its flow, and no class or input buffer exceeds half the sequence space. With fixed pools the models also required an increase to wait for every pool to be within its configured size, which the shared store replaces by the claims check. Starting a hold a cycle late after the class's own grant, as ``lpps_ecred`` does, was also checked and keeps every property.
 
 The models leave out the following. The message model has one class, so it has no pacing or class arbitration and its store is one class's cap, its planes are FIFOs with any delay and no crosspoint credits, the plane of each copy is chosen freely instead of by the dispatcher, and multicast and drain are absent. The pipeline model has request FIFOs of one entry, one request per cycle, no register write in a cycle with a request or a return, a plain round robin over two classes in place of the DWRR and the pacing, and no plane preference. It takes the minimums as ``lpps_ecred`` sees them after its input registers, keeps every cap fixed, and has two classes only. With two classes and a 5-cell store the register block accepts only one raise at a time, so two raises pending together are covered by ``ecred_raise_pair`` and ``top_min_raise`` only. A model with three classes and an 8-cell store ran past five minutes before the steps were added. Cap changes are covered by ``ecred_shrink`` and ``ecred_shrink_race``. The message model does check the plane preference and the hold, in their untimed form.
+

@@ -615,7 +615,7 @@ The CRC is CRC-32C (polynomial 0x1EDC6F41, reflected, initial value and final XO
 Lane states and bring-up
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A lane pair (a transmit lane and the receive lane beside it, on one die) is in one of three states, kept by its receiver: down, seen or up. A lane pair leaves reset down. Bring-up is a three-way exchange of init frames, and the seen bit of an init says that its sender has received an init from the far end since it last went down.
+A lane pair (a transmit lane and the receive lane beside it, on one die) is in one of three states, kept by its receiver: down, seen or up. A lane pair leaves reset down. Bring-up is a three-way exchange of init frames. A pair is seen once it has received an init from the far die, and its plane is seen on a die (``s_plane_seen``) when every lane pair of the plane on that die is seen or up. The seen bit of an init says that the sender's pair and its whole plane are seen.
 
 .. list-table:: What a lane pair sends and does with each good frame, by state
    :header-rows: 1
@@ -628,22 +628,26 @@ A lane pair (a transmit lane and the receive lane beside it, on one die) is in o
    * - down
      - inits with the seen bit clear
      - goes to seen
-     - goes up
+     - goes to seen
      - ignored
    * - seen
-     - inits with the seen bit set (clear while ``s_hold`` is high)
+     - inits with the seen bit equal to ``s_plane_seen`` (clear while ``s_hold`` is high)
      - ignored
-     - goes up
-     - goes up, and the frame is then used as in the up state
+     - goes up if ``s_plane_seen``, else ignored
+     - goes up if ``s_plane_seen`` and is then used as in the up state, else ignored
    * - up
      - cell and idle frames
      - goes down
      - ignored
      - used
 
+Each die drives ``s_plane_seen`` of a plane's endpoints as the AND over the plane's lane pairs of ``m_lane_state`` != down, and may register it once: a pair that has just gone down cannot go up before it is seen again, and a late rise only delays bring-up.
+
 A frame is good when all four of its flits arrived with ``valid`` high, its CRC matches and its type is not 3. Fields that the table does not use are sent as 0 and ignored on receipt: an init carries only its type and seen bit, and an idle frame carries no frame number or header. A transmitter decides what a frame carries in the cycle it starts the frame and finishes every frame as it started it, whatever happens to the lane meanwhile.
 
-Because the channel keeps order, every init with the seen bit clear that a die sent in one bring-up reaches the far end before anything that can take the far end up. An up lane that receives an init with the seen bit clear therefore knows that the far end has gone down or was reset since this session began. Both ends start a session at frame number 0 with empty replay buffers, and the take counts of the row and the matching send counts are 0 at the start of every session.
+A lane pair that goes down, and every lane pair leaving reset, first spends a quiet time of ``LINK_TIMER`` = 64 cycles, counted by its receiver from the cycle of the down or the first cycle after reset, in which it sends inits with the seen bit clear and its receiver ignores every frame. The far end has received the first of these inits and reacted to it, and its frames sent before that have arrived, within 16 + 2 x ``LINK_LAT_MAX`` = 32 cycles. So every frame taken after the quiet time reflects the far end's state after it heard this down. Without the quiet time, a die reset just as the far end went up would take the far end's last init, with the seen bit set, as a reply to its own new inits, and then take the frames of the far end's earlier session as the start of a new one.
+
+Because the channel keeps order, every init with the seen bit clear that a die sent in one bring-up reaches the far end before anything that can take the far end up. An up lane that receives an init with the seen bit clear therefore knows that the far end has gone down or was reset since this session began. A lane pair goes up only while its whole plane is seen on its die, because a far lane pair that is still up in an earlier session sends no init: the die cannot go up on one lane while the far die still has another lane of the plane, and the cells behind it, in the earlier session. Both ends start a session at frame number 0 with empty replay buffers, and the take counts of the row and the matching send counts are 0 at the start of every session.
 
 A lane pair goes down, from any state, when one of these holds:
 
@@ -681,7 +685,7 @@ In every cycle the transmitter applies the acknowledgement of a good received fr
 #. ``A`` becomes ``a``, which frees every entry before it. If ``a`` is beyond ``R`` (a replay is resending frames that were already received), ``R`` becomes ``a`` as well.
 #. If the NAK bit is set and a sent frame is still unacknowledged (``R`` != ``A`` after step 1), a replay starts: ``R`` becomes ``a``.
 
-An acknowledgement outside ``A`` to ``W`` cannot come from a correct far end and is ignored. In a cycle where a frame starts and a replay starts, the frame is sent as decided from the old ``R``, and ``R`` then takes the replay's value.
+An acknowledgement outside ``A`` to ``W`` cannot come from a correct far end and is ignored. A frame that starts in the same cycle is decided from the registered ``R`` and ``W``, with no bypass of that cycle's acknowledgement, NAK or write, and its own step of ``R`` is applied before steps 1 and 2. So a frame and a replay can start in one cycle: the frame is sent as decided, and ``R`` then takes the replay's value. An entry freed by an acknowledgement may be written again while a replayed copy of its old frame is still being read. That copy is already acknowledged, so the far end drops it as a duplicate whatever its flits hold.
 
 The replay timer covers a NAK that was lost and a replay that was itself hit. It is loaded with ``LINK_TIMER`` = 64 in every cycle in which no sent frame is unacknowledged (``R`` == ``A``), in which an acknowledgement frees at least one entry, or in which a replay starts, and counts down by one in every other cycle. When it has counted down to 0, which is 64 cycles after its last load, a replay starts with ``R`` = ``A``. A replay, by NAK or by timer, strobes ``m_replay`` and counts one in a replay count, which is cleared by every acknowledgement that frees at least one entry (this is progress). A replay due while the count already stands at ``REPLAY_LIMIT`` = 4 is not made: the transmitter strobes ``m_limit`` and the lane goes down. So four replays in a row without progress take the lane down at the fifth cause.
 

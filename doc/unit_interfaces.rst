@@ -194,6 +194,10 @@ The protocol between the two units and across the lanes is specified under "Die 
      - in
      - 1
      - the die flushes its plane: send only inits with the seen bit clear
+   * - ``s_plane_seen``
+     - in
+     - 1
+     - every lane pair of the plane on this die is seen or up (sent as the seen bit of inits)
    * - ``s_rx_expect``, ``s_rx_nak``
      - in
      - 8, 1
@@ -258,6 +262,10 @@ The protocol between the two units and across the lanes is specified under "Die 
      - in
      - 1 each
      - down causes from outside the receiver: the pair's replay limit, any other lane of the plane going down on this die, and the plane flush in progress
+   * - ``s_plane_seen``
+     - in
+     - 1
+     - every lane pair of the plane on this die is seen or up; a seen pair goes up only while it is high
    * - ``m_down``
      - out
      - 1
