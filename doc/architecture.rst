@@ -780,7 +780,7 @@ An unloaded cell crosses two hops, so the die build adds between 2 x (``L`` + 7)
 Protocol models
 ===============
 
-The egress credit and resequencing protocol was model-checked in Murphi before its RTL, at the smallest size where requests collide. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. On the shared eight-core machine, under a heavy load from other jobs, the message model took 95 seconds and the pipeline model 235 seconds in the last run. ``make model`` is not part of CI.
+The egress credit and resequencing protocol and the die-to-die link were model-checked in Murphi before their RTL, at the smallest sizes where the cases of interest occur. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. In the last run, on the shared eight-core machine with a load average near 50 from other jobs, the egress message model took 180 seconds and the grant pipeline model 212, the link message model 265, 297 and 167 seconds in its three settings and the link pipeline model 53. Under that load the compiler also took several minutes for each link checker. ``make model`` is not part of CI.
 
 .. list-table:: Models and results
    :header-rows: 1
@@ -834,3 +834,63 @@ These decisions came out of the models and are part of this specification: the f
 
 The models leave out the following. The message model has one class, so it has no pacing or class arbitration and its store is one class's cap, its planes are FIFOs with any delay and no crosspoint credits, the plane of each copy is chosen freely instead of by the dispatcher, and multicast and drain are absent. The pipeline model has request FIFOs of one entry, one request per cycle, no register write in a cycle with a request or a return, a plain round robin over two classes in place of the DWRR and the pacing, and no plane preference. It takes the minimums as ``lpps_ecred`` sees them after its input registers, keeps every cap fixed, and has two classes only. With two classes and a 5-cell store the register block accepts only one raise at a time, so two raises pending together are covered by ``ecred_raise_pair`` and ``top_min_raise`` only. A model with three classes and an 8-cell store ran past five minutes before the steps were added. Cap changes are covered by ``ecred_shrink`` and ``ecred_shrink_race``. The message model does check the plane preference and the hold, in their untimed form.
 
+Link models
+-----------
+
+The link has two models. ``model/link_msgs.m`` is a message model of one plane with two input lanes and their reverse lanes, and ``model/link_tx_pipe.m`` steps one transmitter and its far receiver cycle by cycle. ``make model`` runs the message model in three settings, built from the same file by setting its constants, because any two of them together ran far past five minutes. Every setting starts with both dies leaving reset together.
+
+.. list-table:: Link models and results
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - Checks
+     - States
+   * - ``model/link_msgs.m`` (with an error)
+     - one plane, inputs 0 and 1 to output 0, one-cell crosspoints (``XP_CELLS`` = 1) with one-bit take counts, 2-frame replay buffers, frame numbers modulo 4, ``REPLAY_LIMIT`` = 1, one cell from each input, one frame in flight per lane, one frame of any lane corrupted or lost
+     - every cell delivered once and in order per input, the crosspoint within ``XP_CELLS``, no acknowledgement outside the transmitter's window, no cell on the reverse lane that carries none, NAK replays never more than the errors on that lane, no cell of an earlier session delivered, no lane up while the plane holds a cell of an earlier session, an up lane goes down on an init only when the far die has gone down, and from every state the lanes come up and every cell is delivered unless the port die has raised fatal status
+     - 564,372, no error, 265 s
+   * - ``link_msgs_resets``
+     - the same, with one reset of the port die, of the plane die or of both at any time instead of the error
+     - the same
+     - 680,774, no error, 297 s
+   * - ``link_msgs_drain``
+     - the same, with two cells from input 0, up to two frames in flight on the lane from input 0, and software free to disable and enable the plane at any time instead of the error
+     - the same, and drained never reported while a cell of the plane is not yet delivered
+     - 108,016, no error, 167 s
+   * - ``model/link_tx_pipe.m``
+     - one up lane, channel latency 1, 4-entry replay buffer, frame numbers modulo 8, a 24-cycle timer (the loop is 18 cycles and a replay's first frame starts within 4), ``REPLAY_LIMIT`` = 1, the reverse frame phase any of four, up to two errors (a corrupted frame or a lost reverse frame), a cell decided in any slot with room
+     - no replay buffer overflow, every flit a frame reads belongs to the frame's own cell, no acknowledgement outside the window, the read pointer between the oldest and the write pointer, the timer fires only after an error, and from every state every cell written is acknowledged or the lane went down; cover points that must be hit: a NAK replay with an acknowledgement that frees in a cycle that writes beat 0, a NAK replay in a frame start cycle, a timer replay, an acknowledgement beyond the read pointer, no room at a decision slot, a down at the replay limit
+     - 497,136, no error, every cover point hit, 53 s
+
+In the message model every frame is a message on a lane that holds one frame in flight (two on the lane from input 0 in the drain setting), and a frame can wait any time, so the lanes have any latency relative to each other. The settings were cut down to these sizes because the error setting with two cells from input 0 had passed 890,000 states after three minutes on the shared machine and was still growing. The transmitters send a frame whenever their lane has room, a cell frame also behind another frame, an idle frame or an init only on an empty lane. Each die keeps its lane states, replay buffers, frame numbers, NAK state, take and send counts, the port die's empty bits, effective enable, in-use flag and fatal status, and the plane die's crosspoints, flush and hold. The replay timer is taken as longer than the acknowledgement loop: it may fire only when the far end is up and no frame, acknowledgement or NAK that would move the transmitter is on its way or waiting. The quiet time likewise ends only once the far die has heard an init of this down and everything still on the lane was sent after that. A message that a state does not expect stops the check. Checker-only fields tell sessions apart: a die's count of downs on every frame, and a flag on every cell in the plane when its die goes down.
+
+The pipeline model holds the transmitter's registers as specified under Transmitter and replay in ``doc/interface.rst``: the three pointers, the replay buffer with the beats of each entry, the timer, the replay count and the room register. A scheduler decision at slot phase 0 writes beat 0 three cycles later, frames start at phase 0, and acknowledgements arrive at the phase set by the reverse frame. So a NAK replay, an acknowledgement, a write and the room register meet in one cycle, as the cover points show. With the room rule at ``DEPTH`` - 1, the model overflows the buffer; without the step of ``R`` to an acknowledgement beyond it, the read pointer falls behind the oldest; with a 16-cycle timer, the timer fires without an error. Those three runs were made by hand and are not part of ``make model``.
+
+``make model`` also runs each fix of the link review taken out, and one fix that the model itself led to, and fails unless the checker stops on the property named.
+
+.. list-table:: Link counterexamples
+   :header-rows: 1
+
+   * - Change (constant)
+     - Model finds
+     - Directed test
+   * - inits without a seen bit: a lane goes up on any init and an up lane goes down on any init (``SEEN_FAULT``)
+     - both dies leave reset together, lane 0 of the port die goes up on the plane die's first init and down on its second, sent before the plane die had heard anything
+     - ``link_dl1_both_reset``
+   * - a NAK in every frame while the receiver is in the NAK state (``NAK_FAULT``)
+     - one corrupted frame, and the far transmitter replays twice
+     - ``link_dl2_one_error``, ``link_dl2_lost_nak``
+   * - no flush: the plane die only empties its replay buffers when its lanes go down (``FLUSH_FAULT``)
+     - the port die is reset with a cell in a crosspoint, and a lane of the plane die goes up again with that cell still there
+     - ``link_dl3_hold``
+   * - one empty bit for the plane on the port die, the latest of any lane (``EMPTY_FAULT``)
+     - the plane disabled, a cell from input 1 acknowledged on lane 1, and an older empty bit on lane 0 arriving after it: drained is reported with the cell in a crosspoint
+     - ``link_dl4_empty_per_lane``
+   * - no quiet time after a down or a reset (``QUIET_FAULT``)
+     - the port die is reset just as the plane die's lane goes up on the port die's last normal frame, goes up on the plane die's last init, sent with the seen bit set before the reset, and takes the plane die's next idle frame, of the earlier session, with an acknowledgement outside its window
+     - ``link_quiet_reset``
+
+These decisions came out of the link models and are part of this specification: a lane pair goes up only while its whole plane is seen on its die, a down pair goes to seen on any init and never straight up, every down and every reset starts with a quiet time, an acknowledgement beyond the read pointer moves the read pointer, a NAK with nothing unacknowledged starts no replay, an acknowledgement that frees an entry clears the replay count before a replay of the same cycle is counted, a frame start takes the registered pointers with no bypass, and a plane is in use from a rise of its effective enable until a drained reading.
+
+The models leave out the following. The message model has one plane, two inputs and one output, one cell per crosspoint, and no class, packet, dispatcher or egress store. It has no PHY drop (a drop takes a lane down like the replay limit and loses the frames on it), no cut frame at a reset, and a flush that happens in one step. The three settings never combine an error, a reset and a drain in one run, so a reset during a replay or an error during a drain is not checked. Only the drain setting sends two cells on one lane and has two frames in flight on it, so go-back-N over several frames after an error is checked by the pipeline model alone. The take counts have one bit, so a count out of step by two would not show. A plane die reset while its plane is in use is allowed and ends with fatal status on the port die, which the models then treat as final. The pipeline model has no bring-up, down or flush, a channel latency of 1, a timer of 24 cycles and a reverse frame that is either good or lost. Neither model has ECC, the CRC itself or the live take counts' timing.
