@@ -876,10 +876,10 @@ The pipeline model holds the transmitter's registers as specified under Transmit
      - Model finds
      - Directed test
    * - inits without a seen bit: a lane goes up on any init and an up lane goes down on any init (``SEEN_FAULT``)
-     - both dies leave reset together, lane 0 of the port die goes up on the plane die's first init and down on its second, sent before the plane die had heard anything
+     - both dies leave reset together, and lane pair 1 of the plane die goes up on one of the port die's inits and down on the next, both sent before the port die had heard anything
      - ``link_dl1_both_reset``
    * - a NAK in every frame while the receiver is in the NAK state (``NAK_FAULT``)
-     - one corrupted frame, and the far transmitter replays twice
+     - one corrupted cell frame, the plane die sends a NAK in two frames, and the port die's transmitter replays on the first and reaches its replay limit on the second
      - ``link_dl2_one_error``, ``link_dl2_lost_nak``
    * - no flush: the plane die only empties its replay buffers when its lanes go down (``FLUSH_FAULT``)
      - the port die is reset with a cell in a crosspoint, and a lane of the plane die goes up again with that cell still there
@@ -888,7 +888,7 @@ The pipeline model holds the transmitter's registers as specified under Transmit
      - the plane disabled, a cell from input 1 acknowledged on lane 1, and an older empty bit on lane 0 arriving after it: drained is reported with the cell in a crosspoint
      - ``link_dl4_empty_per_lane``
    * - no quiet time after a down or a reset (``QUIET_FAULT``)
-     - the port die is reset just as the plane die's lane goes up on the port die's last normal frame, goes up on the plane die's last init, sent with the seen bit set before the reset, and takes the plane die's next idle frame, of the earlier session, with an acknowledgement outside its window
+     - the port die is reset just after lane 1 of the plane die took a cell and went up. With no quiet time the reset port die takes the plane die's last inits, sent before the reset, as answers to its own, goes up on lane 1 on the plane die's next idle frame, and that frame acknowledges a cell that the new session never sent
      - ``link_quiet_reset``
 
 These decisions came out of the link models and are part of this specification: a lane pair goes up only while its whole plane is seen on its die, a down pair goes to seen on any init and never straight up, every down and every reset starts with a quiet time, an acknowledgement beyond the read pointer moves the read pointer, a NAK with nothing unacknowledged starts no replay, an acknowledgement that frees an entry clears the replay count before a replay of the same cycle is counted, a frame start takes the registered pointers with no bypass, and a plane is in use from a rise of its effective enable until a drained reading.

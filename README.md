@@ -36,7 +36,7 @@ This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the 
 | `make synth`, full build in one run, repeated units and the planes each mapped once and kept apart | `d4a2cdb` | estimate misses by 54 ps, inside the units, listed; 10,958,474 cells, 12 minutes, 9.7 GB |
 | `make synth-layout` | `d4a2cdb` | estimate misses by 53 ps, listed |
 | `make perf`, 200,000 cycles | `bcb4ef3` | uniform at 95% unstable by the rule with flat segment means, listed; bursty, unbalanced, diagonal and log-diagonal stable; use case 4 on three planes stable under uniform and bursty traffic |
-| `make model` | `0ad7b11` | 1,010,497 and 476,280 states, no error; the planted raise-in-a-grant-cycle fault breaks the claim bound as expected; not run again, since neither model changed |
+| `make model` | `5d63e50` | egress models 1,010,497 and 476,280 states, link message model 564,372 (frame error), 680,774 (die reset) and 108,016 (drain) states, link transmitter model 497,136 states with every cover point hit, no error, each run within five minutes; the raise-in-a-grant-cycle fault and the five link faults (no seen bit, a NAK in every frame, no flush, one empty bit per plane, no quiet time) each break their expected property. Under a load average near 50 from other jobs the link runs took 53 to 297 seconds, and compiling each link checker took several minutes |
 
 ## Building and testing
 
@@ -95,7 +95,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
-| Murphi models of the egress credit protocol and of the grant pipeline with shared store and raises applied in steps | no error | 1,010,497 and 476,280 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
+| Murphi models of the egress credit protocol, of the grant pipeline with shared store and raises applied in steps, of the die-to-die link (one plane, two input lanes, in three settings) and of the link transmitter's pipeline | no error | 1,010,497, 476,280, 564,372, 680,774, 108,016 and 497,136 states, no error; the planted raise-in-a-grant-cycle fault and the five planted link faults break their expected properties | `make model` on `5d63e50` |
 | Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33), in the CI run on `14f4543` | `make mutants` |
 
 ### Layout
