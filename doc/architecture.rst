@@ -891,6 +891,8 @@ The pipeline model holds the transmitter's registers as specified under Transmit
      - the port die is reset just after lane 1 of the plane die took a cell and went up. With no quiet time the reset port die takes the plane die's last inits, sent before the reset, as answers to its own, goes up on lane 1 on the plane die's next idle frame, and that frame acknowledges a cell that the new session never sent
      - ``link_quiet_reset``
 
+The rule that a lane pair goes up only while its whole plane is seen, which the model also led to, has no faulted variant in ``make model``. The case it covers is described under Sessions, bring-up and flush, and its directed test is ``link_plane_seen_reset``.
+
 These decisions came out of the link models and are part of this specification: a lane pair goes up only while its whole plane is seen on its die, a down pair goes to seen on any init and never straight up, every down and every reset starts with a quiet time, an acknowledgement beyond the read pointer moves the read pointer, a NAK with nothing unacknowledged starts no replay, an acknowledgement that frees an entry clears the replay count before a replay of the same cycle is counted, a frame start takes the registered pointers with no bypass, and a plane is in use from a rise of its effective enable until a drained reading.
 
 The models leave out the following. The message model has one plane, two inputs and one output, one cell per crosspoint, and no class, packet, dispatcher or egress store. It has no PHY drop (a drop takes a lane down like the replay limit and loses the frames on it), no cut frame at a reset, and a flush that happens in one step. The three settings never combine an error, a reset and a drain in one run, so a reset during a replay or an error during a drain is not checked. Only the drain setting sends two cells on one lane and has two frames in flight on it, so go-back-N over several frames after an error is checked by the pipeline model alone. The take counts have one bit, so a count out of step by two would not show. A plane die reset while its plane is in use is allowed and ends with fatal status on the port die, which the models then treat as final. The pipeline model has no bring-up, down or flush, a channel latency of 1, a timer of 24 cycles and a reverse frame that is either good or lost. Neither model has ECC, the CRC itself or the live take counts' timing.
