@@ -780,7 +780,7 @@ An unloaded cell crosses two hops, so the die build adds between 2 x (``L`` + 7)
 Protocol models
 ===============
 
-The egress credit and resequencing protocol and the die-to-die link were model-checked in Murphi before their RTL, at the smallest sizes where the cases of interest occur. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. In the last run, on the shared eight-core machine with a load average near 50 from other jobs, the egress message model took 180 seconds and the grant pipeline model 212, the link message model 265, 297 and 167 seconds in its three settings and the link pipeline model 53. Under that load the compiler also took several minutes for each link checker. ``make model`` is not part of CI.
+The egress credit and resequencing protocol and the die-to-die link were model-checked in Murphi before their RTL, at the smallest sizes where the cases of interest occur. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. In the last full run (``make model -j3``), on the shared eight-core machine with a load average near 50 from other jobs, the egress message model took 133 seconds and the grant pipeline model 212, the link message model 118, 140 and 22 seconds in its three settings and the link pipeline model 53. An earlier run of the three link settings under a heavier load took 265, 297 and 167 seconds. Under that load the compiler took several minutes for each link checker, and the whole run 42 minutes. ``make model`` is not part of CI.
 
 .. list-table:: Models and results
    :header-rows: 1
@@ -849,15 +849,15 @@ The link has two models. ``model/link_msgs.m`` is a message model of one plane w
    * - ``model/link_msgs.m`` (with an error)
      - one plane, inputs 0 and 1 to output 0, one-cell crosspoints (``XP_CELLS`` = 1) with one-bit take counts, 2-frame replay buffers, frame numbers modulo 4, ``REPLAY_LIMIT`` = 1, one cell from each input, one frame in flight per lane, one frame of any lane corrupted or lost
      - every cell delivered once and in order per input, the crosspoint within ``XP_CELLS``, no acknowledgement outside the transmitter's window, no cell on the reverse lane that carries none, NAK replays never more than the errors on that lane, no cell of an earlier session delivered, no lane up while the plane holds a cell of an earlier session, an up lane goes down on an init only when the far die has gone down, and from every state the lanes come up and every cell is delivered unless the port die has raised fatal status
-     - 564,372, no error, 265 s
+     - 564,372, no error, 118 s
    * - ``link_msgs_resets``
      - the same, with one reset of the port die, of the plane die or of both at any time instead of the error
      - the same
-     - 680,774, no error, 297 s
+     - 680,774, no error, 140 s
    * - ``link_msgs_drain``
      - the same, with two cells from input 0, up to two frames in flight on the lane from input 0, and software free to disable and enable the plane at any time instead of the error
      - the same, and drained never reported while a cell of the plane is not yet delivered
-     - 108,016, no error, 167 s
+     - 108,016, no error, 22 s
    * - ``model/link_tx_pipe.m``
      - one up lane, channel latency 1, 4-entry replay buffer, frame numbers modulo 8, a 24-cycle timer (the loop is 18 cycles and a replay's first frame starts within 4), ``REPLAY_LIMIT`` = 1, the reverse frame phase any of four, up to two errors (a corrupted frame or a lost reverse frame), a cell decided in any slot with room
      - no replay buffer overflow, every flit a frame reads belongs to the frame's own cell, no acknowledgement outside the window, the read pointer between the oldest and the write pointer, the timer fires only after an error, and from every state every cell written is acknowledged or the lane went down; cover points that must be hit: a NAK replay with an acknowledgement that frees in a cycle that writes beat 0, a NAK replay in a frame start cycle, a timer replay, an acknowledgement beyond the read pointer, no room at a decision slot, a down at the replay limit

@@ -36,7 +36,7 @@ This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the 
 | `make synth`, full build in one run, repeated units and the planes each mapped once and kept apart | `d4a2cdb` | estimate misses by 54 ps, inside the units, listed; 10,958,474 cells, 12 minutes, 9.7 GB |
 | `make synth-layout` | `d4a2cdb` | estimate misses by 53 ps, listed |
 | `make perf`, 200,000 cycles | `bcb4ef3` | uniform at 95% unstable by the rule with flat segment means, listed; bursty, unbalanced, diagonal and log-diagonal stable; use case 4 on three planes stable under uniform and bursty traffic |
-| `make model` | `5d63e50` | egress models 1,010,497 and 476,280 states, link message model 564,372 (frame error), 680,774 (die reset) and 108,016 (drain) states, link transmitter model 497,136 states with every cover point hit, no error, each run within five minutes; the raise-in-a-grant-cycle fault and the five link faults (no seen bit, a NAK in every frame, no flush, one empty bit per plane, no quiet time) each break their expected property. Under a load average near 50 from other jobs the link runs took 53 to 297 seconds, and compiling each link checker took several minutes |
+| `make model` | `5d63e50` | egress models 1,010,497 and 476,280 states, link message model 564,372 (frame error), 680,774 (die reset) and 108,016 (drain) states, link transmitter model 497,136 states with every cover point hit, no error, each run within five minutes; the raise-in-a-grant-cycle fault and the five link faults (no seen bit, a NAK in every frame, no flush, one empty bit per plane, no quiet time) each break their expected property; under a load average near 50 from other jobs every run took at most 212 seconds, and `make model -j3` took 42 minutes, most of it compiling the link checkers |
 
 ## Building and testing
 
