@@ -661,10 +661,126 @@ Reset
 
 There is one clock and one synchronous active-low reset, and every unit resets all of its control state. RAM contents are not cleared. Every entry is written before it is used, and the valid state (free list counters, list heads, counts) lives in flops, so no RAM is walked after reset. The one word that is read without having been written is the cell link of a packet's last cell at the egress, which is read with the cell and is never used or checked. The free lists start as a never-used counter per bank plus a FIFO of returned cells, which lets ``m_buf_ready`` rise within the 16 cycles allowed for ``s_axis_tready``. The flow counters are flops and are cleared by reset. The port behaviour during and after reset is given in ``doc/interface.rst``.
 
+Die build and the link
+======================
+
+In the die build the sixteen port slices and the register block sit on a port die, and each plane on a fabric die of its own. Every (port, plane) pair of plane ports crosses the die boundary as a lane pair, served on each die by ``lpps_link_tx`` and ``lpps_link_rx``. The dispatch, ordering and egress credit rules are those of the single die. A cell still enters a plane only with a crosspoint credit and reserved egress space, so the link must deliver every cell exactly once and in order, and it may only add latency. The lanes, frames and protocol rules are specified under "Die build and the die-to-die link" in ``doc/interface.rst``. This section explains why they are as they are and gives the cycle budgets.
+
+Why go-back-N
+-------------
+
+A lane carries one frame per slot, the same rate as a plane port, and all link overhead rides in the 40-bit sideband of each flit. There is no speedup to spend on retransmission, so we keep it simple: a receiver takes cells only in order, and the transmitter resends everything from the first missing frame. At the error rates of a die-to-die channel a replay is rare, and go-back-N needs no reordering store at the receiver, which would have to hold a full ack loop of cells per lane (64 lanes on the port die). The acknowledgement is cumulative and rides in every frame, so a lost acknowledgement is repaired by the next one without any timer.
+
+Two details keep one error from costing more than one replay. A receiver sends exactly one NAK per error episode. Without that rule, a receiver that NAKs in every frame until the replay arrives sends about eight NAKs at a channel latency of 8, and each one rewinds the transmitter. The replay timer only covers the cases the NAK cannot: a lost NAK, and a replay whose first frame was itself hit while the receiver was already in the NAK state. The timer is twice the longest acknowledgement loop, so it never fires while an acknowledgement is on its way.
+
+The live part of a frame (acknowledgement, NAK, take counts, empty bit) is filled in at each transmission and never stored. A replayed frame therefore carries fresh values, and the receiver can use the live part of every good frame, duplicates included.
+
+Credits as counts
+-----------------
+
+A credit strobe that rode in a frame would be lost with the frame, or counted twice by a replay. The plane die instead sends, in every frame toward port ``i``, the running take count of each crosspoint of row ``i``, and the input scheduler compares it with its own running send count. Both counts are 4 bits, which is enough because ``sent - taken`` never exceeds ``XP_CELLS`` = 11. A lost frame delays a credit by a slot, and a replayed frame carries the count as it is when the replay is sent.
+
+Sessions, bring-up and flush
+----------------------------
+
+A session is the time a lane pair spends up, and every number and count starts from 0 with it. The hazards are all about a frame from one session being taken as part of another. Inits carry a seen bit for that reason. With a two-way exchange, each end would go up on the far end's first init and then see the far end's later inits, all sent before the far end had seen anything, as a new reset, and both ends would go down again forever when both dies leave reset together. With the seen bit, an end goes up only on evidence that the far end has heard it, and because the channel keeps order every stale init is behind it by then.
+
+The seen bit alone is not enough after a reset, because the far end may be answering the inits of the die's previous life. If the port die is reset just as a plane die lane goes up on the port die's last normal frame, the plane die's last init (seen bit set) and then its first normal frames are still on the lane. The reset die would go up on that init and take the old session's acknowledgements and cells as its own. The Murphi model found this case. We therefore make every down, and every reset, start with a quiet time in which the receiver ignores all frames. It lasts until everything the far end sent before it heard the first new init has arrived, which takes at most 32 cycles at a channel latency of 8, and we reuse the 64-cycle timer value for it.
+
+The model found a second case of the same kind, across lanes. The port die is reset while the plane die has lane 1 up and lane 0 still in its bring-up, with a cell from input 1 in crosspoint (1, 0). Lane 0 completes a new bring-up before the port die's first init on lane 1 has arrived, the plane die never goes down, and the old cell leaves through lane 0 into the new session. A lane pair therefore goes up only while every lane pair of its plane on its die has heard an init since the plane last went down. A far lane pair that is still up in an earlier session sends no init, so the die waits until the far die has taken that lane down too, and for the plane die that means after its flush.
+
+A plane is one unit, so every lane pair of a plane goes down together on a die, and the plane die empties the whole plane before its lanes can come up again. Otherwise a port die reset alone would meet crosspoints that still hold cells of the earlier session, with take counts that no longer match the new send counts. While the plane die flushes, its transmitters keep sending inits with the seen bit clear, which takes the port die's lanes down at once and keeps them from coming up until the flush is done. The port die has nothing to flush in the plane itself. Its link endpoints empty themselves, and a down while the plane was in use is fatal anyway.
+
+The port die's effective enable keeps the dispatcher off a plane whose lanes are not all up, and lane room keeps the schedulers off a lane that is down, so no cell is ever handed to a transmitter that would drop it while the plane is in use.
+
+Drain across dies
+-----------------
+
+A cell that left the port die is visible there only as an unacknowledged transmit frame until the plane die acknowledges it. From then on only the plane die's empty bit covers it. The empty bit in a frame describes the plane no earlier than the acknowledgement in the same frame, so a frame that acknowledges a cell either reports the plane not empty or the cell is already through the plane and acknowledged on the port die's receive side. The port die keeps one empty bit per receive lane and needs all sixteen. A single bit for the plane is not enough: take a cell sent on a lane with a channel latency of 1 and a frame on another lane with a latency of 8 whose empty bit was sampled just before the cell arrived. That stale bit would arrive after the cell's acknowledgement and report the plane empty while the cell sits in a crosspoint.
+
+Link budgets
+------------
+
+The budgets below are at a channel latency ``L`` of ``LINK_LAT_MAX`` = 8 cycles, counted from a flit on ``m_phy_*`` to the same flit on ``s_phy_*`` of the far die. The phases of the two dies are unrelated, so every wait for a phase or a frame start on the far die is taken at its worst, 3 cycles. On its own die the transmitter's frames are aligned by ``FRAME_PHASE`` to start one cycle after the cell's beat 0, and the receiver checks the CRC as flit 3 arrives and registers the result.
+
+.. list-table:: Crosspoint credit loop, decision in cycle t0, ``L`` = 8
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t0
+     - the input scheduler decides and counts the cell as sent
+   * - t0+3
+     - beat 0 reaches the transmitter and is written to the replay buffer
+   * - t0+4 to t0+9
+     - frame starts, flit 3 with the CRC on the lane in t0+9
+   * - t0+17
+     - flit 3 at the plane die, CRC checked, cell accepted
+   * - t0+18 to t0+21
+     - released into the crosspoint at the row phase (wait up to 3)
+   * - t0+22
+     - picked by the output scheduler
+   * - t0+23
+     - take count updated
+   * - t0+24
+     - the frame of the reverse lane starts and takes the count
+   * - t0+29
+     - flit 3 on the reverse lane
+   * - t0+37
+     - flit 3 at the port die, live fields registered in t0+38
+   * - t0+39
+     - counted at the input scheduler
+   * - t0+40
+     - next decision of the plane that can use the credit
+
+A credit is back 40 cycles after it was taken, ten slots, so ten crosspoint cells let one input keep its lane busy toward one output. ``XP_CELLS`` = 11 leaves one slot for a register that layout may need on either die. The single-die build keeps two cells, with its 8-cycle loop.
+
+.. list-table:: Acknowledgement loop, frame started in cycle f, ``L`` = 8
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - f to f+5
+     - flits 0 to 3, flit 3 on the lane in f+5
+   * - f+13
+     - flit 3 at the far receiver, frame accepted, expected number updated
+   * - f+14
+     - ``s_rx_expect`` of the reverse transmitter shows it
+   * - f+15 to f+18
+     - the reverse frame that carries it starts (taken the cycle before, wait up to 3)
+   * - f+23
+     - its flit 3 on the lane
+   * - f+31
+     - flit 3 at the transmitter's side, CRC checked
+   * - f+32
+     - ``m_far_ack`` registered, the entry freed
+
+A frame is acknowledged at most 32 cycles after it started, so at most nine frames are sent and unacknowledged at full rate. With the cell written and not yet sent, the one decided and not yet written, and the one being decided, about eleven entries are in use. ``m_room`` needs at most 14, so the 16-entry buffer keeps the lane at full rate with room to spare. After an error, cells queue behind the replay until the first replayed frame is acknowledged, so a replay costs about two acknowledgement loops of lane time. The window never holds more than 16 numbers, so an 8-bit frame number tells duplicates (up to 16 behind the expected number) from frames ahead (up to 15) with a wide margin. A NAK reaches the transmitter no later than 32 cycles after the start of the bad frame, and a replayed frame is acknowledged no later than 36 cycles after the replay starts, so the 64-cycle timer fires only when a NAK or a replay was lost.
+
+.. list-table:: Latency added per hop, beat 0 at the transmitter in cycle c
+   :header-rows: 1
+
+   * - Cycles
+     - Step
+   * - 1
+     - wait for the next frame start (aligned by ``FRAME_PHASE``)
+   * - 5
+     - buffer read, output register and four flits, flit 3 on the lane in c+6
+   * - ``L``
+     - channel
+   * - 1
+     - CRC check and acceptance registered
+   * - 0 to 3
+     - wait for ``RELEASE_PHASE`` of the far die
+   * - ``L`` + 7 to ``L`` + 10
+     - total, from beat 0 at the transmitter to beat 0 released where the single die would have written it
+
+An unloaded cell crosses two hops, so the die build adds between 2 x (``L`` + 7) and 2 x (``L`` + 10) cycles, and the sum is a whole number of slots because the cell starts and ends on the port die. At ``L`` = 8 that is 32 or 36 cycles, depending on the phase of the plane die, against the target of 2 x (``L`` + 10) = 36. The budget has no spare cycle in the worst phase, so any register added on the link path must be taken from one of these steps.
+
 Protocol models
 ===============
 
-The egress credit and resequencing protocol was model-checked in Murphi before its RTL, at the smallest size where requests collide. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. On the shared eight-core machine, under a heavy load from other jobs, the message model took 95 seconds and the pipeline model 235 seconds in the last run. ``make model`` is not part of CI.
+The egress credit and resequencing protocol and the die-to-die link were model-checked in Murphi before their RTL, at the smallest sizes where the cases of interest occur. ``make model`` generates each checker with rumur, compiles it with ``cc -O2 -mcx16`` and runs it, and fails if a model finds an error or a deadlock or runs past five minutes. In the last full run (``make model -j3``), on the shared eight-core machine with a load average near 50 from other jobs, the egress message model took 133 seconds and the grant pipeline model 212, the link message model 118, 140 and 22 seconds in its three settings and the link pipeline model 53. An earlier run of the three link settings under a heavier load took 265, 297 and 167 seconds. Under that load the compiler took several minutes for each link checker, and the whole run 42 minutes. ``make model`` is not part of CI.
 
 .. list-table:: Models and results
    :header-rows: 1
@@ -717,3 +833,66 @@ Both models pass. The runs below, each with one rule changed, show which rules a
 These decisions came out of the models and are part of this specification: the fit check counts the presented grant, a raised minimum is applied in steps of one class that each hold the grant decision for two cycles, a class whose candidate does not fit holds it, a grant strobe is assigned to the oldest ungranted copy of its flow, and no class or input buffer exceeds half the sequence space. With fixed pools the models also required an increase to wait for every pool to be within its configured size, which the shared store replaces by the claims check. Starting a hold a cycle late after the class's own grant, as ``lpps_ecred`` does, was also checked and keeps every property.
 
 The models leave out the following. The message model has one class, so it has no pacing or class arbitration and its store is one class's cap, its planes are FIFOs with any delay and no crosspoint credits, the plane of each copy is chosen freely instead of by the dispatcher, and multicast and drain are absent. The pipeline model has request FIFOs of one entry, one request per cycle, no register write in a cycle with a request or a return, a plain round robin over two classes in place of the DWRR and the pacing, and no plane preference. It takes the minimums as ``lpps_ecred`` sees them after its input registers, keeps every cap fixed, and has two classes only. With two classes and a 5-cell store the register block accepts only one raise at a time, so two raises pending together are covered by ``ecred_raise_pair`` and ``top_min_raise`` only. A model with three classes and an 8-cell store ran past five minutes before the steps were added. Cap changes are covered by ``ecred_shrink`` and ``ecred_shrink_race``. The message model does check the plane preference and the hold, in their untimed form.
+
+Link models
+-----------
+
+The link has two models. ``model/link_msgs.m`` is a message model of one plane with two input lanes and their reverse lanes, and ``model/link_tx_pipe.m`` steps one transmitter and its far receiver cycle by cycle. ``make model`` runs the message model in three settings, built from the same file by setting its constants, because any two of them together ran far past five minutes. Every setting starts with both dies leaving reset together.
+
+.. list-table:: Link models and results
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - Checks
+     - States
+   * - ``model/link_msgs.m`` (with an error)
+     - one plane, inputs 0 and 1 to output 0, one-cell crosspoints (``XP_CELLS`` = 1) with one-bit take counts, 2-frame replay buffers, frame numbers modulo 4, ``REPLAY_LIMIT`` = 1, one cell from each input, one frame in flight per lane, one frame of any lane corrupted or lost
+     - every cell delivered once and in order per input, the crosspoint within ``XP_CELLS``, no acknowledgement outside the transmitter's window, no cell on the reverse lane that carries none, NAK replays never more than the errors on that lane, no cell of an earlier session delivered, no lane up while the plane holds a cell of an earlier session, an up lane goes down on an init only when the far die has gone down, and from every state the lanes come up and every cell is delivered unless the port die has raised fatal status
+     - 564,372, no error, 118 s
+   * - ``link_msgs_resets``
+     - the same, with one reset of the port die, of the plane die or of both at any time instead of the error
+     - the same
+     - 680,774, no error, 140 s
+   * - ``link_msgs_drain``
+     - the same, with two cells from input 0, up to two frames in flight on the lane from input 0, and software free to disable and enable the plane at any time instead of the error
+     - the same, and drained never reported while a cell of the plane is not yet delivered
+     - 108,016, no error, 22 s
+   * - ``model/link_tx_pipe.m``
+     - one up lane, channel latency 1, 4-entry replay buffer, frame numbers modulo 8, a 24-cycle timer (the loop is 18 cycles and a replay's first frame starts within 4), ``REPLAY_LIMIT`` = 1, the reverse frame phase any of four, up to two errors (a corrupted frame or a lost reverse frame), a cell decided in any slot with room
+     - no replay buffer overflow, every flit a frame reads belongs to the frame's own cell, no acknowledgement outside the window, the read pointer between the oldest and the write pointer, the timer fires only after an error, and from every state every cell written is acknowledged or the lane went down; cover points that must be hit: a NAK replay with an acknowledgement that frees in a cycle that writes beat 0, a NAK replay in a frame start cycle, a timer replay, an acknowledgement beyond the read pointer, no room at a decision slot, a down at the replay limit
+     - 497,136, no error, every cover point hit, 53 s
+
+In the message model every frame is a message on a lane that holds one frame in flight (two on the lane from input 0 in the drain setting), and a frame can wait any time, so the lanes have any latency relative to each other. The settings were cut down to these sizes because the error setting with two cells from input 0 had passed 890,000 states after three minutes on the shared machine and was still growing. The transmitters send a frame whenever their lane has room, a cell frame also behind another frame, an idle frame or an init only on an empty lane. Each die keeps its lane states, replay buffers, frame numbers, NAK state, take and send counts, the port die's empty bits, effective enable, in-use flag and fatal status, and the plane die's crosspoints, flush and hold. The replay timer is taken as longer than the acknowledgement loop: it may fire only when the far end is up and no frame, acknowledgement or NAK that would move the transmitter is on its way or waiting. The quiet time likewise ends only once the far die has heard an init of this down and everything still on the lane was sent after that. A message that a state does not expect stops the check. Checker-only fields tell sessions apart: a die's count of downs on every frame, and a flag on every cell in the plane when its die goes down.
+
+The pipeline model holds the transmitter's registers as specified under Transmitter and replay in ``doc/interface.rst``: the three pointers, the replay buffer with the beats of each entry, the timer, the replay count and the room register. A scheduler decision at slot phase 0 writes beat 0 three cycles later, frames start at phase 0, and acknowledgements arrive at the phase set by the reverse frame. So a NAK replay, an acknowledgement, a write and the room register meet in one cycle, as the cover points show. With the room rule at ``DEPTH`` - 1, the model overflows the buffer; without the step of ``R`` to an acknowledgement beyond it, the read pointer falls behind the oldest; with a 16-cycle timer, the timer fires without an error. Those three runs were made by hand and are not part of ``make model``.
+
+``make model`` also runs each fix of the link review taken out, and one fix that the model itself led to, and fails unless the checker stops on the property named.
+
+.. list-table:: Link counterexamples
+   :header-rows: 1
+
+   * - Change (constant)
+     - Model finds
+     - Directed test
+   * - inits without a seen bit: a lane goes up on any init and an up lane goes down on any init (``SEEN_FAULT``)
+     - both dies leave reset together, and lane pair 1 of the plane die goes up on one of the port die's inits and down on the next, both sent before the port die had heard anything
+     - ``link_dl1_both_reset``
+   * - a NAK in every frame while the receiver is in the NAK state (``NAK_FAULT``)
+     - one corrupted cell frame, the plane die sends a NAK in two frames, and the port die's transmitter replays on the first and reaches its replay limit on the second
+     - ``link_dl2_one_error``, ``link_dl2_lost_nak``
+   * - no flush: the plane die only empties its replay buffers when its lanes go down (``FLUSH_FAULT``)
+     - the port die is reset with a cell in a crosspoint, and a lane of the plane die goes up again with that cell still there
+     - ``link_dl3_hold``
+   * - one empty bit for the plane on the port die, the latest of any lane (``EMPTY_FAULT``)
+     - the plane disabled, a cell from input 1 acknowledged on lane 1, and an older empty bit on lane 0 arriving after it: drained is reported with the cell in a crosspoint
+     - ``link_dl4_empty_per_lane``
+   * - no quiet time after a down or a reset (``QUIET_FAULT``)
+     - the port die is reset just after lane 1 of the plane die took a cell and went up. With no quiet time the reset port die takes the plane die's last inits, sent before the reset, as answers to its own, goes up on lane 1 on the plane die's next idle frame, and that frame acknowledges a cell that the new session never sent
+     - ``link_quiet_reset``
+
+The rule that a lane pair goes up only while its whole plane is seen, which the model also led to, has no faulted variant in ``make model``. The case it covers is described under Sessions, bring-up and flush, and its directed test is ``link_plane_seen_reset``.
+
+These decisions came out of the link models and are part of this specification: a lane pair goes up only while its whole plane is seen on its die, a down pair goes to seen on any init and never straight up, every down and every reset starts with a quiet time, an acknowledgement beyond the read pointer moves the read pointer, a NAK with nothing unacknowledged starts no replay, an acknowledgement that frees an entry clears the replay count before a replay of the same cycle is counted, a frame start takes the registered pointers with no bypass, and a plane is in use from a rise of its effective enable until a drained reading.
+
+The models leave out the following. The message model has one plane, two inputs and one output, one cell per crosspoint, and no class, packet, dispatcher or egress store. It has no PHY drop (a drop takes a lane down like the replay limit and loses the frames on it), no cut frame at a reset, and a flush that happens in one step. The three settings never combine an error, a reset and a drain in one run, so a reset during a replay or an error during a drain is not checked. Only the drain setting sends two cells on one lane and has two frames in flight on it, so go-back-N over several frames after an error is checked by the pipeline model alone. The take counts have one bit, so a count out of step by two would not show. A plane die reset while its plane is in use is allowed and ends with fatal status on the port die, which the models then treat as final. The pipeline model has no bring-up, down or flush, a channel latency of 1, a timer of 24 cycles and a reverse frame that is either good or lost. Neither model has ECC, the CRC itself or the live take counts' timing.
