@@ -2,7 +2,7 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, the change to a shared egress store again before its RTL, and the change to the egress read interface after its RTL, by working concrete cases through it: ordinary traffic, operations that meet on the same state, full queues, errors, resets and mode changes in mid-operation, and every budget recomputed. Each fault found is listed below with its failing case, its severity, the fix as it now stands in ``doc/interface.rst`` and ``doc/architecture.rst``, and the test or run that covers it. A test not yet in ``dv/tests.list`` is marked planned.
+The plan was reviewed twice before design work, the change to a shared egress store again before its RTL, the change to the egress read interface after its RTL, and the die build with its link before its RTL, by working concrete cases through it: ordinary traffic, operations that meet on the same state, full queues, errors, resets and mode changes in mid-operation, and every budget recomputed. Each fault found is listed below with its failing case, its severity, the fix as it now stands in ``doc/interface.rst`` and ``doc/architecture.rst``, and the test or run that covers it. A test not yet in ``dv/tests.list`` is marked planned.
 
 These budgets were recomputed and held: the crosspoint credit loop (a credit taken at decision t0 is usable at t0+8, and the next cell into the freed half is written three cycles after the old one has left), the 35-cycle unloaded latency against 48, one write and one read per cycle on the cell-store banks, and the 12-bit sequence number.
 
@@ -186,5 +186,45 @@ These cases held. Back-to-back single-cell packets of one flow make a first read
    * - R4-3
      - minor
      - The resequencer checker's ``a_return_per_read`` fails on a reset of the minimum two cycles. The testbench releases ``rst_n`` at the edge that ends the reset, so ``disable iff`` does not mask that edge, and the check compares the return of the second reset cycle with a read taken in the first. It fails at every two-cycle reset of ``top_reset_reads`` and not at its three-cycle one. Nothing is wrong at the ports.
-     - Open: the check also needs ``rst_n`` in the cycle of the read. ``top_reset_reads`` is a known failure until then.
+     - The check now also needs ``rst_n`` high in the cycle of the read (``dv/sva/lpps_reseq_chk.sv``).
      - ``top_reset_reads``
+
+Fabric dies and the die-to-die link
+===================================
+
+The plan for the die build (the port die, one fabric die per plane and the CRC-and-replay link between them) was reviewed from the requirements and the plan before any of its RTL. The budgets were recomputed at a channel latency of 8 cycles each way: the crosspoint credit loop across the link is about 40 cycles, so ``XP_CELLS`` is 11 and the counts need 4 bits, and the acknowledgement loop is about seven frames, within a 16-frame replay buffer and an 8-bit frame number. The link rules were then model-checked in Murphi (``make model``, see Protocol models in ``doc/architecture.rst``), and each fix below was taken out of the model one at a time to show that the model finds its fault. The model runs added two rules of their own, a quiet time of 64 cycles after every reset and down, and a lane that goes up only while every lane of its plane has seen the far end. The port die and the die-level testbench are not built yet, so the die-level tests named below are planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DL-1
+     - critical
+     - Both dies leave reset together at a latency of 8. Each end goes up on the far end's first init, then receives the far end's second init, sent before it had seen anything, and goes down again. The lanes toggle and never stay up, with spurious fatal status. A plane die reset alone fails the same way.
+     - Three-way bring-up: inits carry a seen bit, a lane that is down ignores normal frames until it has seen the far end's init, it goes up on an init with the bit set or a normal frame after that, and an up lane goes down only on an init with the bit clear.
+     - ``make model`` (``link_msgs_dl1`` breaks the rule without the fix); ``link_dl1_both_reset``, ``link_bringup_together``, ``link_bringup_port_first``, ``link_bringup_plane_first``, ``link_reset_alone``; die-level power-on and staggered resets planned
+   * - DL-2
+     - major
+     - One corrupted frame at a latency of 8. The receiver sends a NAK in every frame until the replay arrives and the transmitter rewinds on each, so one bit error costs about seven replays.
+     - One NAK per error episode. The replay timer covers a lost NAK or a replay that was itself hit.
+     - ``make model`` (``link_msgs_dl2``); ``link_dl2_one_error``, ``link_single_error``, ``link_dl2_lost_nak``, ``link_lost_nak``; the checker's one-NAK-per-episode assertion
+   * - DL-3
+     - critical
+     - The port die is reset alone in traffic. The plane dies only discard their replay buffers, so a crosspoint still holds cells when the lanes come up with counts at zero. Those cells enter egress space that no grant reserved, and the take count against a send count of 0 closes that crosspoint for good.
+     - A lane down takes every lane of its plane down. A plane die whose lanes go down flushes its whole plane before it starts its inits (``s_hold``). A port-die reset resets every plane die's session, and a plane die alone may be reset only when drained and disabled.
+     - ``make model`` (``link_msgs_dl3``); ``link_dl3_hold``, ``link_quiet_reset``, ``link_plane_seen_reset``; the plane die's flush in ``lpps_plane_die`` tests; die-level port-die reset in traffic planned
+   * - DL-4
+     - critical
+     - Plane 2 is disabled. The last cell reaches the plane die on a lane of latency 1, while the plane empty bit arrives from lane 0 at latency 8, sampled before the cell arrived. Drained rises while the cell sits in a crosspoint, and a reset of the drained plane die loses it with no fatal status.
+     - The empty bit is sampled no earlier than the acknowledgement of the same frame, and the port die keeps it per receive lane and needs all sixteen.
+     - ``make model`` (``link_msgs_dl4``); ``link_dl4_empty_per_lane`` and the testbench's live-field check on every frame; die-level drain with unequal lane latencies planned
+   * - DL-5
+     - critical
+     - The port die raises ``s_axis_tready`` while plane die 2 is still in reset, or software enables a drained plane before its lanes are back. The scheduler sends a cell into a lane that is down, the transmitter drops it, and the flow's resequencer waits for ever.
+     - A lane that is not up has no room. A plane's effective enable is clear from reset and after any down until all its lanes are up. Without the drain option the ingress holds ``s_axis_tready`` low until every lane is up.
+     - The no-room rule: the checker's room assertion and the room check of the link testbench. Effective enable and the ingress hold belong to the port die, not built yet; die-level tests planned

@@ -94,8 +94,13 @@ module lpps_reseq_chk #(
       s_rd_data_valid |-> 32'(out_count) < OUT_DEPTH)
   else $error("lpps_reseq: cell returned with the output FIFO full");
 
+  // A read taken in a reset cycle is cleared by that reset, so it returns nothing
   a_return_per_read :
-  assert property (@(posedge clk) disable iff (!rst_n) m_ret_valid == $past(read_take))
+  assert property (@(posedge clk) disable iff (!rst_n) m_ret_valid == ($past(
+      read_take
+  ) && $past(
+      rst_n
+  )))
   else $error("lpps_reseq: pool return does not match the cell reads");
 
   // Picks

@@ -131,7 +131,6 @@ Each figure comes from the make target named with it. The stability test is the 
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. | 
 | CI uses 200 minutes of CPU time, more than the 180 minutes aimed at | Measured with `time` around `.ci/run` on `14f4543`: 182.0 minutes user and 17.6 system, of which the tests took 154 minutes. At four threads a top-level test used 1.0 to 2.2 times the CPU time of the same test at one thread (`top_drain_uniform` 245 against 239 s, `top_ecc_fatal` 615 against 284 s), so fewer threads per test and more tests at a time should bring it down, but that split has not been measured in a whole run. On a 2-core machine the runner takes one thread and two tests at a time. | |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
-| `top_reset_reads` fails on a checker assertion | With a reset of the minimum two cycles, `a_return_per_read` in the resequencer's checker compares the pool return of the second reset cycle with a read taken in the first, because the testbench releases `rst_n` at the edge that ends the reset and `disable iff` does not mask that edge. It fails at each two-cycle reset of the test and not at its three-cycle one. The ports behave as specified: no cell from before a reset leaves, and the packet offered in the first cycle after each reset is delivered. The check needs `rst_n` in the cycle of the read (`doc/design_review.rst`, R4-3). |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
