@@ -8,6 +8,7 @@ rtl/lib/lpps_ecc_table.v
 rtl/lib/lpps_rr_arb.v
 rtl/lib/lpps_rr_pick.v
 rtl/lib/lpps_fifo.v
+rtl/lib/lpps_crc32c.v
 -f rtl/lpps_macros.f
 dv/sva/lpps_ram_chk.sv
 dv/sva/lpps_fifo_chk.sv

@@ -1,0 +1,1 @@
+dv/unit/lib/tb_lpps_crc32c.sv
