@@ -1,7 +1,7 @@
 # Tool commands of the team flow, included by the top Makefile
 
 SIM_RUN    := tools/sim_test.sh
-ELAB_RUN    = gatesyn lint --top lpps_top --rules chip --no-latches $(foreach macro,$(basename $(notdir $(file <rtl/lpps_macros.f))),--blackbox $(macro)) -f $(1)
+ELAB_RUN    = gatesyn lint --top $(or $(2),lpps_top) --rules chip --no-latches $(foreach macro,$(basename $(notdir $(file <rtl/lpps_macros.f))),--blackbox $(macro)) -f $(1)
 SYNTH_RUN  := tools/synth.sh
 
 # The whole full build maps each repeated unit once, the planes included
