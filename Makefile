@@ -15,18 +15,23 @@ COVERAGE_LIST ?= dv/coverage/tests.list
 
 all: lint test elab
 
-# Each build is linted in its own job; a job's output is printed when all are done
+# Each build is linted in its own job; a job's output is printed when all are done.
+# The link endpoints are linted as tops of their own.
+LINK_BUILD  := rtl/lpps_link.f
+LINK_TOPS   := lpps_link_tx lpps_link_rx
+LINT_JOBS   := $(foreach f,$(BUILDS),$(f):lpps_top) $(foreach t,$(LINK_TOPS),$(LINK_BUILD):$(t))
+
 lint:
 	@mkdir -p build/lint; pids=""; \
-	for f in $(BUILDS); do \
-	  name=$$(basename $$f .f); \
-	  ( verilator --lint-only -Wall --top-module lpps_top $(LINT_WAIVE) -f $$f \
-	    && slang --top lpps_top -q -f $$f ) >build/lint/$$name.log 2>&1 & \
+	for job in $(LINT_JOBS); do \
+	  f=$${job%%:*}; top=$${job##*:}; name=$$(basename $$f .f)-$$top; \
+	  ( verilator --lint-only -Wall --top-module $$top $(LINT_WAIVE) -f $$f \
+	    && slang --top $$top -q -f $$f ) >build/lint/$$name.log 2>&1 & \
 	  pids="$$pids $$!"; \
 	done; \
-	status=0; set -- $(BUILDS); \
+	status=0; set -- $(LINT_JOBS); \
 	for pid in $$pids; do \
-	  name=$$(basename $$1 .f); shift; \
+	  job=$$1; shift; f=$${job%%:*}; top=$${job##*:}; name=$$(basename $$f .f)-$$top; \
 	  if wait $$pid; then echo "lint: $$name clean"; else echo "lint: $$name FAILED"; cat build/lint/$$name.log; status=1; fi; \
 	done; \
 	exit $$status
@@ -37,7 +42,11 @@ test:
 elab:
 	@set -e; for f in $(BUILDS); do \
 	  echo "elab: $$f"; \
-	  $(call ELAB_RUN,$$f); \
+	  $(call ELAB_RUN,$$f,lpps_top); \
+	done; \
+	for top in $(LINK_TOPS); do \
+	  echo "elab: $(LINK_BUILD) $$top"; \
+	  $(call ELAB_RUN,$(LINK_BUILD),$$top); \
 	done
 
 # Line, branch and cover-point coverage of dv/coverage/tests.list in Verilator

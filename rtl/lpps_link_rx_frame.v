@@ -1,11 +1,11 @@
 // Link receiver deserializer and CRC check
 //
-// Flits are registered at the lane input, counted from the first cycle with
-// valid high and gathered into one frame. The running CRC-32C is folded in a
-// flit at a time, and the check of flit 3 against the received CRC field is
-// registered with the frame, so frame_done comes two cycles after the last
-// flit entered. The next frame's flit 0 lands in the same cycle, so the frame
-// must be used in the cycle of frame_done.
+// Flits 0 to 2 are counted from the first cycle with valid high and kept in
+// registers, and the running CRC-32C folds in each flit as it arrives. Flit 3
+// is checked straight from the lane, so the frame and its check are known in
+// the cycle flit 3 arrives (frame_end), with beat 3 and the fields of flit 3
+// still on the lane inputs. A low valid restarts the count and reports a cut
+// frame if a count was under way.
 `include "lpps_defs.vh"
 
 module lpps_link_rx_frame (
@@ -17,75 +17,59 @@ module lpps_link_rx_frame (
     input wire [     `LPPS_BEAT_W-1:0] s_phy_data,
     input wire [`LPPS_LINK_SIDE_W-1:0] s_phy_side,
 
-    output wire                                               frame_done,
-    output wire                                               frame_good,
-    output wire [                              `LPPS_CELL_W-1:0] frame_data,
+    output wire                                 frame_end,
+    output wire                                 frame_cut,
+    output wire                                 crc_ok,
+    output wire [               `LPPS_CELL_W-1:0] frame_data,
     output wire [`LPPS_LINK_FRAME_SIDE_W-32-1:0] frame_side,
-    output wire                                               collecting_cell
+    output wire                                 cell_coming
 );
 
   localparam BEAT_W = `LPPS_BEAT_W;
   localparam SIDE_W = `LPPS_LINK_SIDE_W;
   localparam FLIT_W = BEAT_W + SIDE_W;
   localparam CRC_W = 32;
-  localparam LIVE_W = `LPPS_LINK_FRAME_SIDE_W - CRC_W;
   localparam [1:0] LAST_FLIT = 2'd3;
 
-  // Lane input register
-  reg              in_valid_reg;
-  reg [BEAT_W-1:0] in_data_reg;
-  reg [SIDE_W-1:0] in_side_reg;
+  wire flit_valid;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid_reg <= 1'b0;
-    end else begin
-      in_valid_reg <= s_phy_valid && s_phy_up;
-    end
-  end
-
-  always @(posedge clk) begin
-    in_data_reg <= s_phy_data;
-    in_side_reg <= s_phy_side;
-  end
+  assign flit_valid = s_phy_valid && s_phy_up;
 
   // Flit count, restarted by a gap
-  reg [1:0] flit_reg;
-  reg       cell_reg;
+  reg  [1:0] flit_reg;
+  reg        cell_reg;
+  wire       last_flit;
+
+  assign last_flit = (flit_reg == LAST_FLIT);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !flit_valid) begin
       flit_reg <= 2'd0;
       cell_reg <= 1'b0;
-    end else if (in_valid_reg) begin
+    end else begin
       flit_reg <= flit_reg + 2'd1;
       if (flit_reg == 2'd0) begin
-        cell_reg <= (in_side_reg[`LPPS_LF_TYPE] == `LPPS_LINK_CELL);
-      end else if (flit_reg == LAST_FLIT) begin
+        cell_reg <= (s_phy_side[`LPPS_LF_TYPE] == `LPPS_LINK_CELL);
+      end else if (last_flit) begin
         cell_reg <= 1'b0;
       end
-    end else begin
-      flit_reg <= 2'd0;
-      cell_reg <= 1'b0;
     end
   end
 
-  // CRC over the flit, the CRC field read as zero
+  // CRC over each flit, the CRC field read as zero
   reg  [ CRC_W-1:0] crc_reg;
   wire [ CRC_W-1:0] crc_state;
   wire [SIDE_W-1:0] crc_side;
   wire [ CRC_W-1:0] crc_next;
-  wire              last_flit;
 
-  assign last_flit = (flit_reg == LAST_FLIT);
   assign crc_state = (flit_reg == 2'd0) ? {CRC_W{1'b1}} : crc_reg;
-  assign crc_side  = last_flit ? {{CRC_W{1'b0}}, in_side_reg[SIDE_W-CRC_W-1:0]} : in_side_reg;
+  assign crc_side  = last_flit ? {{CRC_W{1'b0}}, s_phy_side[SIDE_W-CRC_W-1:0]} : s_phy_side;
 
   lpps_crc32c #(
       .DATA_W(FLIT_W)
   ) u_crc (
       .crc_in (crc_state),
-      .data   ({crc_side, in_data_reg}),
+      .data   ({crc_side, s_phy_data}),
       .crc_out(crc_next)
   );
 
@@ -93,39 +77,22 @@ module lpps_link_rx_frame (
     crc_reg <= crc_next;
   end
 
-  // Frame gather
-  reg              done_reg;
-  reg              good_reg;
-  reg [`LPPS_CELL_W-1:0] data_reg;
-  reg [  LIVE_W-1:0] side_reg;
+  // Flits 0 to 2
+  reg [3*BEAT_W-1:0] data_reg;
+  reg [3*SIDE_W-1:0] side_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      done_reg <= 1'b0;
-      good_reg <= 1'b0;
-    end else begin
-      done_reg <= in_valid_reg && last_flit;
-      good_reg <= in_valid_reg && last_flit && (~crc_next == in_side_reg[SIDE_W-1:SIDE_W-CRC_W]);
+    if (flit_valid && !last_flit) begin
+      data_reg[flit_reg*BEAT_W+:BEAT_W] <= s_phy_data;
+      side_reg[flit_reg*SIDE_W+:SIDE_W] <= s_phy_side;
     end
   end
 
-  always @(posedge clk) begin
-    if (in_valid_reg) begin
-      data_reg[flit_reg*BEAT_W+:BEAT_W] <= in_data_reg;
-      if (last_flit) begin
-        side_reg[3*SIDE_W+:SIDE_W-CRC_W] <= in_side_reg[SIDE_W-CRC_W-1:0];
-      end else begin
-        side_reg[flit_reg*SIDE_W+:SIDE_W] <= in_side_reg;
-      end
-    end
-  end
-
-  assign frame_done      = done_reg;
-  assign frame_good      = good_reg;
-  assign frame_data      = data_reg;
-  assign frame_side      = side_reg;
-  assign collecting_cell = cell_reg || (in_valid_reg && (flit_reg == 2'd0) &&
-                           (in_side_reg[`LPPS_LF_TYPE] == `LPPS_LINK_CELL)) ||
-                           (done_reg && (side_reg[`LPPS_LF_TYPE] == `LPPS_LINK_CELL));
+  assign frame_end   = flit_valid && last_flit;
+  assign frame_cut   = !flit_valid && (flit_reg != 2'd0);
+  assign crc_ok      = (~crc_next == s_phy_side[SIDE_W-1:SIDE_W-CRC_W]);
+  assign frame_data  = {s_phy_data, data_reg};
+  assign frame_side  = {s_phy_side[SIDE_W-CRC_W-1:0], side_reg};
+  assign cell_coming = cell_reg;
 
 endmodule
