@@ -61,13 +61,17 @@ model:
 	@$(MAKE) -C model
 
 # Synthesis, not in CI. UNITS names modules to build alone at the build's sizes.
-.PHONY: synth synth-layout
+.PHONY: synth synth-layout synth-link
 
 synth:
 	@$(SYNTH_RUN) rtl/lpps.f $(UNITS)
 
 synth-layout:
 	@$(SYNTH_RUN) rtl/lpps_layout.f $(UNITS)
+
+# The link endpoints of the die build, each alone under the unit boundary budgets
+synth-link:
+	@$(SYNTH_RUN) $(LINK_BUILD) $(or $(UNITS),$(LINK_TOPS))
 
 # Top-level test on the synthesized layout build from X
 .PHONY: netlist-test

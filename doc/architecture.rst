@@ -773,6 +773,49 @@ A frame is acknowledged at most 32 cycles after it started, so at most nine fram
 
 An unloaded cell crosses two hops, so the die build adds between 2 x (``L`` + 7) and 2 x (``L`` + 10) cycles, and the sum is a whole number of slots because the cell starts and ends on the port die. At ``L`` = 8 that is 32 or 36 cycles, depending on the phase of the plane die, against the target of 2 x (``L`` + 10) = 36. The budget has no spare cycle in the worst phase, so any register added on the link path must be taken from one of these steps.
 
+Link endpoint pipelines
+-----------------------
+
+Both endpoints are built around the hop budget above, so each of them holds a frame for as few cycles as the protocol allows. The transmitter is ``lpps_link_tx`` with its replay buffer (``lpps_link_tx_store``) and serializer (``lpps_link_tx_frame``). The receiver is ``lpps_link_rx`` with its deserializer (``lpps_link_rx_frame``) and alignment FIFO (``lpps_link_rx_align``).
+
+The replay buffer keeps the cell body as 64 words of one beat each (16 entries of four beats), each word a 128-bit beat with 9 SECDED check bits, in a 1R1W table behind the RAM wrapper. The header and frame number of each entry sit in a second 1R1W table of 16 words with 7 check bits of their own, which stays in flops. Because the body is stored beat by beat, a frame can start one cycle after beat 0 of its cell was written. Beat ``f`` is read in the cycle after its own write, so the first transmission of a cell reads the buffer like any replay and needs no bypass.
+
+.. list-table:: Transmitter pipeline, frame starting in cycle s (``slot_phase == FRAME_PHASE``)
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - s - 1
+     - ``s_rx_expect`` and the NAK request are registered
+   * - s
+     - frame type chosen from the lane state and the pointers, beat 0 and the header of entry ``R`` read, ``R`` advanced, ``s_live_take`` and ``s_live_empty`` registered
+   * - s + 1 to s + 4
+     - beat ``f`` corrected, flit ``f`` assembled and folded into the CRC on its way into the output register, beat ``f + 1`` read
+   * - s + 2 to s + 5
+     - flits 0 to 3 on ``m_phy_*``, the CRC in flit 3
+
+A cell whose beat 0 reaches the transmitter in cycle c = s - 1 therefore has flit 3 on the lane in c + 6, as in the hop budget. The acknowledgement path is also short. ``s_far_*`` is applied to the pointers in the cycle it arrives, and ``m_room`` is registered from the pointers of the cycle before.
+
+The error flag of a cell is bit 38 of its header, which travels in flit 1. The correction of beats 1 to 3 comes too late for it, so a double-bit error in those beats is handled in two steps. The transmitter inverts bit 0 of the frame's CRC, so the far end discards the frame and sends a NAK, and it marks the entry. Every later transmission of the entry, the replay included, carries the error flag from the start. A double-bit error in beat 0 sets the flag directly. A double-bit error in a stored header is fatal (``m_ecc_fatal``) and its frame always leaves with an inverted CRC, so a header that may be wrong never reaches the far die, and the lane goes down by ``REPLAY_LIMIT``.
+
+.. list-table:: Receiver pipeline, flit 3 of a frame arriving in cycle x
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - x - 3 to x - 1
+     - flits 0 to 2 registered, running CRC registered after each
+   * - x
+     - flit 3 folded into the CRC straight from the lane and compared, lane state, acceptance, NAK state and expected number decided, the cell written to the free FIFO entry, ``m_far_*``, ``m_live_*`` and ``m_rx_nak`` registered
+   * - x + 1 to x + 4
+     - beat 0 leaves at the first ``RELEASE_PHASE``, beats 1 to 3 follow
+
+The alignment FIFO drives ``m_valid``, ``m_sop``, ``m_data`` and ``m_hdr`` from its entry registers through a multiplexer, with the phase test registered a cycle ahead, so a cell accepted in cycle x can leave in x + 1. It writes the cell of every frame that ends into the free entry and counts it only when the frame is accepted. Two entries are enough, because frames end at most once every four cycles and a cell leaves within seven cycles of its write.
+
+The receiver counts flits from the first cycle with ``valid`` high, as the lane rules say. A die that leaves reset while the far end sends frames back to back sees no gap to start from, and its count can start in the middle of a frame. While its lane is not up the receiver therefore hunts for the frame boundary: after two bad frames in a row it skips one flit, which moves the boundary by one flit, and it finds the boundary within a few frames. Each of those bad frames is strobed on ``m_crc_err``. An up lane never hunts, because it was aligned when it came up and a gap restarts the count.
+
+``m_empty`` is high when the FIFO holds no cell, none is leaving, and no cell frame is being gathered (flit 0 of a cell frame has arrived and flit 3 not yet). Idle frames are left out, because a lane that is up always has a frame on its way.
+
 Protocol models
 ===============
 

@@ -55,6 +55,8 @@ module lpps_link_rx #(
   localparam [`LPPS_LINK_TYPE_W-1:0] TYPE_RESERVED = 2'd3;
 
   // Deserializer and CRC check
+  reg  [`LPPS_LANE_STATE_W-1:0] state_reg;
+  wire                          lane_up;
   wire                    frame_end;
   wire                    frame_cut;
   wire                    crc_ok;
@@ -65,6 +67,7 @@ module lpps_link_rx #(
   lpps_link_rx_frame u_frame (
       .clk        (clk),
       .rst_n      (rst_n),
+      .hunt       (!lane_up),
       .s_phy_up   (s_phy_up),
       .s_phy_valid(s_phy_valid),
       .s_phy_data (s_phy_data),
@@ -95,9 +98,7 @@ module lpps_link_rx #(
   assign seen_bit   = frame_side[`LPPS_LF_SEEN];
 
   // Lane state
-  reg  [`LPPS_LANE_STATE_W-1:0] state_reg;
   reg  [`LPPS_LANE_STATE_W-1:0] state_next;
-  wire                          lane_up;
   wire                          down_cause;
   wire                          own_down;
   wire                          stay_up;

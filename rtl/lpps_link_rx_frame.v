@@ -5,13 +5,17 @@
 // is checked straight from the lane, so the frame and its check are known in
 // the cycle flit 3 arrives (frame_end), with beat 3 and the fields of flit 3
 // still on the lane inputs. A low valid restarts the count and reports a cut
-// frame if a count was under way.
+// frame if a count was under way. A die that leaves reset while the far end
+// is sending back to back has no gap to start its count from, so while the
+// lane is not up (hunt) two bad frames in a row skip one flit and move the
+// frame boundary by one.
 `include "lpps_defs.vh"
 
 module lpps_link_rx_frame (
     input wire clk,
     input wire rst_n,
 
+    input wire                         hunt,
     input wire                         s_phy_up,
     input wire                         s_phy_valid,
     input wire [     `LPPS_BEAT_W-1:0] s_phy_data,
@@ -38,12 +42,36 @@ module lpps_link_rx_frame (
   // Flit count, restarted by a gap
   reg  [1:0] flit_reg;
   reg        cell_reg;
+  reg        skip_reg;
+  reg        bad_reg;
   wire       last_flit;
+  wire       count_flit;
+  wire       crc_ok_now;
+  wire       slip;
 
-  assign last_flit = (flit_reg == LAST_FLIT);
+  assign last_flit  = (flit_reg == LAST_FLIT);
+  assign count_flit = flit_valid && !skip_reg;
+  assign slip       = hunt && count_flit && last_flit && !crc_ok_now && bad_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !hunt) begin
+      skip_reg <= 1'b0;
+      bad_reg  <= 1'b0;
+    end else begin
+      if (flit_valid) begin
+        skip_reg <= slip;
+      end
+      if (count_flit && last_flit) begin
+        bad_reg <= !crc_ok_now && !bad_reg;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || !flit_valid) begin
+      flit_reg <= 2'd0;
+      cell_reg <= 1'b0;
+    end else if (skip_reg) begin
       flit_reg <= 2'd0;
       cell_reg <= 1'b0;
     end else begin
@@ -82,15 +110,16 @@ module lpps_link_rx_frame (
   reg [3*SIDE_W-1:0] side_reg;
 
   always @(posedge clk) begin
-    if (flit_valid && !last_flit) begin
+    if (count_flit && !last_flit) begin
       data_reg[flit_reg*BEAT_W+:BEAT_W] <= s_phy_data;
       side_reg[flit_reg*SIDE_W+:SIDE_W] <= s_phy_side;
     end
   end
 
-  assign frame_end   = flit_valid && last_flit;
+  assign crc_ok_now  = (~crc_next == s_phy_side[SIDE_W-1:SIDE_W-CRC_W]);
+  assign frame_end   = count_flit && last_flit;
   assign frame_cut   = !flit_valid && (flit_reg != 2'd0);
-  assign crc_ok      = (~crc_next == s_phy_side[SIDE_W-1:SIDE_W-CRC_W]);
+  assign crc_ok      = crc_ok_now;
   assign frame_data  = {s_phy_data, data_reg};
   assign frame_side  = {s_phy_side[SIDE_W-CRC_W-1:0], side_reg};
   assign cell_coming = cell_reg;

@@ -116,11 +116,12 @@ module lpps_link_rx_chk #(
           m_rx_expect == $past(m_rx_expect) + 1'b1 || m_rx_expect == '0)
   else $error("%m: expected frame number jumped to %0d", $sampled(m_rx_expect));
 
-  // Acknowledgement and live fields only from an up lane
+  // Acknowledgement and live fields only from a frame that leaves the lane up
   a_live_only_up :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_live_valid || m_far_valid |-> $past(m_lane_state == `LPPS_LANE_UP))
-  else $error("%m: live fields passed on while the lane was not up");
+      m_live_valid || m_far_valid |->
+          m_lane_state == `LPPS_LANE_UP && $past(m_lane_state != `LPPS_LANE_DOWN))
+  else $error("%m: live fields passed on from a lane that was not up");
 
   // Alignment FIFO
   a_align_no_overflow :

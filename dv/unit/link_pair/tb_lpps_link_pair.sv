@@ -253,6 +253,7 @@ module tb_lpps_link_pair;
   int cells;
   int cycles;
   int reset_skew;
+  int reset_len;
   int cell_gap;
   longint cycle;
   int latency_min[2];
@@ -425,6 +426,8 @@ module tb_lpps_link_pair;
 
   initial begin
     string test;
+    bit reset_done;
+    reset_done = 1'b0;
     cycle = 0;
     errors = 0;
     got_a = 0;
@@ -442,6 +445,7 @@ module tb_lpps_link_pair;
     if (!$value$plusargs("TEST=%s", test)) test = "traffic";
     if (!$value$plusargs("RESET_SKEW=%d", reset_skew)) reset_skew = 1;
     if (!$value$plusargs("GAP=%d", cell_gap)) cell_gap = 0;
+    if (!$value$plusargs("RESET_LEN=%d", reset_len)) reset_len = 10;
     latency_min = '{1000000, 1000000};
     latency_max = '{0, 0};
 
@@ -465,7 +469,8 @@ module tb_lpps_link_pair;
       $display("lanes up %0d cycles after the PHY", cycles);
     end
 
-    // Traffic both ways
+    // Traffic both ways; a reset test stops halfway, resets one die alone
+    // with nothing in flight and checks that the lanes come back
     send_enable <= 1'b1;
     cycles = 0;
     while ((got_a < cells || got_b < cells) && cycles < MAX_CYCLES - 1000) begin
@@ -475,6 +480,36 @@ module tb_lpps_link_pair;
         errors++;
         $error("lane went down in traffic: A %0d, B %0d", state_a, state_b);
         break;
+      end
+      if ((test == "reset_a" || test == "reset_b") && got_a >= cells / 2 && got_b >= cells / 2 &&
+          !reset_done) begin
+        reset_done = 1'b1;
+        send_enable <= 1'b0;
+        while (!(acked_a && acked_b && got_b == sent_a && got_a == sent_b)) @(posedge clk);
+        repeat (20) @(posedge clk);
+        if (test == "reset_a") rst_n_a <= 1'b0;
+        else rst_n_b <= 1'b0;
+        repeat (reset_len) @(posedge clk);
+        rst_n_a <= 1'b1;
+        rst_n_b <= 1'b1;
+        cycles = 0;
+        while (!(state_a == `LPPS_LANE_UP && state_b == `LPPS_LANE_UP) && cycles < 500) begin
+          @(posedge clk);
+          cycles++;
+        end
+        $display("lanes up again %0d cycles after the reset, %0d and %0d down strobes", cycles,
+                 downs_a, downs_b);
+        if (cycles >= 500 || downs_a + downs_b != 1) begin
+          errors++;
+          $error("after the reset: A %0d, B %0d, %0d and %0d downs", state_a, state_b, downs_a,
+                 downs_b);
+        end
+        repeat (200) @(posedge clk);
+        if (state_a != `LPPS_LANE_UP || state_b != `LPPS_LANE_UP || downs_a + downs_b != 1) begin
+          errors++;
+          $error("lanes did not stay up after the reset");
+        end
+        send_enable <= 1'b1;
       end
     end
     repeat (100) @(posedge clk);
