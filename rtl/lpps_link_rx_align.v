@@ -62,18 +62,22 @@ module lpps_link_rx_align #(
   wire [1:0] beat;
   wire       pop;
 
+  // The beat count rests at 0 between cells, so the data select never waits
+  // for the start decision.
   assign start = release_reg && !leaving_reg && !flush && (count_reg != 2'd0);
   assign busy  = start || (leaving_reg && !flush);
-  assign beat  = start ? 2'd0 : beat_reg;
+  assign beat  = beat_reg;
   assign pop   = busy && (beat == LAST_BEAT);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       leaving_reg <= 1'b0;
       beat_reg    <= 2'd0;
     end else begin
       leaving_reg <= busy && !pop;
-      beat_reg    <= beat + 2'd1;
+      if (busy) begin
+        beat_reg <= beat_reg + 2'd1;
+      end
     end
   end
 
