@@ -728,6 +728,38 @@ Every row comes from ``make pnr`` on ``726bb8a``, run as three calls side by sid
 
 With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps. A change that would close the input buffer is a hold budget per boundary (a larger minimum output delay at the driver against a matching input path at the receiver), which changes the constraints of every unit and needs a full layout run; it has not been tried.
 
+Link endpoints
+--------------
+
+``make synth-link`` synthesizes the two link endpoints of the die build, each alone from ``rtl/lpps_link.f`` under the unit boundary budgets of ``syn/lpps.sdc``. Their lane ports toward the PHY take the unit budgets too, so the PHY is assumed to register both directions. ``UNITS`` picks one of them.
+
+.. list-table:: Link endpoints synthesized alone (slow corner, 1,667 ps)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area (um2)
+     - Slack by the layout estimate (ps)
+     - Latest path
+     - Commit
+   * - ``lpps_link_tx``
+     - 8,134
+     - 1,475
+     - 1,863.9
+     - +17
+     - replay buffer read, correction and CRC into the output register of the lane
+     - ``a962800``
+   * - ``lpps_link_rx``
+     - 7,614
+     - 1,739
+     - 1,134.7
+     - +19
+     - beat select of the alignment FIFO to ``m_data``
+     - ``80678d6``
+
+Both meet, with little to spare. In the transmitter every path before buffering has at least 27 ps of slack, and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has 85 to 117 ps. In the receiver the check of flit 3 straight from the lane into the acceptance registers has at least 176 ps before buffering. An earlier receiver that picked the beat from the release decision missed by 9 ps on ``m_data`` and was changed to select it from the beat register alone. ``make pnr`` of the link endpoints has not been run.
+
 Gate-level simulation
 ---------------------
 
