@@ -758,7 +758,7 @@ Link endpoints
      - beat select of the alignment FIFO to ``m_data``
      - ``80678d6``
 
-Both meet, with little to spare. In the transmitter every path before buffering has at least 27 ps of slack, and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has 85 to 117 ps. In the receiver the check of flit 3 straight from the lane into the acceptance registers has at least 176 ps before buffering. An earlier receiver that picked the beat from the release decision missed by 9 ps on ``m_data`` and was changed to select it from the beat register alone. ``make pnr`` of the link endpoints has not been run.
+Both meet, with little to spare. In the transmitter every path before buffering has at least 27 ps of slack, and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has 85 to 117 ps. In the receiver the paths from the lane inputs through the check of flit 3 into the acceptance registers have at least 212 ps before buffering. An earlier receiver that picked the beat from the release decision missed by 9 ps on ``m_data`` and was changed to select it from the beat register alone. ``make pnr`` of the link endpoints has not been run.
 
 Gate-level simulation
 ---------------------

@@ -14,6 +14,11 @@ export WORK_HOME       ?= $(LPPS_ROOT)/build/pnr
 LPPS_MACROS := $(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(LPPS_ROOT)/rtl/lpps_macros.f)
 LPPS_SOURCES := $(filter-out $(LPPS_MACROS) -f%,$(shell grep -v '^-f' $(LPPS_ROOT)/rtl/lpps_src.f))
 
+# The link endpoints of the die build come from their own file list
+ifneq ($(filter lpps_link_tx lpps_link_rx,$(DESIGN_NAME)),)
+LPPS_SOURCES := $(filter-out $(LPPS_MACROS),$(shell grep '^rtl/' $(LPPS_ROOT)/rtl/lpps_link.f))
+endif
+
 export VERILOG_FILES        = $(addprefix $(LPPS_ROOT)/,$(LPPS_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(LPPS_ROOT)/rtl $(LPPS_ROOT)/rtl/lib
 export VERILOG_DEFINES      = -D LPPS_LAYOUT
