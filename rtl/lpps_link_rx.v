@@ -57,12 +57,12 @@ module lpps_link_rx #(
   // Deserializer and CRC check
   reg  [`LPPS_LANE_STATE_W-1:0] state_reg;
   wire                          lane_up;
-  wire                    frame_end;
-  wire                    frame_cut;
-  wire                    crc_ok;
-  wire [`LPPS_CELL_W-1:0] frame_data;
-  wire [      LIVE_W-1:0] frame_side;
-  wire                    cell_coming;
+  wire                          frame_end;
+  wire                          frame_cut;
+  wire                          crc_ok;
+  wire [      `LPPS_CELL_W-1:0] frame_data;
+  wire [            LIVE_W-1:0] frame_side;
+  wire                          cell_coming;
 
   lpps_link_rx_frame u_frame (
       .clk        (clk),
@@ -151,11 +151,11 @@ module lpps_link_rx #(
   wire             accept;
   wire             enter_nak;
 
-  assign behind    = expect_reg - frame_side[`LPPS_LF_SEQ];
-  assign in_order  = (behind == {SEQ_W{1'b0}});
+  assign behind = expect_reg - frame_side[`LPPS_LF_SEQ];
+  assign in_order = (behind == {SEQ_W{1'b0}});
   assign duplicate = !in_order && (behind <= DUPLICATE_SPAN);
   assign use_frame = stay_up && good && is_normal;
-  assign accept    = use_frame && is_cell && in_order;
+  assign accept = use_frame && is_cell && in_order;
   assign enter_nak = stay_up && !nak_state_reg &&
                      (bad || (use_frame && is_cell && !in_order && !duplicate));
 
@@ -197,14 +197,14 @@ module lpps_link_rx #(
   );
 
   // Outputs, registered in the cycle the frame ends
-  reg                          far_valid_reg;
-  reg  [            SEQ_W-1:0] far_ack_reg;
-  reg                          far_nak_reg;
-  reg                          rx_nak_reg;
+  reg                         far_valid_reg;
+  reg [            SEQ_W-1:0] far_ack_reg;
+  reg                         far_nak_reg;
+  reg                         rx_nak_reg;
   reg [`LPPS_LINK_TAKE_W-1:0] live_take_reg;
-  reg                          live_empty_reg;
-  reg                          down_reg;
-  reg                          crc_err_reg;
+  reg                         live_empty_reg;
+  reg                         down_reg;
+  reg                         crc_err_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -39,8 +39,8 @@ module lpps_link_rx_align #(
   localparam [1:0] LAST_BEAT = 2'd3;
   localparam [`LPPS_PHASE_W-1:0] BEFORE_PHASE = RELEASE_PHASE - 1;
 
-  reg [`LPPS_CELL_W-1:0] data_reg      [0:ENTRIES-1];
-  reg [ `LPPS_HDR_W-1:0] hdr_reg       [0:ENTRIES-1];
+  reg [`LPPS_CELL_W-1:0] data_reg    [0:ENTRIES-1];
+  reg [ `LPPS_HDR_W-1:0] hdr_reg     [0:ENTRIES-1];
   reg                    wr_ptr_reg;
   reg                    rd_ptr_reg;
   reg [             1:0] count_reg;

@@ -21,12 +21,12 @@ module lpps_link_rx_frame (
     input wire [     `LPPS_BEAT_W-1:0] s_phy_data,
     input wire [`LPPS_LINK_SIDE_W-1:0] s_phy_side,
 
-    output wire                                 frame_end,
-    output wire                                 frame_cut,
-    output wire                                 crc_ok,
-    output wire [               `LPPS_CELL_W-1:0] frame_data,
+    output wire                                  frame_end,
+    output wire                                  frame_cut,
+    output wire                                  crc_ok,
+    output wire [              `LPPS_CELL_W-1:0] frame_data,
     output wire [`LPPS_LINK_FRAME_SIDE_W-32-1:0] frame_side,
-    output wire                                 cell_coming
+    output wire                                  cell_coming
 );
 
   localparam BEAT_W = `LPPS_BEAT_W;

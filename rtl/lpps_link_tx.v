@@ -83,9 +83,9 @@ module lpps_link_tx #(
   assign start  = (phase_reg == START_PHASE);
 
   // Ring pointers: oldest unacknowledged, next to send, next to write
-  reg  [SEQ_W-1:0] ack_seq_reg;
-  reg  [SEQ_W-1:0] send_seq_reg;
-  reg  [SEQ_W-1:0] wr_seq_reg;
+  reg  [ SEQ_W-1:0] ack_seq_reg;
+  reg  [ SEQ_W-1:0] send_seq_reg;
+  reg  [ SEQ_W-1:0] wr_seq_reg;
 
   // Cells from the die, dropped while the lane is not up
   reg  [SLOT_W-1:0] write_slot_reg;
@@ -145,9 +145,9 @@ module lpps_link_tx #(
 
   assign timer_replay = (timer_reg == {TIMER_W{1'b0}}) && !progress &&
                         (send_after_ack != ack_after);
-  assign replay_due   = nak_replay || timer_replay;
-  assign replay       = replay_due && (replays_reg != LIMIT);
-  assign limit        = replay_due && (replays_reg == LIMIT) && !limited_reg;
+  assign replay_due = nak_replay || timer_replay;
+  assign replay = replay_due && (replays_reg != LIMIT);
+  assign limit = replay_due && (replays_reg == LIMIT) && !limited_reg;
 
   always @(posedge clk) begin
     if (!rst_n || !lane_up) begin

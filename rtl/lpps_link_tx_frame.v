@@ -13,14 +13,14 @@ module lpps_link_tx_frame (
     input wire clk,
     input wire rst_n,
 
-    input wire                          start,
+    input wire                         start,
     input wire [`LPPS_LINK_TYPE_W-1:0] start_type,
-    input wire                          start_seen,
-    input wire                          start_cell,
+    input wire                         start_seen,
+    input wire                         start_cell,
     input wire [ `LPPS_LINK_SEQ_W-1:0] start_ack,
-    input wire                          start_nak,
+    input wire                         start_nak,
     input wire [`LPPS_LINK_TAKE_W-1:0] live_take,
-    input wire                          live_empty,
+    input wire                         live_empty,
 
     input wire [    `LPPS_BEAT_W-1:0] rd_data,
     input wire                        rd_double,
@@ -60,12 +60,12 @@ module lpps_link_tx_frame (
   end
 
   // Sideband: live fields at the start, header and error flag from flit 0
-  reg  [LIVE_W-1:0] side_reg;
-  reg               cell_reg;
-  reg               poison_reg;
-  wire              first_flit;
-  wire [LIVE_W-1:0] side;
-  wire              beat_failed;
+  reg  [     LIVE_W-1:0] side_reg;
+  reg                    cell_reg;
+  reg                    poison_reg;
+  wire                   first_flit;
+  wire [     LIVE_W-1:0] side;
+  wire                   beat_failed;
   reg  [`LPPS_HDR_W-1:0] flagged_hdr;
 
   assign first_flit  = flit_valid_reg && (flit_reg == 2'd0);

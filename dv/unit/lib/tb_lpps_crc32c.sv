@@ -84,7 +84,7 @@ module tb_lpps_crc32c;
 
   logic       clk;
   logic [1:0] done;
-  int         errors        [2];
+  int         errors       [2];
   int         check_errors;
   logic       check_done;
 

@@ -54,8 +54,10 @@ module lpps_link_channel #(
   always @(posedge clk) begin
     logic [FLIT_W-1:0] flit;
     flit = {s_side, s_data};
-    if (s_valid && flip_rate > 0.0 && ($urandom_range(1_000_000) < int'(flip_rate * 1_000_000.0))) begin
-      flit[$urandom_range(FLIT_W - 1)] ^= 1'b1;
+    if (s_valid && flip_rate > 0.0 && ($urandom_range(
+            1_000_000
+        ) < int'(flip_rate * 1_000_000.0))) begin
+      flit[$urandom_range(FLIT_W-1)] ^= 1'b1;
       flips <= flips + 1;
     end
     line_valid[0] <= s_valid;
@@ -77,54 +79,54 @@ module lpps_link_end #(
     parameter int CARRY_LIVE    = 0,
     parameter int DIE           = 0
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic [    `LPPS_PHASE_W-1:0] slot_phase,
-    input  logic                         phy_up,
-    input  logic                         send_enable,
-    output logic                         tx_valid,
-    output logic [     `LPPS_BEAT_W-1:0] tx_data,
-    output logic [`LPPS_LINK_SIDE_W-1:0] tx_side,
-    input  logic                         rx_valid,
-    input  logic [     `LPPS_BEAT_W-1:0] rx_data,
-    input  logic [`LPPS_LINK_SIDE_W-1:0] rx_side,
-    output logic                         m_valid,
-    output logic                         m_sop,
-    output logic [     `LPPS_BEAT_W-1:0] m_data,
-    output logic [      `LPPS_HDR_W-1:0] m_hdr,
-    output logic [`LPPS_LANE_STATE_W-1:0] lane_state,
-    output logic                         room,
-    output logic                         acked,
-    output int                           sent_cells,
-    output int                           replays,
-    output int                           crc_errors,
-    output int                           downs,
-    input  int                           cells_to_send,
-    input  int                           cell_gap,
-    input  longint                       cycle
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic   [     `LPPS_PHASE_W-1:0] slot_phase,
+    input  logic                            phy_up,
+    input  logic                            send_enable,
+    output logic                            tx_valid,
+    output logic   [      `LPPS_BEAT_W-1:0] tx_data,
+    output logic   [ `LPPS_LINK_SIDE_W-1:0] tx_side,
+    input  logic                            rx_valid,
+    input  logic   [      `LPPS_BEAT_W-1:0] rx_data,
+    input  logic   [ `LPPS_LINK_SIDE_W-1:0] rx_side,
+    output logic                            m_valid,
+    output logic                            m_sop,
+    output logic   [      `LPPS_BEAT_W-1:0] m_data,
+    output logic   [       `LPPS_HDR_W-1:0] m_hdr,
+    output logic   [`LPPS_LANE_STATE_W-1:0] lane_state,
+    output logic                            room,
+    output logic                            acked,
+    output int                              sent_cells,
+    output int                              replays,
+    output int                              crc_errors,
+    output int                              downs,
+    input  int                              cells_to_send,
+    input  int                              cell_gap,
+    input  longint                          cycle
 );
 
-  logic                          s_valid;
-  logic                          s_sop;
-  logic [      `LPPS_BEAT_W-1:0] s_data;
-  logic [       `LPPS_HDR_W-1:0] s_hdr;
-  logic [  `LPPS_LINK_SEQ_W-1:0] rx_expect;
-  logic                          rx_nak;
-  logic                          far_valid;
-  logic [  `LPPS_LINK_SEQ_W-1:0] far_ack;
-  logic                          far_nak;
-  logic                          limit;
-  logic                          replay;
-  logic                          nak_sent;
-  logic                          ecc_corr;
-  logic                          ecc_uncorr;
-  logic                          ecc_fatal;
-  logic                          live_valid;
-  logic [ `LPPS_LINK_TAKE_W-1:0] live_take;
-  logic                          live_empty;
-  logic                          down;
-  logic                          crc_err;
-  logic                          empty;
+  logic                         s_valid;
+  logic                         s_sop;
+  logic [     `LPPS_BEAT_W-1:0] s_data;
+  logic [      `LPPS_HDR_W-1:0] s_hdr;
+  logic [ `LPPS_LINK_SEQ_W-1:0] rx_expect;
+  logic                         rx_nak;
+  logic                         far_valid;
+  logic [ `LPPS_LINK_SEQ_W-1:0] far_ack;
+  logic                         far_nak;
+  logic                         limit;
+  logic                         replay;
+  logic                         nak_sent;
+  logic                         ecc_corr;
+  logic                         ecc_uncorr;
+  logic                         ecc_fatal;
+  logic                         live_valid;
+  logic [`LPPS_LINK_TAKE_W-1:0] live_take;
+  logic                         live_empty;
+  logic                         down;
+  logic                         crc_err;
+  logic                         empty;
 
   lpps_link_tx #(
       .FRAME_PHASE(FRAME_PHASE),
@@ -219,7 +221,9 @@ module lpps_link_end #(
       if (cell_gap > 0) begin
         while (slot_phase != `LPPS_PHASE_W'(FRAME_PHASE - 1)) @(negedge clk);
       end
-      if (rst_n && send_enable && room && sent_cells < cells_to_send && $urandom_range(3) != 0) begin
+      if (rst_n && send_enable && room && sent_cells < cells_to_send && $urandom_range(
+              3
+          ) != 0) begin
         link_pair_pkg::sent_cycle[DIE][sent_cells] = cycle;
         for (int beat_index = 0; beat_index < `LPPS_BEATS_PER_CELL; beat_index++) begin
           s_valid = 1'b1;
@@ -279,8 +283,8 @@ module tb_lpps_link_pair;
     phase_b <= rst_n_b ? phase_b + 1'b1 : '0;
   end
 
-  logic                         ab_valid_tx, ab_valid_rx, ba_valid_tx, ba_valid_rx;
-  logic [     `LPPS_BEAT_W-1:0] ab_data_tx, ab_data_rx, ba_data_tx, ba_data_rx;
+  logic ab_valid_tx, ab_valid_rx, ba_valid_tx, ba_valid_rx;
+  logic [`LPPS_BEAT_W-1:0] ab_data_tx, ab_data_rx, ba_data_tx, ba_data_rx;
   logic [`LPPS_LINK_SIDE_W-1:0] ab_side_tx, ab_side_rx, ba_side_tx, ba_side_rx;
   int flips_ab, flips_ba;
 
@@ -310,11 +314,11 @@ module tb_lpps_link_pair;
       .flips    (flips_ba)
   );
 
-  logic                          valid_a, valid_b, sop_a, sop_b;
-  logic [      `LPPS_BEAT_W-1:0] data_a, data_b;
-  logic [       `LPPS_HDR_W-1:0] hdr_a, hdr_b;
+  logic valid_a, valid_b, sop_a, sop_b;
+  logic [`LPPS_BEAT_W-1:0] data_a, data_b;
+  logic [`LPPS_HDR_W-1:0] hdr_a, hdr_b;
   logic [`LPPS_LANE_STATE_W-1:0] state_a, state_b;
-  logic                          room_a, room_b, acked_a, acked_b;
+  logic room_a, room_b, acked_a, acked_b;
   int sent_a, sent_b, replays_a, replays_b, crc_a, crc_b, downs_a, downs_b;
 
   lpps_link_end #(
@@ -401,12 +405,22 @@ module tb_lpps_link_pair;
     end
     if (sop && hdr !== link_pair_pkg::cell_header(die, index)) begin
       errors++;
-      $error("%s: cell %0d header %h, expected %h", where, index, hdr, link_pair_pkg::cell_header(die, index));
+      $error("%s: cell %0d header %h, expected %h", where, index, hdr, link_pair_pkg::cell_header(
+             die, index));
     end
     if (data !== link_pair_pkg::cell_beat(die, index, beat)) begin
       errors++;
-      if (errors < 20) $error("%s: cell %0d beat %0d data %h, expected %h", where, index, beat, data,
-                              link_pair_pkg::cell_beat(die, index, beat));
+      if (errors < 20)
+        $error(
+            "%s: cell %0d beat %0d data %h, expected %h",
+            where,
+            index,
+            beat,
+            data,
+            link_pair_pkg::cell_beat(
+                die, index, beat
+            )
+        );
     end
     beat = (beat + 1) % 4;
   endtask
@@ -513,8 +527,9 @@ module tb_lpps_link_pair;
       end
     end
     repeat (100) @(posedge clk);
-    $display("cells %0d and %0d delivered of %0d in %0d cycles, flips %0d and %0d, CRC errors %0d and %0d, replays %0d and %0d",
-             got_b, got_a, cells, cycles, flips_ab, flips_ba, crc_b, crc_a, replays_a, replays_b);
+    $display(
+        "cells %0d and %0d delivered of %0d in %0d cycles, flips %0d and %0d, CRC errors %0d and %0d, replays %0d and %0d",
+        got_b, got_a, cells, cycles, flips_ab, flips_ba, crc_b, crc_a, replays_a, replays_b);
     if (got_a != cells || got_b != cells) begin
       errors++;
       $error("delivered %0d and %0d, expected %0d", got_b, got_a, cells);
