@@ -176,7 +176,9 @@ module lpps_link_tx #(
 
   assign start_cell = start && lane_up && (send_seq_reg != wr_seq_reg);
 
-  // Pointers, emptied whenever the lane is not up
+  // Pointers, emptied whenever the lane is not up. A frame that starts in the
+  // cycle of a replay goes out as decided from the old send pointer, and the
+  // replay still sets the pointer.
   always @(posedge clk) begin
     if (!rst_n || !lane_up) begin
       ack_seq_reg  <= {SEQ_W{1'b0}};
