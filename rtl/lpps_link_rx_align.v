@@ -7,7 +7,8 @@
 // cell of a frame is written when the frame ends, whether or not it is
 // accepted, and only accept counts it. The entry written is always free,
 // because a lane ends a frame at most every four cycles and the head leaves
-// within seven cycles of its own write. A flush empties the FIFO at once.
+// within seven cycles of its own write. A flush drops the waiting cells, and a
+// cell already leaving finishes, so the die never sees part of a cell.
 `include "lpps_defs.vh"
 
 module lpps_link_rx_align #(
@@ -65,12 +66,12 @@ module lpps_link_rx_align #(
   // The beat count rests at 0 between cells, so the data select never waits
   // for the start decision.
   assign start = release_reg && !leaving_reg && !flush && (count_reg != 2'd0);
-  assign busy  = start || (leaving_reg && !flush);
+  assign busy  = start || leaving_reg;
   assign beat  = beat_reg;
   assign pop   = busy && (beat == LAST_BEAT);
 
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       leaving_reg <= 1'b0;
       beat_reg    <= 2'd0;
     end else begin
@@ -89,11 +90,22 @@ module lpps_link_rx_align #(
     end
   end
 
+  // A flush keeps only a cell that is already leaving. The frame that takes
+  // a lane up from seen is accepted while the flush is still on, into the
+  // entry at rd_ptr_reg, because an empty FIFO has both pointers equal.
+  wire keep;
+
+  assign keep = leaving_reg && !pop;
+
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       wr_ptr_reg <= 1'b0;
       rd_ptr_reg <= 1'b0;
       count_reg  <= 2'd0;
+    end else if (flush) begin
+      wr_ptr_reg <= (rd_ptr_reg ^ pop ^ keep) ^ accept;
+      rd_ptr_reg <= rd_ptr_reg ^ pop;
+      count_reg  <= {1'b0, keep} + {1'b0, accept};
     end else begin
       wr_ptr_reg <= wr_ptr_reg ^ accept;
       rd_ptr_reg <= rd_ptr_reg ^ pop;

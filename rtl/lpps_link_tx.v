@@ -87,7 +87,9 @@ module lpps_link_tx #(
   reg  [ SEQ_W-1:0] send_seq_reg;
   reg  [ SEQ_W-1:0] wr_seq_reg;
 
-  // Cells from the die, dropped while the lane is not up
+  // Cells from the die. A cell is dropped when its beat 0 comes while the lane
+  // is not up. Once taken, its later beats are written even if the lane goes
+  // down meanwhile, because a frame may already be sending it.
   reg  [SLOT_W-1:0] write_slot_reg;
   reg  [       1:0] write_beat_reg;
   reg               write_ok_reg;
@@ -95,14 +97,14 @@ module lpps_link_tx #(
   wire              write_beat;
 
   assign write_first = s_valid && s_sop && lane_up;
-  assign write_beat  = write_first || (s_valid && !s_sop && write_ok_reg && lane_up);
+  assign write_beat  = write_first || (s_valid && !s_sop && write_ok_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       write_ok_reg   <= 1'b0;
       write_beat_reg <= 2'd0;
     end else if (s_valid) begin
-      write_ok_reg   <= s_sop ? lane_up : write_ok_reg && lane_up;
+      write_ok_reg   <= s_sop ? lane_up : write_ok_reg;
       write_beat_reg <= s_sop ? 2'd1 : write_beat_reg + 2'd1;
     end
   end
