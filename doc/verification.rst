@@ -347,7 +347,7 @@ The stimulus comes from the seed alone, but only while the testbench keeps its p
 Link endpoints
 --------------
 
-The link endpoints of the die build have a lane-pair testbench of their own (``dv/unit/link_pair``). It joins two dies, each with one ``lpps_link_tx`` and one ``lpps_link_rx``, by a channel model of a set latency per direction that can flip any bit of ``data`` and ``side`` at a set rate per flit. Both dies send numbered cells whenever ``m_room`` is high, and each die checks every beat it receives against the cell the other die sent, in order, with beat 0 at its ``RELEASE_PHASE``. A test fails on a lost, duplicated, reordered or corrupted cell, on a lane that leaves up in traffic, on a transmitter not fully acknowledged at the end, on replays without bit errors, or on bit errors without a CRC error and a replay.
+The link endpoints of the die build have a lane-pair testbench of their own (``dv/unit/link_pair``). It joins two dies, each with one ``lpps_link_tx`` and one ``lpps_link_rx``, by a channel model of a set latency per direction that can flip any bit of ``data`` and ``side`` at a set rate per flit. Both dies send numbered cells whenever ``m_room`` is high, and each die checks every beat it receives against the cell the other die sent, in order, with beat 0 at its ``RELEASE_PHASE``. A test fails on a lost, duplicated, reordered or corrupted cell, on a cell with the error flag outside the ECC test, on a lane that leaves up in traffic, on a transmitter not fully acknowledged at the end, on replays without bit errors, or on bit errors without a CRC error and a replay.
 
 .. list-table:: Lane-pair tests
    :header-rows: 1
@@ -362,5 +362,7 @@ The link endpoints of the die build have a lane-pair testbench of their own (``d
      - spaced cells that reach the transmitter one cycle before a frame start; the hop latency must be at most the channel latency plus 10
    * - ``link_pair_reset_a``, ``link_pair_reset_b``
      - one die reset alone with nothing in flight; the lanes must come back up with a single down strobe and carry the rest of the cells
+   * - ``link_pair_ecc``
+     - a double-bit error forced on one read of beat 2 in a replay buffer; the frame must be discarded by its CRC and replayed once, and its cell delivered once with the error flag
 
 ``dv/sva/lpps_link_chk.sv`` binds a checker into each endpoint. It holds the transmitter to at most 16 frames outstanding, with the send pointer inside them, a cell never stored into a full buffer, room never offered unless the lane was up, four-beat cells from the die, no flit while the PHY is down and whole frames unless the PHY cut one. It holds the receiver to one NAK per episode, an expected number that only steps by one or returns to 0, acknowledgement and live fields only from frames that leave the lane up, an alignment FIFO that never overflows, and four-beat cells with beat 0 at ``RELEASE_PHASE``. A unit testbench of the endpoints written from the specification alone is not yet in the list.

@@ -29,16 +29,16 @@ endpackage
 module lpps_link_channel #(
     parameter int MAX_LAT = 16
 ) (
-    input  logic                         clk,
-    input  int                           latency,
-    input  real                          flip_rate,
-    input  logic                         s_valid,
-    input  logic [     `LPPS_BEAT_W-1:0] s_data,
-    input  logic [`LPPS_LINK_SIDE_W-1:0] s_side,
-    output logic                         m_valid,
-    output logic [     `LPPS_BEAT_W-1:0] m_data,
-    output logic [`LPPS_LINK_SIDE_W-1:0] m_side,
-    output int                           flips
+    input     logic                         clk,
+    input     int                           latency,
+    input var real                          flip_rate,
+    input     logic                         s_valid,
+    input     logic [     `LPPS_BEAT_W-1:0] s_data,
+    input     logic [`LPPS_LINK_SIDE_W-1:0] s_side,
+    output    logic                         m_valid,
+    output    logic [     `LPPS_BEAT_W-1:0] m_data,
+    output    logic [`LPPS_LINK_SIDE_W-1:0] m_side,
+    output    int                           flips
 );
 
   localparam int FLIT_W = `LPPS_BEAT_W + `LPPS_LINK_SIDE_W;
@@ -263,7 +263,7 @@ module tb_lpps_link_pair;
   int latency_min[2];
   int latency_max[2];
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     cycle <= cycle + 1;
   end
 
@@ -387,6 +387,27 @@ module tb_lpps_link_pair;
       .cycle        (cycle)
   );
 
+  // Double-bit error on one read of beat 2 from die A's replay buffer
+  int flagged_cells;
+  int uncorrectable_a;
+  logic [136:0] held_code;
+
+  always @(posedge clk) begin
+    if (u_a.u_tx.m_ecc_uncorr) uncorrectable_a <= uncorrectable_a + 1;
+  end
+
+  task automatic flip_beat_read();
+    repeat (600) @(posedge clk);
+    @(negedge clk);
+    while (!(u_a.u_tx.u_store.read_en && u_a.u_tx.u_store.read_beat == 2)) @(negedge clk);
+    @(posedge clk);
+    #1;
+    held_code = u_a.u_tx.u_store.read_beat_code;
+    force u_a.u_tx.u_store.read_beat_code = held_code ^ 137'h30;
+    @(posedge clk);
+    #1 release u_a.u_tx.u_store.read_beat_code;
+  endtask
+
   // Delivered cells against the sender's sequence
   int errors;
   int got_a, got_b, beat_a, beat_b;
@@ -403,7 +424,11 @@ module tb_lpps_link_pair;
       errors++;
       $error("%s: beat 0 at phase %0d, expected %0d", where, phase, release_phase);
     end
-    if (sop && hdr !== link_pair_pkg::cell_header(die, index)) begin
+    if (sop && hdr === (link_pair_pkg::cell_header(
+            die, index
+        ) | (`LPPS_HDR_W'(1) << `LPPS_HDR_ERR))) begin
+      flagged_cells++;
+    end else if (sop && hdr !== link_pair_pkg::cell_header(die, index)) begin
       errors++;
       $error("%s: cell %0d header %h, expected %h", where, index, hdr, link_pair_pkg::cell_header(
              die, index));
@@ -442,6 +467,8 @@ module tb_lpps_link_pair;
     string test;
     bit reset_done;
     reset_done = 1'b0;
+    flagged_cells = 0;
+    uncorrectable_a = 0;
     cycle = 0;
     errors = 0;
     got_a = 0;
@@ -482,6 +509,11 @@ module tb_lpps_link_pair;
     end else begin
       $display("lanes up %0d cycles after the PHY", cycles);
     end
+
+    if (test == "ecc")
+      fork
+        flip_beat_read();
+      join_none
 
     // Traffic both ways; a reset test stops halfway, resets one die alone
     // with nothing in flight and checks that the lanes come back
@@ -542,9 +574,23 @@ module tb_lpps_link_pair;
       errors++;
       $error("bit errors gave no CRC error or no replay");
     end
-    if (flip_rate == 0.0 && (replays_a + replays_b != 0)) begin
+    if (flip_rate == 0.0 && test != "ecc" && (replays_a + replays_b != 0)) begin
       errors++;
       $error("replays without bit errors");
+    end
+    // One double-bit error in beat 2 of a read: that frame is discarded by its
+    // CRC, replayed, and its cell delivered once with the error flag
+    if (test == "ecc") begin
+      $display(
+          "ECC test: %0d uncorrectable strobes, %0d CRC errors, %0d replays, %0d flagged cells",
+          uncorrectable_a, crc_b, replays_a, flagged_cells);
+      if (uncorrectable_a != 1 || crc_b != 1 || replays_a != 1 || flagged_cells != 1) begin
+        errors++;
+        $error("double-bit error in a stored beat not handled as expected");
+      end
+    end else if (flagged_cells != 0) begin
+      errors++;
+      $error("%0d cells with the error flag", flagged_cells);
     end
     $display("beat 0 to beat 0 across A to B: %0d to %0d cycles at a channel latency of %0d",
              latency_min[0], latency_max[0], latency_ab);
