@@ -201,6 +201,25 @@ module lpps_link_tx #(
     end
   end
 
+  // Beat and flit of the frame under way, from the same phase count
+  reg        started_reg;
+  reg        frame_cell_reg;
+  wire [1:0] beat;
+  wire [1:0] flit;
+
+  assign beat = phase_reg - START_PHASE;
+  assign flit = beat - 2'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started_reg    <= 1'b0;
+      frame_cell_reg <= 1'b0;
+    end else if (start) begin
+      started_reg    <= 1'b1;
+      frame_cell_reg <= start_cell;
+    end
+  end
+
   // Replay buffer
   wire [    `LPPS_BEAT_W-1:0] rd_data;
   wire                        rd_double;
@@ -223,6 +242,8 @@ module lpps_link_tx #(
       .wr_seq       (wr_seq_reg),
       .rd_start     (start_cell),
       .rd_slot      (send_seq_reg[SLOT_W-1:0]),
+      .rd_cell      (frame_cell_reg),
+      .rd_beat      (beat),
       .rd_data      (rd_data),
       .rd_double    (rd_double),
       .rd_hdr       (rd_hdr),
@@ -275,17 +296,21 @@ module lpps_link_tx #(
   assign start_seen = (s_lane_state == `LPPS_LANE_SEEN) && !s_hold;
   assign start_nak  = lane_up && nak_take_reg;
 
-  lpps_link_tx_frame u_frame (
+  lpps_link_tx_frame #(
+      .CARRY_LIVE(CARRY_LIVE)
+  ) u_frame (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
       .start_type   (start_type),
       .start_seen   (start_seen),
-      .start_cell   (start_cell),
       .start_ack    (ack_take_reg),
       .start_nak    (start_nak),
-      .live_take    ((CARRY_LIVE != 0) ? s_live_take : {`LPPS_LINK_TAKE_W{1'b0}}),
-      .live_empty   ((CARRY_LIVE != 0) && s_live_empty),
+      .live_take    (s_live_take),
+      .live_empty   (s_live_empty),
+      .flit_valid   (started_reg),
+      .flit         (flit),
+      .frame_cell   (frame_cell_reg),
       .rd_data      (rd_data),
       .rd_double    (rd_double),
       .rd_hdr       (rd_hdr),

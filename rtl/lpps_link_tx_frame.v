@@ -9,18 +9,23 @@
 // discards the frame and asks for a replay, and the replay carries the flag.
 `include "lpps_defs.vh"
 
-module lpps_link_tx_frame (
+module lpps_link_tx_frame #(
+    parameter CARRY_LIVE = 1
+) (
     input wire clk,
     input wire rst_n,
 
     input wire                         start,
     input wire [`LPPS_LINK_TYPE_W-1:0] start_type,
     input wire                         start_seen,
-    input wire                         start_cell,
     input wire [ `LPPS_LINK_SEQ_W-1:0] start_ack,
     input wire                         start_nak,
     input wire [`LPPS_LINK_TAKE_W-1:0] live_take,
     input wire                         live_empty,
+
+    input wire       flit_valid,
+    input wire [1:0] flit,
+    input wire       frame_cell,
 
     input wire [    `LPPS_BEAT_W-1:0] rd_data,
     input wire                        rd_double,
@@ -42,34 +47,63 @@ module lpps_link_tx_frame (
   localparam LIVE_W = `LPPS_LINK_FRAME_SIDE_W - CRC_W;
   localparam [1:0] LAST_FLIT = 2'd3;
 
-  // Flit position
-  reg       flit_valid_reg;
-  reg [1:0] flit_reg;
+  wire first_flit;
+  wire beat_failed;
+
+  assign first_flit  = flit_valid && (flit == 2'd0);
+  assign beat_failed = frame_cell && rd_double;
+
+  // Live fields, registered as the frame starts; an init carries only its
+  // type and seen bit
+  reg  [`LPPS_LINK_TYPE_W-1:0] type_reg;
+  reg                          seen_reg;
+  reg  [ `LPPS_LINK_SEQ_W-1:0] ack_reg;
+  reg                          nak_reg;
+  wire                         init;
+
+  assign init = (start_type == `LPPS_LINK_INIT);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      flit_valid_reg <= 1'b0;
-      flit_reg       <= 2'd0;
-    end else if (start) begin
-      flit_valid_reg <= 1'b1;
-      flit_reg       <= 2'd0;
-    end else begin
-      flit_valid_reg <= flit_valid_reg && (flit_reg != LAST_FLIT);
-      flit_reg       <= flit_reg + 2'd1;
+    if (start) begin
+      type_reg <= start_type;
+      seen_reg <= init && start_seen;
+      ack_reg  <= init ? {`LPPS_LINK_SEQ_W{1'b0}} : start_ack;
+      nak_reg  <= !init && start_nak;
     end
   end
 
-  // Sideband: live fields at the start, header and error flag from flit 0
-  reg  [     LIVE_W-1:0] side_reg;
-  reg                    cell_reg;
-  reg                    poison_reg;
-  wire                   first_flit;
-  wire [     LIVE_W-1:0] side;
-  wire                   beat_failed;
-  reg  [`LPPS_HDR_W-1:0] flagged_hdr;
+  wire [`LPPS_LINK_TAKE_W-1:0] take;
+  wire                         empty;
 
-  assign first_flit  = flit_valid_reg && (flit_reg == 2'd0);
-  assign beat_failed = cell_reg && rd_double;
+  generate
+    if (CARRY_LIVE != 0) begin : g_live
+      reg [`LPPS_LINK_TAKE_W-1:0] take_reg;
+      reg                         empty_reg;
+
+      always @(posedge clk) begin
+        if (start) begin
+          take_reg  <= init ? {`LPPS_LINK_TAKE_W{1'b0}} : live_take;
+          empty_reg <= !init && live_empty;
+        end
+      end
+
+      assign take  = take_reg;
+      assign empty = empty_reg;
+    end else begin : g_no_live
+      wire unused_live;
+
+      assign unused_live = ^{live_take, live_empty};
+      assign take        = {`LPPS_LINK_TAKE_W{1'b0}};
+      assign empty       = 1'b0;
+    end
+  endgenerate
+
+  // Frame number and header of a cell frame, from the buffer with flit 0
+  reg  [`LPPS_LINK_SEQ_W-1:0] seq_reg;
+  reg  [     `LPPS_HDR_W-1:0] hdr_reg;
+  reg  [     `LPPS_HDR_W-1:0] flagged_hdr;
+  wire [`LPPS_LINK_SEQ_W-1:0] side_seq;
+  wire [     `LPPS_HDR_W-1:0] side_hdr;
 
   always @(*) begin
     flagged_hdr = rd_hdr;
@@ -77,36 +111,34 @@ module lpps_link_tx_frame (
   end
 
   always @(posedge clk) begin
-    if (start) begin
-      cell_reg <= start_cell;
-      side_reg <= {LIVE_W{1'b0}};
-      side_reg[`LPPS_LF_TYPE] <= start_type;
-      if (start_type == `LPPS_LINK_INIT) begin
-        side_reg[`LPPS_LF_SEEN] <= start_seen;
-      end else begin
-        side_reg[`LPPS_LF_ACK]   <= start_ack;
-        side_reg[`LPPS_LF_NAK]   <= start_nak;
-        side_reg[`LPPS_LF_EMPTY] <= live_empty;
-        side_reg[`LPPS_LF_TAKE]  <= live_take;
-      end
-    end else if (first_flit && cell_reg) begin
-      side_reg[`LPPS_LF_SEQ] <= rd_seq;
-      side_reg[`LPPS_LF_HDR] <= flagged_hdr;
+    if (first_flit) begin
+      seq_reg <= rd_seq;
+      hdr_reg <= flagged_hdr;
     end
   end
+
+  assign side_seq = !frame_cell ? {`LPPS_LINK_SEQ_W{1'b0}} : first_flit ? rd_seq : seq_reg;
+  assign side_hdr = !frame_cell ? {`LPPS_HDR_W{1'b0}} : first_flit ? flagged_hdr : hdr_reg;
+
+  // Errors found too late for the header's flag
+  reg poison_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       poison_reg <= 1'b0;
     end else if (first_flit) begin
-      poison_reg <= cell_reg && rd_hdr_double;
+      poison_reg <= frame_cell && rd_hdr_double;
     end else if (beat_failed) begin
       poison_reg <= 1'b1;
     end
   end
 
-  assign side = first_flit && cell_reg ? {side_reg[LIVE_W-1:`LPPS_HDR_W+22], flagged_hdr, rd_seq,
-                                          side_reg[13:0]} : side_reg;
+  // Sideband of the frame, reserved bits 0
+  wire [LIVE_W-1:0] side;
+
+  assign side = {
+    3'b000, take, side_hdr, side_seq, 1'b0, empty, nak_reg, ack_reg, seen_reg, type_reg
+  };
 
   // Flit and CRC
   reg  [SIDE_W-1:0] flit_side;
@@ -117,7 +149,7 @@ module lpps_link_tx_frame (
   wire              poison;
 
   always @(*) begin
-    case (flit_reg)
+    case (flit)
       2'd0: flit_side = side[0+:SIDE_W];
       2'd1: flit_side = side[SIDE_W+:SIDE_W];
       2'd2: flit_side = side[2*SIDE_W+:SIDE_W];
@@ -125,8 +157,8 @@ module lpps_link_tx_frame (
     endcase
   end
 
-  assign flit_data = cell_reg ? rd_data : {BEAT_W{1'b0}};
-  assign crc_state = (flit_reg == 2'd0) ? {CRC_W{1'b1}} : crc_reg;
+  assign flit_data = frame_cell ? rd_data : {BEAT_W{1'b0}};
+  assign crc_state = (flit == 2'd0) ? {CRC_W{1'b1}} : crc_reg;
   assign poison    = poison_reg || beat_failed;
 
   lpps_crc32c #(
@@ -150,13 +182,13 @@ module lpps_link_tx_frame (
     if (!rst_n) begin
       phy_valid_reg <= 1'b0;
     end else begin
-      phy_valid_reg <= flit_valid_reg && phy_up && ((flit_reg == 2'd0) || phy_valid_reg);
+      phy_valid_reg <= flit_valid && phy_up && ((flit == 2'd0) || phy_valid_reg);
     end
   end
 
   always @(posedge clk) begin
     phy_data_reg <= flit_data;
-    if (flit_reg == LAST_FLIT) begin
+    if (flit == LAST_FLIT) begin
       phy_side_reg <= {~crc_next ^ {{(CRC_W - 1) {1'b0}}, poison}, flit_side[SIDE_W-CRC_W-1:0]};
     end else begin
       phy_side_reg <= flit_side;

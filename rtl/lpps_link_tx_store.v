@@ -4,7 +4,8 @@
 // header with its frame number in a second, shallow table with its own check
 // bits. A frame read takes one beat a cycle, so a frame may start one cycle
 // after beat 0 of its cell was written and each later beat is read one cycle
-// after its write. Read data and the error flags are corrected and valid in
+// after its write. rd_beat counts 0 to 3 from the frame start, and rd_cell is
+// high from the cycle after a cell frame starts until the next start. Read data and the error flags are corrected and valid in
 // the cycle after each read, unregistered, and the serializer registers them.
 // A double-bit error in a body beat also marks the entry, so every later
 // transmission of that cell carries the error flag from its first flit.
@@ -27,6 +28,8 @@ module lpps_link_tx_store #(
 
     input wire              rd_start,
     input wire [SLOT_W-1:0] rd_slot,
+    input wire              rd_cell,
+    input wire [       1:0] rd_beat,
 
     output wire [    `LPPS_BEAT_W-1:0] rd_data,
     output wire                        rd_double,
@@ -46,7 +49,6 @@ module lpps_link_tx_store #(
   localparam HDR_DATA_W = `LPPS_HDR_W + `LPPS_LINK_SEQ_W;
   localparam HDR_ECC_W = 7;
   localparam HDR_CODE_W = HDR_DATA_W + HDR_ECC_W;
-  localparam [1:0] LAST_BEAT = 2'd3;
 
   // Write side
   wire [BEAT_CODE_W-1:0] write_beat_code;
@@ -68,41 +70,22 @@ module lpps_link_tx_store #(
       .code(write_hdr_code)
   );
 
-  // Read sequence, one beat a cycle
-  reg               read_busy_reg;
-  reg  [       1:0] read_beat_reg;
+  // Read sequence, one beat a cycle. The frame phase gives the beat, so the
+  // store keeps no counter of its own next to the transmitter's.
   reg  [SLOT_W-1:0] read_slot_reg;
   wire              read_en;
-  wire [       1:0] read_beat;
   wire [SLOT_W-1:0] read_slot;
-  reg               check_valid_reg;
-  reg               check_hdr_reg;
-  reg  [SLOT_W-1:0] check_slot_reg;
+  wire              check_valid;
+  wire              check_hdr;
 
-  assign read_en   = rd_start || read_busy_reg;
-  assign read_beat = rd_start ? 2'd0 : read_beat_reg;
-  assign read_slot = rd_start ? rd_slot : read_slot_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_busy_reg   <= 1'b0;
-      read_beat_reg   <= 2'd0;
-      check_valid_reg <= 1'b0;
-      check_hdr_reg   <= 1'b0;
-    end else begin
-      read_busy_reg   <= read_en && (read_beat != LAST_BEAT);
-      read_beat_reg   <= read_beat + 2'd1;
-      check_valid_reg <= read_en;
-      check_hdr_reg   <= rd_start;
-    end
-  end
+  assign read_en     = rd_start || (rd_cell && (rd_beat != 2'd0));
+  assign read_slot   = rd_start ? rd_slot : read_slot_reg;
+  assign check_valid = rd_cell;
+  assign check_hdr   = rd_cell && (rd_beat == 2'd1);
 
   always @(posedge clk) begin
     if (rd_start) begin
       read_slot_reg <= rd_slot;
-    end
-    if (read_en) begin
-      check_slot_reg <= read_slot;
     end
   end
 
@@ -116,7 +99,7 @@ module lpps_link_tx_store #(
   ) u_beats (
       .clk    (clk),
       .rd_en  (read_en),
-      .rd_addr({read_slot, read_beat}),
+      .rd_addr({read_slot, rd_beat}),
       .rd_data(read_beat_code),
       .wr_en  (wr_beat),
       .wr_addr({wr_slot, wr_index}),
@@ -173,14 +156,14 @@ module lpps_link_tx_store #(
   reg              marked_read_reg;
   wire             beat_failed;
 
-  assign beat_failed = check_valid_reg && beat_double;
+  assign beat_failed = check_valid && beat_double;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       marked_reg <= {DEPTH{1'b0}};
     end else begin
       if (beat_failed) begin
-        marked_reg[check_slot_reg] <= 1'b1;
+        marked_reg[read_slot_reg] <= 1'b1;
       end
       if (wr_first) begin
         marked_reg[wr_slot] <= 1'b0;
@@ -205,9 +188,9 @@ module lpps_link_tx_store #(
       ecc_uncorr_reg <= 1'b0;
       ecc_fatal_reg  <= 1'b0;
     end else begin
-      ecc_corr_reg   <= (check_valid_reg && beat_single) || (check_hdr_reg && hdr_single);
+      ecc_corr_reg   <= (check_valid && beat_single) || (check_hdr && hdr_single);
       ecc_uncorr_reg <= beat_failed;
-      ecc_fatal_reg  <= check_hdr_reg && hdr_double;
+      ecc_fatal_reg  <= check_hdr && hdr_double;
     end
   end
 
@@ -215,7 +198,7 @@ module lpps_link_tx_store #(
   assign rd_double     = beat_failed;
   assign rd_hdr        = hdr_data[`LPPS_HDR_W-1:0];
   assign rd_seq        = hdr_data[HDR_DATA_W-1:`LPPS_HDR_W];
-  assign rd_hdr_double = check_hdr_reg && hdr_double;
+  assign rd_hdr_double = check_hdr && hdr_double;
   assign rd_marked     = marked_read_reg;
 
   assign m_ecc_corr    = ecc_corr_reg;

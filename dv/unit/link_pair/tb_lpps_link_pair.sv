@@ -399,7 +399,7 @@ module tb_lpps_link_pair;
   task automatic flip_beat_read();
     repeat (600) @(posedge clk);
     @(negedge clk);
-    while (!(u_a.u_tx.u_store.read_en && u_a.u_tx.u_store.read_beat == 2)) @(negedge clk);
+    while (!(u_a.u_tx.u_store.read_en && u_a.u_tx.u_store.rd_beat == 2)) @(negedge clk);
     @(posedge clk);
     #1;
     held_code = u_a.u_tx.u_store.read_beat_code;
