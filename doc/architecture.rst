@@ -810,7 +810,7 @@ The error flag of a cell is bit 38 of its header, which travels in flit 1. The c
    * - x + 1 to x + 4
      - beat 0 leaves at the first ``RELEASE_PHASE``, beats 1 to 3 follow
 
-The alignment FIFO drives ``m_valid``, ``m_sop``, ``m_data`` and ``m_hdr`` from its entry registers through a multiplexer, with the phase test registered a cycle ahead, so a cell accepted in cycle x can leave in x + 1. It writes the cell of every frame that ends into the free entry and counts it only when the frame is accepted. Two entries are enough, because frames end at most once every four cycles and a cell leaves within seven cycles of its write. When the lane leaves up, the waiting cells are dropped and a cell that has begun to leave finishes, so the die never sees part of a cell. The frame that takes a lane from seen to up is accepted in the same cycle, into the emptied FIFO.
+The alignment FIFO drives ``m_data`` and ``m_hdr`` from an output register that it loads a cycle ahead with the beat the die will see next, and ``m_valid`` and ``m_sop`` from its state registers, with the phase test registered a cycle ahead. When no other cell remains, the output register takes beat 0 of the frame that is ending, before its check is known, so a cell accepted in cycle x can leave in x + 1, and ``m_valid`` stays low over the beat if the frame is not accepted. It writes the cell of every frame that ends into the free entry and counts it only when the frame is accepted. Two entries are enough, because frames end at most once every four cycles and a cell leaves within seven cycles of its write. When the lane leaves up, the waiting cells are dropped and a cell that has begun to leave finishes, so the die never sees part of a cell. The frame that takes a lane from seen to up is accepted in the same cycle, into the emptied FIFO.
 
 The receiver counts flits from the first cycle with ``valid`` high, as the lane rules say. A die that leaves reset while the far end sends frames back to back sees no gap to start from, and its count can start in the middle of a frame. While its lane is not up the receiver therefore hunts for the frame boundary: after two bad frames in a row it skips one flit, which moves the boundary by one flit, and it finds the boundary within a few frames. Each of those bad frames is strobed on ``m_crc_err``. An up lane never hunts, because it was aligned when it came up and a gap restarts the count.
 

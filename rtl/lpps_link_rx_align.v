@@ -2,8 +2,8 @@
 //
 // Two accepted cells wait here for the die's slot phase, and the head cell
 // leaves with beat 0 in a cycle with slot_phase == RELEASE_PHASE. The phase
-// test is registered a cycle ahead and the beats are driven from the entry
-// registers, so the outputs come from registers through a multiplexer. The
+// test is registered a cycle ahead and the beats are driven from an output
+// register loaded the cycle before, so the outputs come from registers. The
 // cell of a frame is written when the frame ends, whether or not it is
 // accepted, and only accept counts it. The entry written is always free,
 // because a lane ends a frame at most every four cycles and the head leaves
@@ -113,10 +113,36 @@ module lpps_link_rx_align #(
     end
   end
 
+  // Output register, loaded a cycle ahead with the beat the die sees next:
+  // the next beat of the leaving cell, beat 0 of the next waiting cell, or
+  // beat 0 of the frame that ends now when no other cell remains. That frame
+  // may not be accepted, and then m_valid stays low over the loaded beat.
+  reg  [     BEAT_W-1:0] out_data_reg;
+  reg  [`LPPS_HDR_W-1:0] out_hdr_reg;
+  wire                   next_rd_ptr;
+  wire                   none_left;
+  wire [            1:0] next_beat;
+
+  assign next_rd_ptr = rd_ptr_reg ^ pop;
+  assign next_beat   = beat + 2'd1;
+  assign none_left   = flush || (count_reg == {1'b0, pop});
+
+  always @(posedge clk) begin
+    if (busy && !pop) begin
+      out_data_reg <= data_reg[rd_ptr_reg][next_beat*BEAT_W+:BEAT_W];
+    end else if (none_left) begin
+      out_data_reg <= wr_data[BEAT_W-1:0];
+      out_hdr_reg  <= wr_hdr;
+    end else begin
+      out_data_reg <= data_reg[next_rd_ptr][BEAT_W-1:0];
+      out_hdr_reg  <= hdr_reg[next_rd_ptr];
+    end
+  end
+
   assign m_valid  = busy;
   assign m_sop    = start;
-  assign m_data   = data_reg[rd_ptr_reg][beat*BEAT_W+:BEAT_W];
-  assign m_hdr    = hdr_reg[rd_ptr_reg];
+  assign m_data   = out_data_reg;
+  assign m_hdr    = out_hdr_reg;
   assign count    = count_reg;
   assign leaving  = leaving_reg;
   assign overflow = wr_en && (count_reg == ENTRIES) && !pop;
