@@ -733,7 +733,7 @@ Link endpoints
 
 ``make synth-link`` synthesizes the two link endpoints of the die build, each alone from ``rtl/lpps_link.f`` under the unit boundary budgets of ``syn/lpps.sdc``. Their lane ports toward the PHY take the unit budgets too, so the PHY is assumed to register both directions. ``UNITS`` picks one of them.
 
-.. list-table:: Link endpoints synthesized alone (slow corner, 1,667 ps), ``make synth-link`` on ``070356f``
+.. list-table:: Link endpoints synthesized alone (slow corner, 1,667 ps), ``make synth-link``
    :header-rows: 1
 
    * - Unit
@@ -742,20 +742,23 @@ Link endpoints
      - Area (um2)
      - Slack by the layout estimate (ps)
      - Latest path
+     - Commit
    * - ``lpps_link_tx``
-     - 8,097
-     - 1,475
-     - 1,869.7
-     - +24
+     - 8,112
+     - 1,467
+     - 1,866.8
+     - +32
      - replay buffer read, correction and CRC into the output register of the lane
+     - ``9afb69c``
    * - ``lpps_link_rx``
-     - 7,734
-     - 1,739
-     - 1,152.0
-     - +12
-     - beat select of the alignment FIFO to ``m_data``
+     - 8,174
+     - 1,906
+     - 1,194.9
+     - +41
+     - lane input through the check of flit 3 into the NAK state
+     - ``6406ace``
 
-Both meet, with little to spare. Before buffering, the transmitter's worst path is the acknowledgement from ``s_far_ack`` into the send pointer (+57.5 ps), and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has +89.3 ps. In the receiver the paths from the lane inputs through the check of flit 3 into the acceptance registers have at least +163.5 ps before buffering. An earlier receiver that picked the beat from the release decision missed by 9 ps on ``m_data`` and was changed to select it from the beat register alone.
+Both meet. Before buffering, the transmitter's worst path is the acknowledgement from ``s_far_ack`` into the send pointer (+87.5 ps), and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has +100.4 ps. In the receiver the paths from the lane inputs through the check of flit 3 into the acceptance registers have at least +181.6 ps before buffering.
 
 Gate-level simulation
 ---------------------
