@@ -760,6 +760,38 @@ Link endpoints
 
 Both meet. Before buffering, the transmitter's worst path is the acknowledgement from ``s_far_ack`` into the send pointer (+87.5 ps), and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has +100.4 ps. In the receiver the paths from the lane inputs through the check of flit 3 into the acceptance registers have at least +181.6 ps before buffering.
 
+``make pnr UNITS="lpps_link_tx lpps_link_rx"`` lays out the two endpoints alone with the flow and constraints of the other units (``NUM_CORES=2``). The layout config takes their sources from ``rtl/lpps_link.f``.
+
+.. list-table:: Layout of the link endpoints, WC setup and BC hold, ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Router DRC
+     - Routed netlist against the RTL
+     - Commit
+   * - ``lpps_link_tx``
+     - 9,262
+     - 2,007.6
+     - +52.6
+     - +22.2
+     - 0
+     - equivalent
+     - ``9afb69c``
+   * - ``lpps_link_rx``
+     - 8,895
+     - 1,277.8
+     - +81.8
+     - +28.9
+     - 0
+     - equivalent
+     - ``6406ace``
+
+The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
+
 Gate-level simulation
 ---------------------
 
