@@ -165,6 +165,8 @@ On the die side both units speak the plane port of `Plane ports`_: four beats of
      - ``p + 2``
      - ``p + 3``
 
+Both units also take ``CARRY_LIVE`` (1 by default). With ``CARRY_LIVE`` = 0, as on the port die, the transmitter sends the take counts and the empty bit as 0 whatever its ``s_live_*`` inputs, and the receiver drives ``m_live_take`` and ``m_live_empty`` low.
+
 The protocol between the two units and across the lanes is specified under "Die build and the die-to-die link" in ``doc/interface.rst``.
 
 .. list-table:: ``lpps_link_tx``
