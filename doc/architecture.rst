@@ -798,7 +798,7 @@ The replay buffer keeps the cell body as 64 words of one beat each (16 entries o
    * - s + 2 to s + 5
      - flits 0 to 3 on ``m_phy_*``, the CRC in flit 3
 
-A cell whose beat 0 reaches the transmitter in cycle c = s - 1 therefore has flit 3 on the lane in c + 6, as in the hop budget. The acknowledgement path is also short. ``s_far_*`` is applied to the pointers in the cycle it arrives, and ``m_room`` is registered from the pointers of the cycle before.
+A cell whose beat 0 reaches the transmitter in cycle c = s - 1 therefore has flit 3 on the lane in c + 6, as in the hop budget. A frame that starts while ``s_phy_up`` is low can never reach the lane, so the transmitter starts it as an idle frame and keeps the cell for the next one, rather than sending the cell into a gap that only a replay would fill. The acknowledgement path is also short. ``s_far_*`` is applied to the pointers in the cycle it arrives, and ``m_room`` is registered from the pointers of the cycle before.
 
 The error flag of a cell is bit 38 of its header, which travels in flit 1. The correction of beats 1 to 3 comes too late for it, so a double-bit error in those beats is handled in two steps. The transmitter inverts bit 0 of the frame's CRC, so the far end discards the frame and sends a NAK, and it marks the entry. Every later transmission of the entry, the replay included, carries the error flag from the start. A double-bit error in beat 0 sets the flag directly. A double-bit error in a stored header is fatal (``m_ecc_fatal``) and its frame always leaves with an inverted CRC, so a header that may be wrong never reaches the far die, and the lane goes down by ``REPLAY_LIMIT``.
 
@@ -815,6 +815,8 @@ The error flag of a cell is bit 38 of its header, which travels in flit 1. The c
      - beat 0 leaves at the first ``RELEASE_PHASE``, beats 1 to 3 follow
 
 The alignment FIFO drives ``m_data`` and ``m_hdr`` from an output register that it loads a cycle ahead with the beat the die will see next, and ``m_valid`` and ``m_sop`` from its state registers, with the phase test registered a cycle ahead. When no other cell remains, the output register takes beat 0 of the frame that is ending, before its check is known, so a cell accepted in cycle x can leave in x + 1, and ``m_valid`` stays low over the beat if the frame is not accepted. It writes the cell of every frame that ends into the free entry and counts it only when the frame is accepted. Two entries are enough, because frames end at most once every four cycles and a cell leaves within seven cycles of its write. When the lane leaves up, the waiting cells are dropped and a cell that has begun to leave finishes, so the die never sees part of a cell. The frame that takes a lane from seen to up is accepted in the same cycle, into the emptied FIFO.
+
+The receiver counts the quiet time after a reset or a down with a counter of its own, loaded with ``LINK_TIMER`` in the cycle the lane goes down, and takes a lane up only while ``s_plane_seen`` is high.
 
 The receiver counts flits from the first cycle with ``valid`` high, as the lane rules say. A die that leaves reset while the far end sends frames back to back sees no gap to start from, and its count can start in the middle of a frame. While its lane is not up the receiver therefore hunts for the frame boundary: after two bad frames in a row it skips one flit, which moves the boundary by one flit, and it finds the boundary within a few frames. Each of those bad frames is strobed on ``m_crc_err``. An up lane never hunts, because it was aligned when it came up and a gap restarts the count.
 

@@ -43,6 +43,7 @@ module lpps_link_rx #(
     input wire s_tx_limit,
     input wire s_force_down,
     input wire s_hold,
+    input wire s_plane_seen,
 
     output wire m_down,
     output wire m_crc_err,
@@ -53,6 +54,8 @@ module lpps_link_rx #(
   localparam LIVE_W = `LPPS_LINK_FRAME_SIDE_W - 32;
   localparam [SEQ_W-1:0] DUPLICATE_SPAN = 1 << (SEQ_W - 1);
   localparam [`LPPS_LINK_TYPE_W-1:0] TYPE_RESERVED = 2'd3;
+  localparam QUIET_W = $clog2(`LPPS_LINK_TIMER + 1);
+  localparam [QUIET_W-1:0] QUIET_LOAD = `LPPS_LINK_TIMER;
 
   // Deserializer and CRC check
   reg  [`LPPS_LANE_STATE_W-1:0] state_reg;
@@ -98,28 +101,32 @@ module lpps_link_rx #(
   assign seen_bit   = frame_side[`LPPS_LF_SEEN];
 
   // Lane state
+  reg  [           QUIET_W-1:0] quiet_reg;
+  wire                          quiet;
   reg  [`LPPS_LANE_STATE_W-1:0] state_next;
   wire                          down_cause;
   wire                          own_down;
   wire                          stay_up;
 
   assign lane_up    = (state_reg == `LPPS_LANE_UP);
+  assign quiet      = (quiet_reg != {QUIET_W{1'b0}});
   assign own_down   = !s_phy_up || s_tx_limit || (lane_up && good && is_init && !seen_bit);
   assign down_cause = own_down || s_force_down || s_hold;
 
+  // A seen pair goes up only while its whole plane is seen on this die
   always @(*) begin
     state_next = state_reg;
     if (down_cause) begin
       state_next = `LPPS_LANE_DOWN;
-    end else if (good) begin
+    end else if (good && !quiet) begin
       case (state_reg)
         `LPPS_LANE_DOWN: begin
           if (is_init) begin
-            state_next = seen_bit ? `LPPS_LANE_UP : `LPPS_LANE_SEEN;
+            state_next = `LPPS_LANE_SEEN;
           end
         end
         `LPPS_LANE_SEEN: begin
-          if ((is_init && seen_bit) || is_normal) begin
+          if (s_plane_seen && ((is_init && seen_bit) || is_normal)) begin
             state_next = `LPPS_LANE_UP;
           end
         end
@@ -135,6 +142,17 @@ module lpps_link_rx #(
       state_reg <= `LPPS_LANE_DOWN;
     end else begin
       state_reg <= state_next;
+    end
+  end
+
+  // Quiet time after reset and after every down, in which every frame is
+  // ignored, so that nothing the far end sent before it heard of the down is
+  // taken into a new session
+  always @(posedge clk) begin
+    if (!rst_n || ((state_reg != `LPPS_LANE_DOWN) && (state_next == `LPPS_LANE_DOWN))) begin
+      quiet_reg <= QUIET_LOAD;
+    end else if (quiet) begin
+      quiet_reg <= quiet_reg - 1'b1;
     end
   end
 

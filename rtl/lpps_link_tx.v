@@ -27,6 +27,7 @@ module lpps_link_tx #(
 
     input wire [`LPPS_LANE_STATE_W-1:0] s_lane_state,
     input wire                          s_hold,
+    input wire                          s_plane_seen,
 
     input wire [`LPPS_LINK_SEQ_W-1:0] s_rx_expect,
     input wire                        s_rx_nak,
@@ -58,6 +59,7 @@ module lpps_link_tx #(
   localparam LIMIT_W = $clog2(`LPPS_LINK_REPLAY_LIMIT + 1);
   localparam [SEQ_W-1:0] ROOM_MAX = DEPTH - 2;
   localparam [TIMER_W-1:0] TIMER_LOAD = `LPPS_LINK_TIMER;
+  localparam [TIMER_W-1:0] TIMER_LAST = 1;
   localparam [LIMIT_W-1:0] LIMIT = `LPPS_LINK_REPLAY_LIMIT;
   localparam [`LPPS_PHASE_W-1:0] START_PHASE = FRAME_PHASE;
   localparam [`LPPS_PHASE_W-1:0] SAMPLE_PHASE = FRAME_PHASE - 1;
@@ -115,6 +117,16 @@ module lpps_link_tx #(
     end
   end
 
+  // Frame choice at the start of each slot, from the registered pointers. The
+  // frame's own step of the send pointer comes before the acknowledgement. A
+  // frame that starts while the PHY is down never reaches the lane, so it
+  // takes no cell.
+  wire             start_cell;
+  wire [SEQ_W-1:0] send_started;
+
+  assign start_cell   = start && lane_up && s_phy_up && (send_seq_reg != wr_seq_reg);
+  assign send_started = send_seq_reg + {{(SEQ_W - 1) {1'b0}}, start_cell};
+
   // Acknowledgement of a good received frame
   wire [SEQ_W-1:0] ack_offset;
   wire [SEQ_W-1:0] send_offset;
@@ -127,29 +139,33 @@ module lpps_link_tx #(
   wire             nak_replay;
 
   assign ack_offset     = s_far_ack - ack_seq_reg;
-  assign send_offset    = send_seq_reg - ack_seq_reg;
+  assign send_offset    = send_started - ack_seq_reg;
   assign write_offset   = wr_seq_reg - ack_seq_reg;
   assign ack_ok         = s_far_valid && lane_up && (ack_offset <= write_offset);
   assign progress       = ack_ok && (ack_offset != {SEQ_W{1'b0}});
   assign ack_beyond     = ack_ok && (ack_offset > send_offset);
-  assign send_after_ack = ack_beyond ? s_far_ack : send_seq_reg;
+  assign send_after_ack = ack_beyond ? s_far_ack : send_started;
   assign ack_after      = ack_ok ? s_far_ack : ack_seq_reg;
   assign nak_replay     = ack_ok && s_far_nak && (send_after_ack != s_far_ack);
 
-  // Replay timer and replay count
+  // Replay timer and replay count. The timer is loaded with LINK_TIMER in a
+  // cycle that leaves no sent frame unacknowledged, frees an entry or is due
+  // a replay, and counts down otherwise. The replay is due in the cycle it
+  // would count down to 0, LINK_TIMER cycles after its last load.
   reg  [TIMER_W-1:0] timer_reg;
   reg  [LIMIT_W-1:0] replays_reg;
   reg                limited_reg;
+  wire               none_sent;
   wire               timer_replay;
   wire               replay_due;
   wire               replay;
   wire               limit;
 
-  assign timer_replay = (timer_reg == {TIMER_W{1'b0}}) && !progress &&
-                        (send_after_ack != ack_after);
-  assign replay_due = nak_replay || timer_replay;
-  assign replay = replay_due && (replays_reg != LIMIT);
-  assign limit = replay_due && (replays_reg == LIMIT) && !limited_reg;
+  assign none_sent    = (send_after_ack == ack_after);
+  assign timer_replay = (timer_reg == TIMER_LAST) && !progress && !none_sent;
+  assign replay_due   = nak_replay || timer_replay;
+  assign replay       = replay_due && (replays_reg != LIMIT);
+  assign limit        = replay_due && (replays_reg == LIMIT) && !limited_reg;
 
   always @(posedge clk) begin
     if (!rst_n || !lane_up) begin
@@ -157,9 +173,9 @@ module lpps_link_tx #(
       replays_reg <= {LIMIT_W{1'b0}};
       limited_reg <= 1'b0;
     end else begin
-      if ((send_seq_reg == ack_seq_reg) || progress || replay) begin
+      if (none_sent || progress || replay_due) begin
         timer_reg <= TIMER_LOAD;
-      end else if (timer_reg != {TIMER_W{1'b0}}) begin
+      end else begin
         timer_reg <= timer_reg - 1'b1;
       end
       if (progress) begin
@@ -172,11 +188,6 @@ module lpps_link_tx #(
       end
     end
   end
-
-  // Frame choice at the start of each slot
-  wire start_cell;
-
-  assign start_cell = start && lane_up && (send_seq_reg != wr_seq_reg);
 
   // Pointers, emptied whenever the lane is not up. A frame that starts in the
   // cycle of a replay goes out as decided from the old send pointer, and the
@@ -293,7 +304,7 @@ module lpps_link_tx #(
     end
   end
 
-  assign start_seen = (s_lane_state == `LPPS_LANE_SEEN) && !s_hold;
+  assign start_seen = (s_lane_state == `LPPS_LANE_SEEN) && s_plane_seen && !s_hold;
   assign start_nak  = lane_up && nak_take_reg;
 
   lpps_link_tx_frame #(

@@ -173,16 +173,23 @@ module lpps_link_tx_frame #(
     crc_reg <= crc_next;
   end
 
-  // Output register; a frame cut by the PHY stays cut
+  // Output register. A frame leaves only if the PHY was up at its start, and
+  // a frame cut by the PHY stays cut.
   reg              phy_valid_reg;
   reg [BEAT_W-1:0] phy_data_reg;
   reg [SIDE_W-1:0] phy_side_reg;
 
+  reg              frame_phy_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      frame_phy_reg <= 1'b0;
       phy_valid_reg <= 1'b0;
     end else begin
-      phy_valid_reg <= flit_valid && phy_up && ((flit == 2'd0) || phy_valid_reg);
+      if (start) begin
+        frame_phy_reg <= phy_up;
+      end
+      phy_valid_reg <= flit_valid && phy_up && ((flit == 2'd0) ? frame_phy_reg : phy_valid_reg);
     end
   end
 

@@ -127,6 +127,10 @@ module lpps_link_end #(
   logic                         down;
   logic                         crc_err;
   logic                         empty;
+  logic                         plane_seen;
+
+  // One lane pair per die, so the plane is seen when this pair is
+  assign plane_seen = (lane_state != `LPPS_LANE_DOWN);
 
   lpps_link_tx #(
       .FRAME_PHASE(FRAME_PHASE),
@@ -143,6 +147,7 @@ module lpps_link_end #(
       .s_live_empty(1'b0),
       .s_lane_state(lane_state),
       .s_hold      (1'b0),
+      .s_plane_seen(plane_seen),
       .s_rx_expect (rx_expect),
       .s_rx_nak    (rx_nak),
       .s_far_valid (far_valid),
@@ -188,6 +193,7 @@ module lpps_link_end #(
       .s_tx_limit  (limit),
       .s_force_down(1'b0),
       .s_hold      (1'b0),
+      .s_plane_seen(plane_seen),
       .m_down      (down),
       .m_crc_err   (crc_err),
       .m_empty     (empty)
