@@ -973,6 +973,14 @@ Both meet. Before buffering, the transmitter's worst path is the acknowledgement
      - 0
      - equivalent
      - ``6406ace``
+   * - ``lpps_link_tx``
+     - 9,270
+     - 2,013.8
+     - +39.7
+     - +19.6
+     - 0
+     - equivalent
+     - ``b1b6867``
 
 The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
 
