@@ -754,196 +754,6 @@ Link endpoints
 
 Both meet. Before buffering, the transmitter's worst path runs from ``s_lane_state`` into the send pointer (+84.3 ps), and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has +105.6 ps. In the receiver the worst paths run from the flit count through the check of flit 3 into the acceptance registers (+155.9 ps).
 
-``make pnr UNITS="lpps_isch lpps_disp"`` runs a few. Results go to ``build/pnr/``.
-
-Every unit goes through the same steps, from one config (``flow/config.mk``) and the SDC of ``make synth`` (``syn/lpps.sdc``):
-
-#. Synthesis reads the sources, defines and libraries of the config and writes the netlist of the unit.
-#. The flow takes that netlist from floorplan through placement, clock tree, routing and filling to a GDS. Setup is timed at the WC corner (SS, 0.63 V, 100 C) and hold at the BC corner (FF, 0.77 V, 25 C).
-#. ``flow/check.py`` reads the flow's reports and fails the unit on an unrouted net, a DRC violation left by the router, negative setup slack at WC or negative hold slack at BC. A report or a line that is missing is a failure too.
-#. The equivalence check proves the routed netlist (``6_final.v``) equal to the RTL of the unit.
-
-The tool commands behind these steps are described in ``tools/README.rst``.
-
-The RAM macros are the platform's ``fakeram`` and ``fakeregfile`` cells, read from their LEF and Liberty files. They have no layout in the platform's GDS, so the config lets their cells stay empty in the merged GDS. Macros are placed by the flow with a 2 um halo.
-
-The 1R1W wrapper (``lpps_ram_1r1w``) builds its tables from ``fakeregfile_32x46``, ``fakeregfile_64x64`` or ``fakeregfile_128x64``, whichever gives the smallest total area with the halo. In both builds every 1R1W table over 4,096 bits comes out as a column of ``fakeregfile_128x64``, so ``lpps_reseq`` has 2 register files and ``lpps_ibuf`` 6, where a 64x64 tiling gives them 4 and 12. The layout build keeps the tables of ``lpps_reasm`` in flops.
-
-The 128x64 register file needs help from the flow. Its signal pins lie on M4 at the macro's edge, 24 nm from its own 96 nm wide M4 power stripes, and 131 of its 210 signal pins are nearer a stripe than the 72 nm that wide metal asks for. Left to itself, the router drops vias on or beside these pins and cannot clear the result. ``lpps_reseq`` ended with 507 violations, every one within 0.3 um of the pin edge of one of its two macros, and extraction refused the layout (``REGFILE_PIN_KEEPOUT_LAYERS= make pnr UNITS=lpps_reseq`` on ``4c5055e``). So ``flow/regfile_pins.tcl`` puts an M5 routing obstruction 0.2 um to either side of the pin edge of every 128x64 register file before global routing. With no M5 there, each pin is reached by a straight M4 wire that ends at the pin's inner edge, and no metal comes nearer a stripe than the pin itself. ``lpps_reseq`` and ``lpps_ibuf`` then route with no violation, and a check of the routed designs that also pairs fixed shapes finds none.
-
-In the full build this gives 2,336 register file macros with 656,173 um2 of macro area, or 1,085,623 um2 with the 2 um halo, where the 64x64 tiling needed 4,672 macros and 1,093,622 um2 (1,847,869 um2 with the halo). That saves 437,449 um2, or 762,246 um2 with the halo. These figures are arithmetic over the table sizes (every port has seven 1R1W tables of 2,048 words, four of 1,024 words and one of 256 words, each at most 64 bits wide with its check bits), the LEF sizes and the halo, not a synthesis run.
-
-A few settings are not the flow's defaults:
-
-* Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. The early latency is the earliest arrival at any register of the unit and the late one the latest, so a port is timed against the neighbour register that is worst for it. In the input buffer, the output buffer and the planes the arrivals spread over about 130 ps, which is why an output gets 400 ps of the cycle (see ``doc/architecture.rst``, Unit boundaries).
-* The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
-* Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The SDC gives hold 10 ps of clock uncertainty, against 50 ps for setup.
-* ``lpps_slot_phase`` is too small for the power grid's straps, so it gets a fixed 16 um core.
-
-Every port of a unit that faces another unit is timed with the boundary budgets of ``syn/lpps.sdc``, so a path between two units is covered at both of its ends: the driving unit meets its output budget and the receiving unit its input budget, and the two add up to one period less the setup uncertainty. Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
-
-.. list-table:: ``make pnr``, units of the 4-port layout build
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Setup at WC (ps)
-     - Hold at BC (ps)
-     - DRC
-     - Equivalence
-     - Commit
-   * - ``lpps_slot_phase``
-     - 13
-     - 4.7
-     - 261.9
-     - 32.3
-     - 0
-     - proved
-     - ``726bb8a``
-   * - ``lpps_isch``
-     - 1,767
-     - 217.4
-     - 217.4
-     - 25.1
-     - 0
-     - proved
-     - ``726bb8a``
-   * - ``lpps_disp``
-     - 3,411
-     - 481.8
-     - 163.6
-     - 24.6
-     - 0
-     - proved
-     - ``726bb8a``
-   * - ``lpps_csr``
-     - 11,490
-     - 1,444.9
-     - 131.8
-     - 20.1
-     - 0
-     - proved
-     - ``726bb8a``
-   * - ``lpps_ing``
-     - 17,322
-     - 2,321.7
-     - 112.2
-     - 24.1
-     - 0
-     - proved
-     - ``726bb8a``
-   * - ``lpps_ecred``
-     - 10,691
-     - 1,378.1
-     - 122.2
-     - 32.0
-     - 0
-     - proved
-     - ``726bb8a``
-   * - ``lpps_reseq``
-     - 39,493
-     - 6,003.6
-     - 64.0
-     - 18.9
-     - 0
-     - proved
-     - ``726bb8a``
-   * - ``lpps_reasm``
-     - 45,605
-     - 12,828.8
-     - 49.3
-     - 16.2
-     - 0
-     - proved
-     - ``726bb8a``
-   * - ``lpps_plane``
-     - 73,569
-     - 10,463.9
-     - 72.4
-     - 22.4
-     - 0
-     - proved
-     - ``726bb8a``
-   * - ``lpps_ibuf``
-     - 95,489
-     - 21,326.4
-     - 14.1
-     - -13.1
-     - 0
-     - proved
-     - ``726bb8a``
-
-Every row comes from ``make pnr`` on ``726bb8a``, run as three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units) on the shared machine. Nine units pass. ``lpps_ibuf`` is routed with no DRC violation and proved equal to its RTL, but it misses hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sit a few gates behind their registers. The port clock's late latency at BC is the latest clock arrival of the unit (266 ps) while these registers are clocked at 145 ps, and at WC its early latency is the earliest arrival (142 ps against 274 ps), so the same outputs are squeezed at both corners and hold repair cannot add the 15 ps without breaking setup. The attempts are listed below.
-
-.. list-table:: Layout attempts of ``lpps_ibuf`` under the unit boundary budgets
-   :header-rows: 1
-
-   * - Output budget
-     - Other change
-     - Setup at WC (ps)
-     - Hold at BC (ps)
-     - Commit
-   * - 300 ps
-     - 64x64 register file
-     - -60.4
-     - -2.3
-     - ``ef2b1c9``
-   * - 300 ps
-     - 64x64 register file, 55% utilization
-     - -46.3
-     - -23.3
-     - ``ef2b1c9``
-   * - 300 ps
-     - 128x64 register file
-     - -40.7
-     - -13.9
-     - ``edfd994``
-   * - 400 ps
-     - 128x64 register file
-     - 14.1
-     - -13.1
-     - ``726bb8a``
-   * - 400 ps
-     - 50 ps hold margin (``HOLD_SLACK_MARGIN=50``)
-     - 14.0
-     - -14.3
-     - ``726bb8a``
-
-With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps. A change that would close the input buffer is a hold budget per boundary (a larger minimum output delay at the driver against a matching input path at the receiver), which changes the constraints of every unit and needs a full layout run; it has not been tried.
-
-Link endpoints
---------------
-
-``make synth-link`` synthesizes the two link endpoints of the die build, each alone from ``rtl/lpps_link.f`` under the unit boundary budgets of ``syn/lpps.sdc``. Their lane ports toward the PHY take the unit budgets too, so the PHY is assumed to register both directions. ``UNITS`` picks one of them.
-
-.. list-table:: Link endpoints synthesized alone (slow corner, 1,667 ps), ``make synth-link``
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Registers
-     - Area (um2)
-     - Slack by the layout estimate (ps)
-     - Latest path
-     - Commit
-   * - ``lpps_link_tx``
-     - 8,112
-     - 1,467
-     - 1,866.8
-     - +32
-     - replay buffer read, correction and CRC into the output register of the lane
-     - ``9afb69c``
-   * - ``lpps_link_rx``
-     - 8,174
-     - 1,906
-     - 1,194.9
-     - +41
-     - lane input through the check of flit 3 into the NAK state
-     - ``6406ace``
-
-Both meet. Before buffering, the transmitter's worst path is the acknowledgement from ``s_far_ack`` into the send pointer (+87.5 ps), and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has +100.4 ps. In the receiver the paths from the lane inputs through the check of flit 3 into the acceptance registers have at least +181.6 ps before buffering.
-
 ``make pnr UNITS="lpps_link_tx lpps_link_rx"`` lays out the two endpoints alone with the flow and constraints of the other units (``NUM_CORES=2``). The layout config takes their sources from ``rtl/lpps_link.f``.
 
 .. list-table:: Layout of the link endpoints, WC setup and BC hold, ``make pnr``
@@ -981,8 +791,16 @@ Both meet. Before buffering, the transmitter's worst path is the acknowledgement
      - 0
      - equivalent
      - ``b1b6867``
+   * - ``lpps_link_rx``
+     - 9,076
+     - 1,294.1
+     - +65.1
+     - +27.4
+     - 0
+     - equivalent
+     - ``b1b6867``
 
-The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
+Both endpoints pass on the current RTL (``b1b6867``). The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
 
 Gate-level simulation
 ---------------------
