@@ -6,7 +6,7 @@ The core is built for ASAP7 at the slow corner (SS, 0.63 V, 100 C) with one 1,66
 Elaboration checks
 ------------------
 
-``make elab`` reads both builds (``rtl/lpps.f`` and ``rtl/lpps_layout.f``) as synthesis reads them and stops on a latch, a combinational loop, an undriven net or a net with more than one driver. The RAM macros are read as cells, so their simulation models are not elaborated as logic. Note that a macro pin left open by name (``.wd_in()``) is not an undriven net to this check, because nothing inside the cell can be seen. ``make lint`` reports it as an empty pin connection.
+``make elab`` reads both builds (``rtl/lpps.f`` and ``rtl/lpps_layout.f``), and the two link endpoints as tops of their own from ``rtl/lpps_link.f``, as synthesis reads them and stops on a latch, a combinational loop, an undriven net or a net with more than one driver. The RAM macros are read as cells, so their simulation models are not elaborated as logic. Note that a macro pin left open by name (``.wd_in()``) is not an undriven net to this check, because nothing inside the cell can be seen. ``make lint`` reports it as an empty pin connection.
 
 We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a copy of the tree, and the check stopped on every one except the open macro pin.
 
@@ -727,6 +727,80 @@ Every row comes from ``make pnr`` on ``726bb8a``, run as three calls side by sid
      - ``726bb8a``
 
 With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps. A change that would close the input buffer is a hold budget per boundary (a larger minimum output delay at the driver against a matching input path at the receiver), which changes the constraints of every unit and needs a full layout run; it has not been tried.
+
+Link endpoints
+--------------
+
+``make synth-link`` synthesizes the two link endpoints of the die build, each alone from ``rtl/lpps_link.f`` under the unit boundary budgets of ``syn/lpps.sdc``. Their lane ports toward the PHY take the unit budgets too, so the PHY is assumed to register both directions. ``UNITS`` picks one of them.
+
+.. list-table:: Link endpoints synthesized alone (slow corner, 1,667 ps), ``make synth-link`` on ``b1b6867``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area (um2)
+     - Slack by the layout estimate (ps)
+   * - ``lpps_link_tx``
+     - 8,054
+     - 1,468
+     - 1,861.5
+     - +49
+   * - ``lpps_link_rx``
+     - 8,211
+     - 1,913
+     - 1,202.8
+     - +30
+
+Both meet. Before buffering, the transmitter's worst path runs from ``s_lane_state`` into the send pointer (+84.3 ps), and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has +105.6 ps. In the receiver the worst paths run from the flit count through the check of flit 3 into the acceptance registers (+155.9 ps).
+
+``make pnr UNITS="lpps_link_tx lpps_link_rx"`` lays out the two endpoints alone with the flow and constraints of the other units (``NUM_CORES=2``). The layout config takes their sources from ``rtl/lpps_link.f``.
+
+.. list-table:: Layout of the link endpoints, WC setup and BC hold, ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Router DRC
+     - Routed netlist against the RTL
+     - Commit
+   * - ``lpps_link_tx``
+     - 9,262
+     - 2,007.6
+     - +52.6
+     - +22.2
+     - 0
+     - equivalent
+     - ``9afb69c``
+   * - ``lpps_link_rx``
+     - 8,895
+     - 1,277.8
+     - +81.8
+     - +28.9
+     - 0
+     - equivalent
+     - ``6406ace``
+   * - ``lpps_link_tx``
+     - 9,270
+     - 2,013.8
+     - +39.7
+     - +19.6
+     - 0
+     - equivalent
+     - ``b1b6867``
+   * - ``lpps_link_rx``
+     - 9,076
+     - 1,294.1
+     - +65.1
+     - +27.4
+     - 0
+     - equivalent
+     - ``b1b6867``
+
+Both endpoints pass on the current RTL (``b1b6867``). The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
 
 Gate-level simulation
 ---------------------
