@@ -6,20 +6,31 @@
 // early, in the last read phase of the slot, and count a beat 0 arriving in
 // that cycle as held. The grant is then already a flop when the first beat is
 // read, which keeps the arbiter out of the mux path.
+//
+// Deep crosspoints give their words a cycle after the read, with check bits.
+// We register the column word, check it, and hold each beat four more cycles,
+// so that a double-bit error in any beat of a cell can still set the error
+// bit of the header that leaves beside beat 0.
 `include "lpps_defs.vh"
 
 module lpps_osch #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
-    parameter PLANE_INDEX = 0
+    parameter PLANE_INDEX = 0,
+    parameter XP_CELLS    = `LPPS_XP_CELLS_SINGLE,
+    parameter DATA_W      = `LPPS_BEAT_W,
+    parameter HDR_W       = `LPPS_HDR_W
 ) (
     input wire                     clk,
     input wire                     rst_n,
     input wire [`LPPS_PHASE_W-1:0] slot_phase,
+    input wire                     s_flush,
+    input wire                     s_room,
 
-    input wire [             NUM_PORTS-1:0] s_request,
-    input wire [NUM_PORTS*`LPPS_BEAT_W-1:0] s_data,
-    input wire [ NUM_PORTS*`LPPS_HDR_W-1:0] s_hdr,
+    input wire [       NUM_PORTS-1:0] s_request,
+    input wire [NUM_PORTS*DATA_W-1:0] s_data,
+    input wire [ NUM_PORTS*HDR_W-1:0] s_hdr,
 
+    output wire [NUM_PORTS-1:0] m_read,
     output wire [NUM_PORTS-1:0] m_take,
     output wire [NUM_PORTS-1:0] m_done,
     output wire [NUM_PORTS-1:0] m_credit,
@@ -28,7 +39,11 @@ module lpps_osch #(
     output wire                    m_sop,
     output wire [`LPPS_BEAT_W-1:0] m_data,
     output wire [ `LPPS_HDR_W-1:0] m_hdr,
-    output wire                    m_idle
+    output wire                    m_idle,
+
+    output wire m_ecc_corr,
+    output wire m_ecc_uncorr,
+    output wire m_ecc_fatal
 );
 
   localparam IW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
@@ -37,23 +52,24 @@ module lpps_osch #(
   localparam [`LPPS_PHASE_W-1:0] FIRST_PHASE = FIRST_PHASE_INT[`LPPS_PHASE_W-1:0];
   localparam [`LPPS_PHASE_W-1:0] LAST_PHASE = LAST_PHASE_INT[`LPPS_PHASE_W-1:0];
 
-  reg                     active_reg;
-  reg  [   NUM_PORTS-1:0] select_reg;
-  reg  [          IW-1:0] select_index_reg;
-  reg  [   NUM_PORTS-1:0] credit_reg;
-  reg                     valid_reg;
-  reg                     sop_reg;
-  reg  [`LPPS_BEAT_W-1:0] data_reg;
-  reg  [ `LPPS_HDR_W-1:0] hdr_reg;
+  reg                  active_reg;
+  reg  [NUM_PORTS-1:0] select_reg;
+  reg  [       IW-1:0] select_index_reg;
 
-  wire                    read_first;
-  wire                    read_last;
-  wire [   NUM_PORTS-1:0] grant;
-  wire [          IW-1:0] grant_index;
-  wire                    grant_valid;
+  wire                 read_first;
+  wire                 read_last;
+  wire                 arb_rst_n;
+  wire                 decide;
+  wire [NUM_PORTS-1:0] grant;
+  wire [       IW-1:0] grant_index;
+  wire                 grant_valid;
 
   assign read_first = (slot_phase == FIRST_PHASE);
   assign read_last  = (slot_phase == LAST_PHASE);
+
+  // A decision needs lane room; without it the pointer stays put
+  assign decide     = read_last && s_room;
+  assign arb_rst_n  = rst_n && !s_flush;
 
   // Column arbiter
   lpps_rr_arb #(
@@ -61,9 +77,9 @@ module lpps_osch #(
       .IW(IW)
   ) u_arb (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (arb_rst_n),
       .req        (s_request),
-      .advance    (read_last),
+      .advance    (decide),
       .grant      (grant),
       .grant_index(grant_index),
       .grant_valid(grant_valid)
@@ -71,54 +87,236 @@ module lpps_osch #(
 
   // Selected crosspoint for the next slot
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || s_flush) begin
       active_reg       <= 1'b0;
       select_reg       <= {NUM_PORTS{1'b0}};
       select_index_reg <= {IW{1'b0}};
     end else if (read_last) begin
-      active_reg       <= grant_valid;
+      active_reg       <= grant_valid && s_room;
       select_reg       <= grant;
       select_index_reg <= grant_index;
     end
   end
 
+  assign m_read = select_reg & {NUM_PORTS{active_reg}};
   assign m_take = select_reg & {NUM_PORTS{active_reg && read_first}};
   assign m_done = select_reg & {NUM_PORTS{active_reg && read_last}};
 
-  // Credit return, the cycle after the take
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      credit_reg <= {NUM_PORTS{1'b0}};
-    end else begin
-      credit_reg <= m_take;
-    end
-  end
+  generate
+    if (XP_CELLS == 2) begin : g_flop_path
+      reg [   NUM_PORTS-1:0] credit_reg;
+      reg                    valid_reg;
+      reg                    sop_reg;
+      reg [`LPPS_BEAT_W-1:0] data_reg;
+      reg [ `LPPS_HDR_W-1:0] hdr_reg;
 
-  // Output register
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid_reg <= 1'b0;
-      sop_reg   <= 1'b0;
-    end else begin
-      valid_reg <= active_reg;
-      sop_reg   <= active_reg && read_first;
-    end
-  end
+      // Credit return, the cycle after the take
+      always @(posedge clk) begin
+        if (!rst_n || s_flush) begin
+          credit_reg <= {NUM_PORTS{1'b0}};
+        end else begin
+          credit_reg <= m_take;
+        end
+      end
 
-  always @(posedge clk) begin
-    if (active_reg) begin
-      data_reg <= s_data[select_index_reg*`LPPS_BEAT_W+:`LPPS_BEAT_W];
-    end
-    if (active_reg && read_first) begin
-      hdr_reg <= s_hdr[select_index_reg*`LPPS_HDR_W+:`LPPS_HDR_W];
-    end
-  end
+      // Output register
+      always @(posedge clk) begin
+        if (!rst_n || s_flush) begin
+          valid_reg <= 1'b0;
+          sop_reg   <= 1'b0;
+        end else begin
+          valid_reg <= active_reg;
+          sop_reg   <= active_reg && read_first;
+        end
+      end
 
-  assign m_credit = credit_reg;
-  assign m_valid  = valid_reg;
-  assign m_sop    = sop_reg;
-  assign m_data   = data_reg;
-  assign m_hdr    = hdr_reg;
-  assign m_idle   = !active_reg && !valid_reg;
+      always @(posedge clk) begin
+        if (active_reg) begin
+          data_reg <= s_data[select_index_reg*`LPPS_BEAT_W+:`LPPS_BEAT_W];
+        end
+        if (active_reg && read_first) begin
+          hdr_reg <= s_hdr[select_index_reg*`LPPS_HDR_W+:`LPPS_HDR_W];
+        end
+      end
+
+      assign m_credit     = credit_reg;
+      assign m_valid      = valid_reg;
+      assign m_sop        = sop_reg;
+      assign m_data       = data_reg;
+      assign m_hdr        = hdr_reg;
+      assign m_idle       = !active_reg && !valid_reg;
+      assign m_ecc_corr   = 1'b0;
+      assign m_ecc_uncorr = 1'b0;
+      assign m_ecc_fatal  = 1'b0;
+
+    end else begin : g_ram_path
+      localparam DATA_ECC_W = DATA_W - `LPPS_BEAT_W;
+      localparam HDR_ECC_W = HDR_W - `LPPS_HDR_W;
+      localparam HOLD = 3;
+
+      // Crosspoint word, a cycle after its read
+      reg                        ram_valid_reg;
+      reg                        ram_sop_reg;
+      reg     [          IW-1:0] ram_index_reg;
+
+      // Column word
+      reg                        code_valid_reg;
+      reg                        code_sop_reg;
+      reg     [          IW-1:0] code_index_reg;
+      reg     [      DATA_W-1:0] code_data_reg;
+      reg     [       HDR_W-1:0] code_hdr_reg;
+
+      // Checked beats on their way out, and the header of the cell
+      reg     [        HOLD-1:0] hold_valid_reg;
+      reg     [        HOLD-1:0] hold_sop_reg;
+      reg     [`LPPS_BEAT_W-1:0] hold_data_reg    [0:HOLD-1];
+      reg     [ `LPPS_HDR_W-1:0] cell_hdr_reg;
+      reg     [          IW-1:0] cell_index_reg;
+      reg                        cell_err_reg;
+
+      reg                        valid_reg;
+      reg                        sop_reg;
+      reg     [`LPPS_BEAT_W-1:0] data_reg;
+      reg     [ `LPPS_HDR_W-1:0] hdr_reg;
+      reg     [   NUM_PORTS-1:0] credit_reg;
+      reg                        corr_reg;
+      reg                        uncorr_reg;
+      reg                        fatal_reg;
+
+      wire    [`LPPS_BEAT_W-1:0] beat_data;
+      wire    [  DATA_ECC_W-1:0] beat_syndrome;
+      wire                       beat_single;
+      wire                       beat_double;
+      wire    [ `LPPS_HDR_W-1:0] cell_hdr;
+      wire    [   HDR_ECC_W-1:0] hdr_syndrome;
+      wire                       hdr_single;
+      wire                       hdr_double;
+      wire                       cell_err;
+      wire                       unused_syndromes;
+
+      integer                    stage;
+
+      // Read pipeline
+      always @(posedge clk) begin
+        if (!rst_n || s_flush) begin
+          ram_valid_reg  <= 1'b0;
+          ram_sop_reg    <= 1'b0;
+          code_valid_reg <= 1'b0;
+          code_sop_reg   <= 1'b0;
+        end else begin
+          ram_valid_reg  <= active_reg;
+          ram_sop_reg    <= active_reg && read_first;
+          code_valid_reg <= ram_valid_reg;
+          code_sop_reg   <= ram_sop_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        ram_index_reg <= select_index_reg;
+        if (ram_valid_reg) begin
+          code_index_reg <= ram_index_reg;
+          code_data_reg  <= s_data[ram_index_reg*DATA_W+:DATA_W];
+        end
+        if (ram_sop_reg) begin
+          code_hdr_reg <= s_hdr[ram_index_reg*HDR_W+:HDR_W];
+        end
+      end
+
+      // Word check
+      lpps_secded_dec #(
+          .DATA_W(`LPPS_BEAT_W),
+          .ECC_W (DATA_ECC_W)
+      ) u_beat_dec (
+          .code      (code_data_reg),
+          .data      (beat_data),
+          .syndrome  (beat_syndrome),
+          .err_single(beat_single),
+          .err_double(beat_double)
+      );
+
+      lpps_secded_dec #(
+          .DATA_W(`LPPS_HDR_W),
+          .ECC_W (HDR_ECC_W)
+      ) u_hdr_dec (
+          .code      (code_hdr_reg),
+          .data      (cell_hdr),
+          .syndrome  (hdr_syndrome),
+          .err_single(hdr_single),
+          .err_double(hdr_double)
+      );
+
+      assign unused_syndromes = ^{beat_syndrome, hdr_syndrome};
+
+      // Error of the cell so far, beat 3 included while it is checked
+      assign cell_err = cell_err_reg || (code_valid_reg && beat_double);
+
+      always @(posedge clk) begin
+        if (!rst_n || s_flush) begin
+          hold_valid_reg <= {HOLD{1'b0}};
+          hold_sop_reg   <= {HOLD{1'b0}};
+          valid_reg      <= 1'b0;
+          sop_reg        <= 1'b0;
+          credit_reg     <= {NUM_PORTS{1'b0}};
+          cell_err_reg   <= 1'b0;
+        end else begin
+          hold_valid_reg <= {hold_valid_reg[HOLD-2:0], code_valid_reg};
+          hold_sop_reg   <= {hold_sop_reg[HOLD-2:0], code_sop_reg};
+          valid_reg      <= hold_valid_reg[HOLD-1];
+          sop_reg        <= hold_sop_reg[HOLD-1];
+          credit_reg     <= {NUM_PORTS{1'b0}};
+          if (hold_sop_reg[HOLD-1]) begin
+            credit_reg[cell_index_reg] <= 1'b1;
+          end
+          if (code_sop_reg) begin
+            cell_err_reg <= hdr_double || beat_double;
+          end else if (code_valid_reg && beat_double) begin
+            cell_err_reg <= 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (code_valid_reg) begin
+          hold_data_reg[0] <= beat_data;
+        end
+        for (stage = 1; stage < HOLD; stage = stage + 1) begin
+          hold_data_reg[stage] <= hold_data_reg[stage-1];
+        end
+        data_reg <= hold_data_reg[HOLD-1];
+        if (code_sop_reg) begin
+          cell_hdr_reg   <= cell_hdr;
+          cell_index_reg <= code_index_reg;
+        end
+        if (hold_sop_reg[HOLD-1]) begin
+          hdr_reg <= cell_hdr_reg;
+          hdr_reg[`LPPS_HDR_ERR] <= cell_hdr_reg[`LPPS_HDR_ERR] || cell_err;
+        end
+      end
+
+      // Error strobes, one cycle after the check
+      always @(posedge clk) begin
+        if (!rst_n || s_flush) begin
+          corr_reg   <= 1'b0;
+          uncorr_reg <= 1'b0;
+          fatal_reg  <= 1'b0;
+        end else begin
+          corr_reg   <= (code_valid_reg && beat_single) || (code_sop_reg && hdr_single);
+          uncorr_reg <= code_valid_reg && beat_double;
+          fatal_reg  <= code_sop_reg && hdr_double;
+        end
+      end
+
+      assign m_credit = credit_reg;
+      assign m_valid = valid_reg;
+      assign m_sop = sop_reg;
+      assign m_data = data_reg;
+      assign m_hdr = hdr_reg;
+      assign m_idle = !active_reg && !ram_valid_reg && !code_valid_reg && !(|hold_valid_reg) &&
+          !valid_reg;
+      assign m_ecc_corr = corr_reg;
+      assign m_ecc_uncorr = uncorr_reg;
+      assign m_ecc_fatal = fatal_reg;
+    end
+  endgenerate
 
 endmodule

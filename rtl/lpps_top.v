@@ -413,22 +413,34 @@ module lpps_top #(
   // Switching planes
   generate
     for (k = 0; k < NK; k = k + 1) begin : g_plane
+      // The single-die planes have two-cell crosspoints, no flush and no
+      // lane room, and their take counts and error strobes stay open.
+      wire [NP*NP*`LPPS_XP_COUNT_W-1:0] unused_take;
+      wire [              3*NP-1:0] unused_ecc;
+
       lpps_plane #(
           .NUM_PORTS  (NP),
-          .PLANE_INDEX(k)
+          .PLANE_INDEX(k),
+          .XP_CELLS   (`LPPS_XP_CELLS_SINGLE)
       ) u_plane (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .s_valid   (pin_valid[k*NP+:NP]),
-          .s_sop     (pin_sop[k*NP+:NP]),
-          .s_data    (pin_data[k*NP*`LPPS_BEAT_W+:NP*`LPPS_BEAT_W]),
-          .s_hdr     (pin_hdr[k*NP*`LPPS_HDR_W+:NP*`LPPS_HDR_W]),
-          .m_credit  (xp_credit[k*NP*NP+:NP*NP]),
-          .m_valid   (pout_valid[k*NP+:NP]),
-          .m_sop     (pout_sop[k*NP+:NP]),
-          .m_data    (pout_data[k*NP*`LPPS_BEAT_W+:NP*`LPPS_BEAT_W]),
-          .m_hdr     (pout_hdr[k*NP*`LPPS_HDR_W+:NP*`LPPS_HDR_W]),
-          .m_empty   (plane_empty[k])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .s_flush     (1'b0),
+          .s_valid     (pin_valid[k*NP+:NP]),
+          .s_sop       (pin_sop[k*NP+:NP]),
+          .s_data      (pin_data[k*NP*`LPPS_BEAT_W+:NP*`LPPS_BEAT_W]),
+          .s_hdr       (pin_hdr[k*NP*`LPPS_HDR_W+:NP*`LPPS_HDR_W]),
+          .m_credit    (xp_credit[k*NP*NP+:NP*NP]),
+          .m_take      (unused_take),
+          .s_out_room  ({NP{1'b1}}),
+          .m_valid     (pout_valid[k*NP+:NP]),
+          .m_sop       (pout_sop[k*NP+:NP]),
+          .m_data      (pout_data[k*NP*`LPPS_BEAT_W+:NP*`LPPS_BEAT_W]),
+          .m_hdr       (pout_hdr[k*NP*`LPPS_HDR_W+:NP*`LPPS_HDR_W]),
+          .m_empty     (plane_empty[k]),
+          .m_ecc_corr  (unused_ecc[0+:NP]),
+          .m_ecc_uncorr(unused_ecc[NP+:NP]),
+          .m_ecc_fatal (unused_ecc[2*NP+:NP])
       );
     end
   endgenerate

@@ -5,10 +5,12 @@
 // input scheduler from its ports, as lpps_isch_chk does and checks against
 // the scheduler's own count, and the decisions whose cell has not yet reached
 // the plane. With the cells held in the crosspoint and the credit strobe on
-// its way back they must add up to two.
+// its way back they must add up to the crosspoint depth.
 module lpps_credit_loop_chk #(
     parameter int NUM_PORTS  = 16,
-    parameter int NUM_PLANES = 4
+    parameter int NUM_PLANES = 4,
+    parameter int XP_CELLS   = 2,
+    parameter int CELLS_W    = 2
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -18,7 +20,7 @@ module lpps_credit_loop_chk #(
     input logic [             NUM_PLANES*NUM_PORTS-1:0] pin_sop,
     input logic [ NUM_PLANES*NUM_PORTS*`LPPS_HDR_W-1:0] pin_hdr,
     input logic [   NUM_PLANES*NUM_PORTS*NUM_PORTS-1:0] xp_credit,
-    input logic [ NUM_PLANES*2*NUM_PORTS*NUM_PORTS-1:0] xpoint_cells
+    input logic [NUM_PLANES*CELLS_W*NUM_PORTS*NUM_PORTS-1:0] xpoint_cells
 );
 
   localparam int NP = NUM_PORTS;
@@ -26,10 +28,10 @@ module lpps_credit_loop_chk #(
   localparam int POINTS = NK * NP * NP;
 
   // A credit is back at most this long after its decision left the
-  // scheduler: four cycles with the output free. A crosspoint's first cell
-  // can be passed over once by every other input, and its second cell again
-  // after the first was taken, so two rounds of one slot per other input.
-  localparam int RETURN_LIMIT = 4 + 8 * (NP - 1);
+  // scheduler: four cycles with the output free. Each cell of a crosspoint
+  // can be passed over once by every other input after the cell ahead of it
+  // was taken, so one round of one slot per other input for each cell.
+  localparam int RETURN_LIMIT = 4 + 4 * XP_CELLS * (NP - 1);
 
   function automatic int point_of(int plane, int source, int target);
     return (plane * NP + source) * NP + target;
@@ -47,8 +49,7 @@ module lpps_credit_loop_chk #(
 
   int                held         [POINTS];
   int                forward      [POINTS];
-  int                age_first    [POINTS];
-  int                age_second   [POINTS];
+  int                age          [POINTS][XP_CELLS];
   logic [POINTS-1:0] sum_ok;
   logic [POINTS-1:0] occupancy_ok;
   logic [POINTS-1:0] return_ok;
@@ -56,7 +57,7 @@ module lpps_credit_loop_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int point = 0; point < POINTS; point++) begin
-        held[point]    <= 2;
+        held[point]    <= XP_CELLS;
         forward[point] <= 0;
       end
     end else begin
@@ -64,9 +65,8 @@ module lpps_credit_loop_chk #(
         for (int source = 0; source < NP; source++) begin
           for (int target = 0; target < NP; target++) begin
             automatic int point = point_of(plane, source, target);
-            automatic int outstanding = 2 - held[point];
-            automatic int first = age_first[point] + 1;
-            automatic int second = age_second[point] + 1;
+            automatic int outstanding = XP_CELLS - held[point];
+            automatic int ages[XP_CELLS];
             automatic
             logic
             decided = sched_valid[source*NK+plane] && (decided_dest(
@@ -82,16 +82,21 @@ module lpps_credit_loop_chk #(
             forward[point] <= forward[point] + int'(decided) - int'(arrived);
 
             // Ages of the credits out, oldest first
+            for (int slot = 0; slot < XP_CELLS; slot++) begin
+              ages[slot] = age[point][slot] + 1;
+            end
             if (xp_credit[point]) begin
-              first = second;
+              for (int slot = 0; slot < XP_CELLS - 1; slot++) begin
+                ages[slot] = ages[slot+1];
+              end
               outstanding--;
             end
-            if (decided) begin
-              if (outstanding == 0) first = 1;
-              else second = 1;
+            if (decided && outstanding >= 0 && outstanding < XP_CELLS) begin
+              ages[outstanding] = 1;
             end
-            age_first[point]  <= first;
-            age_second[point] <= second;
+            for (int slot = 0; slot < XP_CELLS; slot++) begin
+              age[point][slot] <= ages[slot];
+            end
           end
         end
       end
@@ -100,20 +105,20 @@ module lpps_credit_loop_chk #(
 
   always_comb begin
     for (int point = 0; point < POINTS; point++) begin
-      automatic int cells = int'(xpoint_cells[2*point+:2]);
-      sum_ok[point] = held[point] + forward[point] + cells + int'(xp_credit[point]) == 2;
-      occupancy_ok[point] = cells <= 2;
-      return_ok[point] = !xp_credit[point] || age_first[point] <= RETURN_LIMIT;
+      automatic int cells = int'(xpoint_cells[CELLS_W*point+:CELLS_W]);
+      sum_ok[point] = held[point] + forward[point] + cells + int'(xp_credit[point]) == XP_CELLS;
+      occupancy_ok[point] = cells <= XP_CELLS;
+      return_ok[point] = !xp_credit[point] || age[point][0] <= RETURN_LIMIT;
     end
   end
 
   a_loop_sum :
   assert property (@(posedge clk) disable iff (!rst_n) &sum_ok)
-  else $error("lpps_top: crosspoint credits do not add up to two (%b)", ~sum_ok);
+  else $error("lpps_top: crosspoint credits do not add up to %0d (%b)", XP_CELLS, ~sum_ok);
 
   a_loop_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) &occupancy_ok)
-  else $error("lpps_top: crosspoint holds more than two cells (%b)", ~occupancy_ok);
+  else $error("lpps_top: crosspoint holds more than %0d cells (%b)", XP_CELLS, ~occupancy_ok);
 
   a_loop_return :
   assert property (@(posedge clk) disable iff (!rst_n) &return_ok)
@@ -146,7 +151,9 @@ endmodule
 
 bind lpps_top lpps_credit_loop_chk #(
     .NUM_PORTS (NUM_PORTS),
-    .NUM_PLANES(NUM_PLANES)
+    .NUM_PLANES(NUM_PLANES),
+    .XP_CELLS  (`LPPS_XP_CELLS_SINGLE),
+    .CELLS_W   ($clog2(`LPPS_XP_CELLS_SINGLE + 1))
 ) u_credit_loop_chk (
     .clk(clk),
     .rst_n(rst_n),

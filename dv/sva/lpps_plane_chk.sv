@@ -3,10 +3,13 @@
 
 module lpps_plane_chk #(
     parameter int NUM_PORTS   = 16,
-    parameter int PLANE_INDEX = 0
+    parameter int PLANE_INDEX = 0,
+    parameter int XP_CELLS    = 2,
+    parameter int CELLS_W     = 2
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
+    input logic                                  s_flush,
     input logic [             `LPPS_PHASE_W-1:0] slot_phase,
     input logic [                 NUM_PORTS-1:0] s_valid,
     input logic [                 NUM_PORTS-1:0] s_sop,
@@ -18,14 +21,20 @@ module lpps_plane_chk #(
     input logic [    NUM_PORTS*`LPPS_BEAT_W-1:0] m_data,
     input logic [     NUM_PORTS*`LPPS_HDR_W-1:0] m_hdr,
     input logic                                  m_empty,
-    input logic [     2*NUM_PORTS*NUM_PORTS-1:0] xpoint_cells,
+    input logic [                 NUM_PORTS-1:0] m_ecc_uncorr,
+    input logic [                 NUM_PORTS-1:0] m_ecc_fatal,
+    input logic [ CELLS_W*NUM_PORTS*NUM_PORTS-1:0] xpoint_cells,
     input logic [       NUM_PORTS*NUM_PORTS-1:0] column_take
 );
 
   localparam int NP = NUM_PORTS;
   localparam int PAIRS = NP * NP;
   localparam logic [`LPPS_PHASE_W-1:0] WRITE_FIRST = `LPPS_PHASE_W'((PLANE_INDEX + 3) % 4);
-  localparam logic [`LPPS_PHASE_W-1:0] OUTPUT_FIRST = `LPPS_PHASE_W'((PLANE_INDEX + 1) % 4);
+  localparam bit DEEP = XP_CELLS > 2;
+
+  // Beat 0 leaves one cycle after its take, or six from a deep crosspoint
+  localparam logic [`LPPS_PHASE_W-1:0] OUTPUT_FIRST =
+      `LPPS_PHASE_W'((PLANE_INDEX + (DEEP ? 6 : 1)) % 4);
 
   typedef logic [`LPPS_BEAT_W-1:0] beat_t;
   typedef logic [`LPPS_HDR_W-1:0] hdr_t;
@@ -35,8 +44,12 @@ module lpps_plane_chk #(
   int          input_left     [NP];
   int          output_source  [NP];
   int          output_left    [NP];
-  int          take_source    [NP];
+  int          take_source    [NP][$];
+  logic        cell_errored   [NP];
+  logic [2:0]  uncorr_seen    [NP];
+  logic [2:0]  fatal_seen     [NP];
   int          outstanding    [PAIRS];
+  int          returning      [PAIRS];
   beat_t       shadow_data    [PAIRS][$];
   hdr_t        shadow_hdr     [PAIRS][$];
   int          shadow_beats;
@@ -45,7 +58,7 @@ module lpps_plane_chk #(
   int          error_pair;
 
   function automatic int pair_cells(int pair);
-    return int'(xpoint_cells[2*pair+:2]);
+    return int'(xpoint_cells[CELLS_W*pair+:CELLS_W]);
   endfunction
 
   function automatic int header_dest(logic [NP*`LPPS_HDR_W-1:0] headers, int port);
@@ -65,16 +78,20 @@ module lpps_plane_chk #(
   always_ff @(posedge clk) begin
     data_error <= 1'b0;
     hdr_error  <= 1'b0;
-    if (!rst_n) begin
+    if (!rst_n || s_flush) begin
       for (int port = 0; port < NP; port++) begin
         input_target[port]  <= 0;
         input_left[port]    <= 0;
         output_source[port] <= 0;
         output_left[port]   <= 0;
-        take_source[port]   <= -1;
+        take_source[port].delete();
+        cell_errored[port]  <= 1'b0;
+        uncorr_seen[port]   <= '0;
+        fatal_seen[port]    <= '0;
       end
       for (int pair = 0; pair < PAIRS; pair++) begin
         outstanding[pair] <= 0;
+        returning[pair]   <= 0;
         shadow_data[pair].delete();
         shadow_hdr[pair].delete();
       end
@@ -115,21 +132,23 @@ module lpps_plane_chk #(
             delta--;
           end
           outstanding[pair] <= outstanding[pair] + delta;
+          returning[pair] <= returning[pair] + int'(column_take[target*NP+source]) -
+              int'(m_credit[pair]);
         end
       end
 
-      // Reads out of the crosspoints, compared beat by beat
+      // Reads out of the crosspoints, compared beat by beat. A deep
+      // crosspoint reports the check of beat b of a cell 3 - b cycles before
+      // the cell's beat 0 leaves. A cell with a double-bit error must leave
+      // with the error bit of its header set, and its header must match
+      // unless the header itself was hit.
       for (int port = 0; port < NP; port++) begin
         automatic int source = output_source[port];
-        take_source[port] <= -1;
-        for (int input_port = 0; input_port < NP; input_port++) begin
-          if (column_take[port*NP+input_port]) begin
-            take_source[port] <= input_port;
-          end
-        end
+        automatic logic errored = cell_errored[port];
+        automatic logic fatal = |{fatal_seen[port], m_ecc_fatal[port]};
         if (m_valid[port]) begin
           if (m_sop[port]) begin
-            source = take_source[port];
+            source = (take_source[port].size() > 0) ? take_source[port].pop_front() : -1;
             output_source[port] <= source;
             output_left[port] <= 3;
           end else begin
@@ -138,14 +157,27 @@ module lpps_plane_chk #(
           if (source >= 0) begin
             automatic int pair = source * NP + port;
             if (m_sop[port]) begin
-              if (shadow_hdr[pair].size() == 0 ||
-                  shadow_hdr[pair].pop_front() !== m_hdr[port*`LPPS_HDR_W+:`LPPS_HDR_W]) begin
+              automatic hdr_t out_hdr = m_hdr[port*`LPPS_HDR_W+:`LPPS_HDR_W];
+              automatic hdr_t in_hdr = shadow_hdr[pair].size() > 0 ? shadow_hdr[pair].pop_front() :
+                  ~out_hdr;
+              automatic hdr_t in_flagged = in_hdr;
+              in_flagged[`LPPS_HDR_ERR] = 1'b1;
+              errored = |{uncorr_seen[port], m_ecc_uncorr[port]} || fatal;
+              if (fatal) begin
+                if (!out_hdr[`LPPS_HDR_ERR]) begin
+                  hdr_error  <= 1'b1;
+                  error_pair <= pair;
+                end
+              end else if (errored ? (in_flagged !== out_hdr) : (in_hdr !== out_hdr)) begin
                 hdr_error  <= 1'b1;
                 error_pair <= pair;
               end
             end
-            if (shadow_data[pair].size() == 0 ||
-                shadow_data[pair].pop_front() !== m_data[port*`LPPS_BEAT_W+:`LPPS_BEAT_W]) begin
+            if (shadow_data[pair].size() == 0) begin
+              data_error <= 1'b1;
+              error_pair <= pair;
+            end else if (shadow_data[pair].pop_front() !== m_data[port*`LPPS_BEAT_W+:`LPPS_BEAT_W] &&
+                         !errored) begin
               data_error <= 1'b1;
               error_pair <= pair;
             end else begin
@@ -153,6 +185,14 @@ module lpps_plane_chk #(
             end
           end
         end
+        for (int input_port = 0; input_port < NP; input_port++) begin
+          if (column_take[port*NP+input_port]) begin
+            take_source[port].push_back(input_port);
+          end
+        end
+        cell_errored[port] <= errored;
+        uncorr_seen[port] <= {uncorr_seen[port][1:0], m_ecc_uncorr[port]};
+        fatal_seen[port] <= {fatal_seen[port][1:0], m_ecc_fatal[port]};
       end
 
       shadow_beats <= beats;
@@ -169,16 +209,16 @@ module lpps_plane_chk #(
       automatic int source = pair / NP;
       automatic int target = pair % NP;
       automatic logic arrive = s_valid[source] && s_sop[source] && header_dest(s_hdr, source) == target;
-      occupancy_ok[pair] = pair_cells(pair) <= 2;
-      write_ok[pair] = !arrive || pair_cells(pair) < 2;
-      conservation_ok[pair] = outstanding[pair] <= 2 &&
-          outstanding[pair] == pair_cells(pair) + int'(m_credit[pair]);
+      occupancy_ok[pair] = pair_cells(pair) <= XP_CELLS;
+      write_ok[pair] = !arrive || pair_cells(pair) < XP_CELLS;
+      conservation_ok[pair] = outstanding[pair] <= XP_CELLS &&
+          outstanding[pair] == pair_cells(pair) + returning[pair];
     end
   end
 
   a_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n) &occupancy_ok)
-  else $error("lpps_plane: crosspoint occupancy above 2 cells (%b)", ~occupancy_ok);
+  else $error("lpps_plane: crosspoint occupancy above %0d cells (%b)", XP_CELLS, ~occupancy_ok);
 
   a_write_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) &write_ok)
@@ -196,8 +236,10 @@ module lpps_plane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !hdr_error)
   else $error("lpps_plane: header out of order or corrupted, crosspoint %0d", error_pair);
 
+  // A deep plane counts a beat that is entering as held
   a_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) m_empty == (shadow_beats == 0))
+  assert property (@(posedge clk) disable iff (!rst_n || s_flush)
+      m_empty == (shadow_beats == 0 && !(DEEP && s_valid != '0)))
   else $error("lpps_plane: m_empty %b with %0d beats held", m_empty, shadow_beats);
 
   // Port framing
@@ -217,12 +259,12 @@ module lpps_plane_chk #(
     else $error("lpps_plane: input %0d cell for output %0d", port, header_dest(s_hdr, port));
 
     a_input_group :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || s_flush)
         s_valid[port] && s_sop[port] |=> (s_valid[port] && !s_sop[port]) [* 3])
     else $error("lpps_plane: input %0d cell shorter than four beats", port);
 
     a_input_framed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || s_flush)
         s_valid[port] && !s_sop[port] |-> input_left[port] > 0)
     else $error("lpps_plane: input %0d beat outside a cell", port);
 
@@ -232,12 +274,12 @@ module lpps_plane_chk #(
     else $error("lpps_plane: output %0d beat 0 in phase %0d", port, slot_phase);
 
     a_output_group :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || s_flush)
         m_valid[port] && m_sop[port] |=> (m_valid[port] && !m_sop[port]) [* 3])
     else $error("lpps_plane: output %0d cell shorter than four beats", port);
 
     a_output_framed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || s_flush)
         m_valid[port] && !m_sop[port] |-> output_left[port] > 0)
     else $error("lpps_plane: output %0d beat outside a cell", port);
 
@@ -256,10 +298,13 @@ endmodule
 
 bind lpps_plane lpps_plane_chk #(
     .NUM_PORTS  (NUM_PORTS),
-    .PLANE_INDEX(PLANE_INDEX)
+    .PLANE_INDEX(PLANE_INDEX),
+    .XP_CELLS   (XP_CELLS),
+    .CELLS_W    (CELLS_W)
 ) u_plane_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .s_flush     (s_flush),
     .slot_phase  (g_osch[0].u_osch.slot_phase),
     .s_valid     (s_valid),
     .s_sop       (s_sop),
@@ -271,6 +316,8 @@ bind lpps_plane lpps_plane_chk #(
     .m_data      (m_data),
     .m_hdr       (m_hdr),
     .m_empty     (m_empty),
+    .m_ecc_uncorr(m_ecc_uncorr),
+    .m_ecc_fatal (m_ecc_fatal),
     .xpoint_cells(xpoint_cells),
     .column_take (column_take)
 );

@@ -136,18 +136,24 @@ module lpps_xpoint_formal #(
       .NUM_PORTS  (NP),
       .PLANE_INDEX(0)
   ) u_plane (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .s_valid   (plane_valid),
-      .s_sop     (plane_sop),
-      .s_data    (cell_data),
-      .s_hdr     (plane_hdr),
-      .m_credit  (credit),
-      .m_valid   (out_valid),
-      .m_sop     (out_sop),
-      .m_data    (out_data),
-      .m_hdr     (out_hdr),
-      .m_empty   (plane_empty)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_flush     (1'b0),
+      .s_valid     (plane_valid),
+      .s_sop       (plane_sop),
+      .s_data      (cell_data),
+      .s_hdr       (plane_hdr),
+      .m_credit    (credit),
+      .m_take      (),
+      .s_out_room  ({NP{1'b1}}),
+      .m_valid     (out_valid),
+      .m_sop       (out_sop),
+      .m_data      (out_data),
+      .m_hdr       (out_hdr),
+      .m_empty     (plane_empty),
+      .m_ecc_corr  (),
+      .m_ecc_uncorr(),
+      .m_ecc_fatal ()
   );
 
   // Credit conservation per crosspoint, input i to output j

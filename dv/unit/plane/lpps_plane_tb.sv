@@ -5,19 +5,36 @@
 `define LPPS_TB_PLANE_INDEX 0
 `endif
 
+`ifndef LPPS_TB_XP_CELLS
+`define LPPS_TB_XP_CELLS 2
+`endif
+
 module lpps_plane_tb;
 
   import lpps_plane_tb_pkg::*;
 
   localparam int NP = `LPPS_NUM_PORTS;
   localparam int PLANE_INDEX = `LPPS_TB_PLANE_INDEX;
-  localparam int CREDITS = 2;
+  localparam int XP_CELLS = `LPPS_TB_XP_CELLS;
+  localparam bit DEEP = XP_CELLS > 2;
+  localparam int CREDITS = XP_CELLS;
+  localparam int CELLS_W = $clog2(XP_CELLS + 1);
+  localparam int COUNT_W = `LPPS_XP_COUNT_W;
+
+  // A deep plane checks each cell before it leaves, five cycles later
+  localparam int EXTRA_DELAY = DEEP ? 5 : 0;
   localparam int DECIDE_PHASE = PLANE_INDEX % 4;
   localparam int ENTER_PHASE = (PLANE_INDEX + 3) % 4;
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic                          clk = 1'b0;
   logic                          rst_n = 1'b0;
+  logic                          s_flush;
+  logic [                NP-1:0] s_out_room;
+  logic [     NP*NP*COUNT_W-1:0] m_take;
+  logic [                NP-1:0] m_ecc_corr;
+  logic [                NP-1:0] m_ecc_uncorr;
+  logic [                NP-1:0] m_ecc_fatal;
   logic [     `LPPS_PHASE_W-1:0] slot_phase;
   logic [                NP-1:0] s_valid;
   logic [                NP-1:0] s_sop;
@@ -40,20 +57,27 @@ module lpps_plane_tb;
 
   lpps_plane #(
       .NUM_PORTS  (NP),
-      .PLANE_INDEX(PLANE_INDEX)
+      .PLANE_INDEX(PLANE_INDEX),
+      .XP_CELLS   (XP_CELLS)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .s_valid   (s_valid),
-      .s_sop     (s_sop),
-      .s_data    (s_data),
-      .s_hdr     (s_hdr),
-      .m_credit  (m_credit),
-      .m_valid   (m_valid),
-      .m_sop     (m_sop),
-      .m_data    (m_data),
-      .m_hdr     (m_hdr),
-      .m_empty   (m_empty)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_flush     (s_flush),
+      .s_valid     (s_valid),
+      .s_sop       (s_sop),
+      .s_data      (s_data),
+      .s_hdr       (s_hdr),
+      .m_credit    (m_credit),
+      .m_take      (m_take),
+      .s_out_room  (s_out_room),
+      .m_valid     (m_valid),
+      .m_sop       (m_sop),
+      .m_data      (m_data),
+      .m_hdr       (m_hdr),
+      .m_empty     (m_empty),
+      .m_ecc_corr  (m_ecc_corr),
+      .m_ecc_uncorr(m_ecc_uncorr),
+      .m_ecc_fatal (m_ecc_fatal)
   );
 
   // Test state
@@ -62,6 +86,7 @@ module lpps_plane_tb;
   int          errors;
   int          next_id;
   plane_model  model;
+  int          id_source      [int];
 
   // Input side: VOQs, crosspoint credits and the cell on each plane input
   plane_cell   voq            [NP][NP][$];
@@ -80,6 +105,13 @@ module lpps_plane_tb;
   int          sop_cycles     [NP][$];
   int          sop_sources    [NP][$];
 
+  // Output delay line of a deep plane, and the die-build controls
+  plane_cell   delay_cell     [NP][$];
+  int          delay_beat     [NP][$];
+  bit          room           [];
+  bit          flushing;
+  int          ecc_seen       [3];
+
   // Traffic settings
   real         load           [NP];
   int          dest_weight    [NP][NP];
@@ -92,6 +124,7 @@ module lpps_plane_tb;
 
   function automatic plane_cell new_cell(int source, int target);
     plane_cell item = new(source, target, next_id);
+    id_source[next_id] = source;
     next_id++;
     if (!item.randomize()) begin
       $fatal(1, "cell randomize failed");
@@ -148,12 +181,39 @@ module lpps_plane_tb;
         outstanding[source][target] = 0;
       end
     end
+    // A cell counts as delivered when its last beat leaves the plane
     for (int target = 0; target < NP; target++) begin
       int beat_index;
+      bit counted[int];
       plane_cell item = model.expected(target, beat_index);
-      if (item != null) lost[item.source][target]++;
+      if (item != null) counted[item.id] = 1;
+      for (int index = 0; index < delay_cell[target].size(); index++) begin
+        if (delay_cell[target][index] != null) counted[delay_cell[target][index].id] = 1;
+      end
+      foreach (counted[id]) lost[id_source[id]][target]++;
     end
     model.reset();
+    reset_delay();
+  endfunction
+
+  function automatic void reset_delay();
+    for (int target = 0; target < NP; target++) begin
+      delay_cell[target].delete();
+      delay_beat[target].delete();
+      repeat (EXTRA_DELAY) begin
+        delay_cell[target].push_back(null);
+        delay_beat[target].push_back(0);
+      end
+    end
+  endfunction
+
+  function automatic bit delay_empty();
+    for (int target = 0; target < NP; target++) begin
+      for (int index = 0; index < delay_cell[target].size(); index++) begin
+        if (delay_cell[target][index] != null) return 0;
+      end
+    end
+    return 1;
   endfunction
 
   // Outputs of this cycle against the model
@@ -163,21 +223,39 @@ module lpps_plane_tb;
 
     for (int source = 0; source < NP; source++) begin
       for (int target = 0; target < NP; target++) begin
-        int seen = int'(dut.xpoint_cells[2*(source*NP+target)+:2]);
+        int seen = int'(dut.xpoint_cells[CELLS_W*(source*NP+target)+:CELLS_W]);
+        int count = int'(m_take[COUNT_W*(source*NP+target)+:COUNT_W]);
         if (seen != model.cells(source, target)) begin
           fail($sformatf("crosspoint (%0d, %0d) holds %0d cells, model %0d", source, target,
                          seen, model.cells(source, target)));
         end
+        if (DEEP && count != model.taken[source*NP+target]) begin
+          fail($sformatf("crosspoint (%0d, %0d) take count %0d, model %0d", source, target,
+                         count, model.taken[source*NP+target]));
+        end
       end
     end
 
-    if (m_empty !== model.empty()) begin
-      fail($sformatf("m_empty %b, model %b", m_empty, model.empty()));
+    // A deep plane also counts a beat entering it
+    if (m_empty !== (model.empty() && delay_empty() && !(DEEP && s_valid != '0))) begin
+      fail($sformatf("m_empty %b, model %b", m_empty, model.empty() && delay_empty()));
+    end
+
+    for (int index = 0; index < NP; index++) begin
+      ecc_seen[0] += int'(m_ecc_corr[index]);
+      ecc_seen[1] += int'(m_ecc_uncorr[index]);
+      ecc_seen[2] += int'(m_ecc_fatal[index]);
     end
 
     for (int target = 0; target < NP; target++) begin
       int beat_index;
       plane_cell item = model.expected(target, beat_index);
+      if (EXTRA_DELAY > 0) begin
+        delay_cell[target].push_back(item);
+        delay_beat[target].push_back(beat_index);
+        item = delay_cell[target].pop_front();
+        beat_index = delay_beat[target].pop_front();
+      end
       if (item == null) begin
         if (m_valid[target] !== 1'b0) fail($sformatf("output %0d valid while idle", target));
       end else begin
@@ -185,19 +263,20 @@ module lpps_plane_tb;
           fail($sformatf("output %0d valid %b sop %b, expected beat %0d of cell %0d", target,
                          m_valid[target], m_sop[target], beat_index, item.id));
         end
-        if (m_data[target*`LPPS_BEAT_W+:`LPPS_BEAT_W] !== item.beat(beat_index)) begin
+        if (m_data[target*`LPPS_BEAT_W+:`LPPS_BEAT_W] !== item.out_beat(beat_index)) begin
           fail($sformatf("output %0d beat %0d of cell %0d (input %0d) data mismatch", target,
                          beat_index, item.id, item.source));
         end
         if (beat_index == 0) begin
-          if (m_hdr[target*`LPPS_HDR_W+:`LPPS_HDR_W] !== item.header()) begin
+          if (m_hdr[target*`LPPS_HDR_W+:`LPPS_HDR_W] !== item.out_header()) begin
             fail($sformatf("output %0d header %h, expected %h", target,
-                           m_hdr[target*`LPPS_HDR_W+:`LPPS_HDR_W], item.header()));
+                           m_hdr[target*`LPPS_HDR_W+:`LPPS_HDR_W], item.out_header()));
           end
           credit_expected[item.source*NP+target] = 1'b1;
           sop_cycles[target].push_back(cycle);
           sop_sources[target].push_back(item.source);
         end
+        if (beat_index == `LPPS_BEATS_PER_CELL - 1) delivered[item.source][target]++;
       end
     end
 
@@ -206,9 +285,6 @@ module lpps_plane_tb;
     end
 
     model.advance(finished);
-    foreach (finished[index]) begin
-      delivered[finished[index].source][finished[index].target]++;
-    end
   endtask
 
   // Credits held + cells on their way + cells in the crosspoint = 2
@@ -280,7 +356,7 @@ module lpps_plane_tb;
         if (voq[source][target].size() > 0) return 0;
       end
     end
-    return model.empty();
+    return model.empty() && delay_empty();
   endfunction
 
   // One clock of the environment, run at the falling edge
@@ -297,19 +373,38 @@ module lpps_plane_tb;
     end
     check_outputs();
     if (slot_phase == DECIDE_PHASE) begin
-      model.decide();
+      // The schedulers decided on the room driven a cycle ago
+      bit applied[] = new[NP];
+      foreach (applied[target]) applied[target] = s_out_room[target];
+      model.decide(applied);
       if (make_traffic) generate_traffic();
       for (int source = 0; source < NP; source++) begin
-        if (launch[source] == null) isch_decide(source);
+        if (launch[source] == null && !flushing) isch_decide(source);
       end
     end
     take_credits();
     check_credits();
-    drive_inputs();
+    if (flushing) clear_inputs();
+    else drive_inputs();
+    for (int target = 0; target < NP; target++) s_out_room[target] = room[target];
+  endtask
+
+  // Flush of the die build: no cell enters while it is high, and every cell
+  // inside the plane is gone when it falls
+  task automatic flush(int cycles);
+    flushing = 1'b1;
+    s_flush  = 1'b1;
+    clear_inputs();
+    drop_plane_state();
+    repeat (cycles) step(0);
+    s_flush = 1'b0;
+    flushing = 1'b0;
   endtask
 
   task automatic apply_reset(int cycles);
     rst_n = 1'b0;
+    s_flush = 1'b0;
+    flushing = 1'b0;
     clear_inputs();
     drop_plane_state();
     repeat (cycles) step(0);
@@ -404,6 +499,136 @@ module lpps_plane_tb;
     run_until_done(1);
   endtask
 
+  // Every input fills its crosspoint of one output while the output has no
+  // lane room, one more cell waits for a credit, then the column drains
+  task automatic test_deep_fill();
+    int target = $urandom_range(NP - 1);
+    int count = XP_CELLS + 1;
+    $display("deep_fill: output %0d without room, %0d cells from every input", target, count);
+    room[target] = 1'b0;
+    for (int source = 0; source < NP; source++) fill_voq(source, target, count);
+    repeat (4 * XP_CELLS + 40) step(0);
+    for (int source = 0; source < NP; source++) begin
+      if (model.cells(source, target) != XP_CELLS || voq[source][target].size() != 1) begin
+        fail($sformatf("deep_fill: input %0d holds %0d cells with %0d waiting", source,
+                       model.cells(source, target), voq[source][target].size()));
+      end
+    end
+    if (sop_cycles[target].size() != 0) fail("deep_fill: output sent without room");
+    room[target] = 1'b1;
+    run_until_done(0);
+    check_no_gap(target, 0, NP * count - 1);
+  endtask
+
+  // Lane room of every output toggles at random under full load
+  task automatic test_room();
+    setup_uniform(1.0, NP > 4 ? 100 : 300);
+    while (!traffic_done()) begin
+      for (int target = 0; target < NP; target++) begin
+        if ($urandom_range(99) < 5) room[target] = !room[target];
+      end
+      step(1);
+    end
+    for (int target = 0; target < NP; target++) room[target] = 1'b1;
+    repeat (8) step(0);
+  endtask
+
+  // Flushes of one to six cycles in traffic
+  task automatic test_flush();
+    setup_uniform(0.9, NP > 4 ? 120 : 300);
+    repeat (3) begin
+      repeat ($urandom_range(150, 400)) step(1);
+      flush($urandom_range(1, 6));
+      if (m_empty !== 1'b1) fail("plane not empty after a flush");
+      if (m_take !== '0) fail("take counts not cleared by a flush");
+    end
+    run_until_done(1);
+  endtask
+
+`ifdef LPPS_TB_DEEP
+  // Crosspoint (1, 2) sits in three 64-bit register file columns
+  localparam int ECC_SOURCE = 1;
+  localparam int ECC_TARGET = 2;
+  localparam int WORD_DATA_W = `LPPS_BEAT_W + 9;
+  localparam int WORD_W = WORD_DATA_W + `LPPS_HDR_W + 7;
+
+  task automatic flip_word_bit(int address, int bit_index);
+    case (bit_index / 64)
+      0: dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][bit_index%64] =
+          ~dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][bit_index%64];
+      1: dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][bit_index%64] =
+          ~dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][bit_index%64];
+      default: dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[2].g_regfile.u_macro.mem[address][bit_index%64] =
+          ~dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[2].g_regfile.u_macro.mem[address][bit_index%64];
+    endcase
+  endtask
+
+  function automatic int word_address(int cell_index, int beat_index);
+    int slot = (int'(dut.g_in[1].g_out[2].u_xpoint.g_ram.read_slot_reg) + cell_index) % XP_CELLS;
+    return slot * `LPPS_BEATS_PER_CELL + beat_index;
+  endfunction
+
+  // Cells of crosspoint (1, 2) held while output 2 has no room, bits flipped
+  // in their stored words, then the column drains. Single-bit errors are
+  // corrected; a double-bit error leaves the cell with its error bit and the
+  // beat as read, and one in a header is also reported fatal.
+  task automatic test_ecc(bit doubles);
+    int count = 8;
+    int expected[3] = '{0, 0, 0};
+    $display("ecc: %0d cells in crosspoint (%0d, %0d), %s errors", count, ECC_SOURCE, ECC_TARGET,
+             doubles ? "double-bit" : "single-bit");
+    room[ECC_TARGET] = 1'b0;
+    fill_voq(ECC_SOURCE, ECC_TARGET, count);
+    repeat (4 * count + 40) step(0);
+    if (model.cells(ECC_SOURCE, ECC_TARGET) != count) fail("ecc: crosspoint not filled");
+    for (int index = 0; index < count; index++) begin
+      plane_cell item = model.held_cell(ECC_SOURCE, ECC_TARGET, index);
+      int beat_index = $urandom_range(`LPPS_BEATS_PER_CELL - 1);
+      int first_bit;
+      int second_bit;
+      if (!doubles || index % 4 == 3) begin
+        // Anywhere in the word; the header half is checked on beat 0 only
+        first_bit = $urandom_range((beat_index == 0 ? WORD_W : WORD_DATA_W) - 1);
+        flip_word_bit(word_address(index, beat_index), first_bit);
+        expected[0]++;
+      end else if (index % 4 == 1) begin
+        // Two header bits other than the error bit
+        first_bit = $urandom_range(`LPPS_HDR_ERR - 1);
+        second_bit = (first_bit + 1 + $urandom_range(`LPPS_HDR_ERR - 2)) % `LPPS_HDR_ERR;
+        flip_word_bit(word_address(index, 0), WORD_DATA_W + first_bit);
+        flip_word_bit(word_address(index, 0), WORD_DATA_W + second_bit);
+        item.hdr_flip[first_bit] = 1'b1;
+        item.hdr_flip[second_bit] = 1'b1;
+        item.flag_error = 1'b1;
+        expected[2]++;
+      end else begin
+        // Two data bits, the last beat on every other cell
+        if (index % 4 == 2) beat_index = `LPPS_BEATS_PER_CELL - 1;
+        first_bit = $urandom_range(`LPPS_BEAT_W - 1);
+        second_bit = (first_bit + 1 + $urandom_range(`LPPS_BEAT_W - 2)) % `LPPS_BEAT_W;
+        flip_word_bit(word_address(index, beat_index), first_bit);
+        flip_word_bit(word_address(index, beat_index), second_bit);
+        item.beat_flip[beat_index][first_bit] = 1'b1;
+        item.beat_flip[beat_index][second_bit] = 1'b1;
+        item.flag_error = 1'b1;
+        expected[1]++;
+      end
+    end
+    room[ECC_TARGET] = 1'b1;
+    run_until_done(0);
+    for (int kind = 0; kind < 3; kind++) begin
+      if (ecc_seen[kind] != expected[kind]) begin
+        fail($sformatf("ecc: %0d corrected, %0d uncorrectable, %0d fatal reported, expected %0d, %0d, %0d",
+                       ecc_seen[0], ecc_seen[1], ecc_seen[2], expected[0], expected[1],
+                       expected[2]));
+        break;
+      end
+    end
+    $display("ecc: %0d corrected, %0d uncorrectable, %0d fatal", ecc_seen[0], ecc_seen[1],
+             ecc_seen[2]);
+  endtask
+`endif
+
   // Final accounting: every cell delivered exactly once
   task automatic check_delivery();
     for (int source = 0; source < NP; source++) begin
@@ -425,13 +650,20 @@ module lpps_plane_tb;
   initial begin
     int total;
     model = new(NP);
+    room = new[NP];
+    foreach (room[target]) room[target] = 1'b1;
+    s_out_room = '1;
+    s_flush = 1'b0;
+    flushing = 1'b0;
+    reset_delay();
     for (int source = 0; source < NP; source++) begin
       for (int target = 0; target < NP; target++) begin
         credits[source][target] = CREDITS;
       end
     end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
-    $display("lpps_plane_tb: test %s, %0d ports, plane %0d", test_name, NP, PLANE_INDEX);
+    $display("lpps_plane_tb: test %s, %0d ports, plane %0d, %0d-cell crosspoints", test_name, NP,
+             PLANE_INDEX, XP_CELLS);
 
     clear_inputs();
     rst_n = 1'b0;
@@ -444,6 +676,13 @@ module lpps_plane_tb;
       "random": test_random();
       "full_load": test_full_load();
       "reset": test_reset();
+      "deep_fill": test_deep_fill();
+      "room": test_room();
+      "flush": test_flush();
+`ifdef LPPS_TB_DEEP
+      "ecc_single": test_ecc(0);
+      "ecc_double": test_ecc(1);
+`endif
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

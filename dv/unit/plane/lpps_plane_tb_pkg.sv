@@ -19,6 +19,11 @@ package lpps_plane_tb_pkg;
     int target;
     int id;
 
+    // Expected damage from errors planted in a crosspoint word
+    beat_t beat_flip[`LPPS_BEATS_PER_CELL];
+    hdr_t hdr_flip;
+    bit flag_error;
+
     function new(int source, int target, int id);
       this.source = source;
       this.target = target;
@@ -42,6 +47,16 @@ package lpps_plane_tb_pkg;
     function beat_t beat(int index);
       return payload[index*`LPPS_BEAT_W+:`LPPS_BEAT_W];
     endfunction
+
+    function hdr_t out_header();
+      hdr_t hdr = header() ^ hdr_flip;
+      if (flag_error) hdr[`LPPS_HDR_ERR] = 1'b1;
+      return hdr;
+    endfunction
+
+    function beat_t out_beat(int index);
+      return beat(index) ^ beat_flip[index];
+    endfunction
   endclass
 
   // Crosspoints and output schedulers as the interface describes them: a
@@ -55,6 +70,7 @@ package lpps_plane_tb_pkg;
     int pointer[];
     plane_cell sending[];
     int sending_beat[];
+    int taken[];
 
     function new(int num_ports);
       this.num_ports = num_ports;
@@ -62,11 +78,15 @@ package lpps_plane_tb_pkg;
       pointer = new[num_ports];
       sending = new[num_ports];
       sending_beat = new[num_ports];
+      taken = new[num_ports * num_ports];
       reset();
     endfunction
 
     function void reset();
-      foreach (held[pair]) held[pair].delete();
+      foreach (held[pair]) begin
+        held[pair].delete();
+        taken[pair] = 0;
+      end
       foreach (pointer[port]) begin
         pointer[port] = 0;
         sending[port] = null;
@@ -101,19 +121,26 @@ package lpps_plane_tb_pkg;
       end
     endfunction
 
-    // Decision of every output scheduler, taking effect next cycle
-    function void decide();
+    // Decision of every output scheduler with lane room, taking effect
+    // next cycle. The take counts of the die build wrap at 16.
+    function void decide(bit room[]);
       for (int target = 0; target < num_ports; target++) begin
+        if (!room[target]) continue;
         for (int offset = 0; offset < num_ports; offset++) begin
           int source = (pointer[target] + offset) % num_ports;
           if (cells(source, target) > 0) begin
             sending[target] = held[source*num_ports+target].pop_front();
             sending_beat[target] = 0;
             pointer[target] = (source + 1) % num_ports;
+            taken[source*num_ports+target] = (taken[source*num_ports+target] + 1) % 16;
             break;
           end
         end
       end
+    endfunction
+
+    function plane_cell held_cell(int source, int target, int index);
+      return held[source*num_ports+target][index];
     endfunction
 
     function bit empty();
