@@ -611,3 +611,104 @@ A frame is four flits with ``valid`` high in consecutive cycles. The receiver co
      -
 
 The CRC is CRC-32C (polynomial 0x1EDC6F41, reflected, initial value and final XOR 0xFFFFFFFF). It covers the 84 bytes of the frame in flit order, each flit as its 16 data bytes followed by its 5 sideband bytes, byte ``k`` of a flit being bits ``[8k +: 8]`` of ``{side, data}``, with the CRC field itself read as zero. The transmitter computes it at every transmission, first or replayed, and a receiver uses nothing of a frame whose CRC does not match.
+
+Plane die registers
+^^^^^^^^^^^^^^^^^^^
+
+Each plane die has its own APB4 slave (``lpps_plane_csr``) with a 12-bit address and its own interrupt output ``irq``. It follows the rules of `Registers`_ and `Reset`_: ``s_apb_pready`` is low in reset and in the cycle after it and high otherwise, ``s_apb_pslverr`` is raised for an address outside the map and for a write to a read-only register, and such an access reads 0 and changes nothing. Lane pair ``i`` is the receive lane of input ``i`` and the transmit lane of output ``i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C505044
+     - ASCII "LPPD"
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [7:0] ports, [11:8] plane index, [19:12] crosspoint cells (11), [31:24] version 1
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] plane empty, [1] flushing, [2] every lane up
+   * - 0x014
+     - ``LANE_UP``
+     - RO
+     - 0
+     - [15:0] receive lane ``i`` up, [31:16] transmit lane ``i`` up (its pair up and its PHY up)
+   * - 0x018
+     - ``LANE_DOWN``
+     - W1C
+     - 0
+     - [15:0] lane pair ``i`` left up by a cause of its own (PHY down, replay limit, or an init with the seen bit clear), [31:16] transmit lane ``i`` reached ``REPLAY_LIMIT``
+   * - 0x020
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - [0] LANE_DOWN, [1] LANES_UP (every lane came up), [2] ECC_CORR, [3] ECC_UNCORR, [4] FATAL (double-bit error in a stored header)
+   * - 0x024
+     - ``INT_ENABLE``
+     - RW
+     - 0x19
+     - same bits as ``INT_STATUS``
+   * - 0x040
+     - ``XP_ECC_CORR_COUNT``
+     - RC
+     - 0
+     - [31:0] corrected single-bit errors in crosspoint words
+   * - 0x044
+     - ``XP_ECC_UNCORR_COUNT``
+     - RC
+     - 0
+     - [31:0] double-bit errors in crosspoint cell beats; the cell leaves with its error bit
+   * - 0x048
+     - ``XP_ECC_FATAL_COUNT``
+     - RC
+     - 0
+     - [31:0] double-bit errors in crosspoint headers
+   * - 0x04C
+     - ``REPLAY_ECC_CORR_COUNT``
+     - RC
+     - 0
+     - [31:0] corrected single-bit errors in the replay buffers
+   * - 0x050
+     - ``REPLAY_ECC_UNCORR_COUNT``
+     - RC
+     - 0
+     - [31:0] double-bit errors in replay buffer cell bodies
+   * - 0x054
+     - ``REPLAY_ECC_FATAL_COUNT``
+     - RC
+     - 0
+     - [31:0] double-bit errors in replay buffer headers
+   * - 0x100 + 4i
+     - ``CRC_ERR_COUNT[i]``
+     - RC
+     - 0
+     - [31:0] frames with a bad CRC received on receive lane ``i``
+   * - 0x140 + 4i
+     - ``NAK_COUNT[i]``
+     - RC
+     - 0
+     - [31:0] NAKs sent on transmit lane ``i``
+   * - 0x180 + 4i
+     - ``REPLAY_COUNT[i]``
+     - RC
+     - 0
+     - [31:0] replays started on transmit lane ``i``
+   * - 0x1C0 + 4i
+     - ``DOWN_COUNT[i]``
+     - RC
+     - 0
+     - [31:0] times lane pair ``i`` left up by a cause of its own
+
+Counters saturate at all ones and count like those of the core's block: a read returns the value before the events of its cycle, and a clearing write keeps the events of its own cycle. The error counters add every report of a cycle, so sixteen outputs hit in one cycle add 16. A lane that goes down because another lane of the plane went down is not counted in ``DOWN_COUNT`` or ``LANE_DOWN``; the lane that caused it is. ``irq`` is registered and is high while any bit of ``INT_STATUS`` is set with its ``INT_ENABLE`` bit.

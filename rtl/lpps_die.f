@@ -1,0 +1,1 @@
+rtl/lpps_plane_csr.v
