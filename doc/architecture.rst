@@ -57,7 +57,7 @@ Units
      - DWRR over classes, quota dual-pointer round robin over outputs, crosspoint credits
    * - ``lpps_plane``
      - four
-     - 16x16 crossbar of two-cell crosspoints (``lpps_xpoint``), one output scheduler per output (``lpps_osch``), credit return
+     - 16x16 crossbar of two-cell crosspoints (``lpps_xpoint``), one output scheduler per output (``lpps_osch``), credit return; deep crosspoints in the die build
    * - ``lpps_ecred``
      - one per output
      - request FIFOs, shared egress store accounting per class, grant choice and pacing
@@ -772,6 +772,24 @@ A frame is acknowledged at most 32 cycles after it started, so at most nine fram
      - total, from beat 0 at the transmitter to beat 0 released where the single die would have written it
 
 An unloaded cell crosses two hops, so the die build adds between 2 x (``L`` + 7) and 2 x (``L`` + 10) cycles, and the sum is a whole number of slots because the cell starts and ends on the port die. At ``L`` = 8 that is 32 or 36 cycles, depending on the phase of the plane die, against the target of 2 x (``L`` + 10) = 36. The budget has no spare cycle in the worst phase, so any register added on the link path must be taken from one of these steps.
+
+Deep crosspoints
+----------------
+
+``lpps_plane`` takes the crosspoint depth ``XP_CELLS`` as a parameter. At 2, the single-die value, a crosspoint is the pair of flop halves described under `Slot phases and the plane port`_, and nothing else changes. At 11, the die-build value, a crosspoint holds 44 beats of 128 bits, more than the 4,096 bits that a RAM wrapper keeps in flops, so it is a 1R1W table in register file macros. Each word is a beat with 9 check bits and, beside it, the cell header with 7 check bits. Only the header beside beat 0 is ever read. The words are 183 bits wide, which fits the three 64-bit columns of one 64x64 register file per crosspoint, so the header costs no macro.
+
+The check bits are made once per input row and checked once per output, after the column mux, rather than at each of the 256 crosspoints. The writer and the reader keep their slot pointers modulo 11, and the reader still runs one beat behind the writer, so a cell can be picked as soon as its beat 0 is in. The macro gives a word in the cycle after its read, and the output scheduler checks it on the way into its output register, so beat 0 leaves two cycles after its read phase instead of one. That is three cycles after the pick, which is the most that the lane room allows for.
+
+A single-bit error is corrected and counted. A double-bit error in beat 0 or in the header sets the error bit of the cell's header, and the cell is delivered and counted like a cell store error. A double-bit error in beats 1 to 3 is found after the header has left, so it is reported fatal together with a header error. We could mark those cells as well by holding every beat until the last one is checked, but that adds four cycles between the pick and beat 0, which the lane room does not cover.
+
+Each crosspoint of a deep plane also counts the cells taken from it, modulo 16, for the live fields of its row. Every output scheduler takes the lane room of its transmit lane as a condition of its pick, and when the room is low it picks nothing and its pointer stays put. A flush clears the cell counts, slot pointers, take counts, output schedulers and round-robin pointers in one cycle. A deep plane's empty output also counts a beat that is entering the plane, so the plane die's empty bit has no gap between a receive lane and the crosspoint it writes.
+
+The plane die
+-------------
+
+``lpps_plane_die`` holds one deep plane, a receiver per input row, a transmitter per output column, its own slot phase counter and the register block ``lpps_plane_csr``. The receivers release beat 0 at the plane's row phase (``RELEASE_PHASE`` = p + 3). Because the deep plane sends beat 0 one cycle later than the single-die plane, the plane die's transmitters start their frames at ``FRAME_PHASE`` = p + 3, one cycle after beat 0 arrives. This puts one more cycle into the second hop of the latency budget above, which in the worst phase of the plane die can cost a slot. The transmitter of column ``i`` carries the take counts of row ``i`` and the plane empty bit, which we register once from the plane, the receivers and the transmitters' acknowledgement state.
+
+When a receiver reports that its lane left up by a cause of its own, every lane of the plane is forced down in the next cycle and the flush starts. The flush holds every link endpoint (``s_hold``) for at least one slot, and then until the plane, the alignment FIFOs and the take counts are empty. The lanes then start their inits. The register block counts the lane events and memory errors and raises its own interrupt, with the map in ``doc/interface.rst``.
 
 Protocol models
 ===============

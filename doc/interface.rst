@@ -685,7 +685,7 @@ An acknowledgement outside ``A`` to ``W`` cannot come from a correct far end and
 
 The replay timer covers a NAK that was lost and a replay that was itself hit. It is loaded with ``LINK_TIMER`` = 64 in every cycle in which no sent frame is unacknowledged (``R`` == ``A``), in which an acknowledgement frees at least one entry, or in which a replay starts, and counts down by one in every other cycle. When it has counted down to 0, which is 64 cycles after its last load, a replay starts with ``R`` = ``A``. A replay, by NAK or by timer, strobes ``m_replay`` and counts one in a replay count, which is cleared by every acknowledgement that frees at least one entry (this is progress). A replay due while the count already stands at ``REPLAY_LIMIT`` = 4 is not made: the transmitter strobes ``m_limit`` and the lane goes down. So four replays in a row without progress take the lane down at the fifth cause.
 
-``m_room`` tells the die's scheduler that it may decide one more cell for the lane. It is a register, high in cycle ``t`` when the lane was up in cycle ``t - 1`` and ``W - A`` <= ``LINK_DEPTH`` - 2 in that cycle. This covers the decision made in cycle ``t`` and one earlier decision whose beat 0 has not yet reached the transmitter, on the condition that a scheduler decides at most once per slot for a lane and that beat 0 of its cell reaches the transmitter at most three cycles after the decision. Both schedulers meet this: the input scheduler's cell arrives three cycles after its decision and the output scheduler's one cycle after its pick. The schedulers take ``m_room`` as one more eligibility term of the whole lane. ``m_acked`` is high when ``A`` == ``W``.
+``m_room`` tells the die's scheduler that it may decide one more cell for the lane. It is a register, high in cycle ``t`` when the lane was up in cycle ``t - 1`` and ``W - A`` <= ``LINK_DEPTH`` - 2 in that cycle. This covers the decision made in cycle ``t`` and one earlier decision whose beat 0 has not yet reached the transmitter, on the condition that a scheduler decides at most once per slot for a lane and that beat 0 of its cell reaches the transmitter at most three cycles after the decision. Both schedulers meet this: the input scheduler's cell arrives three cycles after its decision and the output scheduler's three cycles after its pick, with the deep crosspoints of the plane die. The schedulers take ``m_room`` as one more eligibility term of the whole lane. ``m_acked`` is high when ``A`` == ``W``.
 
 Live fields
 ~~~~~~~~~~~
@@ -711,6 +711,43 @@ Each die has its own ``rst_n`` with the rules of `Reset`_, and no port takes a t
 * Reset of the port die: its lanes start down and send inits. The up lanes of the plane dies meet frames cut short by ``valid`` and then an init with the seen bit clear, go down, flush their planes and bring the lanes up again with new sessions. Cells that were in the planes are flushed, which is safe because the port die's own buffers and egress reservations were reset with it.
 * Reset of a plane die alone: allowed only while its plane is drained and disabled. Its lanes go down on the port die without fatal status, come up by the same exchange, and the plane is used again once software sets ``PLANE_EN[p]``. If the plane was in use, the port die sets ``INT_STATUS.FATAL``.
 * Reset of both dies at once: both ends send inits with the seen bit clear, then with the seen bit set, and the lanes come up once and stay up.
+
+Plane die ports
+~~~~~~~~~~~~~~~
+
+``lpps_plane_die`` has the parameters ``NUM_PORTS`` and ``PLANE_INDEX`` and the ports below. Lane ``i`` of each direction is bit ``i`` of the 1-bit signals and bits ``[128i +: 128]`` and ``[40i +: 40]`` of ``data`` and ``side``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - the die's own clock and synchronous reset
+   * - ``s_apb_*``
+     - 
+     - 
+     - APB4 slave, the signals of ``lpps_csr`` with a 12-bit address
+   * - ``irq``
+     - out
+     - 1
+     - interrupt of the plane die
+   * - ``s_rx_phy_up``, ``s_rx_valid``, ``s_rx_data``, ``s_rx_side``
+     - in
+     - 16, 16, 16 x 128, 16 x 40
+     - receive lanes, lane ``i`` from input ``i`` of the port die
+   * - ``s_tx_phy_up``
+     - in
+     - 16
+     - PHY status of the transmit lanes
+   * - ``m_tx_valid``, ``m_tx_data``, ``m_tx_side``
+     - out
+     - 16, 16 x 128, 16 x 40
+     - transmit lanes, lane ``i`` toward output ``i`` of the port die
 
 Plane die registers
 ~~~~~~~~~~~~~~~~~~~

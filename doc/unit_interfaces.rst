@@ -103,6 +103,32 @@ A plane port carries a cell in four consecutive beats of 128 bits, bytes ``16b``
 
 On plane ``p`` beat 0 enters in cycles with ``slot_phase == p + 3`` and leaves on the outputs in cycles with ``slot_phase == p + 1``. ``m_credit`` bit ``input*NUM_PORTS + output`` of the plane is strobed two cycles after the beat 0 of the cell entered, when the output scheduler picks the cell. Each input scheduler starts with two credits per output on its plane. ``m_empty`` is high when the plane holds no cell and no beat is on its outputs. It is an OR over every crosspoint of the plane and is not registered, so it is a late boundary: the register block takes it into ``drained_reg`` through a few gates, in the same cycle as the busy flags of the input side (see Unit boundaries in ``doc/architecture.rst``).
 
+The die build uses the plane with ``XP_CELLS`` = 11 and the ports below, which the single-die build ties off (``s_flush`` low, ``s_out_room`` high) or leaves open. With deep crosspoints beat 0 leaves in cycles with ``slot_phase == p + 2``, and ``m_credit`` is strobed beside it. ``m_empty`` also counts a beat on ``s_valid``.
+
+.. list-table:: Plane ports of the die build
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_flush``
+     - in
+     - 1
+     - clears every crosspoint, output scheduler and take count at the next edge; no cell may enter while it is high or be cut by it on an input
+   * - ``s_out_room``
+     - in
+     - ``NUM_PORTS``
+     - lane room of output ``j``, sampled in the scheduler's decision phase; output ``j`` picks nothing while it is low
+   * - ``m_take``
+     - out
+     - ``NUM_PORTS`` x ``NUM_PORTS`` x 4
+     - take count of crosspoint (``i``, ``j``) at ``[4(i NUM_PORTS + j) +: 4]``, the cells picked from it modulo 16, counting a cell from the cycle after its beat 0 is read; 0 with two-cell crosspoints
+   * - ``m_ecc_corr``, ``m_ecc_uncorr``, ``m_ecc_fatal``
+     - out
+     - ``NUM_PORTS`` each
+     - beside each beat of output ``j``: a corrected error, a double-bit error in the beat, and a double-bit error in the header or in a beat after beat 0
+
 Output buffer and resequencer
 -----------------------------
 
@@ -150,7 +176,7 @@ Link endpoints
 
 The die build carries every plane port across the die boundary with two units, ``lpps_link_tx`` and ``lpps_link_rx``. The same two units serve both dies and both directions. One transmitter and one receiver make a lane pair: on the port die the transmitter of (port ``i``, plane ``p``) sends input ``i``'s cells and its receiver delivers output ``i``'s cells, and on the plane die the receiver of row ``i`` takes those cells and the transmitter of column ``i`` sends the cells for output ``i``. The receiver keeps the lane state of its pair and passes the acknowledgement state to the transmitter beside it.
 
-On the die side both units speak the plane port of `Plane ports`_: four beats of 128 bits with ``sop`` and the header on beat 0. The transmitter stores each cell in its replay buffer and starts its frames in cycles with slot phase ``FRAME_PHASE``, counted by its own flit counter from reset. The receiver releases each accepted cell with beat 0 in a cycle with ``slot_phase == RELEASE_PHASE``. Both phases are parameters, chosen so that a frame starts one cycle after beat 0 reaches the transmitter and a cell is released where the plane port of the single die would carry it:
+On the die side both units speak the plane port of `Plane ports`_: four beats of 128 bits with ``sop`` and the header on beat 0. The transmitter stores each cell in its replay buffer and starts its frames in cycles with slot phase ``FRAME_PHASE``, counted by its own flit counter from reset. The receiver releases each accepted cell with beat 0 in a cycle with ``slot_phase == RELEASE_PHASE``. Both phases are parameters, chosen so that a frame starts one cycle after beat 0 reaches the transmitter and a cell is released where the plane port of the single die would carry it. The deep plane of the plane die sends beat 0 one cycle later than the single-die plane, hence its frame phase:
 
 .. list-table:: Phases of the link endpoints of plane ``p`` (modulo 4)
    :header-rows: 1
@@ -162,7 +188,7 @@ On the die side both units speak the plane port of `Plane ports`_: four beats of
      - ``p``
      - ``p + 1``
    * - plane die
-     - ``p + 2``
+     - ``p + 3``
      - ``p + 3``
 
 The protocol between the two units and across the lanes is specified under "Die build and the die-to-die link" in ``doc/interface.rst``.

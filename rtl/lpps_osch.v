@@ -7,10 +7,10 @@
 // that cycle as held. The grant is then already a flop when the first beat is
 // read, which keeps the arbiter out of the mux path.
 //
-// Deep crosspoints give their words a cycle after the read, with check bits.
-// We register the column word, check it, and hold each beat four more cycles,
-// so that a double-bit error in any beat of a cell can still set the error
-// bit of the header that leaves beside beat 0.
+// Deep crosspoints give their words a cycle after the read, with check bits,
+// and we check the column word on its way into the output register. Beat 0
+// then leaves three cycles after the pick, which the lane room of the die
+// build allows for.
 `include "lpps_defs.vh"
 
 module lpps_osch #(
@@ -152,82 +152,56 @@ module lpps_osch #(
     end else begin : g_ram_path
       localparam DATA_ECC_W = DATA_W - `LPPS_BEAT_W;
       localparam HDR_ECC_W = HDR_W - `LPPS_HDR_W;
-      localparam HOLD = 3;
 
       // Crosspoint word, a cycle after its read
-      reg                        ram_valid_reg;
-      reg                        ram_sop_reg;
-      reg     [          IW-1:0] ram_index_reg;
+      reg                     ram_valid_reg;
+      reg                     ram_sop_reg;
+      reg  [          IW-1:0] ram_index_reg;
 
-      // Column word
-      reg                        code_valid_reg;
-      reg                        code_sop_reg;
-      reg     [          IW-1:0] code_index_reg;
-      reg     [      DATA_W-1:0] code_data_reg;
-      reg     [       HDR_W-1:0] code_hdr_reg;
+      reg                     valid_reg;
+      reg                     sop_reg;
+      reg  [`LPPS_BEAT_W-1:0] data_reg;
+      reg  [ `LPPS_HDR_W-1:0] hdr_reg;
+      reg  [   NUM_PORTS-1:0] credit_reg;
+      reg                     corr_reg;
+      reg                     uncorr_reg;
+      reg                     fatal_reg;
 
-      // Checked beats on their way out, and the header of the cell
-      reg     [        HOLD-1:0] hold_valid_reg;
-      reg     [        HOLD-1:0] hold_sop_reg;
-      reg     [`LPPS_BEAT_W-1:0] hold_data_reg    [0:HOLD-1];
-      reg     [ `LPPS_HDR_W-1:0] cell_hdr_reg;
-      reg     [          IW-1:0] cell_index_reg;
-      reg                        cell_err_reg;
+      wire [      DATA_W-1:0] beat_code;
+      wire [       HDR_W-1:0] hdr_code;
+      wire [`LPPS_BEAT_W-1:0] beat_data;
+      wire [  DATA_ECC_W-1:0] beat_syndrome;
+      wire                    beat_single;
+      wire                    beat_double;
+      wire [ `LPPS_HDR_W-1:0] cell_hdr;
+      wire [   HDR_ECC_W-1:0] hdr_syndrome;
+      wire                    hdr_single;
+      wire                    hdr_double;
+      wire                    unused_syndromes;
 
-      reg                        valid_reg;
-      reg                        sop_reg;
-      reg     [`LPPS_BEAT_W-1:0] data_reg;
-      reg     [ `LPPS_HDR_W-1:0] hdr_reg;
-      reg     [   NUM_PORTS-1:0] credit_reg;
-      reg                        corr_reg;
-      reg                        uncorr_reg;
-      reg                        fatal_reg;
-
-      wire    [`LPPS_BEAT_W-1:0] beat_data;
-      wire    [  DATA_ECC_W-1:0] beat_syndrome;
-      wire                       beat_single;
-      wire                       beat_double;
-      wire    [ `LPPS_HDR_W-1:0] cell_hdr;
-      wire    [   HDR_ECC_W-1:0] hdr_syndrome;
-      wire                       hdr_single;
-      wire                       hdr_double;
-      wire                       cell_err;
-      wire                       unused_syndromes;
-
-      integer                    stage;
-
-      // Read pipeline
       always @(posedge clk) begin
         if (!rst_n || s_flush) begin
-          ram_valid_reg  <= 1'b0;
-          ram_sop_reg    <= 1'b0;
-          code_valid_reg <= 1'b0;
-          code_sop_reg   <= 1'b0;
+          ram_valid_reg <= 1'b0;
+          ram_sop_reg   <= 1'b0;
         end else begin
-          ram_valid_reg  <= active_reg;
-          ram_sop_reg    <= active_reg && read_first;
-          code_valid_reg <= ram_valid_reg;
-          code_sop_reg   <= ram_sop_reg;
+          ram_valid_reg <= active_reg;
+          ram_sop_reg   <= active_reg && read_first;
         end
       end
 
       always @(posedge clk) begin
         ram_index_reg <= select_index_reg;
-        if (ram_valid_reg) begin
-          code_index_reg <= ram_index_reg;
-          code_data_reg  <= s_data[ram_index_reg*DATA_W+:DATA_W];
-        end
-        if (ram_sop_reg) begin
-          code_hdr_reg <= s_hdr[ram_index_reg*HDR_W+:HDR_W];
-        end
       end
 
-      // Word check
+      // Column mux and word check
+      assign beat_code = s_data[ram_index_reg*DATA_W+:DATA_W];
+      assign hdr_code  = s_hdr[ram_index_reg*HDR_W+:HDR_W];
+
       lpps_secded_dec #(
           .DATA_W(`LPPS_BEAT_W),
           .ECC_W (DATA_ECC_W)
       ) u_beat_dec (
-          .code      (code_data_reg),
+          .code      (beat_code),
           .data      (beat_data),
           .syndrome  (beat_syndrome),
           .err_single(beat_single),
@@ -238,7 +212,7 @@ module lpps_osch #(
           .DATA_W(`LPPS_HDR_W),
           .ECC_W (HDR_ECC_W)
       ) u_hdr_dec (
-          .code      (code_hdr_reg),
+          .code      (hdr_code),
           .data      (cell_hdr),
           .syndrome  (hdr_syndrome),
           .err_single(hdr_single),
@@ -247,75 +221,56 @@ module lpps_osch #(
 
       assign unused_syndromes = ^{beat_syndrome, hdr_syndrome};
 
-      // Error of the cell so far, beat 3 included while it is checked
-      assign cell_err = cell_err_reg || (code_valid_reg && beat_double);
-
+      // Output register
       always @(posedge clk) begin
         if (!rst_n || s_flush) begin
-          hold_valid_reg <= {HOLD{1'b0}};
-          hold_sop_reg   <= {HOLD{1'b0}};
-          valid_reg      <= 1'b0;
-          sop_reg        <= 1'b0;
-          credit_reg     <= {NUM_PORTS{1'b0}};
-          cell_err_reg   <= 1'b0;
+          valid_reg  <= 1'b0;
+          sop_reg    <= 1'b0;
+          credit_reg <= {NUM_PORTS{1'b0}};
         end else begin
-          hold_valid_reg <= {hold_valid_reg[HOLD-2:0], code_valid_reg};
-          hold_sop_reg   <= {hold_sop_reg[HOLD-2:0], code_sop_reg};
-          valid_reg      <= hold_valid_reg[HOLD-1];
-          sop_reg        <= hold_sop_reg[HOLD-1];
-          credit_reg     <= {NUM_PORTS{1'b0}};
-          if (hold_sop_reg[HOLD-1]) begin
-            credit_reg[cell_index_reg] <= 1'b1;
-          end
-          if (code_sop_reg) begin
-            cell_err_reg <= hdr_double || beat_double;
-          end else if (code_valid_reg && beat_double) begin
-            cell_err_reg <= 1'b1;
+          valid_reg  <= ram_valid_reg;
+          sop_reg    <= ram_sop_reg;
+          credit_reg <= {NUM_PORTS{1'b0}};
+          if (ram_sop_reg) begin
+            credit_reg[ram_index_reg] <= 1'b1;
           end
         end
       end
 
+      // A double-bit error in beat 0 or the header marks the cell. One in a
+      // later beat comes after the header has left, so it is fatal.
       always @(posedge clk) begin
-        if (code_valid_reg) begin
-          hold_data_reg[0] <= beat_data;
+        if (ram_valid_reg) begin
+          data_reg <= beat_data;
         end
-        for (stage = 1; stage < HOLD; stage = stage + 1) begin
-          hold_data_reg[stage] <= hold_data_reg[stage-1];
-        end
-        data_reg <= hold_data_reg[HOLD-1];
-        if (code_sop_reg) begin
-          cell_hdr_reg   <= cell_hdr;
-          cell_index_reg <= code_index_reg;
-        end
-        if (hold_sop_reg[HOLD-1]) begin
-          hdr_reg <= cell_hdr_reg;
-          hdr_reg[`LPPS_HDR_ERR] <= cell_hdr_reg[`LPPS_HDR_ERR] || cell_err;
+        if (ram_sop_reg) begin
+          hdr_reg                <= cell_hdr;
+          hdr_reg[`LPPS_HDR_ERR] <= cell_hdr[`LPPS_HDR_ERR] || beat_double || hdr_double;
         end
       end
 
-      // Error strobes, one cycle after the check
+      // Error strobes beside the beat they belong to
       always @(posedge clk) begin
         if (!rst_n || s_flush) begin
           corr_reg   <= 1'b0;
           uncorr_reg <= 1'b0;
           fatal_reg  <= 1'b0;
         end else begin
-          corr_reg   <= (code_valid_reg && beat_single) || (code_sop_reg && hdr_single);
-          uncorr_reg <= code_valid_reg && beat_double;
-          fatal_reg  <= code_sop_reg && hdr_double;
+          corr_reg <= (ram_valid_reg && beat_single) || (ram_sop_reg && hdr_single);
+          uncorr_reg <= ram_valid_reg && beat_double;
+          fatal_reg  <= (ram_sop_reg && hdr_double) || (ram_valid_reg && !ram_sop_reg && beat_double);
         end
       end
 
-      assign m_credit = credit_reg;
-      assign m_valid = valid_reg;
-      assign m_sop = sop_reg;
-      assign m_data = data_reg;
-      assign m_hdr = hdr_reg;
-      assign m_idle = !active_reg && !ram_valid_reg && !code_valid_reg && !(|hold_valid_reg) &&
-          !valid_reg;
-      assign m_ecc_corr = corr_reg;
+      assign m_credit     = credit_reg;
+      assign m_valid      = valid_reg;
+      assign m_sop        = sop_reg;
+      assign m_data       = data_reg;
+      assign m_hdr        = hdr_reg;
+      assign m_idle       = !active_reg && !ram_valid_reg && !valid_reg;
+      assign m_ecc_corr   = corr_reg;
       assign m_ecc_uncorr = uncorr_reg;
-      assign m_ecc_fatal = fatal_reg;
+      assign m_ecc_fatal  = fatal_reg;
     end
   endgenerate
 

@@ -32,9 +32,9 @@ module lpps_plane_chk #(
   localparam logic [`LPPS_PHASE_W-1:0] WRITE_FIRST = `LPPS_PHASE_W'((PLANE_INDEX + 3) % 4);
   localparam bit DEEP = XP_CELLS > 2;
 
-  // Beat 0 leaves one cycle after its take, or six from a deep crosspoint
+  // Beat 0 leaves one cycle after its take, or two from a deep crosspoint
   localparam logic [`LPPS_PHASE_W-1:0] OUTPUT_FIRST =
-      `LPPS_PHASE_W'((PLANE_INDEX + (DEEP ? 6 : 1)) % 4);
+      `LPPS_PHASE_W'((PLANE_INDEX + (DEEP ? 2 : 1)) % 4);
 
   typedef logic [`LPPS_BEAT_W-1:0] beat_t;
   typedef logic [`LPPS_HDR_W-1:0] hdr_t;
@@ -45,9 +45,6 @@ module lpps_plane_chk #(
   int          output_source  [NP];
   int          output_left    [NP];
   int          take_source    [NP][$];
-  logic        cell_errored   [NP];
-  logic [2:0]  uncorr_seen    [NP];
-  logic [2:0]  fatal_seen     [NP];
   int          outstanding    [PAIRS];
   int          returning      [PAIRS];
   beat_t       shadow_data    [PAIRS][$];
@@ -85,9 +82,6 @@ module lpps_plane_chk #(
         output_source[port] <= 0;
         output_left[port]   <= 0;
         take_source[port].delete();
-        cell_errored[port]  <= 1'b0;
-        uncorr_seen[port]   <= '0;
-        fatal_seen[port]    <= '0;
       end
       for (int pair = 0; pair < PAIRS; pair++) begin
         outstanding[pair] <= 0;
@@ -138,14 +132,14 @@ module lpps_plane_chk #(
       end
 
       // Reads out of the crosspoints, compared beat by beat. A deep
-      // crosspoint reports the check of beat b of a cell 3 - b cycles before
-      // the cell's beat 0 leaves. A cell with a double-bit error must leave
-      // with the error bit of its header set, and its header must match
-      // unless the header itself was hit.
+      // crosspoint reports the check of each beat beside it. A beat with a
+      // double-bit error leaves as read; on beat 0 the header gets its error
+      // bit, on a later beat the error is fatal. A header with a double-bit
+      // error is fatal and must carry the error bit.
       for (int port = 0; port < NP; port++) begin
         automatic int source = output_source[port];
-        automatic logic errored = cell_errored[port];
-        automatic logic fatal = |{fatal_seen[port], m_ecc_fatal[port]};
+        automatic logic errored = m_ecc_uncorr[port];
+        automatic logic fatal = m_ecc_fatal[port];
         if (m_valid[port]) begin
           if (m_sop[port]) begin
             source = (take_source[port].size() > 0) ? take_source[port].pop_front() : -1;
@@ -162,7 +156,6 @@ module lpps_plane_chk #(
                   ~out_hdr;
               automatic hdr_t in_flagged = in_hdr;
               in_flagged[`LPPS_HDR_ERR] = 1'b1;
-              errored = |{uncorr_seen[port], m_ecc_uncorr[port]} || fatal;
               if (fatal) begin
                 if (!out_hdr[`LPPS_HDR_ERR]) begin
                   hdr_error  <= 1'b1;
@@ -190,9 +183,6 @@ module lpps_plane_chk #(
             take_source[port].push_back(input_port);
           end
         end
-        cell_errored[port] <= errored;
-        uncorr_seen[port] <= {uncorr_seen[port][1:0], m_ecc_uncorr[port]};
-        fatal_seen[port] <= {fatal_seen[port][1:0], m_ecc_fatal[port]};
       end
 
       shadow_beats <= beats;
@@ -235,6 +225,13 @@ module lpps_plane_chk #(
   a_cell_header :
   assert property (@(posedge clk) disable iff (!rst_n) !hdr_error)
   else $error("lpps_plane: header out of order or corrupted, crosspoint %0d", error_pair);
+
+  for (genvar port = 0; port < NP; port++) begin : g_ecc
+    a_late_beat_fatal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_ecc_uncorr[port] && !m_sop[port] |-> m_ecc_fatal[port] && m_valid[port])
+    else $error("lpps_plane: output %0d double-bit error after beat 0 not fatal", port);
+  end
 
   // A deep plane counts a beat that is entering as held
   a_empty :

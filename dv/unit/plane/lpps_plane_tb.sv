@@ -21,8 +21,8 @@ module lpps_plane_tb;
   localparam int CELLS_W = $clog2(XP_CELLS + 1);
   localparam int COUNT_W = `LPPS_XP_COUNT_W;
 
-  // A deep plane checks each cell before it leaves, five cycles later
-  localparam int EXTRA_DELAY = DEEP ? 5 : 0;
+  // A deep plane checks each beat on its way out, one cycle later
+  localparam int EXTRA_DELAY = DEEP ? 1 : 0;
   localparam int DECIDE_PHASE = PLANE_INDEX % 4;
   localparam int ENTER_PHASE = (PLANE_INDEX + 3) % 4;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -570,8 +570,9 @@ module lpps_plane_tb;
 
   // Cells of crosspoint (1, 2) held while output 2 has no room, bits flipped
   // in their stored words, then the column drains. Single-bit errors are
-  // corrected; a double-bit error leaves the cell with its error bit and the
-  // beat as read, and one in a header is also reported fatal.
+  // corrected. A double-bit error leaves the beat as read; in beat 0 it sets
+  // the cell's error bit, in beat 3 it is fatal, and in the header it sets
+  // the error bit and is fatal.
   task automatic test_ecc(bit doubles);
     int count = 8;
     int expected[3] = '{0, 0, 0};
@@ -602,16 +603,17 @@ module lpps_plane_tb;
         item.flag_error = 1'b1;
         expected[2]++;
       end else begin
-        // Two data bits, the last beat on every other cell
-        if (index % 4 == 2) beat_index = `LPPS_BEATS_PER_CELL - 1;
+        // Two data bits of beat 0, or of beat 3 on every other cell
+        beat_index = (index % 4 == 2) ? `LPPS_BEATS_PER_CELL - 1 : 0;
         first_bit = $urandom_range(`LPPS_BEAT_W - 1);
         second_bit = (first_bit + 1 + $urandom_range(`LPPS_BEAT_W - 2)) % `LPPS_BEAT_W;
         flip_word_bit(word_address(index, beat_index), first_bit);
         flip_word_bit(word_address(index, beat_index), second_bit);
         item.beat_flip[beat_index][first_bit] = 1'b1;
         item.beat_flip[beat_index][second_bit] = 1'b1;
-        item.flag_error = 1'b1;
         expected[1]++;
+        if (beat_index == 0) item.flag_error = 1'b1;
+        else expected[2]++;
       end
     end
     room[ECC_TARGET] = 1'b1;
