@@ -6,6 +6,8 @@ include tools/tools.mk
 include dv/top/perf.mk
 
 BUILDS      := rtl/lpps.f rtl/lpps_layout.f rtl/lpps_nomcast.f rtl/lpps_nodrain.f rtl/lpps_noflowstats.f
+# Builds of the die tops, each as file list:top
+DIE_BUILDS  :=
 LINT_WAIVE  := rtl/lint_waivers.vlt
 TESTS       ?= .
 FORMAL      ?= .
@@ -18,13 +20,13 @@ all: lint test elab
 # Each build is linted in its own job; a job's output is printed when all are done
 lint:
 	@mkdir -p build/lint; pids=""; \
-	for f in $(BUILDS); do \
-	  name=$$(basename $$f .f); \
-	  ( verilator --lint-only -Wall --top-module lpps_top $(LINT_WAIVE) -f $$f \
-	    && slang --top lpps_top -q -f $$f ) >build/lint/$$name.log 2>&1 & \
+	for b in $(addsuffix :lpps_top,$(BUILDS)) $(DIE_BUILDS); do \
+	  f=$${b%%:*}; top=$${b##*:}; name=$$(basename $$f .f); \
+	  ( verilator --lint-only -Wall --top-module $$top $(LINT_WAIVE) -f $$f \
+	    && slang --top $$top -q -f $$f ) >build/lint/$$name.log 2>&1 & \
 	  pids="$$pids $$!"; \
 	done; \
-	status=0; set -- $(BUILDS); \
+	status=0; set -- $(BUILDS) $(foreach b,$(DIE_BUILDS),$(firstword $(subst :, ,$(b)))); \
 	for pid in $$pids; do \
 	  name=$$(basename $$1 .f); shift; \
 	  if wait $$pid; then echo "lint: $$name clean"; else echo "lint: $$name FAILED"; cat build/lint/$$name.log; status=1; fi; \
@@ -35,9 +37,10 @@ test:
 	@bash dv/run_tests.sh $(SIM_RUN) '$(TESTS)'
 
 elab:
-	@set -e; for f in $(BUILDS); do \
+	@set -e; for b in $(addsuffix :lpps_top,$(BUILDS)) $(DIE_BUILDS); do \
+	  f=$${b%%:*}; top=$${b##*:}; \
 	  echo "elab: $$f"; \
-	  $(call ELAB_RUN,$$f); \
+	  $(call ELAB_RUN,$$f,$$top); \
 	done
 
 # Line, branch and cover-point coverage of dv/coverage/tests.list in Verilator
