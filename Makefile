@@ -7,7 +7,7 @@ include dv/top/perf.mk
 
 BUILDS      := rtl/lpps.f rtl/lpps_layout.f rtl/lpps_nomcast.f rtl/lpps_nodrain.f rtl/lpps_noflowstats.f
 # Builds of the die tops, each as file list:top
-DIE_BUILDS  :=
+DIE_BUILDS  := rtl/lpps_plane_die.f:lpps_plane_die
 LINT_WAIVE  := rtl/lint_waivers.vlt
 TESTS       ?= .
 FORMAL      ?= .

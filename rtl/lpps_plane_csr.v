@@ -388,7 +388,11 @@ module lpps_plane_csr #(
       end
       KIND_INT_STATUS: read_data[INT_W-1:0] = int_status_reg;
       KIND_INT_ENABLE: read_data[INT_W-1:0] = int_enable_reg;
-      KIND_COUNTER: read_data = counter_value[index_reg*COUNTER_W+:COUNTER_W];
+      KIND_COUNTER: begin
+        if (index_reg < COUNTERS[INDEX_W-1:0]) begin
+          read_data = counter_value[index_reg*COUNTER_W+:COUNTER_W];
+        end
+      end
       default: read_data = 32'd0;
     endcase
   end

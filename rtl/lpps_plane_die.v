@@ -48,10 +48,16 @@ module lpps_plane_die #(
   // starts one cycle after a beat 0 reaches its transmitter
   localparam integer RELEASE_INT = (PLANE_INDEX + 3) % 4;
   localparam integer FRAME_INT = (PLANE_INDEX + 3) % 4;
+  localparam [`LPPS_PHASE_W-1:0] RELEASE_PHASE = RELEASE_INT[`LPPS_PHASE_W-1:0];
+  localparam [`LPPS_PHASE_W-1:0] FRAME_PHASE = FRAME_INT[`LPPS_PHASE_W-1:0];
 
   // Shortest flush, one slot
   localparam FLUSH_MIN = 4;
   localparam FLUSH_W = 3;
+
+  // Phase of the last beat on the plane outputs
+  localparam integer OUT_LAST_INT = (PLANE_INDEX + 1) % 4;
+  localparam [`LPPS_PHASE_W-1:0] OUT_LAST_PHASE = OUT_LAST_INT[`LPPS_PHASE_W-1:0];
 
   wire [        `LPPS_PHASE_W-1:0] slot_phase;
 
@@ -100,8 +106,9 @@ module lpps_plane_die #(
 
   // Plane-wide down and flush
   reg                              flush_reg;
+  reg                              hold_reg;
+  wire                             hold;
   reg  [              FLUSH_W-1:0] flush_count_reg;
-  reg                              force_down_reg;
   reg                              empty_reg;
   wire                             flush_done;
 
@@ -113,15 +120,17 @@ module lpps_plane_die #(
       .slot_phase(slot_phase)
   );
 
-  // A down of any lane takes the others down in the next cycle, and the
-  // flush starts with it
+  // A down of any lane starts the flush. The other lanes are taken down
+  // and every endpoint is held from the phase of the plane's last output
+  // beat on, so that no transmitter loses the end of a cell it has begun to
+  // send, and no receiver cuts a cell that the plane would keep.
   always @(posedge clk) begin
     if (!rst_n) begin
-      force_down_reg  <= 1'b0;
       flush_reg       <= 1'b0;
+      hold_reg        <= 1'b0;
       flush_count_reg <= {FLUSH_W{1'b0}};
     end else begin
-      force_down_reg <= |lane_down;
+      hold_reg <= hold && !flush_done;
       if (|lane_down) begin
         flush_reg       <= 1'b1;
         flush_count_reg <= {FLUSH_W{1'b0}};
@@ -129,14 +138,16 @@ module lpps_plane_die #(
         if (flush_done) begin
           flush_reg <= 1'b0;
         end
-        if (flush_count_reg != FLUSH_MIN[FLUSH_W-1:0]) begin
+        if (hold && flush_count_reg != FLUSH_MIN[FLUSH_W-1:0]) begin
           flush_count_reg <= flush_count_reg + 1'b1;
         end
       end
     end
   end
 
-  // The plane clears in the first flush cycle; we also wait for the
+  assign hold = flush_reg && (hold_reg || slot_phase == OUT_LAST_PHASE);
+
+  // The plane clears in the first cycle of the hold; we also wait for the
   // alignment FIFOs, and the take counts clear with the plane
   assign flush_done = (flush_count_reg == FLUSH_MIN[FLUSH_W-1:0]) && plane_empty && (&rx_empty) &&
       !(|take_count);
@@ -154,7 +165,8 @@ module lpps_plane_die #(
   generate
     for (i = 0; i < NP; i = i + 1) begin : g_rx
       lpps_link_rx #(
-          .RELEASE_PHASE(RELEASE_INT)
+          .RELEASE_PHASE(RELEASE_PHASE),
+          .CARRY_LIVE   (0)
       ) u_rx (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -177,8 +189,8 @@ module lpps_plane_die #(
           .m_far_ack   (far_ack[i*`LPPS_LINK_SEQ_W+:`LPPS_LINK_SEQ_W]),
           .m_far_nak   (far_nak[i]),
           .s_tx_limit  (tx_limit[i]),
-          .s_force_down(force_down_reg),
-          .s_hold      (flush_reg),
+          .s_force_down(hold),
+          .s_hold      (hold),
           .m_down      (lane_down[i]),
           .m_crc_err   (crc_err[i]),
           .m_empty     (rx_empty[i])
@@ -196,7 +208,7 @@ module lpps_plane_die #(
   ) u_plane (
       .clk         (clk),
       .rst_n       (rst_n),
-      .s_flush     (flush_reg),
+      .s_flush     (hold),
       .s_valid     (row_valid),
       .s_sop       (row_sop),
       .s_data      (row_data),
@@ -227,7 +239,8 @@ module lpps_plane_die #(
       end
 
       lpps_link_tx #(
-          .FRAME_PHASE(FRAME_INT)
+          .FRAME_PHASE(FRAME_PHASE),
+          .CARRY_LIVE (1)
       ) u_tx (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -239,7 +252,7 @@ module lpps_plane_die #(
           .s_live_take (live_take),
           .s_live_empty(empty_reg),
           .s_lane_state(lane_state[i*`LPPS_LANE_STATE_W+:`LPPS_LANE_STATE_W]),
-          .s_hold      (flush_reg),
+          .s_hold      (hold),
           .s_rx_expect (rx_expect[i*`LPPS_LINK_SEQ_W+:`LPPS_LINK_SEQ_W]),
           .s_rx_nak    (rx_nak[i]),
           .s_far_valid (far_valid[i]),

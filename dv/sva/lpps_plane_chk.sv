@@ -255,9 +255,12 @@ module lpps_plane_chk #(
         s_valid[port] && s_sop[port] |-> header_dest(s_hdr, port) < NP)
     else $error("lpps_plane: input %0d cell for output %0d", port, header_dest(s_hdr, port));
 
+    // A receive lane of the die build that goes down cuts the cell it is
+    // releasing; the die then flushes the plane within two slots
     a_input_group :
     assert property (@(posedge clk) disable iff (!rst_n || s_flush)
-        s_valid[port] && s_sop[port] |=> (s_valid[port] && !s_sop[port]) [* 3])
+        s_valid[port] && s_sop[port] |=> ((s_valid[port] && !s_sop[port]) [* 3]) or
+        (##[0:7] s_flush))
     else $error("lpps_plane: input %0d cell shorter than four beats", port);
 
     a_input_framed :

@@ -1,0 +1,7 @@
+dv/sva/lpps_ram_chk.sv
+dv/sva/lpps_fifo_chk.sv
+dv/sva/lpps_rr_arb_chk.sv
+dv/sva/lpps_lib_binds.sv
+dv/sva/lpps_plane_chk.sv
+dv/sva/lpps_link_chk.sv
+dv/unit/plane_die/lpps_plane_die_tb.sv

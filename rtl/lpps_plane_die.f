@@ -1,0 +1,2 @@
+-f rtl/lpps.f
+-f rtl/lpps_die.f
