@@ -655,7 +655,7 @@ A lane pair goes down, from any state, when one of these holds:
 
 The first three are the lane's own causes, strobed on ``m_down`` when the lane was up. The fourth makes every lane pair of a plane go down together on a die, so the plane is one unit on both dies. A transmitter whose lane is not up holds no frame: its replay buffer is emptied in the cycle the lane leaves up, and a cell that reaches it while the lane is not up is dropped. A receiver whose lane is not up empties its alignment FIFO and drops the frame it is collecting.
 
-The plane die flushes its plane whenever its lanes go down. It raises ``s_hold`` on every link endpoint of the plane from the cycle after the down until every crosspoint, output scheduler and alignment FIFO is empty and every take count is 0. While ``s_hold`` is high the receivers stay down and the transmitters send inits with the seen bit clear, so the port die goes down too but cannot come up before the flush is done. The port die holds nothing: its endpoints empty themselves when they go down, and its cells for the plane stay in the VOQs.
+The plane die flushes its plane whenever its lanes go down. It raises ``s_hold`` on every link endpoint of the plane from the first cycle after the down in which the plane's outputs carry the last beat of a cell, at most four cycles after the down, until every crosspoint, output scheduler and alignment FIFO is empty and every take count is 0. While ``s_hold`` is high the receivers stay down and the transmitters send inits with the seen bit clear, so the port die goes down too but cannot come up before the flush is done. The port die holds nothing: its endpoints empty themselves when they go down, and its cells for the plane stay in the VOQs.
 
 Frame numbers and acknowledgements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
