@@ -441,12 +441,11 @@ module lpps_plane_die_tb;
     repeat (20) step();
     if (dut.lane_up != '0) fail("plane die lanes still up after a PHY down");
 
-    // The port side is reset with the PHYs of every lane down, so that each
-    // receiver meets a frame start when it leaves reset
-    phy_up = '0;
+    // The port side is reset alone, as the core would be after the fatal
+    // status of a down in use
     port_rst_n = 1'b0;
     repeat (3) step();
-    phy_up = '1;
+    phy_up[lane] = 1'b1;
     foreach (cells_left[source]) cells_left[source] = 0;
     generated = 0;
     delivered = 0;
