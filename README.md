@@ -22,6 +22,7 @@ Lifford-PPS is a 16-port, 4.9 Tb/s parallel packet switch core in Verilog-2005 f
 | `lpps_reasm` | output | plane gearboxes, egress cell store, reassembly contexts |
 | `lpps_reseq` | output | sequence merge, class DWRR with XOFF, AXI4-Stream master |
 | `lpps_csr` | core | APB4 registers, counters, interrupt |
+| `lpps_plane_die`, `lpps_plane_csr` | plane die (die build) | one plane with 11-cell crosspoints in register files, 16 receive and 16 transmit lanes, flush on a lane down, APB4 registers and interrupt of the die |
 
 The specification is in `doc/`: `interface.rst` (ports, registers, behaviour seen from outside), `architecture.rst` (the design) and `design_review.rst` (review findings and the tests that cover them). The register header for software is `sw/lpps_regs.h`.
 
@@ -44,7 +45,7 @@ This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the 
 make lint test elab coverage formal mutants netlist-test
 ```
 
-This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). It also lints the two link endpoints of the die build, `lpps_link_tx` and `lpps_link_rx`, as tops of their own from `rtl/lpps_link.f`, and `make elab` reads them in the same way. `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, with the simulator's threads per test and the tests at a time set from the cores there are (four threads on eight cores), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-link` (the link endpoints alone), `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). It also lints the two link endpoints of the die build, `lpps_link_tx` and `lpps_link_rx`, as tops of their own from `rtl/lpps_link.f`, and the plane die `lpps_plane_die` from `rtl/lpps_plane_die.f`, and `make elab` reads them in the same way. `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, with the simulator's threads per test and the tests at a time set from the cores there are (four threads on eight cores), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-link` (the link endpoints alone), `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
 ## Features
 
@@ -130,5 +131,9 @@ Each figure comes from the make target named with it. The stability test is the 
 | CI uses 200 minutes of CPU time, more than the 180 minutes aimed at | Measured with `time` around `.ci/run` on `14f4543`: 182.0 minutes user and 17.6 system, of which the tests took 154 minutes. At four threads a top-level test used 1.0 to 2.2 times the CPU time of the same test at one thread (`top_drain_uniform` 245 against 239 s, `top_ecc_fatal` 615 against 284 s), so fewer threads per test and more tests at a time should bring it down, but that split has not been measured in a whole run. On a 2-core machine the runner takes one thread and two tests at a time. | |
 | The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
+
+| `plane_die_down` and `plane_die_down_layout` fail on the link receiver checker | A PHY drops one lane of the plane die in traffic; the plane die takes every lane down, flushes and comes back up with the port side reset, and every cell of the new session arrives in order with none of the old one. The failures are `a_cell_beats` of the link checkers, which asks every cell that a receiver releases to have four beats, while a receiver whose lane leaves up drops the rest of the cell it is releasing, as the lane rules say. The checker or the rule has to change on the link side. |
+| Deep crosspoints mark only errors found in beat 0 or the header | A double-bit error in beats 1 to 3 of a crosspoint word is found after the cell's header has left the plane, so the plane die reports it as fatal rather than setting the cell's error bit (`doc/architecture.rst`, Deep crosspoints). |
+| The deep plane adds a cycle to the die build's unloaded latency | Beat 0 leaves a deep crosspoint two cycles after its read phase instead of one, so the plane die starts its frames a cycle later (`FRAME_PHASE` = p + 3). The link budget had no spare cycle in the worst die phase, so the die build may miss its latency target by a slot there. Not measured, since there is no die-build top-level test yet. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
