@@ -85,8 +85,11 @@ netlist-test:
 # Layout of the 4-port build one unit at a time, not in CI. UNITS picks units.
 .PHONY: pnr
 
-PNR_UNITS := lpps_slot_phase lpps_isch lpps_disp lpps_ing lpps_csr lpps_ecred lpps_reasm lpps_reseq lpps_plane lpps_ibuf
+PNR_UNITS := lpps_slot_phase lpps_isch lpps_disp lpps_ing lpps_csr lpps_ecred lpps_reasm lpps_reseq lpps_plane lpps_ibuf lpps_plane_csr
 NUM_CORES ?= 2
+
+# PLANE_XP_CELLS=11 lays out lpps_plane with the crosspoints of the die build
+export PLANE_XP_CELLS
 
 pnr:
 	@NUM_CORES=$(NUM_CORES) bash flow/pnr.sh $(or $(UNITS),$(PNR_UNITS))

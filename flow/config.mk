@@ -12,7 +12,7 @@ export WORK_HOME       ?= $(LPPS_ROOT)/build/pnr
 # The macro models stay out, because the macros come from the platform's
 # Liberty and LEF views listed below.
 LPPS_MACROS := $(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(LPPS_ROOT)/rtl/lpps_macros.f)
-LPPS_SOURCES := $(filter-out $(LPPS_MACROS) -f%,$(shell grep -v '^-f' $(LPPS_ROOT)/rtl/lpps_src.f))
+LPPS_SOURCES := $(filter-out $(LPPS_MACROS) -f%,$(shell cat $(LPPS_ROOT)/rtl/lpps_src.f $(LPPS_ROOT)/rtl/lpps_die.f | grep -v '^-f'))
 
 # The link endpoints of the die build come from their own file list
 ifneq ($(filter lpps_link_tx lpps_link_rx,$(DESIGN_NAME)),)
@@ -23,6 +23,13 @@ export VERILOG_FILES        = $(addprefix $(LPPS_ROOT)/,$(LPPS_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(LPPS_ROOT)/rtl $(LPPS_ROOT)/rtl/lib
 export VERILOG_DEFINES      = -D LPPS_LAYOUT
 export SDC_FILE             = $(LPPS_ROOT)/syn/lpps.sdc
+
+# The plane of the die build: make pnr UNITS=lpps_plane PLANE_XP_CELLS=11
+ifneq ($(PLANE_XP_CELLS),)
+ifeq ($(DESIGN_NAME),lpps_plane)
+export VERILOG_TOP_PARAMS = XP_CELLS $(PLANE_XP_CELLS)
+endif
+endif
 
 # Macros
 LPPS_MACRO_NAMES := $(basename $(notdir $(LPPS_MACROS)))
