@@ -367,8 +367,14 @@ module lpps_plane_csr #(
 
   assign irq = irq_reg;
 
-  // Read data
-  reg [31:0] read_data;
+  // Read data, from a table padded to a power of two so that no index
+  // passes its end
+  localparam TABLE_ENTRIES = 1 << INDEX_W;
+
+  wire [TABLE_ENTRIES*COUNTER_W-1:0] counter_table;
+  reg  [                       31:0] read_data;
+
+  assign counter_table = {{((TABLE_ENTRIES - COUNTERS) * COUNTER_W) {1'b0}}, counter_value};
 
   always @(*) begin
     read_data = 32'd0;
@@ -388,11 +394,7 @@ module lpps_plane_csr #(
       end
       KIND_INT_STATUS: read_data[INT_W-1:0] = int_status_reg;
       KIND_INT_ENABLE: read_data[INT_W-1:0] = int_enable_reg;
-      KIND_COUNTER: begin
-        if (index_reg < COUNTERS[INDEX_W-1:0]) begin
-          read_data = counter_value[index_reg*COUNTER_W+:COUNTER_W];
-        end
-      end
+      KIND_COUNTER: read_data = counter_table[index_reg*COUNTER_W+:COUNTER_W];
       default: read_data = 32'd0;
     endcase
   end
