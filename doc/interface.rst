@@ -848,4 +848,4 @@ Each plane die has its own APB4 slave (``lpps_plane_csr``) with a 12-bit address
      - 0
      - [31:0] times lane pair ``i`` left up by a cause of its own
 
-Counters saturate at all ones and count like those of the core's block: a read returns the value before the events of its cycle, and a clearing write keeps the events of its own cycle. The error counters add every report of a cycle, so sixteen outputs hit in one cycle add 16. A lane that goes down because another lane of the plane went down is not counted in ``DOWN_COUNT`` or ``LANE_DOWN``; the lane that caused it is. ``irq`` is registered and is high while any bit of ``INT_STATUS`` is set with its ``INT_ENABLE`` bit.
+Counters saturate at all ones and count like those of the core's block: a read returns the value before the events of its cycle, and a clearing write keeps the events of its own cycle. The error counters add every report of a cycle, so sixteen outputs hit in one cycle add 16. A lane that goes down because another lane of the plane went down is not counted in ``DOWN_COUNT`` or ``LANE_DOWN``; the lane that caused it is. ``STATUS`` and ``LANE_UP`` are registered from the die and show the cycle before the access phase, and the LANES_UP event follows them. ``irq`` is registered and is high while any bit of ``INT_STATUS`` is set with its ``INT_ENABLE`` bit.

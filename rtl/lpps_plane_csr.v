@@ -198,7 +198,7 @@ module lpps_plane_csr #(
   reg                write_ok_reg;
   reg  [ KIND_W-1:0] kind_reg;
   reg  [INDEX_W-1:0] index_reg;
-  reg                lane_up_reg;
+  reg                lane_up_read_reg;
   reg  [       31:0] const_reg;
   reg  [       31:0] data_reg;
   reg  [        3:0] strobe_reg;
@@ -225,7 +225,7 @@ module lpps_plane_csr #(
     if (decode_load) begin
       kind_reg    <= kind;
       index_reg   <= counter_index;
-      lane_up_reg <= (word == ADDR_LANE_UP[11:2]);
+      lane_up_read_reg <= (word == ADDR_LANE_UP[11:2]);
       const_reg   <= const_value;
       data_reg    <= s_apb_pwdata;
       strobe_reg  <= s_apb_pstrb;
@@ -250,22 +250,35 @@ module lpps_plane_csr #(
 
   assign unused_write_bits = ^{data_reg, write_mask};
 
-  // Lane status
+  // Lane status. The status inputs are registered first, because the plane
+  // empty bit comes late and no input may reach PRDATA in the same cycle.
+  reg  [NP-1:0] lane_up_reg;
+  reg  [NP-1:0] tx_up_reg;
+  reg           empty_reg;
+  reg           flushing_reg;
   reg  [NP-1:0] lane_down_reg;
   reg  [NP-1:0] limit_reg;
   reg           all_up_reg;
   wire          all_up;
   wire          down_write;
 
-  assign all_up     = &s_lane_up;
+  assign all_up     = &lane_up_reg;
   assign down_write = write_enable && (kind_reg == KIND_LANE_DOWN);
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      lane_up_reg   <= {NP{1'b0}};
+      tx_up_reg     <= {NP{1'b0}};
+      empty_reg     <= 1'b0;
+      flushing_reg  <= 1'b0;
       lane_down_reg <= {NP{1'b0}};
       limit_reg     <= {NP{1'b0}};
       all_up_reg    <= 1'b0;
     end else begin
+      lane_up_reg <= s_lane_up;
+      tx_up_reg <= s_lane_up & s_tx_phy_up;
+      empty_reg <= s_plane_empty;
+      flushing_reg <= s_flushing;
       all_up_reg <= all_up;
       lane_down_reg <= (lane_down_reg & ~(down_write ? (data_reg[NP-1:0] & write_mask[NP-1:0]) :
           {NP{1'b0}})) | s_lane_down;
@@ -381,11 +394,11 @@ module lpps_plane_csr #(
     case (kind_reg)
       KIND_CONST: read_data = const_reg;
       KIND_STATUS: begin
-        if (lane_up_reg) begin
-          read_data[NP-1:0] = s_lane_up;
-          read_data[16+:NP] = s_lane_up & s_tx_phy_up;
+        if (lane_up_read_reg) begin
+          read_data[NP-1:0] = lane_up_reg;
+          read_data[16+:NP] = tx_up_reg;
         end else begin
-          read_data[2:0] = {all_up, s_flushing, s_plane_empty};
+          read_data[2:0] = {all_up, flushing_reg, empty_reg};
         end
       end
       KIND_LANE_DOWN: begin

@@ -89,6 +89,10 @@ module lpps_plane_csr_tb;
   bit [4:0]        int_status;
   bit [4:0]        int_enable;
   bit              all_up_before;
+  bit [NP-1:0]     lane_up_seen;
+  bit [NP-1:0]     tx_up_seen;
+  bit              empty_seen;
+  bit              flushing_seen;
   bit              irq_expected;
   int              cycles_since_reset;
 
@@ -111,6 +115,10 @@ module lpps_plane_csr_tb;
     int_status = '0;
     int_enable = INT_ENABLE_RESET;
     all_up_before = 1'b0;
+    lane_up_seen = '0;
+    tx_up_seen = '0;
+    empty_seen = 1'b0;
+    flushing_seen = 1'b0;
     irq_expected = 1'b0;
   endfunction
 
@@ -158,8 +166,8 @@ module lpps_plane_csr_tb;
     case (decode(address, writable, index))
       0: return (address == REG_ID) ? ID_VALUE :
           {8'd1, 4'd0, 8'(XP_CELLS), 4'(PLANE_INDEX), 8'(NP)};
-      1: return {29'd0, &lane_up, flushing, plane_empty};
-      2: return (32'(lane_up & tx_phy_up) << 16) | 32'(lane_up);
+      1: return {29'd0, &lane_up_seen, flushing_seen, empty_seen};
+      2: return (32'(tx_up_seen) << 16) | 32'(lane_up_seen);
       3: return (32'(limit_status) << 16) | 32'(down_status);
       4: return 32'(int_status);
       5: return 32'(int_enable);
@@ -178,7 +186,7 @@ module lpps_plane_csr_tb;
 
   // The model steps at every rising edge with the inputs of the cycle that
   // ends there, and checks a completing access against its state before
-  // the edge
+  // the edge. Status reads return the inputs of the cycle before.
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
@@ -249,14 +257,18 @@ module lpps_plane_csr_tb;
             base + increment[index_count];
       end
       events[0] = |lane_down;
-      events[1] = &lane_up && !all_up_before;
+      events[1] = &lane_up_seen && !all_up_before;
       events[2] = |{ecc_events[0], ecc_events[3]};
       events[3] = |{ecc_events[1], ecc_events[4]};
       events[4] = |{ecc_events[2], ecc_events[5]};
       int_status = (int_status & ~clear) | events;
       down_status = (down_status & ~down_clear) | lane_down;
       limit_status = (limit_status & ~limit_clear) | tx_limit;
-      all_up_before = &lane_up;
+      all_up_before = &lane_up_seen;
+      lane_up_seen = lane_up;
+      tx_up_seen = lane_up & tx_phy_up;
+      empty_seen = plane_empty;
+      flushing_seen = flushing;
     end
   end
 
