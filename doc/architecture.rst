@@ -819,7 +819,7 @@ The receiver counts flits from the first cycle with ``valid`` high, as the lane 
 Deep crosspoints
 ----------------
 
-``lpps_plane`` takes the crosspoint depth ``XP_CELLS`` as a parameter. At 2, the single-die value, a crosspoint is the pair of flop halves described under `Slot phases and the plane port`_, and nothing else changes. At 11, the die-build value, a crosspoint holds 44 beats of 128 bits, more than the 4,096 bits that a RAM wrapper keeps in flops, so it is a 1R1W table in register file macros. Each word is a beat with 9 check bits and, beside it, the cell header with 7 check bits. Only the header beside beat 0 is ever read. The words are 183 bits wide, which fits the three 64-bit columns of one 64x64 register file per crosspoint, so the header costs no macro.
+``lpps_plane`` takes the crosspoint depth ``XP_CELLS`` as a parameter. At 2, the single-die value, a crosspoint is the pair of flop halves described under `Slot phases and the plane port`_, and nothing else changes. At 11, the die-build value, a crosspoint holds 44 beats of 128 bits, more than the 4,096 bits that a RAM wrapper keeps in flops, so it is a 1R1W table in register file macros. Each word is a beat with 9 check bits and, beside it, the cell header with 7 check bits. Only the header beside beat 0 is ever read. The words are 183 bits wide and the 44 of a crosspoint fit three 64x64 register files side by side, the cheapest tiling by the wrapper's rule. A 128-bit beat with its check bits would need three columns anyway, so the header costs no macro.
 
 The check bits are made once per input row and checked once per output, after the column mux, rather than at each of the 256 crosspoints. The writer and the reader keep their slot pointers modulo 11, and the reader still runs one beat behind the writer, so a cell can be picked as soon as its beat 0 is in. The macro gives a word in the cycle after its read, and the output scheduler checks it on the way into its output register, so beat 0 leaves two cycles after its read phase instead of one. That is three cycles after the pick, which is the most that the lane room allows for.
 
