@@ -728,6 +728,33 @@ Every row comes from ``make pnr`` on ``726bb8a``, run as three calls side by sid
 
 With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps. A change that would close the input buffer is a hold budget per boundary (a larger minimum output delay at the driver against a matching input path at the receiver), which changes the constraints of every unit and needs a full layout run; it has not been tried.
 
+Plane die units
+~~~~~~~~~~~~~~~
+
+``make pnr`` also lays out ``lpps_plane_csr``, at the four lanes of the layout build, and ``make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`` lays out the plane with the 11-cell crosspoints of the die build instead of the single-die plane, with the same checks. The deep plane of the layout build has 16 crosspoints of three ``fakeregfile_64x64`` each, 48 macros in all.
+
+.. list-table:: Plane die units in the layout build
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup at WC (ps)
+     - Hold at BC (ps)
+     - Router DRC
+     - Equivalence
+     - Commit
+   * - ``lpps_plane_csr``
+     - 4,474
+     - 592.3
+     - +136.0
+     - +24.7
+     - 0
+     - proved
+     - ``8f798ca``
+
+The first layout of ``lpps_plane_csr`` missed setup by 259.5 ps, on a path from the late input ``s_plane_empty`` through the read multiplexer to ``s_apb_prdata``. The block now registers its status inputs before they are read, and passes.
+
 Link endpoints
 --------------
 
