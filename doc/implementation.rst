@@ -6,7 +6,7 @@ The core is built for ASAP7 at the slow corner (SS, 0.63 V, 100 C) with one 1,66
 Elaboration checks
 ------------------
 
-``make elab`` reads both builds (``rtl/lpps.f`` and ``rtl/lpps_layout.f``) as synthesis reads them and stops on a latch, a combinational loop, an undriven net or a net with more than one driver. The RAM macros are read as cells, so their simulation models are not elaborated as logic. Note that a macro pin left open by name (``.wd_in()``) is not an undriven net to this check, because nothing inside the cell can be seen. ``make lint`` reports it as an empty pin connection.
+``make elab`` reads both builds (``rtl/lpps.f`` and ``rtl/lpps_layout.f``), and the two link endpoints as tops of their own from ``rtl/lpps_link.f``, as synthesis reads them and stops on a latch, a combinational loop, an undriven net or a net with more than one driver. The RAM macros are read as cells, so their simulation models are not elaborated as logic. Note that a macro pin left open by name (``.wd_in()``) is not an undriven net to this check, because nothing inside the cell can be seen. ``make lint`` reports it as an empty pin connection.
 
 We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a copy of the tree, and the check stopped on every one except the open macro pin.
 
@@ -760,7 +760,7 @@ Link endpoints
 
 ``make synth-link`` synthesizes the two link endpoints of the die build, each alone from ``rtl/lpps_link.f`` under the unit boundary budgets of ``syn/lpps.sdc``. Their lane ports toward the PHY take the unit budgets too, so the PHY is assumed to register both directions. ``UNITS`` picks one of them.
 
-.. list-table:: Link endpoints synthesized alone (slow corner, 1,667 ps)
+.. list-table:: Link endpoints synthesized alone (slow corner, 1,667 ps), ``make synth-link``
    :header-rows: 1
 
    * - Unit
@@ -771,21 +771,53 @@ Link endpoints
      - Latest path
      - Commit
    * - ``lpps_link_tx``
-     - 8,134
-     - 1,475
-     - 1,863.9
-     - +17
+     - 8,112
+     - 1,467
+     - 1,866.8
+     - +32
      - replay buffer read, correction and CRC into the output register of the lane
-     - ``a962800``
+     - ``9afb69c``
    * - ``lpps_link_rx``
-     - 7,614
-     - 1,739
-     - 1,134.7
-     - +19
-     - beat select of the alignment FIFO to ``m_data``
-     - ``80678d6``
+     - 8,174
+     - 1,906
+     - 1,194.9
+     - +41
+     - lane input through the check of flit 3 into the NAK state
+     - ``6406ace``
 
-Both meet, with little to spare. In the transmitter every path before buffering has at least 27 ps of slack, and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has 85 to 117 ps. In the receiver the paths from the lane inputs through the check of flit 3 into the acceptance registers have at least 212 ps before buffering. An earlier receiver that picked the beat from the release decision missed by 9 ps on ``m_data`` and was changed to select it from the beat register alone. ``make pnr`` of the link endpoints has not been run.
+Both meet. Before buffering, the transmitter's worst path is the acknowledgement from ``s_far_ack`` into the send pointer (+87.5 ps), and the path from the replay buffer's register file through the SECDED correction and the CRC of a flit into the lane register has +100.4 ps. In the receiver the paths from the lane inputs through the check of flit 3 into the acceptance registers have at least +181.6 ps before buffering.
+
+``make pnr UNITS="lpps_link_tx lpps_link_rx"`` lays out the two endpoints alone with the flow and constraints of the other units (``NUM_CORES=2``). The layout config takes their sources from ``rtl/lpps_link.f``.
+
+.. list-table:: Layout of the link endpoints, WC setup and BC hold, ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC (ps)
+     - Hold BC (ps)
+     - Router DRC
+     - Routed netlist against the RTL
+     - Commit
+   * - ``lpps_link_tx``
+     - 9,262
+     - 2,007.6
+     - +52.6
+     - +22.2
+     - 0
+     - equivalent
+     - ``9afb69c``
+   * - ``lpps_link_rx``
+     - 8,895
+     - 1,277.8
+     - +81.8
+     - +28.9
+     - 0
+     - equivalent
+     - ``6406ace``
+
+The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
 
 Gate-level simulation
 ---------------------

@@ -87,7 +87,9 @@ module lpps_link_tx #(
   reg  [ SEQ_W-1:0] send_seq_reg;
   reg  [ SEQ_W-1:0] wr_seq_reg;
 
-  // Cells from the die, dropped while the lane is not up
+  // Cells from the die. A cell is dropped when its beat 0 comes while the lane
+  // is not up. Once taken, its later beats are written even if the lane goes
+  // down meanwhile, because a frame may already be sending it.
   reg  [SLOT_W-1:0] write_slot_reg;
   reg  [       1:0] write_beat_reg;
   reg               write_ok_reg;
@@ -95,14 +97,14 @@ module lpps_link_tx #(
   wire              write_beat;
 
   assign write_first = s_valid && s_sop && lane_up;
-  assign write_beat  = write_first || (s_valid && !s_sop && write_ok_reg && lane_up);
+  assign write_beat  = write_first || (s_valid && !s_sop && write_ok_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       write_ok_reg   <= 1'b0;
       write_beat_reg <= 2'd0;
     end else if (s_valid) begin
-      write_ok_reg   <= s_sop ? lane_up : write_ok_reg && lane_up;
+      write_ok_reg   <= s_sop ? lane_up : write_ok_reg;
       write_beat_reg <= s_sop ? 2'd1 : write_beat_reg + 2'd1;
     end
   end
@@ -176,7 +178,9 @@ module lpps_link_tx #(
 
   assign start_cell = start && lane_up && (send_seq_reg != wr_seq_reg);
 
-  // Pointers, emptied whenever the lane is not up
+  // Pointers, emptied whenever the lane is not up. A frame that starts in the
+  // cycle of a replay goes out as decided from the old send pointer, and the
+  // replay still sets the pointer.
   always @(posedge clk) begin
     if (!rst_n || !lane_up) begin
       ack_seq_reg  <= {SEQ_W{1'b0}};
@@ -194,6 +198,25 @@ module lpps_link_tx #(
       if (write_first) begin
         wr_seq_reg <= wr_seq_reg + 1'b1;
       end
+    end
+  end
+
+  // Beat and flit of the frame under way, from the same phase count
+  reg        started_reg;
+  reg        frame_cell_reg;
+  wire [1:0] beat;
+  wire [1:0] flit;
+
+  assign beat = phase_reg - START_PHASE;
+  assign flit = beat - 2'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started_reg    <= 1'b0;
+      frame_cell_reg <= 1'b0;
+    end else if (start) begin
+      started_reg    <= 1'b1;
+      frame_cell_reg <= start_cell;
     end
   end
 
@@ -219,6 +242,8 @@ module lpps_link_tx #(
       .wr_seq       (wr_seq_reg),
       .rd_start     (start_cell),
       .rd_slot      (send_seq_reg[SLOT_W-1:0]),
+      .rd_cell      (frame_cell_reg),
+      .rd_beat      (beat),
       .rd_data      (rd_data),
       .rd_double    (rd_double),
       .rd_hdr       (rd_hdr),
@@ -271,17 +296,21 @@ module lpps_link_tx #(
   assign start_seen = (s_lane_state == `LPPS_LANE_SEEN) && !s_hold;
   assign start_nak  = lane_up && nak_take_reg;
 
-  lpps_link_tx_frame u_frame (
+  lpps_link_tx_frame #(
+      .CARRY_LIVE(CARRY_LIVE)
+  ) u_frame (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
       .start_type   (start_type),
       .start_seen   (start_seen),
-      .start_cell   (start_cell),
       .start_ack    (ack_take_reg),
       .start_nak    (start_nak),
-      .live_take    ((CARRY_LIVE != 0) ? s_live_take : {`LPPS_LINK_TAKE_W{1'b0}}),
-      .live_empty   ((CARRY_LIVE != 0) && s_live_empty),
+      .live_take    (s_live_take),
+      .live_empty   (s_live_empty),
+      .flit_valid   (started_reg),
+      .flit         (flit),
+      .frame_cell   (frame_cell_reg),
       .rd_data      (rd_data),
       .rd_double    (rd_double),
       .rd_hdr       (rd_hdr),
