@@ -132,7 +132,6 @@ Each figure comes from the make target named with it. The stability test is the 
 | The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
-| `plane_die_down` and `plane_die_down_layout` fail on the link receiver checker | A PHY drops one lane of the plane die in traffic; the plane die takes every lane down, flushes and comes back up with the port side reset, and every cell of the new session arrives in order with none of the old one. The failures are `a_cell_beats` of the link checkers, which asks every cell that a receiver releases to have four beats, while a receiver whose lane leaves up drops the rest of the cell it is releasing, as the lane rules say. The checker or the rule has to change on the link side. |
 | Deep crosspoints mark only errors found in beat 0 or the header | A double-bit error in beats 1 to 3 of a crosspoint word is found after the cell's header has left the plane, so the plane die reports it as fatal rather than setting the cell's error bit (`doc/architecture.rst`, Deep crosspoints). |
 | The deep plane adds a cycle to the die build's unloaded latency | Beat 0 leaves a deep crosspoint two cycles after its read phase instead of one, so the plane die starts its frames a cycle later (`FRAME_PHASE` = p + 3). The link budget had no spare cycle in the worst die phase, so the die build may miss its latency target by a slot there. Not measured, since there is no die-build top-level test yet. |
 
