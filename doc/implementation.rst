@@ -752,6 +752,16 @@ Plane die units
      - 0
      - proved
      - ``8f798ca``
+   * - ``lpps_plane``, ``PLANE_XP_CELLS=11``
+     - 30,603
+     - 15,019.5
+     - +16.7
+     - +15.8
+     - 0
+     - proved
+     - ``0444e5d``
+
+The deep plane's latest paths are those of the design: a plane input through the row's SECDED encoder into the write data of the register files, and a register file's read data through the column multiplexer and the check into the output register, with 82.5 ps and 83.1 ps of slack by the synthesis estimate before placement. Its area is the 48 macros (with the halo) and about 4,000 registers, where the single-die plane of the layout build has 73,569 cells and 10,463.9 um2 in flops.
 
 The first layout of ``lpps_plane_csr`` missed setup by 259.5 ps, on a path from the late input ``s_plane_empty`` through the read multiplexer to ``s_apb_prdata``. The block now registers its status inputs before they are read, and passes.
 
