@@ -115,6 +115,8 @@ Each figure comes from the make target named with it. The stability test is the 
 | `lpps_reasm` | 45,605 | 12,828.8 | +49.3 | +16.2 | 0 | proved | `726bb8a` |
 | `lpps_plane` | 73,569 | 10,463.9 | +72.4 | +22.4 | 0 | proved | `726bb8a` |
 | `lpps_ibuf` | 95,489 | 21,326.4 | +14.1 | **-13.1** | 0 | proved | `726bb8a` |
+| `lpps_plane_csr` (plane die) | 4,474 | 592.3 | +136.0 | +24.7 | 0 | proved | `8f798ca` |
+| `lpps_plane` with 11-cell crosspoints (`make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`) | 30,603 | 15,019.5 | +16.7 | +15.8 | 0 | proved | `0444e5d` |
 
 ## Known issues
 
