@@ -125,6 +125,22 @@ module lpps_plane_die_tb;
   logic [              NP-1:0] live_empty;
   logic [NP*`LPPS_LANE_STATE_W-1:0] port_state;
 
+  // The port side's plane is seen when none of its lane pairs is down
+  logic port_plane_seen;
+
+  always @(posedge clk) begin
+    if (!port_rst_n) begin
+      port_plane_seen <= 1'b0;
+    end else begin
+      port_plane_seen <= 1'b1;
+      for (int lane = 0; lane < NP; lane++) begin
+        if (port_state[lane*`LPPS_LANE_STATE_W+:`LPPS_LANE_STATE_W] == `LPPS_LANE_DOWN) begin
+          port_plane_seen <= 1'b0;
+        end
+      end
+    end
+  end
+
   lpps_slot_phase u_port_phase (
       .clk       (clk),
       .rst_n     (port_rst_n),
@@ -154,6 +170,7 @@ module lpps_plane_die_tb;
         .s_live_empty(1'b0),
         .s_lane_state(port_state[lane*`LPPS_LANE_STATE_W+:`LPPS_LANE_STATE_W]),
         .s_hold      (1'b0),
+        .s_plane_seen(port_plane_seen),
         .s_rx_expect (rx_expect),
         .s_rx_nak    (rx_nak),
         .s_far_valid (far_valid),
@@ -199,6 +216,7 @@ module lpps_plane_die_tb;
         .s_tx_limit  (tx_limit),
         .s_force_down(1'b0),
         .s_hold      (1'b0),
+        .s_plane_seen(port_plane_seen),
         .m_down      (),
         .m_crc_err   (),
         .m_empty     ()
