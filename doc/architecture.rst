@@ -838,7 +838,7 @@ The plane die
 
 ``lpps_plane_die`` holds one deep plane, a receiver per input row, a transmitter per output column, its own slot phase counter and the register block ``lpps_plane_csr``. The receivers release beat 0 at the plane's row phase (``RELEASE_PHASE`` = p + 3). Because the deep plane sends beat 0 one cycle later than the single-die plane, the plane die's transmitters start their frames at ``FRAME_PHASE`` = p + 3, one cycle after beat 0 arrives. This puts one more cycle into the second hop of the latency budget above, which in the worst phase of the plane die can cost a slot. The transmitter of column ``i`` carries the take counts of row ``i`` and the plane empty bit, which we register once from the plane, the receivers and the transmitters' acknowledgement state.
 
-When a receiver reports that its lane left up by a cause of its own, the flush starts. The other lanes are forced down, and every link endpoint and the plane are held (``s_hold``, ``s_flush``), from the next cycle in which the plane's outputs carry the last beat of a cell, so up to four cycles after the down. We wait for that cycle because a transmitter that leaves up in the middle of a cell drops its later beats but finishes the frame it has started, and that frame would carry stale beats under a good CRC to a far end that is still up. The hold lasts at least one slot, and then until the plane, the alignment FIFOs and the take counts are empty. The lanes then start their inits. The register block counts the lane events and memory errors and raises its own interrupt, with the map in ``doc/interface.rst``.
+When a receiver reports that its lane left up by a cause of its own, the flush starts. The other lanes are forced down, and every link endpoint and the plane are held (``s_hold``, ``s_flush``), from the next cycle in which the plane's outputs carry the last beat of a cell, so up to four cycles after the down. We wait for that cycle because a transmitter that leaves up in the middle of a cell drops its later beats but finishes the frame it has started, and that frame would carry stale beats under a good CRC to a far end that is still up. The hold lasts at least one slot, and then until the plane, the alignment FIFOs and the take counts are empty. The lanes then start their inits. The plane is seen (``s_plane_seen`` of every endpoint) when no lane pair of it is down, registered once. The register block counts the lane events and memory errors and raises its own interrupt, with the map in ``doc/interface.rst``.
 
 Protocol models
 ===============
