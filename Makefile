@@ -6,6 +6,8 @@ include tools/tools.mk
 include dv/top/perf.mk
 
 BUILDS      := rtl/lpps.f rtl/lpps_layout.f rtl/lpps_nomcast.f rtl/lpps_nodrain.f rtl/lpps_noflowstats.f
+# Builds of the die tops, each as file list:top
+DIE_BUILDS  := rtl/lpps_plane_die.f:lpps_plane_die
 LINT_WAIVE  := rtl/lint_waivers.vlt
 TESTS       ?= .
 FORMAL      ?= .
@@ -19,7 +21,7 @@ all: lint test elab
 # The link endpoints are linted as tops of their own.
 LINK_BUILD  := rtl/lpps_link.f
 LINK_TOPS   := lpps_link_tx lpps_link_rx
-LINT_JOBS   := $(foreach f,$(BUILDS),$(f):lpps_top) $(foreach t,$(LINK_TOPS),$(LINK_BUILD):$(t))
+LINT_JOBS   := $(foreach f,$(BUILDS),$(f):lpps_top) $(foreach t,$(LINK_TOPS),$(LINK_BUILD):$(t)) $(DIE_BUILDS)
 
 lint:
 	@mkdir -p build/lint; pids=""; \
@@ -40,9 +42,10 @@ test:
 	@bash dv/run_tests.sh $(SIM_RUN) '$(TESTS)'
 
 elab:
-	@set -e; for f in $(BUILDS); do \
+	@set -e; for b in $(addsuffix :lpps_top,$(BUILDS)) $(DIE_BUILDS); do \
+	  f=$${b%%:*}; top=$${b##*:}; \
 	  echo "elab: $$f"; \
-	  $(call ELAB_RUN,$$f,lpps_top); \
+	  $(call ELAB_RUN,$$f,$$top); \
 	done; \
 	for top in $(LINK_TOPS); do \
 	  echo "elab: $(LINK_BUILD) $$top"; \
@@ -82,8 +85,11 @@ netlist-test:
 # Layout of the 4-port build one unit at a time, not in CI. UNITS picks units.
 .PHONY: pnr
 
-PNR_UNITS := lpps_slot_phase lpps_isch lpps_disp lpps_ing lpps_csr lpps_ecred lpps_reasm lpps_reseq lpps_plane lpps_ibuf
+PNR_UNITS := lpps_slot_phase lpps_isch lpps_disp lpps_ing lpps_csr lpps_ecred lpps_reasm lpps_reseq lpps_plane lpps_ibuf lpps_plane_csr
 NUM_CORES ?= 2
+
+# PLANE_XP_CELLS=11 lays out lpps_plane with the crosspoints of the die build
+export PLANE_XP_CELLS
 
 pnr:
 	@NUM_CORES=$(NUM_CORES) bash flow/pnr.sh $(or $(UNITS),$(PNR_UNITS))

@@ -661,7 +661,7 @@ A lane pair goes down, from any state, when one of these holds:
 
 The first three are the lane's own causes, strobed on ``m_down`` when the lane was up. The fourth makes every lane pair of a plane go down together on a die, so the plane is one unit on both dies. A transmitter whose lane is not up holds no frame: its replay buffer is emptied in the cycle the lane leaves up, and a cell that reaches it while the lane is not up is dropped. A receiver whose lane is not up empties its alignment FIFO and drops the frame it is collecting.
 
-The plane die flushes its plane whenever its lanes go down. It raises ``s_hold`` on every link endpoint of the plane from the cycle after the down until every crosspoint, output scheduler and alignment FIFO is empty and every take count is 0. While ``s_hold`` is high the receivers stay down and the transmitters send inits with the seen bit clear, so the port die goes down too but cannot come up before the flush is done. The port die holds nothing: its endpoints empty themselves when they go down, and its cells for the plane stay in the VOQs.
+The plane die flushes its plane whenever its lanes go down. It raises ``s_hold`` on every link endpoint of the plane from the first cycle after the down in which the plane's outputs carry the last beat of a cell, at most four cycles after the down, until every crosspoint, output scheduler and alignment FIFO is empty and every take count is 0. While ``s_hold`` is high the receivers stay down and the transmitters send inits with the seen bit clear, so the port die goes down too but cannot come up before the flush is done. The port die holds nothing: its endpoints empty themselves when they go down, and its cells for the plane stay in the VOQs.
 
 Frame numbers and acknowledgements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -691,7 +691,7 @@ An acknowledgement outside ``A`` to ``W`` cannot come from a correct far end and
 
 The replay timer covers a NAK that was lost and a replay that was itself hit. It is loaded with ``LINK_TIMER`` = 64 in every cycle in which no sent frame is unacknowledged (``R`` == ``A``), in which an acknowledgement frees at least one entry, or in which a replay starts, and counts down by one in every other cycle. When it has counted down to 0, which is 64 cycles after its last load, a replay starts with ``R`` = ``A``. A replay, by NAK or by timer, strobes ``m_replay`` and counts one in a replay count, which is cleared by every acknowledgement that frees at least one entry (this is progress). A replay due while the count already stands at ``REPLAY_LIMIT`` = 4 is not made: the transmitter strobes ``m_limit`` and the lane goes down. So four replays in a row without progress take the lane down at the fifth cause.
 
-``m_room`` tells the die's scheduler that it may decide one more cell for the lane. It is a register, high in cycle ``t`` when the lane was up in cycle ``t - 1`` and ``W - A`` <= ``LINK_DEPTH`` - 2 in that cycle. This covers the decision made in cycle ``t`` and one earlier decision whose beat 0 has not yet reached the transmitter, on the condition that a scheduler decides at most once per slot for a lane and that beat 0 of its cell reaches the transmitter at most three cycles after the decision. Both schedulers meet this: the input scheduler's cell arrives three cycles after its decision and the output scheduler's one cycle after its pick. The schedulers take ``m_room`` as one more eligibility term of the whole lane. ``m_acked`` is high when ``A`` == ``W``.
+``m_room`` tells the die's scheduler that it may decide one more cell for the lane. It is a register, high in cycle ``t`` when the lane was up in cycle ``t - 1`` and ``W - A`` <= ``LINK_DEPTH`` - 2 in that cycle. This covers the decision made in cycle ``t`` and one earlier decision whose beat 0 has not yet reached the transmitter, on the condition that a scheduler decides at most once per slot for a lane and that beat 0 of its cell reaches the transmitter at most three cycles after the decision. Both schedulers meet this: the input scheduler's cell arrives three cycles after its decision and the output scheduler's three cycles after its pick, with the deep crosspoints of the plane die. The schedulers take ``m_room`` as one more eligibility term of the whole lane. ``m_acked`` is high when ``A`` == ``W``.
 
 Live fields
 ~~~~~~~~~~~
@@ -717,3 +717,141 @@ Each die has its own ``rst_n`` with the rules of `Reset`_, and no port takes a t
 * Reset of the port die: its lanes start down and send inits. The up lanes of the plane dies meet frames cut short by ``valid`` and then an init with the seen bit clear, go down, flush their planes and bring the lanes up again with new sessions. Cells that were in the planes are flushed, which is safe because the port die's own buffers and egress reservations were reset with it.
 * Reset of a plane die alone: allowed only while its plane is drained and disabled. Its lanes go down on the port die without fatal status, come up by the same exchange, and the plane is used again once software sets ``PLANE_EN[p]``. If the plane was in use, the port die sets ``INT_STATUS.FATAL``.
 * Reset of both dies at once: both ends send inits with the seen bit clear, then with the seen bit set, and the lanes come up once and stay up.
+
+Plane die ports
+~~~~~~~~~~~~~~~
+
+``lpps_plane_die`` has the parameters ``NUM_PORTS`` and ``PLANE_INDEX`` and the ports below. Lane ``i`` of each direction is bit ``i`` of the 1-bit signals and bits ``[128i +: 128]`` and ``[40i +: 40]`` of ``data`` and ``side``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - the die's own clock and synchronous reset
+   * - ``s_apb_*``
+     - 
+     - 
+     - APB4 slave, the signals of ``lpps_csr`` with a 12-bit address
+   * - ``irq``
+     - out
+     - 1
+     - interrupt of the plane die
+   * - ``s_rx_phy_up``, ``s_rx_valid``, ``s_rx_data``, ``s_rx_side``
+     - in
+     - 16, 16, 16 x 128, 16 x 40
+     - receive lanes, lane ``i`` from input ``i`` of the port die
+   * - ``s_tx_phy_up``
+     - in
+     - 16
+     - PHY status of the transmit lanes
+   * - ``m_tx_valid``, ``m_tx_data``, ``m_tx_side``
+     - out
+     - 16, 16 x 128, 16 x 40
+     - transmit lanes, lane ``i`` toward output ``i`` of the port die
+
+Plane die registers
+~~~~~~~~~~~~~~~~~~~
+
+Each plane die has its own APB4 slave (``lpps_plane_csr``) with a 12-bit address and its own interrupt output ``irq``. It follows the rules of `Registers`_ and `Reset`_: ``s_apb_pready`` is low in reset and in the cycle after it and high otherwise, ``s_apb_pslverr`` is raised for an address outside the map and for a write to a read-only register, and such an access reads 0 and changes nothing. Lane pair ``i`` is the receive lane of input ``i`` and the transmit lane of output ``i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C505044
+     - ASCII "LPPD"
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [7:0] ports, [11:8] plane index, [19:12] crosspoint cells (11), [31:24] version 1
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] plane empty, [1] flushing, [2] every lane up
+   * - 0x014
+     - ``LANE_UP``
+     - RO
+     - 0
+     - [15:0] receive lane ``i`` up, [31:16] transmit lane ``i`` up (its pair up and its PHY up)
+   * - 0x018
+     - ``LANE_DOWN``
+     - W1C
+     - 0
+     - [15:0] lane pair ``i`` left up by a cause of its own (PHY down, replay limit, or an init with the seen bit clear), [31:16] transmit lane ``i`` reached ``REPLAY_LIMIT``
+   * - 0x020
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - [0] LANE_DOWN, [1] LANES_UP (every lane came up), [2] ECC_CORR, [3] ECC_UNCORR, [4] FATAL (double-bit error in a stored header)
+   * - 0x024
+     - ``INT_ENABLE``
+     - RW
+     - 0x19
+     - same bits as ``INT_STATUS``
+   * - 0x040
+     - ``XP_ECC_CORR_COUNT``
+     - RC
+     - 0
+     - [31:0] corrected single-bit errors in crosspoint words
+   * - 0x044
+     - ``XP_ECC_UNCORR_COUNT``
+     - RC
+     - 0
+     - [31:0] double-bit errors in crosspoint cell beats; the cell leaves with its error bit
+   * - 0x048
+     - ``XP_ECC_FATAL_COUNT``
+     - RC
+     - 0
+     - [31:0] double-bit errors in crosspoint headers
+   * - 0x04C
+     - ``REPLAY_ECC_CORR_COUNT``
+     - RC
+     - 0
+     - [31:0] corrected single-bit errors in the replay buffers
+   * - 0x050
+     - ``REPLAY_ECC_UNCORR_COUNT``
+     - RC
+     - 0
+     - [31:0] double-bit errors in replay buffer cell bodies
+   * - 0x054
+     - ``REPLAY_ECC_FATAL_COUNT``
+     - RC
+     - 0
+     - [31:0] double-bit errors in replay buffer headers
+   * - 0x100 + 4i
+     - ``CRC_ERR_COUNT[i]``
+     - RC
+     - 0
+     - [31:0] frames with a bad CRC received on receive lane ``i``
+   * - 0x140 + 4i
+     - ``NAK_COUNT[i]``
+     - RC
+     - 0
+     - [31:0] NAKs sent on transmit lane ``i``
+   * - 0x180 + 4i
+     - ``REPLAY_COUNT[i]``
+     - RC
+     - 0
+     - [31:0] replays started on transmit lane ``i``
+   * - 0x1C0 + 4i
+     - ``DOWN_COUNT[i]``
+     - RC
+     - 0
+     - [31:0] times lane pair ``i`` left up by a cause of its own
+
+Counters saturate at all ones and count like those of the core's block: a read returns the value before the events of its cycle, and a clearing write keeps the events of its own cycle. The error counters add every report of a cycle, so sixteen outputs hit in one cycle add 16. A lane that goes down because another lane of the plane went down is not counted in ``DOWN_COUNT`` or ``LANE_DOWN``; the lane that caused it is. ``STATUS`` and ``LANE_UP`` are registered from the die and show the cycle before the access phase, and the LANES_UP event follows them. ``irq`` is registered and is high while any bit of ``INT_STATUS`` is set with its ``INT_ENABLE`` bit.
