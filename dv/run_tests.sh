@@ -11,11 +11,11 @@ mkdir -p "$outdir"
 run=$(mktemp -d "$outdir/run.XXXXXX")
 results=$run/results.txt
 
-# Threads per test and tests at a time fill the cores. Four threads gave the
-# shortest wall time measured on eight cores, but a top-level test then used
-# 1.0 to 2.2 times the CPU time it takes at one thread.
+# One simulator thread per test and a test per core. A top-level test took up
+# to twice the CPU time at four threads as at one (doc/verification.rst, CI
+# cost), and the longest test still ends well inside the CI limit at one.
 cores=$(nproc)
-threads=${SIM_THREADS:-$((cores >= 8 ? 4 : cores >= 4 ? 2 : 1))}
+threads=${SIM_THREADS:-1}
 jobs=${JOBS:-$((cores / threads > 0 ? cores / threads : 1))}
 export SIM_THREADS=$threads
 echo "test: $jobs at a time with SIM_THREADS=$threads on $cores cores, results in $results"
