@@ -40,9 +40,10 @@ run_mutant() {
       return
     fi
     # Only the testbench's own verdict counts: a failed check, an assertion
-    # or its cycle watchdog. A build error, a crash or a killed simulator is
-    # no verdict at all.
-    if grep -qE "TEST FAILED|^(ERROR|FATAL): " "$log"; then
+    # or its cycle watchdog, with the simulator's exit of 0 or 1. A build
+    # error, a crash or a killed simulator is no verdict at all. The first
+    # kill ends the row, so its later tests are not run.
+    if [ "$rc" -le 1 ] && grep -qE "TEST FAILED|^(ERROR|FATAL): " "$log"; then
       echo "KILLED   $id $unit ($test)"
       rm -rf "$dir/rtl" "$dir/cache"
       return
