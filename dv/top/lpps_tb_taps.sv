@@ -29,13 +29,20 @@ module lpps_tb_tap #(
   logic [WIDTH-1:0] wdata_held;
   logic [WIDTH-1:0] wmask_held;
 
-  always @(negedge clk) begin
-    rd_held = rd;
-    raddr_held = raddr;
-    wr_held = wr;
-    waddr_held = waddr;
-    wdata_held = wdata;
-    wmask_held = wmask;
+  // Only while a test watches this macro, because the full build has 3,104 macros and only
+  // the memory error tests read their pins. It stays a process of its own, so the seeds
+  // handed to the later processes do not move.
+  initial begin
+    forever begin
+      wait (handle != null && handle.watch);
+      @(negedge clk);
+      rd_held = rd;
+      raddr_held = raddr;
+      wr_held = wr;
+      waddr_held = waddr;
+      wdata_held = wdata;
+      wmask_held = wmask;
+    end
   end
 
   // The flip lands at the falling edge, after the macro's own write and before its next read.
