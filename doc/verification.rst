@@ -282,7 +282,23 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on ``a8f5
      - 33 of 33 hit
      -
 
-The table is from the run on ``a8f5c41``. In the CI run on ``14f4543``, after the timing changes at the unit boundaries, all 35 tests of the list passed and ``rtl/`` came to 1,988 of 2,008 lines (99.0%) and 1,927 of 1,961 branches (98.3%), with 33 of 33 cover points hit. We have not broken that run down by unit. Below 95% in it are ``lpps_csr_counters.v`` (44 of 49 lines, 19 of 21 branches) and the branches of ``lpps_ing.v`` (120 of 136). On ``a8f5c41`` the lines missed were the input buffer cell store's report of an uncorrectable error in its cell link, free ring and read count tables, which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``, lines 69 and 98), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. We have not yet looked at which tests would reach the last three. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
+The table is from the run on ``a8f5c41``. In the CI run on ``14f4543``, after the timing changes at the unit boundaries, all 35 tests of the list passed and ``rtl/`` came to 1,988 of 2,008 lines (99.0%) and 1,927 of 1,961 branches (98.3%), with 33 of 33 cover points hit. The CI run on ``07fd72c`` passed coverage too. We have not broken either run down by unit or by line. Below 95% in the run on ``14f4543`` are ``lpps_csr_counters.v`` (44 of 49 lines, 19 of 21 branches) and the branches of ``lpps_ing.v`` (120 of 136). On ``a8f5c41`` the lines missed were the input buffer cell store's report of an uncorrectable error in its cell link, free ring and read count tables, which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. The RTL has changed since, so the line numbers of that run no longer point at these lines, and we do not give them. A ``make coverage`` run on ``aec2276`` with the tap change of the CI run section was stopped after an hour on the shared machine at a load average of 45 to 65, with one of its nine builds done, so the current misses are not listed line by line. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
+
+CI run
+------
+
+``.ci/run`` runs ``make test`` in front and the other checks beside it at a lower priority, so the checks take the cores that the tests leave idle. CI must end within 120 minutes on a machine with two cores. We aim at 90 minutes of wall time there (``taskset -c 0,1``, so that ``nproc`` gives 2), and at 30 minutes of wall time and 150 minutes of CPU time on eight cores. Two cores give at most 180 CPU minutes in 90 minutes, less the tail in which the last long test runs alone, so the CPU time is the figure that decides both.
+
+What each part costs, and the CI run on ``07fd72c`` that all this starts from, are in the README (CI cost, and the known issues).
+
+The run is kept short in these ways:
+
+* Each test runs with one simulator thread, and the runner starts one test per core. At four threads a top-level test used 1.0 to 2.2 times the CPU time of one thread in the run on ``14f4543`` (``top_drain_uniform`` 245 against 239 s, ``top_ecc_fatal`` 615 against 284 s), On the shared machine at a load average of 34 to 60 (``aec2276``), ``top_perf_uniform`` took 367.5 s of CPU time at one thread, and at two threads it had used 478 s when its 2,400 s wall-clock limit ended it. The longest test, ``top_perf_bursty``, took 405 s of CPU time at four threads in the run on ``14f4543``, so we expect it to end within about a quarter of an hour at one thread on the CI machine, which we have not measured. ``SIM_THREADS`` and ``JOBS`` set both by hand.
+* The tests of one build share one compile. The runner starts the shortest test of a build first and holds the others back until it has finished, because a test that starts during the compile would compile again.
+* The memory taps of the top-level testbench wake only while a test watches their macro. The full build has 3,104 macro instances (counted in the simulator's signal profile of ``smoke``), and every one of them used to copy its pins at every falling clock edge of every test, although only the memory error tests ever read them.
+* A mutant row ends at its first kill, so its later tests are not run. A kill needs the testbench's own verdict and an exit of 0 or 1 from the simulator. A build error, a crash or a wall-clock time-out is no kill.
+
+No test left the list, none was shortened, and no top-level test moved to the layout build.
 
 Netlist simulation
 ------------------

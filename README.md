@@ -27,10 +27,11 @@ The specification is in `doc/`: `interface.rst` (ports, registers, behaviour see
 
 ## Release 1.1
 
-This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the RTL and exercised by a top-level test, every acceptance target is met or listed under known issues below, and no data corruption or hang is known. Since release 1.0 every boundary between units is a timing boundary, with port budgets that add up to one period at the two ends of each boundary (`doc/architecture.rst`, Unit boundaries), and the paths that the whole-core runs named were fixed in the RTL. The 1R1W tables are tiled from the 128x64 register file again, which halves the register file macros of the full build. Use case 4 has its acceptance test under the documents' uniform traffic, and CI runs its checks side by side. The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core, hold of the input buffer in `make pnr` (-13.1 ps), the stability rule for uniform traffic at 95% over 200,000 cycles, stability on three planes under the long-packet mix, and CI's CPU time (200 minutes against the 180 aimed at). The checks behind the release:
+This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the RTL and exercised by a top-level test, every acceptance target is met or listed under known issues below, and no data corruption or hang is known. Since release 1.0 every boundary between units is a timing boundary, with port budgets that add up to one period at the two ends of each boundary (`doc/architecture.rst`, Unit boundaries), and the paths that the whole-core runs named were fixed in the RTL. The 1R1W tables are tiled from the 128x64 register file again, which halves the register file macros of the full build. Use case 4 has its acceptance test under the documents' uniform traffic, and CI runs its checks side by side. The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core, hold of the input buffer in `make pnr` (-13.1 ps), the stability rule for uniform traffic at 95% over 200,000 cycles, stability on three planes under the long-packet mix, and CI's CPU time (365.7 minutes on `07fd72c` against the 150 aimed at, not yet measured after the changes that cut it). The checks behind the release:
 
 | Check | Commit | Result |
 |---|---|---|
+| `.ci/run` on a fresh clone, 8 cores of the CI kind | `07fd72c` | 51 minutes 56 seconds of wall time and 365.7 minutes of CPU time (342.4 user, 23.2 system, from `time`); `make test` 206 passed, 0 failed and `top_drain_stability` run and listed; coverage, formal, mutants and the netlist test passed |
 | `.ci/run` (`make lint test elab coverage formal mutants netlist-test`) on a fresh clone, 8 cores | `14f4543` | 27 minutes 37 seconds of wall time and 199.6 minutes of CPU time (182.0 user, 17.6 system, from `time`; the run's own CPU line printed 0.0, a fault since fixed); lint clean on 5 builds; `make test` 205 passed and 1 failed, with `top_drain_stability` run and listed: `top_reset_flow_stats` failed on an output buffer checker that expected read data for a read cleared by a reset in traffic, fixed in the checker (`3f3706f`), after which the test passes; elab clean; coverage 99.0% of lines and 98.3% of branches with 33 of 33 cover points; 6 proofs passed; 30 mutants (27 killed, 1 proved equivalent, 2 waived); `smoke` passed on the netlist. The checker fix and the commits after it were not run through `.ci/run` in full before hand-over |
 | `make pnr`, all ten units of the layout build | `726bb8a` | nine units pass; `lpps_ibuf` routes with 0 DRC and is proved equal but misses hold at BC by 13.1 ps, listed (table below) |
 | `make synth`, full build in one run, repeated units and the planes each mapped once and kept apart | `d4a2cdb` | estimate misses by 54 ps, inside the units, listed; 10,958,474 cells, 12 minutes, 9.7 GB |
@@ -45,6 +46,20 @@ make lint test elab coverage formal mutants netlist-test
 ```
 
 This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, one test per core with one simulator thread each (`SIM_THREADS` and `JOBS` change both), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+
+### CI cost
+
+`doc/verification.rst` (CI run) gives the aims of CI and how the run is kept short, and the known issues below give the last whole run. The parts of the run cost as follows, in the runs named. Machines of one kind differ by a factor of 1.5 to 2 in these figures, and a loaded machine by more.
+
+| Part | Work | Cost and where it was measured |
+|---|---|---|
+| `make test`, top-level tests | 60 tests in six builds (the full core, its three reduced builds, the layout build, and the full core started from a random state), one compile per build | 146 of 154 CPU minutes at four threads in the run on `14f4543`. A top-level test starts with about 20 s of CPU time to load its compiled build, before its first cycle (`smoke` ended at time 1 on the shared machine, `aec2276`). |
+| `make test`, unit tests | 147 tests of the unit and library testbenches | 8 CPU minutes in the same run |
+| `make coverage` | Verilator builds of the top level (layout build), the dispatcher, egress, input buffer and library testbenches, then 35 tests | not measured alone. The `make coverage` run on `a8f5c41` (`doc/verification.rst`, Coverage) took 1,200 s of wall time with two jobs. On `aec2276` at a load average of 45 to 65 the dispatcher build alone took 291 s of wall time. |
+| `make mutants` | 30 copies of `rtl/`, each compiled for its unit's testbench, and the row's tests until the first kill | not measured in a whole run. Rows M06 and M25 took 83 s and 55 s of wall time at a load average of about 60, nearly all of it the compile of their copy. |
+| `make netlist-test` | synthesis of the layout build with two threads, then `smoke` on the netlist | 2 to 6 minutes of wall time on the shared machine (`doc/verification.rst`, Netlist simulation), not measured in CPU time |
+| `make lint` | Verilator and slang on five builds, four of them at full size, side by side | Verilator took 116 s of CPU time and 0.3 GB on the layout build, and more than 162 s and 2.9 GB on the full build before the machine ran out of memory and ended it; slang took 2.3 s on the full build (`aec2276`, shared machine at a load average of 45 to 65) |
+| `make elab`, `make formal` | synthesis front end on five builds; six proofs two at a time | formal 62 s of wall time (`doc/verification.rst`, Formal proofs); elab not measured alone |
 
 ## Features
 
@@ -126,8 +141,8 @@ Each figure comes from the make target named with it. The stability test is the 
 | `lpps_ibuf` misses hold at BC by 13.1 ps in `make pnr` | The worst paths are the outputs `m_plane_valid` and `m_free_valid`, a few gates behind their registers. Layout times a port against the virtual port clock, whose late latency at BC is the latest clock arrival of the unit (266 ps) while these registers are clocked at 145 ps, and whose early latency at WC is the earliest arrival (142 ps against 274 ps). Hold repair cannot add the 15 ps on these outputs without breaking setup at WC. Attempts: 300 ps output budget (-60.4 setup, -2.3 hold; with 55% utilization -46.3 and -23.3; with the 128x64 register file -40.7 and -13.9), 400 ps output budget (+14.1 and -13.1, the row above), and the same with a 50 ps hold margin (+14.0 and -14.3). Every other unit passes. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
-| `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. | 
-| CI uses 200 minutes of CPU time, more than the 180 minutes aimed at | Measured with `time` around `.ci/run` on `14f4543`: 182.0 minutes user and 17.6 system, of which the tests took 154 minutes. At four threads a top-level test used 1.0 to 2.2 times the CPU time of the same test at one thread (`top_drain_uniform` 245 against 239 s, `top_ecc_fatal` 615 against 284 s), so fewer threads per test and more tests at a time should bring it down, but that split has not been measured in a whole run. On a 2-core machine the runner takes one thread and two tests at a time. | |
+| `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. The runner now runs one test per core at one thread each. | 
+| CI's CPU time is above its aim and not yet measured after the changes that cut it | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` (table above) the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. Since then the tests run at one thread, one per core, the memory taps of the top-level testbench no longer wake at every clock edge in the 3,104 macros of the full build, and a mutant kill needs the simulator's own verdict. These changes have not been measured in a whole `.ci/run`, so neither target is shown to be met. |
 | The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
