@@ -142,7 +142,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. The runner now runs one test per core at one thread each. | 
-| CI's CPU time is above its aim and not yet measured after the changes that cut it | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` (table above) the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. Since then the tests run at one thread, one per core, the memory taps of the top-level testbench no longer wake at every clock edge in the 3,104 macros of the full build, and a mutant kill needs the simulator's own verdict. These changes have not been measured in a whole `.ci/run`, so neither target is shown to be met. |
+| CI's CPU time is above its aim and not yet measured after the changes that cut it | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` (table above) the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. Since then the tests run at one thread, one per core, the memory taps of the top-level testbench no longer wake at every clock edge in every macro of the full build, and a mutant kill needs the simulator's own verdict. These changes have not been measured in a whole `.ci/run`, so neither target is shown to be met. |
 | The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
