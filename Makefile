@@ -21,20 +21,22 @@ all: lint test elab
 # The link endpoints are linted as tops of their own.
 LINK_BUILD  := rtl/lpps_link.f
 LINK_TOPS   := lpps_link_tx lpps_link_rx
+# Two lint jobs at a time, because a full-size build takes about 3 GB in Verilator
+LINT_PARALLEL ?= 2
 LINT_JOBS   := $(foreach f,$(BUILDS),$(f):lpps_top) $(foreach t,$(LINK_TOPS),$(LINK_BUILD):$(t)) $(DIE_BUILDS)
 
 lint:
-	@mkdir -p build/lint; pids=""; \
+	@mkdir -p build/lint; rm -f build/lint/*.status; \
+	printf '%s\n' $(LINT_JOBS) | xargs -P $(LINT_PARALLEL) -I JOB sh -c ' \
+	  f=$${1%%:*}; top=$${1##*:}; name=$$(basename $$f .f)-$$top; \
+	  if ( verilator --lint-only -Wall --top-module $$top $(LINT_WAIVE) -f $$f \
+	    && slang --top $$top -q -f $$f ) >build/lint/$$name.log 2>&1; \
+	  then echo clean; else echo FAILED; fi >build/lint/$$name.status' sh JOB; \
+	status=0; \
 	for job in $(LINT_JOBS); do \
 	  f=$${job%%:*}; top=$${job##*:}; name=$$(basename $$f .f)-$$top; \
-	  ( verilator --lint-only -Wall --top-module $$top $(LINT_WAIVE) -f $$f \
-	    && slang --top $$top -q -f $$f ) >build/lint/$$name.log 2>&1 & \
-	  pids="$$pids $$!"; \
-	done; \
-	status=0; set -- $(LINT_JOBS); \
-	for pid in $$pids; do \
-	  job=$$1; shift; f=$${job%%:*}; top=$${job##*:}; name=$$(basename $$f .f)-$$top; \
-	  if wait $$pid; then echo "lint: $$name clean"; else echo "lint: $$name FAILED"; cat build/lint/$$name.log; status=1; fi; \
+	  if [ "$$(cat build/lint/$$name.status 2>/dev/null)" = clean ]; then echo "lint: $$name clean"; \
+	  else echo "lint: $$name FAILED"; cat build/lint/$$name.log; status=1; fi; \
 	done; \
 	exit $$status
 
