@@ -22,6 +22,7 @@ Lifford-PPS is a 16-port, 4.9 Tb/s parallel packet switch core in Verilog-2005 f
 | `lpps_reasm` | output | plane gearboxes, egress cell store, reassembly contexts |
 | `lpps_reseq` | output | sequence merge, class DWRR with XOFF, AXI4-Stream master |
 | `lpps_csr` | core | APB4 registers, counters, interrupt |
+| `lpps_link_tx`, `lpps_link_rx` | lane of the die build | die-to-die link endpoints: framing, CRC-32C, go-back-N replay buffer with SECDED, three-way bring-up, live take counts and empty bit, alignment to the die's slot phase |
 | `lpps_plane_die`, `lpps_plane_csr` | plane die (die build) | one plane with 11-cell crosspoints in register files, 16 receive and 16 transmit lanes, flush on a lane down, APB4 registers and interrupt of the die |
 
 The specification is in `doc/`: `interface.rst` (ports, registers, behaviour seen from outside), `architecture.rst` (the design) and `design_review.rst` (review findings and the tests that cover them). The register header for software is `sw/lpps_regs.h`.
@@ -71,6 +72,16 @@ This is the command CI runs (`.ci/run`). CI runs `make test` in front and the ot
 - Input scheduling by class DWRR and the quota dual-pointer round robin, output scheduling by single-pointer round robin.
 - Multicast by ingress replication over 64 groups, plane drain and return in service, SECDED on every cell store and macro side table with counters, an error log and an interrupt, per-flow packet and byte counters.
 - Build switches `LPPS_NO_MCAST`, `LPPS_NO_DRAIN` and `LPPS_NO_FLOWSTATS` remove multicast, drain and flow statistics; `LPPS_LAYOUT` selects the 4-port layout build with 256-cell buffers and 48-cell packets.
+
+## Die build (in progress)
+
+The die build puts each plane on a fabric die of its own and joins it to a port die by one lane pair per (port, plane), with a CRC-32C and go-back-N replay on every lane (`doc/architecture.rst` and `doc/interface.rst`, die build sections). `lpps_top` stays the default build and is not changed by it. What exists so far:
+
+- The link endpoints `lpps_link_tx` and `lpps_link_rx` with the CRC leaf `lpps_crc32c`, their bound checkers, a lane-pair testbench (`dv/unit/link_pair`) and an endpoint testbench written from the specification (`dv/unit/link`), with its own bitwise CRC-32C, a channel model of latency 1 to 8 with bit errors, lost frames, PHY drops and resets of each end. Both endpoints are laid out alone (table below).
+- The plane with its crosspoint depth as a parameter (2 in `lpps_top`, 11 in the die build, where each crosspoint is held in register files with SECDED), take counts, lane room and flush, and the plane die `lpps_plane_die` with its register block `lpps_plane_csr` and header `sw/lpps_plane_regs.h`.
+- The Murphi models of the link (`make model`), which checked the rules before the endpoint RTL was finished and added two rules to the plan.
+
+The port die (`lpps_port_die` with the port-side wiring shared with `lpps_top`, crosspoint room from the take counts in `lpps_isch`, the effective plane enable and the link registers of `lpps_csr`) and the die-level testbench are not built yet, so no test runs traffic from port to port across the link. See the known issues.
 
 ## Measured results
 
@@ -150,7 +161,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | CI's CPU time is above its aim and not yet measured after the changes that cut it | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` (table above) the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. Since then the tests run at one thread, one per core, the memory taps of the top-level testbench no longer wake at every clock edge in every macro of the full build, and a mutant kill needs the simulator's own verdict. These changes have not been measured in a whole `.ci/run`, so neither target is shown to be met. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
-
+| The die build is not complete | The port die `lpps_port_die`, the crosspoint room from take counts in `lpps_isch`, the effective plane enable, the drained condition across dies, the link registers of `lpps_csr`, the die-level testbench with its PHY model and the die-level tests (use cases 1 and 4 across the link, a frame error rate of 10^-3, the DL-1 to DL-5 cases at die level, resets of each die alone, latency across the link) are not built. The link endpoints and the plane die are tested at unit level only. |
 | Deep crosspoints mark only errors found in beat 0 or the header | A double-bit error in beats 1 to 3 of a crosspoint word is found after the cell's header has left the plane, so the plane die reports it as fatal rather than setting the cell's error bit (`doc/architecture.rst`, Deep crosspoints). |
 | The deep plane adds a cycle to the die build's unloaded latency | Beat 0 leaves a deep crosspoint two cycles after its read phase instead of one, so the plane die starts its frames a cycle later (`FRAME_PHASE` = p + 3). The link budget had no spare cycle in the worst die phase, so the die build may miss its latency target by a slot there. Not measured, since there is no die-build top-level test yet. |
 
