@@ -8,8 +8,10 @@
 // when the offset would go negative the shortfall is added to the other
 // enabled planes instead. We read the group when the request is taken, update
 // it in the next cycle with a bypass for a copy of the same group right
-// behind, and register the result two cycles after the request. A multicast
-// request takes one copy per handshake, for the lowest destination it lists.
+// behind, and register the result two cycles after the request. The group
+// table is written a cycle after the update, from registers, and a second
+// bypass covers a copy two cycles behind. A multicast request takes one copy
+// per handshake, for the lowest destination it lists.
 module lpps_disp #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_PLANES  = `LPPS_NUM_PLANES,
@@ -74,6 +76,13 @@ module lpps_disp #(
   reg  [   NUM_PLANES-1:0] upd_stale_reg;
   reg  [        SEQ_W-1:0] upd_seq_reg;
 
+  // Write-back stage
+  reg                      back_valid_reg;
+  reg  [      GROUP_W-1:0] back_group_reg;
+  reg  [    OFFSETS_W-1:0] back_offset_reg;
+  reg  [   NUM_PLANES-1:0] back_stale_reg;
+  reg  [        SEQ_W-1:0] back_seq_reg;
+
   // Result stage
   reg                      res_valid_reg;
   reg  [ `LPPS_PORT_W-1:0] res_dest_reg;
@@ -87,6 +96,7 @@ module lpps_disp #(
   wire [      GROUP_W-1:0] req_group;
   wire [      GROUP_W-1:0] upd_group;
   wire                     bypass;
+  wire                     bypass_back;
   wire [    OFFSETS_W-1:0] read_offset;
   wire [   NUM_PLANES-1:0] read_stale;
   wire [        SEQ_W-1:0] read_seq;
@@ -136,12 +146,16 @@ module lpps_disp #(
   assign take        = s_req_valid && s_req_ready;
   assign req_group   = {req_dest[DEST_W-1:0], s_req_class};
 
-  // Group read, bypassed when the copy ahead updates the same group
-  assign upd_group   = {upd_dest_reg[DEST_W-1:0], upd_class_reg};
-  assign bypass      = upd_valid_reg && (upd_group == req_group);
-  assign read_offset = bypass ? offset_next : offset_reg[req_group];
-  assign read_stale  = bypass ? ~upd_enable_reg : stale_reg[req_group];
-  assign read_seq    = bypass ? seq_next : seq_reg[req_group];
+  // Group read, bypassed when one of the two copies ahead updates the same
+  // group
+  assign upd_group = {upd_dest_reg[DEST_W-1:0], upd_class_reg};
+  assign bypass = upd_valid_reg && (upd_group == req_group);
+  assign bypass_back = back_valid_reg && (back_group_reg == req_group);
+  assign read_offset = bypass ? offset_next :
+      bypass_back ? back_offset_reg : offset_reg[req_group];
+  assign read_stale = bypass ? ~upd_enable_reg :
+      bypass_back ? back_stale_reg : stale_reg[req_group];
+  assign read_seq = bypass ? seq_next : bypass_back ? back_seq_reg : seq_reg[req_group];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -256,9 +270,27 @@ module lpps_disp #(
 
   assign seq_next = upd_seq_reg + 1'b1;
 
-  // Group write-back. Every plane disabled in this cycle goes stale in every
-  // group, and the group just used is stale exactly in the planes its copy
-  // could not use.
+  // Group write-back, a cycle after the update. Every plane disabled in this
+  // cycle goes stale in every group, and the group just used is stale
+  // exactly in the planes its copy could not use. The update result feeds
+  // only the stage registers, so the same-group loop drives no table fan-out.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_valid_reg <= 1'b0;
+    end else begin
+      back_valid_reg <= upd_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (upd_valid_reg) begin
+      back_group_reg  <= upd_group;
+      back_offset_reg <= offset_next;
+      back_stale_reg  <= ~upd_enable_reg | ~enable_reg;
+      back_seq_reg    <= seq_next;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (group = 0; group < NUM_GROUPS; group = group + 1) begin
@@ -268,10 +300,10 @@ module lpps_disp #(
       end
     end else begin
       for (group = 0; group < NUM_GROUPS; group = group + 1) begin
-        if (upd_valid_reg && (upd_group == group[GROUP_W-1:0])) begin
-          offset_reg[group] <= offset_next;
-          seq_reg[group]    <= seq_next;
-          stale_reg[group]  <= ~upd_enable_reg | ~enable_reg;
+        if (back_valid_reg && (back_group_reg == group[GROUP_W-1:0])) begin
+          offset_reg[group] <= back_offset_reg;
+          seq_reg[group]    <= back_seq_reg;
+          stale_reg[group]  <= back_stale_reg | ~enable_reg;
         end else begin
           stale_reg[group] <= stale_reg[group] | ~enable_reg;
         end

@@ -187,11 +187,29 @@ module lpps_disp_formal #(
     end
   end
 
-  // Group read matches the last write, bypass included, in every group
+  // Group state as the next read sees it. The table is written a cycle
+  // after the update, so the write-back stage holds the newest value.
+  logic [NUM_PLANES*OFFSET_W-1:0] stored_offset[NUM_GROUPS];
+  logic [        NUM_PLANES-1:0] stored_stale [NUM_GROUPS];
+
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (dut.back_valid_reg && (32'(dut.back_group_reg) == group)) begin
+        stored_offset[group] = dut.back_offset_reg;
+        stored_stale[group]  = dut.back_stale_reg;
+      end else begin
+        stored_offset[group] = dut.offset_reg[group];
+        stored_stale[group]  = dut.stale_reg[group];
+      end
+    end
+  end
+
+  // Group read matches the last write, both bypasses included, in every
+  // group
   always_comb begin
     if (rst_n && dut.upd_valid_reg) begin
-      a_read_offset : assert (dut.upd_offset_reg == dut.offset_reg[dut.upd_group]);
-      a_read_stale : assert (rejoin == (enable & dut.stale_reg[dut.upd_group]));
+      a_read_offset : assert (dut.upd_offset_reg == stored_offset[dut.upd_group]);
+      a_read_stale : assert (rejoin == (enable & stored_stale[dut.upd_group]));
     end
   end
 
@@ -200,11 +218,11 @@ module lpps_disp_formal #(
   logic    [NUM_PLANES-1:0] current;
   offset_t                  held    [NUM_PLANES];
 
-  assign current = ~dut.stale_reg[watch];
+  assign current = ~stored_stale[watch];
 
   always_comb begin
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      held[plane] = dut.offset_reg[watch][plane*OFFSET_W+:OFFSET_W];
+      held[plane] = stored_offset[watch][plane*OFFSET_W+:OFFSET_W];
     end
   end
 
@@ -212,6 +230,7 @@ module lpps_disp_formal #(
     if (rst_n) begin
       for (int group = 0; group < NUM_GROUPS; group++) begin
         for (int plane = 0; plane < NUM_PLANES; plane++) begin
+          assert (32'(stored_offset[group][plane*OFFSET_W+:OFFSET_W]) <= LMAX);
           assert (32'(dut.offset_reg[group][plane*OFFSET_W+:OFFSET_W]) <= LMAX);
         end
       end

@@ -319,12 +319,12 @@ module tb_lpps_disp;
                  ));
           end
           for (int p = 0; p < NUM_PLANES; p++) begin
-            if (int'(u_dut.offset_reg[want.group][p*OFFSET_W+:OFFSET_W]) != want.offsets[p]) begin
+            if (stored_offset(want.group, p) != want.offsets[p]) begin
               fail($sformatf(
                    "group %0d plane %0d stored offset %0d, model %0d",
                    want.group,
                    p,
-                   u_dut.offset_reg[want.group][p*OFFSET_W+:OFFSET_W],
+                   stored_offset(want.group, p),
                    want.offsets[p]
                    ));
             end
@@ -370,13 +370,22 @@ module tb_lpps_disp;
 
   // Cells seen in results plus stored offsets agree over the planes. Only
   // used while every plane stays enabled.
+  // Offset of a group as the next read sees it. The table is written a
+  // cycle after the update, so the write-back stage holds the newest value.
+  function automatic int stored_offset(input int group, input int plane);
+    if (u_dut.back_valid_reg && int'(u_dut.back_group_reg) == group) begin
+      return int'(u_dut.back_offset_reg[plane*OFFSET_W+:OFFSET_W]);
+    end
+    return int'(u_dut.offset_reg[group][plane*OFFSET_W+:OFFSET_W]);
+  endfunction
+
   task automatic check_identity();
     for (int group = 0; group < NUM_GROUPS; group++) begin
       int level;
-      level = sent_seen[group][0] + int'(u_dut.offset_reg[group][0+:OFFSET_W]);
+      level = sent_seen[group][0] + stored_offset(group, 0);
       for (int p = 1; p < NUM_PLANES; p++) begin
         int value;
-        value = sent_seen[group][p] + int'(u_dut.offset_reg[group][p*OFFSET_W+:OFFSET_W]);
+        value = sent_seen[group][p] + stored_offset(group, p);
         if (value != level) begin
           fail($sformatf(
                "cycle %0d group %0d: plane %0d sent + offset %0d, plane 0 %0d",
@@ -428,15 +437,13 @@ module tb_lpps_disp;
           if (seen.size() == 3 && !reached) begin
             reached = 1'b1;
             for (int p = 0; p < NUM_PLANES; p++) begin
-              if (int'(u_dut.offset_reg[group_of(
+              if (stored_offset(group_of(
                       dest, class_id
-                  )][p*OFFSET_W+:OFFSET_W]) != ((p == NUM_PLANES - 1) ? LMAX : 0)) begin
+                  ), p) != ((p == NUM_PLANES - 1) ? LMAX : 0)) begin
                 fail($sformatf(
                      "counterexample: plane %0d offset %0d after three LMAX packets",
                      p,
-                     u_dut.offset_reg[group_of(
-                         dest, class_id
-                     )][p*OFFSET_W+:OFFSET_W]
+                     stored_offset(group_of(dest, class_id), p)
                      ));
               end
             end
