@@ -66,16 +66,12 @@ module lpps_ecred #(
   localparam [DRAIN_W-1:0] DRAIN_START = 8 * LMAX;
   localparam [DRAIN_W-1:0] DRAIN_ONE = 1;
   localparam integer SHORT_GAP_INT = LMAX / 4;
-  localparam [ROOM_W-1:0] SHORT_GAP = SHORT_GAP_INT[ROOM_W-1:0];
+  localparam NUM_PAIRS = NUM_PLANES * (NUM_PLANES - 1) / 2;
+  localparam DIFF_W = USE_W + 1;
+  localparam signed [DIFF_W-1:0] SHORT_GAP = SHORT_GAP_INT;
+  localparam signed [DIFF_W-1:0] DIFF_ONE = 1;
 
   // Zero extension into the signed working width
-  function [ROOM_W-1:0] widen_use;
-    input [USE_W-1:0] value;
-    begin
-      widen_use = {{(ROOM_W - USE_W) {1'b0}}, value};
-    end
-  endfunction
-
   function [ROOM_W-1:0] widen_len;
     input [LEN_W-1:0] value;
     begin
@@ -103,8 +99,6 @@ module lpps_ecred #(
   wire [   NUM_CLASSES*ROOM_W-1:0] store_slack;
 
   // Plane balance
-  reg  [     NUM_PLANES*USE_W-1:0] reserved_reg;
-  reg  [     NUM_PLANES*USE_W-1:0] reserved_next;
   reg  [  NUM_PLANES*PLANE_IW-1:0] rank_reg;
   reg  [  NUM_PLANES*PLANE_IW-1:0] rank_next;
   reg  [           NUM_PLANES-1:0] short_reg;
@@ -421,21 +415,28 @@ module lpps_ecred #(
     end
   end
 
-  // Reserved cells per plane and their rank, 0 for the least reserved.
-  // Equal counts share a rank, so the input round robin treats them alike.
-  // Returns are counted a cycle late, from a register, to keep the return
-  // port off the compare tree. The ranks only steer a preference.
+  // Plane rank, 0 for the least reserved, and short flags. Equal counts
+  // share a rank, so the input round robin treats them alike. Returns are
+  // counted a cycle late, from a register, to keep the return port off the
+  // compares. The ranks only steer a preference.
   // A plane is short when it trails the most reserved plane by SHORT_GAP
   // cells or more, and only short planes are preferred. With LMAX / 2 long
   // copies pile up on one plane, since every flow steps through the planes
   // in the same order and the heads tend to share a plane. A margin much
   // below LMAX / 4 bends the input round robin on short packets.
-  integer plane;
-  integer other_plane;
-  reg [NUM_PLANES*ROOM_W-1:0] reserved_sum;
-  reg [NUM_PLANES*ROOM_W-1:0] reserved_gap;
+  // We keep the difference of the reserved cells of every pair of planes
+  // rather than the counts, so the grant and the return of a cycle go into a
+  // single add per pair, and rank and shortness are compares of its result
+  // with constants.
   wire [NUM_PLANES-1:0] plane_granted;
   wire [NUM_PLANES-1:0] plane_returned;
+  wire signed [DIFF_W-1:0] grant_step;
+  reg [NUM_PAIRS*DIFF_W-1:0] pair_diff_reg;
+  reg [NUM_PAIRS*DIFF_W-1:0] pair_diff_next;
+  reg [NUM_PAIRS-1:0] pair_ahead;
+  reg [NUM_PAIRS-1:0] pair_behind;
+  reg [NUM_PAIRS-1:0] pair_short_first;
+  reg [NUM_PAIRS-1:0] pair_short_second;
 
   genvar plane_index;
   generate
@@ -446,28 +447,66 @@ module lpps_ecred #(
     end
   endgenerate
 
-  // A plane is short when any other plane is SHORT_GAP ahead of it, which
-  // compares the planes in pairs instead of behind a running maximum
+  assign grant_step = {{(DIFF_W - LEN_W) {1'b0}}, pending_len};
+
+  // Pair difference, first plane less second plane, after this cycle
+  integer first;
+  integer second;
+  integer pair;
+  reg signed [DIFF_W-1:0] diff_now;
   always @(*) begin
-    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin
-      reserved_sum[plane*ROOM_W+:ROOM_W] = widen_use(reserved_reg[plane*USE_W+:USE_W]) +
-          (plane_granted[plane] ? widen_len(pending_len) : {ROOM_W{1'b0}}) -
-          {{(ROOM_W - 1) {1'b0}}, plane_returned[plane]};
-      reserved_gap[plane*ROOM_W+:ROOM_W] = widen_use(reserved_reg[plane*USE_W+:USE_W]) +
-          (plane_granted[plane] ? widen_len(pending_len) : {ROOM_W{1'b0}}) -
-          {{(ROOM_W - 1) {1'b0}}, plane_returned[plane]} + SHORT_GAP;
-      reserved_next[plane*USE_W+:USE_W] = reserved_sum[plane*ROOM_W+:USE_W];
+    pair = 0;
+    for (first = 0; first < NUM_PLANES; first = first + 1) begin
+      for (second = first + 1; second < NUM_PLANES; second = second + 1) begin
+        diff_now = $signed(pair_diff_reg[pair*DIFF_W+:DIFF_W]);
+        if (plane_granted[first]) begin
+          diff_now = diff_now + grant_step;
+        end else if (plane_granted[second]) begin
+          diff_now = diff_now - grant_step;
+        end
+        case ({
+          plane_returned[first], plane_returned[second]
+        })
+          2'b10: diff_now = diff_now - DIFF_ONE;
+          2'b01: diff_now = diff_now + DIFF_ONE;
+          default: ;
+        endcase
+        pair_diff_next[pair*DIFF_W+:DIFF_W] = diff_now;
+        pair_ahead[pair] = (diff_now > $signed({DIFF_W{1'b0}}));
+        pair_behind[pair] = (diff_now < $signed({DIFF_W{1'b0}}));
+        pair_short_first[pair] = (diff_now <= -SHORT_GAP);
+        pair_short_second[pair] = (diff_now >= SHORT_GAP);
+        pair = pair + 1;
+      end
     end
-    for (plane = 0; plane < NUM_PLANES; plane = plane + 1) begin
-      rank_next[plane*PLANE_IW+:PLANE_IW] = {PLANE_IW{1'b0}};
-      short_next[plane] = 1'b0;
-      for (other_plane = 0; other_plane < NUM_PLANES; other_plane = other_plane + 1) begin
-        if (reserved_sum[other_plane*ROOM_W+:ROOM_W] < reserved_sum[plane*ROOM_W+:ROOM_W]) begin
-          rank_next[plane*PLANE_IW+:PLANE_IW] = rank_next[plane*PLANE_IW+:PLANE_IW] + 1'b1;
+  end
+
+  integer rank_first;
+  integer rank_second;
+  integer rank_pair;
+  always @(*) begin
+    rank_next  = {(NUM_PLANES * PLANE_IW) {1'b0}};
+    short_next = {NUM_PLANES{1'b0}};
+    rank_pair  = 0;
+    for (rank_first = 0; rank_first < NUM_PLANES; rank_first = rank_first + 1) begin
+      for (
+          rank_second = rank_first + 1; rank_second < NUM_PLANES; rank_second = rank_second + 1
+      ) begin
+        if (pair_ahead[rank_pair]) begin
+          rank_next[rank_first*PLANE_IW+:PLANE_IW] = rank_next[rank_first*PLANE_IW+:PLANE_IW] +
+              1'b1;
         end
-        if (reserved_gap[plane*ROOM_W+:ROOM_W] <= reserved_sum[other_plane*ROOM_W+:ROOM_W]) begin
-          short_next[plane] = 1'b1;
+        if (pair_behind[rank_pair]) begin
+          rank_next[rank_second*PLANE_IW+:PLANE_IW] =
+              rank_next[rank_second*PLANE_IW+:PLANE_IW] + 1'b1;
         end
+        if (pair_short_first[rank_pair]) begin
+          short_next[rank_first] = 1'b1;
+        end
+        if (pair_short_second[rank_pair]) begin
+          short_next[rank_second] = 1'b1;
+        end
+        rank_pair = rank_pair + 1;
       end
     end
   end
@@ -480,7 +519,7 @@ module lpps_ecred #(
       grant_plane_reg <= {PLANE_IW{1'b0}};
       ret_seen_reg    <= 1'b0;
       ret_plane_reg   <= {PLANE_IW{1'b0}};
-      reserved_reg    <= {(NUM_PLANES * USE_W) {1'b0}};
+      pair_diff_reg   <= {(NUM_PAIRS * DIFF_W) {1'b0}};
       rank_reg        <= {(NUM_PLANES * PLANE_IW) {1'b0}};
       short_reg       <= {NUM_PLANES{1'b0}};
       hold_reg        <= {NUM_CLASSES{1'b0}};
@@ -500,7 +539,7 @@ module lpps_ecred #(
       end
       ret_seen_reg  <= s_ret_valid;
       ret_plane_reg <= s_ret_plane[PLANE_IW-1:0];
-      reserved_reg  <= reserved_next;
+      pair_diff_reg <= pair_diff_next;
       rank_reg      <= rank_next;
       short_reg     <= short_next;
       hold_reg      <= hold_next;
