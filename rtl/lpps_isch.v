@@ -4,9 +4,11 @@
 // this input sends on plane PLANE_INDEX: a class by deficit-weighted round
 // robin, then an output by the quota dual-pointer round robin of the
 // quota-based dual-pointer round-robin scheduling paper for CICQ switches,
-// Section 3. The VOQ state is sampled and both output searches run in the
-// cycle before the decision phase, and the decision phase only selects among
-// the registered results and moves the pointers.
+// Section 3. The VOQ state is sampled, both output searches run and the
+// class is chosen in the cycle before the decision phase, and the decision
+// phase only selects among the registered results and moves the pointers.
+// The pointers are also kept as port masks, so the searches start from
+// registers without a decode.
 `include "lpps_defs.vh"
 
 module lpps_isch #(
@@ -51,6 +53,8 @@ module lpps_isch #(
   localparam [CLASS_IW-1:0] LAST_CLASS = LAST_CLASS_INT[CLASS_IW-1:0];
   localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [WEIGHT_W-1:0] WEIGHT_ONE = 1;
+  localparam [NUM_PORTS-1:0] PORT_ONE = 1;
+  localparam [NUM_PORTS-1:0] PORT_ALL = {NUM_PORTS{1'b1}};
 
   function [PORT_IW-1:0] port_after;
     input [PORT_IW-1:0] port;
@@ -63,6 +67,19 @@ module lpps_isch #(
     input [CLASS_IW-1:0] class_index;
     begin
       class_after = (class_index == LAST_CLASS) ? {CLASS_IW{1'b0}} : class_index + 1'b1;
+    end
+  endfunction
+
+  function [PORT_IW-1:0] onehot_index;
+    input [NUM_PORTS-1:0] onehot;
+    integer bit_index;
+    begin
+      onehot_index = {PORT_IW{1'b0}};
+      for (bit_index = 0; bit_index < NUM_PORTS; bit_index = bit_index + 1) begin
+        if (onehot[bit_index]) begin
+          onehot_index = onehot_index | bit_index[PORT_IW-1:0];
+        end
+      end
     end
   endfunction
 
@@ -83,6 +100,12 @@ module lpps_isch #(
   reg  [   NUM_CLASSES*CNT_W-1:0] quota_reg;
   reg  [   NUM_CLASSES*CNT_W-1:0] quota_next;
 
+  // Pointer masks: the primary as one-hot, the ports after it, and the
+  // ports from the secondary on
+  reg  [NUM_CLASSES*NUM_PORTS-1:0] primary_onehot_reg;
+  reg  [NUM_CLASSES*NUM_PORTS-1:0] after_primary_reg;
+  reg  [NUM_CLASSES*NUM_PORTS-1:0] from_secondary_reg;
+
   // Sampled VOQ state and search results, per class
   wire [         NUM_CLASSES-1:0] class_eligible;
   wire [         NUM_CLASSES-1:0] primary_eligible;
@@ -94,7 +117,6 @@ module lpps_isch #(
   wire [         NUM_CLASSES-1:0] move_bank;
   wire [         NUM_CLASSES-1:0] second_bank;
 
-  reg  [         NUM_CLASSES-1:0] class_eligible_reg;
   reg  [         NUM_CLASSES-1:0] primary_eligible_reg;
   reg  [         NUM_CLASSES-1:0] primary_nonempty_reg;
   reg  [ NUM_CLASSES*PORT_IW-1:0] move_port_reg;
@@ -112,16 +134,21 @@ module lpps_isch #(
   reg  [            CLASS_IW-1:0] class_next;
   reg  [            WEIGHT_W-1:0] remaining_next;
 
-  // Decision
+  // Class choice, made in the sample cycle. The class state moves only in
+  // the decision cycle, which follows, so the choice is the same as one
+  // made there.
   wire                            any_eligible;
   wire [            CLASS_IW-1:0] next_class;
   wire                            stay;
+  reg                             any_eligible_reg;
+  reg                             stay_reg;
+  reg  [            CLASS_IW-1:0] chosen_class_reg;
+
+  // Decision
   wire [            CLASS_IW-1:0] chosen_class;
   wire [         NUM_CLASSES-1:0] quota_spent;
   wire [ NUM_CLASSES*PORT_IW-1:0] class_dest;
   wire [         NUM_CLASSES-1:0] class_bank;
-  wire                            move;
-  wire                            serve_primary;
   wire [             PORT_IW-1:0] dest;
   wire                            decision;
 
@@ -151,58 +178,75 @@ module lpps_isch #(
   generate
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_search
       wire [      NUM_PORTS-1:0] eligible;
+      wire [      NUM_PORTS-1:0] nonempty;
       wire [NUM_PORTS*CNT_W-1:0] cells;
       wire [      NUM_PORTS-1:0] bank;
-      wire [        PORT_IW-1:0] primary;
-      wire [        PORT_IW-1:0] secondary;
-      wire [        PORT_IW-1:0] move_winner;
-      wire                       second_found;
+      wire [      NUM_PORTS-1:0] primary_onehot;
+      wire [      NUM_PORTS-1:0] move_upper;
+      wire [      NUM_PORTS-1:0] move_pool;
+      wire [      NUM_PORTS-1:0] move_onehot;
+      wire [      NUM_PORTS-1:0] second_upper;
+      wire [      NUM_PORTS-1:0] second_pool;
+      wire [      NUM_PORTS-1:0] second_onehot;
+      reg  [          CNT_W-1:0] cells_mux;
+      integer                    mux_port;
 
       for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
         assign eligible[port] = s_voq_ready[port*NUM_CLASSES+class_index] && credit_available[port];
         assign cells[port*CNT_W+:CNT_W] = s_voq_cells[(port*NUM_CLASSES+class_index)*CNT_W+:CNT_W];
+        assign nonempty[port] = (cells[port*CNT_W+:CNT_W] != {CNT_W{1'b0}});
         assign bank[port] = s_voq_bank[port*NUM_CLASSES+class_index];
       end
 
-      assign primary   = primary_reg[class_index*PORT_IW+:PORT_IW];
-      assign secondary = secondary_reg[class_index*PORT_IW+:PORT_IW];
+      assign primary_onehot = primary_onehot_reg[class_index*NUM_PORTS+:NUM_PORTS];
 
-      lpps_rr_pick #(
-          .WIDTH(NUM_PORTS),
-          .IW   (PORT_IW)
-      ) u_move_pick (
-          .request(eligible),
-          .start  (port_after(primary)),
-          .index  (move_winner),
-          .found  (class_eligible[class_index])
-      );
+      // Move search from the port after the primary, wrapping
+      assign move_upper = eligible & after_primary_reg[class_index*NUM_PORTS+:NUM_PORTS];
+      assign move_pool = (|move_upper) ? move_upper : eligible;
+      assign move_onehot = move_pool & (~move_pool + PORT_ONE);
 
-      lpps_rr_pick #(
-          .WIDTH(NUM_PORTS),
-          .IW   (PORT_IW)
-      ) u_second_pick (
-          .request(eligible),
-          .start  (secondary),
-          .index  (second_port[class_index*PORT_IW+:PORT_IW]),
-          .found  (second_found)
-      );
+      // Secondary search from the secondary pointer, wrapping
+      assign second_upper = eligible & from_secondary_reg[class_index*NUM_PORTS+:NUM_PORTS];
+      assign second_pool = (|second_upper) ? second_upper : eligible;
+      assign second_onehot = second_pool & (~second_pool + PORT_ONE);
 
-      assign primary_eligible[class_index] = eligible[primary];
-      assign primary_nonempty[class_index] = (cells[primary*CNT_W+:CNT_W] != {CNT_W{1'b0}});
-      assign move_port[class_index*PORT_IW+:PORT_IW] = move_winner;
-      assign move_cells[class_index*CNT_W+:CNT_W] = cells[move_winner*CNT_W+:CNT_W];
-      assign primary_bank[class_index] = bank[primary];
-      assign move_bank[class_index] = bank[move_winner];
-      assign second_bank[class_index] = bank[second_port[class_index*PORT_IW+:PORT_IW]];
+      always @(*) begin
+        cells_mux = {CNT_W{1'b0}};
+        for (mux_port = 0; mux_port < NUM_PORTS; mux_port = mux_port + 1) begin
+          cells_mux = cells_mux | (cells[mux_port*CNT_W+:CNT_W] & {CNT_W{move_onehot[mux_port]}});
+        end
+      end
 
-      wire unused_second_found;
-      assign unused_second_found = second_found;
+      assign class_eligible[class_index] = |eligible;
+      assign primary_eligible[class_index] = |(eligible & primary_onehot);
+      assign primary_nonempty[class_index] = |(nonempty & primary_onehot);
+      assign move_port[class_index*PORT_IW+:PORT_IW] = onehot_index(move_onehot);
+      assign move_cells[class_index*CNT_W+:CNT_W] = cells_mux;
+      assign second_port[class_index*PORT_IW+:PORT_IW] = onehot_index(second_onehot);
+      assign primary_bank[class_index] = |(bank & primary_onehot);
+      assign move_bank[class_index] = |(bank & move_onehot);
+      assign second_bank[class_index] = |(bank & second_onehot);
     end
   endgenerate
 
+  // Class choice
+  lpps_rr_pick #(
+      .WIDTH(NUM_CLASSES),
+      .IW   (CLASS_IW)
+  ) u_class_pick (
+      .request(class_eligible),
+      .start  (class_after(class_reg)),
+      .index  (next_class),
+      .found  (any_eligible)
+  );
+
+  assign stay = class_eligible[class_reg] && (remaining_reg != {WEIGHT_W{1'b0}});
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      class_eligible_reg   <= {NUM_CLASSES{1'b0}};
+      any_eligible_reg     <= 1'b0;
+      stay_reg             <= 1'b0;
+      chosen_class_reg     <= {CLASS_IW{1'b0}};
       primary_eligible_reg <= {NUM_CLASSES{1'b0}};
       primary_nonempty_reg <= {NUM_CLASSES{1'b0}};
       move_port_reg        <= {(NUM_CLASSES * PORT_IW) {1'b0}};
@@ -212,7 +256,9 @@ module lpps_isch #(
       move_bank_reg        <= {NUM_CLASSES{1'b0}};
       second_bank_reg      <= {NUM_CLASSES{1'b0}};
     end else if (sample) begin
-      class_eligible_reg   <= class_eligible;
+      any_eligible_reg     <= any_eligible;
+      stay_reg             <= stay;
+      chosen_class_reg     <= stay ? class_reg : next_class;
       primary_eligible_reg <= primary_eligible;
       primary_nonempty_reg <= primary_nonempty;
       move_port_reg        <= move_port;
@@ -224,27 +270,15 @@ module lpps_isch #(
     end
   end
 
-  // Class choice
-  lpps_rr_pick #(
-      .WIDTH(NUM_CLASSES),
-      .IW   (CLASS_IW)
-  ) u_class_pick (
-      .request(class_eligible_reg),
-      .start  (class_after(class_reg)),
-      .index  (next_class),
-      .found  (any_eligible)
-  );
-
-  assign stay = class_eligible_reg[class_reg] && (remaining_reg != {WEIGHT_W{1'b0}});
-  assign chosen_class = stay ? class_reg : next_class;
-  assign decision = decide && any_eligible;
+  assign chosen_class = chosen_class_reg;
+  assign decision = decide && any_eligible_reg;
 
   always @(*) begin
     class_next     = class_reg;
     remaining_next = remaining_reg;
     if (decision) begin
       class_next = chosen_class;
-      if (stay) begin
+      if (stay_reg) begin
         remaining_next = remaining_reg - WEIGHT_ONE;
       end else begin
         remaining_next = quantum_reg[chosen_class*WEIGHT_W+:WEIGHT_W];
@@ -271,11 +305,10 @@ module lpps_isch #(
     end
   endgenerate
 
-  assign move = quota_spent[chosen_class];
-  assign serve_primary = !move && primary_eligible_reg[chosen_class];
   assign dest = class_dest[chosen_class*PORT_IW+:PORT_IW];
 
-  // Pointer and quota update
+  // Pointer and quota update. Every class works out its own update and the
+  // chosen class takes it, so the class choice only gates the write.
   integer update_class;
   always @(*) begin
     primary_next   = primary_reg;
@@ -285,17 +318,40 @@ module lpps_isch #(
       if (decide && !primary_nonempty_reg[update_class]) begin
         quota_next[update_class*CNT_W+:CNT_W] = {CNT_W{1'b0}};
       end
+      if (decision && (chosen_class == update_class[CLASS_IW-1:0])) begin
+        if (quota_spent[update_class]) begin
+          primary_next[update_class*PORT_IW+:PORT_IW] =
+              move_port_reg[update_class*PORT_IW+:PORT_IW];
+          quota_next[update_class*CNT_W+:CNT_W] =
+              (move_cells_reg[update_class*CNT_W+:CNT_W] >> 1) +
+              {{(CNT_W - 1) {1'b0}}, move_cells_reg[update_class*CNT_W]};
+        end else if (primary_eligible_reg[update_class]) begin
+          quota_next[update_class*CNT_W+:CNT_W] = quota_reg[update_class*CNT_W+:CNT_W] - CNT_ONE;
+        end else begin
+          secondary_next[update_class*PORT_IW+:PORT_IW] =
+              port_after(second_port_reg[update_class*PORT_IW+:PORT_IW]);
+        end
+      end
     end
-    if (decision) begin
-      if (move) begin
-        primary_next[chosen_class*PORT_IW+:PORT_IW] = dest;
-        quota_next[chosen_class*CNT_W+:CNT_W] =
-            (move_cells_reg[chosen_class*CNT_W+:CNT_W] >> 1) +
-            {{(CNT_W - 1) {1'b0}}, move_cells_reg[chosen_class*CNT_W]};
-      end else if (serve_primary) begin
-        quota_next[chosen_class*CNT_W+:CNT_W] = quota_reg[chosen_class*CNT_W+:CNT_W] - CNT_ONE;
-      end else begin
-        secondary_next[chosen_class*PORT_IW+:PORT_IW] = port_after(dest);
+  end
+
+  // Pointer masks follow the pointers
+  integer mask_class;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (mask_class = 0; mask_class < NUM_CLASSES; mask_class = mask_class + 1) begin
+        primary_onehot_reg[mask_class*NUM_PORTS+:NUM_PORTS] <= PORT_ONE;
+        after_primary_reg[mask_class*NUM_PORTS+:NUM_PORTS]  <= PORT_ALL << 1;
+        from_secondary_reg[mask_class*NUM_PORTS+:NUM_PORTS] <= PORT_ALL;
+      end
+    end else begin
+      for (mask_class = 0; mask_class < NUM_CLASSES; mask_class = mask_class + 1) begin
+        primary_onehot_reg[mask_class*NUM_PORTS+:NUM_PORTS] <=
+            PORT_ONE << primary_next[mask_class*PORT_IW+:PORT_IW];
+        after_primary_reg[mask_class*NUM_PORTS+:NUM_PORTS] <=
+            PORT_ALL << port_after(primary_next[mask_class*PORT_IW+:PORT_IW]);
+        from_secondary_reg[mask_class*NUM_PORTS+:NUM_PORTS] <=
+            PORT_ALL << secondary_next[mask_class*PORT_IW+:PORT_IW];
       end
     end
   end

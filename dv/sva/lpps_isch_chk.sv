@@ -9,7 +9,8 @@ module lpps_isch_chk #(
     parameter int PLANE_INDEX = 0,
     parameter int PHASE_W     = 2,
     parameter int PORT_W      = 4,
-    parameter int CLASS_W     = 2
+    parameter int CLASS_W     = 2,
+    parameter int POINTER_W   = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -21,7 +22,12 @@ module lpps_isch_chk #(
     input logic [               PORT_W-1:0] m_sched_dest,
     input logic [              CLASS_W-1:0] m_sched_class,
     input logic                             m_sched_bank,
-    input logic [          NUM_PORTS*2-1:0] credit_held
+    input logic [          NUM_PORTS*2-1:0] credit_held,
+    input logic [    NUM_CLASSES*POINTER_W-1:0] primary,
+    input logic [    NUM_CLASSES*POINTER_W-1:0] secondary,
+    input logic [    NUM_CLASSES*NUM_PORTS-1:0] primary_onehot,
+    input logic [    NUM_CLASSES*NUM_PORTS-1:0] after_primary,
+    input logic [    NUM_CLASSES*NUM_PORTS-1:0] from_secondary
 );
 
   localparam int NUM_PHASES = 1 << PHASE_W;
@@ -115,6 +121,29 @@ module lpps_isch_chk #(
     end
   end
 
+  // The pointer masks match the pointers in every cycle
+  logic [NUM_CLASSES-1:0] masks_ok;
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      automatic int first = int'(primary[class_index*POINTER_W+:POINTER_W]);
+      automatic int second = int'(secondary[class_index*POINTER_W+:POINTER_W]);
+      masks_ok[class_index] = 1'b1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (primary_onehot[class_index*NUM_PORTS+port] != (port == first) ||
+            after_primary[class_index*NUM_PORTS+port] !=
+                ((first == NUM_PORTS - 1) || (port > first)) ||
+            from_secondary[class_index*NUM_PORTS+port] != (port >= second)) begin
+          masks_ok[class_index] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_pointer_masks :
+  assert property (@(posedge clk) disable iff (!rst_n) &masks_ok)
+  else $error("lpps_isch[%0d]: pointer masks differ from the pointers (%b)", PLANE_INDEX, ~masks_ok);
+
   a_credit_held :
   assert property (@(posedge clk) disable iff (!rst_n) &held_ok)
   else $error("lpps_isch[%0d]: held credits differ from the port count (%b)", PLANE_INDEX, ~held_ok);
@@ -136,5 +165,10 @@ bind lpps_isch lpps_isch_chk #(
     .m_sched_dest (m_sched_dest),
     .m_sched_class(m_sched_class),
     .m_sched_bank (m_sched_bank),
-    .credit_held  (credit_reg)
+    .credit_held   (credit_reg),
+    .primary       (primary_reg),
+    .secondary     (secondary_reg),
+    .primary_onehot(primary_onehot_reg),
+    .after_primary (after_primary_reg),
+    .from_secondary(from_secondary_reg)
 );
