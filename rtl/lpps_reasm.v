@@ -8,6 +8,9 @@
 // holds the first and last cell of the packet being rebuilt, and the cells of
 // a packet are chained through a link table. The resequencer gives the head
 // of a packet and then asks for one cell per read, and we follow the links.
+// The bank of the next cell, which the resequencer needs for its ready, comes
+// from two flop arrays that hold the bank one and two cells ahead of every
+// cell, so it leaves from a register rather than from the link table.
 module lpps_reasm #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_PLANES  = `LPPS_NUM_PLANES,
@@ -125,6 +128,7 @@ module lpps_reasm #(
   );
 
   // Bank choice
+  wire                 next_bank;
   wire [  EBUF_AW-1:0] read_addr;
   wire [  EBUF_AW-1:0] link_next;
   wire                 read_bank;
@@ -143,10 +147,12 @@ module lpps_reasm #(
   wire [  BANK_AW-1:0] write_index;
   wire [  EBUF_AW-1:0] write_addr;
 
-  // A read takes the packet head or the link of the cell read before it
-  assign read_addr  = s_rd_first ? s_rd_addr : link_next;
-  assign read_bank  = read_addr[EBUF_AW-1];
-  assign read_index = read_addr[BANK_AW-1:0];
+  // A read takes the packet head or the link of the cell read before it.
+  // The bank of a link comes from the bank arrays, which hold the same bit
+  // as the link table, so the read and write choices wait for no macro.
+  assign read_bank  = s_rd_first ? s_rd_addr[EBUF_AW-1] : next_bank;
+  assign read_index = s_rd_first ? s_rd_addr[BANK_AW-1:0] : link_next[BANK_AW-1:0];
+  assign read_addr  = {read_bank, read_index};
   assign other_free = free_valid[!read_bank];
 
   // With no read we fill the emptier bank, which keeps reads and writes on
@@ -220,10 +226,14 @@ module lpps_reasm #(
   // Contexts and cell links. Both are written back one cycle after the cell
   // write, because the write address depends on the bank that the read of
   // the same cycle uses. The context is read again three cycles later at the
-  // earliest, and a link only once its packet is done.
+  // earliest, and a link only once its packet is done. The cell before the
+  // last, which takes the bank two cells ahead, is kept per context in flops
+  // beside the table, so the table and its check bits keep their width.
   wire [ CONTEXT_W-1:0] context_rd_data;
   wire [   EBUF_AW-1:0] context_first;
   wire [   EBUF_AW-1:0] context_last;
+  wire [   EBUF_AW-1:0] context_before;
+  wire [   EBUF_AW-1:0] packet_before;
   wire                  context_err;
   wire [   EBUF_AW-1:0] packet_head;
   wire                  packet_err;
@@ -239,10 +249,16 @@ module lpps_reasm #(
   reg                   link_wr_valid_reg;
   reg  [   EBUF_AW-1:0] link_wr_addr_reg;
   reg  [   EBUF_AW-1:0] link_wr_data_reg;
+  reg  [   EBUF_AW-1:0] before_wr_data_reg;
+  reg  [   EBUF_AW-1:0] before_wr_addr_reg;
+  wire                  link_write;
 
   assign {context_err, context_last, context_first} = context_rd_data;
 
+  // The first cell stands in as the cell before the last until the third
+  // cell comes, so the early writes of the bank two ahead stay in the packet
   assign packet_head = write_first ? write_addr : context_first;
+  assign packet_before = write_first ? write_addr : context_last;
   assign packet_err = write_err || (!write_first && context_err);
 
   always @(posedge clk) begin
@@ -255,12 +271,16 @@ module lpps_reasm #(
     end
   end
 
+  assign link_write = link_wr_valid_reg && !stopped_reg;
+
   always @(posedge clk) begin
     if (write_valid) begin
       context_wr_addr_reg <= write_context;
       context_wr_data_reg <= {packet_err, write_addr, packet_head};
+      before_wr_data_reg  <= packet_before;
       link_wr_addr_reg    <= context_last;
       link_wr_data_reg    <= write_addr;
+      before_wr_addr_reg  <= context_before;
     end
   end
 
@@ -282,6 +302,19 @@ module lpps_reasm #(
       .wr_data        (context_wr_data_reg)
   );
 
+  lpps_ram_1r1w #(
+      .DEPTH(CONTEXTS),
+      .WIDTH(EBUF_AW)
+  ) u_before (
+      .clk    (clk),
+      .rd_en  (tail_valid),
+      .rd_addr(context_rd_addr),
+      .rd_data(context_before),
+      .wr_en  (context_wr_valid_reg),
+      .wr_addr(context_wr_addr_reg),
+      .wr_data(before_wr_data_reg)
+  );
+
   lpps_ecc_table #(
       .DEPTH(EBUF_CELLS),
       .WIDTH(EBUF_AW)
@@ -295,7 +328,7 @@ module lpps_reasm #(
       .rd_err_double  (link_double),
       .rd_err_addr    (),
       .rd_err_syndrome(link_syndrome),
-      .wr_en          (link_wr_valid_reg && !stopped_reg),
+      .wr_en          (link_write),
       .wr_addr        (link_wr_addr_reg),
       .wr_data        (link_wr_data_reg)
   );
@@ -347,7 +380,7 @@ module lpps_reasm #(
   assign m_done_bcnt  = done_bcnt_reg;
   assign m_done_err   = done_err_reg;
 
-  assign m_rd_next_bank = link_next[EBUF_AW-1];
+  assign m_rd_next_bank = next_bank;
 
   // Read data. We register the code word as it comes out of the bank and
   // correct it in the next cycle, because the macro access and the decoder
@@ -418,6 +451,50 @@ module lpps_reasm #(
   assign m_rd_data_valid = cell_valid_reg;
   assign m_rd_data       = cell_data_reg;
   assign m_rd_data_err   = cell_err_reg;
+
+  // Banks of the cells one and two links ahead. A first read looks up the
+  // head in the first array, and a read that follows a link looks up the
+  // cell read before it in the second, so both are addressed from a port
+  // or a register. A packet's last cells leave words that no read uses.
+  wire ahead_one_bank;
+  wire ahead_two_bank;
+  reg  ahead_first_reg;
+
+  lpps_ram_1r1w #(
+      .DEPTH(EBUF_CELLS),
+      .WIDTH(1)
+  ) u_ahead_one (
+      .clk    (clk),
+      .rd_en  (read_take && s_rd_first),
+      .rd_addr(s_rd_addr),
+      .rd_data(ahead_one_bank),
+      .wr_en  (link_write),
+      .wr_addr(link_wr_addr_reg),
+      .wr_data(link_wr_data_reg[EBUF_AW-1])
+  );
+
+  lpps_ram_1r1w #(
+      .DEPTH(EBUF_CELLS),
+      .WIDTH(1)
+  ) u_ahead_two (
+      .clk    (clk),
+      .rd_en  (read_take && !s_rd_first),
+      .rd_addr(read_addr_reg),
+      .rd_data(ahead_two_bank),
+      .wr_en  (link_write),
+      .wr_addr(before_wr_addr_reg),
+      .wr_data(link_wr_data_reg[EBUF_AW-1])
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_first_reg <= 1'b1;
+    end else if (read_take) begin
+      ahead_first_reg <= s_rd_first;
+    end
+  end
+
+  assign next_bank = ahead_first_reg ? ahead_one_bank : ahead_two_bank;
 
   // The link of the last cell of a packet is never written, so its word can
   // be anything from an earlier packet or from power-up. We keep a last-cell

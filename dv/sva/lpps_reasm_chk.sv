@@ -22,7 +22,10 @@ module lpps_reasm_chk #(
     input logic [             2*EBUF_AW-1:0] free_count,
     input logic                              s_rd_valid,
     input logic                              read_take,
+    input logic                              s_rd_first,
     input logic [               EBUF_AW-1:0] read_addr,
+    input logic                              m_rd_next_bank,
+    input logic [               EBUF_AW-1:0] link_next,
     input logic                              m_rd_data_valid,
     input logic                              read_done,
     input logic                              link_double,
@@ -194,6 +197,15 @@ module lpps_reasm_chk #(
     end
   end
 
+  // The bank arrays agree with the link of the cell read before, as long as
+  // every link read so far was good
+  a_next_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rd_valid && !s_rd_first && owned && !link_suspect |->
+      m_rd_next_bank == link_next[EBUF_AW-1])
+  else $error("lpps_reasm: next bank %0b, the link names bank %0b", m_rd_next_bank,
+              link_next[EBUF_AW-1]);
+
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(free_count[0+:EBUF_AW]) + 32'(free_count[EBUF_AW+:EBUF_AW]) + in_use == EBUF_CELLS)
@@ -229,7 +241,10 @@ bind lpps_reasm lpps_reasm_chk #(
     .free_count        (free_count),
     .s_rd_valid        (s_rd_valid),
     .read_take         (read_take),
+    .s_rd_first        (s_rd_first),
     .read_addr         (read_addr),
+    .m_rd_next_bank    (m_rd_next_bank),
+    .link_next         (link_next),
     .m_rd_data_valid   (m_rd_data_valid),
     .read_done         (read_done_reg),
     .link_double       (link_double),
