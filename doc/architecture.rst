@@ -277,6 +277,8 @@ Two outputs keep a little logic behind their register and meet the 400 ps with r
 
 The egress read was the one path through two units. The resequencer used to put the link returned by the output buffer back on its read address in the same cycle, and the output buffer's readiness depended on that address and on the slot phase. Now the chase from one cell to the next stays inside ``lpps_reasm``. The resequencer only says whether a read is the first of its packet and gives the head address, and the output buffer reads either that address or the link it read last. Readiness is given per bank from registers: the gearbox registers the write strobe a cycle ahead, from the plane on beat 3, and the free cell queues are flops. The resequencer picks the bit of its read's bank, which it knows from the head address or from the bank bit of the link, and counts the cells read and not yet out of its output FIFO in ``committed_reg``, so ``m_rd_valid`` is an AND of registers.
 
+The bank bit of the link came straight from the link table macro and its SECDED decoder, which takes about 635 ps before buffering in the full build, so the output buffer now keeps the bank of every cell's successor apart from the link table. Two flop arrays of one bit per cell are written together with the link: one holds the bank of the next cell at the address of a cell, and the other the bank of the cell after that at the address of the cell before. A third flop array keeps the cell before the last of every reassembly context for that write. A first read looks up its head address in the first array, and every later read looks up the address of the read before it, which is a register, in the second. Both arrays have registered read data, so ``m_rd_next_bank`` is a two-way select of registers, and it is valid in the same cycles as before. The output buffer also takes the bank of a read that follows a link from the arrays, so the read and write bank choices no longer wait for the macro. Only the index bits of the link go from the macro to the banks and the free lists. The arrays carry no check bits. Where a link has a double-bit error its read already hits an arbitrary cell and is dropped, and the arrays only pick a bank for that read.
+
 The SECDED decoder of the read data does not fit into the 400 ps of an output, so the corrected cell is registered once more in the output buffer. This costs one cycle of latency, counted in the last step of the budget above. The output FIFO of the resequencer grows from four to five cells, three in flight and one queued, so one read per cycle still fits with the sink taking a beat per cycle. A failed cell link is flagged a cycle ahead of its cell and registered in the resequencer, so two reads follow the bad link instead of one, and both cells are dropped.
 
 None of the loops with a cycle budget lost a cycle. The dispatcher still returns its result exactly two cycles after the dispatch and takes a copy every cycle. The egress credit changes stay within the cycle of the grant decision, so the grant pipeline and the loop from one grant to the next are as before. The crosspoint credit loop is unchanged at eight cycles.
@@ -308,7 +310,7 @@ The update keeps it, because the chosen plane's count rises by exactly what its 
 
 A short example of the update: offsets (0, 0, 0, 0) and a 3-cell copy go to plane 0, and the shortfall of 3 makes the offsets (0, 3, 3, 3). A 1-cell copy then goes to plane 1, giving (0, 2, 3, 3). The cells sent are (3, 1, 0, 0), and sent plus offset is 3 on every plane.
 
-The same-group update must close in one cycle, because a flow can dispatch a packet every cycle. Before an update the smallest enabled offset is normally 0, so we only need the sign of (chosen offset - ``L``) to renormalize. The pairwise compares and the new offsets for every possible leader are computed in parallel, and the leader's results are selected at the end. The dispatcher reads the group when the request is taken, updates it in the next cycle with a bypass for a copy of the same group right behind, and returns the result two cycles after the request.
+The same-group update must close in one cycle, because a flow can dispatch a packet every cycle. Before an update the smallest enabled offset is normally 0, so we only need the sign of (chosen offset - ``L``) to renormalize. The pairwise compares and the new offsets for every possible leader are computed in parallel, and the leader's results are selected at the end. The dispatcher reads the group when the request is taken, updates it in the next cycle with a bypass for a copy of the same group right behind, and returns the result two cycles after the request. The new offsets go only into the update stage and a write-back register, and the group table is written from that register a cycle later, with a second bypass for a copy two cycles behind. The loop from one update to the next therefore drives two registers and not the 64 words of the table.
 
 Disabled planes keep their offsets and take part in nothing. After a plane whose offset was 0 is disabled, the smallest enabled offset can be above 0 for a while. The rule is applied as stated even then, and the offsets still stay in [0, ``LMAX``], because a raised plane ends at most ``L`` above 0. A plane is stale in a group when it has been disabled since the group was last used. The first time the group is used with the plane enabled again, the stale plane takes the largest offset of the group's current planes (enabled and not stale), and it ties with that leader, so it can be chosen at once. Its count is rebased so that the identity holds again. If no enabled plane of the group is current, all enabled planes start again from 0. If every plane is disabled, ``m_disp_ready`` is low and dispatch waits.
 
@@ -399,7 +401,7 @@ An output makes at most one grant per cycle, on ``m_grant_valid[class]`` with ``
 #. Among the classes whose candidate fits, the class is picked by deficit-weighted round robin with the ``RESEQ_WEIGHT`` quantum in cells, and each grant takes its length off the class deficit. The class last granted keeps the turn while its deficit is positive, and the turn then passes in round-robin order to the next class with a positive deficit. When no such class is left, a new round adds the quantum to every class that can be granted, and a class with no request loses the credit it had left.
 #. The granted class clears its hold and moves its pointer one past the granted input, and the grant is presented on the strobe in the next cycle.
 
-Reserved cells per plane are counted at the output as cells granted on the plane less cells returned from it (``m_ret_plane``). The return is registered before it is counted, so the ranks lag the returns by one more cycle, which costs nothing for a preference and keeps the return port off the rank compares. Planes are ranked by that count, 0 for the least reserved, and a plane is short when it trails the most reserved plane by ``LMAX`` / 4 cells or more. Preferring short planes is needed for long packets: with every input backlogged to output 0 with ``LMAX``-cell packets in one class, every flow's first packet goes to plane 0, and plain round robin would fill the class's cells with plane-0 packets, so the output would run at a quarter of its rate.
+Reserved cells per plane are counted at the output as cells granted on the plane less cells returned from it (``m_ret_plane``). The return is registered before it is counted, so the ranks lag the returns by one more cycle, which costs nothing for a preference and keeps the return port off the rank compares. Only the ranks and the short flags are needed, so we keep the difference of the reserved cells of every pair of planes (six for four planes) instead of the counts. The grant and the return of a cycle then go into one add per pair, and both the rank and the short flag are compares of its result with 0 and with ``LMAX`` / 4. Planes are ranked by that count, 0 for the least reserved, and a plane is short when it trails the most reserved plane by ``LMAX`` / 4 cells or more. Preferring short planes is needed for long packets: with every input backlogged to output 0 with ``LMAX``-cell packets in one class, every flow's first packet goes to plane 0, and plain round robin would fill the class's cells with plane-0 packets, so the output would run at a quarter of its rate.
 
 Pacing is there for the class shares. The output scheduler of a plane is round robin over inputs and blind to class, so when classes come from different inputs, the mix leaving the planes follows the mix of inputs and not the weights. With grants paced to the output rate, ``lpps_ecred`` becomes the point where the shares are decided.
 
@@ -431,6 +433,8 @@ The exact order, which the unit testbench's model follows, is this. In the cycle
 #. With a quota above 0 and the primary VOQ eligible, the primary VOQ sends and the quota falls by one.
 #. Otherwise the secondary pointer sends the first eligible VOQ at or after it and moves one past it.
 #. The crosspoint credit of the chosen output is taken. Credits reset to 2, and pointers and quotas to 0.
+
+The class of step 3 and both searches are worked out in the sample cycle and registered. The class state, the pointers and the quotas only change in the decision cycle, which follows the sample cycle, so the result is the same as if they were worked out in the decision cycle. The pointers are also kept as port masks (the primary as one-hot, the ports after it, and the ports from the secondary on), which are loaded with the pointers, so the searches start from registers.
 
 An empty primary VOQ therefore moves the primary pointer in the next decision instead of handing the slot to the secondary pointer. The secondary pointer serves while the primary VOQ has cells but no crosspoint credit or no egress credit.
 
@@ -549,9 +553,21 @@ The table counts reads and writes per cycle for each port of the full build. Eve
      - 1R1W
      - 1, the resequencer walk
      - 1, linking the new cell
+   * - Banks one and two cells ahead
+     - ``lpps_reasm``
+     - 2 x 2,048 x 1
+     - flops
+     - 1 each, the resequencer walk
+     - 1 each, linking the new cell
+   * - Cell before the last, per context
+     - ``lpps_reasm``
+     - 256 x 11
+     - flops
+     - 1, the plane in phase
+     - 1, the plane in phase
    * - Reassembly contexts
      - ``lpps_reasm``
-     - 256 x 49
+     - 256 x 23
      - 1R1W
      - 1, the plane in phase
      - 1, the plane in phase

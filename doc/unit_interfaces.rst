@@ -108,7 +108,7 @@ Output buffer and resequencer
 
 ``lpps_reasm`` strobes ``m_done_valid`` once for each packet whose last cell has been written, with the plane, source, class, sequence number, first cell address, length, byte count and error flag. Per (plane, source, class) the packets come in sequence order.
 
-``lpps_reseq`` reads cells through ``m_rd_valid`` and ``m_rd_ready``, which has one bit per bank. The first read of a packet has ``m_rd_first`` high and gives the packet's first cell on ``m_rd_addr``. Every later read has ``m_rd_first`` low, and the output buffer reads the cell that the link of its previous read points to, so the chase from one cell to the next stays inside ``lpps_reasm``. The resequencer works out the bank of a read itself, from the top bit of ``m_rd_addr`` for a first read and from ``s_rd_next_bank``, the bank of the link read before, otherwise. A read is taken in a cycle where ``m_rd_valid`` and the ``m_rd_ready`` bit of its bank are both high. ``m_rd_ready[b]`` is low only in a cycle where the write of an arriving cell has to use bank ``b``, because the other bank has no free cell. ``s_rd_data_valid`` with the corrected ``s_rd_data`` and ``s_rd_data_err`` (uncorrectable) come three cycles after the read is taken. The output buffer frees the cell when the read is taken.
+``lpps_reseq`` reads cells through ``m_rd_valid`` and ``m_rd_ready``, which has one bit per bank. The first read of a packet has ``m_rd_first`` high and gives the packet's first cell on ``m_rd_addr``. Every later read has ``m_rd_first`` low, and the output buffer reads the cell that the link of its previous read points to, so the chase from one cell to the next stays inside ``lpps_reasm``. The resequencer works out the bank of a read itself, from the top bit of ``m_rd_addr`` for a first read and from ``s_rd_next_bank``, the bank of the cell that the next read follows the link to, otherwise. ``s_rd_next_bank`` is valid from the cycle after a read is taken until the next read is taken. A read is taken in a cycle where ``m_rd_valid`` and the ``m_rd_ready`` bit of its bank are both high. ``m_rd_ready[b]`` is low only in a cycle where the write of an arriving cell has to use bank ``b``, because the other bank has no free cell. ``s_rd_data_valid`` with the corrected ``s_rd_data`` and ``s_rd_data_err`` (uncorrectable) come three cycles after the read is taken. The output buffer frees the cell when the read is taken.
 
 Every one of these signals leaves a register through a few gates, so the read takes one cell per cycle without a path from one unit through the other. The table gives the sources.
 
@@ -124,7 +124,7 @@ Every one of these signals leaves a register through a few gates, so the read ta
    * - ``m_rd_ready``
      - the gearbox's ``write_valid_reg`` and the free cell queues
    * - ``s_rd_next_bank``
-     - the link table's read register
+     - the read registers of the two bank arrays (the bank one and two links ahead of every cell), picked by ``ahead_first_reg``
    * - ``s_rd_data_valid``, ``s_rd_data``, ``s_rd_data_err``
      - ``cell_valid_reg``, ``cell_data_reg`` and ``cell_err_reg``, after the SECDED decoder
    * - ``s_rd_link_err``
