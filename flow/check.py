@@ -6,7 +6,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 WORK = ROOT / "build" / "pnr"
-FIELDS = ("cells", "area", "unrouted", "setup WC", "hold BC")
+FIELDS = ("cells", "area", "unrouted", "setup WC", "hold BC", "clock spread WC", "clock spread BC")
 
 
 def figures(unit):
@@ -54,15 +54,17 @@ def verdict(found):
 
 
 def table(units):
-    print("%-16s %9s %11s %10s %10s %6s  %s" % ("unit", "cells", "area um2", "setup WC", "hold BC", "DRC", "equivalence"))
+    print("%-16s %9s %11s %10s %10s %10s %10s %6s  %s" % (
+        "unit", "cells", "area um2", "setup WC", "hold BC", "spread WC", "spread BC", "DRC", "equivalence"))
     for unit in units:
         try:
             found = figures(unit)
         except (OSError, ValueError) as error:
             print("%-16s no result (%s)" % (unit, error))
             continue
-        print("%-16s %9d %11.1f %10.1f %10.1f %6d  %s" % (
-            unit, found["cells"], found["area"], found["setup WC"], found["hold BC"], found["drc"], equivalence(unit)))
+        print("%-16s %9d %11.1f %10.1f %10.1f %10.1f %10.1f %6d  %s" % (
+            unit, found["cells"], found["area"], found["setup WC"], found["hold BC"], found["clock spread WC"],
+            found["clock spread BC"], found["drc"], equivalence(unit)))
 
 
 def main():

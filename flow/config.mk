@@ -51,6 +51,14 @@ export PLACE_DENSITY ?= 0.60
 # picosecond of it at BC, so repairs aim 20 ps past zero.
 export HOLD_SLACK_MARGIN ?= 20
 
+# Clock tree
+# The input buffer's tree spread its arrivals over about 130 ps with the
+# flow's defaults, and the port clock takes both ends of that spread. Small
+# sink clusters and shorter buffer runs keep the leaves nearer each other.
+export CTS_CLUSTER_SIZE     ?= 16
+export CTS_CLUSTER_DIAMETER ?= 25
+export CTS_BUF_DISTANCE     ?= 60
+
 # Timing hooks
 # The reset input is unbuffered until placement, so only data inputs are
 # timed up to there (flow/unplaced.tcl and flow/placed.tcl).

@@ -30,6 +30,19 @@ puts $stream "area [format %.1f [expr { [rsz::design_area] * 1e12 }]]"
 puts $stream "unrouted $unrouted"
 puts $stream "setup WC [format %.1f [sta::worst_slack -max -corner WC]]"
 puts $stream "hold BC [format %.1f [sta::worst_slack -min -corner BC]]"
+
+# Spread of the clock tree, the earliest to the latest arrival at a register
+# clock pin, from the rise edge of the latency report
+foreach corner { WC BC } {
+  set latency_file $::env(REPORTS_DIR)/6_lpps_clock_[string tolower $corner].rpt
+  report_clock_latency -clock clk -corner $corner > $latency_file
+  set latency_stream [open $latency_file r]
+  set latency_text [read $latency_stream]
+  close $latency_stream
+  if { [regexp {\n\s*(-?[0-9.]+)\s+skew} $latency_text -> spread] } {
+    puts $stream "clock spread $corner [format %.1f $spread]"
+  }
+}
 close $stream
 
 report_checks -path_delay max -corner WC -group_path_count 5 > $::env(REPORTS_DIR)/6_lpps_setup_wc.rpt
