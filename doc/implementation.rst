@@ -392,6 +392,80 @@ Seven of the nine units meet the clock alone by the estimate, so the boundary ru
 
 Inside the units the worst paths before buffering on ``d4a2cdb`` are the flow request picks of the input buffer (``u_request.g_flow.append_hit_reg`` into ``picked_reg``, -160 ps, where the release had the append into the request counts at -345 ps), the output buffer's free ring (-101 ps), the egress credit grant into its rank (-62 ps), the resequencer's flow ready flags into its class deficits (-50 ps) and the ingress pause level (-39 ps). Apart from the output buffer, each of these units meets by the estimate.
 
+Paths closed after ``d4a2cdb``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full build on ``d4a2cdb`` left four paths inside the units of the egress credit, the input scheduler and the dispatcher, and the output buffer broke the boundary rule on ``m_rd_next_bank``. Each was closed in the RTL, and the constraints are unchanged. The architecture document describes the changes.
+
+.. list-table:: Paths of ``d4a2cdb`` and their changes
+   :header-rows: 1
+
+   * - Unit
+     - Path on ``d4a2cdb``
+     - Slack (ps)
+     - Change
+   * - ``lpps_ecred``
+     - ``grant_plane_reg`` into ``short_reg``, full build before buffering
+     - -212
+     - The difference of the reserved cells of every pair of planes is kept in place of the counts, so the grant and return of a cycle go into one add per pair, and rank and shortness are compares with constants.
+   * - ``lpps_isch``
+     - ``primary_reg`` into ``move_cells_reg``, full build before buffering
+     - -185
+     - The pointers are also kept as port masks, loaded with the pointers, so the move search and the primary lookups start from registers without a decode, and the cell count of the winner is an AND-OR select.
+   * - ``lpps_isch``
+     - ``remaining_reg`` into ``quota_reg``, full build before buffering
+     - -9.6
+     - The class is chosen in the sample cycle, and every class works out its own pointer and quota update, which the chosen class takes.
+   * - ``lpps_disp``
+     - ``upd_offset_reg`` into ``offset_reg``, full build before buffering
+     - -130
+     - The group table is written a cycle after the update from a write-back register, with a second bypass, so the update loop drives two registers.
+   * - ``lpps_reasm``
+     - link table macro into ``m_rd_next_bank``, unit alone, estimate
+     - -347
+     - Flop arrays hold the bank one and two links ahead of every cell, so the bank leaves from their read registers.
+
+``make synth UNITS="lpps_isch lpps_disp lpps_ecred lpps_reasm lpps_reseq"`` on ``31a45d1`` gives the units below, with the columns of the table of ``d4a2cdb``. The output buffer meets by the estimate, and ``m_rd_next_bank`` now leaves ``ahead_first_reg`` and the read registers of the bank arrays with 249 ps of its 400 ps left before buffering. Its input paths miss before buffering by 37 ps, from ``s_rd_first`` through the bank select into the free ring count, which the estimate closes. The changed paths alone, before buffering: ``grant_plane_reg`` into ``short_reg`` +64 ps, the move search into ``move_cells_reg`` +385 ps (its latest path now starts at the credit counters), the quotas +666 ps, and the dispatcher's same-group loop into ``upd_offset_reg`` +340 ps, with the table write at +901 ps. The egress credit unit's worst register path before buffering is now a request FIFO read pointer into the store's ``delta_reg`` (-59 ps), which was -62 ps on ``d4a2cdb`` and is not one of the paths above.
+
+.. list-table:: Units alone at full size, commit ``31a45d1``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+     - Estimate (ps)
+     - Outputs (ps)
+     - Inputs (ps)
+     - Registers (ps)
+   * - ``lpps_isch``
+     - 3,340
+     - 424.6
+     - +1
+     - +312
+     - +15
+     - +324
+   * - ``lpps_disp``
+     - 12,248
+     - 1,799.5
+     - +5
+     - +96
+     - +40
+     - +340
+   * - ``lpps_ecred``
+     - 22,587
+     - 2,968.9
+     - +5
+     - +150
+     - +72
+     - -59
+   * - ``lpps_reasm``
+     - 59,632
+     - 84,075.6
+     - +8
+     - +165
+     - -37
+     - +190
+
 Switching plane alone
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -87,7 +87,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9902 | `make test` (`top_admission`) |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order and stop (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer stop proved, resequencer order bounded at 11 cycles with the output-buffer stop free | `make formal` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.0% of lines (1,988 of 2,008), 98.3% of branches (1,927 of 1,961), 33 of 33 cover points hit, in the CI run on `14f4543` | `make coverage` |
-| Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate; `lpps_reasm` misses by 347 ps on `m_rd_next_bank`, which comes from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary) | `make synth UNITS=...` on `d4a2cdb`, see `doc/implementation.rst` |
+| Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp` and `lpps_ecred` meet with 1, 5 and 5 ps | `make synth UNITS=...` on `d4a2cdb` and `31a45d1`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 53 ps; latest path from `pause_reserve_reg` of one ingress slice into the pause register of another, because synthesis merged the four equal copies of that register into one | `make synth-layout` on `d4a2cdb`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 10,958,474 cells, 4,320,121 um2, 12 minutes 25 seconds, 9.7 GB: estimate misses by 54 ps inside the units (latest path inside `lpps_ibuf` into `m_disp_len`); before buffering the worst path between units is -94 ps (`lpps_ibuf` into the admission registers of `lpps_ing`) | `make synth` on `d4a2cdb`, see `doc/implementation.rst` |
 | Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | nine of ten units pass; `lpps_ibuf` is routed with 0 DRC and proved equal, with +14.1 ps setup and -13.1 ps hold, known issue (table below) | `make pnr` on `726bb8a`, per-unit table in `doc/implementation.rst` |
@@ -121,14 +121,13 @@ Each figure comes from the make target named with it. The stability test is the 
 |---|---|
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
-| Open timing paths | Both builds miss 600 MHz by the synthesis estimate after the fixes of this release: the full build with the planes by 54 ps inside the units, the layout build by 53 ps (`d4a2cdb`). The paths that remain, before buffering: in `lpps_ing` the pause level (-111 ps in one slice; in the layout build a merged copy of `pause_reserve_reg` drives all four slices) and the header into the admission queue (-291 ps, layout build); in `lpps_ibuf` the request append into its pick (-230 ps, full build); in `lpps_ecred` the granted plane into the short-plane flags (-212 ps, full build); in `lpps_isch` the primary pointer into the move count (-185 ps); in `lpps_disp` the offset update (-130 ps in the full build, +92 ps alone); between units `lpps_ibuf` into the admission registers of `lpps_ing` (-94 ps) and `lpps_isch` into the VOQ counts of `lpps_ibuf` (-83 ps). See `doc/implementation.rst`. |
-| `m_rd_next_bank` of `lpps_reasm` breaks the unit boundary rule at full size | In the full build the output buffer's link table is a register file macro, and the bank bit of the next link goes from the macro's read port straight to the resequencer. Synthesized alone under the boundary budgets, the output buffer misses by 347 ps there (`make synth UNITS=lpps_reasm` on `d4a2cdb`). Inside the full build the path has the whole period and meets. The layout build keeps the table in flops, so its layout is not affected. |
+| Open timing paths | Both builds miss 600 MHz by the synthesis estimate on `d4a2cdb`: the full build with the planes by 54 ps inside the units, the layout build by 53 ps. The paths that remained there, before buffering: in `lpps_ing` the pause level (-111 ps in one slice; in the layout build a merged copy of `pause_reserve_reg` drives all four slices) and the header into the admission queue (-291 ps, layout build); in `lpps_ibuf` the request append into its pick (-230 ps, full build); between units `lpps_ibuf` into the admission registers of `lpps_ing` (-94 ps) and `lpps_isch` into the VOQ counts of `lpps_ibuf` (-83 ps). The paths of `lpps_ecred` (granted plane into the short-plane flags, -212 ps), `lpps_isch` (primary pointer into the move count, -185 ps) and `lpps_disp` (offset update, -130 ps) were changed in the RTL and meet in the runs of the units alone on `31a45d1` (+64, +385 and +340 ps before buffering), but the whole-core runs `make synth` and `make synth-layout` have not been repeated since `d4a2cdb`, because the shared machine did not have the 10 GB the full build needs free. See `doc/implementation.rst`. |
 | `lpps_ibuf` misses hold at BC by 13.1 ps in `make pnr` | The worst paths are the outputs `m_plane_valid` and `m_free_valid`, a few gates behind their registers. Layout times a port against the virtual port clock, whose late latency at BC is the latest clock arrival of the unit (266 ps) while these registers are clocked at 145 ps, and whose early latency at WC is the earliest arrival (142 ps against 274 ps). Hold repair cannot add the 15 ps on these outputs without breaking setup at WC. Attempts: 300 ps output budget (-60.4 setup, -2.3 hold; with 55% utilization -46.3 and -23.3; with the 128x64 register file -40.7 and -13.9), 400 ps output budget (+14.1 and -13.1, the row above), and the same with a 50 ps hold margin (+14.0 and -14.3). Every other unit passes. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. | 
 | CI uses 200 minutes of CPU time, more than the 180 minutes aimed at | Measured with `time` around `.ci/run` on `14f4543`: 182.0 minutes user and 17.6 system, of which the tests took 154 minutes. At four threads a top-level test used 1.0 to 2.2 times the CPU time of the same test at one thread (`top_drain_uniform` 245 against 239 s, `top_ecc_fatal` 615 against 284 s), so fewer threads per test and more tests at a time should bring it down, but that split has not been measured in a whole run. On a 2-core machine the runner takes one thread and two tests at a time. | |
-| The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. |
+| The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. The bank arrays that now drive `m_rd_next_bank` (`31a45d1`) were checked the same way, by the egress unit tests, the top-level tests named in `doc/implementation.rst`, an assertion that they agree with the link table, and the resequencer proofs. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
