@@ -68,7 +68,7 @@ module lpps_ecred #(
   localparam integer SHORT_GAP_INT = LMAX / 4;
   localparam NUM_PAIRS = NUM_PLANES * (NUM_PLANES - 1) / 2;
   localparam DIFF_W = USE_W + 1;
-  localparam signed [DIFF_W-1:0] SHORT_GAP = SHORT_GAP_INT;
+  localparam signed [DIFF_W-1:0] SHORT_GAP = SHORT_GAP_INT[DIFF_W-1:0];
   localparam signed [DIFF_W-1:0] DIFF_ONE = 1;
 
   // Zero extension into the signed working width

@@ -155,6 +155,10 @@ module lpps_reasm #(
   assign read_addr  = {read_bank, read_index};
   assign other_free = free_valid[!read_bank];
 
+  // The bank bit of the link table is only compared by the bound checker
+  wire unused_link_bank;
+  assign unused_link_bank = link_next[EBUF_AW-1];
+
   // With no read we fill the emptier bank, which keeps reads and writes on
   // different banks more often. The count compare is registered to keep it
   // off the free list update. A choice one cycle old is only a preference,
