@@ -425,7 +425,7 @@ The full build on ``d4a2cdb`` left four paths inside the units of the egress cre
      - -347
      - Flop arrays hold the bank one and two links ahead of every cell, so the bank leaves from their read registers.
 
-``make synth UNITS="lpps_isch lpps_disp lpps_ecred lpps_reasm lpps_reseq"`` on ``31a45d1`` gives the units below, with the columns of the table of ``d4a2cdb``. The output buffer meets by the estimate, and ``m_rd_next_bank`` now leaves ``ahead_first_reg`` and the read registers of the bank arrays with 249 ps of its 400 ps left before buffering. Its input paths miss before buffering by 37 ps, from ``s_rd_first`` through the bank select into the free ring count, which the estimate closes. The changed paths alone, before buffering: ``grant_plane_reg`` into ``short_reg`` +64 ps, the move search into ``move_cells_reg`` +385 ps (its latest path now starts at the credit counters), the quotas +666 ps, and the dispatcher's same-group loop into ``upd_offset_reg`` +340 ps, with the table write at +901 ps. The egress credit unit's worst register path before buffering is now a request FIFO read pointer into the store's ``delta_reg`` (-59 ps), which was -62 ps on ``d4a2cdb`` and is not one of the paths above.
+``make synth UNITS="lpps_isch lpps_disp lpps_ecred lpps_reasm lpps_reseq"`` on ``31a45d1`` gives the units below, with the columns of the table of ``d4a2cdb``. All five meet by the estimate. In the output buffer ``m_rd_next_bank`` now leaves ``ahead_first_reg`` and the read registers of the bank arrays with 249 ps of its 400 ps left before buffering, and the resequencer takes it as ``s_rd_next_bank`` with 431 ps to spare. Its input paths miss before buffering by 37 ps, from ``s_rd_first`` through the bank select into the free ring count, which the estimate closes. The changed paths alone, before buffering: ``grant_plane_reg`` into ``short_reg`` +64 ps, the move search into ``move_cells_reg`` +385 ps (its latest path now starts at the credit counters), the quotas +666 ps, and the dispatcher's same-group loop into ``upd_offset_reg`` +340 ps, with the table write at +901 ps. The egress credit unit's worst register path before buffering is now a request FIFO read pointer into the store's ``delta_reg`` (-59 ps), which was -62 ps on ``d4a2cdb`` and is not one of the paths above. The resequencer's RTL did not change, and its worst register path (-55 ps, the flow ready flags into the class deficits) is the one of ``d4a2cdb``.
 
 .. list-table:: Units alone at full size, commit ``31a45d1``
    :header-rows: 1
@@ -465,6 +465,13 @@ The full build on ``d4a2cdb`` left four paths inside the units of the egress cre
      - +165
      - -37
      - +190
+   * - ``lpps_reseq``
+     - 103,166
+     - 19,273.8
+     - +8
+     - +181
+     - +370
+     - -55
 
 Switching plane alone
 ~~~~~~~~~~~~~~~~~~~~~
