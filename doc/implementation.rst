@@ -644,6 +644,8 @@ Not run
 The following have not been run or not finished:
 
 - ``make synth`` on the release RTL, which was stopped for memory twice (see Full build).
+- ``make synth`` and ``make synth-layout`` after the changes of ``98f5b9d`` to ``e109d28`` (dispatcher, egress credit, input scheduler, output buffer). A full build on ``31a45d1`` was stopped by the kernel for memory after 22 minutes at 4.4 GB, when the shared machine had less than 1 GB free, and the machine did not have 10 GB free again before hand-over. The figures of Full build and Layout build are still those of ``d4a2cdb``.
+- ``make pnr`` of ``lpps_isch``, ``lpps_disp``, ``lpps_ecred``, ``lpps_reasm`` and ``lpps_reseq`` after those changes, so the Layout table below is still that of ``726bb8a``.
 - ``make pnr`` under the unit boundary budgets and the hold uncertainty of 10 ps.
 - Hold in synthesis, which times setup only, so hold is timed only by the layout. The fast corner and power are not estimated in synthesis either.
 - The equivalence check of the netlists of ``make synth`` and ``make synth-layout`` against the RTL.

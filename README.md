@@ -35,6 +35,7 @@ This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the 
 | `make pnr`, all ten units of the layout build | `726bb8a` | nine units pass; `lpps_ibuf` routes with 0 DRC and is proved equal but misses hold at BC by 13.1 ps, listed (table below) |
 | `make synth`, full build in one run, repeated units and the planes each mapped once and kept apart | `d4a2cdb` | estimate misses by 54 ps, inside the units, listed; 10,958,474 cells, 12 minutes, 9.7 GB |
 | `make synth-layout` | `d4a2cdb` | estimate misses by 53 ps, listed |
+| `make synth UNITS="lpps_isch lpps_disp lpps_ecred lpps_reasm lpps_reseq"`, units alone at full size | `31a45d1` | all five meet by the estimate (+1, +5, +5, +8 and +8 ps); `m_rd_next_bank` leaves registers; the whole-core runs were not repeated on this RTL, see known issues |
 | `make perf`, 200,000 cycles | `bcb4ef3` | uniform at 95% unstable by the rule with flat segment means, listed; bursty, unbalanced, diagonal and log-diagonal stable; use case 4 on three planes stable under uniform and bursty traffic |
 | `make model` | `0ad7b11` | 1,010,497 and 476,280 states, no error; the planted raise-in-a-grant-cycle fault breaks the claim bound as expected; not run again, since neither model changed |
 
