@@ -63,7 +63,7 @@ Each figure comes from the make target named with it. The stability test is the 
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| Unloaded latency, single-cell packet, ingress first beat to egress first beat | at most 48 cycles | 30.1 mean, 32 max on `ff1ddec` | `make test` (`top_latency`) |
+| Unloaded latency, single-cell packet, ingress first beat to egress first beat | at most 48 cycles | 30.1 mean, 32 max on `ff1ddec` and again on `e109d28` | `make test` (`top_latency`) |
 | Uniform single-cell packets, 95% load, 16 ports, delivered/offered | at least 0.99 | 1.0000 | `make test` (`top_perf_uniform`, 20,000 cycles) |
 | Same, mean VOQ occupancy per input over [0, 2.5k], [0, 5k], [0, 10k], [0, 20k] | not growing in every window | 31.05, 31.00, 31.16, 30.79 cells | `make test` (`top_perf_uniform`) |
 | Unbalanced (w = 0.5) at 90% load, delivered/offered and occupancy over [0, 5k], [0, 10k], [0, 20k], [0, 40k] | at least 0.99, stable | 1.0000, 36.54, 38.88, 39.63, 38.98 cells | `make test` (`top_perf_unbalanced`, 40,000 cycles) |
