@@ -129,7 +129,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. | 
 | CI uses 200 minutes of CPU time, more than the 180 minutes aimed at | Measured with `time` around `.ci/run` on `14f4543`: 182.0 minutes user and 17.6 system, of which the tests took 154 minutes. At four threads a top-level test used 1.0 to 2.2 times the CPU time of the same test at one thread (`top_drain_uniform` 245 against 239 s, `top_ecc_fatal` 615 against 284 s), so fewer threads per test and more tests at a time should bring it down, but that split has not been measured in a whole run. On a 2-core machine the runner takes one thread and two tests at a time. | |
 | The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. The bank arrays that now drive `m_rd_next_bank` (`e109d28`) were checked the same way, by the 28 egress unit tests, `top_smoke`, `top_latency`, `top_back_to_back`, an assertion that they agree with the link table, and the resequencer proofs, all on the RTL of `e109d28`. |
-| Three of the top-level tests of the changed units have not been run to the end on the final RTL (`e4da4c7`, dispatcher, egress credit, input scheduler and output buffer changes) | `top_smoke`, `top_latency` and `top_back_to_back` passed on the RTL of `e109d28` (`top_latency`: 30.1 cycles mean, 32 at most, against the 48 required; `top_back_to_back`: 2,000 single-cell packets of one flow with no egress gap), and `top_reset_flow_stats` and `top_ecc_egress_fatal_layout` on `e4da4c7`, whose RTL differs only by two lint fixes. `top_ecc_egress_fatal` and `top_class_shares` were stopped by the runner's 40-minute wall-clock limit on the shared machine, at a load average near 50 and with the simulator starting its compile anew twice, and `top_random_1` was stopped by hand for lack of time. No test failed a check. The unit tests of the four units (7 dispatcher, 29 egress credit, 11 input scheduler, 28 egress), the dispatcher and resequencer proofs and the mutants of the changed units passed. |
+| `top_random_1` has not been run to the end on the final RTL (`e4da4c7`, dispatcher, egress credit, input scheduler and output buffer changes) | It was stopped by hand for lack of time on the loaded shared machine. `top_smoke`, `top_latency` and `top_back_to_back` passed on the RTL of `e109d28` (`top_latency`: 30.1 cycles mean, 32 at most, against the 48 required; `top_back_to_back`: 2,000 single-cell packets of one flow with no egress gap), and `top_reset_flow_stats`, `top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout` and `top_class_shares` on `e4da4c7`, whose RTL differs only by two lint fixes. The unit tests of the four units (7 dispatcher, 29 egress credit, 11 input scheduler, 28 egress), the dispatcher and resequencer proofs and the mutants of the changed units passed. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
