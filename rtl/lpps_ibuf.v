@@ -92,7 +92,6 @@ module lpps_ibuf #(
   localparam BCNT_W = `LPPS_BCNT_W;
   localparam CNT_W = `LPPS_CNT_W;
   localparam SYN_W = `LPPS_ERR_SYN_W;
-  localparam KIND_W = `LPPS_ERR_KIND_W;
   localparam ADDR_W = `LPPS_ERR_ADDR_W;
   localparam TABLE_W = `LPPS_ERR_TABLE_W;
   localparam NUM_FLOWS = NUM_PORTS * NUM_CLASSES;
@@ -440,23 +439,7 @@ module lpps_ibuf #(
   reg                                cell_double_reg;
   reg  [                IBUF_AW-1:0] cell_addr_reg;
   reg  [                  SYN_W-1:0] cell_syndrome_reg;
-  wire                               table_single;
-  wire                               table_double;
-  wire [                IBUF_AW-1:0] table_addr;
-  wire [                  SYN_W-1:0] table_syndrome;
-  wire [                TABLE_W-1:0] table_code;
-  reg                                log_valid_next;
-  reg  [                 KIND_W-1:0] log_kind_next;
-  reg  [                IBUF_AW-1:0] log_addr_next;
-  reg  [                  SYN_W-1:0] log_syndrome_next;
-  reg  [                TABLE_W-1:0] log_table_next;
-  reg  [                        1:0] ecc_corr_reg;
-  reg  [                        1:0] ecc_uncorr_reg;
-  reg                                log_valid_reg;
-  reg  [                 KIND_W-1:0] log_kind_reg;
-  reg  [                IBUF_AW-1:0] log_addr_reg;
-  reg  [                  SYN_W-1:0] log_syndrome_reg;
-  reg  [                TABLE_W-1:0] log_table_reg;
+  wire [                IBUF_AW-1:0] log_addr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -491,69 +474,27 @@ module lpps_ibuf #(
   lpps_errlog_select #(
       .TABLES(NUM_TABLE_UNITS),
       .ADDR_W(IBUF_AW)
-  ) u_select (
-      .s_single  (unit_single_reg),
-      .s_double  (unit_double_reg),
-      .s_addr    (unit_addr_reg),
-      .s_syndrome(unit_syndrome_reg),
-      .s_table   (unit_table_reg),
-      .m_single  (table_single),
-      .m_double  (table_double),
-      .m_addr    (table_addr),
-      .m_syndrome(table_syndrome),
-      .m_table   (table_code)
+  ) u_errlog (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_single       (unit_single_reg),
+      .s_double       (unit_double_reg),
+      .s_addr         (unit_addr_reg),
+      .s_syndrome     (unit_syndrome_reg),
+      .s_table        (unit_table_reg),
+      .s_cell_single  (cell_single_reg),
+      .s_cell_double  (cell_double_reg),
+      .s_cell_addr    (cell_addr_reg),
+      .s_cell_syndrome(cell_syndrome_reg),
+      .m_ecc_corr     (m_ecc_corr),
+      .m_ecc_uncorr   (m_ecc_uncorr),
+      .m_log_valid    (m_ecc_log_valid),
+      .m_log_kind     (m_ecc_log_kind),
+      .m_log_addr     (log_addr),
+      .m_log_syndrome (m_ecc_log_syndrome),
+      .m_log_table    (m_ecc_log_table)
   );
 
-  always @(*) begin
-    log_valid_next    = 1'b1;
-    log_kind_next     = `LPPS_ERR_CELL_CORR;
-    log_addr_next     = cell_addr_reg;
-    log_syndrome_next = cell_syndrome_reg;
-    log_table_next    = `LPPS_TABLE_NONE;
-    if (table_double) begin
-      log_kind_next     = `LPPS_ERR_TABLE_UNCORR;
-      log_addr_next     = table_addr;
-      log_syndrome_next = table_syndrome;
-      log_table_next    = table_code;
-    end else if (cell_double_reg) begin
-      log_kind_next = `LPPS_ERR_CELL_UNCORR;
-    end else if (table_single) begin
-      log_kind_next     = `LPPS_ERR_TABLE_CORR;
-      log_addr_next     = table_addr;
-      log_syndrome_next = table_syndrome;
-      log_table_next    = table_code;
-    end else if (!cell_single_reg) begin
-      log_valid_next = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ecc_corr_reg   <= 2'b00;
-      ecc_uncorr_reg <= 2'b00;
-      log_valid_reg  <= 1'b0;
-    end else begin
-      ecc_corr_reg   <= {table_single, cell_single_reg};
-      ecc_uncorr_reg <= {table_double, cell_double_reg};
-      log_valid_reg  <= log_valid_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (log_valid_next) begin
-      log_kind_reg     <= log_kind_next;
-      log_addr_reg     <= log_addr_next;
-      log_syndrome_reg <= log_syndrome_next;
-      log_table_reg    <= log_table_next;
-    end
-  end
-
-  assign m_ecc_corr         = ecc_corr_reg;
-  assign m_ecc_uncorr       = ecc_uncorr_reg;
-  assign m_ecc_log_valid    = log_valid_reg;
-  assign m_ecc_log_kind     = log_kind_reg;
-  assign m_ecc_log_addr     = {{(ADDR_W - IBUF_AW) {1'b0}}, log_addr_reg};
-  assign m_ecc_log_syndrome = log_syndrome_reg;
-  assign m_ecc_log_table    = log_table_reg;
+  assign m_ecc_log_addr = {{(ADDR_W - IBUF_AW) {1'b0}}, log_addr};
 
 endmodule

@@ -43,7 +43,6 @@ module lpps_reasm_errlog #(
 
   localparam TABLES = 4;
   localparam BANK_AW = EBUF_AW - 1;
-  localparam KIND_W = `LPPS_ERR_KIND_W;
   localparam ERR_ADDR_W = `LPPS_ERR_ADDR_W;
   localparam SYN_W = `LPPS_ERR_SYN_W;
   localparam TABLE_W = `LPPS_ERR_TABLE_W;
@@ -86,11 +85,6 @@ module lpps_reasm_errlog #(
   wire [TABLES*ERR_ADDR_W-1:0] table_addrs;
   wire [     TABLES*SYN_W-1:0] table_syndromes;
   wire [   TABLES*TABLE_W-1:0] table_codes;
-  wire                         table_corr;
-  wire                         table_uncorr;
-  wire [       ERR_ADDR_W-1:0] table_addr;
-  wire [            SYN_W-1:0] table_syndrome;
-  wire [          TABLE_W-1:0] table_code;
 
   assign table_single = {ring_single_reg, s_link_single, context_single_reg};
   assign table_double = {ring_double_reg, s_link_double, context_double_reg};
@@ -110,87 +104,29 @@ module lpps_reasm_errlog #(
     `LPPS_TABLE_EGRESS_FREE, `LPPS_TABLE_EGRESS_FREE, `LPPS_TABLE_EGRESS_LINK, `LPPS_TABLE_CONTEXT
   };
 
+  // Ranking, strobes and log
   lpps_errlog_select #(
       .TABLES(TABLES),
       .ADDR_W(ERR_ADDR_W)
   ) u_select (
-      .s_single  (table_single),
-      .s_double  (table_double),
-      .s_addr    (table_addrs),
-      .s_syndrome(table_syndromes),
-      .s_table   (table_codes),
-      .m_single  (table_corr),
-      .m_double  (table_uncorr),
-      .m_addr    (table_addr),
-      .m_syndrome(table_syndrome),
-      .m_table   (table_code)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_single       (table_single),
+      .s_double       (table_double),
+      .s_addr         (table_addrs),
+      .s_syndrome     (table_syndromes),
+      .s_table        (table_codes),
+      .s_cell_single  (s_cell_corr),
+      .s_cell_double  (s_cell_uncorr),
+      .s_cell_addr    ({{(ERR_ADDR_W - EBUF_AW) {1'b0}}, s_cell_addr}),
+      .s_cell_syndrome({{(SYN_W - ECC_W) {1'b0}}, s_cell_syndrome}),
+      .m_ecc_corr     (m_ecc_corr),
+      .m_ecc_uncorr   (m_ecc_uncorr),
+      .m_log_valid    (m_ecc_log_valid),
+      .m_log_kind     (m_ecc_log_kind),
+      .m_log_addr     (m_ecc_log_addr),
+      .m_log_syndrome (m_ecc_log_syndrome),
+      .m_log_table    (m_ecc_log_table)
   );
-
-  // Event of the cycle
-  reg [    KIND_W-1:0] event_kind;
-  reg [ERR_ADDR_W-1:0] event_addr;
-  reg [     SYN_W-1:0] event_syndrome;
-  reg [   TABLE_W-1:0] event_table;
-
-  always @(*) begin
-    if (table_uncorr) begin
-      event_kind     = `LPPS_ERR_TABLE_UNCORR;
-      event_addr     = table_addr;
-      event_syndrome = table_syndrome;
-      event_table    = table_code;
-    end else if (s_cell_uncorr || !table_corr) begin
-      event_kind     = s_cell_uncorr ? `LPPS_ERR_CELL_UNCORR : `LPPS_ERR_CELL_CORR;
-      event_addr     = {{(ERR_ADDR_W - EBUF_AW) {1'b0}}, s_cell_addr};
-      event_syndrome = {{(SYN_W - ECC_W) {1'b0}}, s_cell_syndrome};
-      event_table    = `LPPS_TABLE_NONE;
-    end else begin
-      event_kind     = `LPPS_ERR_TABLE_CORR;
-      event_addr     = table_addr;
-      event_syndrome = table_syndrome;
-      event_table    = table_code;
-    end
-  end
-
-  // Strobes and log
-  reg  [           1:0] ecc_corr_reg;
-  reg  [           1:0] ecc_uncorr_reg;
-  reg                   log_valid_reg;
-  reg  [    KIND_W-1:0] log_kind_reg;
-  reg  [ERR_ADDR_W-1:0] log_addr_reg;
-  reg  [     SYN_W-1:0] log_syndrome_reg;
-  reg  [   TABLE_W-1:0] log_table_reg;
-  wire                  any_event;
-
-  assign any_event = s_cell_corr || s_cell_uncorr || table_corr || table_uncorr;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ecc_corr_reg     <= 2'b00;
-      ecc_uncorr_reg   <= 2'b00;
-      log_valid_reg    <= 1'b0;
-      log_kind_reg     <= {KIND_W{1'b0}};
-      log_addr_reg     <= {ERR_ADDR_W{1'b0}};
-      log_syndrome_reg <= {SYN_W{1'b0}};
-      log_table_reg    <= `LPPS_TABLE_NONE;
-    end else begin
-      ecc_corr_reg   <= {table_corr, s_cell_corr};
-      ecc_uncorr_reg <= {table_uncorr, s_cell_uncorr};
-      log_valid_reg  <= any_event;
-      if (any_event) begin
-        log_kind_reg     <= event_kind;
-        log_addr_reg     <= event_addr;
-        log_syndrome_reg <= event_syndrome;
-        log_table_reg    <= event_table;
-      end
-    end
-  end
-
-  assign m_ecc_corr         = ecc_corr_reg;
-  assign m_ecc_uncorr       = ecc_uncorr_reg;
-  assign m_ecc_log_valid    = log_valid_reg;
-  assign m_ecc_log_kind     = log_kind_reg;
-  assign m_ecc_log_addr     = log_addr_reg;
-  assign m_ecc_log_syndrome = log_syndrome_reg;
-  assign m_ecc_log_table    = log_table_reg;
 
 endmodule
