@@ -248,8 +248,7 @@ module lpps_ibuf_cell_store #(
   reg  [FANOUT_W-1:0] update_count_reg;
   wire [FANOUT_W-1:0] bank_count       [0:1];
   reg                 forward_reg;
-  reg                 free_sure_reg;
-  reg  [         1:0] free_check_reg;
+  reg                 free_reg;
   wire                counting;
   wire                counted;
   wire                forward;
@@ -258,6 +257,7 @@ module lpps_ibuf_cell_store #(
   wire                last_copy;
   wire [FANOUT_W-1:0] count_next;
   wire [         1:0] bank_last;
+  wire                read_last;
 
   always @(posedge clk) begin
     if (s_read_valid) begin
@@ -311,14 +311,16 @@ module lpps_ibuf_cell_store #(
     end
   end
 
+  // The free strobe goes to the ingress in the beat-0 cycle straight from a
+  // register, so the count of the read bank is compared here, as it is read
+  assign read_last = read_cell_reg[0] ? bank_last[1] : bank_last[0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      free_sure_reg  <= 1'b0;
-      free_check_reg <= 2'b00;
+      free_reg <= 1'b0;
     end else begin
-      free_sure_reg <= read_done_reg && ((read_fanout_reg == UNICAST) || (forward && forward_last));
-      free_check_reg <= {2{read_done_reg && (read_fanout_reg != UNICAST) && !forward}} &
-          {read_cell_reg[0], !read_cell_reg[0]};
+      free_reg <= read_done_reg &&
+          ((read_fanout_reg == UNICAST) || (forward ? forward_last : read_last));
     end
   end
 
@@ -326,8 +328,7 @@ module lpps_ibuf_cell_store #(
   assign last_copy   = (count_seen == count_fanout_reg);
   assign count_next  = last_copy ? {FANOUT_W{1'b0}} : count_seen + ONE_COPY;
 
-  // The free strobe goes to the ingress in the beat-0 cycle from registers
-  assign m_read_free = free_sure_reg || |(free_check_reg & bank_last);
+  assign m_read_free = free_reg;
 
   generate
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_count
@@ -343,7 +344,6 @@ module lpps_ibuf_cell_store #(
       // bits as well.
       reg [FANOUT_W-1:0] count_mem      [0:BANK_CELLS-1];
       reg [FANOUT_W-1:0] read_count_reg;
-      reg                read_last_reg;
 
       always @(posedge clk) begin
         if (updating || clearing) begin
@@ -352,12 +352,11 @@ module lpps_ibuf_cell_store #(
         end
         if (counting && (read_bank_reg == bank)) begin
           read_count_reg <= count_mem[read_cell_reg[IBUF_AW-1:1]];
-          read_last_reg  <= (count_mem[read_cell_reg[IBUF_AW-1:1]] == read_fanout_reg);
         end
       end
 
       assign bank_count[bank] = read_count_reg;
-      assign bank_last[bank] = read_last_reg;
+      assign bank_last[bank] = (count_mem[read_cell_reg[IBUF_AW-1:1]] == read_fanout_reg);
       assign count_err_single[bank] = 1'b0;
       assign count_err_double[bank] = 1'b0;
       assign count_err_row[bank] = {ROW_W{1'b0}};

@@ -147,17 +147,23 @@ module lpps_ibuf_read #(
       reg  [CELL_W-1:0] shift_reg;
       reg  [ HDR_W-1:0] hdr_reg;
       reg  [ BEATS-1:0] beat_reg;
+      reg               valid_reg;
       wire              load;
 
       assign load = data_valid_reg && (data_plane_reg == PLANE_INDEX);
 
+      // The valid output has its own register, equal to the OR of beat_reg,
+      // so that it leaves the unit straight from a flop
       always @(posedge clk) begin
         if (!rst_n) begin
-          beat_reg <= {BEATS{1'b0}};
+          beat_reg  <= {BEATS{1'b0}};
+          valid_reg <= 1'b0;
         end else if (load) begin
-          beat_reg <= {{(BEATS - 1) {1'b0}}, 1'b1};
+          beat_reg  <= {{(BEATS - 1) {1'b0}}, 1'b1};
+          valid_reg <= 1'b1;
         end else begin
-          beat_reg <= {beat_reg[BEATS-2:0], 1'b0};
+          beat_reg  <= {beat_reg[BEATS-2:0], 1'b0};
+          valid_reg <= |beat_reg[BEATS-2:0];
         end
       end
 
@@ -170,7 +176,7 @@ module lpps_ibuf_read #(
         end
       end
 
-      assign m_plane_valid[plane] = |beat_reg;
+      assign m_plane_valid[plane] = valid_reg;
       assign m_plane_busy[plane] = (data_valid_reg && (data_plane_reg == PLANE_INDEX)) || (|beat_reg);
       assign m_plane_sop[plane] = beat_reg[0];
       assign m_plane_data[plane*BEAT_W+:BEAT_W] = shift_reg[BEAT_W-1:0];

@@ -72,7 +72,6 @@ module lpps_ibuf_request #(
   wire    [           FLOW_W-1:0] pick_flow;
   wire                            pick_valid;
   wire                            pick_pending;
-  wire                            pick_bypass;
   wire                            pick_more;
   reg     [          IBUF_AW-1:0] head_desc;
   reg     [            LEN_W-1:0] head_len;
@@ -131,14 +130,14 @@ module lpps_ibuf_request #(
     end
   end
 
-  // The head of the flow whose successor is being read comes from the RAM, and
-  // a copy appended to an empty flow can be picked in the cycle it arrives
+  // The head of the flow whose successor is being read comes from the RAM. A
+  // copy appended to an empty flow can be picked in the cycle it arrives, and
+  // each flow puts it in place of its head before the select.
   assign pick_pending = |(pending_reg & pick_onehot);
-  assign pick_bypass = |(bypass & pick_onehot);
   assign pick_more = |(more & pick_onehot);
   assign pick_desc = pick_pending ? link_desc : head_desc;
-  assign pick_len = pick_bypass ? s_append_len : (pick_pending ? link_len : head_len);
-  assign pick_plane = pick_bypass ? s_append_plane : (pick_pending ? link_plane : head_plane);
+  assign pick_len = pick_pending ? link_len : head_len;
+  assign pick_plane = pick_pending ? link_plane : head_plane;
 
   // An empty list, or one whose only copy is popped now, takes the copy as its
   // head. Otherwise the copy is linked behind the tail.
@@ -197,7 +196,7 @@ module lpps_ibuf_request #(
       reg  [LIST_CW-1:0] picked_reg;
       reg                nonempty_reg;
       reg                more_reg;
-      reg                room_reg;
+      reg                eligible_reg;
       reg  [IBUF_AW-1:0] head_desc_reg;
       reg  [  LEN_W-1:0] head_len_reg;
       reg  [PLANE_W-1:0] head_plane_reg;
@@ -215,14 +214,21 @@ module lpps_ibuf_request #(
       wire               several;
       wire [  OUT_W-1:0] outstanding_kept;
       wire [  OUT_W-1:0] outstanding_picked;
+      wire               append_next;
+      wire               room_kept;
+      wire               room_picked;
+      wire               nonempty_kept;
+      wire               nonempty_picked;
 
       // The append select comes from the dispatch result a cycle ahead, registered
+      assign append_next = s_result_valid && (s_result_dest[DEST_W-1:0] == DEST_INDEX) &&
+          (s_result_class == CLASS_INDEX);
+
       always @(posedge clk) begin
         if (!rst_n) begin
           append_hit_reg <= 1'b0;
         end else begin
-          append_hit_reg <= s_result_valid && (s_result_dest[DEST_W-1:0] == DEST_INDEX) &&
-              (s_result_class == CLASS_INDEX);
+          append_hit_reg <= append_next;
         end
       end
 
@@ -240,6 +246,23 @@ module lpps_ibuf_request #(
       assign several            = (count > TWO_ENTRIES);
       assign outstanding_kept   = outstanding_reg - {{(OUT_W - 1) {1'b0}}, s_grant[flow]};
       assign outstanding_picked = outstanding_kept + 1'b1;
+      assign room_kept          = (outstanding_kept != OUT_LIMIT);
+      assign room_picked        = (outstanding_picked != OUT_LIMIT);
+      assign nonempty_kept      = append_hit || nonempty_reg;
+      assign nonempty_picked    = append_hit ? nonempty_reg : more_reg;
+
+      // Eligibility for the next pick, kept in its own flop. The append
+      // select drives most of the flow's state, and its load was the start of
+      // the slowest path through the arbiter.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          eligible_reg <= 1'b0;
+        end else if (pick_hit) begin
+          eligible_reg <= (nonempty_picked || append_next) && room_picked;
+        end else begin
+          eligible_reg <= (nonempty_kept || append_next) && room_kept;
+        end
+      end
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -247,7 +270,6 @@ module lpps_ibuf_request #(
           picked_reg      <= {LIST_CW{1'b0}};
           nonempty_reg    <= 1'b0;
           more_reg        <= 1'b0;
-          room_reg        <= 1'b1;
           outstanding_reg <= {OUT_W{1'b0}};
           frontier_reg    <= {SEQ_W{1'b0}};
         end else begin
@@ -258,14 +280,12 @@ module lpps_ibuf_request #(
             picked_reg <= picked_reg + ONE_ENTRY;
           end
           if (pick_hit) begin
-            nonempty_reg    <= append_hit ? nonempty_reg : more_reg;
+            nonempty_reg    <= nonempty_picked;
             more_reg        <= append_hit ? more_reg : several;
-            room_reg        <= (outstanding_picked != OUT_LIMIT);
             outstanding_reg <= outstanding_picked;
           end else begin
-            nonempty_reg    <= append_hit || nonempty_reg;
+            nonempty_reg    <= nonempty_kept;
             more_reg        <= append_hit ? nonempty_reg : more_reg;
-            room_reg        <= (outstanding_kept != OUT_LIMIT);
             outstanding_reg <= outstanding_kept;
           end
           frontier_reg <= frontier_reg + {{(SEQ_W - 1) {1'b0}}, s_grant[flow]};
@@ -288,14 +308,14 @@ module lpps_ibuf_request #(
       end
 
       assign bypass[flow] = append_hit && !nonempty_reg;
-      assign eligible[flow] = (nonempty_reg || append_hit) && room_reg;
+      assign eligible[flow] = eligible_reg;
       assign more[flow] = more_reg;
 
       assign append_hit_flat[flow] = append_hit;
       assign append_direct_flat[flow] = direct;
       assign head_desc_flat[flow*IBUF_AW+:IBUF_AW] = head_desc_reg;
-      assign head_len_flat[flow*LEN_W+:LEN_W] = head_len_reg;
-      assign head_plane_flat[flow*PLANE_W+:PLANE_W] = head_plane_reg;
+      assign head_len_flat[flow*LEN_W+:LEN_W] = bypass[flow] ? s_append_len : head_len_reg;
+      assign head_plane_flat[flow*PLANE_W+:PLANE_W] = bypass[flow] ? s_append_plane : head_plane_reg;
       assign tail_flat[flow*IBUF_AW+:IBUF_AW] = tail_reg;
       assign m_frontier[flow*SEQ_W+:SEQ_W] = frontier_reg;
     end

@@ -233,20 +233,37 @@ module lpps_ibuf_voq #(
   assign m_read_desc = dec_desc;
   assign m_read_fanout = dec_fanout;
 
-  // Decision selects, decoded per plane
+  // Decision selects, decoded per plane. The output is decoded in two halves
+  // and the halves are joined, so that each scheduler port drives a few
+  // gates rather than one per output. In the core these ports come straight
+  // from the scheduler's registers, and their load counts on that path.
+  localparam LOW_W = DEST_W / 2;
+  localparam HIGH_W = DEST_W - LOW_W;
+
   genvar select;
   genvar sched_plane;
   generate
-    for (select = 0; select < (1 << DEST_W); select = select + 1) begin : g_dest_hit
-      localparam [DEST_W-1:0] INDEX = select;
-      for (sched_plane = 0; sched_plane < NUM_PLANES; sched_plane = sched_plane + 1) begin : g_plane
-        assign dec_dest_hit[sched_plane*(1<<DEST_W)+select] = s_sched_valid[sched_plane] &&
-            (s_sched_dest[sched_plane*PORT_W+:DEST_W] == INDEX);
+    for (sched_plane = 0; sched_plane < NUM_PLANES; sched_plane = sched_plane + 1) begin : g_decode
+      wire [(1<<LOW_W)-1:0] low_hit;
+      wire [(1<<HIGH_W)-1:0] high_hit;
+      wire [DEST_W-1:0] dest;
+
+      assign dest = s_sched_dest[sched_plane*PORT_W+:DEST_W];
+
+      for (select = 0; select < (1 << LOW_W); select = select + 1) begin : g_low
+        localparam [LOW_W-1:0] INDEX = select;
+        assign low_hit[select] = s_sched_valid[sched_plane] && (dest[LOW_W-1:0] == INDEX);
       end
-    end
-    for (select = 0; select < NUM_CLASSES; select = select + 1) begin : g_class_hit
-      localparam [CLASS_W-1:0] INDEX = select;
-      for (sched_plane = 0; sched_plane < NUM_PLANES; sched_plane = sched_plane + 1) begin : g_plane
+      for (select = 0; select < (1 << HIGH_W); select = select + 1) begin : g_high
+        localparam [HIGH_W-1:0] INDEX = select;
+        assign high_hit[select] = (dest[DEST_W-1:LOW_W] == INDEX);
+      end
+      for (select = 0; select < (1 << DEST_W); select = select + 1) begin : g_dest_hit
+        assign dec_dest_hit[sched_plane*(1<<DEST_W)+select] =
+            low_hit[select%(1<<LOW_W)] && high_hit[select/(1<<LOW_W)];
+      end
+      for (select = 0; select < NUM_CLASSES; select = select + 1) begin : g_class_hit
+        localparam [CLASS_W-1:0] INDEX = select;
         assign dec_class_hit[sched_plane*NUM_CLASSES+select] =
             (s_sched_class[sched_plane*CLASS_W+:CLASS_W] == INDEX);
       end
