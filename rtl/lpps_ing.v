@@ -76,12 +76,6 @@ module lpps_ing #(
   // of the four is the output register.
   localparam FIFO_DEPTH = 4;
   localparam FIFO_CW = $clog2(FIFO_DEPTH + 1);
-  localparam QUEUE_DEPTH = FIFO_DEPTH - 1;
-  localparam QUEUE_CW = $clog2(QUEUE_DEPTH + 1);
-  localparam QUEUE_PW = $clog2(QUEUE_DEPTH);
-  localparam integer QUEUE_LAST_ENTRY = QUEUE_DEPTH - 1;
-  localparam [QUEUE_CW-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_CW-1:0];
-  localparam [QUEUE_PW-1:0] QUEUE_LAST = QUEUE_LAST_ENTRY[QUEUE_PW-1:0];
 `ifdef LPPS_NO_MCAST
   localparam CELL_INFO_W = 1 + 1 + PORT_W + CLASS_W + LEN_W + BCNT_W + 1;
 `else
@@ -91,6 +85,7 @@ module lpps_ing #(
 
   localparam [BCNT_W-1:0] BCNT_FULL = {BCNT_W{1'b1}};
   localparam [LEN_W-1:0] ONE_CELL = 1;
+  localparam [LEN_W-1:0] TWO_CELLS = 2;
   localparam [WIDE_W-1:0] LMAX_WIDE = LMAX;
 
   // Free cells the pause level leaves to the lossy classes, so that a
@@ -104,11 +99,9 @@ module lpps_ing #(
   // is kept as a one-hot code.
   (* keep *)reg     [            NUM_CLASSES-1:0] lossless_reg;
   (* keep *)reg     [NUM_CLASSES*ALPHA_CODES-1:0] scale_reg;
-  (* keep *)reg     [      NUM_CLASSES*CNT_W-1:0] headroom_reg;
   reg     [            ALPHA_CODES-1:0] hdr_scale_reg;
   reg     [NUM_CLASSES*ALPHA_CODES-1:0] scale_next;
-  reg     [                 WIDE_W-1:0] reserve_reg;
-  reg     [                 WIDE_W-1:0] pause_reserve_reg;
+  (* keep *)reg     [                 WIDE_W-1:0] reserve_reg;
   reg     [                 WIDE_W-1:0] headroom_sum;
   reg     [                 WIDE_W-1:0] pause_reserve_next;
   reg     [                 WIDE_W-1:0] reserve_next;
@@ -126,16 +119,13 @@ module lpps_ing #(
   wire    [                  LEN_W-1:0] hdr_len;
   wire                                  hdr_mcast;
   wire    [              NUM_PORTS-1:0] hdr_dests;
+  wire    [                   PORT_W:0] hdr_fanout;
   wire                                  malformed;
 
   // Packet being stored or discarded
   reg                                   pkt_store_reg;
-  reg     [                 PORT_W-1:0] pkt_dest_reg;
-  reg     [                CLASS_W-1:0] pkt_class_reg;
   reg     [                  LEN_W-1:0] pkt_count_reg;
-  reg     [                  LEN_W-1:0] pkt_remaining_reg;
-  reg                                   pkt_mcast_reg;
-  reg     [              NUM_PORTS-1:0] pkt_dests_reg;
+  reg     [                  LEN_W-1:0] pkt_after_reg;
 
   // Event strobes
   reg                                   drop_valid_reg;
@@ -149,20 +139,8 @@ module lpps_ing #(
   wire                                  advance;
   wire    [                FIFO_CW-1:0] fifo_count;
   wire    [                 FIFO_W-1:0] fifo_in;
-  reg     [                 FIFO_W-1:0] queue_reg          [0:QUEUE_DEPTH-1];
-  reg     [               QUEUE_PW-1:0] queue_write_reg;
-  reg     [               QUEUE_PW-1:0] queue_read_reg;
-  reg     [               QUEUE_CW-1:0] queue_count_reg;
-  reg     [               QUEUE_CW-1:0] queue_count_next;
-  reg     [                 FIFO_W-1:0] queue_head;
-  wire                                  queue_valid;
-  wire                                  queue_full;
-  wire                                  queue_push;
-  wire                                  queue_pop;
-  wire                                  head_free;
-  reg                                   head_valid_reg;
-  integer                               queue_entry;
-  reg     [                 FIFO_W-1:0] head_reg;
+  wire    [                 FIFO_W-1:0] fifo_out;
+  wire                                  unused_fifo_ready;
 
   wire                                  lossless;
   wire                                  fits;
@@ -221,19 +199,15 @@ module lpps_ing #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lossless_reg      <= {NUM_CLASSES{1'b0}};
-      scale_reg         <= {NUM_CLASSES{one_hot(ALPHA_ONE)}};
-      headroom_reg      <= {(NUM_CLASSES * CNT_W) {1'b0}};
-      reserve_reg       <= {WIDE_W{1'b0}};
-      pause_reserve_reg <= LOSSY_FLOOR;
-      buf_ready_reg     <= 1'b0;
+      lossless_reg  <= {NUM_CLASSES{1'b0}};
+      scale_reg     <= {NUM_CLASSES{one_hot(ALPHA_ONE)}};
+      reserve_reg   <= {WIDE_W{1'b0}};
+      buf_ready_reg <= 1'b0;
     end else begin
-      lossless_reg      <= cfg_lossless;
-      scale_reg         <= scale_next;
-      headroom_reg      <= cfg_headroom;
-      reserve_reg       <= reserve_next;
-      pause_reserve_reg <= pause_reserve_next;
-      buf_ready_reg     <= s_buf_ready;
+      lossless_reg  <= cfg_lossless;
+      scale_reg     <= scale_next;
+      reserve_reg   <= reserve_next;
+      buf_ready_reg <= s_buf_ready;
     end
   end
 
@@ -277,6 +251,7 @@ module lpps_ing #(
       .hdr_len        (hdr_len),
       .hdr_mcast      (hdr_mcast),
       .hdr_dests      (hdr_dests),
+      .hdr_fanout     (hdr_fanout),
       .malformed      (malformed)
   );
 
@@ -297,13 +272,13 @@ module lpps_ing #(
       .target_dests (target_dests),
       .reserve      (reserve_reg),
       .hdr_threshold(hdr_threshold),
-      .first_event  (first_event),
       .admit_event  (admit_event),
       .release_event(release_event),
       .reserve_cells(reserve_cells),
       .release_cells(release_cells),
       .packet_end   (packet_end),
-      .cell_len     (cell_len),
+      .pkt_cells    (pkt_count_reg),
+      .hdr_fanout   (hdr_fanout),
       .s_leave_valid(s_leave_valid),
       .s_leave_dest (s_leave_dest),
       .s_leave_class(s_leave_class),
@@ -322,18 +297,19 @@ module lpps_ing #(
       .NUM_CLASSES(NUM_CLASSES),
       .WIDE_W     (WIDE_W)
   ) u_pause (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lossless     (lossless_reg),
-      .scale        (scale_reg),
-      .hdr_scale    (hdr_scale_reg),
-      .headroom     (headroom_reg),
-      .free_lossy   (free_lossy),
-      .free_count   (free_count),
-      .pause_reserve(pause_reserve_reg),
-      .queue_count  (queue_count),
-      .hdr_threshold(hdr_threshold),
-      .pause        (pause)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lossless          (lossless_reg),
+      .scale             (scale_reg),
+      .hdr_scale         (hdr_scale_reg),
+      .scale_next        (scale_next),
+      .headroom_next     (cfg_headroom),
+      .pause_reserve_next(pause_reserve_next),
+      .free_lossy        (free_lossy),
+      .free_count        (free_count),
+      .queue_count       (queue_count),
+      .hdr_threshold     (hdr_threshold),
+      .pause             (pause)
   );
 
   assign s_pause = pause & {NUM_CLASSES{rst_n}};
@@ -345,10 +321,11 @@ module lpps_ing #(
   assign hold = beat_valid && beat_first && !malformed && lossless && !(fits && desc_fits);
   assign advance = beat_valid && !hold;
 
-  // Queues of the packet. A first beat works on those of its header, a later
-  // beat on those of its packet.
-  assign target_class = beat_first ? hdr_class : pkt_class_reg;
-  assign target_dests = beat_first ? hdr_dests : pkt_dests_reg;
+  // Queues of the packet. The header registers load only with a first beat,
+  // so they hold the header of the beat in decision, whether it is the first
+  // or a later one, and the queues need no select on the first beat.
+  assign target_class = hdr_class;
+  assign target_dests = hdr_dests;
 
   // Beat outcome
   assign first_event = advance && beat_first;
@@ -357,7 +334,7 @@ module lpps_ing #(
   assign drop_event = first_event && !malformed && !admit;
 
   // Length check against TLAST
-  assign remaining_after = pkt_remaining_reg - 1'b1;
+  assign remaining_after = pkt_after_reg;
   assign stored = admit_event || (advance && !beat_first && pkt_store_reg);
   assign cut_long = beat_first ? (hdr_len == ONE_CELL) && !beat_last :
       (remaining_after == {LEN_W{1'b0}}) && !beat_last;
@@ -366,8 +343,8 @@ module lpps_ing #(
   assign cell_last = beat_last || cut_long;
   assign cell_len = beat_first ? ONE_CELL : pkt_count_reg + 1'b1;
   assign cell_bcnt = cut_long ? BCNT_FULL : beat_bcnt;
-  assign cell_dest = beat_first ? (hdr_mcast ? {PORT_W{1'b0}} : hdr_dest) : pkt_dest_reg;
-  assign cell_class = beat_first ? hdr_class : pkt_class_reg;
+  assign cell_dest = hdr_mcast ? {PORT_W{1'b0}} : hdr_dest;
+  assign cell_class = hdr_class;
 
   // A packet ending on its first beat reserves its one cell right away
   assign reserve_cells = beat_last ? ONE_CELL : hdr_len;
@@ -387,17 +364,15 @@ module lpps_ing #(
     end
   end
 
+  // Cells of the packet so far and those declared after the next beat, kept
+  // ready so that the counter updates of a later beat start from registers
   always @(posedge clk) begin
     if (first_event) begin
-      pkt_dest_reg      <= hdr_mcast ? {PORT_W{1'b0}} : hdr_dest;
-      pkt_mcast_reg     <= hdr_mcast;
-      pkt_dests_reg     <= hdr_dests;
-      pkt_class_reg     <= hdr_class;
-      pkt_count_reg     <= ONE_CELL;
-      pkt_remaining_reg <= hdr_len - 1'b1;
+      pkt_count_reg <= ONE_CELL;
+      pkt_after_reg <= hdr_len - TWO_CELLS;
     end else if (advance && pkt_store_reg) begin
-      pkt_count_reg     <= pkt_count_reg + 1'b1;
-      pkt_remaining_reg <= remaining_after;
+      pkt_count_reg <= pkt_count_reg + 1'b1;
+      pkt_after_reg <= pkt_after_reg - 1'b1;
     end
   end
 
@@ -417,9 +392,6 @@ module lpps_ing #(
 
   assign m_cell_mcast = 1'b0;
   assign m_cell_dests = {NUM_PORTS{1'b0}};
-
-  wire unused_packet_kind;
-  assign unused_packet_kind = pkt_mcast_reg;
 `else
   assign fifo_in = {
     beat_data,
@@ -430,78 +402,29 @@ module lpps_ing #(
     cell_len,
     cell_bcnt,
     cut_long || ended_short,
-    beat_first ? hdr_mcast : pkt_mcast_reg,
+    hdr_mcast,
     target_dests
   };
 `endif
 
   // Cell FIFO. Its head sits in an output register, so a cell leaves the
-  // unit straight from a flop, and a cell goes into the head register at once
-  // when it is free and nothing waits behind it. The cells therefore take the
-  // same cycles as through a plain FIFO of FIFO_DEPTH entries. The entry at
-  // the write pointer and the head register load whenever they are free,
-  // because the late store decision only needs to move the pointers.
-  assign head_free   = !head_valid_reg || m_cell_ready;
-  assign queue_valid = (queue_count_reg != {QUEUE_CW{1'b0}});
-  assign queue_full  = (queue_count_reg == QUEUE_FULL);
-  assign queue_pop   = head_free && queue_valid;
-  assign queue_push  = stored && !(head_free && !queue_valid);
-
-  always @(*) begin
-    queue_count_next = queue_count_reg;
-    if (queue_push && !queue_pop) begin
-      queue_count_next = queue_count_reg + 1'b1;
-    end else if (queue_pop && !queue_push) begin
-      queue_count_next = queue_count_reg - 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_write_reg <= {QUEUE_PW{1'b0}};
-      queue_read_reg  <= {QUEUE_PW{1'b0}};
-      queue_count_reg <= {QUEUE_CW{1'b0}};
-      head_valid_reg  <= 1'b0;
-    end else begin
-      if (queue_push) begin
-        queue_write_reg <= (queue_write_reg == QUEUE_LAST) ? {QUEUE_PW{1'b0}} :
-            queue_write_reg + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_read_reg <= (queue_read_reg == QUEUE_LAST) ? {QUEUE_PW{1'b0}} : queue_read_reg + 1'b1;
-      end
-      queue_count_reg <= queue_count_next;
-      if (head_free) begin
-        head_valid_reg <= queue_valid || stored;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (queue_entry = 0; queue_entry < QUEUE_DEPTH; queue_entry = queue_entry + 1) begin
-      if (!queue_full && (queue_write_reg == queue_entry[QUEUE_PW-1:0])) begin
-        queue_reg[queue_entry] <= fifo_in;
-      end
-    end
-  end
-
-  always @(*) begin
-    queue_head = {FIFO_W{1'b0}};
-    for (queue_entry = 0; queue_entry < QUEUE_DEPTH; queue_entry = queue_entry + 1) begin
-      queue_head = queue_head |
-          (queue_reg[queue_entry] & {FIFO_W{queue_read_reg == queue_entry[QUEUE_PW-1:0]}});
-    end
-  end
-
-  always @(posedge clk) begin
-    if (head_free) begin
-      head_reg <= queue_valid ? queue_head : fifo_in;
-    end
-  end
-
-  assign fifo_count   = {{(FIFO_CW - QUEUE_CW) {1'b0}}, queue_count_reg} +
-      {{(FIFO_CW - 1) {1'b0}}, head_valid_reg};
-  assign m_cell_valid = head_valid_reg;
+  // unit straight from a flop. The FIFO has room for every stored cell,
+  // because the input handshake counts the beat held here as well.
+  lpps_fifo #(
+      .DEPTH   (FIFO_DEPTH),
+      .WIDTH   (FIFO_W),
+      .HEAD_REG(1)
+  ) u_cell_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(stored),
+      .s_ready(unused_fifo_ready),
+      .s_data (fifo_in),
+      .m_valid(m_cell_valid),
+      .m_ready(m_cell_ready),
+      .m_data (fifo_out),
+      .count  (fifo_count)
+  );
 
 `ifdef LPPS_NO_MCAST
   assign {m_cell_data,
@@ -511,7 +434,7 @@ module lpps_ing #(
           m_cell_class,
           m_cell_len,
           m_cell_bcnt,
-          m_cell_err} = head_reg;
+          m_cell_err} = fifo_out;
 `else
   assign {m_cell_data,
           m_cell_first,
@@ -522,7 +445,7 @@ module lpps_ing #(
           m_cell_bcnt,
           m_cell_err,
           m_cell_mcast,
-          m_cell_dests} = head_reg;
+          m_cell_dests} = fifo_out;
 `endif
 
   // Events

@@ -24,13 +24,13 @@ module lpps_ing_admit #(
     input wire [       WIDE_W-1:0] reserve,
     input wire [       WIDE_W-1:0] hdr_threshold,
 
-    input wire                   first_event,
     input wire                   admit_event,
     input wire                   release_event,
     input wire [`LPPS_LEN_W-1:0] reserve_cells,
     input wire [`LPPS_LEN_W-1:0] release_cells,
     input wire                   packet_end,
-    input wire [`LPPS_LEN_W-1:0] cell_len,
+    input wire [`LPPS_LEN_W-1:0] pkt_cells,
+    input wire [ `LPPS_PORT_W:0] hdr_fanout,
 
     input wire                     s_leave_valid,
     input wire [ `LPPS_PORT_W-1:0] s_leave_dest,
@@ -87,6 +87,8 @@ module lpps_ing_admit #(
       wire [ CNT_W-1:0] hdr_count;
       wire [WIDE_W-1:0] sum;
       wire              leave_here;
+      wire [ CNT_W-1:0] reserve_sum;
+      wire [ CNT_W-1:0] release_sum;
 
       // Only a first beat is checked, so the check reads the header's class
       // straight from its register
@@ -96,11 +98,13 @@ module lpps_ing_admit #(
       assign target_fits[dest] = !hdr_dests[dest] || (sum <= hdr_threshold);
 
       // Only a queue of the packet can take a reservation or a release, and
-      // only the leaving queue can drop by one
+      // only the leaving queue can drop by one. The leave goes into each sum
+      // as a third term or a carry, so both candidates take one adder.
       assign leave_here = s_leave_valid && (leave_queue == {DEST_INDEX, target_class});
-      assign target_next[dest*CNT_W+:CNT_W] = (beat_first ?
-          count + {{(CNT_W - LEN_W) {1'b0}}, reserve_cells} :
-          count - {{(CNT_W - LEN_W) {1'b0}}, release_cells}) - {{(CNT_W - 1) {1'b0}}, leave_here};
+      assign reserve_sum = count + {{(CNT_W - LEN_W) {1'b0}}, reserve_cells} + {CNT_W{leave_here}};
+      assign release_sum = count + ~{{(CNT_W - LEN_W) {1'b0}}, release_cells} +
+          {{(CNT_W - 1) {1'b0}}, !leave_here};
+      assign target_next[dest*CNT_W+:CNT_W] = beat_first ? reserve_sum : release_sum;
     end
   endgenerate
 
@@ -148,7 +152,7 @@ module lpps_ing_admit #(
   assign desc_fits = 1'b1;
 
   wire unused_descriptor_inputs;
-  assign unused_descriptor_inputs = |{1'b0, first_event, packet_end, cell_len};
+  assign unused_descriptor_inputs = |{1'b0, packet_end, pkt_cells, hdr_fanout};
 `else
   // Descriptors. A queued copy holds one of the input buffer's IBUF_CELLS
   // descriptors until its last cell leaves, which we cannot see. So we bound
@@ -162,40 +166,24 @@ module lpps_ing_admit #(
   localparam PORT_W = `LPPS_PORT_W;
   localparam FANOUT_W = PORT_W + 1;
   localparam [CNT_W-1:0] DESC_COUNT = IBUF_CELLS;
-  localparam [LEN_W-1:0] ONE_CELL = 1;
 
-  reg     [   CNT_W-1:0] slack_reg      [0:NUM_QUEUES-1];
-  reg     [   CNT_W-1:0] desc_room_reg;
-  reg     [FANOUT_W-1:0] hdr_fanout;
-  reg     [FANOUT_W-1:0] pkt_fanout_reg;
-  wire    [FANOUT_W-1:0] end_copies;
-  wire    [   CNT_W-1:0] end_slack      [ 0:NUM_PORTS-1];
-  wire                   leave_targeted;
-  wire    [   CNT_W-1:0] leave_slack;
-  wire    [   CNT_W-1:0] leave_kept;
-  wire    [   CNT_W-1:0] leave_ended;
-  wire                   trim_kept;
-  wire                   trim_ended;
-  wire    [   CNT_W-1:0] room_up;
-  wire    [   CNT_W-1:0] room_kept;
-  wire    [   CNT_W-1:0] room_ended;
-  integer                copy_port;
-
-  always @(*) begin
-    hdr_fanout = {FANOUT_W{1'b0}};
-    for (copy_port = 0; copy_port < NUM_PORTS; copy_port = copy_port + 1) begin
-      hdr_fanout = hdr_fanout + {{(FANOUT_W - 1) {1'b0}}, hdr_dests[copy_port]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (first_event) begin
-      pkt_fanout_reg <= hdr_fanout;
-    end
-  end
+  reg  [   CNT_W-1:0] slack_reg      [0:NUM_QUEUES-1];
+  reg  [   CNT_W-1:0] desc_room_reg;
+  wire [FANOUT_W-1:0] end_copies;
+  wire [   CNT_W-1:0] end_slack      [ 0:NUM_PORTS-1];
+  wire                leave_targeted;
+  wire [   CNT_W-1:0] leave_slack;
+  wire [   CNT_W-1:0] leave_kept;
+  wire [   CNT_W-1:0] leave_ended;
+  wire [   CNT_W-1:0] leave_later;
+  wire                trim_kept;
+  wire                trim_ended;
+  wire [   CNT_W-1:0] room_up;
+  wire [   CNT_W-1:0] room_kept;
+  wire [   CNT_W-1:0] room_ended;
 
   assign desc_fits = ({{(CNT_W - FANOUT_W) {1'b0}}, hdr_fanout} <= desc_room_reg);
-  assign end_copies = beat_first ? hdr_fanout : pkt_fanout_reg;
+  assign end_copies = hdr_fanout;
 
   // A leave on a queue that the packet end of the same cycle grows by one
   // cell only cannot take the new copy back, and with more cells it takes none.
@@ -204,9 +192,10 @@ module lpps_ing_admit #(
   assign leave_targeted = (s_leave_class == target_class) && target_dests[s_leave_dest[DEST_W-1:0]];
   assign leave_slack = slack_reg[leave_queue];
   assign leave_kept = slack_left(leave_slack);
-  assign leave_ended = slack_left(leave_slack + {{(CNT_W - LEN_W) {1'b0}}, cell_len} - 1'b1);
+  assign leave_later = slack_left(leave_slack + {{(CNT_W - LEN_W) {1'b0}}, pkt_cells});
+  assign leave_ended = beat_first ? leave_kept : leave_later;
   assign trim_kept = s_leave_valid && (leave_slack == {CNT_W{1'b0}});
-  assign trim_ended = trim_kept && !(leave_targeted && (cell_len != ONE_CELL));
+  assign trim_ended = trim_kept && !(leave_targeted && !beat_first);
 
   // The room takes a trimmed copy back as a select between the count and the
   // count plus one. An add of the trim bit would be shared by synthesis with
@@ -220,8 +209,12 @@ module lpps_ing_admit #(
     for (dest = 0; dest < NUM_PORTS; dest = dest + 1) begin : g_slack
       localparam [DEST_W-1:0] DEST_INDEX = dest;
 
-      assign end_slack[dest] = slack_reg[{DEST_INDEX, target_class}] +
-          {{(CNT_W - LEN_W) {1'b0}}, cell_len} - 1'b1;
+      wire [CNT_W-1:0] slack_later;
+
+      // A first beat is a packet's first cell and adds nothing to the slack
+      assign slack_later = slack_reg[{DEST_INDEX, target_class}] +
+          {{(CNT_W - LEN_W) {1'b0}}, pkt_cells};
+      assign end_slack[dest] = beat_first ? slack_reg[{DEST_INDEX, target_class}] : slack_later;
     end
   endgenerate
 

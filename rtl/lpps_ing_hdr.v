@@ -32,6 +32,7 @@ module lpps_ing_hdr #(
     output wire [  `LPPS_LEN_W-1:0] hdr_len,
     output wire                     hdr_mcast,
     output wire [    NUM_PORTS-1:0] hdr_dests,
+    output wire [   `LPPS_PORT_W:0] hdr_fanout,
     output wire                     malformed
 );
 
@@ -60,6 +61,8 @@ module lpps_ing_hdr #(
   reg                     hdr_mcast_reg;
   reg     [NUM_PORTS-1:0] hdr_dests_reg;
   reg     [NUM_PORTS-1:0] hdr_dests_next;
+  reg     [     PORT_W:0] hdr_fanout_reg;
+  reg     [     PORT_W:0] hdr_fanout_next;
   reg                     in_packet_reg;
   reg                     waiting_reg;
   reg     [   BCNT_W-1:0] keep_bcnt;
@@ -104,6 +107,14 @@ module lpps_ing_hdr #(
   end
 `endif
 
+  // Copies of the packet, counted here so that the decision compares a register
+  always @(*) begin
+    hdr_fanout_next = {(PORT_W + 1) {1'b0}};
+    for (bit_index = 0; bit_index < NUM_PORTS; bit_index = bit_index + 1) begin
+      hdr_fanout_next = hdr_fanout_next + {{PORT_W{1'b0}}, hdr_dests_next[bit_index]};
+    end
+  end
+
   always @(posedge clk) begin
     if (accept) begin
       beat_first_reg <= !in_packet_reg;
@@ -111,11 +122,12 @@ module lpps_ing_hdr #(
       beat_data_reg  <= s_axis_tdata;
       beat_bcnt_reg  <= s_axis_tlast ? keep_bcnt : BCNT_FULL;
       if (!in_packet_reg) begin
-        hdr_dest_reg  <= s_axis_tuser[`LPPS_TUI_DEST];
+        hdr_dest_reg <= s_axis_tuser[`LPPS_TUI_DEST];
         hdr_class_reg <= s_axis_tuser[`LPPS_TUI_CLASS];
-        hdr_len_reg   <= s_axis_tuser[`LPPS_TUI_LEN];
+        hdr_len_reg <= s_axis_tuser[`LPPS_TUI_LEN];
         hdr_mcast_reg <= s_axis_tuser[`LPPS_TUI_MCAST];
         hdr_dests_reg <= hdr_dests_next;
+        hdr_fanout_reg <= hdr_fanout_next;
       end
     end
   end
@@ -140,6 +152,7 @@ module lpps_ing_hdr #(
   assign hdr_len    = hdr_len_reg;
   assign hdr_mcast  = hdr_mcast_reg;
   assign hdr_dests  = hdr_dests_reg;
+  assign hdr_fanout = hdr_fanout_reg;
 
   wire unused_ok;
   assign unused_ok = |{1'b0, s_axis_tuser, cfg_mcast_group};

@@ -20,10 +20,11 @@ module lpps_ing_pause #(
     input wire [                      NUM_CLASSES-1:0] lossless,
     input wire [   NUM_CLASSES*(1<<`LPPS_ALPHA_W)-1:0] scale,
     input wire [               (1<<`LPPS_ALPHA_W)-1:0] hdr_scale,
-    input wire [          NUM_CLASSES*`LPPS_CNT_W-1:0] headroom,
+    input wire [   NUM_CLASSES*(1<<`LPPS_ALPHA_W)-1:0] scale_next,
+    input wire [          NUM_CLASSES*`LPPS_CNT_W-1:0] headroom_next,
+    input wire [                           WIDE_W-1:0] pause_reserve_next,
     input wire [                           WIDE_W-1:0] free_lossy,
     input wire [                      `LPPS_CNT_W-1:0] free_count,
-    input wire [                           WIDE_W-1:0] pause_reserve,
     input wire [NUM_PORTS*NUM_CLASSES*`LPPS_CNT_W-1:0] queue_count,
 
     output wire [WIDE_W-1:0] hdr_threshold,
@@ -39,22 +40,28 @@ module lpps_ing_pause #(
   // Wide enough for the reserve shifted up by 3 or the headroom by 4, added
   localparam LEVEL_W = WIDE_W + 4;
 
-  integer                   pause_class;
-  integer                   port;
+  integer                               pause_class;
+  integer                               port;
 
-  reg     [    LEVEL_W-1:0] class_free;
-  reg     [ALPHA_CODES-1:0] class_code;
-  reg     [    LEVEL_W-1:0] class_reserve;
-  reg     [    LEVEL_W-1:0] class_headroom;
-  reg     [      LEVEL_W:0] class_margin;
-  reg     [    LEVEL_W-1:0] class_above;
-  reg     [    LEVEL_W-1:0] class_count;
-  reg     [    LEVEL_W-1:0] pause_level;
-  reg     [    LEVEL_W-1:0] calm_level;
-  reg                       above;
-  reg                       calm;
-  reg     [NUM_CLASSES-1:0] pause_next;
-  reg     [NUM_CLASSES-1:0] pause_reg;
+  reg     [                LEVEL_W-1:0] class_free;
+  reg     [            ALPHA_CODES-1:0] class_code;
+  reg     [                LEVEL_W-1:0] class_reserve;
+  reg     [                LEVEL_W-1:0] class_headroom;
+  reg     [                LEVEL_W+1:0] class_margin;
+  reg     [NUM_CLASSES*(LEVEL_W+1)-1:0] offset_next;
+  reg     [                LEVEL_W-1:0] class_above;
+  reg     [                LEVEL_W-1:0] class_count;
+  reg     [                LEVEL_W-1:0] pause_level;
+  reg     [                LEVEL_W-1:0] calm_level;
+  reg                                   above;
+  reg                                   calm;
+  reg     [            NUM_CLASSES-1:0] pause_next;
+  reg     [            NUM_CLASSES-1:0] pause_reg;
+
+  // Settings term of the pause level, registered with the alpha codes from
+  // the settings as they come. It is equal in every input, so it is marked
+  // to keep synthesis from joining it across inputs.
+  (* keep *)reg     [NUM_CLASSES*(LEVEL_W+1)-1:0] offset_reg;
 
   // F times alpha, as a shift picked by the one-hot alpha code
   function [WIDE_W-1:0] scaled;
@@ -80,8 +87,10 @@ module lpps_ing_pause #(
   // max(0, alpha x max(0, F - R) - H) takes a single subtraction from F:
   // max(0, (F << k) - ((R << k) + H)) for alpha = 2^k, and
   // max(0, F - (R + (H << k))) >> k for alpha = 2^-k. The second form is
-  // exact because H << k is a whole number of 2^k steps. The three terms go
-  // into one sum, so the settings and the free count each meet one adder.
+  // exact because H << k is a whole number of 2^k steps. The settings term
+  // is summed from the settings as they come and registered beside the alpha
+  // codes, so the free count meets a single subtraction on its way to the
+  // pause register.
   function [LEVEL_W-1:0] scaled_level;
     input [LEVEL_W-1:0] value;
     input [ALPHA_CODES-1:0] code;
@@ -121,18 +130,41 @@ module lpps_ing_pause #(
     end
   endfunction
 
+  // Reserve and headroom, scaled
+  always @(*) begin
+    for (pause_class = 0; pause_class < NUM_CLASSES; pause_class = pause_class + 1) begin
+      class_code = scale_next[pause_class*ALPHA_CODES+:ALPHA_CODES];
+      class_reserve =
+          scaled_level({{(LEVEL_W - WIDE_W) {1'b0}}, pause_reserve_next}, class_code, 1'b1, 1'b0);
+      class_headroom = headroom_offset({{(LEVEL_W - CNT_W) {1'b0}},
+                                        headroom_next[pause_class*CNT_W+:CNT_W]}, class_code);
+      offset_next[pause_class*(LEVEL_W+1)+:LEVEL_W+1] = {1'b0, class_reserve} + {1'b0, class_headroom};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offset_reg <= {(NUM_CLASSES * (LEVEL_W + 1)) {1'b0}};
+    end else begin
+      offset_reg <= offset_next;
+    end
+  end
+
   // Pause with hysteresis, from the counters of the cycle before
   always @(*) begin
     for (pause_class = 0; pause_class < NUM_CLASSES; pause_class = pause_class + 1) begin
-      class_code = scale[pause_class*ALPHA_CODES+:ALPHA_CODES];
-      class_free = scaled_level({{(LEVEL_W - CNT_W) {1'b0}}, free_count}, class_code, 1'b1, 1'b0);
-      class_reserve =
-          scaled_level({{(LEVEL_W - WIDE_W) {1'b0}}, pause_reserve}, class_code, 1'b1, 1'b0);
-      class_headroom = headroom_offset({{(LEVEL_W - CNT_W) {1'b0}},
-                                        headroom[pause_class*CNT_W+:CNT_W]}, class_code);
-      class_margin = {1'b0, class_free} - {1'b0, class_reserve} - {1'b0, class_headroom};
-      class_above = class_margin[LEVEL_W] ? {LEVEL_W{1'b0}} : class_margin[LEVEL_W-1:0];
-      pause_level = scaled_level(class_above, class_code, 1'b0, 1'b1);
+      class_free = scaled_level(
+        {
+          {(LEVEL_W - CNT_W) {1'b0}}, free_count
+        },
+        scale[pause_class*ALPHA_CODES+:ALPHA_CODES],
+        1'b1,
+        1'b0
+      );
+      class_margin = {2'b00, class_free} - {1'b0, offset_reg[pause_class*(LEVEL_W+1)+:LEVEL_W+1]};
+      class_above = class_margin[LEVEL_W+1] ? {LEVEL_W{1'b0}} : class_margin[LEVEL_W-1:0];
+      pause_level =
+          scaled_level(class_above, scale[pause_class*ALPHA_CODES+:ALPHA_CODES], 1'b0, 1'b1);
       calm_level = pause_level >> 1;
       above = 1'b0;
       calm = 1'b1;

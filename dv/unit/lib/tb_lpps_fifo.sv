@@ -1,9 +1,10 @@
 // lpps_fifo against a queue model
 
 module fifo_case #(
-    parameter int DEPTH  = 4,
-    parameter int WIDTH  = 16,
-    parameter int CYCLES = 20000
+    parameter int DEPTH    = 4,
+    parameter int WIDTH    = 16,
+    parameter int HEAD_REG = 0,
+    parameter int CYCLES   = 20000
 ) (
     input  logic clk,
     output logic done,
@@ -22,8 +23,9 @@ module fifo_case #(
   logic [   CW-1:0] count;
 
   lpps_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH   (DEPTH),
+      .WIDTH   (WIDTH),
+      .HEAD_REG(HEAD_REG)
   ) u_dut (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -54,7 +56,8 @@ module fifo_case #(
   task automatic check(input string what, input logic [63:0] seen, input logic [63:0] expected);
     if (seen !== expected) begin
       errors++;
-      $error("fifo DEPTH %0d: %s is %0h, expected %0h", DEPTH, what, seen, expected);
+      $error("fifo DEPTH %0d HEAD_REG %0d: %s is %0h, expected %0h", DEPTH, HEAD_REG, what, seen,
+             expected);
     end
   endtask
 
@@ -119,13 +122,14 @@ module fifo_case #(
         (DEPTH > 1 && push_pop_together == 0) || resets_seen == 0) begin
       errors++;
       $error(
-          "fifo DEPTH %0d: corner cases not reached (full %0d, full with pop %0d, empty %0d, both %0d, resets %0d)",
-          DEPTH, full_push_refused, full_pop_push_refused, empty_pop_refused, push_pop_together,
-          resets_seen);
+          "fifo DEPTH %0d HEAD_REG %0d: corner cases not reached (full %0d, full with pop %0d, empty %0d, both %0d, resets %0d)",
+          DEPTH, HEAD_REG, full_push_refused, full_pop_push_refused, empty_pop_refused,
+          push_pop_together, resets_seen);
     end
-    $display("fifo DEPTH %0d: full %0d, full with pop %0d, empty %0d, both %0d, resets %0d", DEPTH,
-             full_push_refused, full_pop_push_refused, empty_pop_refused, push_pop_together,
-             resets_seen);
+    $display(
+        "fifo DEPTH %0d HEAD_REG %0d: full %0d, full with pop %0d, empty %0d, both %0d, resets %0d",
+        DEPTH, HEAD_REG, full_push_refused, full_pop_push_refused, empty_pop_refused,
+        push_pop_together, resets_seen);
     done = 1'b1;
   end
 
@@ -136,8 +140,8 @@ module tb_lpps_fifo;
   localparam int MAX_CYCLES = 100000;
 
   logic clk;
-  logic [2:0] done;
-  int errors[3];
+  logic [4:0] done;
+  int errors[5];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -167,6 +171,27 @@ module tb_lpps_fifo;
       .clk   (clk),
       .done  (done[2]),
       .errors(errors[2])
+  );
+
+  // Head register, as in the ingress cell FIFO
+  fifo_case #(
+      .DEPTH   (4),
+      .WIDTH   (16),
+      .HEAD_REG(1)
+  ) u_head4 (
+      .clk   (clk),
+      .done  (done[3]),
+      .errors(errors[3])
+  );
+
+  fifo_case #(
+      .DEPTH   (2),
+      .WIDTH   (9),
+      .HEAD_REG(1)
+  ) u_head2 (
+      .clk   (clk),
+      .done  (done[4]),
+      .errors(errors[4])
   );
 
   initial begin
