@@ -52,12 +52,14 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 
 # Clock tree
-# The input buffer's tree spread its arrivals over about 130 ps with the
-# flow's defaults, and the port clock takes both ends of that spread. Small
-# sink clusters and shorter buffer runs keep the leaves nearer each other.
-export CTS_CLUSTER_SIZE     ?= 16
-export CTS_CLUSTER_DIAMETER ?= 25
-export CTS_BUF_DISTANCE     ?= 60
+# The port clock takes its early latency from the BC corner and its late one
+# from WC, so the spread a port sees grows with the delay of the whole tree,
+# about half of it. Large sink clusters and long buffer runs keep the tree
+# shallow. Clusters of 16 within 25 um and buffers every 60 um gave the input
+# buffer a tree of 334 to 354 ps at WC and a port clock from 186 to 340 ps.
+export CTS_CLUSTER_SIZE     ?= 64
+export CTS_CLUSTER_DIAMETER ?= 100
+export CTS_BUF_DISTANCE     ?= 120
 
 # Timing hooks
 # The reset input is unbuffered until placement, so only data inputs are
