@@ -166,21 +166,26 @@ module lpps_ing_admit #(
   localparam PORT_W = `LPPS_PORT_W;
   localparam FANOUT_W = PORT_W + 1;
   localparam [CNT_W-1:0] DESC_COUNT = IBUF_CELLS;
+  localparam [CNT_W-1:0] ONE_SLACK = 1;
 
-  reg  [   CNT_W-1:0] slack_reg      [0:NUM_QUEUES-1];
-  reg  [   CNT_W-1:0] desc_room_reg;
-  wire [FANOUT_W-1:0] end_copies;
-  wire [   CNT_W-1:0] end_slack      [ 0:NUM_PORTS-1];
-  wire                leave_targeted;
-  wire [   CNT_W-1:0] leave_slack;
-  wire [   CNT_W-1:0] leave_kept;
-  wire [   CNT_W-1:0] leave_ended;
-  wire [   CNT_W-1:0] leave_later;
-  wire                trim_kept;
-  wire                trim_ended;
-  wire [   CNT_W-1:0] room_up;
-  wire [   CNT_W-1:0] room_kept;
-  wire [   CNT_W-1:0] room_ended;
+  reg  [     CNT_W-1:0] slack_reg         [0:NUM_QUEUES-1];
+  reg  [NUM_QUEUES-1:0] empty_reg;
+  reg  [     CNT_W-1:0] desc_room_reg;
+  wire [  FANOUT_W-1:0] end_copies;
+  wire [     CNT_W-1:0] end_slack         [ 0:NUM_PORTS-1];
+  wire                  leave_targeted;
+  wire [     CNT_W-1:0] leave_slack;
+  wire [     CNT_W-1:0] leave_kept;
+  wire [     CNT_W-1:0] leave_ended;
+  wire [     CNT_W-1:0] leave_later;
+  wire [ NUM_PORTS-1:0] end_empty;
+  wire                  leave_kept_empty;
+  wire                  leave_ended_empty;
+  wire                  trim_kept;
+  wire                  trim_ended;
+  wire [     CNT_W-1:0] room_up;
+  wire [     CNT_W-1:0] room_kept;
+  wire [     CNT_W-1:0] room_ended;
 
   assign desc_fits = ({{(CNT_W - FANOUT_W) {1'b0}}, hdr_fanout} <= desc_room_reg);
   assign end_copies = hdr_fanout;
@@ -194,7 +199,13 @@ module lpps_ing_admit #(
   assign leave_kept = slack_left(leave_slack);
   assign leave_later = slack_left(leave_slack + {{(CNT_W - LEN_W) {1'b0}}, pkt_cells});
   assign leave_ended = beat_first ? leave_kept : leave_later;
-  assign trim_kept = s_leave_valid && (leave_slack == {CNT_W{1'b0}});
+  assign leave_kept_empty = (leave_slack <= ONE_SLACK);
+  assign leave_ended_empty = beat_first ? leave_kept_empty :
+      ((leave_slack + {{(CNT_W - LEN_W) {1'b0}}, pkt_cells}) <= ONE_SLACK);
+
+  // Whether each slack is 0 is kept in a flop beside it, so that a leave from
+  // the input buffer finds it through a one-bit select
+  assign trim_kept = s_leave_valid && empty_reg[leave_queue];
   assign trim_ended = trim_kept && !(leave_targeted && !beat_first);
 
   // The room takes a trimmed copy back as a select between the count and the
@@ -215,6 +226,8 @@ module lpps_ing_admit #(
       assign slack_later = slack_reg[{DEST_INDEX, target_class}] +
           {{(CNT_W - LEN_W) {1'b0}}, pkt_cells};
       assign end_slack[dest] = beat_first ? slack_reg[{DEST_INDEX, target_class}] : slack_later;
+      assign end_empty[dest] = beat_first ? empty_reg[{DEST_INDEX, target_class}] :
+          (slack_later == {CNT_W{1'b0}});
     end
   endgenerate
 
@@ -224,14 +237,17 @@ module lpps_ing_admit #(
       for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
         slack_reg[queue] <= {CNT_W{1'b0}};
       end
+      empty_reg <= {NUM_QUEUES{1'b1}};
     end else begin
       desc_room_reg <= packet_end ? room_ended : room_kept;
       for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
         if (s_leave_valid && (leave_queue == queue[QUEUE_W-1:0])) begin
           slack_reg[queue] <= (packet_end && leave_targeted) ? leave_ended : leave_kept;
+          empty_reg[queue] <= (packet_end && leave_targeted) ? leave_ended_empty : leave_kept_empty;
         end else if (packet_end && (queue[CLASS_W-1:0] == target_class) &&
                      target_dests[queue/NUM_CLASSES]) begin
           slack_reg[queue] <= end_slack[queue/NUM_CLASSES];
+          empty_reg[queue] <= end_empty[queue/NUM_CLASSES];
         end
       end
     end

@@ -8,45 +8,46 @@ module lpps_ing_chk #(
     parameter int LMAX        = 144,
     parameter int CNT_W       = 12
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   s_axis_tvalid,
-    input logic                   s_axis_tready,
-    input logic [          511:0] s_axis_tdata,
-    input logic [           63:0] s_axis_tkeep,
-    input logic                   s_axis_tlast,
-    input logic [           23:0] s_axis_tuser,
-    input logic [NUM_CLASSES-1:0] s_pause,
-    input logic                   m_cell_valid,
-    input logic                   m_cell_ready,
-    input logic [          511:0] m_cell_data,
-    input logic                   m_cell_first,
-    input logic                   m_cell_last,
-    input logic [            3:0] m_cell_dest,
-    input logic [            1:0] m_cell_class,
-    input logic [            7:0] m_cell_len,
-    input logic [            5:0] m_cell_bcnt,
-    input logic                   m_cell_err,
-    input logic                   m_cell_mcast,
-    input logic [  NUM_PORTS-1:0] m_cell_dests,
-    input logic                   s_buf_ready,
-    input logic                   s_leave_valid,
-    input logic [            3:0] s_leave_dest,
-    input logic [            1:0] s_leave_class,
-    input logic                   s_free_valid,
-    input logic                   m_drop_valid,
-    input logic [            1:0] m_drop_class,
-    input logic                   m_malformed_valid,
-    input logic                   m_lenerr_valid,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             s_axis_tvalid,
+    input logic                             s_axis_tready,
+    input logic [                    511:0] s_axis_tdata,
+    input logic [                     63:0] s_axis_tkeep,
+    input logic                             s_axis_tlast,
+    input logic [                     23:0] s_axis_tuser,
+    input logic [          NUM_CLASSES-1:0] s_pause,
+    input logic                             m_cell_valid,
+    input logic                             m_cell_ready,
+    input logic [                    511:0] m_cell_data,
+    input logic                             m_cell_first,
+    input logic                             m_cell_last,
+    input logic [                      3:0] m_cell_dest,
+    input logic [                      1:0] m_cell_class,
+    input logic [                      7:0] m_cell_len,
+    input logic [                      5:0] m_cell_bcnt,
+    input logic                             m_cell_err,
+    input logic                             m_cell_mcast,
+    input logic [            NUM_PORTS-1:0] m_cell_dests,
+    input logic                             s_buf_ready,
+    input logic                             s_leave_valid,
+    input logic [                      3:0] s_leave_dest,
+    input logic [                      1:0] s_leave_class,
+    input logic                             s_free_valid,
+    input logic                             m_drop_valid,
+    input logic [                      1:0] m_drop_class,
+    input logic                             m_malformed_valid,
+    input logic                             m_lenerr_valid,
     // Inside the unit
-    input logic                   cell_push,
-    input logic                   cell_fifo_ready,
-    input logic [NUM_CLASSES-1:0] lossless,
-    input logic [      CNT_W-1:0] free_count,
-    input logic [      CNT_W-1:0] queue_count      [NUM_PORTS*NUM_CLASSES],
-    input logic                   admit_multicast,
-    input logic [      CNT_W-1:0] desc_room,
-    input logic [      CNT_W-1:0] slack            [NUM_PORTS*NUM_CLASSES]
+    input logic                             cell_push,
+    input logic                             cell_fifo_ready,
+    input logic [          NUM_CLASSES-1:0] lossless,
+    input logic [                CNT_W-1:0] free_count,
+    input logic [                CNT_W-1:0] queue_count      [NUM_PORTS*NUM_CLASSES],
+    input logic                             admit_multicast,
+    input logic [                CNT_W-1:0] desc_room,
+    input logic [                CNT_W-1:0] slack            [NUM_PORTS*NUM_CLASSES],
+    input logic [NUM_PORTS*NUM_CLASSES-1:0] slack_empty
 );
 
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
@@ -164,6 +165,16 @@ module lpps_ing_chk #(
             slack[queue],
             queue_count[queue]
         );
+
+      a_slack_empty :
+      assert property (@(posedge clk) disable iff (!rst_n) slack_empty[queue] == (slack[queue] == '0))
+      else
+        $error(
+            "lpps_ing: queue %0d empty flag %b with slack %0d",
+            queue,
+            slack_empty[queue],
+            slack[queue]
+        );
     end
   endgenerate
 
@@ -274,10 +285,12 @@ bind lpps_ing lpps_ing_chk #(
 `ifdef LPPS_NO_MCAST
     .admit_multicast  (1'b0),
     .desc_room        (CNT_W'(IBUF_CELLS)),
-    .slack            ('{default: '0})
+    .slack            ('{default: '0}),
+    .slack_empty      ('1)
 `else
     .admit_multicast  (admit_event && hdr_mcast),
     .desc_room        (u_admit.desc_room_reg),
-    .slack            (u_admit.slack_reg)
+    .slack            (u_admit.slack_reg),
+    .slack_empty      (u_admit.empty_reg)
 `endif
 );
