@@ -54,6 +54,7 @@ module lpps_ibuf_request #(
   localparam [OUT_W-1:0] OUT_LIMIT = `LPPS_REQ_FIFO_DEPTH;
   localparam [LIST_CW-1:0] ONE_ENTRY = 1;
   localparam [LIST_CW-1:0] TWO_ENTRIES = 2;
+  localparam [LIST_CW-1:0] THREE_ENTRIES = 3;
 
   // Link entry: {successor, its length, its plane}
   localparam LINK_W = IBUF_AW + LEN_W + PLANE_W;
@@ -194,6 +195,7 @@ module lpps_ibuf_request #(
 
       reg  [LIST_CW-1:0] appended_reg;
       reg  [LIST_CW-1:0] picked_reg;
+      reg                picked_hit_reg;
       reg                nonempty_reg;
       reg                more_reg;
       reg                eligible_reg;
@@ -239,11 +241,12 @@ module lpps_ibuf_request #(
       assign load_link          = pending_reg[flow] && !pick_hit;
 
       // List length as appends less picks. The pick comes out of the arbiter
-      // late in the cycle, so it only enables a counter and selects among
-      // flags that are worked out ahead from the registers: whether the list
-      // holds a copy, more than one, and whether a request may go out.
+      // late in the cycle, so it is counted a cycle later, and otherwise it
+      // only selects among flags that are worked out ahead from the
+      // registers: whether the list holds a copy, more than one, and whether
+      // a request may go out.
       assign count              = appended_reg - picked_reg;
-      assign several            = (count > TWO_ENTRIES);
+      assign several            = (count > (picked_hit_reg ? THREE_ENTRIES : TWO_ENTRIES));
       assign outstanding_kept   = outstanding_reg - {{(OUT_W - 1) {1'b0}}, s_grant[flow]};
       assign outstanding_picked = outstanding_kept + 1'b1;
       assign room_kept          = (outstanding_kept != OUT_LIMIT);
@@ -268,6 +271,7 @@ module lpps_ibuf_request #(
         if (!rst_n) begin
           appended_reg    <= {LIST_CW{1'b0}};
           picked_reg      <= {LIST_CW{1'b0}};
+          picked_hit_reg  <= 1'b0;
           nonempty_reg    <= 1'b0;
           more_reg        <= 1'b0;
           outstanding_reg <= {OUT_W{1'b0}};
@@ -276,7 +280,8 @@ module lpps_ibuf_request #(
           if (append_hit) begin
             appended_reg <= appended_reg + ONE_ENTRY;
           end
-          if (pick_hit) begin
+          picked_hit_reg <= pick_hit;
+          if (picked_hit_reg) begin
             picked_reg <= picked_reg + ONE_ENTRY;
           end
           if (pick_hit) begin
