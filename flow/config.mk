@@ -53,13 +53,12 @@ export HOLD_SLACK_MARGIN ?= 20
 
 # Clock tree
 # The port clock takes its early latency from the BC corner and its late one
-# from WC, so the spread a port sees grows with the delay of the whole tree,
-# about half of it. Large sink clusters and long buffer runs keep the tree
-# shallow. Clusters of 16 within 25 um and buffers every 60 um gave the input
-# buffer a tree of 334 to 354 ps at WC and a port clock from 186 to 340 ps.
-export CTS_CLUSTER_SIZE     ?= 64
-export CTS_CLUSTER_DIAMETER ?= 100
-export CTS_BUF_DISTANCE     ?= 120
+# from WC, so the spread a port sees is about half the delay of the whole
+# tree. On the input buffer clusters of 16 sinks within 25 um with buffers
+# every 60 um gave a tree of 334 to 354 ps at WC, and clusters of 64 within
+# 100 um with buffers every 120 um one of 329 to 347 ps, both deeper than the
+# tree that the router builds by default, so CTS_CLUSTER_SIZE,
+# CTS_CLUSTER_DIAMETER and CTS_BUF_DISTANCE are left unset.
 
 # Timing hooks
 # The reset input is unbuffered until placement, so only data inputs are
