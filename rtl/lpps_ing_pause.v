@@ -40,28 +40,32 @@ module lpps_ing_pause #(
   // Wide enough for the reserve shifted up by 3 or the headroom by 4, added
   localparam LEVEL_W = WIDE_W + 4;
 
-  integer                               pause_class;
-  integer                               port;
+  integer                           pause_class;
+  integer                           up_shift;
+  integer                           port;
 
-  reg     [                LEVEL_W-1:0] class_free;
-  reg     [            ALPHA_CODES-1:0] class_code;
-  reg     [                LEVEL_W-1:0] class_reserve;
-  reg     [                LEVEL_W-1:0] class_headroom;
-  reg     [                LEVEL_W+1:0] class_margin;
-  reg     [NUM_CLASSES*(LEVEL_W+1)-1:0] offset_next;
-  reg     [                LEVEL_W-1:0] class_above;
-  reg     [                LEVEL_W-1:0] class_count;
-  reg     [                LEVEL_W-1:0] pause_level;
-  reg     [                LEVEL_W-1:0] calm_level;
-  reg                                   above;
-  reg                                   calm;
-  reg     [            NUM_CLASSES-1:0] pause_next;
-  reg     [            NUM_CLASSES-1:0] pause_reg;
+  reg     [            LEVEL_W-1:0] class_free;
+  reg     [        ALPHA_CODES-1:0] class_code;
+  reg     [            LEVEL_W-1:0] class_reserve;
+  reg     [            LEVEL_W-1:0] class_headroom;
+  reg     [            LEVEL_W+1:0] class_margin;
+  reg     [            LEVEL_W+1:0] shift_margin;
+  reg     [NUM_CLASSES*LEVEL_W-1:0] reserve_next;
+  reg     [NUM_CLASSES*LEVEL_W-1:0] headroom_scaled_next;
+  reg     [            LEVEL_W-1:0] class_above;
+  reg     [            LEVEL_W-1:0] class_count;
+  reg     [            LEVEL_W-1:0] pause_level;
+  reg     [            LEVEL_W-1:0] calm_level;
+  reg                               above;
+  reg                               calm;
+  reg     [        NUM_CLASSES-1:0] pause_next;
+  reg     [        NUM_CLASSES-1:0] pause_reg;
 
-  // Settings term of the pause level, registered with the alpha codes from
-  // the settings as they come. It is equal in every input, so it is marked
-  // to keep synthesis from joining it across inputs.
-  (* keep *)reg     [NUM_CLASSES*(LEVEL_W+1)-1:0] offset_reg;
+  // Settings terms of the pause level, scaled and registered with the alpha
+  // codes from the settings as they come. They are equal in every input, so
+  // they are marked to keep synthesis from joining them across inputs.
+  (* keep *)reg     [NUM_CLASSES*LEVEL_W-1:0] reserve_reg;
+  (* keep *)reg     [NUM_CLASSES*LEVEL_W-1:0] headroom_scaled_reg;
 
   // F times alpha, as a shift picked by the one-hot alpha code
   function [WIDE_W-1:0] scaled;
@@ -87,10 +91,10 @@ module lpps_ing_pause #(
   // max(0, alpha x max(0, F - R) - H) takes a single subtraction from F:
   // max(0, (F << k) - ((R << k) + H)) for alpha = 2^k, and
   // max(0, F - (R + (H << k))) >> k for alpha = 2^-k. The second form is
-  // exact because H << k is a whole number of 2^k steps. The settings term
-  // is summed from the settings as they come and registered beside the alpha
-  // codes, so the free count meets a single subtraction on its way to the
-  // pause register.
+  // exact because H << k is a whole number of 2^k steps. The two settings
+  // terms are scaled from the settings as they come and registered beside
+  // the alpha codes, and the three terms go into one sum, so the free count
+  // meets one adder on its way to the pause register.
   function [LEVEL_W-1:0] scaled_level;
     input [LEVEL_W-1:0] value;
     input [ALPHA_CODES-1:0] code;
@@ -130,6 +134,22 @@ module lpps_ing_pause #(
     end
   endfunction
 
+  // Whether an alpha code shifts the free count up by the given amount. Codes
+  // of a factor of one or less leave it as it is.
+  function shift_picked;
+    input [ALPHA_CODES-1:0] code;
+    input integer shift;
+    integer shift_code;
+    begin
+      shift_picked = 1'b0;
+      for (shift_code = 0; shift_code < ALPHA_CODES; shift_code = shift_code + 1) begin
+        if (((shift_code > ALPHA_ONE) ? shift_code - ALPHA_ONE : 0) == shift) begin
+          shift_picked = shift_picked | code[shift_code];
+        end
+      end
+    end
+  endfunction
+
   // Reserve and headroom, scaled
   always @(*) begin
     for (pause_class = 0; pause_class < NUM_CLASSES; pause_class = pause_class + 1) begin
@@ -138,33 +158,40 @@ module lpps_ing_pause #(
           scaled_level({{(LEVEL_W - WIDE_W) {1'b0}}, pause_reserve_next}, class_code, 1'b1, 1'b0);
       class_headroom = headroom_offset({{(LEVEL_W - CNT_W) {1'b0}},
                                         headroom_next[pause_class*CNT_W+:CNT_W]}, class_code);
-      offset_next[pause_class*(LEVEL_W+1)+:LEVEL_W+1] = {1'b0, class_reserve} + {1'b0, class_headroom};
+      reserve_next[pause_class*LEVEL_W+:LEVEL_W] = class_reserve;
+      headroom_scaled_next[pause_class*LEVEL_W+:LEVEL_W] = class_headroom;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      offset_reg <= {(NUM_CLASSES * (LEVEL_W + 1)) {1'b0}};
+      reserve_reg         <= {(NUM_CLASSES * LEVEL_W) {1'b0}};
+      headroom_scaled_reg <= {(NUM_CLASSES * LEVEL_W) {1'b0}};
     end else begin
-      offset_reg <= offset_next;
+      reserve_reg         <= reserve_next;
+      headroom_scaled_reg <= headroom_scaled_next;
     end
   end
 
   // Pause with hysteresis, from the counters of the cycle before
   always @(*) begin
     for (pause_class = 0; pause_class < NUM_CLASSES; pause_class = pause_class + 1) begin
-      class_free = scaled_level(
-        {
-          {(LEVEL_W - CNT_W) {1'b0}}, free_count
-        },
-        scale[pause_class*ALPHA_CODES+:ALPHA_CODES],
-        1'b1,
-        1'b0
-      );
-      class_margin = {2'b00, class_free} - {1'b0, offset_reg[pause_class*(LEVEL_W+1)+:LEVEL_W+1]};
+      class_code   = scale[pause_class*ALPHA_CODES+:ALPHA_CODES];
+
+      // The free count is shifted up by 0 to 3 for the subtraction, and the
+      // four differences are formed side by side and picked by the alpha
+      // code after, so the code does not select in front of the adders
+      class_margin = {(LEVEL_W + 2) {1'b0}};
+      for (up_shift = 0; up_shift <= ALPHA_CODES - 1 - ALPHA_ONE; up_shift = up_shift + 1) begin
+        class_free = {{(LEVEL_W - CNT_W) {1'b0}}, free_count} << up_shift;
+        shift_margin = {2'b00, class_free} -
+            {2'b00, reserve_reg[pause_class*LEVEL_W+:LEVEL_W]} -
+            {2'b00, headroom_scaled_reg[pause_class*LEVEL_W+:LEVEL_W]};
+        class_margin = class_margin |
+            (shift_margin & {(LEVEL_W + 2) {shift_picked(class_code, up_shift)}});
+      end
       class_above = class_margin[LEVEL_W+1] ? {LEVEL_W{1'b0}} : class_margin[LEVEL_W-1:0];
-      pause_level =
-          scaled_level(class_above, scale[pause_class*ALPHA_CODES+:ALPHA_CODES], 1'b0, 1'b1);
+      pause_level = scaled_level(class_above, class_code, 1'b0, 1'b1);
       calm_level = pause_level >> 1;
       above = 1'b0;
       calm = 1'b1;
