@@ -54,8 +54,6 @@ module lpps_ing_pause #(
   reg     [NUM_CLASSES*LEVEL_W-1:0] headroom_scaled_next;
   reg     [            LEVEL_W-1:0] class_above;
   reg     [            LEVEL_W-1:0] class_count;
-  reg     [            LEVEL_W-1:0] pause_level;
-  reg     [            LEVEL_W-1:0] calm_level;
   reg                               above;
   reg                               calm;
   reg     [        NUM_CLASSES-1:0] pause_next;
@@ -134,6 +132,24 @@ module lpps_ing_pause #(
     end
   endfunction
 
+  // A queue count shifted up by k for alpha = 2^-k, and kept for the rest
+  function [LEVEL_W-1:0] count_scaled;
+    input [LEVEL_W-1:0] value;
+    input [ALPHA_CODES-1:0] code;
+    integer shift_code;
+    begin
+      count_scaled = {LEVEL_W{1'b0}};
+      for (shift_code = 0; shift_code < ALPHA_CODES; shift_code = shift_code + 1) begin
+        if (shift_code < ALPHA_ONE) begin
+          count_scaled = count_scaled |
+              ((value << (ALPHA_ONE - shift_code)) & {LEVEL_W{code[shift_code]}});
+        end else begin
+          count_scaled = count_scaled | (value & {LEVEL_W{code[shift_code]}});
+        end
+      end
+    end
+  endfunction
+
   // Whether an alpha code shifts the free count up by the given amount. Codes
   // of a factor of one or less leave it as it is.
   function shift_picked;
@@ -191,18 +207,23 @@ module lpps_ing_pause #(
             (shift_margin & {(LEVEL_W + 2) {shift_picked(class_code, up_shift)}});
       end
       class_above = class_margin[LEVEL_W+1] ? {LEVEL_W{1'b0}} : class_margin[LEVEL_W-1:0];
-      pause_level = scaled_level(class_above, class_code, 1'b0, 1'b1);
-      calm_level = pause_level >> 1;
+
+      // For alpha = 2^-k the level is class_above >> k, and a count c is
+      // above it exactly when c << k is above class_above. The counts are
+      // shifted instead of the level, so the shift stays off the adders' path.
       above = 1'b0;
       calm = 1'b1;
       for (port = 0; port < NUM_PORTS; port = port + 1) begin
-        class_count = {
-          {(LEVEL_W - CNT_W) {1'b0}}, queue_count[(port*NUM_CLASSES+pause_class)*CNT_W+:CNT_W]
-        };
-        if (class_count > pause_level) begin
+        class_count = count_scaled(
+          {
+            {(LEVEL_W - CNT_W) {1'b0}}, queue_count[(port*NUM_CLASSES+pause_class)*CNT_W+:CNT_W]
+          },
+          class_code
+        );
+        if (class_count > class_above) begin
           above = 1'b1;
         end
-        if (class_count > calm_level) begin
+        if ((class_count << 1) > class_above) begin
           calm = 1'b0;
         end
       end
