@@ -74,7 +74,7 @@ Units
      - one
      - wiring only
 
-The leaf modules in ``rtl/lib`` are shared by every unit: the RAM wrappers (single-port and 1R1W), the SECDED encoder and decoder, the SECDED side table that the input and output buffers use for their links, rings and counts, a round-robin arbiter, a round-robin search without a pointer of its own, a FIFO and the slot phase counter. A RAM wrapper maps an array of more than 4,096 bits onto the ASAP7 SRAM macros and keeps smaller arrays in flops. Both wrappers pick their macro with the same cost rule, which is kept in ``lpps_macro_select.vh``. The 1R1W wrapper chooses only between the 32x46 and 64x64 register files, because the router cannot reach the pins of the 128x64 one (see the layout section of ``doc/implementation.rst``). Every input, plane and output slice has its own slot phase register, and synthesis is told to keep the copies apart so that each one only drives its own slice.
+The leaf modules in ``rtl/lib`` are shared by every unit: the RAM wrappers (single-port and 1R1W), the SECDED encoder and decoder, the SECDED side table that the input and output buffers use for their links, rings and counts, a round-robin arbiter, a round-robin search without a pointer of its own, a FIFO, the memory error log of a buffer and the slot phase counter. The FIFO can keep its head entry in a register of its own (``HEAD_REG``), so that its outputs come straight from flops. In that form it writes the entry at the write pointer and loads the head register whenever they are free, and a push only moves the pointers, which suits a push that is decided late in the cycle. The ingress uses it for its cell FIFO. The error log (``lpps_errlog_select``) picks one of the side tables of a buffer, ranks it against the cell store, uncorrectable before corrected and a table before a cell, and holds the strobes and the logged event in registers. The input and output buffers share it. A RAM wrapper maps an array of more than 4,096 bits onto the ASAP7 SRAM macros and keeps smaller arrays in flops. Both wrappers pick their macro with the same cost rule, which is kept in ``lpps_macro_select.vh``. The 1R1W wrapper chooses only between the 32x46 and 64x64 register files, because the router cannot reach the pins of the 128x64 one (see the layout section of ``doc/implementation.rst``). Every input, plane and output slice has its own slot phase register, and synthesis is told to keep the copies apart so that each one only drives its own slice.
 
 ::
 
@@ -264,16 +264,16 @@ Every boundary between two units is a timing boundary, so a unit that meets the 
      - 500
      - 1,117
 
-The 400 ps on the output side hold the clock-to-output time, a few gates and the port buffer, and also the spread of the unit's own clock tree. Layout times a port against the earliest clock arrival among the unit's registers, and in the input and output buffers and the planes the arrivals spread over about 130 ps. Core ports keep a third of the cycle outside the core, because every one is registered on the far side.
+The 400 ps on the output side hold the clock-to-output time, a few gates and the port buffer, and also the spread of the unit's own clock tree. Layout times a port against a copy of the clock that follows the tree, with the earliest arrival at the BC corner as its early latency and the latest arrival at WC as its late one. The spread a port sees is therefore the skew of the tree plus about half of its whole delay, and in the input and output buffers and the planes it came to about 130 ps. The flow keeps the tree shallow for that reason (see the layout section of ``doc/implementation.rst``). Core ports keep a third of the cycle outside the core, because every one is registered on the far side.
 
 The rule changed these outputs from logic to registers:
 
-- ``lpps_ing`` hands cells over from an output register at the head of its cell FIFO. A cell enters it in the cycle it arrives when the FIFO is empty, so cells leave on the same cycles as before.
+- ``lpps_ing`` hands cells over from the head register of its cell FIFO. A cell enters it in the cycle it arrives when the FIFO is empty, so cells leave on the same cycles as before.
 - ``lpps_disp`` drives ``m_plane_busy`` from a register. A copy is now busy in its result cycle and the cycle after, and the drain wait of the register block covers the later start (see Plane drain).
-- ``lpps_ibuf`` offers copies to the dispatcher from an offer register, which is loaded when it is empty or handed over in the same cycle, so back-to-back copies still go one per cycle. Its drain status, its free strobe and its error reports also come from registers. The error reports come one cycle later than before.
+- ``lpps_ibuf`` offers copies to the dispatcher from an offer register, which is loaded when it is empty or handed over in the same cycle, so back-to-back copies still go one per cycle. Its drain status, its free strobe, its plane valid flags and its error reports also come from registers. The error reports come one cycle later than before. For the free strobe of a multicast cell the read count is compared with the fan-out as it is read, and for ``m_plane_valid`` each serializer keeps a valid register beside its beat register.
 - ``lpps_reasm`` and ``lpps_reseq`` exchange only registered read signals, as described below.
 
-Two outputs keep a little logic behind their register and meet the 400 ps with room: ``s_req_ready`` of ``lpps_disp`` (an OR of the four plane enables) and ``m_free_valid`` of ``lpps_ibuf`` (about two gates). ``s_axis_tready`` of ``lpps_ing`` follows the AXI4-Stream handshake and is timed as a core port.
+One output keeps a little logic behind its register and meets the 400 ps with room: ``s_req_ready`` of ``lpps_disp`` (an OR of the four plane enables). ``s_axis_tready`` of ``lpps_ing`` follows the AXI4-Stream handshake and is timed as a core port.
 
 The egress read was the one path through two units. The resequencer used to put the link returned by the output buffer back on its read address in the same cycle, and the output buffer's readiness depended on that address and on the slot phase. Now the chase from one cell to the next stays inside ``lpps_reasm``. The resequencer only says whether a read is the first of its packet and gives the head address, and the output buffer reads either that address or the link it read last. Readiness is given per bank from registers: the gearbox registers the write strobe a cycle ahead, from the plane on beat 3, and the free cell queues are flops. The resequencer picks the bit of its read's bank, which it knows from the head address or from the bank bit of the link, and counts the cells read and not yet out of its output FIFO in ``committed_reg``, so ``m_rd_valid`` is an AND of registers.
 
@@ -294,6 +294,13 @@ One port is a late boundary, where the receiving unit registers the signal and t
      - ``lpps_plane``
      - ``drained_reg`` of ``lpps_csr_regs``, through the AND with the busy flags of the inputs
      - It is an OR over every crosspoint and output column of the plane. Registered in the plane, it would be a cycle older than the busy flags it is combined with, and we have not checked that the drain status would then still cover a copy as it passes from an input buffer into the plane.
+
+Inside the ingress and the input buffer a few loops are cut the same way, by values worked out a cycle ahead, and none of them moves a cycle at a port:
+
+- The ingress keeps its settings per input, the reserve included, so synthesis cannot join the four or sixteen equal copies into one register that drives every input. The reserve and headroom term of each class's pause level is summed from the settings as they arrive and registered beside the alpha codes, so the free count meets one subtraction on its way to the pause register.
+- The header registers of the ingress load only with a first beat, so they always hold the header of the beat in decision. The queue and slack updates read the packet's class and outputs from them without a select on the first beat, the copy count of a packet is counted when its first beat arrives, and a later beat adds to the counters from registers of the packet's cells so far. A leave enters the queue update as a carry or a third term of a single adder.
+- Each flow of the input buffer's requester keeps whether it may be picked in a register of its own, worked out from the next cycle's append, pick and grant. An append to an empty flow replaces that flow's head before the flow select, so the pick is not followed by a second select.
+- The input buffer decodes the output of each scheduler decision in two halves, so each scheduler port drives a few gates.
 
 Dispatcher
 ==========

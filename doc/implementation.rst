@@ -182,6 +182,98 @@ Layout build
 
 Every other pair of units meets before buffering on both commits. On ``d4a2cdb`` the switching planes meet with 508 ps to spare inside, 728 ps from the input buffers, 586 ps into the output buffers and 765 ps into the schedulers.
 
+Ingress and input buffer
+------------------------
+
+The layout build of ``d4a2cdb`` missed by 53 ps because synthesis joined the four equal copies of ``pause_reserve_reg`` in ``lpps_ing`` into one, and the full build named four more paths of these two units. We changed both units without moving a cycle at their ports (``doc/architecture.rst``, Unit boundaries):
+
+* The ingress keeps every setting per input, the reserve included. The reserve and headroom terms of the pause level are scaled from the settings as they arrive and registered, the free count is subtracted from them in four shifts side by side that the alpha code picks after the adders, and the queue counts are shifted instead of the level.
+* The header registers hold the header of the beat in decision, so the queue and slack updates no longer select on the first beat. A packet's copy count is counted with its header, later beats add to the counters from registers, and a flag beside each slack tells a slack of 0, so a leave reaches the descriptor room through a one-bit select.
+* Each flow of the input buffer's requester keeps its eligibility in a register, an appended head replaces the flow's head before the flow select, and a flow's pick is counted a cycle later.
+* The input buffer decodes the output of a scheduler decision in two halves, so each scheduler port drives a few gates.
+
+The tables give the paths named for these units, before buffering, on the release RTL (``aec2276``, which has the RTL of ``d4a2cdb`` in these units) and after. The runs of the layout build also show how far a run moves paths whose RTL did not change: on ``10f94cd`` the resequencer's class deficits into its output pick went from -153 to -250 ps and the input buffer's VOQ credit flags from above -113 to -300 ps, while the estimate came from -53 to -20 ps.
+
+.. list-table:: Paths of the ingress and the input buffer, ``make synth-layout``
+   :header-rows: 1
+
+   * - Path
+     - ``aec2276`` (ps)
+     - ``10f94cd`` (ps)
+     - ``fdd102c`` (ps)
+   * - Estimate of the whole build
+     - -53, ``g_in[0].u_ing.pause_reserve_reg`` into ``g_in[3].u_ing.u_pause.pause_reg``
+     - -20, ``scale_reg`` into ``u_pause.pause_reg`` of one slice
+     - -19, in ``lpps_ecred`` (``u_store.step_min_reg`` into ``u_store.store_room_reg``)
+   * - Pause level inside one slice, into ``u_pause.pause_reg``
+     - -111 (from ``scale_reg``)
+     - -139 (from ``scale_reg``)
+     - -120 (from ``u_pause.headroom_scaled_reg``)
+   * - Header into the admission queue, ``u_hdr.beat_first_reg`` into ``u_admit.queue_reg``
+     - -291
+     - no longer the worst path into any queue register; the worst is -76 from ``u_admit.free_reg``
+     - no longer the worst path into any queue register; the worst is -105 from ``u_admit.free_reg``
+   * - Register block into the ingress
+     - +2
+     - -54 (``u_csr.u_regs.lossless_reg`` into ``u_pause.offset_reg``)
+     - +23 (``u_csr.u_regs.lossless_reg`` into ``reserve_reg``)
+   * - Input buffer into the ingress
+     - +3
+     - -48 (``u_read.leave_class_reg`` into ``u_admit.slack_reg``)
+     - -78 (``u_read.leave_class_reg`` into ``u_admit.slack_reg``)
+   * - Input scheduler into the input buffer
+     - -85 (into the link table read register of the cell store)
+     - +29 (into ``u_voq.g_voq.cells_reg``)
+     - -30 (into ``u_voq.g_voq.cells_reg``)
+
+On ``10f94cd`` the pause term was one register summed from the settings as they arrive, which put two adders behind the register block. The later commits split it into two registers and moved the alpha select behind the adders. On ``fdd102c`` the merged register is gone and the estimate of the whole build is set by the egress credit unit. The pause level still misses by 120 ps before buffering in the layout build, though it meets with 12 ps alone. The admission decision into the queue and slack registers (-105 ps from ``u_admit.free_reg``) and the leave from the input buffer into the slack registers (-78 ps) came out worse than on ``aec2276``, and so did the input buffer's VOQ credit flags, which are now its worst path (-340 ps from the VOQ link table through its check-bit decoder and the sequence compare, which every VOQ loads). The VOQ credit path has the RTL of ``aec2276``, and we have not found out how much of each change is the spread between runs.
+
+.. list-table:: Units alone at full size, ``make synth UNITS=...``
+   :header-rows: 1
+
+   * - Unit and path
+     - ``aec2276`` (ps)
+     - After (ps)
+     - Commit after
+   * - ``lpps_ing`` estimate
+     - +38
+     - +23
+     - ``fdd102c``
+   * - ``lpps_ing`` pause level, into ``u_pause.pause_reg``
+     - +5 (from ``scale_reg``)
+     - +12 (from ``u_pause.headroom_scaled_reg``)
+     - ``fdd102c``
+   * - ``lpps_ing`` leave from the input buffer into ``u_admit.desc_room_reg``
+     - +108 (from ``s_leave_class``)
+     - +69 (from ``s_leave_dest``)
+     - ``fdd102c``
+   * - ``lpps_ing`` header into the admission counters
+     - +74 (``u_hdr.hdr_class_reg`` into ``u_admit.queue_reg``)
+     - +16 (``u_hdr.hdr_class_reg`` into ``u_admit.empty_reg``)
+     - ``fdd102c``
+   * - ``lpps_ing`` cells and area (um2)
+     - 23,140 and 3,314
+     - 28,363 and 3,864
+     - ``fdd102c``
+   * - ``lpps_ibuf`` estimate
+     - +33
+     - +6
+     - ``9546d13``
+   * - ``lpps_ibuf`` request append into its pick
+     - -162 (``u_request.g_flow.append_hit_reg`` into ``u_request.req_len_reg``)
+     - -83 (``u_request.g_flow.eligible_reg`` into ``u_request.g_flow.head_desc_reg``)
+     - ``9546d13``
+   * - ``lpps_ibuf`` scheduler ports into the VOQs
+     - +25 (into ``cells_reg``), +64 into ``left_reg``
+     - -83 (into ``cells_reg``)
+     - ``9546d13``
+   * - ``lpps_ibuf`` VOQ link table into ``u_voq.g_voq.credited_reg``
+     - -97
+     - -170
+     - ``9546d13``
+
+The input buffer's RTL is the same on ``9546d13`` and ``fdd102c``. Alone, the request loop gained 79 ps but still misses by 83 ps: the pick of 64 flows goes on through the 64-way select of the picked head into the flow registers and the link table's read address, and that select is still in one cycle. The scheduler ports into the VOQs and the VOQ credit flags came out worse alone, while the same ports meet with 29 ps in the layout build, so we cannot tell the two-half decode apart from the spread between runs. The full build, where ``d4a2cdb`` showed -230 ps for the request loop, -94 ps from the input buffer into the ingress and -83 ps from the scheduler into the VOQ counts, was not run again for these units.
+
 Register block decode
 ---------------------
 
@@ -591,10 +683,36 @@ In the full build this gives 2,336 register file macros with 656,173 um2 of macr
 
 A few settings are not the flow's defaults:
 
-* Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. The early latency is the earliest arrival at any register of the unit and the late one the latest, so a port is timed against the neighbour register that is worst for it. In the input buffer, the output buffer and the planes the arrivals spread over about 130 ps, which is why an output gets 400 ps of the cycle (see ``doc/architecture.rst``, Unit boundaries).
+* Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. The early latency is the earliest arrival at any register of the unit and the late one the latest, so a port is timed against the neighbour register that is worst for it. The port clock has one latency for both corners, so its early latency is the earliest arrival at BC and its late one the latest at WC, and the spread it sees is the skew of the tree plus about half of the tree's whole delay. In the input buffer, the output buffer and the planes this came to about 130 ps, which is why an output gets 400 ps of the cycle (see ``doc/architecture.rst``, Unit boundaries). ``flow/report.tcl`` writes the spread of each corner's own tree, from the earliest to the latest arrival at a register, and the table below gives it beside the slacks.
 * The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
 * Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The SDC gives hold 10 ps of clock uncertainty, against 50 ps for setup.
 * ``lpps_slot_phase`` is too small for the power grid's straps, so it gets a fixed 16 um core.
+
+The clock tree is built with the router's defaults. We tried smaller and larger sink clusters with shorter and longer buffer runs on the input buffer (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_DISTANCE``). Both runs were stopped after the clock tree step, since both trees came out deeper than the default one, which widens the port clock:
+
+.. list-table:: Clock tree settings tried on ``lpps_ibuf``
+   :header-rows: 1
+
+   * - Sink clusters
+     - Buffer distance
+     - Tree at WC (ps)
+     - Skew at WC (ps)
+     - Port clock (ps)
+     - Commit
+   * - 16 sinks within 25 um
+     - 60 um
+     - 334.3 to 354.0
+     - 19.7
+     - 186.0 to 340.1
+     - ``6d23719``
+   * - 64 sinks within 100 um
+     - 120 um
+     - 329.2 to 346.7
+     - 17.5
+     - 179.7 to 333.1
+     - ``10f94cd``
+
+The figures are read from the clock tree step's log. The macros' clock pins have no setting of their own in the router, so they are left to the tree.
 
 Every port of a unit that faces another unit is timed with the boundary budgets of ``syn/lpps.sdc``, so a path between two units is covered at both of its ends: the driving unit meets its output budget and the receiving unit its input budget, and the two add up to one period less the setup uncertainty. Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
 
@@ -606,6 +724,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - Area (um2)
      - Setup at WC (ps)
      - Hold at BC (ps)
+     - Clock spread at WC (ps)
+     - Clock spread at BC (ps)
      - DRC
      - Equivalence
      - Commit
@@ -614,6 +734,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 4.7
      - 261.9
      - 32.3
+     - not measured
+     - not measured
      - 0
      - proved
      - ``726bb8a``
@@ -622,6 +744,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 217.4
      - 217.4
      - 25.1
+     - not measured
+     - not measured
      - 0
      - proved
      - ``726bb8a``
@@ -630,6 +754,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 481.8
      - 163.6
      - 24.6
+     - not measured
+     - not measured
      - 0
      - proved
      - ``726bb8a``
@@ -638,6 +764,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 1,444.9
      - 131.8
      - 20.1
+     - not measured
+     - not measured
      - 0
      - proved
      - ``726bb8a``
@@ -646,6 +774,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 2,321.7
      - 112.2
      - 24.1
+     - not measured
+     - not measured
      - 0
      - proved
      - ``726bb8a``
@@ -654,6 +784,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 1,378.1
      - 122.2
      - 32.0
+     - not measured
+     - not measured
      - 0
      - proved
      - ``726bb8a``
@@ -662,6 +794,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 6,003.6
      - 64.0
      - 18.9
+     - not measured
+     - not measured
      - 0
      - proved
      - ``726bb8a``
@@ -670,6 +804,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 12,828.8
      - 49.3
      - 16.2
+     - not measured
+     - not measured
      - 0
      - proved
      - ``726bb8a``
@@ -678,6 +814,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 10,463.9
      - 72.4
      - 22.4
+     - not measured
+     - not measured
      - 0
      - proved
      - ``726bb8a``
@@ -686,6 +824,8 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 21,326.4
      - 14.1
      - -13.1
+     - not measured
+     - not measured
      - 0
      - proved
      - ``726bb8a``

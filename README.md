@@ -88,7 +88,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order and stop (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer stop proved, resequencer order bounded at 11 cycles with the output-buffer stop free | `make formal` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.0% of lines (1,988 of 2,008), 98.3% of branches (1,927 of 1,961), 33 of 33 cover points hit, in the CI run on `14f4543` | `make coverage` |
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate; `lpps_reasm` misses by 347 ps on `m_rd_next_bank`, which comes from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary) | `make synth UNITS=...` on `d4a2cdb`, see `doc/implementation.rst` |
-| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 53 ps; latest path from `pause_reserve_reg` of one ingress slice into the pause register of another, because synthesis merged the four equal copies of that register into one | `make synth-layout` on `d4a2cdb`, see `doc/implementation.rst` |
+| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 19 ps, latest path inside `lpps_ecred`; the ingress keeps its settings per slice, so no register drives more than one slice (53 ps on `d4a2cdb`, from a merged copy of `pause_reserve_reg`) | `make synth-layout` on `fdd102c`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 10,958,474 cells, 4,320,121 um2, 12 minutes 25 seconds, 9.7 GB: estimate misses by 54 ps inside the units (latest path inside `lpps_ibuf` into `m_disp_len`); before buffering the worst path between units is -94 ps (`lpps_ibuf` into the admission registers of `lpps_ing`) | `make synth` on `d4a2cdb`, see `doc/implementation.rst` |
 | Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | nine of ten units pass; `lpps_ibuf` is routed with 0 DRC and proved equal, with +14.1 ps setup and -13.1 ps hold, known issue (table below) | `make pnr` on `726bb8a`, per-unit table in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
@@ -121,7 +121,7 @@ Each figure comes from the make target named with it. The stability test is the 
 |---|---|
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
-| Open timing paths | Both builds miss 600 MHz by the synthesis estimate after the fixes of this release: the full build with the planes by 54 ps inside the units, the layout build by 53 ps (`d4a2cdb`). The paths that remain, before buffering: in `lpps_ing` the pause level (-111 ps in one slice; in the layout build a merged copy of `pause_reserve_reg` drives all four slices) and the header into the admission queue (-291 ps, layout build); in `lpps_ibuf` the request append into its pick (-230 ps, full build); in `lpps_ecred` the granted plane into the short-plane flags (-212 ps, full build); in `lpps_isch` the primary pointer into the move count (-185 ps); in `lpps_disp` the offset update (-130 ps in the full build, +92 ps alone); between units `lpps_ibuf` into the admission registers of `lpps_ing` (-94 ps) and `lpps_isch` into the VOQ counts of `lpps_ibuf` (-83 ps). See `doc/implementation.rst`. |
+| Open timing paths | Both builds miss 600 MHz by the synthesis estimate after the fixes of this release: the full build with the planes by 54 ps inside the units, the layout build by 53 ps (`d4a2cdb`). The layout build misses by 19 ps on `fdd102c`, inside `lpps_ecred`. The paths that remain, before buffering: in `lpps_ing` the pause level (-120 ps in the layout build on `fdd102c`, +12 ps alone) and the admission decision into the queue and slack registers (-105 ps, layout build; the header's first-beat select, -291 ps on `d4a2cdb`, is gone); in `lpps_ibuf` the request pick into the flow heads (-83 ps alone on `9546d13`, from -162 ps alone and -230 ps in the full build) and the VOQ link table into the VOQ credit flags (-340 ps in the layout build, -170 ps alone); in `lpps_ecred` the granted plane into the short-plane flags (-212 ps, full build); in `lpps_isch` the primary pointer into the move count (-185 ps); in `lpps_disp` the offset update (-130 ps in the full build, +92 ps alone); between units `lpps_ibuf` into the admission registers of `lpps_ing` (-94 ps in the full build, -78 ps in the layout build on `fdd102c`) and `lpps_isch` into the VOQ counts of `lpps_ibuf` (-83 ps in the full build; -30 ps in the layout build on `fdd102c` against -85 ps on `d4a2cdb`, and -83 ps alone). The full build was not synthesized again for these units. See `doc/implementation.rst`. |
 | `m_rd_next_bank` of `lpps_reasm` breaks the unit boundary rule at full size | In the full build the output buffer's link table is a register file macro, and the bank bit of the next link goes from the macro's read port straight to the resequencer. Synthesized alone under the boundary budgets, the output buffer misses by 347 ps there (`make synth UNITS=lpps_reasm` on `d4a2cdb`). Inside the full build the path has the whole period and meets. The layout build keeps the table in flops, so its layout is not affected. |
 | `lpps_ibuf` misses hold at BC by 13.1 ps in `make pnr` | The worst paths are the outputs `m_plane_valid` and `m_free_valid`, a few gates behind their registers. Layout times a port against the virtual port clock, whose late latency at BC is the latest clock arrival of the unit (266 ps) while these registers are clocked at 145 ps, and whose early latency at WC is the earliest arrival (142 ps against 274 ps). Hold repair cannot add the 15 ps on these outputs without breaking setup at WC. Attempts: 300 ps output budget (-60.4 setup, -2.3 hold; with 55% utilization -46.3 and -23.3; with the 128x64 register file -40.7 and -13.9), 400 ps output budget (+14.1 and -13.1, the row above), and the same with a 50 ps hold margin (+14.0 and -14.3). Every other unit passes. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
