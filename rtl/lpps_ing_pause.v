@@ -41,11 +41,13 @@ module lpps_ing_pause #(
   localparam LEVEL_W = WIDE_W + 4;
 
   integer                           pause_class;
+  integer                           setting_class;
   integer                           up_shift;
   integer                           port;
 
   reg     [            LEVEL_W-1:0] class_free;
   reg     [        ALPHA_CODES-1:0] class_code;
+  reg     [        ALPHA_CODES-1:0] setting_code;
   reg     [            LEVEL_W-1:0] class_reserve;
   reg     [            LEVEL_W-1:0] class_headroom;
   reg     [            LEVEL_W+1:0] class_margin;
@@ -168,14 +170,14 @@ module lpps_ing_pause #(
 
   // Reserve and headroom, scaled
   always @(*) begin
-    for (pause_class = 0; pause_class < NUM_CLASSES; pause_class = pause_class + 1) begin
-      class_code = scale_next[pause_class*ALPHA_CODES+:ALPHA_CODES];
+    for (setting_class = 0; setting_class < NUM_CLASSES; setting_class = setting_class + 1) begin
+      setting_code = scale_next[setting_class*ALPHA_CODES+:ALPHA_CODES];
       class_reserve =
-          scaled_level({{(LEVEL_W - WIDE_W) {1'b0}}, pause_reserve_next}, class_code, 1'b1, 1'b0);
+          scaled_level({{(LEVEL_W - WIDE_W) {1'b0}}, pause_reserve_next}, setting_code, 1'b1, 1'b0);
       class_headroom = headroom_offset({{(LEVEL_W - CNT_W) {1'b0}},
-                                        headroom_next[pause_class*CNT_W+:CNT_W]}, class_code);
-      reserve_next[pause_class*LEVEL_W+:LEVEL_W] = class_reserve;
-      headroom_scaled_next[pause_class*LEVEL_W+:LEVEL_W] = class_headroom;
+                                        headroom_next[setting_class*CNT_W+:CNT_W]}, setting_code);
+      reserve_next[setting_class*LEVEL_W+:LEVEL_W] = class_reserve;
+      headroom_scaled_next[setting_class*LEVEL_W+:LEVEL_W] = class_headroom;
     end
   end
 
