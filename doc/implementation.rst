@@ -866,7 +866,9 @@ Every row comes from ``make pnr`` on ``726bb8a``, run as three calls side by sid
      - -14.3
      - ``726bb8a``
 
-With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps. A change that would close the input buffer is a hold budget per boundary (a larger minimum output delay at the driver against a matching input path at the receiver), which changes the constraints of every unit and needs a full layout run; it has not been tried.
+With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps.
+
+Since then ``m_plane_valid`` and ``m_free_valid`` come straight from registers (``777dce8``), and the clock tree settings were tried as listed above. A run of ``make pnr UNITS=lpps_ibuf`` on ``3a2e7bb``, with the tree at the defaults, had reached global routing when this page was last written, so it has no row in the table. Its clock tree step reported a tree of 295.9 to 323.7 ps at WC with 27.7 ps of skew and a port clock from 161.1 to 309.3 ps. After the hold repair of that step, on placement estimates, the worst hold slack was -3.7 ps (``s_cell_ready``) and the worst setup slack -0.7 ps (``m_voq_ready``, straight from ``credited_reg``), so the outputs are still squeezed from both corners. ``make pnr UNITS=lpps_ing`` was not run on the new RTL, and the clock spread of the other units is not measured yet. A change that would close the input buffer is a hold budget per boundary (a larger minimum output delay at the driver against a matching input path at the receiver), which changes the constraints of every unit and needs a full layout run; it has not been tried.
 
 Gate-level simulation
 ---------------------

@@ -123,7 +123,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
 | Open timing paths | Both builds miss 600 MHz by the synthesis estimate after the fixes of this release: the full build with the planes by 54 ps inside the units, the layout build by 53 ps (`d4a2cdb`). The layout build misses by 19 ps on `fdd102c`, inside `lpps_ecred`. The paths that remain, before buffering: in `lpps_ing` the pause level (-120 ps in the layout build on `fdd102c`, +12 ps alone) and the admission decision into the queue and slack registers (-105 ps, layout build; the header's first-beat select, -291 ps on `d4a2cdb`, is gone); in `lpps_ibuf` the request pick into the flow heads (-83 ps alone on `9546d13`, from -162 ps alone and -230 ps in the full build) and the VOQ link table into the VOQ credit flags (-340 ps in the layout build, -170 ps alone); in `lpps_ecred` the granted plane into the short-plane flags (-212 ps, full build); in `lpps_isch` the primary pointer into the move count (-185 ps); in `lpps_disp` the offset update (-130 ps in the full build, +92 ps alone); between units `lpps_ibuf` into the admission registers of `lpps_ing` (-94 ps in the full build, -78 ps in the layout build on `fdd102c`) and `lpps_isch` into the VOQ counts of `lpps_ibuf` (-83 ps in the full build; -30 ps in the layout build on `fdd102c` against -85 ps on `d4a2cdb`, and -83 ps alone). The full build was not synthesized again for these units. See `doc/implementation.rst`. |
 | `m_rd_next_bank` of `lpps_reasm` breaks the unit boundary rule at full size | In the full build the output buffer's link table is a register file macro, and the bank bit of the next link goes from the macro's read port straight to the resequencer. Synthesized alone under the boundary budgets, the output buffer misses by 347 ps there (`make synth UNITS=lpps_reasm` on `d4a2cdb`). Inside the full build the path has the whole period and meets. The layout build keeps the table in flops, so its layout is not affected. |
-| `lpps_ibuf` misses hold at BC by 13.1 ps in `make pnr` | The worst paths are the outputs `m_plane_valid` and `m_free_valid`, a few gates behind their registers. Layout times a port against the virtual port clock, whose late latency at BC is the latest clock arrival of the unit (266 ps) while these registers are clocked at 145 ps, and whose early latency at WC is the earliest arrival (142 ps against 274 ps). Hold repair cannot add the 15 ps on these outputs without breaking setup at WC. Attempts: 300 ps output budget (-60.4 setup, -2.3 hold; with 55% utilization -46.3 and -23.3; with the 128x64 register file -40.7 and -13.9), 400 ps output budget (+14.1 and -13.1, the row above), and the same with a 50 ps hold margin (+14.0 and -14.3). Every other unit passes. |
+| `lpps_ibuf` misses hold at BC by 13.1 ps in `make pnr` (`726bb8a`) | Since then `m_plane_valid` and `m_free_valid` come straight from registers, and smaller and larger clock tree clusters were tried, which only made the tree deeper. A layout run on `3a2e7bb` had not finished routing at hand-over: after its clock tree step the port clock spans 161 to 309 ps and, on placement estimates, hold is at -3.7 ps (`s_cell_ready`) and setup at -0.7 ps (`m_voq_ready`), so the issue is not shown to be closed. `make pnr UNITS=lpps_ing` was not run on the new RTL. Earlier findings: the worst paths were the outputs `m_plane_valid` and `m_free_valid`, a few gates behind their registers. Layout times a port against the virtual port clock, whose late latency at BC is the latest clock arrival of the unit (266 ps) while these registers are clocked at 145 ps, and whose early latency at WC is the earliest arrival (142 ps against 274 ps). Hold repair cannot add the 15 ps on these outputs without breaking setup at WC. Attempts: 300 ps output budget (-60.4 setup, -2.3 hold; with 55% utilization -46.3 and -23.3; with the 128x64 register file -40.7 and -13.9), 400 ps output budget (+14.1 and -13.1, the row above), and the same with a 50 ps hold margin (+14.0 and -14.3). Every other unit passes. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. | 
