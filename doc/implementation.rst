@@ -820,17 +820,17 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - proved
      - ``726bb8a``
    * - ``lpps_ibuf``
-     - 95,489
-     - 21,326.4
-     - 14.1
-     - -13.1
-     - not measured
-     - not measured
+     - 94,622
+     - 21,130.7
+     - 0.6
+     - 13.4
+     - 39.3
+     - 30.9
      - 0
-     - proved
-     - ``726bb8a``
+     - not finished
+     - ``3a2e7bb``
 
-Every row comes from ``make pnr`` on ``726bb8a``, run as three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units) on the shared machine. Nine units pass. ``lpps_ibuf`` is routed with no DRC violation and proved equal to its RTL, but it misses hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sit a few gates behind their registers. The port clock's late latency at BC is the latest clock arrival of the unit (266 ps) while these registers are clocked at 145 ps, and at WC its early latency is the earliest arrival (142 ps against 274 ps), so the same outputs are squeezed at both corners and hold repair cannot add the 15 ps without breaking setup. The attempts are listed below.
+The rows of nine units come from ``make pnr`` on ``726bb8a``, run as three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units) on the shared machine, before the clock spread was reported. The row of ``lpps_ibuf`` comes from ``make pnr UNITS=lpps_ibuf`` on ``3a2e7bb``, with ``NUM_CORES=2`` on a machine loaded far past its cores, where it took about 80 minutes. On ``726bb8a`` the input buffer was routed with no DRC violation and proved equal to its RTL, but it missed hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sat a few gates behind their registers. The port clock's late latency at BC was the latest clock arrival of the unit (266 ps) while these registers were clocked at 145 ps, and at WC its early latency was the earliest arrival (142 ps against 274 ps), so the same outputs were squeezed at both corners and hold repair could not add the 15 ps without breaking setup. The attempts are listed below.
 
 .. list-table:: Layout attempts of ``lpps_ibuf`` under the unit boundary budgets
    :header-rows: 1
@@ -865,10 +865,15 @@ Every row comes from ``make pnr`` on ``726bb8a``, run as three calls side by sid
      - 14.0
      - -14.3
      - ``726bb8a``
+   * - 400 ps
+     - ``m_plane_valid`` and ``m_free_valid`` from registers, tree at the defaults
+     - 0.6
+     - 13.4
+     - ``3a2e7bb``
 
 With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps.
 
-Since then ``m_plane_valid`` and ``m_free_valid`` come straight from registers (``777dce8``), and the clock tree settings were tried as listed above. A run of ``make pnr UNITS=lpps_ibuf`` on ``3a2e7bb``, with the tree at the defaults, had reached global routing when this page was last written, so it has no row in the table. Its clock tree step reported a tree of 295.9 to 323.7 ps at WC with 27.7 ps of skew and a port clock from 161.1 to 309.3 ps. After the hold repair of that step, on placement estimates, the worst hold slack was -3.7 ps (``s_cell_ready``) and the worst setup slack -0.7 ps (``m_voq_ready``, straight from ``credited_reg``), so the outputs are still squeezed from both corners. ``make pnr UNITS=lpps_ing`` was not run on the new RTL, and the clock spread of the other units is not measured yet. A change that would close the input buffer is a hold budget per boundary (a larger minimum output delay at the driver against a matching input path at the receiver), which changes the constraints of every unit and needs a full layout run; it has not been tried.
+Since ``777dce8`` ``m_plane_valid`` and ``m_free_valid`` come straight from registers, and the clock tree settings were tried as listed above. With both, the input buffer passes on ``3a2e7bb``, though with only 0.6 ps of setup slack at WC. Its clock tree step built a tree of 295.9 to 323.7 ps at WC and a port clock from 161.1 to 309.3 ps, and after routing the spread of each corner's own tree is 39.3 ps at WC and 30.9 ps at BC, the latest arrivals being at the clock pins of the register file macros. So the port clock still spans about 150 ps, most of it from the delay of the tree at the two corners. ``make pnr UNITS=lpps_ing`` was not run on the new RTL, and the clock spread of the other units is not measured yet.
 
 Gate-level simulation
 ---------------------
