@@ -658,6 +658,8 @@ The following have not been run or not finished:
 - ``make pnr`` under the unit boundary budgets and the hold uncertainty of 10 ps.
 - Hold in synthesis, which times setup only, so hold is timed only by the layout. The fast corner and power are not estimated in synthesis either.
 - The equivalence check of the netlists of ``make synth`` and ``make synth-layout`` against the RTL.
+- ``make synth`` of the full build on the RTL of the ingress and input buffer changes (see Ingress and input buffer).
+- ``make pnr`` of ``lpps_ing`` and of the eight units other than ``lpps_ibuf`` since ``726bb8a``.
 
 Layout
 ------
@@ -827,7 +829,7 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 39.3
      - 30.9
      - 0
-     - not finished
+     - proved
      - ``3a2e7bb``
 
 The rows of nine units come from ``make pnr`` on ``726bb8a``, run as three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units) on the shared machine, before the clock spread was reported. The row of ``lpps_ibuf`` comes from ``make pnr UNITS=lpps_ibuf`` on ``3a2e7bb``, with ``NUM_CORES=2`` on a machine loaded far past its cores, where it took about 80 minutes. On ``726bb8a`` the input buffer was routed with no DRC violation and proved equal to its RTL, but it missed hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sat a few gates behind their registers. The port clock's late latency at BC was the latest clock arrival of the unit (266 ps) while these registers were clocked at 145 ps, and at WC its early latency was the earliest arrival (142 ps against 274 ps), so the same outputs were squeezed at both corners and hold repair could not add the 15 ps without breaking setup. The attempts are listed below.

@@ -90,7 +90,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate; `lpps_reasm` misses by 347 ps on `m_rd_next_bank`, which comes from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary) | `make synth UNITS=...` on `d4a2cdb`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 19 ps, latest path inside `lpps_ecred`; the ingress keeps its settings per slice, so no register drives more than one slice (53 ps on `d4a2cdb`, from a merged copy of `pause_reserve_reg`) | `make synth-layout` on `fdd102c`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 10,958,474 cells, 4,320,121 um2, 12 minutes 25 seconds, 9.7 GB: estimate misses by 54 ps inside the units (latest path inside `lpps_ibuf` into `m_disp_len`); before buffering the worst path between units is -94 ps (`lpps_ibuf` into the admission registers of `lpps_ing`) | `make synth` on `d4a2cdb`, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | nine units pass on `726bb8a`; `lpps_ibuf`, which missed hold there by 13.1 ps, passes on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (the equivalence proof had not finished at hand-over); the other nine were not run on the new RTL | `make pnr` on `726bb8a`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table in `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | nine units pass on `726bb8a`; `lpps_ibuf`, which missed hold there by 13.1 ps, passes on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal); the other nine were not run on the new RTL | `make pnr` on `726bb8a`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
@@ -113,7 +113,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `lpps_reseq` | 39,493 | 6,003.6 | +64.0 | +18.9 | 0 | proved | `726bb8a` |
 | `lpps_reasm` | 45,605 | 12,828.8 | +49.3 | +16.2 | 0 | proved | `726bb8a` |
 | `lpps_plane` | 73,569 | 10,463.9 | +72.4 | +22.4 | 0 | proved | `726bb8a` |
-| `lpps_ibuf` | 94,622 | 21,130.7 | +0.6 | +13.4 | 0 | not finished | `3a2e7bb` |
+| `lpps_ibuf` | 94,622 | 21,130.7 | +0.6 | +13.4 | 0 | proved | `3a2e7bb` |
 
 ## Known issues
 
@@ -123,7 +123,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
 | Open timing paths | Both builds miss 600 MHz by the synthesis estimate after the fixes of this release: the full build with the planes by 54 ps inside the units, the layout build by 53 ps (`d4a2cdb`). The layout build misses by 19 ps on `fdd102c`, inside `lpps_ecred`. The paths that remain, before buffering: in `lpps_ing` the pause level (-120 ps in the layout build on `fdd102c`, +12 ps alone) and the admission decision into the queue and slack registers (-105 ps, layout build; the header's first-beat select, -291 ps on `d4a2cdb`, is gone); in `lpps_ibuf` the request pick into the flow heads (-83 ps alone on `9546d13`, from -162 ps alone and -230 ps in the full build) and the VOQ link table into the VOQ credit flags (-340 ps in the layout build, -170 ps alone); in `lpps_ecred` the granted plane into the short-plane flags (-212 ps, full build); in `lpps_isch` the primary pointer into the move count (-185 ps); in `lpps_disp` the offset update (-130 ps in the full build, +92 ps alone); between units `lpps_ibuf` into the admission registers of `lpps_ing` (-94 ps in the full build, -78 ps in the layout build on `fdd102c`) and `lpps_isch` into the VOQ counts of `lpps_ibuf` (-83 ps in the full build; -30 ps in the layout build on `fdd102c` against -85 ps on `d4a2cdb`, and -83 ps alone). The full build was not synthesized again for these units. See `doc/implementation.rst`. |
 | `m_rd_next_bank` of `lpps_reasm` breaks the unit boundary rule at full size | In the full build the output buffer's link table is a register file macro, and the bank bit of the next link goes from the macro's read port straight to the resequencer. Synthesized alone under the boundary budgets, the output buffer misses by 347 ps there (`make synth UNITS=lpps_reasm` on `d4a2cdb`). Inside the full build the path has the whole period and meets. The layout build keeps the table in flops, so its layout is not affected. |
-| `lpps_ibuf` has 0.6 ps of setup slack at WC in `make pnr` (`3a2e7bb`), and `lpps_ing` was not laid out again | The input buffer missed hold at BC by 13.1 ps on `726bb8a`, on `m_plane_valid` and `m_free_valid`, which sat a few gates behind their registers. Both now come straight from registers, and with them the input buffer passes with +0.6 ps setup at WC and +13.4 ps hold at BC, 0 DRC (the equivalence proof had not finished at hand-over). Its port clock still spans 161 to 309 ps, because it takes its early latency from the BC corner and its late one from WC; the tree's own spread is 39.3 ps at WC and 30.9 ps at BC. Smaller and larger clock tree clusters and buffer runs only made the tree deeper (`doc/implementation.rst`, Layout). `make pnr UNITS=lpps_ing` and the other units were not run on the new RTL. |
+| `lpps_ibuf` has 0.6 ps of setup slack at WC in `make pnr` (`3a2e7bb`), and `lpps_ing` was not laid out again | The input buffer missed hold at BC by 13.1 ps on `726bb8a`, on `m_plane_valid` and `m_free_valid`, which sat a few gates behind their registers. Both now come straight from registers, and with them the input buffer passes with +0.6 ps setup at WC and +13.4 ps hold at BC, 0 DRC, proved equal to its RTL. Its port clock still spans 161 to 309 ps, because it takes its early latency from the BC corner and its late one from WC; the tree's own spread is 39.3 ps at WC and 30.9 ps at BC. Smaller and larger clock tree clusters and buffer runs only made the tree deeper (`doc/implementation.rst`, Layout). `make pnr UNITS=lpps_ing` and the other units were not run on the new RTL. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. | 
