@@ -64,12 +64,13 @@ export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 
 # Clock tree
-# The input buffer's tree spread its arrivals over about 130 ps with the
-# flow's defaults, and the port clock takes both ends of that spread. Small
-# sink clusters and shorter buffer runs keep the leaves nearer each other.
-export CTS_CLUSTER_SIZE     ?= 16
-export CTS_CLUSTER_DIAMETER ?= 25
-export CTS_BUF_DISTANCE     ?= 60
+# The port clock takes its early latency from the BC corner and its late one
+# from WC, so the spread a port sees is about half the delay of the whole
+# tree. On the input buffer clusters of 16 sinks within 25 um with buffers
+# every 60 um gave a tree of 334 to 354 ps at WC, and clusters of 64 within
+# 100 um with buffers every 120 um one of 329 to 347 ps, both deeper than the
+# tree that the router builds by default, so CTS_CLUSTER_SIZE,
+# CTS_CLUSTER_DIAMETER and CTS_BUF_DISTANCE are left unset.
 
 # Timing hooks
 # The reset input is unbuffered until placement, so only data inputs are
