@@ -1,0 +1,1075 @@
+// Link testbench: a port-die lane pair and a plane-die lane pair back to back
+`include "lpps_defs.vh"
+
+module lpps_link_tb;
+
+  import lpps_link_tb_pkg::*;
+
+  localparam int PORT_END = 0;
+  localparam int PLANE_END = 1;
+  localparam int SEQ_SPAN = 1 << `LPPS_LINK_SEQ_W;
+  localparam int TAKE_W = `LPPS_LINK_TAKE_W;
+
+  // Phases of the two dies: the plane die takes beat 0 at its row phase and
+  // sends its outputs two phases later, the port die the other way round
+  localparam int RELEASE_PHASE_PORT = 1;
+  localparam int RELEASE_PHASE_PLANE = 3;
+  localparam int SEND_PHASE_PORT = 3;
+  localparam int SEND_PHASE_PLANE = 1;
+
+  localparam int BRINGUP_CYCLES = 400;
+  localparam int PROGRESS_CYCLES = 3000;
+  localparam int LIVE_WINDOW = 6;
+  localparam int LIVE_DELAY_MAX = 12;
+
+  // Clocks and resets of the two dies
+  logic [1:0] clk = 2'b00;
+  logic [1:0] rst_n = 2'b00;
+  real        clock_offset;
+
+  // Per end: slot phase, transmitter and receiver ports
+  logic [   `LPPS_PHASE_W-1:0] slot_phase   [2];
+  logic                        tx_s_valid   [2];
+  logic                        tx_s_sop     [2];
+  logic [  `LPPS_BEAT_W-1:0]   tx_s_data    [2];
+  logic [   `LPPS_HDR_W-1:0]   tx_s_hdr     [2];
+  logic                        tx_m_room    [2];
+  logic [        TAKE_W-1:0]   tx_s_live_take [2];
+  logic                        tx_s_live_empty[2];
+  logic                        hold         [2];
+  logic                        force_down   [2];
+  logic                        tx_m_acked   [2];
+  logic                        tx_m_limit   [2];
+  logic                        tx_m_replay  [2];
+  logic                        tx_m_nak_sent[2];
+  logic                        tx_m_ecc_corr[2];
+  logic                        tx_m_ecc_uncorr[2];
+  logic                        tx_m_ecc_fatal[2];
+  logic                        tx_phy_up    [2];
+  logic                        tx_phy_valid [2];
+  logic [  `LPPS_BEAT_W-1:0]   tx_phy_data  [2];
+  logic [`LPPS_LINK_SIDE_W-1:0] tx_phy_side [2];
+
+  logic                        rx_phy_up    [2];
+  logic                        rx_phy_valid [2];
+  logic [  `LPPS_BEAT_W-1:0]   rx_phy_data  [2];
+  logic [`LPPS_LINK_SIDE_W-1:0] rx_phy_side [2];
+  logic                        rx_m_valid   [2];
+  logic                        rx_m_sop     [2];
+  logic [  `LPPS_BEAT_W-1:0]   rx_m_data    [2];
+  logic [   `LPPS_HDR_W-1:0]   rx_m_hdr     [2];
+  logic                        rx_m_live_valid[2];
+  logic [        TAKE_W-1:0]   rx_m_live_take[2];
+  logic                        rx_m_live_empty[2];
+  logic [`LPPS_LANE_STATE_W-1:0] lane_state [2];
+  logic [ `LPPS_LINK_SEQ_W-1:0] rx_expect   [2];
+  logic                        rx_nak       [2];
+  logic                        far_valid    [2];
+  logic [ `LPPS_LINK_SEQ_W-1:0] far_ack     [2];
+  logic                        far_nak      [2];
+  logic                        rx_m_down    [2];
+  logic                        rx_m_crc_err [2];
+  logic                        rx_m_empty   [2];
+
+  always #5 clk[0] = !clk[0];
+
+  initial begin
+    if (!$value$plusargs("OFFSET=%f", clock_offset)) clock_offset = 3.7;
+    if (clock_offset <= 0.0 || clock_offset >= 10.0) $fatal(1, "OFFSET must lie inside one period");
+    #(clock_offset);
+    forever #5 clk[1] = !clk[1];
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_end
+    localparam int RELEASE_PHASE = e == PORT_END ? RELEASE_PHASE_PORT : RELEASE_PHASE_PLANE;
+
+    lpps_slot_phase u_slot_phase (
+        .clk       (clk[e]),
+        .rst_n     (rst_n[e]),
+        .slot_phase(slot_phase[e])
+    );
+
+    lpps_link_tx u_tx (
+        .clk         (clk[e]),
+        .rst_n       (rst_n[e]),
+        .s_valid     (tx_s_valid[e]),
+        .s_sop       (tx_s_sop[e]),
+        .s_data      (tx_s_data[e]),
+        .s_hdr       (tx_s_hdr[e]),
+        .m_room      (tx_m_room[e]),
+        .s_live_take (tx_s_live_take[e]),
+        .s_live_empty(tx_s_live_empty[e]),
+        .s_lane_state(lane_state[e]),
+        .s_hold      (hold[e]),
+        .s_rx_expect (rx_expect[e]),
+        .s_rx_nak    (rx_nak[e]),
+        .s_far_valid (far_valid[e]),
+        .s_far_ack   (far_ack[e]),
+        .s_far_nak   (far_nak[e]),
+        .m_acked     (tx_m_acked[e]),
+        .m_limit     (tx_m_limit[e]),
+        .m_replay    (tx_m_replay[e]),
+        .m_nak_sent  (tx_m_nak_sent[e]),
+        .m_ecc_corr  (tx_m_ecc_corr[e]),
+        .m_ecc_uncorr(tx_m_ecc_uncorr[e]),
+        .m_ecc_fatal (tx_m_ecc_fatal[e]),
+        .s_phy_up    (tx_phy_up[e]),
+        .m_phy_valid (tx_phy_valid[e]),
+        .m_phy_data  (tx_phy_data[e]),
+        .m_phy_side  (tx_phy_side[e])
+    );
+
+    lpps_link_rx #(
+        .RELEASE_PHASE(RELEASE_PHASE)
+    ) u_rx (
+        .clk         (clk[e]),
+        .rst_n       (rst_n[e]),
+        .slot_phase  (slot_phase[e]),
+        .s_phy_up    (rx_phy_up[e]),
+        .s_phy_valid (rx_phy_valid[e]),
+        .s_phy_data  (rx_phy_data[e]),
+        .s_phy_side  (rx_phy_side[e]),
+        .m_valid     (rx_m_valid[e]),
+        .m_sop       (rx_m_sop[e]),
+        .m_data      (rx_m_data[e]),
+        .m_hdr       (rx_m_hdr[e]),
+        .m_live_valid(rx_m_live_valid[e]),
+        .m_live_take (rx_m_live_take[e]),
+        .m_live_empty(rx_m_live_empty[e]),
+        .m_lane_state(lane_state[e]),
+        .m_rx_expect (rx_expect[e]),
+        .m_rx_nak    (rx_nak[e]),
+        .m_far_valid (far_valid[e]),
+        .m_far_ack   (far_ack[e]),
+        .m_far_nak   (far_nak[e]),
+        .s_tx_limit  (tx_m_limit[e]),
+        .s_force_down(force_down[e]),
+        .s_hold      (hold[e]),
+        .m_down      (rx_m_down[e]),
+        .m_crc_err   (rx_m_crc_err[e]),
+        .m_empty     (rx_m_empty[e])
+    );
+  end
+
+  // Expected cell on a live-field queue entry
+  typedef struct {
+    bit [TAKE_W-1:0] take;
+    bit              empty;
+    int              kind;
+    bit              up;
+    int              cycle;
+  } live_entry_t;
+
+  // Test state
+  string       test_name;
+  int          cycle;
+  int          errors;
+  int          epoch;
+  bit          downs_allowed;
+  bit          steady;
+  int          watchdog_cycles;
+
+  link_channel channel[2];
+  frame_collector tx_collect[2];
+  frame_collector rx_collect[2];
+
+  // Cell source of each end, direction e to 1 - e
+  link_cell    sent[2][$];
+  link_cell    src_cell[2];
+  int          src_beat[2];
+  int          src_left[2];
+  int          load_pct[2];
+  int          send_phase[2];
+  int          release_phase[2];
+
+  // Cell sink of each end
+  link_cell    rx_cell[2];
+  int          rx_beat[2];
+  int          last_delivered[2];
+  int          delivered[2];
+  int          last_delivery_cycle[2];
+  int          up_epoch[2];
+  int          slots_busy[2];
+
+  // Transmitted frames, per direction
+  int          session_base[2];
+  int          last_seq[2];
+  bit          last_seq_valid[2];
+  int          highest_index[2];
+  int          wire_frames[2];
+  int          wire_cells[2];
+  int          wire_naks[2];
+  int          wire_rewinds[2];
+  int          wire_inits[2];
+
+  // Received frames and unit strobes, per end
+  live_entry_t live_expect[2][$];
+  int          good_frames[2];
+  int          bad_frames[2];
+  int          crc_errors[2];
+  int          replays[2];
+  int          limits[2];
+  int          naks_sent[2];
+  int          downs[2];
+  int          lives[2];
+  int          ups[2];
+
+  // Per-end history
+  logic [`LPPS_LANE_STATE_W-1:0] state_last[2];
+  int          hold_left[2];
+  bit [TAKE_W-1:0] take_history[2][$];
+  bit          empty_history[2][$];
+  int          live_cycles[2][$];
+  int          hold_run[2];
+  int          end_cycle[2];
+  bit          in_reset[2];
+  bit          empty_last[2];
+
+  // PHY status of lane d (from end d): the receiving end sees a rise first
+  bit          lane_phy[2];
+  int          phy_delay[2];
+  bit          tx_phy_pending[2];
+  int          tx_phy_wait[2];
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic bit is_up(int e);
+    return lane_state[e] == `LPPS_LANE_UP;
+  endfunction
+
+  // Transmitted frame checks: CRC, fields and the sequenced part against the
+  // cells given to the transmitter in this session
+  function automatic void check_tx_frame(int e, link_frame frame);
+    int kind = frame.kind();
+    wire_frames[e]++;
+    if (!frame.crc_good()) begin
+      fail($sformatf("end %0d sent a frame with CRC %h, expected %h (%s)", e,
+                     frame.side[`LPPS_LF_CRC], frame_crc(frame.data, frame.side),
+                     frame.describe()));
+    end
+    if (kind == 3) fail($sformatf("end %0d sent a frame of the reserved type", e));
+    if (frame.side[13] || frame.side[127:125] != 3'd0) begin
+      fail($sformatf("end %0d sent reserved sideband bits set", e));
+    end
+    if (e == PORT_END) begin
+      if (frame.empty() || frame.take() != '0) fail("port die frame with live plane fields");
+    end else begin
+      bit found = 0;
+      for (int index = 0; index < take_history[e].size(); index++) begin
+        if (live_cycles[e][index] >= frame.start_cycle - LIVE_WINDOW
+            && live_cycles[e][index] <= frame.start_cycle
+            && take_history[e][index] == frame.take() && empty_history[e][index] == frame.empty())
+          found = 1;
+      end
+      if (!found) begin
+        fail($sformatf("plane die frame carries take %h empty %0d, not driven in the %0d cycles before it",
+                       frame.take(), frame.empty(), LIVE_WINDOW));
+      end
+    end
+    if (frame.nak()) wire_naks[e]++;
+    if (kind == `LPPS_LINK_INIT) begin
+      wire_inits[e]++;
+      if (hold_run[e] >= FLITS + 2) fail($sformatf("end %0d sent an init while holding", e));
+    end
+    if (kind == `LPPS_LINK_CELL) begin
+      int seq = frame.seq();
+      int index = -1;
+      wire_cells[e]++;
+      if (!is_up(e) && state_last[e] != `LPPS_LANE_UP) begin
+        fail($sformatf("end %0d sent a cell frame while its lane is not up", e));
+      end
+      for (int candidate = sent[e].size() - 1; candidate >= session_base[e]; candidate--) begin
+        if ((candidate - session_base[e]) % SEQ_SPAN == seq) begin
+          index = candidate;
+          break;
+        end
+      end
+      if (index < 0) begin
+        fail($sformatf("end %0d sent cell frame %0d, beyond the %0d cells of this session", e,
+                       seq, sent[e].size() - session_base[e]));
+      end else begin
+        if (frame.data != sent[e][index].payload || frame.header() != sent[e][index].header) begin
+          fail($sformatf("end %0d cell frame %0d does not hold cell %0d", e, seq, index));
+        end
+        if (index > highest_index[e] + 1) begin
+          fail($sformatf("end %0d sent cell %0d before cell %0d", e, index, highest_index[e] + 1));
+        end
+        if (index > highest_index[e]) highest_index[e] = index;
+      end
+      if (last_seq_valid[e] && seq != (last_seq[e] + 1) % SEQ_SPAN) wire_rewinds[e]++;
+      last_seq[e] = seq;
+      last_seq_valid[e] = 1;
+    end
+  endfunction
+
+  // Received frames: good ones must show their live fields, bad ones none
+  function automatic void check_rx_frame(int e, link_frame frame);
+    if (frame.crc_good()) begin
+      live_entry_t entry;
+      good_frames[e]++;
+      entry.take  = frame.take();
+      entry.empty = frame.empty();
+      entry.kind  = frame.kind();
+      entry.up    = is_up(e);
+      entry.cycle = cycle;
+      live_expect[e].push_back(entry);
+    end else begin
+      bad_frames[e]++;
+    end
+  endfunction
+
+  function automatic void check_live(int e);
+    if (rx_m_live_valid[e] === 1'b1) begin
+      bit matched = 0;
+      lives[e]++;
+      while (live_expect[e].size() > 0 && !matched) begin
+        live_entry_t entry = live_expect[e].pop_front();
+        if (entry.take == rx_m_live_take[e] && entry.empty == rx_m_live_empty[e]) begin
+          matched = 1;
+        end else if (entry.up && entry.kind != `LPPS_LINK_INIT && is_up(e)) begin
+          fail($sformatf("end %0d: live fields of a good frame of cycle %0d not delivered", e,
+                         entry.cycle));
+        end
+      end
+      if (!matched) begin
+        fail($sformatf("end %0d: live fields take %h empty %0d from no good frame", e,
+                       rx_m_live_take[e], rx_m_live_empty[e]));
+      end
+    end
+    while (live_expect[e].size() > 0 && cycle - live_expect[e][0].cycle > LIVE_DELAY_MAX) begin
+      live_entry_t entry = live_expect[e].pop_front();
+      if (entry.up && entry.kind != `LPPS_LINK_INIT && is_up(e)) begin
+        fail($sformatf("end %0d: live fields of the good frame of cycle %0d never delivered", e,
+                       entry.cycle));
+      end
+    end
+  endfunction
+
+  // Delivered cells: exactly once, in order, beat 0 at the release phase,
+  // nothing of an earlier session after a new bring-up
+  function automatic void finish_cell(int e, link_cell seen_cell);
+    int direction = 1 - e;
+    int id = int'(seen_cell.payload[31:0]);
+    link_cell item;
+    if (id < 0 || id >= sent[direction].size()) begin
+      fail($sformatf("end %0d received cell id %0d that was never sent", e, id));
+      return;
+    end
+    item = sent[direction][id];
+    if (item.payload != seen_cell.payload || item.header != seen_cell.header) begin
+      fail($sformatf("end %0d received cell %0d with wrong contents", e, id));
+    end
+    if (id <= last_delivered[e]) begin
+      fail($sformatf("end %0d received cell %0d after cell %0d", e, id, last_delivered[e]));
+      return;
+    end
+    if (id > last_delivered[e] + 1 && item.epoch <= sent[direction][id-1].epoch) begin
+      fail($sformatf("end %0d received cell %0d, cell %0d of the same session is missing", e, id,
+                     id - 1));
+    end
+    if (item.epoch < up_epoch[e]) begin
+      fail($sformatf("end %0d received cell %0d of an earlier session after a new bring-up", e,
+                     id));
+    end
+    last_delivered[e] = id;
+    delivered[e]++;
+    last_delivery_cycle[e] = cycle;
+  endfunction
+
+  function automatic void check_cells(int e);
+    if (rx_beat[e] > 0) begin
+      if (rx_m_valid[e] !== 1'b1 || rx_m_sop[e] !== 1'b0) begin
+        fail($sformatf("end %0d: cell cut after beat %0d", e, rx_beat[e] - 1));
+        rx_beat[e] = 0;
+        rx_cell[e] = null;
+        return;
+      end
+      rx_cell[e].payload[rx_beat[e]*BEAT_W+:BEAT_W] = rx_m_data[e];
+      rx_beat[e]++;
+      if (rx_beat[e] == FLITS) begin
+        finish_cell(e, rx_cell[e]);
+        rx_beat[e] = 0;
+        rx_cell[e] = null;
+      end
+      return;
+    end
+    if (rx_m_valid[e] === 1'b1) begin
+      if (rx_m_sop[e] !== 1'b1) begin
+        fail($sformatf("end %0d: beat without sop", e));
+        return;
+      end
+      if (int'(slot_phase[e]) != release_phase[e]) begin
+        fail($sformatf("end %0d released beat 0 at phase %0d, expected %0d", e, slot_phase[e],
+                       release_phase[e]));
+      end
+      if (empty_last[e]) fail($sformatf("end %0d: m_empty was high in the cycle before a release", e));
+      rx_cell[e] = new(-1, 0, cycle);
+      rx_cell[e].payload[BEAT_W-1:0] = rx_m_data[e];
+      rx_cell[e].header = rx_m_hdr[e];
+      rx_beat[e] = 1;
+      slots_busy[e]++;
+    end
+  endfunction
+
+  // Lane state, strobes and room
+  function automatic void check_lane(int e);
+    if (rx_m_crc_err[e] === 1'b1) crc_errors[e]++;
+    if (tx_m_replay[e] === 1'b1) replays[e]++;
+    if (tx_m_limit[e] === 1'b1) limits[e]++;
+    if (tx_m_nak_sent[e] === 1'b1) naks_sent[e]++;
+    if (tx_m_ecc_corr[e] === 1'b1 || tx_m_ecc_uncorr[e] === 1'b1 || tx_m_ecc_fatal[e] === 1'b1) begin
+      fail($sformatf("end %0d reported a replay buffer error, none was injected", e));
+    end
+    if (rx_m_down[e] === 1'b1) begin
+      downs[e]++;
+      if (!downs_allowed) fail($sformatf("end %0d: m_down with no down cause", e));
+    end
+    if (tx_m_room[e] === 1'b1 && !is_up(e)) fail($sformatf("end %0d offers room while not up", e));
+    if (lane_state[e] === 2'd3 || $isunknown(lane_state[e])) begin
+      fail($sformatf("end %0d lane state %b", e, lane_state[e]));
+    end
+    if (is_up(e) && state_last[e] != `LPPS_LANE_UP) begin
+      ups[e]++;
+      up_epoch[e] = epoch;
+      session_base[e] = sent[e].size();
+      highest_index[e] = session_base[e] - 1;
+      last_seq_valid[e] = 0;
+    end
+    if (!is_up(e) && state_last[e] == `LPPS_LANE_UP) begin
+      epoch++;
+      if (!downs_allowed) fail($sformatf("end %0d lane left up with no down cause", e));
+      if (e == PLANE_END) hold_left[e] = $urandom_range(8, 40);
+    end
+  endfunction
+
+  // Transmitter inputs: cells at the die's send phase while there is room
+  function automatic void drive_source(int e);
+    tx_s_valid[e] = 1'b0;
+    tx_s_sop[e]   = 1'b0;
+    tx_s_data[e]  = '0;
+    tx_s_hdr[e]   = '0;
+    if (src_cell[e] == null && src_left[e] > 0 && tx_m_room[e] === 1'b1
+        && int'(slot_phase[e]) == (send_phase[e] + 3) % 4
+        && $urandom_range(0, 99) < load_pct[e]) begin
+      src_cell[e] = new(sent[e].size(), epoch, cycle);
+      sent[e].push_back(src_cell[e]);
+      src_beat[e] = 0;
+      src_left[e]--;
+    end
+    if (src_cell[e] != null) begin
+      tx_s_valid[e] = 1'b1;
+      tx_s_sop[e]   = src_beat[e] == 0;
+      tx_s_data[e]  = src_cell[e].beat(src_beat[e]);
+      if (src_beat[e] == 0) tx_s_hdr[e] = src_cell[e].header;
+      src_beat[e]++;
+      if (src_beat[e] == FLITS) src_cell[e] = null;
+    end
+    if (e == PLANE_END) begin
+      tx_s_live_take[e] = {$urandom(), $urandom()};
+      tx_s_live_empty[e] = $urandom_range(0, 1);
+    end else begin
+      tx_s_live_take[e] = '0;
+      tx_s_live_empty[e] = 1'b0;
+    end
+    take_history[e].push_back(tx_s_live_take[e]);
+    empty_history[e].push_back(tx_s_live_empty[e]);
+    live_cycles[e].push_back(cycle);
+    if (take_history[e].size() > 2 * LIVE_WINDOW + FLITS) begin
+      void'(take_history[e].pop_front());
+      void'(empty_history[e].pop_front());
+      void'(live_cycles[e].pop_front());
+    end
+    hold_run[e] = hold[e] ? hold_run[e] + 1 : 0;
+    if (hold_left[e] > 0) begin
+      hold[e] = 1'b1;
+      hold_left[e]--;
+    end else begin
+      hold[e] = 1'b0;
+    end
+  endfunction
+
+  // PHY status: a lane's receiver sees a rise before its first flit, so
+  // the transmitter follows a rise after a few cycles
+  function automatic void drive_phy(int e);
+    int incoming = 1 - e;
+    rx_phy_up[e] = lane_phy[incoming];
+    if (!lane_phy[e]) begin
+      tx_phy_up[e] = 1'b0;
+      tx_phy_wait[e] = phy_delay[e];
+    end else if (tx_phy_wait[e] > 0) begin
+      tx_phy_wait[e]--;
+    end else begin
+      tx_phy_up[e] = 1'b1;
+    end
+  endfunction
+
+  // One cycle of end e, at its falling edge
+  task automatic step(int e);
+    flit_t flit;
+    link_frame frame;
+    end_cycle[e]++;
+
+    // Lane toward the far end
+    flit.valid = tx_phy_valid[e] === 1'b1;
+    flit.data  = tx_phy_data[e];
+    flit.side  = tx_phy_side[e];
+    if (!rst_n[e] && flit.valid) fail($sformatf("end %0d sends in reset", e));
+    if (!tx_phy_up[e] && flit.valid) fail($sformatf("end %0d sends while its PHY is down", e));
+    frame = tx_collect[e].push(flit, cycle);
+    if (frame != null) check_tx_frame(e, frame);
+    channel[e].carry(flit);
+
+    // Lane from the far end
+    flit = channel[1-e].deliver();
+    rx_phy_valid[e] = flit.valid;
+    rx_phy_data[e]  = flit.data;
+    rx_phy_side[e]  = flit.side;
+    frame = rx_collect[e].push(flit, cycle);
+    if (frame != null && rst_n[e] && rx_phy_up[e]) check_rx_frame(e, frame);
+
+    if (!rst_n[e]) begin
+      if (tx_m_room[e] === 1'b1 || rx_m_valid[e] === 1'b1 || rx_m_live_valid[e] === 1'b1) begin
+        fail($sformatf("end %0d active in reset", e));
+      end
+      src_cell[e] = null;
+      rx_cell[e] = null;
+      rx_beat[e] = 0;
+      live_expect[e].delete();
+      hold_left[e] = 0;
+      hold[e] = 1'b0;
+      drive_source(e);
+      state_last[e] = `LPPS_LANE_DOWN;
+      empty_last[e] = 1'b1;
+      drive_phy(e);
+      return;
+    end
+
+    check_lane(e);
+    check_cells(e);
+    check_live(e);
+    empty_last[e] = rx_m_empty[e];
+    state_last[e] = lane_state[e];
+    drive_source(e);
+    drive_phy(e);
+  endtask
+
+  function automatic int outstanding(int direction);
+    int count = 0;
+    for (int index = sent[direction].size() - 1; index > last_delivered[1-direction]; index--) begin
+      if (sent[direction][index].epoch == epoch) count++;
+    end
+    return count;
+  endfunction
+
+  // Both ends, in the order of their falling edges
+  task automatic run(int cycles);
+    repeat (cycles) begin
+      @(negedge clk[0]);
+      step(0);
+      @(negedge clk[1]);
+      step(1);
+      cycle++;
+      if (cycle > watchdog_cycles) begin
+        $display("TEST FAILED: watchdog after %0d cycles", cycle);
+        $fatal(1, "watchdog");
+      end
+      for (int direction = 0; direction < 2; direction++) begin
+        if (outstanding(direction) > 0
+            && cycle - last_delivery_cycle[1-direction] > PROGRESS_CYCLES
+            && cycle - sent[direction][sent[direction].size()-1].decide_cycle > PROGRESS_CYCLES) begin
+          $display("TEST FAILED: no cell delivered from end %0d for %0d cycles", direction,
+                   PROGRESS_CYCLES);
+          $fatal(1, "progress watchdog");
+        end
+      end
+    end
+  endtask
+
+  task automatic reset_end(int e, int cycles);
+    if (rst_n[e]) epoch++;
+    rst_n[e] = 1'b0;
+    run(cycles);
+    rst_n[e] = 1'b1;
+  endtask
+
+  task automatic wait_up(string what);
+    int waited = 0;
+    while (!(is_up(0) && is_up(1) && tx_m_room[0] === 1'b1 && tx_m_room[1] === 1'b1)) begin
+      run(1);
+      waited++;
+      if (waited > BRINGUP_CYCLES) begin
+        fail($sformatf("%s: lanes not up after %0d cycles (states %0d %0d)", what, waited,
+                       lane_state[0], lane_state[1]));
+        return;
+      end
+    end
+    $display("cycle %0d: %s, lanes up after %0d cycles", cycle, what, waited);
+  endtask
+
+  // Traffic of both directions to its end: every cell of this session in
+  // and acknowledged
+  task automatic drain(string what);
+    int waited = 0;
+    src_left[0] = 0;
+    src_left[1] = 0;
+    while (outstanding(0) > 0 || outstanding(1) > 0 || tx_m_acked[0] !== 1'b1
+           || tx_m_acked[1] !== 1'b1 || src_cell[0] != null || src_cell[1] != null) begin
+      run(1);
+      waited++;
+      if (waited > PROGRESS_CYCLES) begin
+        fail($sformatf("%s: %0d and %0d cells outstanding, acked %b %b after %0d cycles", what,
+                       outstanding(0), outstanding(1), tx_m_acked[0], tx_m_acked[1], waited));
+        return;
+      end
+    end
+    run(LIVE_DELAY_MAX + 2);
+  endtask
+
+  task automatic traffic(int cells, int load);
+    src_left[0] = cells;
+    src_left[1] = cells;
+    load_pct[0] = load;
+    load_pct[1] = load;
+  endtask
+
+  task automatic phy_drop(int lane, int cycles);
+    $display("cycle %0d: PHY of the lane from end %0d down for %0d cycles", cycle, lane, cycles);
+    lane_phy[lane] = 1'b0;
+    run(cycles);
+    lane_phy[lane] = 1'b1;
+  endtask
+
+  // Counts for one error at a time
+  int base_replays[2];
+  int base_crc[2];
+  int base_naks[2];
+  int base_rewinds[2];
+  int base_bad[2];
+
+  function automatic void mark();
+    for (int e = 0; e < 2; e++) begin
+      base_replays[e] = replays[e];
+      base_crc[e] = crc_errors[e];
+      base_naks[e] = wire_naks[e];
+      base_rewinds[e] = wire_rewinds[e];
+      base_bad[e] = bad_frames[e];
+    end
+  endfunction
+
+  function automatic void expect_counts(string what, int direction, int replay_count,
+                                        int nak_count, int crc_count);
+    int far = 1 - direction;
+    int seen_replays = replays[direction] - base_replays[direction];
+    int seen_naks = wire_naks[far] - base_naks[far];
+    int seen_crc = crc_errors[far] - base_crc[far];
+    $display("cycle %0d: %s: %0d replays, %0d NAKs, %0d CRC errors", cycle, what, seen_replays,
+             seen_naks, seen_crc);
+    if (replay_count >= 0 && seen_replays != replay_count) begin
+      fail($sformatf("%s: end %0d replayed %0d times, expected %0d", what, direction,
+                     seen_replays, replay_count));
+    end
+    if (nak_count >= 0 && seen_naks != nak_count) begin
+      fail($sformatf("%s: end %0d sent %0d NAKs, expected %0d", what, far, seen_naks,
+                     nak_count));
+    end
+    if (crc_count >= 0 && seen_crc != crc_count) begin
+      fail($sformatf("%s: end %0d counted %0d CRC errors, expected %0d", what, far, seen_crc,
+                     crc_count));
+    end
+  endfunction
+
+  // Tests
+  task automatic bring_up(int stagger);
+    $display("bring-up, stagger %0d", stagger);
+    downs_allowed = 1;
+    if (stagger >= 0) begin
+      run(2);
+      rst_n[0] = 1'b1;
+      run(stagger);
+      rst_n[1] = 1'b1;
+    end else begin
+      run(2);
+      rst_n[1] = 1'b1;
+      run(-stagger);
+      rst_n[0] = 1'b1;
+    end
+    wait_up("bring-up");
+    downs_allowed = 0;
+  endtask
+
+  task automatic test_traffic(int cells);
+    int busy_before = slots_busy[1];
+    int start;
+    bring_up(0);
+    traffic(cells, 100);
+    start = cycle;
+    run(4 * cells / 2);
+    // One cell per slot while the source has cells
+    if (slots_busy[1] - busy_before < cells / 2 - 8) begin
+      fail($sformatf("full load: %0d cells in %0d slots", slots_busy[1] - busy_before,
+                     (cycle - start) / 4));
+    end
+    $display("full load: %0d cells released in %0d slots", slots_busy[1] - busy_before,
+             (cycle - start) / 4);
+    drain("traffic");
+  endtask
+
+  task automatic test_bringup(int stagger, int cells);
+    bring_up(stagger);
+    traffic(cells, 70);
+    drain("after bring-up");
+  endtask
+
+  task automatic test_reset_alone(int cells);
+    for (int round = 0; round < 4; round++) begin
+      int e = round % 2;
+      traffic(cells, 80);
+      run($urandom_range(200, 600));
+      downs_allowed = 1;
+      $display("cycle %0d: reset of end %0d alone", cycle, e);
+      reset_end(e, $urandom_range(2, 20));
+      wait_up("after reset");
+      run(50);
+      downs_allowed = 0;
+      traffic(cells, 80);
+      drain("after reset");
+    end
+  endtask
+
+  task automatic test_single(int count);
+    for (int index = 0; index < count; index++) begin
+      int direction = index % 2;
+      traffic(200, 100);
+      run($urandom_range(60, 200));
+      mark();
+      channel[direction].corrupt_field(FIELD_DATA, `LPPS_LINK_CELL, 0);
+      drain("single error");
+      run(2 * `LPPS_LINK_TIMER);
+      expect_counts("one error", direction, 1, 1, 1);
+      if (wire_rewinds[direction] - base_rewinds[direction] != 1) begin
+        fail($sformatf("one error: %0d rewinds on the wire", wire_rewinds[direction] -
+                       base_rewinds[direction]));
+      end
+    end
+  endtask
+
+  task automatic test_fields();
+    field_t fields[$] = '{FIELD_DATA, FIELD_HDR, FIELD_SEQ, FIELD_ACK, FIELD_TYPE, FIELD_CRC,
+                          FIELD_TAKE, FIELD_EMPTY};
+    foreach (fields[index]) begin
+      for (int direction = 0; direction < 2; direction++) begin
+        begin
+          int frame_type = fields[index] inside {FIELD_DATA, FIELD_HDR, FIELD_SEQ} ?
+              `LPPS_LINK_CELL : -1;
+          traffic(100, 100);
+          run($urandom_range(40, 120));
+          mark();
+          channel[direction].corrupt_field(fields[index], frame_type, 0);
+          drain($sformatf("field %s", fields[index].name()));
+          run(2 * `LPPS_LINK_TIMER);
+          expect_counts($sformatf("field %s from end %0d", fields[index].name(), direction),
+                        direction, frame_type == `LPPS_LINK_CELL ? 1 : -1, 1, 1);
+          if (replays[direction] - base_replays[direction] > 1) begin
+            fail("more than one replay for one error");
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic test_lost_nak(int count);
+    for (int index = 0; index < count; index++) begin
+      int direction = index % 2;
+      traffic(100, 100);
+      run($urandom_range(60, 200));
+      mark();
+      channel[direction].corrupt_field(FIELD_DATA, `LPPS_LINK_CELL, 0);
+      channel[1-direction].corrupt_field(FIELD_NAK, -1, 1);
+      drain("lost NAK");
+      run(2 * `LPPS_LINK_TIMER);
+      if (channel[1-direction].directed_pending != 0) fail("lost NAK: no NAK was sent");
+      expect_counts("lost NAK", direction, 1, 1, 1);
+    end
+  endtask
+
+  task automatic test_lost_frame(int count);
+    for (int index = 0; index < count; index++) begin
+      int direction = index % 2;
+      traffic(100, 100);
+      run($urandom_range(60, 200));
+      mark();
+      channel[direction].lose_frame(-1);
+      drain("lost frame");
+      run(2 * `LPPS_LINK_TIMER);
+      expect_counts("lost frame", direction, -1, -1, 0);
+      if (replays[direction] - base_replays[direction] > 1) fail("lost frame: more than one replay");
+    end
+    // The last cell frame lost with nothing behind it: only the timer helps
+    for (int direction = 0; direction < 2; direction++) begin
+      src_left[direction] = 1;
+      load_pct[direction] = 100;
+      while (src_left[direction] > 0) run(1);
+      mark();
+      channel[direction].lose_frame(`LPPS_LINK_CELL);
+      drain("last cell frame lost");
+      run(2 * `LPPS_LINK_TIMER);
+      if (channel[direction].lose_left != 0) fail("last cell frame lost: no cell frame was sent");
+      expect_counts("last cell frame lost", direction, 1, 0, 0);
+    end
+  endtask
+
+  task automatic test_bursts(int count);
+    for (int index = 0; index < count; index++) begin
+      int direction = $urandom_range(0, 1);
+      traffic(150, 90);
+      run($urandom_range(40, 200));
+      channel[direction].burst_left = $urandom_range(2, 8);
+      if ($urandom_range(0, 1)) channel[1-direction].burst_left = $urandom_range(1, 4);
+      drain("burst");
+    end
+  endtask
+
+  task automatic test_random_errors(int cells, int rate_ppm);
+    channel[0].rate_ppm = rate_ppm;
+    channel[1].rate_ppm = rate_ppm;
+    traffic(cells, 90);
+    run(4 * cells);
+    channel[0].rate_ppm = 0;
+    channel[1].rate_ppm = 0;
+    drain("random errors");
+  endtask
+
+  task automatic test_replay_limit();
+    for (int direction = 0; direction < 2; direction++) begin
+      int base_limit = limits[direction];
+      int waited = 0;
+      traffic(200, 100);
+      run($urandom_range(60, 200));
+      downs_allowed = 1;
+      mark();
+      channel[direction].corrupt_all = 1;
+      while (limits[direction] == base_limit && waited < 40 * `LPPS_LINK_TIMER) begin
+        run(1);
+        waited++;
+      end
+      if (limits[direction] == base_limit) begin
+        fail($sformatf("replay limit: end %0d never reached it", direction));
+      end else begin
+        $display("cycle %0d: end %0d reached the replay limit after %0d replays", cycle,
+                 direction, replays[direction] - base_replays[direction]);
+        if (replays[direction] - base_replays[direction] != `LPPS_LINK_REPLAY_LIMIT) begin
+          fail($sformatf("replay limit: %0d replays before the limit, expected %0d",
+                         replays[direction] - base_replays[direction], `LPPS_LINK_REPLAY_LIMIT));
+        end
+      end
+      run(4);
+      if (is_up(direction)) fail("replay limit: lane still up");
+      run(100);
+      channel[direction].corrupt_all = 0;
+      wait_up("after the replay limit");
+      run(50);
+      downs_allowed = 0;
+      traffic(100, 80);
+      drain("after the replay limit");
+    end
+  endtask
+
+  task automatic test_phy_drop();
+    for (int round = 0; round < 6; round++) begin
+      traffic(200, 80);
+      run($urandom_range(100, 300));
+      downs_allowed = 1;
+      if (round < 4) begin
+        phy_drop(round % 2, $urandom_range(1, 60));
+      end else begin
+        lane_phy[0] = 1'b0;
+        lane_phy[1] = 1'b0;
+        run($urandom_range(4, 40));
+        lane_phy[0] = 1'b1;
+        lane_phy[1] = 1'b1;
+      end
+      wait_up("after the PHY came back");
+      run(50);
+      downs_allowed = 0;
+      traffic(100, 80);
+      drain("after the PHY came back");
+    end
+  endtask
+
+  task automatic test_force_down();
+    for (int round = 0; round < 4; round++) begin
+      int e = round % 2;
+      int base_downs = downs[e];
+      traffic(200, 80);
+      run($urandom_range(100, 300));
+      downs_allowed = 1;
+      force_down[e] = 1'b1;
+      run(1);
+      force_down[e] = 1'b0;
+      run(4);
+      if (is_up(e)) fail($sformatf("end %0d still up after a forced down", e));
+      if (downs[e] != base_downs) fail($sformatf("end %0d strobed m_down for a forced down", e));
+      wait_up("after a forced down");
+      run(50);
+      downs_allowed = 0;
+      traffic(100, 80);
+      drain("after a forced down");
+    end
+  endtask
+
+  task automatic test_seen();
+    // Init frames hit during bring-up
+    channel[0].corrupt_field(FIELD_SEEN, `LPPS_LINK_INIT, 0);
+    channel[1].corrupt_field(FIELD_SEEN, `LPPS_LINK_INIT, 0);
+    channel[0].corrupt_field(FIELD_SEEN, `LPPS_LINK_INIT, 0);
+    bring_up($urandom_range(0, 30));
+    if (channel[0].directed_pending != 0 || channel[1].directed_pending != 0) begin
+      fail("seen: not every init frame was hit");
+    end
+    traffic(200, 90);
+    drain("after init frames hit");
+  endtask
+
+  // Closing counts and checks
+  task automatic report();
+    for (int e = 0; e < 2; e++) begin
+      $display("end %0d: %0d cells sent, %0d delivered to the far end, %0d frames sent (%0d cell, %0d init, %0d NAK, %0d rewinds), channel %0d corrupted and %0d lost",
+               e, sent[e].size(), delivered[1-e], wire_frames[e], wire_cells[e], wire_inits[e],
+               wire_naks[e], wire_rewinds[e], channel[e].corrupted, channel[e].lost);
+      $display("end %0d: %0d good and %0d bad frames received, %0d CRC errors, %0d live strobes, %0d replays, %0d NAKs sent, %0d limits, %0d downs, %0d ups",
+               e, good_frames[e], bad_frames[e], crc_errors[e], lives[e], replays[e],
+               naks_sent[e], limits[e], downs[e], ups[e]);
+      if (crc_errors[e] > bad_frames[e]) begin
+        fail($sformatf("end %0d counted %0d CRC errors for %0d bad frames", e, crc_errors[e],
+                       bad_frames[e]));
+      end
+      if (steady) begin
+        // One replay at most per hit frame of its own lane or lost NAK
+        int limit = channel[e].corrupted + channel[e].lost + channel[1-e].naks_hit;
+        if (replays[e] > limit) begin
+          fail($sformatf("end %0d replayed %0d times for %0d errors", e, replays[e], limit));
+        end
+        if (crc_errors[e] != bad_frames[e]) begin
+          fail($sformatf("end %0d counted %0d CRC errors for %0d bad frames", e, crc_errors[e],
+                         bad_frames[e]));
+        end
+        if (naks_sent[e] != wire_naks[e]) begin
+          fail($sformatf("end %0d strobed %0d NAKs and sent %0d", e, naks_sent[e],
+                         wire_naks[e]));
+        end
+        if (ups[e] != 1) fail($sformatf("end %0d came up %0d times", e, ups[e]));
+      end
+      if (outstanding(e) != 0) fail($sformatf("end %0d: %0d cells never delivered", e,
+                                               outstanding(e)));
+    end
+  endtask
+
+  initial begin
+    int lat[2];
+    int cells;
+    int rate_ppm;
+    int stagger;
+
+    if (!crc_self_test()) begin
+      $display("TEST FAILED: CRC-32C of \"123456789\" is %h, expected e3069283",
+               crc32c_string("123456789"));
+      $fatal(1, "CRC self-test");
+    end
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "traffic";
+    if (!$value$plusargs("LAT0=%d", lat[0])) lat[0] = $urandom_range(1, `LPPS_LINK_LAT_MAX);
+    if (!$value$plusargs("LAT1=%d", lat[1])) lat[1] = $urandom_range(1, `LPPS_LINK_LAT_MAX);
+    if (!$value$plusargs("CELLS=%d", cells)) cells = 500;
+    if (!$value$plusargs("FER=%d", rate_ppm)) rate_ppm = 10000;
+    if (!$value$plusargs("STAGGER=%d", stagger)) stagger = 0;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 200000;
+    $display("lpps_link_tb: test %s, latency %0d from the port die and %0d from the plane die, clock offset %.2f ns",
+             test_name, lat[0], lat[1], clock_offset);
+
+    for (int e = 0; e < 2; e++) begin
+      channel[e] = new(lat[e]);
+      tx_collect[e] = new();
+      rx_collect[e] = new();
+      last_delivered[e] = -1;
+      highest_index[e] = -1;
+      lane_phy[e] = 1'b1;
+      phy_delay[e] = $urandom_range(1, 4);
+      tx_phy_up[e] = 1'b1;
+      rx_phy_up[e] = 1'b1;
+      hold[e] = 1'b0;
+      force_down[e] = 1'b0;
+      state_last[e] = `LPPS_LANE_DOWN;
+      empty_last[e] = 1'b1;
+      send_phase[e] = e == PORT_END ? SEND_PHASE_PORT : SEND_PHASE_PLANE;
+      release_phase[e] = e == PORT_END ? RELEASE_PHASE_PORT : RELEASE_PHASE_PLANE;
+      drive_source(e);
+    end
+    rx_phy_valid = '{1'b0, 1'b0};
+    rx_phy_data = '{'0, '0};
+    rx_phy_side = '{'0, '0};
+    rst_n = 2'b00;
+    steady = 1;
+
+    case (test_name)
+      "traffic": test_traffic(cells);
+      "bringup": test_bringup(stagger, cells);
+      "reset_alone": begin
+        bring_up(stagger);
+        test_reset_alone(cells);
+        steady = 0;
+      end
+      "single": begin
+        bring_up(stagger);
+        test_single(6);
+      end
+      "fields": begin
+        bring_up(stagger);
+        test_fields();
+      end
+      "lost_nak": begin
+        bring_up(stagger);
+        test_lost_nak(4);
+      end
+      "lost_frame": begin
+        bring_up(stagger);
+        test_lost_frame(6);
+      end
+      "bursts": begin
+        bring_up(stagger);
+        test_bursts(12);
+      end
+      "errors": begin
+        bring_up(stagger);
+        test_random_errors(cells, rate_ppm);
+      end
+      "seen": test_seen();
+      "replay_limit": begin
+        bring_up(stagger);
+        test_replay_limit();
+        steady = 0;
+      end
+      "phy_drop": begin
+        bring_up(stagger);
+        test_phy_drop();
+        steady = 0;
+      end
+      "force_down": begin
+        bring_up(stagger);
+        test_force_down();
+        steady = 0;
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    report();
+    if (errors == 0 && delivered[0] > 0 && delivered[1] > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+dv/unit/link/lpps_link_tb_pkg.sv
+dv/unit/link/lpps_link_tb.sv
