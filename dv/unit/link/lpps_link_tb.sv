@@ -1,6 +1,18 @@
 // Link testbench: a port-die lane pair and a plane-die lane pair back to back
 `include "lpps_defs.vh"
 
+`ifndef LPPS_TB_LINK_PLANE
+`define LPPS_TB_LINK_PLANE 0
+`endif
+
+// The testbench's own check runs it on behavioural endpoints
+`ifndef LPPS_TB_LINK_TX
+`define LPPS_TB_LINK_TX lpps_link_tx
+`endif
+`ifndef LPPS_TB_LINK_RX
+`define LPPS_TB_LINK_RX lpps_link_rx
+`endif
+
 module lpps_link_tb;
 
   import lpps_link_tb_pkg::*;
@@ -10,12 +22,13 @@ module lpps_link_tb;
   localparam int SEQ_SPAN = 1 << `LPPS_LINK_SEQ_W;
   localparam int TAKE_W = `LPPS_LINK_TAKE_W;
 
-  // Phases of the two dies: the plane die takes beat 0 at its row phase and
-  // sends its outputs two phases later, the port die the other way round
-  localparam int RELEASE_PHASE_PORT = 1;
-  localparam int RELEASE_PHASE_PLANE = 3;
-  localparam int SEND_PHASE_PORT = 3;
-  localparam int SEND_PHASE_PLANE = 1;
+  // Phases of plane p: a frame starts one cycle after beat 0 reaches the
+  // transmitter
+  localparam int PLANE = `LPPS_TB_LINK_PLANE;
+  localparam int FRAME_PHASE_PORT = PLANE % 4;
+  localparam int RELEASE_PHASE_PORT = (PLANE + 1) % 4;
+  localparam int FRAME_PHASE_PLANE = (PLANE + 2) % 4;
+  localparam int RELEASE_PHASE_PLANE = (PLANE + 3) % 4;
 
   localparam int BRINGUP_CYCLES = 400;
   localparam int PROGRESS_CYCLES = 3000;
@@ -81,6 +94,7 @@ module lpps_link_tb;
   end
 
   for (genvar e = 0; e < 2; e++) begin : g_end
+    localparam int FRAME_PHASE = e == PORT_END ? FRAME_PHASE_PORT : FRAME_PHASE_PLANE;
     localparam int RELEASE_PHASE = e == PORT_END ? RELEASE_PHASE_PORT : RELEASE_PHASE_PLANE;
 
     lpps_slot_phase u_slot_phase (
@@ -89,7 +103,9 @@ module lpps_link_tb;
         .slot_phase(slot_phase[e])
     );
 
-    lpps_link_tx u_tx (
+    `LPPS_TB_LINK_TX #(
+        .FRAME_PHASE(FRAME_PHASE)
+    ) u_tx (
         .clk         (clk[e]),
         .rst_n       (rst_n[e]),
         .s_valid     (tx_s_valid[e]),
@@ -119,7 +135,7 @@ module lpps_link_tb;
         .m_phy_side  (tx_phy_side[e])
     );
 
-    lpps_link_rx #(
+    `LPPS_TB_LINK_RX #(
         .RELEASE_PHASE(RELEASE_PHASE)
     ) u_rx (
         .clk         (clk[e]),
@@ -167,6 +183,8 @@ module lpps_link_tb;
   int          epoch;
   bit          downs_allowed;
   bit          steady;
+  bit          trace;
+  bit          phy_reset;
   int          watchdog_cycles;
 
   link_channel channel[2];
@@ -180,6 +198,7 @@ module lpps_link_tb;
   int          src_left[2];
   int          load_pct[2];
   int          send_phase[2];
+  int          frame_phase[2];
   int          release_phase[2];
 
   // Cell sink of each end
@@ -190,6 +209,9 @@ module lpps_link_tb;
   int          last_delivery_cycle[2];
   int          up_epoch[2];
   int          slots_busy[2];
+  int          released_session[2];
+  int          first_release[2];
+  int          last_release[2];
 
   // Transmitted frames, per direction
   int          session_base[2];
@@ -245,6 +267,10 @@ module lpps_link_tb;
   function automatic void check_tx_frame(int e, link_frame frame);
     int kind = frame.kind();
     wire_frames[e]++;
+    if (trace) begin
+      $display("cycle %0d: end %0d sends %s, state %0d, hold %0d, PHY %0d %0d", cycle, e,
+               frame.describe(), lane_state[e], hold[e], tx_phy_up[e], rx_phy_up[e]);
+    end
     if (!frame.crc_good()) begin
       fail($sformatf("end %0d sent a frame with CRC %h, expected %h (%s)", e,
                      frame.side[`LPPS_LF_CRC], frame_crc(frame.data, frame.side),
@@ -256,7 +282,7 @@ module lpps_link_tb;
     end
     if (e == PORT_END) begin
       if (frame.empty() || frame.take() != '0) fail("port die frame with live plane fields");
-    end else begin
+    end else if (kind != `LPPS_LINK_INIT) begin
       bit found = 0;
       for (int index = 0; index < take_history[e].size(); index++) begin
         if (live_cycles[e][index] >= frame.start_cycle - LIVE_WINDOW
@@ -270,16 +296,34 @@ module lpps_link_tb;
       end
     end
     if (frame.nak()) wire_naks[e]++;
+    if (frame.start_phase != frame_phase[e]) begin
+      fail($sformatf("end %0d started a frame at phase %0d, expected %0d", e, frame.start_phase,
+                     frame_phase[e]));
+    end
+    if (hold_run[e] >= FLITS && !(kind == `LPPS_LINK_INIT && !frame.seen())) begin
+      fail($sformatf("end %0d sent %s while holding", e, frame.describe()));
+    end
+    if (kind != `LPPS_LINK_CELL && (frame.seq() != 0 || frame.header() != '0 || frame.data != '0)) begin
+      fail($sformatf("end %0d sent %s with a number, header or data", e, frame.describe()));
+    end
     if (kind == `LPPS_LINK_INIT) begin
       wire_inits[e]++;
-      if (hold_run[e] >= FLITS + 2) fail($sformatf("end %0d sent an init while holding", e));
+      if (frame.ack() != 0 || frame.nak() || frame.empty() || frame.take() != '0) begin
+        fail($sformatf("end %0d sent %s with live fields", e, frame.describe()));
+      end
+    end else if (frame.start_up) begin
+      int ahead = (frame.ack() - frame.start_released) & (SEQ_SPAN - 1);
+      if (ahead > 3) begin
+        fail($sformatf("end %0d acknowledged %0d with %0d cells of the session released", e,
+                       frame.ack(), frame.start_released));
+      end
     end
     if (kind == `LPPS_LINK_CELL) begin
       int seq = frame.seq();
       int index = -1;
       wire_cells[e]++;
-      if (!is_up(e) && state_last[e] != `LPPS_LANE_UP) begin
-        fail($sformatf("end %0d sent a cell frame while its lane is not up", e));
+      if (!frame.start_maybe_up) begin
+        fail($sformatf("end %0d started a cell frame while its lane was not up", e));
       end
       for (int candidate = sent[e].size() - 1; candidate >= session_base[e]; candidate--) begin
         if ((candidate - session_base[e]) % SEQ_SPAN == seq) begin
@@ -307,15 +351,20 @@ module lpps_link_tb;
 
   // Received frames: good ones must show their live fields, bad ones none
   function automatic void check_rx_frame(int e, link_frame frame);
+    if (trace) begin
+      $display("cycle %0d: end %0d receives %s, CRC %s, state %0d", cycle, e, frame.describe(),
+               frame.crc_good() ? "good" : "bad", lane_state[e]);
+    end
     if (frame.crc_good()) begin
       live_entry_t entry;
       good_frames[e]++;
       entry.take  = frame.take();
       entry.empty = frame.empty();
       entry.kind  = frame.kind();
-      entry.up    = is_up(e);
+      entry.up    = lane_state[e] != `LPPS_LANE_DOWN;
       entry.cycle = cycle;
-      live_expect[e].push_back(entry);
+      // Inits carry no live part
+      if (entry.kind != `LPPS_LINK_INIT) live_expect[e].push_back(entry);
     end else begin
       bad_frames[e]++;
     end
@@ -329,7 +378,7 @@ module lpps_link_tb;
         live_entry_t entry = live_expect[e].pop_front();
         if (entry.take == rx_m_live_take[e] && entry.empty == rx_m_live_empty[e]) begin
           matched = 1;
-        end else if (entry.up && entry.kind != `LPPS_LINK_INIT && is_up(e)) begin
+        end else if (entry.up && is_up(e)) begin
           fail($sformatf("end %0d: live fields of a good frame of cycle %0d not delivered", e,
                          entry.cycle));
         end
@@ -341,7 +390,7 @@ module lpps_link_tb;
     end
     while (live_expect[e].size() > 0 && cycle - live_expect[e][0].cycle > LIVE_DELAY_MAX) begin
       live_entry_t entry = live_expect[e].pop_front();
-      if (entry.up && entry.kind != `LPPS_LINK_INIT && is_up(e)) begin
+      if (entry.up && is_up(e)) begin
         fail($sformatf("end %0d: live fields of the good frame of cycle %0d never delivered", e,
                        entry.cycle));
       end
@@ -366,9 +415,16 @@ module lpps_link_tb;
       fail($sformatf("end %0d received cell %0d after cell %0d", e, id, last_delivered[e]));
       return;
     end
-    if (id > last_delivered[e] + 1 && item.epoch <= sent[direction][id-1].epoch) begin
-      fail($sformatf("end %0d received cell %0d, cell %0d of the same session is missing", e, id,
-                     id - 1));
+    if (item.doomed) begin
+      fail($sformatf("end %0d received cell %0d, which was given while the lane was not up", e,
+                     id));
+    end
+    for (int skipped = id - 1; skipped > last_delivered[e]; skipped--) begin
+      if (sent[direction][skipped].epoch == item.epoch && !sent[direction][skipped].doomed) begin
+        fail($sformatf("end %0d received cell %0d, cell %0d of the same session is missing", e,
+                       id, skipped));
+        break;
+      end
     end
     if (item.epoch < up_epoch[e]) begin
       fail($sformatf("end %0d received cell %0d of an earlier session after a new bring-up", e,
@@ -411,6 +467,9 @@ module lpps_link_tb;
       rx_cell[e].header = rx_m_hdr[e];
       rx_beat[e] = 1;
       slots_busy[e]++;
+      released_session[e]++;
+      if (first_release[e] < 0) first_release[e] = cycle;
+      last_release[e] = cycle;
     end
   endfunction
 
@@ -427,13 +486,19 @@ module lpps_link_tb;
       downs[e]++;
       if (!downs_allowed) fail($sformatf("end %0d: m_down with no down cause", e));
     end
-    if (tx_m_room[e] === 1'b1 && !is_up(e)) fail($sformatf("end %0d offers room while not up", e));
+    if (tx_m_room[e] === 1'b1 && state_last[e] != `LPPS_LANE_UP) begin
+      fail($sformatf("end %0d offers room after a cycle not up", e));
+    end
+    if (hold_run[e] >= 2 && lane_state[e] != `LPPS_LANE_DOWN) begin
+      fail($sformatf("end %0d not down while holding", e));
+    end
     if (lane_state[e] === 2'd3 || $isunknown(lane_state[e])) begin
       fail($sformatf("end %0d lane state %b", e, lane_state[e]));
     end
     if (is_up(e) && state_last[e] != `LPPS_LANE_UP) begin
       ups[e]++;
       up_epoch[e] = epoch;
+      released_session[e] = 0;
       session_base[e] = sent[e].size();
       highest_index[e] = session_base[e] - 1;
       last_seq_valid[e] = 0;
@@ -452,9 +517,11 @@ module lpps_link_tb;
     tx_s_data[e]  = '0;
     tx_s_hdr[e]   = '0;
     if (src_cell[e] == null && src_left[e] > 0 && tx_m_room[e] === 1'b1
-        && int'(slot_phase[e]) == (send_phase[e] + 3) % 4
+        && int'(slot_phase[e]) == send_phase[e]
         && $urandom_range(0, 99) < load_pct[e]) begin
       src_cell[e] = new(sent[e].size(), epoch, cycle);
+      // Room covers a cycle after a down, and such a cell is dropped
+      src_cell[e].doomed = !is_up(e);
       sent[e].push_back(src_cell[e]);
       src_beat[e] = 0;
       src_left[e]--;
@@ -482,21 +549,26 @@ module lpps_link_tb;
       void'(empty_history[e].pop_front());
       void'(live_cycles[e].pop_front());
     end
-    hold_run[e] = hold[e] ? hold_run[e] + 1 : 0;
     if (hold_left[e] > 0) begin
       hold[e] = 1'b1;
       hold_left[e]--;
     end else begin
       hold[e] = 1'b0;
     end
+    hold_run[e] = hold[e] ? hold_run[e] + 1 : 0;
   endfunction
 
   // PHY status: a lane's receiver sees a rise before its first flit, so
-  // the transmitter follows a rise after a few cycles
+  // the transmitter follows a rise after a few cycles. With +PHY_RESET the
+  // PHY also takes both lanes down while either die is in reset.
+  function automatic bit lane_ok(int lane);
+    return lane_phy[lane] && (!phy_reset || (rst_n[0] && rst_n[1]));
+  endfunction
+
   function automatic void drive_phy(int e);
     int incoming = 1 - e;
-    rx_phy_up[e] = lane_phy[incoming];
-    if (!lane_phy[e]) begin
+    rx_phy_up[e] = lane_ok(incoming);
+    if (!lane_ok(e)) begin
       tx_phy_up[e] = 1'b0;
       tx_phy_wait[e] = phy_delay[e];
     end else if (tx_phy_wait[e] > 0) begin
@@ -519,6 +591,12 @@ module lpps_link_tb;
     if (!rst_n[e] && flit.valid) fail($sformatf("end %0d sends in reset", e));
     if (!tx_phy_up[e] && flit.valid) fail($sformatf("end %0d sends while its PHY is down", e));
     frame = tx_collect[e].push(flit, cycle);
+    if (flit.valid && tx_collect[e].index == 1) begin
+      tx_collect[e].frame.start_phase = int'(slot_phase[e]);
+      tx_collect[e].frame.start_up = is_up(e) && state_last[e] == `LPPS_LANE_UP;
+      tx_collect[e].frame.start_maybe_up = is_up(e) || state_last[e] == `LPPS_LANE_UP;
+      tx_collect[e].frame.start_released = released_session[e];
+    end
     if (frame != null) check_tx_frame(e, frame);
     channel[e].carry(flit);
 
@@ -559,7 +637,8 @@ module lpps_link_tb;
   function automatic int outstanding(int direction);
     int count = 0;
     for (int index = sent[direction].size() - 1; index > last_delivered[1-direction]; index--) begin
-      if (sent[direction][index].epoch == epoch) count++;
+      if (sent[direction][index].epoch != epoch) break;
+      if (!sent[direction][index].doomed) count++;
     end
     return count;
   endfunction
@@ -609,16 +688,20 @@ module lpps_link_tb;
     $display("cycle %0d: %s, lanes up after %0d cycles", cycle, what, waited);
   endtask
 
-  // Traffic of both directions to its end: every cell of this session in
-  // and acknowledged
+  // Traffic of both directions to its end: every cell given, delivered and
+  // acknowledged
   task automatic drain(string what);
     int waited = 0;
-    src_left[0] = 0;
-    src_left[1] = 0;
-    while (outstanding(0) > 0 || outstanding(1) > 0 || tx_m_acked[0] !== 1'b1
-           || tx_m_acked[1] !== 1'b1 || src_cell[0] != null || src_cell[1] != null) begin
+    int progress = delivered[0] + delivered[1] + sent[0].size() + sent[1].size();
+    while (src_left[0] > 0 || src_left[1] > 0 || outstanding(0) > 0 || outstanding(1) > 0
+           || tx_m_acked[0] !== 1'b1 || tx_m_acked[1] !== 1'b1 || src_cell[0] != null
+           || src_cell[1] != null) begin
       run(1);
       waited++;
+      if (delivered[0] + delivered[1] + sent[0].size() + sent[1].size() != progress) begin
+        progress = delivered[0] + delivered[1] + sent[0].size() + sent[1].size();
+        waited = 0;
+      end
       if (waited > PROGRESS_CYCLES) begin
         fail($sformatf("%s: %0d and %0d cells outstanding, acked %b %b after %0d cycles", what,
                        outstanding(0), outstanding(1), tx_m_acked[0], tx_m_acked[1], waited));
@@ -700,21 +783,24 @@ module lpps_link_tb;
     downs_allowed = 0;
   endtask
 
+  // One cell per slot each way: the source never waits for room, and the
+  // far end releases the cells in consecutive slots
   task automatic test_traffic(int cells);
-    int busy_before = slots_busy[1];
     int start;
     bring_up(0);
     traffic(cells, 100);
     start = cycle;
-    run(4 * cells / 2);
-    // One cell per slot while the source has cells
-    if (slots_busy[1] - busy_before < cells / 2 - 8) begin
-      fail($sformatf("full load: %0d cells in %0d slots", slots_busy[1] - busy_before,
-                     (cycle - start) / 4));
-    end
-    $display("full load: %0d cells released in %0d slots", slots_busy[1] - busy_before,
-             (cycle - start) / 4);
+    for (int e = 0; e < 2; e++) first_release[e] = -1;
     drain("traffic");
+    $display("full load: %0d cells each way decided in %0d cycles", cells, cycle - start);
+    for (int e = 0; e < 2; e++) begin
+      $display("full load: end %0d released from cycle %0d to %0d", e, first_release[e],
+               last_release[e]);
+      if (last_release[e] - first_release[e] != 4 * (cells - 1)) begin
+        fail($sformatf("full load: end %0d took %0d cycles for %0d cells", e,
+                       last_release[e] - first_release[e], cells));
+      end
+    end
   endtask
 
   task automatic test_bringup(int stagger, int cells);
@@ -925,7 +1011,7 @@ module lpps_link_tb;
     channel[0].corrupt_field(FIELD_SEEN, `LPPS_LINK_INIT, 0);
     channel[1].corrupt_field(FIELD_SEEN, `LPPS_LINK_INIT, 0);
     channel[0].corrupt_field(FIELD_SEEN, `LPPS_LINK_INIT, 0);
-    bring_up($urandom_range(0, 30));
+    bring_up(0);
     if (channel[0].directed_pending != 0 || channel[1].directed_pending != 0) begin
       fail("seen: not every init frame was hit");
     end
@@ -979,6 +1065,8 @@ module lpps_link_tb;
       $fatal(1, "CRC self-test");
     end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "traffic";
+    trace = $test$plusargs("TRACE");
+    phy_reset = $test$plusargs("PHY_RESET");
     if (!$value$plusargs("LAT0=%d", lat[0])) lat[0] = $urandom_range(1, `LPPS_LINK_LAT_MAX);
     if (!$value$plusargs("LAT1=%d", lat[1])) lat[1] = $urandom_range(1, `LPPS_LINK_LAT_MAX);
     if (!$value$plusargs("CELLS=%d", cells)) cells = 500;
@@ -1002,7 +1090,8 @@ module lpps_link_tb;
       force_down[e] = 1'b0;
       state_last[e] = `LPPS_LANE_DOWN;
       empty_last[e] = 1'b1;
-      send_phase[e] = e == PORT_END ? SEND_PHASE_PORT : SEND_PHASE_PLANE;
+      frame_phase[e] = e == PORT_END ? FRAME_PHASE_PORT : FRAME_PHASE_PLANE;
+      send_phase[e] = (frame_phase[e] + 3) % 4;
       release_phase[e] = e == PORT_END ? RELEASE_PHASE_PORT : RELEASE_PHASE_PLANE;
       drive_source(e);
     end

@@ -79,8 +79,10 @@ package lpps_link_tb_pkg;
     frame_data_t data;
     frame_side_t side;
     int          start_cycle;
-    bit          corrupted;
-    bit          lost;
+    int          start_phase;
+    bit          start_up;
+    bit          start_maybe_up;
+    int          start_released;
 
     function void set_flit(int index, flit_t flit);
       data[index*BEAT_W+:BEAT_W] = flit.data;
@@ -162,6 +164,7 @@ package lpps_link_tb_pkg;
     int                    id;
     int                    epoch;
     int                    decide_cycle;
+    bit                    doomed;
 
     function new(int id, int epoch, int decide_cycle);
       this.id           = id;
