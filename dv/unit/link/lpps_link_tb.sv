@@ -246,6 +246,7 @@ module lpps_link_tb;
   int          end_cycle[2];
   bit          in_reset[2];
   bit          empty_last[2];
+  bit          empty_seen[2];
 
   // PHY status of lane d (from end d): the receiving end sees a rise first
   bit          lane_phy[2];
@@ -629,6 +630,7 @@ module lpps_link_tb;
     check_cells(e);
     check_live(e);
     empty_last[e] = rx_m_empty[e];
+    if (rx_m_empty[e] === 1'b1) empty_seen[e] = 1;
     state_last[e] = lane_state[e];
     drive_source(e);
     drive_phy(e);
@@ -709,6 +711,14 @@ module lpps_link_tb;
       end
     end
     run(LIVE_DELAY_MAX + 2);
+
+    // A lane with no cell left must show empty between frames, or a drain
+    // of its plane never ends
+    for (int e = 0; e < 2; e++) empty_seen[e] = 0;
+    run(2 * FLITS);
+    for (int e = 0; e < 2; e++) begin
+      if (!empty_seen[e]) fail($sformatf("%s: end %0d never empty with no cell on its lane", what, e));
+    end
   endtask
 
   task automatic traffic(int cells, int load);

@@ -1,0 +1,3 @@
++incdir+rtl
+dv/unit/link/lpps_link_tb_pkg.sv
+dv/unit/link/lpps_link_crc_tb.sv
