@@ -879,11 +879,30 @@ module lpps_link_tb;
   task automatic test_lost_nak(int count);
     for (int index = 0; index < count; index++) begin
       int direction = index % 2;
+      int waited;
+      int lost_cycle;
       traffic(100, 100);
       run($urandom_range(60, 200));
       mark();
       channel[direction].corrupt_field(FIELD_DATA, `LPPS_LINK_CELL, 0);
       channel[1-direction].corrupt_field(FIELD_NAK, -1, 1);
+      waited = 0;
+      while (channel[1-direction].directed_pending != 0 && waited < 200) begin
+        run(1);
+        waited++;
+      end
+      lost_cycle = cycle;
+      while (replays[direction] == base_replays[direction] && waited < 400) begin
+        run(1);
+        waited++;
+      end
+      // The NAK would have come back within a channel latency and a frame,
+      // the timer fires at least 64 - 32 cycles later
+      $display("cycle %0d: replay %0d cycles after the NAK was hit", cycle, cycle - lost_cycle);
+      if (cycle - lost_cycle < `LPPS_LINK_TIMER / 2) begin
+        fail($sformatf("lost NAK: replay %0d cycles after the NAK was hit, too early for the timer",
+                       cycle - lost_cycle));
+      end
       drain("lost NAK");
       run(2 * `LPPS_LINK_TIMER);
       if (channel[1-direction].directed_pending != 0) fail("lost NAK: no NAK was sent");
