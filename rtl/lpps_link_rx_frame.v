@@ -1,0 +1,98 @@
+// Link receiver deserializer and CRC check
+//
+// Flits 0 to 2 are counted from the first cycle with valid high and kept in
+// registers, and the running CRC-32C folds in each flit as it arrives. Flit 3
+// is checked straight from the lane, so the frame and its check are known in
+// the cycle flit 3 arrives (frame_end), with beat 3 and the fields of flit 3
+// still on the lane inputs. A low valid restarts the count and reports a cut
+// frame if a count was under way.
+`include "lpps_defs.vh"
+
+module lpps_link_rx_frame (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                         s_phy_up,
+    input wire                         s_phy_valid,
+    input wire [     `LPPS_BEAT_W-1:0] s_phy_data,
+    input wire [`LPPS_LINK_SIDE_W-1:0] s_phy_side,
+
+    output wire                                 frame_end,
+    output wire                                 frame_cut,
+    output wire                                 crc_ok,
+    output wire [               `LPPS_CELL_W-1:0] frame_data,
+    output wire [`LPPS_LINK_FRAME_SIDE_W-32-1:0] frame_side,
+    output wire                                 cell_coming
+);
+
+  localparam BEAT_W = `LPPS_BEAT_W;
+  localparam SIDE_W = `LPPS_LINK_SIDE_W;
+  localparam FLIT_W = BEAT_W + SIDE_W;
+  localparam CRC_W = 32;
+  localparam [1:0] LAST_FLIT = 2'd3;
+
+  wire flit_valid;
+
+  assign flit_valid = s_phy_valid && s_phy_up;
+
+  // Flit count, restarted by a gap
+  reg  [1:0] flit_reg;
+  reg        cell_reg;
+  wire       last_flit;
+
+  assign last_flit = (flit_reg == LAST_FLIT);
+
+  always @(posedge clk) begin
+    if (!rst_n || !flit_valid) begin
+      flit_reg <= 2'd0;
+      cell_reg <= 1'b0;
+    end else begin
+      flit_reg <= flit_reg + 2'd1;
+      if (flit_reg == 2'd0) begin
+        cell_reg <= (s_phy_side[`LPPS_LF_TYPE] == `LPPS_LINK_CELL);
+      end else if (last_flit) begin
+        cell_reg <= 1'b0;
+      end
+    end
+  end
+
+  // CRC over each flit, the CRC field read as zero
+  reg  [ CRC_W-1:0] crc_reg;
+  wire [ CRC_W-1:0] crc_state;
+  wire [SIDE_W-1:0] crc_side;
+  wire [ CRC_W-1:0] crc_next;
+
+  assign crc_state = (flit_reg == 2'd0) ? {CRC_W{1'b1}} : crc_reg;
+  assign crc_side  = last_flit ? {{CRC_W{1'b0}}, s_phy_side[SIDE_W-CRC_W-1:0]} : s_phy_side;
+
+  lpps_crc32c #(
+      .DATA_W(FLIT_W)
+  ) u_crc (
+      .crc_in (crc_state),
+      .data   ({crc_side, s_phy_data}),
+      .crc_out(crc_next)
+  );
+
+  always @(posedge clk) begin
+    crc_reg <= crc_next;
+  end
+
+  // Flits 0 to 2
+  reg [3*BEAT_W-1:0] data_reg;
+  reg [3*SIDE_W-1:0] side_reg;
+
+  always @(posedge clk) begin
+    if (flit_valid && !last_flit) begin
+      data_reg[flit_reg*BEAT_W+:BEAT_W] <= s_phy_data;
+      side_reg[flit_reg*SIDE_W+:SIDE_W] <= s_phy_side;
+    end
+  end
+
+  assign frame_end   = flit_valid && last_flit;
+  assign frame_cut   = !flit_valid && (flit_reg != 2'd0);
+  assign crc_ok      = (~crc_next == s_phy_side[SIDE_W-1:SIDE_W-CRC_W]);
+  assign frame_data  = {s_phy_data, data_reg};
+  assign frame_side  = {s_phy_side[SIDE_W-CRC_W-1:0], side_reg};
+  assign cell_coming = cell_reg;
+
+endmodule
