@@ -33,6 +33,11 @@ module lpps_link_tb;
   localparam int BRINGUP_CYCLES = 400;
   localparam int PROGRESS_CYCLES = 3000;
   localparam int LIVE_WINDOW = 6;
+
+  // A frame starts in its phase and its flit 0 is on the lane two cycles
+  // later, after the buffer read and the output register
+  localparam int LANE_DELAY = 2;
+  localparam int HISTORY = 8;
   localparam int LIVE_DELAY_MAX = 12;
 
   // Clocks and resets of the two dies
@@ -210,6 +215,12 @@ module lpps_link_tb;
   int          up_epoch[2];
   int          slots_busy[2];
   int          released_session[2];
+  int          released_history[2][HISTORY];
+  int          up_since[2];
+  logic [`LPPS_LANE_STATE_W-1:0] state_history[2][HISTORY];
+  bit          hold_history[2][HISTORY];
+  int          last_replay_cycle[2];
+  int          cuts_seen[2];
   int          first_release[2];
   int          last_release[2];
 
@@ -297,11 +308,11 @@ module lpps_link_tb;
       end
     end
     if (frame.nak()) wire_naks[e]++;
-    if (frame.start_phase != frame_phase[e]) begin
-      fail($sformatf("end %0d started a frame at phase %0d, expected %0d", e, frame.start_phase,
-                     frame_phase[e]));
+    if (frame.start_phase != (frame_phase[e] + LANE_DELAY) % 4) begin
+      fail($sformatf("end %0d put flit 0 on the lane at phase %0d, expected %0d", e,
+                     frame.start_phase, (frame_phase[e] + LANE_DELAY) % 4));
     end
-    if (hold_run[e] >= FLITS && !(kind == `LPPS_LINK_INIT && !frame.seen())) begin
+    if (frame.start_hold && !(kind == `LPPS_LINK_INIT && !frame.seen())) begin
       fail($sformatf("end %0d sent %s while holding", e, frame.describe()));
     end
     if (kind != `LPPS_LINK_CELL && (frame.seq() != 0 || frame.header() != '0 || frame.data != '0)) begin
@@ -314,7 +325,7 @@ module lpps_link_tb;
       end
     end else if (frame.start_up) begin
       int ahead = (frame.ack() - frame.start_released) & (SEQ_SPAN - 1);
-      if (ahead > 3) begin
+      if (ahead > 4) begin
         fail($sformatf("end %0d acknowledged %0d with %0d cells of the session released", e,
                        frame.ack(), frame.start_released));
       end
@@ -337,14 +348,31 @@ module lpps_link_tb;
                        seq, sent[e].size() - session_base[e]));
       end else begin
         if (frame.data != sent[e][index].payload || frame.header() != sent[e][index].header) begin
-          fail($sformatf("end %0d cell frame %0d does not hold cell %0d", e, seq, index));
+          fail($sformatf("end %0d cell frame %0d does not hold cell %0d (given in cycle %0d%s)", e,
+                         seq, index, sent[e][index].decide_cycle,
+                         sent[e][index].doomed ? " while the lane was not up" : ""));
+        end
+        // Frames cut by a PHY down leave a gap that a replay fills
+        if (tx_collect[e].cuts != cuts_seen[e]) begin
+          cuts_seen[e] = tx_collect[e].cuts;
+          if (index > highest_index[e]) highest_index[e] = index - 1;
         end
         if (index > highest_index[e] + 1) begin
           fail($sformatf("end %0d sent cell %0d before cell %0d", e, index, highest_index[e] + 1));
         end
+        // A cell behind no other leaves in the frame that starts in the
+        // cycle after its beat 0
+        if (index > highest_index[e] && sent[e][index].lane_idle
+            && frame.start_cycle != sent[e][index].decide_cycle + 1 + LANE_DELAY) begin
+          fail($sformatf("end %0d sent cell %0d with flit 0 %0d cycles after its beat 0", e, index,
+                         frame.start_cycle - sent[e][index].decide_cycle));
+        end
         if (index > highest_index[e]) highest_index[e] = index;
       end
-      if (last_seq_valid[e] && seq != (last_seq[e] + 1) % SEQ_SPAN) wire_rewinds[e]++;
+      if (last_seq_valid[e] && seq != (last_seq[e] + 1) % SEQ_SPAN) begin
+        wire_rewinds[e]++;
+        last_replay_cycle[e] = cycle;
+      end
       last_seq[e] = seq;
       last_seq_valid[e] = 1;
     end
@@ -422,8 +450,8 @@ module lpps_link_tb;
     end
     for (int skipped = id - 1; skipped > last_delivered[e]; skipped--) begin
       if (sent[direction][skipped].epoch == item.epoch && !sent[direction][skipped].doomed) begin
-        fail($sformatf("end %0d received cell %0d, cell %0d of the same session is missing", e,
-                       id, skipped));
+        fail($sformatf("end %0d received cell %0d, cell %0d of the same session (given in cycle %0d) is missing",
+                       e, id, skipped, sent[direction][skipped].decide_cycle));
         break;
       end
     end
@@ -477,7 +505,10 @@ module lpps_link_tb;
   // Lane state, strobes and room
   function automatic void check_lane(int e);
     if (rx_m_crc_err[e] === 1'b1) crc_errors[e]++;
-    if (tx_m_replay[e] === 1'b1) replays[e]++;
+    if (tx_m_replay[e] === 1'b1) begin
+      replays[e]++;
+      last_replay_cycle[e] = cycle;
+    end
     if (tx_m_limit[e] === 1'b1) limits[e]++;
     if (tx_m_nak_sent[e] === 1'b1) naks_sent[e]++;
     if (tx_m_ecc_corr[e] === 1'b1 || tx_m_ecc_uncorr[e] === 1'b1 || tx_m_ecc_fatal[e] === 1'b1) begin
@@ -500,6 +531,7 @@ module lpps_link_tb;
       ups[e]++;
       up_epoch[e] = epoch;
       released_session[e] = 0;
+      up_since[e] = cycle;
       session_base[e] = sent[e].size();
       highest_index[e] = session_base[e] - 1;
       last_seq_valid[e] = 0;
@@ -523,6 +555,8 @@ module lpps_link_tb;
       src_cell[e] = new(sent[e].size(), epoch, cycle);
       // Room covers a cycle after a down, and such a cell is dropped
       src_cell[e].doomed = !is_up(e);
+      src_cell[e].lane_idle = highest_index[e] == sent[e].size() - 1
+          && cycle - last_replay_cycle[e] > 2 * `LPPS_LINK_TIMER;
       sent[e].push_back(src_cell[e]);
       src_beat[e] = 0;
       src_left[e]--;
@@ -557,6 +591,7 @@ module lpps_link_tb;
       hold[e] = 1'b0;
     end
     hold_run[e] = hold[e] ? hold_run[e] + 1 : 0;
+    hold_history[e][cycle%HISTORY] = hold[e];
   endfunction
 
   // PHY status: a lane's receiver sees a rise before its first flit, so
@@ -594,9 +629,13 @@ module lpps_link_tb;
     frame = tx_collect[e].push(flit, cycle);
     if (flit.valid && tx_collect[e].index == 1) begin
       tx_collect[e].frame.start_phase = int'(slot_phase[e]);
-      tx_collect[e].frame.start_up = is_up(e) && state_last[e] == `LPPS_LANE_UP;
-      tx_collect[e].frame.start_maybe_up = is_up(e) || state_last[e] == `LPPS_LANE_UP;
-      tx_collect[e].frame.start_released = released_session[e];
+      tx_collect[e].frame.start_up = is_up(e) && cycle - up_since[e] > HISTORY;
+      tx_collect[e].frame.start_maybe_up =
+          state_history[e][(cycle - LANE_DELAY) % HISTORY] == `LPPS_LANE_UP
+          || state_history[e][(cycle - LANE_DELAY - 1) % HISTORY] == `LPPS_LANE_UP;
+      tx_collect[e].frame.start_hold = hold_history[e][(cycle - LANE_DELAY - 1) % HISTORY]
+          && hold_history[e][(cycle - LANE_DELAY - 2) % HISTORY];
+      tx_collect[e].frame.start_released = released_history[e][(cycle - LANE_DELAY - 3) % HISTORY];
     end
     if (frame != null) check_tx_frame(e, frame);
     channel[e].carry(flit);
@@ -621,6 +660,7 @@ module lpps_link_tb;
       hold[e] = 1'b0;
       drive_source(e);
       state_last[e] = `LPPS_LANE_DOWN;
+      state_history[e][cycle%HISTORY] = `LPPS_LANE_DOWN;
       empty_last[e] = 1'b1;
       drive_phy(e);
       return;
@@ -629,6 +669,8 @@ module lpps_link_tb;
     check_lane(e);
     check_cells(e);
     check_live(e);
+    released_history[e][cycle%HISTORY] = released_session[e];
+    state_history[e][cycle%HISTORY] = lane_state[e];
     empty_last[e] = rx_m_empty[e];
     if (rx_m_empty[e] === 1'b1) empty_seen[e] = 1;
     state_last[e] = lane_state[e];
@@ -1110,6 +1152,7 @@ module lpps_link_tb;
       tx_collect[e] = new();
       rx_collect[e] = new();
       last_delivered[e] = -1;
+      last_replay_cycle[e] = -1000;
       highest_index[e] = -1;
       lane_phy[e] = 1'b1;
       phy_delay[e] = $urandom_range(1, 4);
@@ -1118,6 +1161,7 @@ module lpps_link_tb;
       hold[e] = 1'b0;
       force_down[e] = 1'b0;
       state_last[e] = `LPPS_LANE_DOWN;
+      state_history[e][cycle%HISTORY] = `LPPS_LANE_DOWN;
       empty_last[e] = 1'b1;
       frame_phase[e] = e == PORT_END ? FRAME_PHASE_PORT : FRAME_PHASE_PLANE;
       send_phase[e] = (frame_phase[e] + 3) % 4;

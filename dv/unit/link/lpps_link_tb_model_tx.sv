@@ -52,6 +52,11 @@ module lpps_link_tb_model_tx #(
   bit nak_request;
   bit running;
 
+  // Buffer read and output register ahead of the lane
+  logic lane_valid[2];
+  logic [`LPPS_BEAT_W-1:0] lane_data[2];
+  logic [`LPPS_LINK_SIDE_W-1:0] lane_side[2];
+
   // Frame being sent
   frame_side_t side;
   int entry;
@@ -84,6 +89,7 @@ module lpps_link_tb_model_tx #(
       write_active = 0;
       nak_request = 0;
       running = 0;
+      lane_valid = '{1'b0, 1'b0};
       m_room <= 1'b0;
       m_acked <= 1'b1;
       m_phy_valid <= 1'b0;
@@ -184,9 +190,15 @@ module lpps_link_tb_model_tx #(
       // Flits leave from a frame start on, and stop while the PHY is down
       if (!s_phy_up) running = 0;
       else if (flit == 0) running = 1;
-      m_phy_valid <= running;
-      m_phy_data <= frame_data() >> (flit * `LPPS_BEAT_W);
-      m_phy_side <= side >> (flit * `LPPS_LINK_SIDE_W);
+      m_phy_valid <= lane_valid[1] && s_phy_up;
+      m_phy_data <= lane_data[1];
+      m_phy_side <= lane_side[1];
+      lane_valid[1] = lane_valid[0];
+      lane_data[1] = lane_data[0];
+      lane_side[1] = lane_side[0];
+      lane_valid[0] = running;
+      lane_data[0] = frame_data() >> (flit * `LPPS_BEAT_W);
+      lane_side[0] = side >> (flit * `LPPS_LINK_SIDE_W);
     end
   end
 

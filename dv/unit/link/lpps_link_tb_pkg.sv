@@ -82,6 +82,7 @@ package lpps_link_tb_pkg;
     int          start_phase;
     bit          start_up;
     bit          start_maybe_up;
+    bit          start_hold;
     int          start_released;
 
     function void set_flit(int index, flit_t flit);
@@ -137,8 +138,11 @@ package lpps_link_tb_pkg;
     int        index;
     link_frame frame;
 
+    int        cuts;
+
     function link_frame push(flit_t flit, int cycle);
       if (!flit.valid) begin
+        if (index != 0) cuts++;
         index = 0;
         return null;
       end
@@ -165,6 +169,7 @@ package lpps_link_tb_pkg;
     int                    epoch;
     int                    decide_cycle;
     bit                    doomed;
+    bit                    lane_idle;
 
     function new(int id, int epoch, int decide_cycle);
       this.id           = id;
