@@ -395,7 +395,9 @@ module lpps_link_tb;
       // Inits carry no live part
       if (entry.kind != `LPPS_LINK_INIT) live_expect[e].push_back(entry);
     end else begin
-      bad_frames[e]++;
+      // A lane that is not up may hunt for the frame boundary, so only the
+      // bad frames of an up lane are counted against its CRC errors
+      if (is_up(e)) bad_frames[e]++;
     end
   endfunction
 
@@ -504,7 +506,7 @@ module lpps_link_tb;
 
   // Lane state, strobes and room
   function automatic void check_lane(int e);
-    if (rx_m_crc_err[e] === 1'b1) crc_errors[e]++;
+    if (rx_m_crc_err[e] === 1'b1 && state_last[e] == `LPPS_LANE_UP) crc_errors[e]++;
     if (tx_m_replay[e] === 1'b1) begin
       replays[e]++;
       last_replay_cycle[e] = cycle;

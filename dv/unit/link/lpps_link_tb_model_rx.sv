@@ -38,6 +38,8 @@ module lpps_link_tb_model_rx #(
   link_frame collecting;
   int count;
   bit drop_current;
+  int bad_run;
+  bit skip;
   bit [7:0] expect_seq;
   bit nak_state;
   bit [`LPPS_CELL_W-1:0] fifo_data[$];
@@ -59,6 +61,8 @@ module lpps_link_tb_model_rx #(
     m_sop <= 1'b0;
     if (!rst_n) begin
       count = 0;
+      bad_run = 0;
+      skip = 0;
       expect_seq = 0;
       nak_state = 0;
       fifo_data.delete();
@@ -75,6 +79,9 @@ module lpps_link_tb_model_rx #(
       frame = null;
       if (!s_phy_up || !s_phy_valid) begin
         count = 0;
+      end else if (skip) begin
+        // Hunt for the frame boundary: one flit left out
+        skip = 0;
       end else begin
         if (count == 0) begin
           collecting = new();
@@ -89,6 +96,17 @@ module lpps_link_tb_model_rx #(
       end
 
       if (frame != null && !frame.crc_good()) m_crc_err <= 1'b1;
+      if (frame != null && state != `LPPS_LANE_UP) begin
+        if (frame.crc_good()) begin
+          bad_run = 0;
+        end else begin
+          bad_run++;
+          if (bad_run == 2) begin
+            bad_run = 0;
+            skip = 1;
+          end
+        end
+      end
       if (frame != null && (!frame.crc_good() || frame.kind() == 3)) begin
         if (state == `LPPS_LANE_UP && !nak_state) begin
           nak_state = 1;
