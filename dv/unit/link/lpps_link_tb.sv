@@ -220,7 +220,7 @@ module lpps_link_tb;
   logic [`LPPS_LANE_STATE_W-1:0] state_history[2][HISTORY];
   bit          hold_history[2][HISTORY];
   int          last_replay_cycle[2];
-  int          cuts_seen[2];
+  int          gaps_seen[2];
   int          first_release[2];
   int          last_release[2];
 
@@ -352,9 +352,9 @@ module lpps_link_tb;
                          seq, index, sent[e][index].decide_cycle,
                          sent[e][index].doomed ? " while the lane was not up" : ""));
         end
-        // Frames cut by a PHY down leave a gap that a replay fills
-        if (tx_collect[e].cuts != cuts_seen[e]) begin
-          cuts_seen[e] = tx_collect[e].cuts;
+        // Frames lost to a PHY down leave a gap that a replay fills
+        if (tx_collect[e].gaps != gaps_seen[e]) begin
+          gaps_seen[e] = tx_collect[e].gaps;
           if (index > highest_index[e]) highest_index[e] = index - 1;
         end
         if (index > highest_index[e] + 1) begin

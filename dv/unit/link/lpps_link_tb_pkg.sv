@@ -138,11 +138,11 @@ package lpps_link_tb_pkg;
     int        index;
     link_frame frame;
 
-    int        cuts;
+    int        gaps;
 
     function link_frame push(flit_t flit, int cycle);
       if (!flit.valid) begin
-        if (index != 0) cuts++;
+        gaps++;
         index = 0;
         return null;
       end

@@ -1,0 +1,1 @@
++define+LPPS_TB_LINK_PLANE=3
