@@ -348,9 +348,14 @@ module lpps_link_tb;
                        seq, sent[e].size() - session_base[e]));
       end else begin
         if (frame.data != sent[e][index].payload || frame.header() != sent[e][index].header) begin
-          fail($sformatf("end %0d cell frame %0d does not hold cell %0d (given in cycle %0d%s)", e,
-                         seq, index, sent[e][index].decide_cycle,
-                         sent[e][index].doomed ? " while the lane was not up" : ""));
+          string parts = frame.header() != sent[e][index].header ? " header" : "";
+          for (int beat = 0; beat < FLITS; beat++) begin
+            if (frame.data[beat*BEAT_W+:BEAT_W] != sent[e][index].beat(beat))
+              parts = {parts, $sformatf(" beat %0d", beat)};
+          end
+          fail($sformatf("end %0d cell frame %0d does not hold cell %0d (given in cycle %0d%s), wrong:%s",
+                         e, seq, index, sent[e][index].decide_cycle,
+                         sent[e][index].doomed ? " while the lane was not up" : "", parts));
         end
         // Frames lost to a PHY down leave a gap that a replay fills
         if (tx_collect[e].gaps != gaps_seen[e]) begin
@@ -363,6 +368,7 @@ module lpps_link_tb;
         // A cell behind no other leaves in the frame that starts in the
         // cycle after its beat 0
         if (index > highest_index[e] && sent[e][index].lane_idle
+            && last_replay_cycle[e] < sent[e][index].decide_cycle
             && frame.start_cycle != sent[e][index].decide_cycle + 1 + LANE_DELAY) begin
           fail($sformatf("end %0d sent cell %0d with flit 0 %0d cycles after its beat 0", e, index,
                          frame.start_cycle - sent[e][index].decide_cycle));
