@@ -189,6 +189,7 @@ module lpps_link_tb;
   bit          downs_allowed;
   bit          steady;
   bit          trace;
+  bit          started;
   bit          phy_reset;
   int          watchdog_cycles;
 
@@ -623,7 +624,7 @@ module lpps_link_tb;
   endfunction
 
   // One cycle of end e, at its falling edge
-  task automatic step(int e);
+  function automatic void step(int e);
     flit_t flit;
     link_frame frame;
     end_cycle[e]++;
@@ -684,7 +685,7 @@ module lpps_link_tb;
     state_last[e] = lane_state[e];
     drive_source(e);
     drive_phy(e);
-  endtask
+  endfunction
 
   function automatic int outstanding(int direction);
     int count = 0;
@@ -695,9 +696,12 @@ module lpps_link_tb;
     return count;
   endfunction
 
-  // Both ends, in the order of their falling edges
-  task automatic run(int cycles);
-    repeat (cycles) begin
+  // Both ends, in the order of their falling edges. The tests only wait
+  // for cycles, so the timed code stays in this one process, which keeps
+  // the Verilator build small.
+  initial begin
+    wait (started);
+    forever begin
       @(negedge clk[0]);
       step(0);
       @(negedge clk[1]);
@@ -717,6 +721,11 @@ module lpps_link_tb;
         end
       end
     end
+  end
+
+  task automatic run(int cycles);
+    int target = cycle + cycles;
+    wait (cycle >= target);
   endtask
 
   task automatic reset_end(int e, int cycles);
@@ -1181,6 +1190,7 @@ module lpps_link_tb;
     rx_phy_side = '{'0, '0};
     rst_n = 2'b00;
     steady = 1;
+    started = 1;
 
     case (test_name)
       "traffic": test_traffic(cells);
