@@ -108,8 +108,10 @@ module lpps_link_tb;
         .slot_phase(slot_phase[e])
     );
 
+    // The port die sends no live fields
     `LPPS_TB_LINK_TX #(
-        .FRAME_PHASE(FRAME_PHASE)
+        .FRAME_PHASE(FRAME_PHASE),
+        .CARRY_LIVE (e == PLANE_END)
     ) u_tx (
         .clk         (clk[e]),
         .rst_n       (rst_n[e]),
@@ -190,6 +192,7 @@ module lpps_link_tb;
   bit          steady;
   bit          trace;
   bit          started;
+  int          limit_cycle = -100000;
   bit          phy_reset;
   int          watchdog_cycles;
 
@@ -223,6 +226,7 @@ module lpps_link_tb;
   int          last_replay_cycle[2];
   int          gaps_seen[2];
   int          first_release[2];
+  int          release_cycle[2];
   int          last_release[2];
 
   // Transmitted frames, per direction
@@ -259,6 +263,9 @@ module lpps_link_tb;
   bit          in_reset[2];
   bit          empty_last[2];
   bit          empty_seen[2];
+  int          cell_arrival[2];
+  bit          flit_since_reset[2];
+  int          reset_release[2];
 
   // PHY status of lane d (from end d): the receiving end sees a rise first
   bit          lane_phy[2];
@@ -269,6 +276,11 @@ module lpps_link_tb;
   function automatic void fail(string message);
     errors++;
     $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Heavy bit errors can reach REPLAY_LIMIT, after which both ends go down
+  function automatic bit down_expected();
+    return downs_allowed || cycle - limit_cycle < BRINGUP_CYCLES;
   endfunction
 
   function automatic bit is_up(int e);
@@ -397,7 +409,9 @@ module lpps_link_tb;
       entry.take  = frame.take();
       entry.empty = frame.empty();
       entry.kind  = frame.kind();
-      entry.up    = lane_state[e] != `LPPS_LANE_DOWN;
+      // A lane that is not up may be hunting for the frame boundary, so only
+      // frames that reach an up lane must show their live fields
+      entry.up    = is_up(e);
       entry.cycle = cycle;
       // Inits carry no live part
       if (entry.kind != `LPPS_LINK_INIT) live_expect[e].push_back(entry);
@@ -416,7 +430,7 @@ module lpps_link_tb;
         live_entry_t entry = live_expect[e].pop_front();
         if (entry.take == rx_m_live_take[e] && entry.empty == rx_m_live_empty[e]) begin
           matched = 1;
-        end else if (entry.up && is_up(e)) begin
+        end else if (entry.up && is_up(e) && cycle - limit_cycle > LIVE_DELAY_MAX) begin
           fail($sformatf("end %0d: live fields of a good frame of cycle %0d not delivered", e,
                          entry.cycle));
         end
@@ -428,7 +442,7 @@ module lpps_link_tb;
     end
     while (live_expect[e].size() > 0 && cycle - live_expect[e][0].cycle > LIVE_DELAY_MAX) begin
       live_entry_t entry = live_expect[e].pop_front();
-      if (entry.up && is_up(e)) begin
+      if (entry.up && is_up(e) && cycle - limit_cycle > LIVE_DELAY_MAX) begin
         fail($sformatf("end %0d: live fields of the good frame of cycle %0d never delivered", e,
                        entry.cycle));
       end
@@ -504,6 +518,7 @@ module lpps_link_tb;
       rx_cell[e].payload[BEAT_W-1:0] = rx_m_data[e];
       rx_cell[e].header = rx_m_hdr[e];
       rx_beat[e] = 1;
+      release_cycle[e] = cycle;
       slots_busy[e]++;
       released_session[e]++;
       if (first_release[e] < 0) first_release[e] = cycle;
@@ -518,14 +533,19 @@ module lpps_link_tb;
       replays[e]++;
       last_replay_cycle[e] = cycle;
     end
-    if (tx_m_limit[e] === 1'b1) limits[e]++;
+    if (tx_m_limit[e] === 1'b1) begin
+      limits[e]++;
+      limit_cycle = cycle;
+    end
     if (tx_m_nak_sent[e] === 1'b1) naks_sent[e]++;
     if (tx_m_ecc_corr[e] === 1'b1 || tx_m_ecc_uncorr[e] === 1'b1 || tx_m_ecc_fatal[e] === 1'b1) begin
-      fail($sformatf("end %0d reported a replay buffer error, none was injected", e));
+      fail($sformatf("end %0d reported a replay buffer error (corrected %b, double %b, fatal %b, lane state %0d, %0d cells given), none was injected",
+                     e, tx_m_ecc_corr[e], tx_m_ecc_uncorr[e], tx_m_ecc_fatal[e], lane_state[e],
+                     sent[e].size()));
     end
     if (rx_m_down[e] === 1'b1) begin
       downs[e]++;
-      if (!downs_allowed) fail($sformatf("end %0d: m_down with no down cause", e));
+      if (!down_expected()) fail($sformatf("end %0d: m_down with no down cause", e));
     end
     if (tx_m_room[e] === 1'b1 && state_last[e] != `LPPS_LANE_UP) begin
       fail($sformatf("end %0d offers room after a cycle not up", e));
@@ -547,7 +567,7 @@ module lpps_link_tb;
     end
     if (!is_up(e) && state_last[e] == `LPPS_LANE_UP) begin
       epoch++;
-      if (!downs_allowed) fail($sformatf("end %0d lane left up with no down cause", e));
+      if (!down_expected()) fail($sformatf("end %0d lane left up with no down cause", e));
       if (e == PLANE_END) hold_left[e] = $urandom_range(8, 40);
     end
   endfunction
@@ -654,6 +674,10 @@ module lpps_link_tb;
     rx_phy_valid[e] = flit.valid;
     rx_phy_data[e]  = flit.data;
     rx_phy_side[e]  = flit.side;
+    if (flit.valid && rx_collect[e].index == 0 && flit.side[`LPPS_LF_TYPE] == `LPPS_LINK_CELL) begin
+      cell_arrival[e] = cycle;
+    end
+    if (flit.valid) flit_since_reset[e] = 1;
     frame = rx_collect[e].push(flit, cycle);
     if (frame != null && rst_n[e] && rx_phy_up[e]) check_rx_frame(e, frame);
 
@@ -670,6 +694,8 @@ module lpps_link_tb;
       drive_source(e);
       state_last[e] = `LPPS_LANE_DOWN;
       state_history[e][cycle%HISTORY] = `LPPS_LANE_DOWN;
+      flit_since_reset[e] = 0;
+      reset_release[e] = cycle;
       empty_last[e] = 1'b1;
       drive_phy(e);
       return;
@@ -682,6 +708,15 @@ module lpps_link_tb;
     state_history[e][cycle%HISTORY] = lane_state[e];
     empty_last[e] = rx_m_empty[e];
     if (rx_m_empty[e] === 1'b1) empty_seen[e] = 1;
+
+    // With no cell frame on its way for a while and no cell leaving, the
+    // receiver is empty: a cell is written as flit 3 arrives and leaves
+    // within seven cycles
+    if ((is_up(e) || !flit_since_reset[e]) && cycle - cell_arrival[e] > FLITS + 8
+        && cycle - reset_release[e] > 2 && rx_beat[e] == 0 && rx_m_empty[e] !== 1'b1) begin
+      fail($sformatf("end %0d: m_empty low with no cell frame since cycle %0d", e,
+                     cell_arrival[e]));
+    end
     state_last[e] = lane_state[e];
     drive_source(e);
     drive_phy(e);
@@ -1052,12 +1087,14 @@ module lpps_link_tb;
   endtask
 
   task automatic test_phy_drop();
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < 8; round++) begin
       traffic(200, 80);
       run($urandom_range(100, 300));
+      // A lane that goes down while its receiver releases a cell
+      if (round >= 6) wait_release(round % 2);
       downs_allowed = 1;
-      if (round < 4) begin
-        phy_drop(round % 2, $urandom_range(1, 60));
+      if (round < 4 || round >= 6) begin
+        phy_drop(round >= 6 ? 1 - round % 2 : round % 2, $urandom_range(1, 60));
       end else begin
         lane_phy[0] = 1'b0;
         lane_phy[1] = 1'b0;
@@ -1073,12 +1110,23 @@ module lpps_link_tb;
     end
   endtask
 
+  // Waits for beat 0 of a cell leaving end e, so that a down falls on the
+  // beats behind it
+  task automatic wait_release(int e);
+    int waited = 0;
+    while (release_cycle[e] != cycle - 1 && waited < PROGRESS_CYCLES) begin
+      run(1);
+      waited++;
+    end
+  endtask
+
   task automatic test_force_down();
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 8; round++) begin
       int e = round % 2;
       int base_downs = downs[e];
       traffic(200, 80);
       run($urandom_range(100, 300));
+      if (round >= 4) wait_release(e);
       downs_allowed = 1;
       force_down[e] = 1'b1;
       run(1);
@@ -1120,7 +1168,7 @@ module lpps_link_tb;
         fail($sformatf("end %0d counted %0d CRC errors for %0d bad frames", e, crc_errors[e],
                        bad_frames[e]));
       end
-      if (steady) begin
+      if (steady && limits[0] + limits[1] == 0) begin
         // One replay at most per hit frame of its own lane or lost NAK
         int limit = channel[e].corrupted + channel[e].lost + channel[1-e].naks_hit;
         if (replays[e] > limit) begin
@@ -1170,6 +1218,7 @@ module lpps_link_tb;
       rx_collect[e] = new();
       last_delivered[e] = -1;
       last_replay_cycle[e] = -1000;
+      cell_arrival[e] = -1000;
       highest_index[e] = -1;
       lane_phy[e] = 1'b1;
       phy_delay[e] = $urandom_range(1, 4);

@@ -176,7 +176,9 @@ module lpps_link_tb_model_rx #(
 
       m_lane_state <= state;
       m_rx_expect <= expect_seq;
-      m_empty <= fifo_data.size() == 0 && out_beat == 4 && count == 0;
+      // Idle frames and inits do not count, since an up lane always gathers one
+      m_empty <= fifo_data.size() == 0 && out_beat == 4
+          && !(count != 0 && collecting.kind() == `LPPS_LINK_CELL);
     end
   end
 

@@ -3,7 +3,8 @@
 `include "lpps_defs.vh"
 
 module lpps_link_tb_model_tx #(
-    parameter int FRAME_PHASE = 0
+    parameter int FRAME_PHASE = 0,
+    parameter int CARRY_LIVE = 1
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
