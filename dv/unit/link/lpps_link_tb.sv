@@ -538,7 +538,8 @@ module lpps_link_tb;
       limit_cycle = cycle;
     end
     if (tx_m_nak_sent[e] === 1'b1) naks_sent[e]++;
-    if (tx_m_ecc_corr[e] === 1'b1 || tx_m_ecc_uncorr[e] === 1'b1 || tx_m_ecc_fatal[e] === 1'b1) begin
+    // Unknown counts as reported: a real replay buffer starts with any value
+    if (tx_m_ecc_corr[e] !== 1'b0 || tx_m_ecc_uncorr[e] !== 1'b0 || tx_m_ecc_fatal[e] !== 1'b0) begin
       fail($sformatf("end %0d reported a replay buffer error (corrected %b, double %b, fatal %b, lane state %0d, %0d cells given), none was injected",
                      e, tx_m_ecc_corr[e], tx_m_ecc_uncorr[e], tx_m_ecc_fatal[e], lane_state[e],
                      sent[e].size()));
