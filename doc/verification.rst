@@ -365,4 +365,83 @@ The link endpoints of the die build have a lane-pair testbench of their own (``d
    * - ``link_pair_ecc``
      - a double-bit error forced on one read of beat 2 in a replay buffer; the frame must be discarded by its CRC and replayed once, and its cell delivered once with the error flag
 
-``dv/sva/lpps_link_chk.sv`` binds a checker into each endpoint. It holds the transmitter to at most 16 frames outstanding, with the send pointer inside them, a cell never stored into a full buffer, room never offered unless the lane was up, four-beat cells from the die, no flit while the PHY is down and whole frames unless the PHY cut one. It holds the receiver to one NAK per episode, an expected number that only steps by one or returns to 0, acknowledgement and live fields only from frames that leave the lane up, an alignment FIFO that never overflows, and four-beat cells with beat 0 at ``RELEASE_PHASE``. A unit testbench of the endpoints written from the specification alone is not yet in the list.
+``dv/sva/lpps_link_chk.sv`` binds a checker into each endpoint. It holds the transmitter to at most 16 frames outstanding, with the send pointer inside them, a cell never stored into a full buffer, room never offered unless the lane was up, four-beat cells from the die, no flit while the PHY is down and whole frames unless the PHY cut one. It holds the receiver to one NAK per episode, an expected number that only steps by one or returns to 0, acknowledgement and live fields only from frames that leave the lane up, an alignment FIFO that never overflows, and four-beat cells with beat 0 at ``RELEASE_PHASE``.
+
+Endpoint testbench
+~~~~~~~~~~~~~~~~~~
+
+``dv/unit/link`` tests the endpoints against the lane rules of ``doc/interface.rst``, the ports of ``doc/unit_interfaces.rst`` and the link budgets of ``doc/architecture.rst``. Its expected values come from those documents and from its own models, never from the RTL. Two ends face each other. End 0 plays the port die and end 1 the plane die, and each is a lane pair of one ``lpps_link_tx`` and one ``lpps_link_rx`` wired as ``doc/unit_interfaces.rst`` shows, with its own ``lpps_slot_phase``, clock and reset. The two clocks have the same period and a phase offset (``+OFFSET``, in ns). Each end gives its transmitter a cell in the cycle before a frame start whenever ``m_room`` is high, at a load set by the test. The port end's transmitter is built without live fields (``CARRY_LIVE`` = 0). The plane end drives new random take counts and a random empty bit in every cycle, and it raises ``s_hold`` for 8 to 40 cycles after each down of its lane, as the flush of its plane would. One process steps both ends at their falling edges and the tests only wait for cycles, which keeps the Verilator build small.
+
+A channel model per direction sits between the ends. It delays the flits by 1 to 8 cycles of the receiving die (``+LAT0`` from the port die, ``+LAT1`` from the plane die). It can flip 1 to 3 random bits of a frame at a rate (``+FER``, per million frames), flip one bit of a named field (data, header, frame number, acknowledgement, NAK, type, seen bit, CRC, take counts or empty bit) in the next frame of a given type, corrupt bursts of frames or every frame, and lose whole frames. The receiver sees a rise of the PHY status a few cycles before the transmitter does, so the first flit after a rise starts a frame. With ``+PHY_RESET`` the PHY also takes both lanes down while either die is in reset, as a PHY that trains again would.
+
+.. list-table:: Checks of the endpoint testbench
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - CRC
+     - every frame on each lane has the CRC of the testbench's own bitwise CRC-32C, whose polynomial is bit-reversed from 0x1EDC6F41 and which must give 0xE3069283 for "123456789" before any test starts
+   * - Frame fields
+     - no type 3 and no reserved bit; idle frames and inits carry no number, header or data, and inits no acknowledgement, NAK or live field; take counts and empty bit are 0 from the port die and, from the plane die, values driven in the six cycles before flit 0; flit 0 is on the lane in phase ``FRAME_PHASE`` + 2; a cell frame only from a lane that was up when it started; only inits with the seen bit clear while ``s_hold`` is high
+   * - Cell frames
+     - the frame number names the cell given in this session, with its header and four beats; new cells leave in order; a cell with nothing ahead of it leaves in the frame that starts in the cycle after its beat 0
+   * - Acknowledgement
+     - the acknowledgement of an up lane is 0 to 4 frames ahead of the cells its receiver has released in the session
+   * - Delivery
+     - every cell released matches the cell sent, exactly once and in order; a cell is skipped only across a down, or when it was given in the cycle after the lane left up; no cell of an earlier session after a new bring-up; at the end every cell of the current session is delivered and both transmitters are fully acknowledged
+   * - Release
+     - beat 0 in phase ``RELEASE_PHASE`` and four beats in a row, also when the lane goes down during them; ``m_empty`` low in the cycle before a release, and high whenever no cell frame has arrived for 12 cycles and no cell is leaving
+   * - Live fields
+     - every good idle or cell frame that reaches an up lane shows its take counts and empty bit on ``m_live_*`` within 12 cycles, and no strobe carries the fields of a bad frame or an init
+   * - Room and reset
+     - ``m_room`` only after a cycle with the lane up; no flit, room, cell or live strobe in reset; no flit while the PHY of the lane is down; the receiver down while ``s_hold`` is high
+   * - Replays
+     - one hit cell frame gives exactly one replay, one NAK, one CRC error and one rewind on the lane; a lost NAK is replayed by the timer, at least 32 cycles after the NAK was hit; ``REPLAY_LIMIT`` replays without progress, then ``m_limit`` and the lane down; in a test without a down, at most one replay per hit or lost frame of the lane and lost NAK, ``m_crc_err`` once per bad frame of an up lane, and ``m_nak_sent`` once per NAK on the lane
+   * - Lane state
+     - no down and no ``m_down`` without a cause (downs within 400 cycles of ``m_limit`` are allowed under heavy errors); both lanes up within 400 cycles of a bring-up; a forced down without ``m_down``; the replay buffer reports no error, and an unknown report counts as one
+   * - Watchdogs
+     - 200,000 cycles in all, and 3,000 cycles without a delivered cell while one is due
+
+.. list-table:: Endpoint tests
+   :header-rows: 1
+
+   * - Test
+     - What it runs
+   * - ``link_channel``
+     - the channel model and the CRC alone: latency, each named field, rate, bursts, lost frames, and the check value
+   * - ``link_crc``
+     - ``lpps_crc32c`` at 8, 72 and 168 bits against the bitwise CRC on 3,000 vectors, the check value and 200 whole frames
+   * - ``link_tb_model``, ``link_tb_model_resets``
+     - the testbench on behavioural endpoints written from the lane rules (``lpps_link_tb_model_tx.sv``, ``lpps_link_tb_model_rx.sv``), with 2% frame errors and with resets of each end alone, to show that the checks pass on the rules
+   * - ``link_traffic``, ``link_traffic_plane3``
+     - full load both ways for 2,000 and 1,000 cells; the source never waits for room and the far end releases a cell in every slot; the second at the phases of plane 3, latencies 1 and 6 and a clock offset of 9.5 ns
+   * - ``link_bringup_together``
+     - both ends leave reset in the same cycle at latency 8 each way, and the lanes stay up (DL-1)
+   * - ``link_bringup_port_first``, ``link_bringup_plane_first``
+     - one end leaves reset 37 or 90 cycles after the other while the other already sends, so the late receiver must find the frame boundary
+   * - ``link_bringup_phy``
+     - the plane die first, with a PHY that is down while either die is in reset
+   * - ``link_reset_alone``, ``link_reset_alone_phy``
+     - each end reset alone four times in traffic, at latency 8, and with the PHY down during the reset (DL-1)
+   * - ``link_single_error``
+     - one hit cell frame at a time, six times, at latency 8 (DL-2)
+   * - ``link_fields``
+     - one flipped bit in each named field, each direction, with the counts of each error
+   * - ``link_lost_nak``
+     - a hit cell frame and then its NAK hit, four times
+   * - ``link_lost_frame``
+     - whole frames lost in traffic, and the last cell frame lost with nothing behind it, which only the timer recovers
+   * - ``link_bursts``
+     - bursts of 2 to 8 hit frames, sometimes in both directions
+   * - ``link_errors``, ``link_errors_heavy``
+     - 20,000 cells at 1% and 5,000 cells at 5% of frames hit, both ways
+   * - ``link_seen``
+     - init frames hit in the seen bit during bring-up
+   * - ``link_replay_limit``
+     - every frame of one direction hit until ``m_limit``, then the channel mended, for each direction
+   * - ``link_phy_drop``
+     - the PHY of one lane or both down for 1 to 60 cycles, also while a cell is leaving
+   * - ``link_force_down``
+     - ``s_force_down`` at either end, also while a cell is leaving
+
+The testbench leaves some things out. It cannot reach the replay buffer's memory, so it checks only that no ECC error is reported; ``link_pair_ecc`` injects one. It has one lane pair per die, so ``s_force_down`` stands in for another lane of the plane going down. It checks ``m_room`` only against the lane state and through full-rate traffic, not against the count of decided cells, and the take counts are random values, not counts of a plane. The dies, their registers and the schedulers around the endpoints are not part of it.
