@@ -50,7 +50,7 @@ UNIT_TESTS = [
     ("lpps_slot_phase", "plane_random,isch_random_1"),
     ("lpps_link", "link_traffic,link_errors_heavy,link_fields,link_lost_nak,link_lost_frame,"
      "link_single_error,link_replay_limit,link_reset_alone_phy,link_phy_drop,link_force_down,"
-     "link_bringup_plane_first,link_seen,link_traffic_plane3"),
+     "link_bringup_plane_first,link_seen,link_traffic_plane3,link_pair_ecc"),
     ("lpps_crc32c", "link_crc,link_traffic"),
 ]
 
