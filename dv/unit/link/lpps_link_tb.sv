@@ -55,6 +55,7 @@ module lpps_link_tb;
   logic [        TAKE_W-1:0]   tx_s_live_take [2];
   logic                        tx_s_live_empty[2];
   logic                        hold         [2];
+  logic                        plane_seen   [2];
   logic                        force_down   [2];
   logic                        tx_m_acked   [2];
   logic                        tx_m_limit   [2];
@@ -124,6 +125,7 @@ module lpps_link_tb;
         .s_live_empty(tx_s_live_empty[e]),
         .s_lane_state(lane_state[e]),
         .s_hold      (hold[e]),
+        .s_plane_seen(plane_seen[e]),
         .s_rx_expect (rx_expect[e]),
         .s_rx_nak    (rx_nak[e]),
         .s_far_valid (far_valid[e]),
@@ -168,6 +170,7 @@ module lpps_link_tb;
         .s_tx_limit  (tx_m_limit[e]),
         .s_force_down(force_down[e]),
         .s_hold      (hold[e]),
+        .s_plane_seen(plane_seen[e]),
         .m_down      (rx_m_down[e]),
         .m_crc_err   (rx_m_crc_err[e]),
         .m_empty     (rx_m_empty[e])
@@ -621,6 +624,9 @@ module lpps_link_tb;
       hold[e] = 1'b0;
     end
     hold_run[e] = hold[e] ? hold_run[e] + 1 : 0;
+
+    // The plane has one lane pair on each die here
+    plane_seen[e] = rst_n[e] && lane_state[e] != `LPPS_LANE_DOWN;
     hold_history[e][cycle%HISTORY] = hold[e];
   endfunction
 
@@ -1226,6 +1232,7 @@ module lpps_link_tb;
       tx_phy_up[e] = 1'b1;
       rx_phy_up[e] = 1'b1;
       hold[e] = 1'b0;
+      plane_seen[e] = 1'b0;
       force_down[e] = 1'b0;
       state_last[e] = `LPPS_LANE_DOWN;
       state_history[e][cycle%HISTORY] = `LPPS_LANE_DOWN;

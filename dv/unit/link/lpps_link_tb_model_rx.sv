@@ -28,6 +28,7 @@ module lpps_link_tb_model_rx #(
     input  logic                          s_tx_limit,
     input  logic                          s_force_down,
     input  logic                          s_hold,
+    input  logic                          s_plane_seen,
     output logic                          m_down,
     output logic                          m_crc_err,
     output logic                          m_empty
@@ -39,6 +40,7 @@ module lpps_link_tb_model_rx #(
   int count;
   bit drop_current;
   int bad_run;
+  int quiet;
   bit skip;
   bit [7:0] expect_seq;
   bit nak_state;
@@ -61,6 +63,7 @@ module lpps_link_tb_model_rx #(
     m_sop <= 1'b0;
     if (!rst_n) begin
       count = 0;
+      quiet = `LPPS_LINK_TIMER;
       bad_run = 0;
       skip = 0;
       expect_seq = 0;
@@ -112,12 +115,12 @@ module lpps_link_tb_model_rx #(
           nak_state = 1;
           m_rx_nak <= 1'b1;
         end
-      end else if (frame != null) begin
+      end else if (frame != null && quiet == 0) begin
         if (frame.kind() == `LPPS_LINK_INIT) begin
-          if (state == `LPPS_LANE_DOWN) state = frame.seen() ? `LPPS_LANE_UP : `LPPS_LANE_SEEN;
-          else if (state == `LPPS_LANE_SEEN && frame.seen()) state = `LPPS_LANE_UP;
+          if (state == `LPPS_LANE_DOWN) state = `LPPS_LANE_SEEN;
+          else if (state == `LPPS_LANE_SEEN && frame.seen() && s_plane_seen) state = `LPPS_LANE_UP;
           else if (state == `LPPS_LANE_UP && !frame.seen()) own_down = 1;
-        end else if (state != `LPPS_LANE_DOWN) begin
+        end else if (state == `LPPS_LANE_UP || (state == `LPPS_LANE_SEEN && s_plane_seen)) begin
           state = `LPPS_LANE_UP;
           m_live_valid <= 1'b1;
           m_live_take <= frame.take();
@@ -146,8 +149,11 @@ module lpps_link_tb_model_rx #(
       // Down causes
       if (!s_phy_up || s_tx_limit) own_down = 1;
       down = own_down || s_force_down || s_hold;
+      if (quiet > 0) quiet--;
       if (down) begin
         if (own_down && m_lane_state == `LPPS_LANE_UP) m_down <= 1'b1;
+        // Quiet time from the cycle of a down
+        if (state != `LPPS_LANE_DOWN || m_lane_state != `LPPS_LANE_DOWN) quiet = `LPPS_LINK_TIMER;
         state = `LPPS_LANE_DOWN;
       end
       if (state != `LPPS_LANE_UP) begin

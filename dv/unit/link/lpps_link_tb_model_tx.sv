@@ -17,6 +17,7 @@ module lpps_link_tb_model_tx #(
     input  logic                          s_live_empty,
     input  logic [`LPPS_LANE_STATE_W-1:0] s_lane_state,
     input  logic                          s_hold,
+    input  logic                          s_plane_seen,
     input  logic [  `LPPS_LINK_SEQ_W-1:0] s_rx_expect,
     input  logic                          s_rx_nak,
     input  logic                          s_far_valid,
@@ -124,7 +125,7 @@ module lpps_link_tb_model_tx #(
           side[`LPPS_LF_TYPE] = `LPPS_LINK_INIT;
         end else if (s_lane_state == `LPPS_LANE_SEEN) begin
           side[`LPPS_LF_TYPE] = `LPPS_LINK_INIT;
-          side[`LPPS_LF_SEEN] = 1'b1;
+          side[`LPPS_LF_SEEN] = s_plane_seen;
         end else begin
           side[`LPPS_LF_ACK] = s_rx_expect;
           side[`LPPS_LF_NAK] = nak_request;
