@@ -227,6 +227,7 @@ module lpps_link_tb;
   logic [`LPPS_LANE_STATE_W-1:0] state_history[2][HISTORY];
   bit          hold_history[2][HISTORY];
   int          last_replay_cycle[2];
+  int          last_phy_down[2];
   int          gaps_seen[2];
   int          first_release[2];
   int          release_cycle[2];
@@ -385,6 +386,7 @@ module lpps_link_tb;
         // cycle after its beat 0
         if (index > highest_index[e] && sent[e][index].lane_idle
             && last_replay_cycle[e] < sent[e][index].decide_cycle
+            && last_phy_down[e] < sent[e][index].decide_cycle
             && frame.start_cycle != sent[e][index].decide_cycle + 1 + LANE_DELAY) begin
           fail($sformatf("end %0d sent cell %0d with flit 0 %0d cycles after its beat 0", e, index,
                          frame.start_cycle - sent[e][index].decide_cycle));
@@ -589,7 +591,8 @@ module lpps_link_tb;
       // Room covers a cycle after a down, and such a cell is dropped
       src_cell[e].doomed = !is_up(e);
       src_cell[e].lane_idle = highest_index[e] == sent[e].size() - 1
-          && cycle - last_replay_cycle[e] > 2 * `LPPS_LINK_TIMER;
+          && cycle - last_replay_cycle[e] > 2 * `LPPS_LINK_TIMER
+          && cycle - last_phy_down[e] > 2 * FLITS;
       sent[e].push_back(src_cell[e]);
       src_beat[e] = 0;
       src_left[e]--;
@@ -662,6 +665,8 @@ module lpps_link_tb;
     flit.side  = tx_phy_side[e];
     if (!rst_n[e] && flit.valid) fail($sformatf("end %0d sends in reset", e));
     if (!tx_phy_up[e] && flit.valid) fail($sformatf("end %0d sends while its PHY is down", e));
+    // A frame that starts while the PHY is down takes no cell
+    if (!tx_phy_up[e]) last_phy_down[e] = cycle;
     frame = tx_collect[e].push(flit, cycle);
     if (flit.valid && tx_collect[e].index == 1) begin
       tx_collect[e].frame.start_phase = int'(slot_phase[e]);
@@ -1225,6 +1230,7 @@ module lpps_link_tb;
       rx_collect[e] = new();
       last_delivered[e] = -1;
       last_replay_cycle[e] = -1000;
+      last_phy_down[e] = -1000;
       cell_arrival[e] = -1000;
       highest_index[e] = -1;
       lane_phy[e] = 1'b1;
