@@ -416,15 +416,15 @@ A channel model per direction sits between the ends. It delays the flits by 1 to
    * - ``link_traffic``, ``link_traffic_plane3``
      - full load both ways for 2,000 and 1,000 cells; the source never waits for room and the far end releases a cell in every slot; the second at the phases of plane 3, latencies 1 and 6 and a clock offset of 9.5 ns
    * - ``link_bringup_together``
-     - both ends leave reset in the same cycle at latency 8 each way, and the lanes stay up (DL-1)
+     - both ends leave reset in the same cycle at latency 8 each way, and the lanes stay up
    * - ``link_bringup_port_first``, ``link_bringup_plane_first``
      - one end leaves reset 37 or 90 cycles after the other while the other already sends, so the late receiver must find the frame boundary
    * - ``link_bringup_phy``
      - the plane die first, with a PHY that is down while either die is in reset
    * - ``link_reset_alone``, ``link_reset_alone_phy``
-     - each end reset alone four times in traffic, at latency 8, and with the PHY down during the reset (DL-1)
+     - each end reset alone four times in traffic, at latency 8, and with the PHY down during the reset
    * - ``link_single_error``
-     - one hit cell frame at a time, six times, at latency 8 (DL-2)
+     - one hit cell frame at a time, six times, at latency 8
    * - ``link_fields``
      - one flipped bit in each named field, each direction, with the counts of each error
    * - ``link_lost_nak``
