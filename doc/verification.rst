@@ -446,6 +446,6 @@ A channel model per direction sits between the ends. It delays the flits by 1 to
 
 On ``a962800``, the first merge of the endpoints, the testbench failed four tests: a cell given in the last up cycle of a session left with stale beats 2 and 3 and a good CRC and was delivered so (``link_force_down``, ``link_phy_drop``, ``link_reset_alone``), the frame that took a seen lane up was acknowledged and its cell never released (``link_replay_limit``), and a cell leaving the alignment FIFO was cut after beat 0 when the lane went down (``link_reset_alone_phy``). ``070356f`` fixes all three, and every endpoint test passes from then on.
 
-Fifteen mutants of the link endpoints were drawn for these tests (M42 to M58, M56 removed because it does not build). ``link_pair_ecc`` is named with them, because this testbench cannot reach the replay buffer. Three survive, as listed under known issues in ``README.md``.
+Sixteen mutants of the link endpoints were drawn for these tests (M42 to M58, M56 removed because it does not build). ``link_pair_ecc`` is named with them, because this testbench cannot reach the replay buffer, and it is the test that kills M58. Twelve are killed and four survive, as listed under known issues in ``README.md``.
 
 The testbench leaves some things out. It cannot reach the replay buffer's memory, so it checks only that no ECC error is reported; ``link_pair_ecc`` injects one. It has one lane pair per die, so ``s_force_down`` stands in for another lane of the plane going down. It checks ``m_room`` only against the lane state and through full-rate traffic, not against the count of decided cells, and the take counts are random values, not counts of a plane. The dies, their registers and the schedulers around the endpoints are not part of it.

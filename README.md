@@ -44,7 +44,7 @@ This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the 
 make lint test elab coverage formal mutants netlist-test
 ```
 
-This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). It also lints the two link endpoints of the die build, `lpps_link_tx` and `lpps_link_rx`, as tops of their own from `rtl/lpps_link.f`, and `make elab` reads them in the same way. `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, with the simulator's threads per test and the tests at a time set from the cores there are (four threads on eight cores), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 45 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-link` (the link endpoints alone), `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). It also lints the two link endpoints of the die build, `lpps_link_tx` and `lpps_link_rx`, as tops of their own from `rtl/lpps_link.f`, and `make elab` reads them in the same way. `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, with the simulator's threads per test and the tests at a time set from the cores there are (four threads on eight cores), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 46 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-link` (the link endpoints alone), `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
 ## Features
 
@@ -96,7 +96,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
 | Murphi models of the egress credit protocol and of the grant pipeline with shared store and raises applied in steps | no error | 1,010,497 and 476,280 states, no error; the raise-in-a-grant-cycle fault breaks the claim bound as expected | `make model` |
-| Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33), in the CI run on `14f4543`; the 15 rows of the link endpoints (M42 to M58 without M56) were run alone, see known issues | `make mutants` |
+| Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33), in the CI run on `14f4543`; the 16 rows of the link endpoints (M42 to M58 without M56), run alone on `187070c` with the rows re-pointed: 12 killed, 4 survive, see known issues | `make mutants` |
 
 ### Layout
 
@@ -129,7 +129,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. | 
 | CI uses 200 minutes of CPU time, more than the 180 minutes aimed at | Measured with `time` around `.ci/run` on `14f4543`: 182.0 minutes user and 17.6 system, of which the tests took 154 minutes. At four threads a top-level test used 1.0 to 2.2 times the CPU time of the same test at one thread (`top_drain_uniform` 245 against 239 s, `top_ecc_fatal` 615 against 284 s), so fewer threads per test and more tests at a time should bring it down, but that split has not been measured in a whole run. On a 2-core machine the runner takes one thread and two tests at a time. | |
 | The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. |
-| Three mutants of the link endpoints survive, so `make mutants` fails | M42 (a reset value of the serializer's poison flag), M45 (the keep term of the alignment FIFO) and M48 (a reset value of the deserializer's cell flag) pass every endpoint test, the lane-pair tests and `link_pair_ecc`, and gave the same frames on the lanes as the design in three traced tests (`link_reset_alone_phy`, `link_force_down`, `link_bringup_plane_first`, on `94f4f33`). They are not yet proved equivalent and have no test that kills them. The other link rows are killed (`make mutants UNITS='lpps_link\|lpps_crc32c'`). |
+| Four mutants of the link endpoints survive, so `make mutants` fails | M55 widens a zero field inside the serializer's CRC expression, and the extra bits fall outside the 40-bit register, so it looks equivalent, but its proof did not finish in 400 s and is not in `dv/mutants/equivalent.txt`. M42 (`poison_reg <= 1'b0` made `1'b1`), M45 (the keep term of the alignment FIFO) and M48 (`cell_reg <= 1'b0` made `1'b1`) pass every endpoint test, the lane-pair tests and `link_pair_ecc`, and gave the same frames on the lanes as the design in three traced tests (`link_reset_alone_phy`, `link_force_down`, `link_bringup_plane_first`, on `94f4f33`). They are not yet proved equivalent and have no test that kills them. The other link rows are killed (`make mutants UNITS='lpps_link\|lpps_crc32c'`). |
 | The endpoint tests are not in the coverage run | Built in Verilator 5.052, with or without the coverage options, `link_traffic` stops in cycle 29 because the plane end's transmitter strobes `m_ecc_corr` after its first cell, with no error injected. The simulator shows no such report in any endpoint test, nor in `link_fields` with the transmitter run in two states from 0, 1 or random values (on `94f4f33`). The cause has not been found, so `dv/coverage/tests.list` holds no endpoint test. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
