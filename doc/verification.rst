@@ -443,6 +443,10 @@ A channel model per direction sits between the ends. It delays the flits by 1 to
      - the PHY of one lane or both down for 1 to 60 cycles, also while a cell is leaving
    * - ``link_force_down``
      - ``s_force_down`` at either end, also while a cell is leaving
+   * - ``link_quiet_reset``, ``link_plane_seen_reset``
+     - the port end, or the plane end, reset in the cycle after the other end's lane came up, while its last inits are still on the lane
+
+The link models name a directed test for each of their counterexamples (the table Link counterexamples in ``doc/architecture.rst``). At the endpoints they run as ``link_dl1_both_reset`` (both ends from reset at latency 8), ``link_dl2_one_error`` and ``link_dl2_lost_nak`` (one error and a lost NAK at latency 8), ``link_dl3_hold`` (resets alone with the plane end holding its lanes down for its flush), ``link_dl4_empty_per_lane`` (latencies 1 and 8 with errors, every empty bit delivered from its own frame), ``link_quiet_reset`` and ``link_plane_seen_reset``. With one lane pair on each die the testbench checks only each endpoint's part of these cases: the crosspoints, the per-lane empty bits of the port die and the other lanes of a plane belong to the dies.
 
 On ``a962800``, the first merge of the endpoints, the testbench failed four tests: a cell given in the last up cycle of a session left with stale beats 2 and 3 and a good CRC and was delivered so (``link_force_down``, ``link_phy_drop``, ``link_reset_alone``), the frame that took a seen lane up was acknowledged and its cell never released (``link_replay_limit``), and a cell leaving the alignment FIFO was cut after beat 0 when the lane went down (``link_reset_alone_phy``). ``070356f`` fixes all three, and every endpoint test passes from then on.
 

@@ -1154,6 +1154,26 @@ module lpps_link_tb;
     end
   endtask
 
+  // One end reset in the cycle after the other end's lane came up, while
+  // the other end's last inits are still on the lane
+  task automatic test_quiet_reset(int e);
+    int waited = 0;
+    downs_allowed = 1;
+    traffic(100, 100);
+    run(2);
+    rst_n = 2'b11;
+    while (!is_up(1 - e) && waited < BRINGUP_CYCLES) begin
+      run(1);
+      waited++;
+    end
+    $display("cycle %0d: reset of end %0d as end %0d comes up", cycle, e, 1 - e);
+    reset_end(e, 2);
+    wait_up("after the reset");
+    run(50);
+    downs_allowed = 0;
+    drain("after the reset");
+  endtask
+
   task automatic test_seen();
     // Init frames hit during bring-up
     channel[0].corrupt_field(FIELD_SEEN, `LPPS_LINK_INIT, 0);
@@ -1288,6 +1308,10 @@ module lpps_link_tb;
         test_random_errors(cells, rate_ppm);
       end
       "seen": test_seen();
+      "quiet_reset": begin
+        test_quiet_reset(stagger >= 0 ? PORT_END : PLANE_END);
+        steady = 0;
+      end
       "replay_limit": begin
         bring_up(stagger);
         test_replay_limit();
