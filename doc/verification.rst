@@ -213,6 +213,8 @@ The register block testbench (``dv/unit/csr``) is not used either. It drives eve
 
 The unit tests in the list are the ones that add to the top-level tests: the library tests, the dispatcher tests, which interleave ``LMAX`` and single-cell copies of one group hundreds of times where the top-level tests do it once, ``ibuf_ecc``, whose bit flips in the full build's cell link table reach the cell store's report of a corrected side-table error, and four egress tests (table errors and the flow counter preload). The input scheduler, egress credit, ingress and plane tests added no line, branch or cover point to the top-level tests in a run of the whole unit list without the input buffer tests. They are left out, because each costs a build of 40 s to 2.5 minutes on the loaded machine. ``ibuf_random`` and ``ibuf_busy`` pass in Verilator as well, but in a run with all three input buffer tests their data added no line or branch to that of ``ibuf_ecc``, and they ran for 321 s and 354 s, so they are left out too.
 
+Eleven quick tests of the link endpoints from ``dv/unit/link`` are in the list, all from one build. Their header generator once filled the 39-bit header with two 32-bit part-select writes. Verilator 5.052 kept the bits of the second write above bit 38, and the encoder of the replay buffer then stored a check word that did not match the header, which showed up as a correction or a fatal report after the first cell. The header is now assigned whole and truncated, as the language requires either way.
+
 Exclusions
 ~~~~~~~~~~
 

@@ -177,7 +177,9 @@ package lpps_link_tb_pkg;
       this.decide_cycle = decide_cycle;
       for (int word = 0; word < `LPPS_CELL_W / 32; word++) payload[word*32+:32] = $urandom();
       payload[31:0] = id;
-      for (int word = 0; word < 2; word++) header[word*32+:32] = $urandom();
+      // Assigned whole and truncated, because Verilator keeps the bits of an
+      // out-of-range part-select write above the header's width
+      header = {$urandom(), $urandom()};
     endfunction
 
     function beat_t beat(int index);

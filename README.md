@@ -130,7 +130,6 @@ Each figure comes from the make target named with it. The stability test is the 
 | CI uses 200 minutes of CPU time, more than the 180 minutes aimed at | Measured with `time` around `.ci/run` on `14f4543`: 182.0 minutes user and 17.6 system, of which the tests took 154 minutes. At four threads a top-level test used 1.0 to 2.2 times the CPU time of the same test at one thread (`top_drain_uniform` 245 against 239 s, `top_ecc_fatal` 615 against 284 s), so fewer threads per test and more tests at a time should bring it down, but that split has not been measured in a whole run. On a 2-core machine the runner takes one thread and two tests at a time. | |
 | The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. |
 | Four mutants of the link endpoints survive, so `make mutants` fails | M55 widens a zero field inside the serializer's CRC expression, and the extra bits fall outside the 40-bit register, so it looks equivalent, but a proof attempt with a miter of the serializer (abc pdr) did not finish in 400 s. That miter is not in the repository and the row is not in `dv/mutants/equivalent.txt`. M42 (`poison_reg <= 1'b0` made `1'b1`), M45 (the keep term of the alignment FIFO) and M48 (`cell_reg <= 1'b0` made `1'b1`) pass every endpoint test, the lane-pair tests and `link_pair_ecc`, and gave the same frames on the lanes as the design in three traced tests (`link_reset_alone_phy`, `link_force_down`, `link_bringup_plane_first`, on `94f4f33`). They are not yet proved equivalent and have no test that kills them. The other link rows are killed (`make mutants UNITS='lpps_link\|lpps_crc32c'`). |
-| The endpoint tests are not in the coverage run | Built in Verilator 5.052, with or without the coverage options, `link_traffic` stops in cycle 29 because the plane end's transmitter strobes `m_ecc_corr` after its first cell, with no error injected. The simulator shows no such report in any endpoint test, nor in `link_fields` with the transmitter run in two states from 0, 1 or random values (on `94f4f33`). The cause has not been found, so `dv/coverage/tests.list` holds no endpoint test. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
