@@ -129,7 +129,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. | 
 | CI uses 200 minutes of CPU time, more than the 180 minutes aimed at | Measured with `time` around `.ci/run` on `14f4543`: 182.0 minutes user and 17.6 system, of which the tests took 154 minutes. At four threads a top-level test used 1.0 to 2.2 times the CPU time of the same test at one thread (`top_drain_uniform` 245 against 239 s, `top_ecc_fatal` 615 against 284 s), so fewer threads per test and more tests at a time should bring it down, but that split has not been measured in a whole run. On a 2-core machine the runner takes one thread and two tests at a time. | |
 | The changes at the unit boundaries had no separate design review | The egress read interface changed (the output buffer follows the cell links itself, the read data gets one more register, the resequencer's output FIFO holds five cells, and up to seven packets of a class may start after its `m_xoff` rises, where six could before), and several unit outputs moved into registers. These changes were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by a review of the kind `doc/design_review.rst` records. |
-| Four mutants of the link endpoints survive, so `make mutants` fails | M55 widens a zero field inside the serializer's CRC expression, and the extra bits fall outside the 40-bit register, so it looks equivalent, but a proof attempt with a miter of the serializer (abc pdr) did not finish in 400 s. That miter is not in the repository and the row is not in `dv/mutants/equivalent.txt`. M42 (`poison_reg <= 1'b0` made `1'b1`), M45 (the keep term of the alignment FIFO) and M48 (`cell_reg <= 1'b0` made `1'b1`) pass every endpoint test, the lane-pair tests and `link_pair_ecc`, and gave the same frames on the lanes as the design in three traced tests (`link_reset_alone_phy`, `link_force_down`, `link_bringup_plane_first`, on `94f4f33`). They are not yet proved equivalent and have no test that kills them. The other link rows are killed (`make mutants UNITS='lpps_link\|lpps_crc32c'`). |
+| Four mutants of the link endpoints survive, so `make mutants` fails | M42 (`poison_reg <= 1'b0` made `1'b1`) changes a reset value that flit 0 of the first frame overwrites before flit 3 reads it, and no frame leaves before that. M55 widens a zero field inside the serializer's CRC expression, and the extra bits fall outside the 40-bit register. Both look equivalent, and `dv/mutants/equiv/lpps_link_tx_frame_miter.sv` states the serializer's frame phase as its contract, but neither abc pdr nor k-induction to depth 8 in yices closed the proof in 300 s, because both copies carry a 168-bit CRC. So neither row is in `dv/mutants/equivalent.txt`. M45 (the keep term of the alignment FIFO) changes the count left by a flush that comes while a cell is leaving, which is reachable, and M48 (`cell_reg <= 1'b0` made `1'b1` after a slip in hunt) can hold `m_empty` low for one cycle after a slip while the lane is not up. Neither has a test that kills it yet. The other link rows are killed (`make mutants UNITS='lpps_link\|lpps_crc32c'`). |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
