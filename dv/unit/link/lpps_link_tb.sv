@@ -1154,6 +1154,36 @@ module lpps_link_tb;
     end
   endtask
 
+  // A forced down while a released cell is still leaving the alignment
+  // FIFO, from its first beat to its last
+  task automatic test_force_down_leaving();
+    for (int round = 0; round < 8; round++) begin
+      int e = round % 2;
+      int base_downs = downs[e];
+      int waited = 0;
+      traffic(200, 80);
+      run($urandom_range(20, 60));
+      while (!(rx_m_valid[e] && rx_m_sop[e]) && waited < 2000) begin
+        run(1);
+        waited++;
+      end
+      if (waited >= 2000) fail($sformatf("end %0d released no cell to cut", e));
+      if (round >= 2) run(round / 2);
+      downs_allowed = 1;
+      force_down[e] = 1'b1;
+      run(1);
+      force_down[e] = 1'b0;
+      run(4);
+      if (is_up(e)) fail($sformatf("end %0d still up after a forced down", e));
+      if (downs[e] != base_downs) fail($sformatf("end %0d strobed m_down for a forced down", e));
+      wait_up("after a forced down");
+      run(50);
+      downs_allowed = 0;
+      traffic(100, 80);
+      drain("after a forced down");
+    end
+  endtask
+
   // One end reset in the cycle after the other end's lane came up, while
   // the other end's last inits are still on the lane
   task automatic test_quiet_reset(int e);
@@ -1325,6 +1355,11 @@ module lpps_link_tb;
       "force_down": begin
         bring_up(stagger);
         test_force_down();
+        steady = 0;
+      end
+      "force_down_leaving": begin
+        bring_up(stagger);
+        test_force_down_leaving();
         steady = 0;
       end
       default: $fatal(1, "unknown test %s", test_name);
