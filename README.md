@@ -126,7 +126,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Double-bit error in the cell link of a packet's first cell, a middle cell and its last cell, full build | the first two cut the packet at that cell with the error flag and stop the output; the link of a last cell is never written for its packet and is not checked | passed: both cuts as specified; the stale link of the last cell was read and nothing was reported, the packet left unchanged and the output went on, on `5c073c3` | `make test` (`top_link_cells`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
 | Murphi models of the egress credit protocol, of the grant pipeline with shared store and raises applied in steps, of the die-to-die link (one plane, two input lanes, in three settings) and of the link transmitter's pipeline | no error | 1,010,497, 476,280, 564,372, 680,774, 108,016 and 497,136 states, no error; the planted raise-in-a-grant-cycle fault and the five planted link faults break their expected properties | `make model` on `5d63e50` |
-| Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33), in the CI run on `14f4543` | `make mutants` |
+| Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33), in the CI run on `14f4543`; the 16 rows of the link endpoints (M42 to M58 without M56), run alone on `187070c` with the rows re-pointed: 12 killed, 4 survive, see known issues | `make mutants` |
 
 ### Layout
 
@@ -160,6 +160,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. The runner now runs one test per core at one thread each. | 
 | CI's CPU time is above its aim and not yet measured after the changes that cut it | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` (table above) the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. Since then the tests run at one thread, one per core, the memory taps of the top-level testbench no longer wake at every clock edge in every macro of the full build, and a mutant kill needs the simulator's own verdict. These changes have not been measured in a whole `.ci/run`, so neither target is shown to be met. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
+| The link endpoints have no mutant rows in `make mutants` yet | Sixteen rows were drawn for `lpps_link_tx`, `lpps_link_rx` and their leaves with `dv/mutants/draw.py`, and four of them survive every link test: M42 (`poison_reg` reset to 1) and M55 (a widened zero field in the serializer's CRC expression) look equivalent, since flit 0 of the first frame overwrites the reset value before it is read and the widened bits fall outside the 40-bit register, but their proofs (`dv/mutants/equiv.sh`, a 168-bit CRC on each side of the miter) did not finish in 300 s; M45 (the alignment FIFO keeps a leaving cell on a flush only when it pops) is reachable and is not caught by `link_force_down_leaving`, which cuts a leaving cell at each of its beats; M48 (the receiver's cell flag set on a slip while hunting for the frame boundary) can hold `m_empty` low for one cycle on a lane that is not up, which no test checks. At most two rows may be waived and both waivers are used, so these rows join the table once each has a killing test or a finished proof. The other twelve rows were killed by the link tests. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 | The die build is not complete | The port die `lpps_port_die`, the crosspoint room from take counts in `lpps_isch`, the effective plane enable, the drained condition across dies, the link registers of `lpps_csr`, the die-level testbench with its PHY model and the die-level tests (use cases 1 and 4 across the link, a frame error rate of 10^-3, the DL-1 to DL-5 cases at die level, resets of each die alone, latency across the link) are not built. The link endpoints and the plane die are tested at unit level only. |
 | Deep crosspoints mark only errors found in beat 0 or the header | A double-bit error in beats 1 to 3 of a crosspoint word is found after the cell's header has left the plane, so the plane die reports it as fatal rather than setting the cell's error bit (`doc/architecture.rst`, Deep crosspoints). |
