@@ -29,15 +29,21 @@ The specification is in `doc/`: `interface.rst` (ports, registers, behaviour see
 
 ## Release 1.1
 
-This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the RTL and exercised by a top-level test, every acceptance target is met or listed under known issues below, and no data corruption or hang is known. Since release 1.0 every boundary between units is a timing boundary, with port budgets that add up to one period at the two ends of each boundary (`doc/architecture.rst`, Unit boundaries), and the paths that the whole-core runs named were fixed in the RTL. The 1R1W tables are tiled from the 128x64 register file again, which halves the register file macros of the full build. Use case 4 has its acceptance test under the documents' uniform traffic, and CI runs its checks side by side. The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core, hold of the input buffer in `make pnr` (-13.1 ps on `726bb8a`, met on `3a2e7bb`), the stability rule for uniform traffic at 95% over 200,000 cycles, stability on three planes under the long-packet mix, and CI's CPU time (200 minutes against the 180 aimed at). The checks behind the release:
+This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the RTL and exercised by a top-level test, every acceptance target is met or listed under known issues below, and no data corruption or hang is known. Since release 1.0 every boundary between units is a timing boundary, with port budgets that add up to one period at the two ends of each boundary (`doc/architecture.rst`, Unit boundaries).
+
+Since release 1.1 the paths that the last whole-core runs named were changed in the RTL (ingress pause level and admission queue, the input buffer's request pick and output registers, the egress credit plane flags, the input scheduler's pointers, the dispatcher's group table write, and the output buffer's read bank, which now leaves registers), the input buffer passes `make pnr`, the egress read interface was reviewed (`doc/design_review.rst`), the ingress cell FIFO uses the shared FIFO with a head register, and the tests run at one simulator thread each. The die build has begun: its link is specified and model-checked, the link endpoints and the plane die are built and tested at unit level, and the port die is not built yet (see Die build below). The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core, the stability rule for uniform traffic at 95% over 200,000 cycles, stability on three planes under the long-packet mix, and CI's CPU time. The checks behind the release:
 
 | Check | Commit | Result |
 |---|---|---|
 | `.ci/run` on a fresh clone, 8 cores of the CI kind | `07fd72c` | 51 minutes 56 seconds of wall time and 365.7 minutes of CPU time (342.4 user, 23.2 system, from `time`); `make test` 206 passed, 0 failed and `top_drain_stability` run and listed; coverage, formal, mutants and the netlist test passed |
 | `.ci/run` (`make lint test elab coverage formal mutants netlist-test`) on a fresh clone, 8 cores | `14f4543` | 27 minutes 37 seconds of wall time and 199.6 minutes of CPU time (182.0 user, 17.6 system, from `time`; the run's own CPU line printed 0.0, a fault since fixed); lint clean on 5 builds; `make test` 205 passed and 1 failed, with `top_drain_stability` run and listed: `top_reset_flow_stats` failed on an output buffer checker that expected read data for a read cleared by a reset in traffic, fixed in the checker (`3f3706f`), after which the test passes; elab clean; coverage 99.0% of lines and 98.3% of branches with 33 of 33 cover points; 6 proofs passed; 30 mutants (27 killed, 1 proved equivalent, 2 waived); `smoke` passed on the netlist. The checker fix and the commits after it were not run through `.ci/run` in full before hand-over |
 | `make pnr`, all ten units of the layout build | `726bb8a` | nine units pass; `lpps_ibuf` routes with 0 DRC and is proved equal but misses hold at BC by 13.1 ps, listed (table below) |
+| `make pnr UNITS=lpps_ibuf` | `3a2e7bb` | passes: +0.6 ps setup at WC, +13.4 ps hold at BC, 0 DRC, proved equal; the clock tree spreads its arrivals over 39.3 ps at WC and 30.9 ps at BC. The other units were not laid out again on the RTL of this version |
+| `make pnr` of the link endpoints, the plane die register block and the plane with 11-cell crosspoints | `b1b6867`, `8f798ca`, `0444e5d` | all pass (table below) |
 | `make synth`, full build in one run, repeated units and the planes each mapped once and kept apart | `d4a2cdb` | estimate misses by 54 ps, inside the units, listed; 10,958,474 cells, 12 minutes, 9.7 GB |
 | `make synth-layout` | `d4a2cdb` | estimate misses by 53 ps, listed |
+| `make synth-layout` | `fdd102c` | estimate misses by 19 ps inside `lpps_ecred`, before the egress credit, scheduler, dispatcher and output buffer changes were merged, listed |
+| `make synth-layout` | `9bc382f` | meets by the estimate with 40 ps to spare; 1,018,430 cells; latest path from the ingress pause reserve into the pause register of one slice; before buffering the worst paths are inside the input buffer (VOQ link table into the credit flags, -257 ps), the resequencer's class deficit (-200 ps) and the egress credit store (-171 ps) |
 | `make synth UNITS="lpps_isch lpps_disp lpps_ecred lpps_reasm lpps_reseq"`, units alone at full size | `31a45d1` | all five meet by the estimate (+1, +5, +5, +8 and +8 ps); `m_rd_next_bank` leaves registers; the whole-core runs were not repeated on this RTL, see known issues |
 | `make perf`, 200,000 cycles | `bcb4ef3` | uniform at 95% unstable by the rule with flat segment means, listed; bursty, unbalanced, diagonal and log-diagonal stable; use case 4 on three planes stable under uniform and bursty traffic |
 | `make model` | `5d63e50` | egress models 1,010,497 and 476,280 states, link message model 564,372 (frame error), 680,774 (die reset) and 108,016 (drain) states, link transmitter model 497,136 states with every cover point hit, no error, each run within five minutes; the raise-in-a-grant-cycle fault and the five link faults (no seen bit, a NAK in every frame, no flush, one empty bit per plane, no quiet time) each break their expected property; under a load average near 50 from other jobs every run took at most 212 seconds, and `make model -j3` took 42 minutes, most of it compiling the link checkers |
@@ -117,7 +123,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order and stop (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer stop proved, resequencer order bounded at 11 cycles with the output-buffer stop free | `make formal` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.0% of lines (1,988 of 2,008), 98.3% of branches (1,927 of 1,961), 33 of 33 cover points hit, in the CI run on `14f4543` | `make coverage` |
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps | `make synth UNITS=...` on `d4a2cdb` and `31a45d1`, see `doc/implementation.rst` |
-| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate misses by 19 ps, latest path inside `lpps_ecred`; the ingress keeps its settings per slice, so no register drives more than one slice (53 ps on `d4a2cdb`, from a merged copy of `pause_reserve_reg`) | `make synth-layout` on `fdd102c`, see `doc/implementation.rst` |
+| Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 10,958,474 cells, 4,320,121 um2, 12 minutes 25 seconds, 9.7 GB: estimate misses by 54 ps inside the units (latest path inside `lpps_ibuf` into `m_disp_len`); before buffering the worst path between units is -94 ps (`lpps_ibuf` into the admission registers of `lpps_ing`) | `make synth` on `d4a2cdb`, see `doc/implementation.rst` |
 | Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | nine units pass on `726bb8a`; `lpps_ibuf`, which missed hold there by 13.1 ps, passes on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal); the other nine were not run on the new RTL | `make pnr` on `726bb8a`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
@@ -145,6 +151,8 @@ Each figure comes from the make target named with it. The stability test is the 
 | `lpps_plane` | 73,569 | 10,463.9 | +72.4 | +22.4 | 0 | proved | `726bb8a` |
 | `lpps_ibuf` | 94,622 | 21,130.7 | +0.6 | +13.4 | 0 | proved | `3a2e7bb` |
 | `lpps_plane_csr` (plane die) | 4,474 | 592.3 | +136.0 | +24.7 | 0 | proved | `8f798ca` |
+| `lpps_link_tx` (die build) | 9,270 | 2,013.8 | +39.7 | +19.6 | 0 | proved | `b1b6867` |
+| `lpps_link_rx` (die build) | 9,076 | 1,294.1 | +65.1 | +27.4 | 0 | proved | `b1b6867` |
 | `lpps_plane` with 11-cell crosspoints (`make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`) | 30,603 | 15,019.5 | +16.7 | +15.8 | 0 | proved | `0444e5d` |
 
 ## Known issues
@@ -153,7 +161,7 @@ Each figure comes from the make target named with it. The stability test is the 
 |---|---|
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
-| Open timing paths | The whole-core runs were not repeated on the RTL of this release, because the shared machine did not have the memory free for them. On `d4a2cdb` the full build with the planes missed 600 MHz by 54 ps by the synthesis estimate, inside the units (`make synth`). The layout build misses by 19 ps on `fdd102c` (`make synth-layout`), inside `lpps_ecred`, a run made before the changes of `lpps_ecred`, `lpps_isch`, `lpps_disp` and `lpps_reasm` were merged. Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp`, `lpps_ecred`, `lpps_reasm` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that still miss before buffering: in `lpps_ing` the pause level (-120 ps in the layout build on `fdd102c`) and the admission decision into the queue and slack registers (-105 ps, layout build); in `lpps_ibuf` the request pick into the flow heads (-83 ps alone on `9546d13`), the scheduler ports into the VOQs (-83 ps alone) and the VOQ link table into the VOQ credit flags (-170 ps alone, -340 ps in the layout build); in `lpps_ecred` a request FIFO pointer into the store's difference register (-59 ps alone); between units `lpps_ibuf` into the admission registers of `lpps_ing` (-78 ps in the layout build on `fdd102c`). See `doc/implementation.rst`. |
+| Open timing paths | The full build was not synthesized whole on the RTL of this version. On `d4a2cdb` the full build with the planes missed 600 MHz by 54 ps by the synthesis estimate, inside the units (`make synth`). The layout build meets by the estimate with 40 ps to spare on `9bc382f` (`make synth-layout`), after missing by 19 ps on `fdd102c`. Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp`, `lpps_ecred`, `lpps_reasm` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that still miss before buffering: in `lpps_ing` the pause level (-120 ps in the layout build on `fdd102c`) and the admission decision into the queue and slack registers (-105 ps, layout build); in `lpps_ibuf` the request pick into the flow heads (-83 ps alone on `9546d13`), the scheduler ports into the VOQs (-83 ps alone) and the VOQ link table into the VOQ credit flags (-170 ps alone, -340 ps in the layout build); in `lpps_ecred` a request FIFO pointer into the store's difference register (-59 ps alone); between units `lpps_ibuf` into the admission registers of `lpps_ing` (-78 ps in the layout build on `fdd102c`). See `doc/implementation.rst`. |
 | `lpps_ibuf` has 0.6 ps of setup slack at WC in `make pnr` (`3a2e7bb`), and `lpps_ing` was not laid out again | The input buffer missed hold at BC by 13.1 ps on `726bb8a`, on `m_plane_valid` and `m_free_valid`, which sat a few gates behind their registers. Both now come straight from registers, and with them the input buffer passes with +0.6 ps setup at WC and +13.4 ps hold at BC, 0 DRC, proved equal to its RTL. Its port clock still spans 161 to 309 ps, because it takes its early latency from the BC corner and its late one from WC; the tree's own spread is 39.3 ps at WC and 30.9 ps at BC. Smaller and larger clock tree clusters and buffer runs only made the tree deeper (`doc/implementation.rst`, Layout). `make pnr UNITS=lpps_ing` and the other units were not run on the new RTL. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
