@@ -166,7 +166,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. The runner now runs one test per core at one thread each. | 
-| CI's CPU time is above its aim and not yet measured after the changes that cut it | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` (table above) the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. Since then the tests run at one thread, one per core, the memory taps of the top-level testbench no longer wake at every clock edge in every macro of the full build, and a mutant kill needs the simulator's own verdict. These changes have not been measured in a whole `.ci/run`, so neither target is shown to be met. |
+| CI's CPU time is above its aim, and the 2-core run was not measured | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. Since then the tests run at one thread, at most one per core and six at a time on a 24 GB machine, the memory taps of the top-level testbench no longer wake at every clock edge, a mutant kill needs the simulator's own verdict, and lint runs two builds at a time. A run of `.ci/run` on a fresh clone of `e995150` with an empty HOME, on the 8-core machine used for this version while a whole-core synthesis shared it, had not finished 45 minutes after its start: 96 of the 269 tests had ended, every one passing except the listed `top_drain_stability`, in 148 CPU minutes. Full-build top-level tests took 370 to 790 seconds of CPU time each at one thread there (`top_perf_bursty` 790 s, `top_perf_unbalanced` 686 s, `top_isolation` 612 s, `top_ecc_fatal` 522 s). So the 150-minute aim is missed on this machine, and the 2-core run was not made. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | The link endpoints have no mutant rows in `make mutants` yet | Sixteen rows were drawn for `lpps_link_tx`, `lpps_link_rx` and their leaves with `dv/mutants/draw.py`, and four of them survive every link test: M42 (`poison_reg` reset to 1) and M55 (a widened zero field in the serializer's CRC expression) look equivalent, since flit 0 of the first frame overwrites the reset value before it is read and the widened bits fall outside the 40-bit register, but their proofs (`dv/mutants/equiv.sh`, a 168-bit CRC on each side of the miter) did not finish in 300 s; M45 (the alignment FIFO keeps a leaving cell on a flush only when it pops) is reachable and is not caught by `link_force_down_leaving`, which cuts a leaving cell at each of its beats; M48 (the receiver's cell flag set on a slip while hunting for the frame boundary) can hold `m_empty` low for one cycle on a lane that is not up, which no test checks. At most two rows may be waived and both waivers are used, so these rows join the table once each has a killing test or a finished proof. The other twelve rows were killed by the link tests. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
