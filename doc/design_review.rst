@@ -217,7 +217,7 @@ The plan for the die build (the port die, one fabric die per plane and the CRC-a
      - critical
      - The port die is reset alone in traffic. The plane dies only discard their replay buffers, so a crosspoint still holds cells when the lanes come up with counts at zero. Those cells enter egress space that no grant reserved, and the take count against a send count of 0 closes that crosspoint for good.
      - A lane down takes every lane of its plane down. A plane die whose lanes go down flushes its whole plane before it starts its inits (``s_hold``). A port-die reset resets every plane die's session, and a plane die alone may be reset only when drained and disabled.
-     - ``make model`` (``link_msgs_dl3``); ``link_dl3_hold``, ``link_quiet_reset``, ``link_plane_seen_reset``; the plane die's flush in ``lpps_plane_die`` tests; die-level port-die reset in traffic planned
+     - ``make model`` (``link_msgs_dl3``); ``link_dl3_hold``, ``link_quiet_reset``, ``link_plane_seen_reset``; ``plane_die_down`` (the plane die flushes on a lane down before its inits); die-level port-die reset in traffic planned
    * - DL-4
      - critical
      - Plane 2 is disabled. The last cell reaches the plane die on a lane of latency 1, while the plane empty bit arrives from lane 0 at latency 8, sampled before the cell arrived. Drained rises while the cell sits in a crosspoint, and a reset of the drained plane die loses it with no fatal status.
