@@ -21,12 +21,13 @@ jobs=${JOBS:-$((cores / threads > 0 ? cores / threads : 1))}
 # A full-build top-level test takes up to about 2.2 GB, and the checks that
 # CI runs beside the tests need about 9 GB at their peak, so the memory can
 # bound the tests at a time below the cores.
-mem_jobs=$(awk '/^MemTotal:/ { n = int(($2 / 1048576 - 9) / 2.2); print (n > 1 ? n : 1) }' /proc/meminfo)
+mem_gb=$(awk '/^MemTotal:/ { printf "%.1f", $2 / 1048576 }' /proc/meminfo)
+mem_jobs=$(awk -v gb="$mem_gb" 'BEGIN { n = int((gb - 9) / 2.2); print (n > 1 ? n : 1) }')
 if [ -z "${JOBS:-}" ] && [ "$jobs" -gt "$mem_jobs" ]; then
   jobs=$mem_jobs
 fi
 export SIM_THREADS=$threads
-echo "test: $jobs at a time with SIM_THREADS=$threads on $cores cores and $(awk '/^MemTotal:/ { printf "%.0f", $2 / 1048576 }' /proc/meminfo) GB, results in $results"
+echo "test: $jobs at a time with SIM_THREADS=$threads on $cores cores and ${mem_gb} GB, results in $results"
 
 # Last times, newest first: this tree's last runs, then the committed list
 times_new=$outdir/times.txt

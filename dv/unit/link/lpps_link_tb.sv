@@ -1132,6 +1132,22 @@ module lpps_link_tb;
     end
   endtask
 
+  // One forced down of end e, then traffic through the new session
+  task automatic forced_down(int e, int base_downs);
+    downs_allowed = 1;
+    force_down[e] = 1'b1;
+    run(1);
+    force_down[e] = 1'b0;
+    run(4);
+    if (is_up(e)) fail($sformatf("end %0d still up after a forced down", e));
+    if (downs[e] != base_downs) fail($sformatf("end %0d strobed m_down for a forced down", e));
+    wait_up("after a forced down");
+    run(50);
+    downs_allowed = 0;
+    traffic(100, 80);
+    drain("after a forced down");
+  endtask
+
   task automatic test_force_down();
     for (int round = 0; round < 8; round++) begin
       int e = round % 2;
@@ -1139,18 +1155,7 @@ module lpps_link_tb;
       traffic(200, 80);
       run($urandom_range(100, 300));
       if (round >= 4) wait_release(e);
-      downs_allowed = 1;
-      force_down[e] = 1'b1;
-      run(1);
-      force_down[e] = 1'b0;
-      run(4);
-      if (is_up(e)) fail($sformatf("end %0d still up after a forced down", e));
-      if (downs[e] != base_downs) fail($sformatf("end %0d strobed m_down for a forced down", e));
-      wait_up("after a forced down");
-      run(50);
-      downs_allowed = 0;
-      traffic(100, 80);
-      drain("after a forced down");
+      forced_down(e, base_downs);
     end
   endtask
 
@@ -1169,18 +1174,7 @@ module lpps_link_tb;
       end
       if (waited >= 2000) fail($sformatf("end %0d released no cell to cut", e));
       if (round >= 2) run(round / 2);
-      downs_allowed = 1;
-      force_down[e] = 1'b1;
-      run(1);
-      force_down[e] = 1'b0;
-      run(4);
-      if (is_up(e)) fail($sformatf("end %0d still up after a forced down", e));
-      if (downs[e] != base_downs) fail($sformatf("end %0d strobed m_down for a forced down", e));
-      wait_up("after a forced down");
-      run(50);
-      downs_allowed = 0;
-      traffic(100, 80);
-      drain("after a forced down");
+      forced_down(e, base_downs);
     end
   endtask
 
