@@ -202,6 +202,7 @@ module lpps_link_tb;
   link_channel channel[2];
   frame_collector tx_collect[2];
   frame_collector rx_collect[2];
+  rx_count_model rx_count[2];
 
   // Cell source of each end, direction e to 1 - e
   link_cell    sent[2][$];
@@ -659,6 +660,16 @@ module lpps_link_tb;
     link_frame frame;
     end_cycle[e]++;
 
+    // The flit that the receiver took at this clock edge
+    flit.valid = rx_phy_valid[e] && rx_phy_up[e];
+    flit.data  = rx_phy_data[e];
+    flit.side  = rx_phy_side[e];
+    if (rst_n[e]) begin
+      rx_count[e].push(flit, state_last[e] != `LPPS_LANE_UP);
+    end else begin
+      rx_count[e].reset();
+    end
+
     // Lane toward the far end
     flit.valid = tx_phy_valid[e] === 1'b1;
     flit.data  = tx_phy_data[e];
@@ -728,6 +739,16 @@ module lpps_link_tb;
         && cycle - reset_release[e] > 2 && rx_beat[e] == 0 && rx_m_empty[e] !== 1'b1) begin
       fail($sformatf("end %0d: m_empty low with no cell frame since cycle %0d", e,
                      cell_arrival[e]));
+    end
+
+    // A lane that was not up in the cycle before has flushed its alignment
+    // FIFO, so between cells it is empty exactly when no cell frame is
+    // being collected
+    if (state_last[e] != `LPPS_LANE_UP && !is_up(e) && rx_m_valid[e] !== 1'b1
+        && rx_m_empty[e] !== !rx_count[e].cell_part) begin
+      fail($sformatf("end %0d: m_empty %b on a lane that is not up, %s", e, rx_m_empty[e],
+                     rx_count[e].cell_part ? "with part of a cell frame collected"
+                                       : "with no cell and no cell frame collected"));
     end
     state_last[e] = lane_state[e];
     drive_source(e);
@@ -1178,6 +1199,26 @@ module lpps_link_tb;
     end
   endtask
 
+  // A forced down while a lone cell leaves the alignment FIFO, with only
+  // idle frames behind it on the lane, at beats 1 to 3 and just after the
+  // cell. Once the cell is out the receiver must show empty.
+  task automatic test_force_down_last_cell();
+    for (int round = 0; round < 8; round++) begin
+      int e = round % 2;
+      int base_downs = downs[e];
+      int waited = 0;
+      src_left[1-e] = 1;
+      load_pct[1-e] = 100;
+      while (!(rx_m_valid[e] && rx_m_sop[e]) && waited < 2000) begin
+        run(1);
+        waited++;
+      end
+      if (waited >= 2000) fail($sformatf("end %0d released no cell to cut", e));
+      run(round / 2);
+      forced_down(e, base_downs);
+    end
+  endtask
+
   // One end reset in the cycle after the other end's lane came up, while
   // the other end's last inits are still on the lane
   task automatic test_quiet_reset(int e);
@@ -1272,6 +1313,7 @@ module lpps_link_tb;
       channel[e] = new(lat[e]);
       tx_collect[e] = new();
       rx_collect[e] = new();
+      rx_count[e] = new();
       last_delivered[e] = -1;
       last_replay_cycle[e] = -1000;
       last_phy_down[e] = -1000;
@@ -1354,6 +1396,11 @@ module lpps_link_tb;
       "force_down_leaving": begin
         bring_up(stagger);
         test_force_down_leaving();
+        steady = 0;
+      end
+      "force_down_last_cell": begin
+        bring_up(stagger);
+        test_force_down_last_cell();
         steady = 0;
       end
       default: $fatal(1, "unknown test %s", test_name);

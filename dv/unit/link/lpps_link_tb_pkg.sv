@@ -160,6 +160,67 @@ package lpps_link_tb_pkg;
     endfunction
   endclass
 
+  // The frame a receiver is collecting, from the lane rules: flits counted
+  // from the first one with valid high (and the PHY up), and while the lane
+  // is not up one flit skipped after two bad frames in a row. It tells
+  // whether part of a cell frame has arrived, which m_empty must show.
+  class rx_count_model;
+    int        index;
+    bit        skip;
+    bit        bad;
+    bit        cell_part;
+    link_frame frame;
+
+    function void reset();
+      index = 0;
+      skip = 0;
+      bad = 0;
+      cell_part = 0;
+    endfunction
+
+    // One receiver clock edge: the flit it samples and whether its lane was
+    // not up in the cycle before
+    function void push(flit_t flit, bit hunt);
+      bit slip = 0;
+      if (!flit.valid) begin
+        index = 0;
+        cell_part = 0;
+        if (!hunt) begin
+          skip = 0;
+          bad = 0;
+        end
+        return;
+      end
+      if (skip) begin
+        index = 0;
+        cell_part = 0;
+        skip = 0;
+        if (!hunt) bad = 0;
+        return;
+      end
+      if (index == 0) begin
+        frame = new();
+        cell_part = flit.side[`LPPS_LF_TYPE] == `LPPS_LINK_CELL;
+      end
+      frame.set_flit(index, flit);
+      index++;
+      if (index == FLITS) begin
+        index = 0;
+        cell_part = 0;
+        if (hunt) begin
+          bit good = frame.crc_good();
+          slip = !good && bad;
+          bad = !good && !bad;
+        end
+      end
+      if (!hunt) begin
+        bad = 0;
+        slip = 0;
+      end
+      skip = slip;
+    endfunction
+  endclass
+
   // Cell with its payload filled from $urandom, which is far cheaper than
   // randomize() in Verilator
   class link_cell;
