@@ -286,6 +286,26 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on ``a8f5
 
 The table is from the run on ``a8f5c41``. In the CI run on ``14f4543``, after the timing changes at the unit boundaries, all 35 tests of the list passed and ``rtl/`` came to 1,988 of 2,008 lines (99.0%) and 1,927 of 1,961 branches (98.3%), with 33 of 33 cover points hit. The CI run on ``07fd72c`` passed coverage too. We have not broken either run down by unit or by line. Below 95% in the run on ``14f4543`` are ``lpps_csr_counters.v`` (44 of 49 lines, 19 of 21 branches) and the branches of ``lpps_ing.v`` (120 of 136). On ``a8f5c41`` the lines missed were the input buffer cell store's report of an uncorrectable error in its cell link, free ring and read count tables, which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. The RTL has changed since, so the line numbers of that run no longer point at these lines, and we do not give them. A ``make coverage`` run on ``aec2276`` with the tap change of the CI run section was stopped after an hour on the shared machine at a load average of 45 to 65, with one of its nine builds done, so the current misses are not listed line by line. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
 
+Mutants
+-------
+
+``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` in a copy of the RTL and runs the tests the row names, as ``dv/mutants/README.rst`` describes. The table has 46 rows, 30 from the units of the core and 16 from the link endpoints of the die build. Every row must be killed by a test or proved equivalent under its unit's input contract, and at most two may be waived.
+
+.. list-table:: Mutant results
+   :header-rows: 1
+
+   * - Rows
+     - Result
+     - Run
+   * - the 30 rows of the core's units
+     - 27 killed, 1 proved equivalent (M41), 2 waived (M18, M33)
+     - CI run on ``14f4543``
+   * - the 16 rows of the link endpoints, M42 to M58 without M56
+     - 14 killed, 2 proved equivalent (M42, M55)
+     - ``make mutants UNITS=lpps_link`` on ``354147a``
+
+The whole table has not been run in one ``make mutants`` since the link rows joined it. The link rows and their tests are described under Endpoint testbench below.
+
 CI run
 ------
 
@@ -408,7 +428,7 @@ A channel model per direction sits between the ends. It delays the flits by 1 to
    * - Delivery
      - every cell released matches the cell sent, exactly once and in order; a cell is skipped only across a down, or when it was given in the cycle after the lane left up; no cell of an earlier session after a new bring-up; at the end every cell of the current session is delivered and both transmitters are fully acknowledged
    * - Release
-     - beat 0 in phase ``RELEASE_PHASE`` and four beats in a row, also when the lane goes down during them; ``m_empty`` low in the cycle before a release, and high whenever no cell frame has arrived for 12 cycles and no cell is leaving
+     - beat 0 in phase ``RELEASE_PHASE`` and four beats in a row, also when the lane goes down during them; ``m_empty`` low in the cycle before a release, and high whenever no cell frame has arrived for 12 cycles and no cell is leaving; on a lane that was not up in this cycle and the one before, ``m_empty`` high between cells exactly when the receiver has not yet collected part of a cell frame, by a frame count of the testbench's own (below)
    * - Live fields
      - every good idle or cell frame that reaches an up lane shows its take counts and empty bit on ``m_live_*`` within 12 cycles, and no strobe carries the fields of a bad frame or an init
    * - Room and reset
@@ -459,8 +479,10 @@ A channel model per direction sits between the ends. It delays the flits by 1 to
      - every frame of one direction hit until ``m_limit``, then the channel mended, for each direction
    * - ``link_phy_drop``
      - the PHY of one lane or both down for 1 to 60 cycles, also while a cell is leaving
-   * - ``link_force_down``
-     - ``s_force_down`` at either end, also while a cell is leaving
+   * - ``link_force_down``, ``link_force_down_leaving``
+     - ``s_force_down`` at either end, also while a cell is leaving, and in the second at each beat of a leaving cell in traffic
+   * - ``link_force_down_last_cell``
+     - ``s_force_down`` at each beat of a lone cell leaving the alignment FIFO, with only idle frames behind it, and just after it
    * - ``link_quiet_reset``, ``link_plane_seen_reset``
      - the port end, or the plane end, reset in the cycle after the other end's lane came up, while its last inits are still on the lane
 
@@ -468,6 +490,8 @@ The link models name a directed test for each of their counterexamples (the tabl
 
 On ``a962800``, the first merge of the endpoints, the testbench failed four tests: a cell given in the last up cycle of a session left with stale beats 2 and 3 and a good CRC and was delivered so (``link_force_down``, ``link_phy_drop``, ``link_reset_alone``), the frame that took a seen lane up was acknowledged and its cell never released (``link_replay_limit``), and a cell leaving the alignment FIFO was cut after beat 0 when the lane went down (``link_reset_alone_phy``). ``070356f`` fixes all three, and every endpoint test passes from then on.
 
-Sixteen mutants of the link endpoints were drawn for these tests with ``dv/mutants/draw.py`` (M42 to M58, M56 left out because it does not build), with ``link_pair_ecc`` named beside them because this testbench cannot reach the replay buffer. Twelve were killed and four survive (M42, M45, M48, M55), so the rows are not yet in ``dv/mutants/mutants.tsv`` and ``make mutants`` does not run them. ``README.md`` (known issues) gives each survivor and what it needs.
+The testbench keeps its own count of the frame each receiver is collecting, from the lane rules: flits counted from the first one with ``valid`` high and the PHY up, a gap restarting the count, and, while the lane is not up, one flit skipped after two frames in a row with a bad CRC, as the architecture's frame-boundary hunt does. A receiver whose lane was not up in the cycle before has flushed its alignment FIFO, so between cells its ``m_empty`` must be high exactly when that count has no part of a cell frame. Before this check, ``m_empty`` was checked only on up lanes, and two faults of the mutant table that hold it low for one cycle on a lane that is not up went unseen (M45 and M48 below).
+
+Sixteen mutants of the link endpoints were drawn for these tests with ``dv/mutants/draw.py`` (M42 to M58, M56 left out because it does not build), with ``link_pair_ecc`` named beside them because this testbench cannot reach the replay buffer. Fourteen are killed by the link tests and two (M42 and M55) are proved equivalent with ``dv/mutants/equiv.sh``. M45 keeps a leaving cell in the alignment FIFO's count on a flush only in the cycle it pops, so after the cell is out the count stands at 1 for a cycle, and ``link_force_down_last_cell`` sees ``m_empty`` low there in each of its six downs during the cell. M48 sets the receiver's cell flag after a skipped flit of the hunt, and ``link_replay_limit``, whose lane hunts while every frame is hit, sees ``m_empty`` low with no cell frame collected. M42 resets ``poison_reg`` to 1, which flit 0 of every frame overwrites before flit 3 reads it, and M55 widens a zero field in the CRC expression of flit 3, whose extra bits fall above the 40-bit output register. ``dv/mutants/README.rst`` describes their proof.
 
 The testbench leaves some things out. It cannot reach the replay buffer's memory, so it checks only that no ECC error is reported; ``link_pair_ecc`` injects one. It has one lane pair per die, so ``s_force_down`` stands in for another lane of the plane going down. It checks ``m_room`` only against the lane state and through full-rate traffic, not against the count of decided cells, and the take counts are random values, not counts of a plane. The dies, their registers and the schedulers around the endpoints are not part of it.

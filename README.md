@@ -54,7 +54,7 @@ Since release 1.1 the paths that the last whole-core runs named were changed in 
 make lint test elab coverage formal mutants netlist-test
 ```
 
-This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). It also lints the two link endpoints of the die build, `lpps_link_tx` and `lpps_link_rx`, as tops of their own from `rtl/lpps_link.f`, and the plane die `lpps_plane_die` from `rtl/lpps_plane_die.f`, and `make elab` reads them in the same way. `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, one test per core with one simulator thread each (`SIM_THREADS` and `JOBS` change both), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 30 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-link` (the link endpoints alone), `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). It also lints the two link endpoints of the die build, `lpps_link_tx` and `lpps_link_rx`, as tops of their own from `rtl/lpps_link.f`, and the plane die `lpps_plane_die` from `rtl/lpps_plane_die.f`, and `make elab` reads them in the same way. `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, one test per core with one simulator thread each (`SIM_THREADS` and `JOBS` change both), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 46 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-link` (the link endpoints alone), `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
 ### CI cost
 
@@ -65,7 +65,7 @@ This is the command CI runs (`.ci/run`). CI runs `make test` in front and the ot
 | `make test`, top-level tests | 60 tests in six builds (the full core, its three reduced builds, the layout build, and the full core started from a random state), one compile per build | 146 of 154 CPU minutes at four threads in the run on `14f4543`. A top-level test starts with about 20 s of CPU time to load its compiled build, before its first cycle (`smoke` ended at time 1 on the shared machine, `aec2276`). |
 | `make test`, unit tests | 147 tests of the unit and library testbenches | 8 CPU minutes in the same run |
 | `make coverage` | Verilator builds of the top level (layout build), the dispatcher, egress, input buffer and library testbenches, then 35 tests | not measured alone. The `make coverage` run on `a8f5c41` (`doc/verification.rst`, Coverage) took 1,200 s of wall time with two jobs. On `aec2276` at a load average of 45 to 65 the dispatcher build alone took 291 s of wall time. |
-| `make mutants` | 30 copies of `rtl/`, each compiled for its unit's testbench, and the row's tests until the first kill | not measured in a whole run. Rows M06 and M25 took 83 s and 55 s of wall time at a load average of about 60, nearly all of it the compile of their copy. |
+| `make mutants` | 46 copies of `rtl/`, each compiled for its unit's testbench, the row's tests until the first kill, and three equivalence proofs | not measured in a whole run. Rows M06 and M25 took 83 s and 55 s of wall time at a load average of about 60, nearly all of it the compile of their copy. The 16 link rows took 2 to 16 s each, except M42 and M55, which run every link test and then their proof (142 s and 116 s, the proofs alone about a minute each), at a load average of about 50 (`354147a`). |
 | `make netlist-test` | synthesis of the layout build with two threads, then `smoke` on the netlist | 2 to 6 minutes of wall time on the shared machine (`doc/verification.rst`, Netlist simulation), not measured in CPU time |
 | `make lint` | Verilator and slang on five builds, four of them at full size, side by side | Verilator took 116 s of CPU time and 0.3 GB on the layout build, and more than 162 s and 2.9 GB on the full build before the machine ran out of memory and ended it; slang took 2.3 s on the full build (`aec2276`, shared machine at a load average of 45 to 65) |
 | `make elab`, `make formal` | synthesis front end on five builds; six proofs two at a time | formal 62 s of wall time (`doc/verification.rst`, Formal proofs); elab not measured alone |
@@ -132,7 +132,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Double-bit error in the cell link of a packet's first cell, a middle cell and its last cell, full build | the first two cut the packet at that cell with the error flag and stop the output; the link of a last cell is never written for its packet and is not checked | passed: both cuts as specified; the stale link of the last cell was read and nothing was reported, the packet left unchanged and the output went on, on `5c073c3` | `make test` (`top_link_cells`) |
 | Flow counters against the reference model, multicast group rewritten 46 times during one of its packets, flow counter read in the first cycle after a reset in traffic | exact | passed | `make test` (`top_flow_stats`, `top_flow_stats_layout`, `top_mcast_rewrite`, `top_reset_flow_stats`) |
 | Murphi models of the egress credit protocol, of the grant pipeline with shared store and raises applied in steps, of the die-to-die link (one plane, two input lanes, in three settings) and of the link transmitter's pipeline | no error | 1,010,497, 476,280, 564,372, 680,774, 108,016 and 497,136 states, no error; the planted raise-in-a-grant-cycle fault and the five planted link faults break their expected properties | `make model` on `5d63e50` |
-| Mutants | every row caught, at most two waived | 30 rows: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33), in the CI run on `14f4543`; the 16 rows of the link endpoints (M42 to M58 without M56), run alone on `187070c` with the rows re-pointed: 12 killed, 4 survive, see known issues | `make mutants` |
+| Mutants | every row caught, at most two waived | 46 rows. The 30 rows of the core's units: 27 killed, 1 proved equivalent under its input contract (M41), 2 waived (M18, M33), in the CI run on `14f4543`. The 16 rows of the link endpoints (M42 to M58 without M56), run alone on `354147a`: 14 killed, 2 proved equivalent (M42, M55). The whole table was not run in one go since the link rows joined it | `make mutants`, `make mutants UNITS=lpps_link` |
 
 ### Layout
 
@@ -168,7 +168,6 @@ Each figure comes from the make target named with it. The stability test is the 
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. The runner now runs one test per core at one thread each. | 
 | CI's CPU time is above its aim, and the 2-core run was not measured | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. Since then the tests run at one thread, at most one per core and six at a time on a 24 GB machine, the memory taps of the top-level testbench no longer wake at every clock edge, a mutant kill needs the simulator's own verdict, and lint runs two builds at a time. A run of `.ci/run` on a fresh clone of `e995150` with an empty HOME, on the 8-core machine used for this version while a whole-core synthesis shared it, had not finished 45 minutes after its start: 96 of the 269 tests had ended, every one passing except the listed `top_drain_stability`, in 148 CPU minutes. Full-build top-level tests took 370 to 790 seconds of CPU time each at one thread there (`top_perf_bursty` 790 s, `top_perf_unbalanced` 686 s, `top_isolation` 612 s, `top_ecc_fatal` 522 s). So the 150-minute aim is missed on this machine, and the 2-core run was not made. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
-| The link endpoints have no mutant rows in `make mutants` yet | Sixteen rows were drawn for `lpps_link_tx`, `lpps_link_rx` and their leaves with `dv/mutants/draw.py`, and four of them survive every link test: M42 (`poison_reg` reset to 1) and M55 (a widened zero field in the serializer's CRC expression) look equivalent, since flit 0 of the first frame overwrites the reset value before it is read and the widened bits fall outside the 40-bit register, but their proofs (`dv/mutants/equiv.sh`, a 168-bit CRC on each side of the miter) did not finish in 300 s; M45 (the alignment FIFO keeps a leaving cell on a flush only when it pops) is reachable and is not caught by `link_force_down_leaving`, which cuts a leaving cell at each of its beats; M48 (the receiver's cell flag set on a slip while hunting for the frame boundary) can hold `m_empty` low for one cycle on a lane that is not up, which no test checks. At most two rows may be waived and both waivers are used, so these rows join the table once each has a killing test or a finished proof. The other twelve rows were killed by the link tests. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 | The die build is not complete | The port die `lpps_port_die`, the crosspoint room from take counts in `lpps_isch`, the effective plane enable, the drained condition across dies, the link registers of `lpps_csr`, the die-level testbench with its PHY model and the die-level tests (use cases 1 and 4 across the link, a frame error rate of 10^-3, the DL-1 to DL-5 cases at die level, resets of each die alone, latency across the link) are not built. The link endpoints and the plane die are tested at unit level only. |
 | Deep crosspoints mark only errors found in beat 0 or the header | A double-bit error in beats 1 to 3 of a crosspoint word is found after the cell's header has left the plane, so the plane die reports it as fatal rather than setting the cell's error bit (`doc/architecture.rst`, Deep crosspoints). |
