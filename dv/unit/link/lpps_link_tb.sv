@@ -748,7 +748,7 @@ module lpps_link_tb;
         && rx_m_empty[e] !== !rx_count[e].cell_part) begin
       fail($sformatf("end %0d: m_empty %b on a lane that is not up, %s", e, rx_m_empty[e],
                      rx_count[e].cell_part ? "with part of a cell frame collected"
-                                       : "with no cell and no cell frame collected"));
+                                           : "with no cell and no cell frame collected"));
     end
     state_last[e] = lane_state[e];
     drive_source(e);
