@@ -289,7 +289,7 @@ Registers are 32 bits wide at word addresses. Outside reset ``s_apb_pready`` is 
      - ``BUILD``
      - RO
      - build
-     - [7:0] ports, [11:8] planes, [15:12] classes, [16] multicast, [17] drain, [18] flow statistics, [31:24] version 1
+     - [7:0] ports, [11:8] planes, [15:12] classes, [16] multicast, [17] drain, [18] flow statistics, [19] port die of the die build, [31:24] version 1
    * - 0x008
      - ``LIMITS``
      - RO
@@ -329,7 +329,7 @@ Registers are 32 bits wide at word addresses. Outside reset ``s_apb_pready`` is 
      - ``INT_STATUS``
      - W1C
      - 0
-     - [0] LENERR, [1] MALFORMED, [2] ECC_CORR, [3] ECC_UNCORR, [4] FATAL, [5] DRAINED
+     - [0] LENERR, [1] MALFORMED, [2] ECC_CORR, [3] ECC_UNCORR, [4] FATAL, [5] DRAINED, and in the port die [6] LINK_DOWN, [7] LINKS_UP
    * - 0x064
      - ``INT_ENABLE``
      - RW
@@ -717,6 +717,79 @@ Each die has its own ``rst_n`` with the rules of `Reset`_, and no port takes a t
 * Reset of the port die: its lanes start down and send inits. The up lanes of the plane dies meet frames cut short by ``valid`` and then an init with the seen bit clear, go down, flush their planes and bring the lanes up again with new sessions. Cells that were in the planes are flushed, which is safe because the port die's own buffers and egress reservations were reset with it.
 * Reset of a plane die alone: allowed only while its plane is drained and disabled. Its lanes go down on the port die without fatal status, come up by the same exchange, and the plane is used again once software sets ``PLANE_EN[p]``. If the plane was in use, the port die sets ``INT_STATUS.FATAL``.
 * Reset of both dies at once: both ends send inits with the seen bit clear, then with the seen bit set, and the lanes come up once and stay up.
+
+Port die ports
+~~~~~~~~~~~~~~
+
+``lpps_port_die`` has the parameters of ``lpps_top`` and its ports (clock, reset, the AXI4-Stream ports with ``s_pause`` and ``m_xoff``, the APB4 slave and ``irq``), with the same behaviour, plus one lane pair per (port, plane). Lane ``(p, i)`` is index ``p x NUM_PORTS + i``: bit ``p x NUM_PORTS + i`` of the 1-bit signals and the matching 128-bit and 40-bit fields of ``data`` and ``side``. Transmit lane ``(p, i)`` carries the cells of input ``i`` to receive lane ``i`` of plane die ``p``, and receive lane ``(p, i)`` takes the cells for output ``i`` from transmit lane ``i`` of plane die ``p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_tx_valid``, ``m_tx_data``, ``m_tx_side``
+     - out
+     - 64, 64 x 128, 64 x 40
+     - transmit lanes, toward the plane dies
+   * - ``s_tx_phy_up``
+     - in
+     - 64
+     - PHY status of the transmit lanes
+   * - ``s_rx_phy_up``, ``s_rx_valid``, ``s_rx_data``, ``s_rx_side``
+     - in
+     - 64, 64, 64 x 128, 64 x 40
+     - receive lanes, from the plane dies
+
+The widths are those of 16 ports and 4 planes, and a build with fewer ports has ``4 x NUM_PORTS`` lanes. The endpoints of plane ``p`` use ``FRAME_PHASE`` = ``p`` and ``RELEASE_PHASE`` = ``p + 1``, so a cell reaches the output buffer's gearbox of plane ``p`` in the cycles where the single-die plane would deliver it.
+
+Port die registers
+~~~~~~~~~~~~~~~~~~
+
+The port die's register block is that of ``lpps_top`` with the changes below. ``BUILD[19]`` reads 1. ``PLANE_EN`` keeps its meaning for software, and ``PLANE_STATUS.enabled`` reads the effective enable of `A plane on the port die`_. ``INT_STATUS`` has two more bits, [6] LINK_DOWN, set when a lane pair of the port die leaves up by a cause of its own, and [7] LINKS_UP, set when every lane pair of a plane has come up. ``INT_ENABLE`` resets to 0x7B. FATAL is also set by a down of a plane in use and by a double-bit error in a header held in a replay buffer. Corrected and uncorrectable replay buffer errors count in ``ECC_CORR_COUNT`` and ``ECC_UNCORR_COUNT`` and set ECC_CORR and ECC_UNCORR, and they are not logged in ``ERRLOG0``. In ``lpps_top`` the addresses below are outside the map, and bits 6 and 7 of ``INT_STATUS`` and ``INT_ENABLE`` read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x500 + 4p
+     - ``LANE_UP[p]``
+     - RO
+     - 0
+     - [15:0] lane pair ``(p, i)`` is up
+   * - 0x510 + 4p
+     - ``LANE_DOWN[p]``
+     - W1C
+     - 0
+     - [15:0] lane pair ``(p, i)`` left up by a cause of its own
+   * - 0x520 + 4p
+     - ``CRC_ERR_COUNT[p]``
+     - RC
+     - 0
+     - [31:0] frames discarded for a bad CRC on the receive lanes of plane ``p``
+   * - 0x530 + 4p
+     - ``NAK_COUNT[p]``
+     - RC
+     - 0
+     - [31:0] NAKs sent on the transmit lanes of plane ``p``
+   * - 0x540 + 4p
+     - ``REPLAY_COUNT[p]``
+     - RC
+     - 0
+     - [31:0] replays started on the transmit lanes of plane ``p``
+   * - 0x550 + 4p
+     - ``DOWN_COUNT[p]``
+     - RC
+     - 0
+     - [31:0] downs of lane pairs of plane ``p`` by a cause of their own
+
+The counters add every event of a cycle and count like the other counters of the block. ``LANE_UP`` shows the cycle before the access phase. A lane pair that goes down only because another lane pair of its plane went down is counted in neither ``LANE_DOWN`` nor ``DOWN_COUNT``. The plane die keeps its own counters per lane (`Plane die registers`_).
 
 Plane die ports
 ~~~~~~~~~~~~~~~

@@ -306,3 +306,64 @@ The protocol between the two units and across the lanes is specified under "Die 
      - out
      - 1
      - no cell in the alignment FIFO and no frame being collected
+
+Port side of the two builds
+---------------------------
+
+``lpps_port_side`` holds everything of ``lpps_top`` but the planes: the sixteen input and output slices, the grant regrouping and ``lpps_csr``. ``lpps_top`` is ``lpps_port_side`` and four ``lpps_plane`` instances, and ``lpps_port_die`` is ``lpps_port_side`` and the lane pairs with the glue of the die build. Both tops use the one module, so the port-side wiring exists once. It takes the parameters of ``lpps_top`` and ``DIE_BUILD`` (0 in ``lpps_top``, 1 in ``lpps_port_die``), and all ports of ``lpps_top`` with the plane side below. Plane signals are indexed ``p x NUM_PORTS + i`` as inside ``lpps_top``, and the take counts of crosspoint ``(i, j)`` of plane ``p`` sit at ``[((p x NUM_PORTS + i) x NUM_PORTS + j) x 4 +: 4]``.
+
+.. list-table:: ``lpps_port_side``, plane side
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``m_pin_valid``, ``m_pin_sop``, ``m_pin_data``, ``m_pin_hdr``
+     - out
+     - per plane and input: 1, 1, 128, 39
+     - plane input ports, from the input buffers
+   * - ``s_pout_valid``, ``s_pout_sop``, ``s_pout_data``, ``s_pout_hdr``
+     - in
+     - per plane and output: 1, 1, 128, 39
+     - plane output ports, to the output buffers' gearboxes
+   * - ``s_xp_credit``
+     - in
+     - per plane, input and output: 1
+     - crosspoint credit strobes (single die; 0 in the die build)
+   * - ``s_xp_take``
+     - in
+     - per plane, input and output: 4
+     - latest take count of each crosspoint (die build; 0 in ``lpps_top``)
+   * - ``s_lane_up``, ``s_lane_room``
+     - in
+     - per plane and port: 1 each
+     - the lane pair is up, and ``m_room`` of its transmitter (die build; 1 in ``lpps_top``)
+   * - ``s_plane_avail``
+     - in
+     - per plane: 1
+     - every lane pair of the plane is up, registered (1 in ``lpps_top``)
+   * - ``s_plane_down``
+     - in
+     - per plane: 1
+     - strobe: the lane pairs of the plane left up (0 in ``lpps_top``)
+   * - ``s_plane_empty``
+     - in
+     - per plane: 1
+     - nothing of the plane outside the port side: in ``lpps_top`` the plane's ``m_empty``, in the die build the drained terms of the lanes (`A plane on the port die` in ``doc/interface.rst``)
+   * - ``s_link_down``, ``s_link_crc_err``, ``s_link_nak``, ``s_link_replay``
+     - in
+     - per plane and port: 1 each
+     - strobes of the lane pairs for the registers: ``m_down``, ``m_crc_err``, ``m_nak_sent``, ``m_replay``
+   * - ``s_link_ecc_corr``, ``s_link_ecc_uncorr``, ``s_link_ecc_fatal``
+     - in
+     - per plane and port: 1 each
+     - replay buffer errors of the transmitters
+   * - ``m_slot_phase``
+     - out
+     - 2
+     - slot phase of input slice 0, for the lane glue of the port die
+
+The effective enable, the fatal status of a down and the link registers sit in ``lpps_csr``, which gets ``DIE_BUILD`` and the ``s_plane_avail``, ``s_plane_down``, ``s_lane_up`` and ``s_link_*`` inputs above. Its ``cfg_plane_enable`` output is the effective enable. In a build without drain and with ``DIE_BUILD`` = 1, ``lpps_port_side`` holds ``s_axis_tready`` low, and keeps ``s_axis_tvalid`` from the ingress, until ``s_plane_avail`` is set for every plane.
+
+``lpps_isch`` gets the parameters ``XP_CELLS`` (``LPPS_XP_CELLS_SINGLE`` or ``LPPS_XP_CELLS_DIE``) and ``LIVE_TAKE`` (0 or 1) and three inputs, ``s_lane_up``, ``s_lane_room`` and ``s_take`` (4 bits per output). With ``LIVE_TAKE`` = 0 it counts credits from ``s_credit`` as before and ignores the three. With ``LIVE_TAKE`` = 1 it ignores ``s_credit``, counts the cells it sends to each output modulo 16 (cleared while ``s_lane_up`` is low), and an output has room when ``(sent - s_take) mod 16 < XP_CELLS``. ``s_lane_room`` is one more eligibility term over every output.
