@@ -305,7 +305,7 @@ The protocol between the two units and across the lanes is specified under "Die 
    * - ``m_empty``
      - out
      - 1
-     - no cell in the alignment FIFO and no frame being collected
+     - no cell in the alignment FIFO and no cell frame being collected
 
 Port side of the two builds
 ---------------------------
