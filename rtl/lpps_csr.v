@@ -15,7 +15,8 @@ module lpps_csr #(
     parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
     parameter EBUF_CELLS  = `LPPS_EBUF_CELLS,
     parameter LMAX        = `LPPS_LMAX,
-    parameter IBUF_CELLS  = `LPPS_IBUF_CELLS
+    parameter IBUF_CELLS  = `LPPS_IBUF_CELLS,
+    parameter DIE_BUILD   = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -75,6 +76,17 @@ module lpps_csr #(
     input wire [NUM_PORTS*`LPPS_CLASS_W-1:0] s_drop_class,
     input wire [              NUM_PORTS-1:0] s_malformed_valid,
     input wire [              NUM_PORTS-1:0] s_lenerr_valid,
+
+    input wire [          NUM_PLANES-1:0] s_plane_avail,
+    input wire [          NUM_PLANES-1:0] s_plane_down,
+    input wire [NUM_PLANES*NUM_PORTS-1:0] s_lane_up,
+    input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_down,
+    input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_crc_err,
+    input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_nak,
+    input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_replay,
+    input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_corr,
+    input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_uncorr,
+    input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_fatal,
 
     output wire irq
 );

@@ -601,7 +601,8 @@ module lpps_top #(
       .NUM_CLASSES(NC),
       .IBUF_CELLS (IBUF_CELLS),
       .EBUF_CELLS (EBUF_CELLS),
-      .LMAX       (LMAX)
+      .LMAX       (LMAX),
+      .DIE_BUILD  (0)
   ) u_csr (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -655,6 +656,16 @@ module lpps_top #(
       .s_drop_class       (ing_drop_class),
       .s_malformed_valid  (ing_malformed_valid),
       .s_lenerr_valid     (ing_lenerr_valid),
+      .s_plane_avail      ({NK{1'b1}}),
+      .s_plane_down       ({NK{1'b0}}),
+      .s_lane_up          ({NK * NP{1'b1}}),
+      .s_link_down        ({NK * NP{1'b0}}),
+      .s_link_crc_err     ({NK * NP{1'b0}}),
+      .s_link_nak         ({NK * NP{1'b0}}),
+      .s_link_replay      ({NK * NP{1'b0}}),
+      .s_link_ecc_corr    ({NK * NP{1'b0}}),
+      .s_link_ecc_uncorr  ({NK * NP{1'b0}}),
+      .s_link_ecc_fatal   ({NK * NP{1'b0}}),
       .irq                (irq)
   );
 

@@ -150,6 +150,16 @@ module lpps_csr_tb;
       .s_drop_class           (s_drop_class),
       .s_malformed_valid      (s_malformed_valid),
       .s_lenerr_valid         (s_lenerr_valid),
+      .s_plane_avail          ({NK{1'b1}}),
+      .s_plane_down           ({NK{1'b0}}),
+      .s_lane_up              ({NK * NP{1'b1}}),
+      .s_link_down            ({NK * NP{1'b0}}),
+      .s_link_crc_err         ({NK * NP{1'b0}}),
+      .s_link_nak             ({NK * NP{1'b0}}),
+      .s_link_replay          ({NK * NP{1'b0}}),
+      .s_link_ecc_corr        ({NK * NP{1'b0}}),
+      .s_link_ecc_uncorr      ({NK * NP{1'b0}}),
+      .s_link_ecc_fatal       ({NK * NP{1'b0}}),
       .irq                    (irq)
   );
 
