@@ -14,9 +14,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_apb_pwdata*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lpps_reasm.v" -match "*rd_err_addr*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lpps_reasm_free.v" -match "*rd_err_addr*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lpps_reseq_lists.v" -match "*rd_err_addr*"
-// lpps_csr: the die-build inputs are in the port list ahead of the logic that reads them
-lint_off -rule UNUSEDPARAM -file "*rtl/lpps_csr.v" -match "*DIE_BUILD*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_plane_avail*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_plane_down*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_lane_up*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_link_*"

@@ -96,8 +96,9 @@ module lpps_csr #(
   localparam NC = NUM_CLASSES;
   localparam NG = `LPPS_NUM_GROUPS;
   localparam WORDS = 64;
-  localparam INT_W = 6;
+  localparam INT_W = 8;
   localparam EVENT_W = $clog2(5 * NP + 1);
+  localparam LINK_W = DIE_BUILD ? $clog2(2 * NK * NP + 1) : 1;
 
   // Register addresses
   localparam [11:0] ADDR_ID = 12'h000;
@@ -124,6 +125,7 @@ module lpps_csr #(
   localparam [3:0] PAGE_EVENT_COUNT = 4'h2;
   localparam [3:0] PAGE_FLOW = 4'h3;
   localparam [3:0] PAGE_MCAST_GROUP = 4'h4;
+  localparam [3:0] PAGE_LINK = 4'h5;
 
   // Per-class blocks of the core page by paddr[7:4], event counters by
   // paddr[7:6]
@@ -134,6 +136,12 @@ module lpps_csr #(
   localparam [3:0] BLOCK_POOL_CAP = 4'h9;
   localparam [1:0] BLOCK_MALFORMED_COUNT = 2'd0;
   localparam [1:0] BLOCK_LENERR_COUNT = 2'd1;
+
+  // Link page of the port die by paddr[7:4], the plane by paddr[3:2]
+  localparam [3:0] BLOCK_LANE_UP = 4'h0;
+  localparam [3:0] BLOCK_LANE_DOWN = 4'h1;
+  localparam [3:0] BLOCK_CRC_ERR_COUNT = 4'h2;
+  localparam [3:0] BLOCK_DOWN_COUNT = 4'h5;
 
   // Register selects
   localparam SEL_ID = 0;
@@ -161,7 +169,10 @@ module lpps_csr #(
   localparam SEL_FLOW_BYTES_HI = 22;
   localparam SEL_MCAST_GROUP = 23;
   localparam SEL_POOL_CAP = 24;
-  localparam SEL_W = 25;
+  localparam SEL_LANE_UP = 25;
+  localparam SEL_LANE_DOWN = 26;
+  localparam SEL_LINK_COUNT = 27;
+  localparam SEL_W = 28;
 
   // Constant registers
   localparam [31:0] ID_VALUE = 32'h4C50_5053;
@@ -181,12 +192,14 @@ module lpps_csr #(
 `else
   localparam BUILD_FLOWSTATS = 1'b1;
 `endif
+  localparam BUILD_PORT_DIE = (DIE_BUILD != 0);
   localparam [7:0] BUILD_PORTS = NP;
   localparam [3:0] BUILD_PLANES = NK;
   localparam [3:0] BUILD_CLASSES = NC;
   localparam [31:0] BUILD_VALUE = {
     BUILD_VERSION,
-    5'd0,
+    4'd0,
+    BUILD_PORT_DIE,
     BUILD_FLOWSTATS,
     BUILD_DRAIN,
     BUILD_MCAST,
@@ -225,6 +238,7 @@ module lpps_csr #(
   wire class_in_build;
   wire drop_port_in_build;
   wire event_port_in_build;
+  wire plane_in_build;
 
   assign word_aligned        = (s_apb_paddr[1:0] == 2'b00);
   assign page                = s_apb_paddr[11:8];
@@ -236,6 +250,7 @@ module lpps_csr #(
   assign class_in_build      = ({30'd0, class_field} < NC);
   assign drop_port_in_build  = ({28'd0, drop_port_field} < NP);
   assign event_port_in_build = ({28'd0, event_port_field} < NP);
+  assign plane_in_build      = ({30'd0, class_field} < NK);
 
   // Page selects
   wire core_page;
@@ -243,12 +258,14 @@ module lpps_csr #(
   wire event_page;
   wire flow_page;
   wire group_page;
+  wire link_page;
 
   assign core_page  = word_aligned && (page == PAGE_CORE);
   assign drop_page  = word_aligned && (page == PAGE_DROP_COUNT);
   assign event_page = word_aligned && (page == PAGE_EVENT_COUNT);
   assign flow_page  = word_aligned && (page == PAGE_FLOW) && BUILD_FLOWSTATS;
   assign group_page = word_aligned && (page == PAGE_MCAST_GROUP) && BUILD_MCAST;
+  assign link_page  = word_aligned && (page == PAGE_LINK) && BUILD_PORT_DIE && plane_in_build;
 
   // Register selects, each from its page and at most six address bits
   reg [SEL_W-1:0] select;
@@ -282,6 +299,10 @@ module lpps_csr #(
     select[SEL_FLOW_BYTES_LO] = flow_page && (word == ADDR_FLOW_BYTES_LO[7:2]);
     select[SEL_FLOW_BYTES_HI] = flow_page && (word == ADDR_FLOW_BYTES_HI[7:2]);
     select[SEL_MCAST_GROUP] = group_page;
+    select[SEL_LANE_UP] = link_page && (block == BLOCK_LANE_UP);
+    select[SEL_LANE_DOWN] = link_page && (block == BLOCK_LANE_DOWN);
+    select[SEL_LINK_COUNT] = link_page && (block >= BLOCK_CRC_ERR_COUNT) &&
+        (block <= BLOCK_DOWN_COUNT);
   end
 
   // Access checks of the setup phase
@@ -293,7 +314,7 @@ module lpps_csr #(
   assign read_only = select[SEL_ID] || select[SEL_BUILD] || select[SEL_LIMITS] ||
       select[SEL_PLANE_STATUS] || select[SEL_ERRLOG1] || select[SEL_FLOW_STATUS] ||
       select[SEL_FLOW_PKTS] || select[SEL_FLOW_BYTES_LO] || select[SEL_FLOW_BYTES_HI] ||
-      (select[SEL_PLANE_EN] && !BUILD_DRAIN);
+      select[SEL_LANE_UP] || (select[SEL_PLANE_EN] && !BUILD_DRAIN);
 
   // Array entries as one-hot selects, so the counters and groups need no
   // index decode behind the registers. Drop counters and multicast groups
@@ -386,7 +407,10 @@ module lpps_csr #(
   wire [31:0] pool_min_value;
   wire [31:0] pool_cap_value;
   wire [31:0] mcast_group_value;
+  wire [NK-1:0] plane_enable;
+  wire [NK-1:0] plane_enable_next;
   wire [NK-1:0] drained;
+  wire [NK-1:0] drained_next;
   wire drained_rise;
 
   lpps_csr_regs #(
@@ -430,8 +454,10 @@ module lpps_csr #(
       .s_reasm_busy        (s_reasm_busy),
       .s_plane_empty       (s_plane_empty),
       .m_drained           (drained),
+      .m_drained_next      (drained_next),
       .m_drained_rise      (drained_rise),
-      .cfg_plane_enable    (cfg_plane_enable),
+      .m_plane_enable_next (plane_enable_next),
+      .cfg_plane_enable    (plane_enable),
       .cfg_pool_min        (cfg_pool_min),
       .cfg_pool_cap        (cfg_pool_cap),
       .cfg_isch_weight     (cfg_isch_weight),
@@ -441,6 +467,76 @@ module lpps_csr #(
       .cfg_headroom        (cfg_headroom),
       .cfg_mcast_group     (cfg_mcast_group)
   );
+
+  // Link registers of the port die. In lpps_top the plane enables are
+  // PLANE_EN itself.
+  wire [      31:0] link_value;
+  wire [LINK_W-1:0] link_corr_events;
+  wire [LINK_W-1:0] link_uncorr_events;
+  wire              link_ecc_corr;
+  wire              link_ecc_uncorr;
+  wire              link_fatal;
+  wire              link_down;
+  wire              links_up;
+
+  generate
+    if (DIE_BUILD) begin : g_link
+      lpps_csr_link #(
+          .NUM_PORTS (NP),
+          .NUM_PLANES(NK),
+          .LINK_W    (LINK_W)
+      ) u_link (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .s_plane_avail      (s_plane_avail),
+          .s_plane_down       (s_plane_down),
+          .s_lane_up          (s_lane_up),
+          .s_link_down        (s_link_down),
+          .s_link_crc_err     (s_link_crc_err),
+          .s_link_nak         (s_link_nak),
+          .s_link_replay      (s_link_replay),
+          .s_link_ecc_corr    (s_link_ecc_corr),
+          .s_link_ecc_uncorr  (s_link_ecc_uncorr),
+          .s_link_ecc_fatal   (s_link_ecc_fatal),
+          .s_plane_enable_next(plane_enable_next),
+          .s_drained_next     (drained_next),
+          .s_data             (write_data[NP-1:0]),
+          .s_mask             (write_mask[NP-1:0]),
+          .s_lane_up_select   (entry_select_reg[0+:NK]),
+          .s_lane_down_select (entry_select_reg[4+:NK]),
+          .s_crc_select       (entry_select_reg[8+:NK]),
+          .s_nak_select       (entry_select_reg[12+:NK]),
+          .s_replay_select    (entry_select_reg[16+:NK]),
+          .s_down_select      (entry_select_reg[20+:NK]),
+          .s_clear_lane_down  (write_enable && select_reg[SEL_LANE_DOWN]),
+          .s_clear_counter    (write_enable && select_reg[SEL_LINK_COUNT]),
+          .cfg_plane_enable   (cfg_plane_enable),
+          .m_link_value       (link_value),
+          .m_corr_events      (link_corr_events),
+          .m_uncorr_events    (link_uncorr_events),
+          .m_ecc_corr_event   (link_ecc_corr),
+          .m_ecc_uncorr_event (link_ecc_uncorr),
+          .m_fatal_event      (link_fatal),
+          .m_link_down_event  (link_down),
+          .m_links_up_event   (links_up)
+      );
+    end else begin : g_no_link
+      wire unused_link;
+
+      assign cfg_plane_enable = plane_enable;
+      assign link_value = 32'd0;
+      assign link_corr_events = {LINK_W{1'b0}};
+      assign link_uncorr_events = {LINK_W{1'b0}};
+      assign link_ecc_corr = 1'b0;
+      assign link_ecc_uncorr = 1'b0;
+      assign link_fatal = 1'b0;
+      assign link_down = 1'b0;
+      assign links_up = 1'b0;
+      assign unused_link        = |{s_plane_avail, s_plane_down, s_lane_up, s_link_down,
+          s_link_crc_err, s_link_nak, s_link_replay, s_link_ecc_corr, s_link_ecc_uncorr,
+          s_link_ecc_fatal, plane_enable_next, drained_next};
+    end
+  endgenerate
 
   // Memory error log and interrupt
   wire [EVENT_W-1:0] corr_events;
@@ -452,7 +548,8 @@ module lpps_csr #(
 
   lpps_csr_errlog #(
       .NUM_PORTS(NP),
-      .EVENT_W  (EVENT_W)
+      .EVENT_W  (EVENT_W),
+      .DIE_BUILD(DIE_BUILD)
   ) u_errlog (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -478,6 +575,11 @@ module lpps_csr #(
       .s_malformed_valid      (s_malformed_valid),
       .s_lenerr_valid         (s_lenerr_valid),
       .s_drained_rise         (drained_rise),
+      .s_link_ecc_corr        (link_ecc_corr),
+      .s_link_ecc_uncorr      (link_ecc_uncorr),
+      .s_link_fatal           (link_fatal),
+      .s_link_down            (link_down),
+      .s_links_up             (links_up),
       .s_data                 (write_data[INT_W-1:0]),
       .s_mask                 (write_mask[INT_W-1:0]),
       .s_clear_status         (write_enable && select_reg[SEL_INT_STATUS]),
@@ -502,7 +604,8 @@ module lpps_csr #(
   lpps_csr_counters #(
       .NUM_PORTS  (NP),
       .NUM_CLASSES(NC),
-      .EVENT_W    (EVENT_W)
+      .EVENT_W    (EVENT_W),
+      .LINK_W     (LINK_W)
   ) u_counters (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -512,6 +615,8 @@ module lpps_csr #(
       .s_lenerr_valid          (s_lenerr_valid),
       .s_corr_events           (corr_events),
       .s_uncorr_events         (uncorr_events),
+      .s_link_corr_events      (link_corr_events),
+      .s_link_uncorr_events    (link_uncorr_events),
       .s_drop_select           (entry_select_reg[NP*NC-1:0]),
       .s_event_select          (event_select_reg),
       .s_clear_drop            (write_enable && select_reg[SEL_DROP_COUNT]),
@@ -558,7 +663,7 @@ module lpps_csr #(
   assign read_data = ({32{select_reg[SEL_ID]}} & ID_VALUE) |
       ({32{select_reg[SEL_BUILD]}} & BUILD_VALUE) |
       ({32{select_reg[SEL_LIMITS]}} & LIMITS_VALUE) |
-      ({32{select_reg[SEL_PLANE_EN]}} & {{(32 - NK) {1'b0}}, cfg_plane_enable}) |
+      ({32{select_reg[SEL_PLANE_EN]}} & {{(32 - NK) {1'b0}}, plane_enable}) |
       ({32{select_reg[SEL_PLANE_STATUS]}} & {{(32 - 2 * NK) {1'b0}}, cfg_plane_enable, drained}) |
       ({32{select_reg[SEL_CLASS_CFG]}} & class_cfg_value) |
       ({32{select_reg[SEL_ISCH_WEIGHT]}} & isch_weight_value) |
@@ -579,7 +684,9 @@ module lpps_csr #(
       ({32{select_reg[SEL_FLOW_PKTS]}} & flow_pkts_value) |
       ({32{select_reg[SEL_FLOW_BYTES_LO]}} & flow_bytes_lo_value) |
       ({32{select_reg[SEL_FLOW_BYTES_HI]}} & flow_bytes_hi_value) |
-      ({32{select_reg[SEL_MCAST_GROUP]}} & mcast_group_value);
+      ({32{select_reg[SEL_MCAST_GROUP]}} & mcast_group_value) |
+      ({32{select_reg[SEL_LANE_UP] || select_reg[SEL_LANE_DOWN] || select_reg[SEL_LINK_COUNT]}} &
+       link_value);
 
   // Response
   assign s_apb_prdata = (complete && read_reg) ? read_data : 32'd0;

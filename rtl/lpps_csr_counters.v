@@ -9,7 +9,8 @@
 module lpps_csr_counters #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
-    parameter EVENT_W     = 7
+    parameter EVENT_W     = 7,
+    parameter LINK_W      = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -20,6 +21,8 @@ module lpps_csr_counters #(
     input wire [              NUM_PORTS-1:0] s_lenerr_valid,
     input wire [                EVENT_W-1:0] s_corr_events,
     input wire [                EVENT_W-1:0] s_uncorr_events,
+    input wire [                 LINK_W-1:0] s_link_corr_events,
+    input wire [                 LINK_W-1:0] s_link_uncorr_events,
 
     input wire [NUM_PORTS*NUM_CLASSES-1:0] s_drop_select,
     input wire [            NUM_PORTS-1:0] s_event_select,
@@ -112,28 +115,37 @@ module lpps_csr_counters #(
     end
   endgenerate
 
-  // Memory error counters, several events a cycle. We add the events into
-  // the low EVENT_W bits and carry into an incrementer above them, and
-  // saturation needs only that carry and the upper bits all ones, which keeps
-  // a full 32-bit carry chain off the saturation select.
-  localparam HIGH_W = COUNTER_W - EVENT_W;
+  // Memory error counters, several events a cycle, from the buffers and in
+  // the die build from the replay buffers. We add the events into the low
+  // LOW_W bits and carry into an incrementer above them, and saturation needs
+  // only that carry and the upper bits all ones, which keeps a full 32-bit
+  // carry chain off the saturation select. LOW_W is one bit wider than both
+  // event counts, so the two counts and the low bits carry at most one.
+  localparam LOW_W = ((EVENT_W > LINK_W) ? EVENT_W : LINK_W) + 1;
+  localparam HIGH_W = COUNTER_W - LOW_W;
 
-  reg [COUNTER_W-1:0] ecc_corr_count_reg;
-  reg [COUNTER_W-1:0] ecc_uncorr_count_reg;
-  wire [EVENT_W:0] corr_low_sum;
-  wire [EVENT_W:0] uncorr_low_sum;
+  reg  [COUNTER_W-1:0] ecc_corr_count_reg;
+  reg  [COUNTER_W-1:0] ecc_uncorr_count_reg;
+  wire [    LOW_W-1:0] corr_events;
+  wire [    LOW_W-1:0] uncorr_events;
+  wire [      LOW_W:0] corr_low_sum;
+  wire [      LOW_W:0] uncorr_low_sum;
   wire [COUNTER_W-1:0] corr_next;
   wire [COUNTER_W-1:0] uncorr_next;
 
-  assign corr_low_sum = {1'b0, ecc_corr_count_reg[EVENT_W-1:0]} + {1'b0, s_corr_events};
-  assign uncorr_low_sum = {1'b0, ecc_uncorr_count_reg[EVENT_W-1:0]} + {1'b0, s_uncorr_events};
-  assign corr_next = (corr_low_sum[EVENT_W] && (&ecc_corr_count_reg[COUNTER_W-1:EVENT_W])) ?
-      {COUNTER_W{1'b1}} : {ecc_corr_count_reg[COUNTER_W-1:EVENT_W] +
-      {{(HIGH_W - 1) {1'b0}}, corr_low_sum[EVENT_W]}, corr_low_sum[EVENT_W-1:0]};
-  assign uncorr_next = (uncorr_low_sum[EVENT_W] &&
-      (&ecc_uncorr_count_reg[COUNTER_W-1:EVENT_W])) ? {COUNTER_W{1'b1}} :
-      {ecc_uncorr_count_reg[COUNTER_W-1:EVENT_W] + {{(HIGH_W - 1) {1'b0}}, uncorr_low_sum[EVENT_W]},
-      uncorr_low_sum[EVENT_W-1:0]};
+  assign corr_events = {{(LOW_W - EVENT_W) {1'b0}}, s_corr_events} +
+      {{(LOW_W - LINK_W) {1'b0}}, s_link_corr_events};
+  assign uncorr_events = {{(LOW_W - EVENT_W) {1'b0}}, s_uncorr_events} +
+      {{(LOW_W - LINK_W) {1'b0}}, s_link_uncorr_events};
+  assign corr_low_sum = {1'b0, ecc_corr_count_reg[LOW_W-1:0]} + {1'b0, corr_events};
+  assign uncorr_low_sum = {1'b0, ecc_uncorr_count_reg[LOW_W-1:0]} + {1'b0, uncorr_events};
+  assign corr_next = (corr_low_sum[LOW_W] && (&ecc_corr_count_reg[COUNTER_W-1:LOW_W])) ?
+      {COUNTER_W{1'b1}} : {ecc_corr_count_reg[COUNTER_W-1:LOW_W] +
+      {{(HIGH_W - 1) {1'b0}}, corr_low_sum[LOW_W]}, corr_low_sum[LOW_W-1:0]};
+  assign uncorr_next = (uncorr_low_sum[LOW_W] &&
+      (&ecc_uncorr_count_reg[COUNTER_W-1:LOW_W])) ? {COUNTER_W{1'b1}} :
+      {ecc_uncorr_count_reg[COUNTER_W-1:LOW_W] + {{(HIGH_W - 1) {1'b0}}, uncorr_low_sum[LOW_W]},
+      uncorr_low_sum[LOW_W-1:0]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -141,12 +153,12 @@ module lpps_csr_counters #(
       ecc_uncorr_count_reg <= {COUNTER_W{1'b0}};
     end else begin
       if (s_clear_ecc_corr) begin
-        ecc_corr_count_reg <= {{HIGH_W{1'b0}}, s_corr_events};
+        ecc_corr_count_reg <= {{HIGH_W{1'b0}}, corr_events};
       end else begin
         ecc_corr_count_reg <= corr_next;
       end
       if (s_clear_ecc_uncorr) begin
-        ecc_uncorr_count_reg <= {{HIGH_W{1'b0}}, s_uncorr_events};
+        ecc_uncorr_count_reg <= {{HIGH_W{1'b0}}, uncorr_events};
       end else begin
         ecc_uncorr_count_reg <= uncorr_next;
       end

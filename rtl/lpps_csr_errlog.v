@@ -10,7 +10,8 @@
 
 module lpps_csr_errlog #(
     parameter NUM_PORTS = `LPPS_NUM_PORTS,
-    parameter EVENT_W   = 7
+    parameter EVENT_W   = 7,
+    parameter DIE_BUILD = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,9 +39,14 @@ module lpps_csr_errlog #(
     input wire [NUM_PORTS-1:0] s_malformed_valid,
     input wire [NUM_PORTS-1:0] s_lenerr_valid,
     input wire                 s_drained_rise,
+    input wire                 s_link_ecc_corr,
+    input wire                 s_link_ecc_uncorr,
+    input wire                 s_link_fatal,
+    input wire                 s_link_down,
+    input wire                 s_links_up,
 
-    input wire [5:0] s_data,
-    input wire [5:0] s_mask,
+    input wire [7:0] s_data,
+    input wire [7:0] s_mask,
     input wire       s_clear_status,
     input wire       s_write_enable,
     input wire       s_clear_log,
@@ -49,8 +55,8 @@ module lpps_csr_errlog #(
     output wire [EVENT_W-1:0] m_uncorr_events,
     output wire [       31:0] m_errlog0_value,
     output wire [       31:0] m_errlog1_value,
-    output wire [        5:0] m_int_status,
-    output wire [        5:0] m_int_enable,
+    output wire [        7:0] m_int_status,
+    output wire [        7:0] m_int_enable,
 
     output wire irq
 );
@@ -59,7 +65,7 @@ module lpps_csr_errlog #(
   localparam ERR_ADDR_W = `LPPS_ERR_ADDR_W;
   localparam SYN_W = `LPPS_ERR_SYN_W;
   localparam TABLE_W = `LPPS_ERR_TABLE_W;
-  localparam INT_W = 6;
+  localparam INT_W = 8;
 
   // Interrupt bits
   localparam INT_LENERR = 0;
@@ -68,7 +74,12 @@ module lpps_csr_errlog #(
   localparam INT_ECC_UNCORR = 3;
   localparam INT_FATAL = 4;
   localparam INT_DRAINED = 5;
-  localparam [INT_W-1:0] INT_ENABLE_RESET = 6'h3B;
+  localparam INT_LINK_DOWN = 6;
+  localparam INT_LINKS_UP = 7;
+
+  // LINK_DOWN and LINKS_UP exist only on the port die
+  localparam [INT_W-1:0] INT_BITS = DIE_BUILD ? 8'hFF : 8'h3F;
+  localparam [INT_W-1:0] INT_ENABLE_RESET = DIE_BUILD ? 8'h7B : 8'h3B;
 
   // Bits of the two-bit memory error strobes
   localparam ECC_CELL = 0;
@@ -261,17 +272,19 @@ module lpps_csr_errlog #(
     int_event                 = {INT_W{1'b0}};
     int_event[INT_LENERR]     = |s_lenerr_valid;
     int_event[INT_MALFORMED]  = |s_malformed_valid;
-    int_event[INT_ECC_CORR]   = (corr_events_reg != {EVENT_W{1'b0}});
-    int_event[INT_ECC_UNCORR] = cell_uncorr_reg;
-    int_event[INT_FATAL]      = table_uncorr_reg;
+    int_event[INT_ECC_CORR]   = (corr_events_reg != {EVENT_W{1'b0}}) || s_link_ecc_corr;
+    int_event[INT_ECC_UNCORR] = cell_uncorr_reg || s_link_ecc_uncorr;
+    int_event[INT_FATAL]      = table_uncorr_reg || s_link_fatal;
     int_event[INT_DRAINED]    = s_drained_rise;
+    int_event[INT_LINK_DOWN]  = s_link_down;
+    int_event[INT_LINKS_UP]   = s_links_up;
   end
 
   // A new event wins over a clear in the same cycle, so no event is lost
-  assign int_status_next = (int_status_reg & ~(s_data & s_mask & {INT_W{s_clear_status}})) |
-      int_event;
-  assign int_enable_next = s_write_enable ? ((int_enable_reg & ~s_mask) | (s_data & s_mask)) :
-      int_enable_reg;
+  assign int_status_next = ((int_status_reg & ~(s_data & s_mask & {INT_W{s_clear_status}})) |
+      int_event) & INT_BITS;
+  assign int_enable_next = s_write_enable ?
+      (((int_enable_reg & ~s_mask) | (s_data & s_mask)) & INT_BITS) : int_enable_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

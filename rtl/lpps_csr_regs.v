@@ -54,7 +54,9 @@ module lpps_csr_regs #(
     input  wire [NUM_PORTS*NUM_PLANES-1:0] s_reasm_busy,
     input  wire [          NUM_PLANES-1:0] s_plane_empty,
     output wire [          NUM_PLANES-1:0] m_drained,
+    output wire [          NUM_PLANES-1:0] m_drained_next,
     output wire                            m_drained_rise,
+    output wire [          NUM_PLANES-1:0] m_plane_enable_next,
 
     output wire [                NUM_PLANES-1:0] cfg_plane_enable,
     output wire [   NUM_CLASSES*`LPPS_CNT_W-1:0] cfg_pool_min,
@@ -298,7 +300,9 @@ module lpps_csr_regs #(
 
   assign cfg_plane_enable = {NK{1'b1}};
   assign m_drained = {NK{1'b0}};
+  assign m_drained_next = {NK{1'b0}};
   assign m_drained_rise = 1'b0;
+  assign m_plane_enable_next = {NK{1'b1}};
   assign unused_drain     = |{s_disp_busy, s_ibuf_busy, s_reasm_busy, s_plane_empty,
       s_write_plane_enable};
 `else
@@ -353,9 +357,11 @@ module lpps_csr_regs #(
     end
   end
 
-  assign cfg_plane_enable = plane_enable_reg;
-  assign m_drained        = drained_reg;
-  assign m_drained_rise   = |(drained_next & ~drained_reg);
+  assign cfg_plane_enable    = plane_enable_reg;
+  assign m_drained           = drained_reg;
+  assign m_drained_next      = drained_next;
+  assign m_drained_rise      = |(drained_next & ~drained_reg);
+  assign m_plane_enable_next = plane_enable_next;
 `endif
 
   // Multicast groups

@@ -39,5 +39,6 @@ rtl/lpps_csr_regs.v
 rtl/lpps_csr_counters.v
 rtl/lpps_csr_errlog.v
 rtl/lpps_csr_flow.v
+rtl/lpps_csr_link.v
 rtl/lpps_csr.v
 rtl/lpps_top.v

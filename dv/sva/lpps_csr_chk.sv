@@ -4,7 +4,8 @@
 module lpps_csr_chk #(
     parameter int NUM_PORTS   = 16,
     parameter int NUM_PLANES  = 4,
-    parameter int NUM_CLASSES = 4
+    parameter int NUM_CLASSES = 4,
+    parameter int DIE_BUILD   = 0
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -41,8 +42,8 @@ module lpps_csr_chk #(
     input logic [                 NUM_PORTS-1:0] s_malformed_valid,
     input logic [                 NUM_PORTS-1:0] s_lenerr_valid,
     input logic                                  irq,
-    input logic [                           5:0] int_status_reg,
-    input logic [                           5:0] int_enable_reg,
+    input logic [                           7:0] int_status_reg,
+    input logic [                           7:0] int_enable_reg,
     input logic [  NUM_PORTS*NUM_CLASSES*32-1:0] drop_count,
     input logic [              NUM_PORTS*32-1:0] malformed_count,
     input logic [              NUM_PORTS*32-1:0] lenerr_count,
@@ -51,7 +52,14 @@ module lpps_csr_chk #(
     input logic                                  errlog_valid_reg,
     input logic [                          63:0] errlog_value,
     input logic [                NUM_PLANES-1:0] drained,
-    input logic [                          31:0] flow_status_value
+    input logic [                          31:0] flow_status_value,
+    input logic [                NUM_PLANES-1:0] plane_enable,
+    input logic [                NUM_PLANES-1:0] s_plane_avail,
+    input logic [                NUM_PLANES-1:0] s_plane_down,
+    input logic [      NUM_PLANES*NUM_PORTS-1:0] s_link_down,
+    input logic [      NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_corr,
+    input logic [      NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_uncorr,
+    input logic [      NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_fatal
 );
 
   localparam int NP = NUM_PORTS;
@@ -127,7 +135,8 @@ module lpps_csr_chk #(
   else $error("lpps_csr: counter update wrong (%b)", ~counter_ok);
 
   // Memory error counters add every strobe of a cycle, one cycle after the
-  // strobes because the reports are registered on their way in
+  // strobes because the reports are registered on their way in. Replay
+  // buffer errors of the port die count two cycles after their strobes.
   logic [31:0] ecc_corr_before;
   logic [31:0] ecc_uncorr_before;
   int          corr_events_staged;
@@ -141,8 +150,17 @@ module lpps_csr_chk #(
   logic        errlog_valid_before;
   logic        errlog_cleared_before;
   logic [63:0] errlog_value_before;
+  int          link_corr_staged[3];
+  int          link_uncorr_staged[3];
 
   always_ff @(posedge clk) begin
+    link_corr_staged[0] <= (rst_n && DIE_BUILD != 0) ? $countones(s_link_ecc_corr) : 0;
+    link_uncorr_staged[0] <= (rst_n && DIE_BUILD != 0) ?
+        $countones({s_link_ecc_uncorr, s_link_ecc_fatal}) : 0;
+    link_corr_staged[1] <= rst_n ? link_corr_staged[0] : 0;
+    link_uncorr_staged[1] <= rst_n ? link_uncorr_staged[0] : 0;
+    link_corr_staged[2] <= link_corr_staged[1];
+    link_uncorr_staged[2] <= link_uncorr_staged[1];
     corr_events_staged <= rst_n ?
         $countones({s_ibuf_ecc_corr, s_ebuf_ecc_corr, s_eseq_ecc_corr}) : 0;
     uncorr_events_staged <= rst_n ?
@@ -168,10 +186,12 @@ module lpps_csr_chk #(
   logic ecc_counts_ok;
 
   always_comb begin
-    ecc_counts_ok = (ecc_corr_count_reg == (corr_cleared_before ? 32'(corr_events_before) :
-        add_saturated(ecc_corr_before, corr_events_before))) &&
-        (ecc_uncorr_count_reg == (uncorr_cleared_before ? 32'(uncorr_events_before) :
-                                  add_saturated(ecc_uncorr_before, uncorr_events_before)));
+    automatic int corr = corr_events_before + link_corr_staged[2];
+    automatic int uncorr = uncorr_events_before + link_uncorr_staged[2];
+    ecc_counts_ok = (ecc_corr_count_reg == (corr_cleared_before ? 32'(corr) :
+        add_saturated(ecc_corr_before, corr))) &&
+        (ecc_uncorr_count_reg == (uncorr_cleared_before ? 32'(uncorr) :
+                                  add_saturated(ecc_uncorr_before, uncorr)));
   end
 
   a_ecc_counters :
@@ -297,23 +317,93 @@ module lpps_csr_chk #(
   ))
   else $error("lpps_csr: interrupt status fell without a clearing write");
 
-  // Configuration moves only on a write that was accepted
+  // Configuration moves only on a write that was accepted. On the port die
+  // the plane enables also follow the lanes.
   a_config_written :
   assert property (@(posedge clk) disable iff (!rst_n) armed && !$stable(
-      {cfg_plane_enable, cfg_pool_min, cfg_pool_cap, cfg_isch_weight, cfg_reseq_weight,
-                         cfg_lossless, cfg_alpha, cfg_headroom, cfg_mcast_group, m_stat_input,
-                         m_stat_class}
+      {plane_enable, cfg_pool_min, cfg_pool_cap, cfg_isch_weight, cfg_reseq_weight,
+                     cfg_lossless, cfg_alpha, cfg_headroom, cfg_mcast_group, m_stat_input,
+                     m_stat_class}
   ) |-> $past(
       good_write
   ))
   else $error("lpps_csr: configuration changed without a write");
+
+  a_enable_is_plane_en :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      DIE_BUILD == 0 |-> cfg_plane_enable == plane_enable)
+  else $error("lpps_csr: plane enables differ from PLANE_EN outside the die build");
+
+  // Port die: the effective enable needs PLANE_EN and every lane of the plane
+  // up, and stays clear after a down until the lanes were seen down
+  logic [NUM_PLANES-1:0] waiting;
+  logic [NUM_PLANES-1:0] in_use;
+  logic [NUM_PLANES-1:0] enable_before;
+  logic [NUM_PLANES-1:0] fatal_due[3];
+  logic                  link_down_due[3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting <= '0;
+      in_use <= '0;
+      enable_before <= '0;
+      fatal_due <= '{default: '0};
+      link_down_due <= '{default: 1'b0};
+    end else begin
+      waiting <= s_plane_down | (waiting & s_plane_avail);
+      in_use <= (cfg_plane_enable & ~enable_before) | (in_use & ~drained);
+      enable_before <= cfg_plane_enable;
+      fatal_due[0] <= s_plane_down & ((cfg_plane_enable & ~enable_before) | (in_use & ~drained));
+      fatal_due[1] <= fatal_due[0];
+      fatal_due[2] <= fatal_due[1];
+      link_down_due[0] <= |s_link_down;
+      link_down_due[1] <= link_down_due[0];
+      link_down_due[2] <= link_down_due[1];
+    end
+  end
+
+  a_enable_within_plane_en :
+  assert property (@(posedge clk) disable iff (!rst_n) (cfg_plane_enable & ~plane_enable) == '0)
+  else $error("lpps_csr: plane enabled against PLANE_EN (%b, %b)", cfg_plane_enable,
+               plane_enable);
+
+  a_enable_needs_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      DIE_BUILD != 0 && armed |-> (cfg_plane_enable & ~$past(s_plane_avail & ~s_plane_down)) == '0)
+  else $error("lpps_csr: plane enabled without its lanes up");
+
+  a_enable_after_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      DIE_BUILD != 0 && armed |-> (cfg_plane_enable & $past(waiting)) == '0)
+  else $error("lpps_csr: plane enabled again before its lanes went down and up");
+
+  a_enable_clear_from_reset :
+  assert property (@(posedge clk) rst_n && !rst_n_before && DIE_BUILD != 0 |->
+      cfg_plane_enable == '0)
+  else $error("lpps_csr: plane enabled in the first cycle after reset");
+
+  a_fatal_on_down_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      DIE_BUILD != 0 && fatal_due[2] != '0 |-> int_status_reg[4])
+  else $error("lpps_csr: down of a plane in use did not set FATAL");
+
+  a_link_down_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      DIE_BUILD != 0 && link_down_due[2] |-> int_status_reg[6])
+  else $error("lpps_csr: lane down did not set LINK_DOWN");
+
+  a_link_bits_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      DIE_BUILD == 0 |-> int_status_reg[7:6] == 2'b00 && int_enable_reg[7:6] == 2'b00)
+  else $error("lpps_csr: link interrupt bits set outside the die build");
 
 endmodule
 
 bind lpps_csr lpps_csr_chk #(
     .NUM_PORTS  (NUM_PORTS),
     .NUM_PLANES (NUM_PLANES),
-    .NUM_CLASSES(NUM_CLASSES)
+    .NUM_CLASSES(NUM_CLASSES),
+    .DIE_BUILD  (DIE_BUILD)
 ) u_csr_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -360,5 +450,12 @@ bind lpps_csr lpps_csr_chk #(
     .errlog_valid_reg(errlog0_value[0]),
     .errlog_value({errlog1_value, errlog0_value}),
     .drained(drained),
-    .flow_status_value(flow_status_value)
+    .flow_status_value(flow_status_value),
+    .plane_enable(plane_enable),
+    .s_plane_avail(s_plane_avail),
+    .s_plane_down(s_plane_down),
+    .s_link_down(s_link_down),
+    .s_link_ecc_corr(s_link_ecc_corr),
+    .s_link_ecc_uncorr(s_link_ecc_uncorr),
+    .s_link_ecc_fatal(s_link_ecc_fatal)
 );

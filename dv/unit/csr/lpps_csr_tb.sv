@@ -34,6 +34,11 @@ module lpps_csr_tb;
 `else
   localparam bit HAS_FLOWSTATS = 1;
 `endif
+`ifdef LPPS_CSR_TB_DIE_BUILD
+  localparam bit DIE = 1;
+`else
+  localparam bit DIE = 0;
+`endif
 
   logic                               clk = 1'b0;
   logic                               rst_n = 1'b0;
@@ -87,6 +92,16 @@ module lpps_csr_tb;
   logic [      NP*`LPPS_CLASS_W-1:0]  s_drop_class;
   logic [                     NP-1:0] s_malformed_valid;
   logic [                     NP-1:0] s_lenerr_valid;
+  logic [                     NK-1:0] s_plane_avail;
+  logic [                     NK-1:0] s_plane_down;
+  logic [                  NK*NP-1:0] s_lane_up;
+  logic [                  NK*NP-1:0] s_link_down;
+  logic [                  NK*NP-1:0] s_link_crc_err;
+  logic [                  NK*NP-1:0] s_link_nak;
+  logic [                  NK*NP-1:0] s_link_replay;
+  logic [                  NK*NP-1:0] s_link_ecc_corr;
+  logic [                  NK*NP-1:0] s_link_ecc_uncorr;
+  logic [                  NK*NP-1:0] s_link_ecc_fatal;
   logic                               irq;
 
   always #5 clk = !clk;
@@ -96,7 +111,8 @@ module lpps_csr_tb;
       .NUM_PLANES (NK),
       .NUM_CLASSES(NC),
       .EBUF_CELLS (EBUF_CELLS),
-      .LMAX       (LMAX)
+      .LMAX       (LMAX),
+      .DIE_BUILD  (DIE)
   ) dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -150,16 +166,16 @@ module lpps_csr_tb;
       .s_drop_class           (s_drop_class),
       .s_malformed_valid      (s_malformed_valid),
       .s_lenerr_valid         (s_lenerr_valid),
-      .s_plane_avail          ({NK{1'b1}}),
-      .s_plane_down           ({NK{1'b0}}),
-      .s_lane_up              ({NK * NP{1'b1}}),
-      .s_link_down            ({NK * NP{1'b0}}),
-      .s_link_crc_err         ({NK * NP{1'b0}}),
-      .s_link_nak             ({NK * NP{1'b0}}),
-      .s_link_replay          ({NK * NP{1'b0}}),
-      .s_link_ecc_corr        ({NK * NP{1'b0}}),
-      .s_link_ecc_uncorr      ({NK * NP{1'b0}}),
-      .s_link_ecc_fatal       ({NK * NP{1'b0}}),
+      .s_plane_avail          (s_plane_avail),
+      .s_plane_down           (s_plane_down),
+      .s_lane_up              (s_lane_up),
+      .s_link_down            (s_link_down),
+      .s_link_crc_err         (s_link_crc_err),
+      .s_link_nak             (s_link_nak),
+      .s_link_replay          (s_link_replay),
+      .s_link_ecc_corr        (s_link_ecc_corr),
+      .s_link_ecc_uncorr      (s_link_ecc_uncorr),
+      .s_link_ecc_fatal       (s_link_ecc_fatal),
       .irq                    (irq)
   );
 
@@ -219,6 +235,19 @@ module lpps_csr_tb;
   bit   [47:0] stat_bytes_next[];
   int          stat_percent;
 
+  // Stand-in for the lanes of the port die. Lanes of a plane that should be
+  // up come up one per cycle in random order, s_plane_avail follows their AND
+  // one cycle later as it leaves a register at the port side, and a down
+  // takes every lane of the plane down in the cycle after its strobes.
+  bit   [NP-1:0] lanes_up       [NK];
+  bit   [NK-1:0] avail_now;
+  bit   [NK-1:0] lanes_wanted;
+  bit   [NP-1:0] down_request   [NK];
+  bit   [NK-1:0] down_requested;
+  bit   [NK-1:0] down_now;
+  int            link_percent;
+  int            bring_up_percent;
+
   task automatic fail(string message);
     errors++;
     $error("cycle %0d: %s", cycle, message);
@@ -232,7 +261,71 @@ module lpps_csr_tb;
   function automatic apb_op random_events(int percent);
     apb_op op = new();
     op.randomize_inputs(percent, ecc_percent, busy_percent);
+    if (DIE) op.randomize_link(link_percent, ecc_percent);
     return op;
+  endfunction
+
+  // Lane inputs of this cycle from the stand-in, with the strobes of a
+  // requested down. Outside the die build the lanes are tied up as in
+  // lpps_top and strobe nothing.
+  function automatic void drive_lanes(apb_op op);
+    for (int plane = 0; plane < NK; plane++) begin
+      if (!DIE) begin
+        op.plane_avail[plane] = 1;
+        op.lane_up[plane] = '1;
+        op.plane_down[plane] = 0;
+        op.link_down[plane] = 0;
+        op.link_crc[plane] = 0;
+        op.link_nak[plane] = 0;
+        op.link_replay[plane] = 0;
+        op.link_corr[plane] = 0;
+        op.link_uncorr[plane] = 0;
+        op.link_fatal[plane] = 0;
+        continue;
+      end
+      op.plane_avail[plane] = avail_now[plane];
+      op.lane_up[plane] = 16'(lanes_up[plane]);
+      op.plane_down[plane] = down_now[plane] && (lanes_up[plane] != 0);
+      op.link_down[plane] = down_now[plane] ? 16'(down_request[plane] & lanes_up[plane]) : 16'd0;
+      op.link_crc[plane] &= 16'(lanes_up[plane]);
+      op.link_nak[plane] &= 16'(lanes_up[plane]);
+      op.link_replay[plane] &= 16'(lanes_up[plane]);
+    end
+    for (int plane = 0; plane < NK; plane++) begin
+      s_plane_avail[plane] = op.plane_avail[plane];
+      s_plane_down[plane] = op.plane_down[plane];
+      for (int port = 0; port < NP; port++) begin
+        s_lane_up[plane*NP+port] = op.lane_up[plane][port];
+        s_link_down[plane*NP+port] = op.link_down[plane][port];
+        s_link_crc_err[plane*NP+port] = op.link_crc[plane][port];
+        s_link_nak[plane*NP+port] = op.link_nak[plane][port];
+        s_link_replay[plane*NP+port] = op.link_replay[plane][port];
+        s_link_ecc_corr[plane*NP+port] = op.link_corr[plane][port];
+        s_link_ecc_uncorr[plane*NP+port] = op.link_uncorr[plane][port];
+        s_link_ecc_fatal[plane*NP+port] = op.link_fatal[plane][port];
+      end
+    end
+  endfunction
+
+  // Lanes at the clock edge: a down strobed this cycle takes the plane's
+  // lanes down, and wanted lanes come up. A reset of the die takes every
+  // lane down.
+  function automatic void advance_lanes(bit in_reset);
+    for (int plane = 0; plane < NK; plane++) begin
+      avail_now[plane] = !in_reset && (&lanes_up[plane]);
+      if (in_reset || down_now[plane]) begin
+        lanes_up[plane] = '0;
+      end else if (lanes_wanted[plane] && !(&lanes_up[plane]) &&
+                   $urandom_range(99) < bring_up_percent) begin
+        int down_lanes[$];
+        for (int port = 0; port < NP; port++) begin
+          if (!lanes_up[plane][port]) down_lanes.push_back(port);
+        end
+        lanes_up[plane][down_lanes[$urandom_range(down_lanes.size() - 1)]] = 1;
+      end
+      down_now[plane] = !in_reset && down_requested[plane];
+      down_requested[plane] = 0;
+    end
   endfunction
 
   function automatic void drive_events(apb_op op);
@@ -302,7 +395,8 @@ module lpps_csr_tb;
 
   // Configuration outputs against the model
   task automatic check_config();
-    bit [NK-1:0] enable_expected = HAS_DRAIN ? model.plane_enable[NK-1:0] : '1;
+    bit [NK-1:0] enable_expected = DIE ? model.effective_enable[NK-1:0] :
+        (HAS_DRAIN ? model.plane_enable[NK-1:0] : '1);
     if (cfg_plane_enable !== enable_expected) begin
       fail($sformatf("cfg_plane_enable %b, expected %b", cfg_plane_enable, enable_expected));
     end
@@ -393,6 +487,7 @@ module lpps_csr_tb;
     end
     event_next = null;
     drive_events(events_now);
+    drive_lanes(events_now);
     #1;
 
     // Response of this cycle
@@ -409,6 +504,7 @@ module lpps_csr_tb;
     if (!rst_n) begin
       model.reset();
       advance_flow_counters();
+      advance_lanes(1);
       return;
     end
     check_config();
@@ -434,6 +530,7 @@ module lpps_csr_tb;
     end
     model.events(events_now, stat_pkts_now, stat_bytes_now);
     advance_flow_counters();
+    advance_lanes(0);
   endtask
 
   // Transfers that wait for their access phase
@@ -525,14 +622,24 @@ module lpps_csr_tb;
     if (HAS_MCAST) begin
       for (int g = 0; g < NG; g++) addresses.push_back(MCAST_GROUP + 12'(4 * g));
     end
+    if (DIE) begin
+      for (int plane = 0; plane < NK; plane++) begin
+        addresses.push_back(LANE_UP + 12'(4 * plane));
+        addresses.push_back(LANE_DOWN + 12'(4 * plane));
+        addresses.push_back(CRC_ERR_COUNT + 12'(4 * plane));
+        addresses.push_back(NAK_COUNT + 12'(4 * plane));
+        addresses.push_back(REPLAY_COUNT + 12'(4 * plane));
+        addresses.push_back(DOWN_COUNT + 12'(4 * plane));
+      end
+    end
   endfunction
 
   `include "lpps_csr_tb_tests.svh"
 
   initial begin
-    model = new(NP, LMAX, IBUF_CELLS, EBUF_CELLS, HAS_MCAST, HAS_DRAIN, HAS_FLOWSTATS);
+    model = new(NP, LMAX, IBUF_CELLS, EBUF_CELLS, HAS_MCAST, HAS_DRAIN, HAS_FLOWSTATS, DIE);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
-    $display("lpps_csr_tb: test %s, %0d ports", test_name, NP);
+    $display("lpps_csr_tb: test %s, %0d ports, %s", test_name, NP, DIE ? "port die" : "lpps_top");
     apb_phase = PHASE_IDLE;
     apb_wait = 0;
     cycles_out_of_reset = 0;
@@ -541,6 +648,16 @@ module lpps_csr_tb;
     ecc_percent = 0;
     busy_percent = 0;
     stat_percent = 30;
+    link_percent = 0;
+    bring_up_percent = 100;
+    lanes_wanted = '1;
+    down_requested = 0;
+    down_now = 0;
+    avail_now = 0;
+    foreach (lanes_up[plane]) begin
+      lanes_up[plane] = 0;
+      down_request[plane] = 0;
+    end
     hold_not_empty = 0;
     foreach (hold_disp_busy[port]) begin
       hold_disp_busy[port]  = 0;
@@ -562,8 +679,14 @@ module lpps_csr_tb;
     s_apb_psel = 0;
     s_apb_penable = 0;
     drive_events(no_events());
+    drive_lanes(no_events());
     reset_left = 3;
     repeat (5) step();
+    if (DIE) begin
+      bit error;
+      repeat (NP + 8) step();
+      apb_write(INT_STATUS, 32'hFF, 4'h1, error);
+    end
 
     case (test_name)
       "reset_values": test_reset_values();

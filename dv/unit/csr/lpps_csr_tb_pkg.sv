@@ -30,6 +30,14 @@ package lpps_csr_tb_pkg;
   localparam bit [11:0] FLOW_BYTES_HI = 12'h310;
   localparam bit [11:0] MCAST_GROUP = 12'h400;
 
+  // Link registers of the port die, one word per plane
+  localparam bit [11:0] LANE_UP = 12'h500;
+  localparam bit [11:0] LANE_DOWN = 12'h510;
+  localparam bit [11:0] CRC_ERR_COUNT = 12'h520;
+  localparam bit [11:0] NAK_COUNT = 12'h530;
+  localparam bit [11:0] REPLAY_COUNT = 12'h540;
+  localparam bit [11:0] DOWN_COUNT = 12'h550;
+
   localparam int NUM_GROUPS = `LPPS_NUM_GROUPS;
 
   // Error log table code of the resequencer links
@@ -42,6 +50,14 @@ package lpps_csr_tb_pkg;
   localparam int INT_ECC_UNCORR = 3;
   localparam int INT_FATAL = 4;
   localparam int INT_DRAINED = 5;
+  localparam int INT_LINK_DOWN = 6;
+  localparam int INT_LINKS_UP = 7;
+
+  // Link counters of a plane
+  localparam int LINK_CRC = 0;
+  localparam int LINK_NAK = 1;
+  localparam int LINK_REPLAY = 2;
+  localparam int LINK_DOWN = 3;
 
   typedef enum {
     KIND_NONE,
@@ -88,6 +104,24 @@ package lpps_csr_tb_pkg;
     bit [3:0] reasm_busy[];
     bit [3:0] plane_empty;
 
+    // Lanes of the port die, by plane: lane state, strobes and replay
+    // buffer errors, one bit per port
+    bit [3:0] plane_avail;
+    bit [3:0] plane_down;
+    bit [15:0] lane_up[4];
+    bit [15:0] link_down[4];
+    bit [15:0] link_crc[4];
+    bit [15:0] link_nak[4];
+    bit [15:0] link_replay[4];
+    bit [15:0] link_corr[4];
+    bit [15:0] link_uncorr[4];
+    bit [15:0] link_fatal[4];
+
+    // Filled in by the model: a down of a plane in use, and a plane whose
+    // lanes all came up
+    bit fatal_down;
+    bit links_up;
+
     function new(int num_ports);
       this.num_ports = num_ports;
       drop_class = new[num_ports];
@@ -121,6 +155,20 @@ package lpps_csr_tb_pkg;
       malformed = 0;
       lenerr = 0;
       plane_empty = 4'hF;
+      plane_avail = 0;
+      plane_down = 0;
+      fatal_down = 0;
+      links_up = 0;
+      for (int plane = 0; plane < 4; plane++) begin
+        lane_up[plane] = 0;
+        link_down[plane] = 0;
+        link_crc[plane] = 0;
+        link_nak[plane] = 0;
+        link_replay[plane] = 0;
+        link_corr[plane] = 0;
+        link_uncorr[plane] = 0;
+        link_fatal[plane] = 0;
+      end
       for (int port = 0; port < num_ports; port++) begin
         drop_class[port] = 0;
         ibuf_corr[port] = 0;
@@ -186,6 +234,20 @@ package lpps_csr_tb_pkg;
         plane_empty[plane] = $urandom_range(99) >= busy_percent;
       end
     endfunction
+
+    // Link strobes of every lane, each at its rate in percent
+    function void randomize_link(int link_percent, int ecc_percent);
+      for (int plane = 0; plane < 4; plane++) begin
+        for (int port = 0; port < num_ports; port++) begin
+          link_crc[plane][port] = $urandom_range(99) < link_percent;
+          link_nak[plane][port] = $urandom_range(99) < link_percent;
+          link_replay[plane][port] = $urandom_range(99) < link_percent;
+          link_corr[plane][port] = $urandom_range(999) < 10 * ecc_percent;
+          link_uncorr[plane][port] = $urandom_range(999) < 3 * ecc_percent;
+          link_fatal[plane][port] = $urandom_range(999) < ecc_percent;
+        end
+      end
+    endfunction
   endclass
 
   // One build of the register block, as the register table describes it
@@ -198,6 +260,7 @@ package lpps_csr_tb_pkg;
     bit has_mcast;
     bit has_drain;
     bit has_flowstats;
+    bit die_build;
 
     bit [3:0] plane_enable;
     bit lossless[4];
@@ -207,8 +270,8 @@ package lpps_csr_tb_pkg;
     bit [15:0] reseq_weight[4];
     bit [11:0] pool_min[4];
     bit [11:0] pool_cap[4];
-    bit [5:0] int_status;
-    bit [5:0] int_enable;
+    bit [7:0] int_status;
+    bit [7:0] int_enable;
     bit [31:0] drop_count[][4];
     bit [31:0] malformed_count[];
     bit [31:0] lenerr_count[];
@@ -243,8 +306,21 @@ package lpps_csr_tb_pkg;
 
     bit [15:0] mcast_group[NUM_GROUPS];
 
+    // Port die. The effective enable of each plane, planes waiting for their
+    // lanes to be seen down after a down, planes in use, and the lane inputs
+    // of the cycle before. Link strobes reach the registers two cycles later
+    // than the memory errors of the core, from the third cycle after them.
+    bit [3:0] effective_enable;
+    bit [3:0] waiting;
+    bit [3:0] in_use;
+    bit [3:0] avail_before;
+    bit [15:0] lane_up_before[4];
+    bit [15:0] lane_down[4];
+    bit [31:0] link_count[4][4];
+    csr_cycle link_staged[2];
+
     function new(int num_ports, int lmax, int ibuf_cells, int ebuf_cells, bit has_mcast,
-                 bit has_drain, bit has_flowstats);
+                 bit has_drain, bit has_flowstats, bit die_build);
       this.num_ports = num_ports;
       this.num_planes = 4;
       this.lmax = lmax;
@@ -253,6 +329,7 @@ package lpps_csr_tb_pkg;
       this.has_mcast = has_mcast;
       this.has_drain = has_drain;
       this.has_flowstats = has_flowstats;
+      this.die_build = die_build;
       drop_count = new[num_ports];
       malformed_count = new[num_ports];
       lenerr_count = new[num_ports];
@@ -273,7 +350,18 @@ package lpps_csr_tb_pkg;
         enable_low_cycles[c] = 0;
       end
       int_status = 0;
-      int_enable = 6'h3B;
+      int_enable = die_build ? 8'h7B : 8'h3B;
+      effective_enable = 0;
+      waiting = 0;
+      in_use = 0;
+      avail_before = 0;
+      for (int plane = 0; plane < 4; plane++) begin
+        lane_up_before[plane] = 0;
+        lane_down[plane] = 0;
+        for (int kind = 0; kind < 4; kind++) link_count[plane][kind] = 0;
+      end
+      link_staged[0] = null;
+      link_staged[1] = null;
       for (int port = 0; port < num_ports; port++) begin
         for (int c = 0; c < 4; c++) drop_count[port][c] = 0;
         malformed_count[port] = 0;
@@ -303,7 +391,9 @@ package lpps_csr_tb_pkg;
     endfunction
 
     function bit [31:0] build_value();
-      return {8'd1, 5'd0, has_flowstats, has_drain, has_mcast, 4'd4, 4'd4, 8'(num_ports)};
+      return {
+        8'd1, 4'd0, die_build, has_flowstats, has_drain, has_mcast, 4'd4, 4'd4, 8'(num_ports)
+      };
     endfunction
 
     function bit [31:0] limits_value();
@@ -339,6 +429,14 @@ package lpps_csr_tb_pkg;
         port = int'(address[7:2]);
         return has_mcast ? KIND_RW : KIND_NONE;
       end
+      if (address[11:8] == 4'h5 && die_build && int'(address[3:2]) < num_planes) begin
+        case (address[7:4])
+          4'h0: return KIND_RO;
+          4'h1: return KIND_W1C;
+          4'h2, 4'h3, 4'h4, 4'h5: return KIND_RC;
+          default: ;
+        endcase
+      end
       return KIND_NONE;
     endfunction
 
@@ -352,9 +450,9 @@ package lpps_csr_tb_pkg;
         BUILD: return build_value();
         LIMITS: return limits_value();
         PLANE_EN: return {28'd0, plane_enable};
-        PLANE_STATUS: return {24'd0, plane_enable, drained};
-        INT_STATUS: return {26'd0, int_status};
-        INT_ENABLE: return {26'd0, int_enable};
+        PLANE_STATUS: return {24'd0, die_build ? effective_enable : plane_enable, drained};
+        INT_STATUS: return {24'd0, int_status};
+        INT_ENABLE: return {24'd0, int_enable};
         ECC_CORR_COUNT: return ecc_corr_count;
         ECC_UNCORR_COUNT: return ecc_uncorr_count;
         ERRLOG0: return {4'd0, log_addr, 4'd0, log_port, 3'd0, log_egress, 1'b0, log_kind, log_valid};
@@ -374,6 +472,11 @@ package lpps_csr_tb_pkg;
         8'h09: return {20'd0, pool_cap[c]};
         default: ;
       endcase
+      if (address[11:8] == 4'h5) begin
+        if (address[7:4] == 4'h0) return {16'd0, lane_up_before[c]};
+        if (address[7:4] == 4'h1) return {16'd0, lane_down[c]};
+        return link_count[c][int'(address[7:4])-2];
+      end
       if (address[11:8] == 4'h1) return drop_count[port][c];
       if (address[11:8] == 4'h4) return {16'd0, mcast_group[port]};
       if (address[11:6] == 6'h08) return malformed_count[port];
@@ -413,13 +516,18 @@ package lpps_csr_tb_pkg;
         if (address == ECC_CORR_COUNT) ecc_corr_count = 0;
         else if (address == ECC_UNCORR_COUNT) ecc_uncorr_count = 0;
         else if (address == ERRLOG0) clear_log();
+        else if (address[11:8] == 4'h5) link_count[c][int'(address[7:4])-2] = 0;
         else if (address[11:8] == 4'h1) drop_count[port][c] = 0;
         else if (address[11:6] == 6'h08) malformed_count[port] = 0;
         else lenerr_count[port] = 0;
         return 0;
       end
+      if (kind == KIND_W1C && address == INT_STATUS) begin
+        int_status &= ~(data[7:0] & {8{strobe[0]}});
+        return 0;
+      end
       if (kind == KIND_W1C) begin
-        int_status &= ~(data[5:0] & {6{strobe[0]}});
+        lane_down[c] &= ~(data[15:0] & {{8{strobe[1]}}, {8{strobe[0]}}});
         return 0;
       end
       case (address)
@@ -428,7 +536,7 @@ package lpps_csr_tb_pkg;
           return 0;
         end
         INT_ENABLE: begin
-          int_enable = merged[5:0];
+          int_enable = merged[7:0] & (die_build ? 8'hFF : 8'h3F);
           return 0;
         end
         FLOW_SEL: begin
@@ -531,6 +639,33 @@ package lpps_csr_tb_pkg;
       end
     endfunction
 
+    // Link strobes and lane events of a cycle, two cycles after it
+    function void apply_link_events(csr_cycle in);
+      int corr = 0;
+      int uncorr = 0;
+      for (int plane = 0; plane < num_planes; plane++) begin
+        int counts[4];
+        counts[LINK_CRC] = $countones(in.link_crc[plane]);
+        counts[LINK_NAK] = $countones(in.link_nak[plane]);
+        counts[LINK_REPLAY] = $countones(in.link_replay[plane]);
+        counts[LINK_DOWN] = $countones(in.link_down[plane]);
+        for (int kind = 0; kind < 4; kind++) begin
+          link_count[plane][kind] = add_saturated(link_count[plane][kind], counts[kind]);
+        end
+        lane_down[plane] |= in.link_down[plane];
+        if (in.link_down[plane] != 0) int_status[INT_LINK_DOWN] = 1;
+        corr += $countones(in.link_corr[plane]);
+        uncorr += $countones(in.link_uncorr[plane]) + $countones(in.link_fatal[plane]);
+        if (in.link_corr[plane] != 0) int_status[INT_ECC_CORR] = 1;
+        if (in.link_uncorr[plane] != 0) int_status[INT_ECC_UNCORR] = 1;
+        if (in.link_fatal[plane] != 0) int_status[INT_FATAL] = 1;
+      end
+      ecc_corr_count = add_saturated(ecc_corr_count, corr);
+      ecc_uncorr_count = add_saturated(ecc_uncorr_count, uncorr);
+      if (in.fatal_down) int_status[INT_FATAL] = 1;
+      if (in.links_up) int_status[INT_LINKS_UP] = 1;
+    endfunction
+
     // Events at the end of the cycle, after the access. stat_pkts and
     // stat_bytes are the flow counters the resequencers present this cycle.
     function void events(csr_cycle in, bit [31:0] stat_pkts[], bit [47:0] stat_bytes[]);
@@ -574,6 +709,26 @@ package lpps_csr_tb_pkg;
         drained_now[plane] = idle && enable_low_cycles[plane] >= 4 && !plane_enable[plane];
       end
       if ((drained_now & ~drained) != 0) int_status[INT_DRAINED] = 1;
+
+      // Port die: a plane is used only while every lane pair is up, from a
+      // rise of PLANE_EN or of its lanes, and is in use from that rise until
+      // it reads drained. A down clears the enable until the lanes have been
+      // seen down and all up again.
+      if (die_build) begin
+        bit [3:0] ready = in.plane_avail & ~in.plane_down & ~waiting;
+        bit [3:0] enable_now = (has_drain ? plane_enable : 4'hF) & ready;
+        bit [3:0] rise = enable_now & ~effective_enable;
+        if (link_staged[1] != null) apply_link_events(link_staged[1]);
+        link_staged[1] = link_staged[0];
+        in.fatal_down = (in.plane_down & in_use) != 0;
+        in.links_up = (in.plane_avail & ~avail_before) != 0;
+        link_staged[0] = in;
+        in_use = rise | (in_use & ~drained_now);
+        waiting = in.plane_down | (waiting & in.plane_avail);
+        effective_enable = enable_now;
+        avail_before = in.plane_avail;
+        for (int plane = 0; plane < 4; plane++) lane_up_before[plane] = in.lane_up[plane];
+      end
       drained = drained_now;
 
       // Flow fetch: the select reaches the resequencers in the cycle after

@@ -2,7 +2,7 @@
 
   task automatic test_reset_values();
     bit [31:0] build = {
-      8'd1, 5'd0, HAS_FLOWSTATS, HAS_DRAIN, HAS_MCAST, 4'(NC), 4'(NK), 8'(NP)
+      8'd1, 4'd0, DIE, HAS_FLOWSTATS, HAS_DRAIN, HAS_MCAST, 4'(NC), 4'(NK), 8'(NP)
     };
     bit [31:0] limits = {8'(LMAX), 12'(EBUF_CELLS / 8), 12'(IBUF_CELLS / 8)};
     event_percent = 0;
@@ -19,7 +19,7 @@
       expect_read(POOL_CAP + 12'(4 * c), 32'(EBUF_CELLS - 3 * LMAX), "POOL_CAP");
     end
     expect_read(INT_STATUS, 32'd0, "INT_STATUS");
-    expect_read(INT_ENABLE, 32'h0000_003B, "INT_ENABLE");
+    expect_read(INT_ENABLE, DIE ? 32'h0000_007B : 32'h0000_003B, "INT_ENABLE");
     for (int port = 0; port < NP; port++) begin
       for (int c = 0; c < 4; c++) begin
         expect_read(DROP_COUNT + 12'(4 * (4 * port + c)), 32'd0, "DROP_COUNT");
@@ -121,7 +121,7 @@
 
     // Reserved bits read back as zero
     apb_write(INT_ENABLE, 32'hFFFF_FFFF, 4'hF, error);
-    expect_read(INT_ENABLE, 32'h0000_003F, "INT_ENABLE all ones");
+    expect_read(INT_ENABLE, DIE ? 32'h0000_00FF : 32'h0000_003F, "INT_ENABLE all ones");
   endtask
 
   task automatic test_rc();
@@ -184,6 +184,13 @@
     bit [31:0] data;
     bit error;
     event_percent = 0;
+    if (DIE) begin
+      outside = outside.find(address) with (address != LANE_UP);
+      outside.push_back(12'h560);
+      outside.push_back(12'h5FC);
+      outside.push_back(12'h502);
+      outside.push_back(12'h600);
+    end
     if (NP < 16) begin
       outside.push_back(DROP_COUNT + 12'(16 * NP));
       outside.push_back(MALFORMED_COUNT + 12'(4 * NP));
@@ -385,7 +392,7 @@
     step();
     if (rst_n !== 1'b0 || !s_apb_psel || s_apb_penable) fail("setup phase not in reset");
     while (!op.done) step();
-    if (op.done_after_reset != 2 || op.read_data !== 32'h3B || op.error) begin
+    if (op.done_after_reset != 2 || op.read_data !== (DIE ? 32'h7B : 32'h3B) || op.error) begin
       fail($sformatf("access after reset done in cycle %0d, read %h error %b",
                      op.done_after_reset, op.read_data, op.error));
     end

@@ -1,0 +1,1 @@
++define+LPPS_CSR_TB_DIE_BUILD
