@@ -635,6 +635,7 @@ module lpps_csr_tb;
   endfunction
 
   `include "lpps_csr_tb_tests.svh"
+  `include "lpps_csr_tb_die_tests.svh"
 
   initial begin
     model = new(NP, LMAX, IBUF_CELLS, EBUF_CELLS, HAS_MCAST, HAS_DRAIN, HAS_FLOWSTATS, DIE);
@@ -706,6 +707,13 @@ module lpps_csr_tb;
       "flow_stats": test_flow_stats();
       "mcast_groups": test_mcast_groups();
       "random": test_random();
+      "die_enable": test_die_enable();
+      "die_fatal": test_die_fatal();
+      "die_lanes": test_die_lanes();
+      "die_counters": test_die_counters();
+      "die_ecc": test_die_ecc();
+      "die_reset": test_die_reset();
+      "die_random": test_die_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (4) step();
