@@ -791,6 +791,8 @@ The port die's register block is that of ``lpps_top`` with the changes below. ``
 
 The counters add every event of a cycle and count like the other counters of the block. ``LANE_UP`` shows the cycle before the access phase. A lane pair that goes down only because another lane pair of its plane went down is counted in neither ``LANE_DOWN`` nor ``DOWN_COUNT``. The plane die keeps its own counters per lane (`Plane die registers`_).
 
+The strobes of the lanes are registered and counted per plane before they reach the registers, so an event in cycle ``t`` (a link strobe, a replay buffer error, a down of a plane in use or the last lane of a plane coming up) is seen in the counters, ``LANE_DOWN`` and ``INT_STATUS`` from cycle ``t + 3``. A read or a clearing write in cycle ``t + 2`` meets it as an event of its own cycle. The effective enable is a register too: a down strobed in cycle ``t`` clears it from ``t + 1``, and a plane whose last lane pair is up in cycle ``t`` is enabled from ``t + 2``, behind the register of ``s_plane_avail`` in ``lpps_port_side``. A double-bit error in a stored header counts in ``ECC_UNCORR_COUNT`` like one in a cell body, and sets FATAL rather than ECC_UNCORR. Because the effective enables are clear from reset, ``PLANE_STATUS`` reads 0 after reset on the port die, and 0xF0 once every lane is up.
+
 Plane die ports
 ~~~~~~~~~~~~~~~
 

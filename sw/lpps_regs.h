@@ -29,6 +29,14 @@
 #define LPPS_REG_FLOW_BYTES_HI        0x310u
 #define LPPS_REG_MCAST_GROUP(g)       (0x400u + 4u * (unsigned)(g))
 
+/* Port die only: link registers of plane p, outside the map in lpps_top */
+#define LPPS_REG_LANE_UP(p)           (0x500u + 4u * (unsigned)(p))
+#define LPPS_REG_LANE_DOWN(p)         (0x510u + 4u * (unsigned)(p))
+#define LPPS_REG_CRC_ERR_COUNT(p)     (0x520u + 4u * (unsigned)(p))
+#define LPPS_REG_NAK_COUNT(p)         (0x530u + 4u * (unsigned)(p))
+#define LPPS_REG_REPLAY_COUNT(p)      (0x540u + 4u * (unsigned)(p))
+#define LPPS_REG_DOWN_COUNT(p)        (0x550u + 4u * (unsigned)(p))
+
 /* Array sizes of the full build */
 #define LPPS_MAX_PORTS                16u
 #define LPPS_NUM_PLANES               4u
@@ -51,6 +59,8 @@
 #define LPPS_BUILD_DRAIN_MASK         0x00020000u
 #define LPPS_BUILD_FLOWSTATS_SHIFT    18u
 #define LPPS_BUILD_FLOWSTATS_MASK     0x00040000u
+#define LPPS_BUILD_PORT_DIE_SHIFT     19u
+#define LPPS_BUILD_PORT_DIE_MASK      0x00080000u
 #define LPPS_BUILD_VERSION_SHIFT      24u
 #define LPPS_BUILD_VERSION_MASK       0xFF000000u
 
@@ -66,7 +76,8 @@
 #define LPPS_PLANE_EN_SHIFT           0u
 #define LPPS_PLANE_EN_MASK            0x0000000Fu
 
-/* PLANE_STATUS */
+/* PLANE_STATUS. On the port die the enabled bits show the effective
+ * enables: PLANE_EN with every lane pair of the plane up. */
 #define LPPS_PLANE_STATUS_DRAINED_SHIFT 0u
 #define LPPS_PLANE_STATUS_DRAINED_MASK  0x0000000Fu
 #define LPPS_PLANE_STATUS_ENABLED_SHIFT 4u
@@ -100,6 +111,13 @@
 #define LPPS_INT_FATAL                0x00000010u
 #define LPPS_INT_DRAINED              0x00000020u
 #define LPPS_INT_ALL                  0x0000003Fu
+#define LPPS_INT_ENABLE_RESET         0x0000003Bu
+
+/* Port die only: INT_STATUS and INT_ENABLE bits 6 and 7 */
+#define LPPS_INT_LINK_DOWN            0x00000040u
+#define LPPS_INT_LINKS_UP             0x00000080u
+#define LPPS_INT_ALL_PORT_DIE         0x000000FFu
+#define LPPS_INT_ENABLE_RESET_PORT_DIE 0x0000007Bu
 
 /* ERRLOG0 */
 #define LPPS_ERRLOG0_VALID_SHIFT      0u
@@ -155,5 +173,9 @@
 /* MCAST_GROUP, destination bitmap */
 #define LPPS_MCAST_GROUP_SHIFT        0u
 #define LPPS_MCAST_GROUP_MASK         0x0000FFFFu
+
+/* Port die only: LANE_UP and LANE_DOWN, bit i for lane pair (p, i) */
+#define LPPS_LANE_SHIFT               0u
+#define LPPS_LANE_MASK                0x0000FFFFu
 
 #endif /* LPPS_REGS_H */
