@@ -1,7 +1,7 @@
 // APB4 register block
 //
-// The APB slave of the core, with the register file, counters, error log and
-// flow statistics in submodules. We decode the address page by page and run
+// The APB slave of the core, with the register file, counters, error log,
+// flow statistics and on the port die the link registers in submodules. We decode the address page by page and run
 // the value checks in the setup phase, and keep the result and the write data
 // in registers, so the access phase drives PRDATA and PSLVERR and writes from
 // registers alone. PREADY is low in reset and in the cycle after it and high

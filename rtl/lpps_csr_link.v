@@ -3,9 +3,9 @@
 // The effective plane enables, the in-use state of each plane, and the lane
 // status and event counters of the die build. A plane's enable follows
 // PLANE_EN only while every lane pair of the plane is up, and after a down it
-// stays clear until the lanes have come up again. The link strobes of all 64
-// lanes are registered, then counted per plane in a second stage, and reach
-// the counters, LANE_DOWN and the interrupt events from there, so every link
+// stays clear until the lanes have come up again. The strobes of every lane
+// are registered, then counted per plane in a second stage, and reach the
+// counters, LANE_DOWN and the interrupt events from there, so every link
 // event is seen in the registers from the third cycle after its strobe.
 `include "lpps_defs.vh"
 
