@@ -26,6 +26,14 @@ localparam int ADDR_FLOW_BYTES_LO = 'h30C;
 localparam int ADDR_FLOW_BYTES_HI = 'h310;
 localparam int ADDR_MCAST_GROUP = 'h400;
 
+// Link registers of the port die, one word per plane
+localparam int ADDR_LANE_UP = 'h500;
+localparam int ADDR_LANE_DOWN = 'h510;
+localparam int ADDR_CRC_ERR_COUNT = 'h520;
+localparam int ADDR_NAK_COUNT = 'h530;
+localparam int ADDR_REPLAY_COUNT = 'h540;
+localparam int ADDR_DOWN_COUNT = 'h550;
+
 localparam int INT_LENERR = 0;
 localparam int INT_MALFORMED = 1;
 
@@ -88,6 +96,10 @@ class lpps_env;
   logic [NUM_PLANES*NUM_PORTS-1:0] pin_valid;
   logic [NUM_PLANES*NUM_PORTS-1:0] pin_sop;
   logic [NUM_PLANES*NUM_PORTS*HDR_W-1:0] pin_hdr;
+
+  // Effective plane enable of the port die, which takes the place of PLANE_EN there
+  logic [NUM_PLANES-1:0] plane_enable;
+  logic [NUM_PLANES-1:0] plane_enable_before;
 
   // Driven in the next cycle
   bit rst_next;
@@ -208,6 +220,12 @@ class lpps_env;
     int_status = 0;
     voq_cells  = 0;
     foreach (source[k]) source[k].abandon();
+
+    // The port die starts with every plane out of use until its lanes are up
+    if (DIE_BUILD) begin
+      settings.plane_era[0].mask = 0;
+      plane_enable_before = '0;
+    end
   endfunction
 
   function void reset_mirror();
@@ -220,7 +238,7 @@ class lpps_env;
       mirror[ADDR_POOL_MIN+4*c] = LMAX;
       mirror[ADDR_POOL_CAP+4*c] = EBUF_CELLS - 3 * LMAX;
     end
-    mirror[ADDR_INT_ENABLE] = 'h3B;
+    mirror[ADDR_INT_ENABLE] = DIE_BUILD ? 'h7B : 'h3B;
     mirror[ADDR_FLOW_SEL]   = 0;
     for (int g = 0; g < NUM_GROUPS; g++) mirror[ADDR_MCAST_GROUP+4*g] = 0;
   endfunction
@@ -242,7 +260,12 @@ class lpps_env;
     if (addr >= ADDR_CLASS_CFG && addr < ADDR_CLASS_CFG + 16) return 'h0FFF_000F;
     if (addr >= ADDR_ISCH_WEIGHT && addr < ADDR_RESEQ_WEIGHT + 16) return 'hFFFF;
     if (is_pool_min(addr) || is_pool_cap(addr)) return 'hFFF;
-    if (addr == ADDR_INT_STATUS || addr == ADDR_INT_ENABLE) return 'h3F;
+    if (addr == ADDR_INT_STATUS || addr == ADDR_INT_ENABLE) return DIE_BUILD ? 'hFF : 'h3F;
+    if (DIE_BUILD && addr >= ADDR_LANE_UP && addr < ADDR_LANE_UP + 4 * NUM_PLANES) return -1;
+    if (DIE_BUILD && addr >= ADDR_LANE_DOWN && addr < ADDR_LANE_DOWN + 4 * NUM_PLANES)
+      return (1 << NUM_PORTS) - 1;
+    if (DIE_BUILD && addr >= ADDR_CRC_ERR_COUNT && addr < ADDR_DOWN_COUNT + 4 * NUM_PLANES)
+      return 'hFFFF_FFFF;
     if (addr == ADDR_ECC_CORR || addr == ADDR_ECC_UNCORR || addr == ADDR_ERRLOG0)
       return 'hFFFF_FFFF;
     if (addr >= ADDR_DROP_COUNT && addr < ADDR_DROP_COUNT + 16 * NUM_PORTS) return 'hFFFF_FFFF;
@@ -320,6 +343,9 @@ class lpps_env;
       int_status &= ~request.data[5:0];
       return;
     end
+    if (DIE_BUILD && request.addr >= ADDR_LANE_DOWN &&
+        request.addr < ADDR_DOWN_COUNT + 4 * NUM_PLANES)
+      return;
     if (is_counter(request.addr)) begin
       clear_counter(request.addr);
       return;
@@ -330,7 +356,8 @@ class lpps_env;
     entry.value = value;
     entry.from = request.t_done + 1;
     pending.push_back(entry);
-    if (request.addr == ADDR_PLANE_EN) settings.set_planes(request.t_done + 2, value[3:0]);
+    if (request.addr == ADDR_PLANE_EN && !DIE_BUILD)
+      settings.set_planes(request.t_done + 2, value[3:0]);
   endfunction
 
   function void clear_counter(int addr);
@@ -425,6 +452,17 @@ class lpps_env;
     if (s_pause !== '0) fail($sformatf("s_pause %h during reset", s_pause));
     if (irq !== 1'b0) fail("irq high during reset");
     if (prdata !== '0) fail($sformatf("APB prdata %h during reset", prdata));
+  endfunction
+
+  // A change of the effective enable seen in this cycle holds for dispatches from the next
+  // one, as a PLANE_EN write does in the single-die core.
+  function void follow_plane_enable();
+    if ($isunknown(plane_enable)) begin
+      fail($sformatf("effective plane enable is %b", plane_enable));
+      return;
+    end
+    if (plane_enable != plane_enable_before) settings.set_planes(cycle + 1, plane_enable);
+    plane_enable_before = plane_enable;
   endfunction
 
   function void observe_planes();
@@ -591,6 +629,7 @@ class lpps_env;
 
       lenerr_before = length_error_total();
       apply_pending();
+      if (DIE_BUILD) follow_plane_enable();
       observe_planes();
       observe_dispatch();
       check_pause();

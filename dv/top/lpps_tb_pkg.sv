@@ -27,6 +27,11 @@ package lpps_tb_pkg;
 `else
   localparam bit HAS_DRAIN = 1;
 `endif
+`ifdef LPPS_TB_DIE
+  localparam bit DIE_BUILD = 1;
+`else
+  localparam bit DIE_BUILD = 0;
+`endif
 `ifdef LPPS_NO_FLOWSTATS
   localparam bit HAS_FLOWSTATS = 0;
 `else

@@ -145,6 +145,9 @@ task automatic finish_test(longint drain_limit = 100000);
              "INT_STATUS %h at the end, expected LENERR and MALFORMED %b", data, env.int_status[1:0]
              ));
   apb_expect(ADDR_ECC_UNCORR, 0, "ECC_UNCORR_COUNT");
+`ifdef LPPS_TB_DIE
+  die_finish();
+`endif
 
   $display("figure: packets admitted %0d, dropped %0d, copies checked at egress %0d", admitted,
            drops, env.board.checked);
@@ -971,7 +974,7 @@ task automatic test_registers();
   int build;
   int outside[] = '{'h00C, 'h018, 'h0A0, 'h3FC, 'h500, 'hFFC};
   build = NUM_PORTS | (NUM_PLANES << 8) | (NUM_CLASSES << 12) | (HAS_MCAST << 16) |
-      (HAS_DRAIN << 17) | (HAS_FLOWSTATS << 18) | (1 << 24);
+      (HAS_DRAIN << 17) | (HAS_FLOWSTATS << 18) | (DIE_BUILD << 19) | (1 << 24);
 
   // Reset values
   apb_expect(ADDR_ID, 32'h4C50_5053, "ID");
@@ -979,8 +982,8 @@ task automatic test_registers();
   apb_expect(ADDR_LIMITS, (IBUF_CELLS / 8) | ((EBUF_CELLS / 8) << 12) | (LMAX << 24), "LIMITS");
   apb_expect(ADDR_PLANE_EN, 'hF, "PLANE_EN");
   apb_expect(ADDR_PLANE_STATUS, 'hF0, "PLANE_STATUS");
-  apb_expect(ADDR_INT_STATUS, 0, "INT_STATUS");
-  apb_expect(ADDR_INT_ENABLE, 'h3B, "INT_ENABLE");
+  apb_expect(ADDR_INT_STATUS, DIE_BUILD ? 'h80 : 0, "INT_STATUS");
+  apb_expect(ADDR_INT_ENABLE, DIE_BUILD ? 'h7B : 'h3B, "INT_ENABLE");
   foreach (env.mirror[addr]) apb_expect(addr, env.mirror[addr], "at reset");
   for (int addr = ADDR_ECC_CORR; addr <= ADDR_ERRLOG1; addr += 4)
     if (env.field_mask(addr) != -2) apb_expect(addr, 0, "at reset");
@@ -1097,6 +1100,9 @@ initial begin
   while (!(env.started && env.rst_before)) @(ticked);
   while (env.tready_seen != '1 && env.cycle < env.t_release + 20) @(ticked);
   $display("test %s on %0d ports", test_name, NUM_PORTS);
+`ifdef LPPS_TB_DIE
+  die_start();
+`endif
 
   case (test_name)
     "smoke":          test_smoke();
@@ -1125,6 +1131,9 @@ initial begin
       error_test(test_name, known);
       if (!known) cover_test(test_name, known);
       if (!known) egress_test(test_name, known);
+`ifdef LPPS_TB_DIE
+      if (!known) die_test(test_name, known);
+`endif
       if (!known) begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");

@@ -1,0 +1,104 @@
+// PHY model of one lane in one direction: fixed latency, bit flips and its up status
+module lpps_die_phy #(
+    parameter int BEAT_W  = 128,
+    parameter int SIDE_W  = 40,
+    parameter int LAT_MAX = 8
+) (
+    input logic tx_clk,
+    input logic tx_valid,
+    input logic [BEAT_W-1:0] tx_data,
+    input logic [SIDE_W-1:0] tx_side,
+    output logic tx_phy_up,
+
+    input logic rx_clk,
+    output logic rx_valid,
+    output logic [BEAT_W-1:0] rx_data,
+    output logic [SIDE_W-1:0] rx_side,
+    output logic rx_phy_up,
+
+    input var int latency,
+    input var bit up,
+    input var real frame_error_rate,
+    input var int hit_requests,
+    output int hits_done,
+    output longint frames,
+    output longint cell_frames,
+    output longint flipped_frames
+);
+  localparam int FLIT_W = BEAT_W + SIDE_W;
+
+  logic [LAT_MAX-1:0] valid_line;
+  logic [FLIT_W-1:0] flit_line[LAT_MAX];
+
+  // Position in the frame, counted from the first flit of a run of valid flits
+  int flit;
+  bit run;
+  int flip_flit;
+  int flip_bit;
+  bit hit_this_frame;
+
+  initial begin
+    valid_line = '0;
+    foreach (flit_line[k]) flit_line[k] = '0;
+    hits_done = 0;
+    frames = 0;
+    cell_frames = 0;
+    flipped_frames = 0;
+    flit = 0;
+    run = 0;
+    flip_flit = -1;
+  end
+
+  // Status as each die sees it in its own clock
+  always @(posedge tx_clk) tx_phy_up <= up;
+  always @(posedge rx_clk) rx_phy_up <= up;
+
+  // The line is clocked by the receiver, so the flit seen at a receiver edge is
+  // delivered latency edges later.
+  always @(posedge rx_clk) begin
+    logic [FLIT_W-1:0] flit_in;
+    bit valid_in;
+    valid_in = (tx_valid === 1'b1) && up;
+    flit_in  = {tx_side, tx_data};
+    if (!valid_in) begin
+      run = 0;
+    end else begin
+      if (!run) flit = 0;
+      run = 1;
+
+      // Each frame is hit with the given rate, or when a test asks for the next cell frame
+      if (flit == 0) begin
+        frames++;
+        flip_flit = -1;
+        hit_this_frame = 0;
+        if (tx_side[1:0] == 2'd1) cell_frames++;
+        if (tx_side[1:0] == 2'd1 && hits_done < hit_requests) begin
+          hits_done++;
+          hit_this_frame = 1;
+          flip_flit = 0;
+          flip_bit = $urandom_range(BEAT_W - 1);
+        end else if (frame_error_rate > 0.0 &&
+                     real'($urandom) / 4294967296.0 < frame_error_rate) begin
+          hit_this_frame = 1;
+          flip_flit = $urandom_range(3);
+          flip_bit = $urandom_range(FLIT_W - 1);
+        end
+        if (hit_this_frame) flipped_frames++;
+      end
+      if (flit == flip_flit) flit_in[flip_bit] = ~flit_in[flip_bit];
+      flit = (flit + 1) % 4;
+    end
+
+    valid_line[0] <= valid_in;
+    flit_line[0]  <= flit_in;
+    for (int k = 1; k < LAT_MAX; k++) begin
+      valid_line[k] <= valid_line[k-1];
+      flit_line[k]  <= flit_line[k-1];
+    end
+  end
+
+  always_comb begin
+    rx_valid = valid_line[latency-1];
+    {rx_side, rx_data} = flit_line[latency-1];
+  end
+endmodule

@@ -1,0 +1,472 @@
+// Tests of the die build, included in lpps_die_tb after the shared tests
+
+// What a test allows at its end
+bit die_downs_allowed;
+
+// Lane pairs up before the test's traffic, unless it starts from the first cycle after reset
+task automatic die_start();
+  $display("figure: channel latency %0d to %0d cycles%s, plane die clock phases %.3f %.3f %.3f %.3f ns",
+           min_latency(), max_latency(), (lat_setting > 0) ? "" : " (spread over the lanes)",
+           plane_phase[0], plane_phase[1], plane_phase[2 % NUM_PLANES], plane_phase[3 % NUM_PLANES]);
+  if (error_rate > 0.0) $display("figure: frame error rate %.1e on every lane", error_rate);
+  if ($test$plusargs("FROM_RESET")) return;
+  wait_planes('1, 5000, "bring-up after reset");
+  expect_lanes_up("after bring-up");
+  clear_link_counters();
+endtask
+
+// Link registers of both dies against the PHY models
+task automatic die_finish();
+  longint port_total[4];
+  longint plane_total[4];
+  longint flips[2];
+  expect_lanes_up("at the end");
+  read_link_counters();
+  foreach (port_total[k]) begin
+    port_total[k]  = 0;
+    plane_total[k] = 0;
+  end
+  flips = '{0, 0};
+  for (int p = 0; p < NUM_PLANES; p++) begin
+    longint to_port;
+    to_port = 0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      int lane;
+      lane = p * NUM_PORTS + i;
+      to_port += flips_since_clear(TO_PORT, lane);
+      flips[TO_PLANE] += flips_since_clear(TO_PLANE, lane);
+      for (int k = 0; k < 4; k++) plane_total[k] += plane_link[k][p][i];
+      if (!die_downs_allowed) begin
+        if (plane_link[LINK_DOWN][p][i] != 0)
+          env.fail($sformatf("plane die %0d: DOWN_COUNT[%0d] %0d", p, i,
+                             plane_link[LINK_DOWN][p][i]));
+        if (plane_link[LINK_CRC][p][i] > flips_since_clear(TO_PLANE, lane))
+          env.fail($sformatf("plane die %0d: CRC_ERR_COUNT[%0d] %0d with %0d frames hit", p, i,
+                             plane_link[LINK_CRC][p][i], flips_since_clear(TO_PLANE, lane)));
+        if (plane_link[LINK_NAK][p][i] > plane_link[LINK_CRC][p][i])
+          env.fail($sformatf("plane die %0d: NAK_COUNT[%0d] %0d above its CRC_ERR_COUNT %0d", p,
+                             i, plane_link[LINK_NAK][p][i], plane_link[LINK_CRC][p][i]));
+      end
+    end
+    flips[TO_PORT] += to_port;
+    for (int k = 0; k < 4; k++) port_total[k] += port_link[k][p];
+    if (!die_downs_allowed) begin
+      if (port_link[LINK_DOWN][p] != 0)
+        env.fail($sformatf("port die: DOWN_COUNT[%0d] %0d", p, port_link[LINK_DOWN][p]));
+      if (port_link[LINK_CRC][p] > to_port)
+        env.fail($sformatf("port die: CRC_ERR_COUNT[%0d] %0d with %0d frames hit", p,
+                           port_link[LINK_CRC][p], to_port));
+      if (port_link[LINK_NAK][p] > port_link[LINK_CRC][p])
+        env.fail($sformatf("port die: NAK_COUNT[%0d] %0d above its CRC_ERR_COUNT %0d", p,
+                           port_link[LINK_NAK][p], port_link[LINK_CRC][p]));
+    end
+  end
+  $display("figure: frames hit toward the planes %0d, toward the port die %0d", flips[TO_PLANE],
+           flips[TO_PORT]);
+  $display("figure: port die CRC errors %0d, NAKs %0d, replays %0d, downs %0d", port_total[0],
+           port_total[1], port_total[2], port_total[3]);
+  $display("figure: plane dies CRC errors %0d, NAKs %0d, replays %0d, downs %0d", plane_total[0],
+           plane_total[1], plane_total[2], plane_total[3]);
+
+  // Under a frame error rate both directions must have seen errors and replayed
+  if (error_rate > 0.0 && !die_downs_allowed) begin
+    if (flips[TO_PLANE] == 0 || flips[TO_PORT] == 0)
+      env.fail("the PHY models hit no frame under a frame error rate");
+    if (plane_total[LINK_CRC] == 0 || port_total[LINK_CRC] == 0)
+      env.fail("no CRC error counted under a frame error rate");
+    if (plane_total[LINK_REPLAY] == 0 || port_total[LINK_REPLAY] == 0)
+      env.fail("no replay counted under a frame error rate");
+  end
+endtask
+
+// Lanes that must go up once and stay up, with traffic (DL-1)
+task automatic test_die_bringup();
+  logic [31:0] data;
+  bit slverr;
+  foreach (enable_rises[p])
+    if (enable_rises[p] != 1 || enable_falls[p] != 0)
+      env.fail($sformatf("plane %0d: effective enable rose %0d and fell %0d times in bring-up",
+                         p, enable_rises[p], enable_falls[p]));
+  random_setup(run_load, 0);
+  wait_cycles(run_cycles);
+  foreach (enable_rises[p])
+    if (enable_rises[p] != 1 || enable_falls[p] != 0)
+      env.fail($sformatf("plane %0d: effective enable rose %0d and fell %0d times", p,
+                         enable_rises[p], enable_falls[p]));
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[6] !== 1'b0 || data[4] !== 1'b0 || data[7] !== 1'b1)
+    env.fail($sformatf("port die INT_STATUS %h after bring-up, expected LINKS_UP alone", data));
+  for (int p = 0; p < NUM_PLANES; p++) begin
+    plane_expect(p, PD_LANE_DOWN, 0, "LANE_DOWN after bring-up");
+    plane_read(p, PD_INT_STATUS, data, slverr);
+    if (data[0] !== 1'b0 || data[1] !== 1'b1 || data[4] !== 1'b0)
+      env.fail($sformatf("plane die %0d: INT_STATUS %h after bring-up", p, data));
+  end
+  for (int p = 0; p < NUM_PLANES; p++)
+    apb_expect(ADDR_LANE_DOWN + 4 * p, 0, $sformatf("LANE_DOWN[%0d] after bring-up", p));
+endtask
+
+// One corrupted cell frame in each direction: one CRC error, one NAK, one replay (DL-2)
+task automatic one_error(int direction, int lane);
+  longint start;
+  int p, i;
+  p = lane / NUM_PORTS;
+  i = lane % NUM_PORTS;
+  clear_link_counters();
+  phy_hit_requests[direction][lane]++;
+  start = env.cycle;
+  while (phy_hits_done[direction][lane] < phy_hit_requests[direction][lane] &&
+         env.cycle - start < 20000)
+    @(ticked);
+  if (phy_hits_done[direction][lane] < phy_hit_requests[direction][lane]) begin
+    env.fail($sformatf("%s carried no cell frame to hit", lane_name(direction, lane)));
+    return;
+  end
+  $display("figure: cell frame hit on %s (latency %0d) in cycle %0d", lane_name(direction, lane),
+           phy_latency[direction][lane], env.cycle);
+  wait_cycles(400);
+  read_link_counters();
+  foreach (plane_link[k, q, j]) begin
+    longint expected;
+    expected = 0;
+    if (q == p && j == i) begin
+      if (direction == TO_PLANE && (k == LINK_CRC || k == LINK_NAK)) expected = 1;
+      if (direction == TO_PORT && k == LINK_REPLAY) expected = 1;
+    end
+    if (plane_link[k][q][j] != expected)
+      env.fail($sformatf("plane die %0d: %s[%0d] %0d after one error on %s, expected %0d", q,
+                         LINK_NAMES[k], j, plane_link[k][q][j], lane_name(direction, lane),
+                         expected));
+  end
+  foreach (port_link[k, q]) begin
+    longint expected;
+    expected = 0;
+    if (q == p) begin
+      if (direction == TO_PORT && (k == LINK_CRC || k == LINK_NAK)) expected = 1;
+      if (direction == TO_PLANE && k == LINK_REPLAY) expected = 1;
+    end
+    if (port_link[k][q] != expected)
+      env.fail($sformatf("port die: %s[%0d] %0d after one error on %s, expected %0d",
+                         LINK_NAMES[k], q, port_link[k][q], lane_name(direction, lane), expected));
+  end
+endtask
+
+task automatic test_die_one_error();
+  foreach (env.source[s]) start_traffic(s, 0.3, LEN_ONE);
+  wait_cycles(500);
+  one_error(TO_PLANE, 2 * NUM_PORTS + 1);
+  one_error(TO_PORT, 1 * NUM_PORTS + NUM_PORTS - 1);
+  one_error(TO_PLANE, 0);
+  one_error(TO_PORT, 3 * NUM_PORTS);
+  clear_link_counters();
+endtask
+
+// The port die reset alone in traffic; the plane dies flush and the lanes come back (DL-3)
+task automatic test_die_port_reset();
+  longint start;
+  random_setup(0.6, 0);
+  wait_cycles(2000 + $urandom_range(300));
+  plane_follow_port = 0;
+  clear_enable_history();
+  env.request_reset(6);
+  while (env.rst_now) @(ticked);
+  while (!env.rst_now) @(ticked);
+  start = env.cycle;
+  $display("figure: port die reset alone released in cycle %0d with traffic", start);
+  wait_planes('1, 5000, "return after the port die reset");
+  foreach (enable_rises[p])
+    if (enable_rises[p] != 1 || enable_falls[p] != 0)
+      env.fail($sformatf("plane %0d: effective enable rose %0d and fell %0d times after the reset",
+                         p, enable_rises[p], enable_falls[p]));
+  wait_cycles(run_cycles);
+  die_downs_allowed = 1;
+endtask
+
+// Drain of plane 2 with unequal lane latencies, then its die reset alone (DL-4)
+task automatic drain_plane(int plane, output longint drained_at, input int enables = 'hF);
+  logic [31:0] data;
+  longint start;
+  apb_write(ADDR_PLANE_EN, enables & ~(1 << plane));
+  start = env.cycle;
+  data  = 0;
+  while (data[plane] == 0 && env.cycle - start < 20000) apb_read(ADDR_PLANE_STATUS, data);
+  drained_at = env.cycle;
+  $display("figure: plane %0d drained %0d cycles after its enable was cleared", plane,
+           env.cycle - start);
+  if (data[plane] !== 1'b1 || data[4+plane] !== 1'b0)
+    env.fail($sformatf("PLANE_STATUS %h with plane %0d disabled", data, plane));
+endtask
+
+task automatic reset_plane_die(int plane, int cycles);
+  plane_hold[plane] = 1;
+  wait_cycles(cycles);
+  plane_hold[plane] = 0;
+  while (plane_rst_n[plane] !== 1'b1) @(ticked);
+endtask
+
+task automatic test_die_drain_reset();
+  logic [31:0] data;
+  longint drained_at, released;
+  foreach (env.source[s]) begin
+    uniform_classes(s);
+    start_traffic(s, run_load, LEN_MIX);
+  end
+  wait_cycles(2000);
+  drain_plane(2, drained_at);
+
+  // The plane die of a drained, disabled plane may be reset alone
+  clear_enable_history();
+  reset_plane_die(2, 10);
+  released = env.cycle;
+  wait_cycles(400);
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[4] !== 1'b0) env.fail($sformatf("FATAL after the reset of drained plane die 2 (%h)", data));
+  apb_write(ADDR_PLANE_EN, 'hF);
+  wait_planes('1, 5000, "plane 2 back after its die reset");
+  if (enable_falls[2] != 0 || enable_rises[2] != 1)
+    env.fail($sformatf("plane 2: effective enable rose %0d and fell %0d times", enable_rises[2],
+                       enable_falls[2]));
+  $display("figure: plane die 2 reset alone, plane back in use %0d cycles after its release",
+           enable_changed[2] - released);
+  wait_cycles(3000);
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[4] !== 1'b0) env.fail($sformatf("FATAL after plane 2 returned (%h)", data));
+  die_downs_allowed = 1;
+endtask
+
+// Traffic from the first cycle after reset with one plane die held in reset, then a
+// re-enable written before the lanes of a reset plane die are back (DL-5)
+task automatic test_die_held_plane();
+  logic [31:0] data;
+  longint drained_at, released, written;
+  foreach (env.source[s]) begin
+    uniform_classes(s);
+    start_traffic(s, run_load, LEN_MIX);
+  end
+  while (env.cycle < 3000) begin
+    if (env.plane_enable[2] !== 1'b0)
+      env.fail("plane 2 in use on the port die while its die is held in reset");
+    @(ticked);
+  end
+  plane_hold[2] = 0;
+  wait_planes('1, 5000, "plane die 2 released");
+  wait_cycles(2000);
+
+  // Re-enable before the lanes are back
+  drain_plane(1, drained_at);
+  clear_enable_history();
+  plane_hold[1] = 1;
+  wait_cycles(5);
+  apb_write(ADDR_PLANE_EN, 'hF);
+  written = env.cycle;
+  wait_cycles(20);
+  plane_hold[1] = 0;
+  while (plane_rst_n[1] !== 1'b1) @(ticked);
+  released = env.cycle;
+  while (env.plane_enable[1] !== 1'b1 && env.cycle - released < 5000) @(ticked);
+  if (env.plane_enable[1] !== 1'b1) env.fail("plane 1 never came back after its die reset");
+  else if (env.cycle - released < 64)
+    env.fail($sformatf("plane 1 in use %0d cycles after its die left reset, inside the quiet time",
+                       env.cycle - released));
+  $display("figure: PLANE_EN written %0d cycles before plane die 1 left reset, plane in use %0d cycles after",
+           released - written, env.cycle - released);
+  wait_cycles(3000);
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[4] !== 1'b0) env.fail($sformatf("FATAL in the held-plane test (%h)", data));
+  die_downs_allowed = 1;
+endtask
+
+// A plane die reset alone while its plane is in use: fatal status and interrupt
+task automatic test_die_plane_fatal();
+  logic [31:0] data;
+  longint start;
+  random_setup(0.5, 0);
+  wait_cycles(2000);
+  $assertoff(0, dut);
+  env.muted = 1;
+  reset_plane_die(1, 10);
+  start = env.cycle;
+  data  = 0;
+  while (data[4] !== 1'b1 && env.cycle - start < 3000) apb_read(ADDR_INT_STATUS, data);
+  $display("figure: port die INT_STATUS %h %0d cycles after plane die 1 left reset in use", data,
+           env.cycle - start);
+  if (data[4] !== 1'b1) test_fail("no FATAL after a plane die reset in use");
+  if (data[6] !== 1'b1) test_fail("no LINK_DOWN after a plane die reset in use");
+  if (irq !== 1'b1) test_fail("irq low with FATAL");
+  apb_read(ADDR_LANE_DOWN + 4, data);
+  if (data == 0) test_fail("LANE_DOWN[1] empty after the plane die reset");
+
+  // Both dies reset, then traffic is checked again from the first cycle
+  plane_follow_port = 1;
+  env.request_reset(6);
+  while (env.rst_now) @(ticked);
+  while (!env.rst_now) @(ticked);
+  env.muted = 0;
+  $asserton(0, dut);
+  $display("figure: %0d traffic checks muted between the plane die reset and the core reset",
+           env.muted_count);
+  env.muted_count = 0;
+  wait_cycles(2);
+  apb_expect(ADDR_INT_STATUS, 0, "after the reset that follows FATAL");
+  wait_planes('1, 5000, "bring-up after the reset that follows FATAL");
+  clear_link_counters();
+  random_setup(0.5, 0);
+  wait_cycles(3000);
+endtask
+
+// Registers of both dies, and a PHY down on a drained plane
+task automatic test_die_registers();
+  logic [31:0] data;
+  bit slverr;
+  longint drained_at;
+  int lane;
+  test_registers();
+  apb_read(ADDR_BUILD, data);
+  if (data[19] !== 1'b1) env.fail($sformatf("port die BUILD %h without bit 19", data));
+  for (int p = 0; p < NUM_PLANES; p++) begin
+    plane_expect(p, PD_ID, PD_ID_VALUE, "ID");
+    plane_expect(p, PD_BUILD, NUM_PORTS | (p << 8) | (`LPPS_XP_CELLS_DIE << 12) | (1 << 24),
+                 "BUILD");
+    plane_expect(p, PD_STATUS, 'h5, "STATUS with every lane up and the plane empty");
+    plane_expect(p, PD_INT_ENABLE, PD_INT_ENABLE_RESET, "INT_ENABLE");
+    plane_expect(p, PD_INT_STATUS, 'h2, "INT_STATUS after bring-up");
+    for (int a = PD_XP_ECC_CORR; a <= PD_REPLAY_ECC_FATAL; a += 4)
+      plane_expect(p, a, 0, $sformatf("counter %03h", a));
+
+    // Refused accesses read 0 and change nothing
+    plane_write(p, PD_ID, 0, slverr);
+    if (!slverr) env.fail($sformatf("plane die %0d: write to ID not refused", p));
+    plane_write(p, PD_STATUS, 0, slverr);
+    if (!slverr) env.fail($sformatf("plane die %0d: write to STATUS not refused", p));
+    plane_read(p, 'h0FC, data, slverr);
+    if (!slverr || data !== 0)
+      env.fail($sformatf("plane die %0d: read outside the map gave %h, pslverr %0d", p, data,
+                         slverr));
+    plane_write(p, 'h200, 1, slverr);
+    if (!slverr) env.fail($sformatf("plane die %0d: write outside the map not refused", p));
+
+    // Interrupt follows INT_STATUS and INT_ENABLE
+    if (plane_irq[p] !== 1'b0) env.fail($sformatf("plane die %0d: irq high after bring-up", p));
+    plane_write(p, PD_INT_ENABLE, 'h1F, slverr);
+    wait_cycles(3);
+    if (plane_irq[p] !== 1'b1) env.fail($sformatf("plane die %0d: irq low with LANES_UP enabled", p));
+    plane_write(p, PD_INT_STATUS, 'h2, slverr);
+    wait_cycles(3);
+    if (plane_irq[p] !== 1'b0) env.fail($sformatf("plane die %0d: irq high after the W1C", p));
+    plane_expect(p, PD_INT_STATUS, 0, "INT_STATUS after the W1C");
+    plane_write(p, PD_INT_ENABLE, PD_INT_ENABLE_RESET, slverr);
+  end
+
+  // A PHY down on a lane of drained plane 3: counted on both dies, not fatal, lanes back
+  foreach (env.source[s]) start_traffic(s, 0.4, LEN_ONE);
+  wait_cycles(500);
+  clear_link_counters();
+  drain_plane(NUM_PLANES - 1, drained_at);
+  lane = (NUM_PLANES - 1) * NUM_PORTS + 1;
+  phy_up[TO_PLANE][lane] = 0;
+  wait_cycles(200);
+  plane_read(NUM_PLANES - 1, PD_LANE_DOWN, data, slverr);
+  if (data[1] !== 1'b1) env.fail($sformatf("plane die 3: LANE_DOWN %h after the PHY of lane 1 went down", data));
+  plane_read(NUM_PLANES - 1, PD_INT_STATUS, data, slverr);
+  if (data[0] !== 1'b1) env.fail($sformatf("plane die 3: INT_STATUS %h without LANE_DOWN", data));
+  if (plane_irq[NUM_PLANES-1] !== 1'b1) env.fail("plane die 3: irq low with LANE_DOWN");
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[6] !== 1'b1 || data[4] !== 1'b0)
+    env.fail($sformatf("port die INT_STATUS %h after a down of a drained plane", data));
+  apb_read(ADDR_LANE_UP + 4 * (NUM_PLANES - 1), data);
+  if (data != 0) env.fail($sformatf("port die LANE_UP[3] %h with a PHY down", data));
+  phy_up[TO_PLANE][lane] = 1;
+  apb_write(ADDR_PLANE_EN, 'hF);
+  wait_planes('1, 5000, "plane 3 after its PHY came back");
+  read_link_counters();
+  if (plane_link[LINK_DOWN][NUM_PLANES-1][1] != 1)
+    env.fail($sformatf("plane die 3: DOWN_COUNT[1] %0d after one PHY down",
+                       plane_link[LINK_DOWN][NUM_PLANES-1][1]));
+  for (int i = 0; i < NUM_PORTS; i++)
+    if (i != 1 && plane_link[LINK_DOWN][NUM_PLANES-1][i] != 0)
+      env.fail($sformatf("plane die 3: DOWN_COUNT[%0d] %0d, its lane went down with lane 1", i,
+                         plane_link[LINK_DOWN][NUM_PLANES-1][i]));
+  if (port_link[LINK_DOWN][NUM_PLANES-1] == 0)
+    env.fail("port die: DOWN_COUNT[3] 0 after the plane die's lanes went down");
+  apb_write(ADDR_INT_STATUS, 'hC0);
+  for (int p = 0; p < NUM_PLANES; p++) begin
+    apb_write(ADDR_LANE_DOWN + 4 * p, LANE_MASK);
+    apb_expect(ADDR_LANE_DOWN + 4 * p, 0, "LANE_DOWN after its W1C");
+    plane_write(p, PD_LANE_DOWN, 'hFFFF_FFFF, slverr);
+    plane_write(p, PD_INT_STATUS, 'h1F, slverr);
+    plane_expect(p, PD_LANE_DOWN, 0, "LANE_DOWN after its W1C");
+  end
+  clear_link_counters();
+  wait_cycles(1000);
+endtask
+
+// One flow at full rate on plane 0 alone at a channel latency of 8: one cell per slot
+task automatic test_die_plane_port();
+  longint drained_at, start, cells;
+  for (int p = 1; p < NUM_PLANES; p++) drain_plane(p, drained_at, 'hF & ~((1 << p) - 2));
+  for (int k = 0; k < 4000; k++) void'(send(0, 1, 0, 1));
+  wait_cycles(1000);
+  start = env.cycle;
+  cells = 0;
+  while (env.cycle - start < 4000) begin
+    @(ticked);
+    if (env.pin_valid[0] === 1'b1 && env.pin_sop[0] === 1'b1) cells++;
+  end
+  $display("figure: one flow on plane 0 at latency %0d: %0d cells in %0d slots (%.4f per slot)",
+           max_latency(), cells, 1000, real'(cells) / 1000.0);
+  if (cells < 990) env.fail($sformatf("plane port carried %0d cells in 1000 slots", cells));
+  wait_delivered(20000);
+  apb_write(ADDR_PLANE_EN, 'hF);
+  wait_planes('1, 5000, "planes back");
+endtask
+
+// Unloaded latency of single-cell packets, with the channel latency beside it
+task automatic test_die_latency();
+  int budget_die;
+  env.stats.open_window(0);
+  for (int k = 0; k < 64; k++) begin
+    void'(send(k % NUM_PORTS, (k * 7 + 1) % NUM_PORTS, k % NUM_CLASSES, 1));
+    wait_delivered(2000);
+    wait_cycles(20);
+  end
+  budget_die = 48 + 2 * (max_latency() + 10);
+  $display("figure: die build unloaded latency mean %.1f max %0d cycles at channel latency %0d to %0d (single-die limit 48, die budget %0d)",
+           real'(env.stats.latency_sum) / env.stats.latency_count, env.stats.latency_max,
+           min_latency(), max_latency(), budget_die);
+  if (env.stats.latency_max > budget_die)
+    env.fail($sformatf("unloaded latency %0d cycles over the die budget of %0d",
+                       env.stats.latency_max, budget_die));
+endtask
+
+task automatic die_test(string name, output bit known);
+  known = 1;
+  case (name)
+    "die_bringup":     test_die_bringup();
+    "die_one_error":   test_die_one_error();
+    "die_port_reset":  test_die_port_reset();
+    "die_drain_reset": test_die_drain_reset();
+    "die_held_plane":  test_die_held_plane();
+    "die_plane_fatal": test_die_plane_fatal();
+    "die_registers":   test_die_registers();
+    "die_plane_port":  test_die_plane_port();
+    "die_latency":     test_die_latency();
+    default:           known = 0;
+  endcase
+endtask
+
+// Power-on: plane dies held past the port die by +STAGGER, and one die held by +HOLD_PLANE
+initial begin
+  int stagger, held;
+  int order[4];
+  order = '{3, 0, 5, 1};
+  if (!$value$plusargs("STAGGER=%d", stagger)) stagger = 0;
+  if (!$value$plusargs("HOLD_PLANE=%d", held)) held = -1;
+  if (stagger > 0 || held >= 0) begin
+    plane_follow_port = 0;
+    foreach (plane_hold[p]) plane_hold[p] = 1;
+    for (longint t = 0; t < 2 + stagger * 5 + 1; t++) begin
+      foreach (plane_hold[p]) if (p != held && t >= 2 + stagger * order[p]) plane_hold[p] = 0;
+      @(posedge clk);
+    end
+  end
+end

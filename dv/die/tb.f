@@ -1,0 +1,7 @@
++define+LPPS_TB_DIE
++incdir+dv/top
++incdir+dv/die
+dv/top/lpps_tb_pkg.sv
+dv/top/lpps_tb_taps.sv
+dv/die/lpps_die_phy.sv
+dv/die/lpps_die_tb.sv
