@@ -471,3 +471,29 @@ On ``a962800``, the first merge of the endpoints, the testbench failed four test
 Sixteen mutants of the link endpoints were drawn for these tests with ``dv/mutants/draw.py`` (M42 to M58, M56 left out because it does not build), with ``link_pair_ecc`` named beside them because this testbench cannot reach the replay buffer. Twelve were killed and four survive (M42, M45, M48, M55), so the rows are not yet in ``dv/mutants/mutants.tsv`` and ``make mutants`` does not run them. ``README.md`` (known issues) gives each survivor and what it needs.
 
 The testbench leaves some things out. It cannot reach the replay buffer's memory, so it checks only that no ECC error is reported; ``link_pair_ecc`` injects one. It has one lane pair per die, so ``s_force_down`` stands in for another lane of the plane going down. It checks ``m_room`` only against the lane state and through full-rate traffic, not against the count of decided cells, and the take counts are random values, not counts of a plane. The dies, their registers and the schedulers around the endpoints are not part of it.
+
+Die-level testbench
+-------------------
+
+``dv/die`` runs the die build from port to port. ``lpps_die_tb`` holds the port die ``lpps_port_die`` (instance ``dut``), four ``lpps_plane_die`` instances and a PHY model (``lpps_die_phy``) on every lane in each direction, so a 4-port build has 32 PHY models and the full build 128. It shares the reference model, the scoreboard, the sources, the sinks and the tests of ``dv/top``: the file list ``dv/die/tb.f`` compiles ``lpps_tb_pkg`` with ``LPPS_TB_DIE`` defined, and ``lpps_die_tb`` includes the same test files as ``lpps_tb`` and its own ``lpps_die_tests.svh``. Any top-level test therefore runs on the die build with ``+TEST=name``, and checks there what it checks on ``lpps_top``.
+
+The environment reads the port die as it reads ``lpps_top``: the ports and the observation points of ``doc/interface.rst`` (dispatch handshake and result, plane inputs), which sit in the port side of the port die. The die build adds one observation point, the effective plane enable of the port die (``cfg_plane_enable`` of ``lpps_csr``). The model takes its plane enables from it rather than from ``PLANE_EN`` writes. A change seen in cycle ``t`` holds for dispatches from ``t + 1``, which is the timing of a ``PLANE_EN`` write in ``lpps_top``, and every rise is a re-enable, so the plane rejoins each group at its largest offset. Everything else the model predicts is unchanged: admission, the plane and sequence number of every copy, the headers on the plane inputs, and delivery exactly once and in flow order with the data intact or marked. The CRC is the link's own business, so the testbench does not check frames. It checks what the link must deliver, and the link registers of both dies against the PHY models.
+
+Each die has its own clock of the same period. The plane dies run 0.13, 0.50, 0.87 and 1.24 ns behind the port die, or in phase with ``+SAME_PHASE``. A plane die is reset with the port die unless a test holds it or releases it on its own (``+STAGGER=n`` releases the plane dies 2 + 3n, 2, 2 + 5n and 2 + n cycles after power-on, against 4 for the port die, and ``+HOLD_PLANE=p`` keeps one in reset until the test lets it go).
+
+PHY model
+~~~~~~~~~
+
+A PHY model takes the flits of its transmitter at each edge of the receiving die's clock and delivers them after the lane's channel latency of 1 to 8 cycles of that clock. ``+LAT=n`` sets every lane to ``n``. Without it the latencies are spread over 1 to 8 so that the lanes of a plane differ (lane ``l`` of direction ``d`` gets ``(5l + 3d) mod 8 + 1``), and ``+LAT_PATTERN=slow0`` sets lane 0 of every plane to 8 and the others to 1. The model counts flits from the first valid flit of a run, so it knows where each frame starts. It hits a frame with a set probability (``+FER``, for every lane), flipping one random bit of data or side in one of its four flits, and a test can ask it to hit the next cell frame of a lane in flit 0. It never touches ``valid``. Its up control is given to the transmitting and the receiving die, each in its own clock, and while it is low no flit passes.
+
+Checks of the die build
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every die test first waits until all four planes are in use on the port die, reads ``LANE_UP`` on both dies and clears the link counters, unless it starts with ``+FROM_RESET``. At its end, after the checks of the top-level tests, it reads the link counters of both dies again:
+
+* every lane pair up on both dies, and ``STATUS`` of each plane die with every lane up
+* no ``DOWN_COUNT`` on either die, in a test without a down
+* CRC errors of each receive lane at most the frames its PHY model hit, and NAKs of each lane at most its CRC errors
+* under a frame error rate, frames hit, CRC errors and replays counted in both directions
+
+The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset and in the first cycle after it, high otherwise.

@@ -36,19 +36,23 @@ function automatic real clock_phase(int p);
   return phase;
 endfunction
 
-// Channel latency of each lane and direction: +LAT=n for every lane, otherwise spread over
-// 1 to 8 so that the lanes of a plane differ
+// Channel latency of each lane and direction: +LAT=n for every lane, otherwise spread over 1
+// to 8 so that the lanes of a plane differ. +LAT_PATTERN=slow0 puts lane 0 of every plane at 8
+// and the others at 1, the lane latencies of the drain case of DL-4.
 int lat_setting;
 int lat_seed;
+string lat_pattern;
 real error_rate;
 
 function automatic int spread_latency(int direction, int lane);
+  if (lat_pattern == "slow0") return (lane % NUM_PORTS == 0) ? LAT_MAX : 1;
   return (lane * 5 + direction * 3 + lat_seed) % LAT_MAX + 1;
 endfunction
 
 initial begin
   if (!$value$plusargs("LAT=%d", lat_setting)) lat_setting = 0;
   if (!$value$plusargs("LAT_SEED=%d", lat_seed)) lat_seed = 0;
+  if (!$value$plusargs("LAT_PATTERN=%s", lat_pattern)) lat_pattern = "spread";
   if (!$value$plusargs("FER=%f", error_rate)) error_rate = 0.0;
   for (int d = 0; d < 2; d++) begin
     for (int l = 0; l < LANES; l++) begin

@@ -252,24 +252,27 @@ task automatic test_die_held_plane();
   wait_planes('1, 5000, "plane die 2 released");
   wait_cycles(2000);
 
-  // Re-enable before the lanes are back
+  // Re-enable written after the port die saw the lanes of a reset plane die go down, and
+  // before they are back
   drain_plane(1, drained_at);
   clear_enable_history();
-  plane_hold[1] = 1;
-  wait_cycles(5);
+  reset_plane_die(1, 10);
+  released = env.cycle;
+  data = LANE_MASK;
+  while (data != 0 && env.cycle - released < 2000) apb_read(ADDR_LANE_UP + 4, data);
+  if (data != 0) env.fail($sformatf("port die LANE_UP[1] %h after plane die 1 was reset", data));
   apb_write(ADDR_PLANE_EN, 'hF);
   written = env.cycle;
-  wait_cycles(20);
-  plane_hold[1] = 0;
-  while (plane_rst_n[1] !== 1'b1) @(ticked);
-  released = env.cycle;
   while (env.plane_enable[1] !== 1'b1 && env.cycle - released < 5000) @(ticked);
   if (env.plane_enable[1] !== 1'b1) env.fail("plane 1 never came back after its die reset");
   else if (env.cycle - released < 64)
     env.fail($sformatf("plane 1 in use %0d cycles after its die left reset, inside the quiet time",
                        env.cycle - released));
-  $display("figure: PLANE_EN written %0d cycles before plane die 1 left reset, plane in use %0d cycles after",
-           released - written, env.cycle - released);
+  if (enable_rises[1] != 1 || enable_falls[1] != 0)
+    env.fail($sformatf("plane 1: effective enable rose %0d and fell %0d times", enable_rises[1],
+                       enable_falls[1]));
+  $display("figure: PLANE_EN written %0d cycles after plane die 1 left reset, plane in use %0d cycles after the write",
+           written - released, env.cycle - written);
   wait_cycles(3000);
   apb_read(ADDR_INT_STATUS, data);
   if (data[4] !== 1'b0) env.fail($sformatf("FATAL in the held-plane test (%h)", data));
