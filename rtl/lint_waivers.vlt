@@ -14,3 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_apb_pwdata*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lpps_reasm.v" -match "*rd_err_addr*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lpps_reasm_free.v" -match "*rd_err_addr*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/lpps_reseq_lists.v" -match "*rd_err_addr*"
+// lpps_isch: the lane inputs and take counts serve the die build's live crosspoint room only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_isch.v" -match "*s_lane_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_isch.v" -match "*s_take*"
+// lpps_port_side: the plane down and link strobes feed the register block of the die build
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_port_side.v" -match "*s_plane_down*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_port_side.v" -match "*s_link_*"

@@ -14,7 +14,9 @@
 module lpps_isch #(
     parameter NUM_PORTS   = `LPPS_NUM_PORTS,
     parameter NUM_CLASSES = `LPPS_NUM_CLASSES,
-    parameter PLANE_INDEX = 0
+    parameter PLANE_INDEX = 0,
+    parameter XP_CELLS    = `LPPS_XP_CELLS_SINGLE,
+    parameter LIVE_TAKE   = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,6 +28,9 @@ module lpps_isch #(
     input wire [NUM_PORTS*NUM_CLASSES*`LPPS_CNT_W-1:0] s_voq_cells,
     input wire [NUM_PORTS*NUM_CLASSES-1:0] s_voq_bank,
     input wire [NUM_PORTS-1:0] s_credit,
+    input wire s_lane_up,
+    input wire s_lane_room,
+    input wire [NUM_PORTS*`LPPS_XP_COUNT_W-1:0] s_take,
 
     output wire m_sched_valid,
     output wire [`LPPS_PORT_W-1:0] m_sched_dest,
@@ -87,6 +92,8 @@ module lpps_isch #(
   wire                            decide;
 
   // Crosspoint credits
+  localparam COUNT_W = `LPPS_XP_COUNT_W;
+  localparam [COUNT_W-1:0] XP_LIMIT = XP_CELLS;
   reg  [  NUM_PORTS*CREDIT_W-1:0] credit_reg;
   reg  [  NUM_PORTS*CREDIT_W-1:0] credit_next;
   wire [           NUM_PORTS-1:0] credit_available;
@@ -160,13 +167,38 @@ module lpps_isch #(
   assign sample = (slot_phase == SAMPLE_PHASE);
   assign decide = (slot_phase == DECIDE_PHASE);
 
-  // Credits seen by the sample, a strobe in the sample cycle included
+  // Credits seen by the sample, a strobe in the sample cycle included. With
+  // live take counts a crosspoint has room while fewer than XP_CELLS of the
+  // cells sent to it are untaken, and the lane itself must have room.
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_credit
       localparam [PORT_IW-1:0] PORT_CODE = port;
-      assign credit_available[port] =
-          (credit_reg[port*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}}) || s_credit[port];
+      if (LIVE_TAKE == 0) begin : g_strobe
+        assign credit_available[port] =
+            (credit_reg[port*CREDIT_W+:CREDIT_W] != {CREDIT_W{1'b0}}) || s_credit[port];
+      end else begin : g_live
+        reg  [COUNT_W-1:0] sent_reg;
+        reg  [COUNT_W-1:0] take_reg;
+        wire [COUNT_W-1:0] untaken;
+
+        // Both counts start every session at 0, and the take count from the
+        // far die is registered on entry
+        always @(posedge clk) begin
+          if (!rst_n || !s_lane_up) begin
+            sent_reg <= {COUNT_W{1'b0}};
+            take_reg <= {COUNT_W{1'b0}};
+          end else begin
+            take_reg <= s_take[port*COUNT_W+:COUNT_W];
+            if (credit_taken[port]) begin
+              sent_reg <= sent_reg + 1'b1;
+            end
+          end
+        end
+
+        assign untaken = sent_reg - take_reg;
+        assign credit_available[port] = (untaken < XP_LIMIT) && s_lane_room;
+      end
       assign credit_taken[port] = decision && (dest == PORT_CODE);
     end
   endgenerate

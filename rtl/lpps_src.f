@@ -40,4 +40,5 @@ rtl/lpps_csr_counters.v
 rtl/lpps_csr_errlog.v
 rtl/lpps_csr_flow.v
 rtl/lpps_csr.v
+rtl/lpps_port_side.v
 rtl/lpps_top.v

@@ -567,7 +567,7 @@ bind lpps_top lpps_top_cover #(
 ) u_top_cover (
     .clk         (clk),
     .rst_n       (rst_n),
-    .plane_enable(cfg_plane_enable),
+    .plane_enable(u_port_side.cfg_plane_enable),
     .pin_valid   (pin_valid),
     .pin_sop     (pin_sop),
     .pin_hdr     (pin_hdr)

@@ -157,8 +157,8 @@ bind lpps_top lpps_credit_loop_chk #(
 ) u_credit_loop_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .sched_valid(sched_valid),
-    .sched_dest(sched_dest),
+    .sched_valid(u_port_side.sched_valid),
+    .sched_dest(u_port_side.sched_dest),
     .pin_valid(pin_valid),
     .pin_sop(pin_sop),
     .pin_hdr(pin_hdr),

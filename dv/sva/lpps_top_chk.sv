@@ -15,14 +15,14 @@ module lpps_top_chk #(
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in_copy
     a_in_phase :
-    assert property (@(posedge clk) disable iff (!rst_n) lpps_top.g_in[i].slot_phase == slot_phase)
-    else $error("lpps_top: input %0d slot phase %0d, input 0 at %0d", i, lpps_top.g_in[i].slot_phase,
+    assert property (@(posedge clk) disable iff (!rst_n) lpps_top.u_port_side.g_in[i].slot_phase == slot_phase)
+    else $error("lpps_top: input %0d slot phase %0d, input 0 at %0d", i, lpps_top.u_port_side.g_in[i].slot_phase,
                 slot_phase);
 
     a_out_phase :
-    assert property (@(posedge clk) disable iff (!rst_n) lpps_top.g_out[i].slot_phase == slot_phase)
+    assert property (@(posedge clk) disable iff (!rst_n) lpps_top.u_port_side.g_out[i].slot_phase == slot_phase)
     else $error("lpps_top: output %0d slot phase %0d, input 0 at %0d", i,
-                lpps_top.g_out[i].slot_phase, slot_phase);
+                lpps_top.u_port_side.g_out[i].slot_phase, slot_phase);
   end
 
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_plane_copy
@@ -49,5 +49,5 @@ bind lpps_top lpps_top_chk #(
 ) u_top_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .slot_phase(g_in[0].slot_phase)
+    .slot_phase(u_port_side.g_in[0].slot_phase)
 );

@@ -96,8 +96,8 @@ module lpps_tb;
   // names cannot be indexed, so the two macros below name the four instances of the layout
   // build.
   `define LPPS_TB_DISP(port) \
-    {dut.\g_in[3].u_disp .port, dut.\g_in[2].u_disp .port, \
-     dut.\g_in[1].u_disp .port, dut.\g_in[0].u_disp .port}
+    {dut.\u_port_side.g_in[3].u_disp .port, dut.\u_port_side.g_in[2].u_disp .port, \
+     dut.\u_port_side.g_in[1].u_disp .port, dut.\u_port_side.g_in[0].u_disp .port}
   `define LPPS_TB_PLANE(port) \
     {dut.\g_plane[3].u_plane .port, dut.\g_plane[2].u_plane .port, \
      dut.\g_plane[1].u_plane .port, dut.\g_plane[0].u_plane .port}
@@ -124,7 +124,7 @@ module lpps_tb;
 
   `define LPPS_TB_CORE(name) core_``name
 `else
-  `define LPPS_TB_CORE(name) dut.name
+  `define LPPS_TB_CORE(name) dut.u_port_side.name
 `endif
 
   lpps_env env;
