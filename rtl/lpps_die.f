@@ -5,5 +5,6 @@ rtl/lpps_link_tx.v
 rtl/lpps_link_rx_frame.v
 rtl/lpps_link_rx_align.v
 rtl/lpps_link_rx.v
+rtl/lpps_lane_group.v
 rtl/lpps_plane_csr.v
 rtl/lpps_plane_die.v

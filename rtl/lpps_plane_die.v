@@ -83,7 +83,6 @@ module lpps_plane_die #(
   // Lane pairs
   wire [NP*`LPPS_LANE_STATE_W-1:0] lane_state;
   wire [                   NP-1:0] lane_up;
-  wire [                   NP-1:0] lane_down_state;
   wire [  NP*`LPPS_LINK_SEQ_W-1:0] rx_expect;
   wire [                   NP-1:0] rx_nak;
   wire [                   NP-1:0] far_valid;
@@ -111,7 +110,10 @@ module lpps_plane_die #(
   wire                             hold;
   reg  [              FLUSH_W-1:0] flush_count_reg;
   reg                              empty_reg;
-  reg                              plane_seen_reg;
+  wire                             plane_seen;
+  wire                             any_down;
+  wire                             unused_plane_up;
+  wire                             unused_plane_down;
   wire                             flush_done;
 
   genvar i;
@@ -133,7 +135,7 @@ module lpps_plane_die #(
       flush_count_reg <= {FLUSH_W{1'b0}};
     end else begin
       hold_reg <= hold && !flush_done;
-      if (|lane_down) begin
+      if (any_down) begin
         flush_reg       <= 1'b1;
         flush_count_reg <= {FLUSH_W{1'b0}};
       end else if (flush_reg) begin
@@ -154,14 +156,20 @@ module lpps_plane_die #(
   assign flush_done = (flush_count_reg == FLUSH_MIN[FLUSH_W-1:0]) && plane_empty && (&rx_empty) &&
       !(|take_count);
 
-  // The plane is seen when no lane pair of it is down, registered once
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      plane_seen_reg <= 1'b0;
-    end else begin
-      plane_seen_reg <= !(|lane_down_state);
-    end
-  end
+  // Lane states of the plane
+  lpps_lane_group #(
+      .LANES(NP)
+  ) u_group (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_lane_state(lane_state),
+      .s_down      (lane_down),
+      .m_lane_up   (lane_up),
+      .m_plane_seen(plane_seen),
+      .m_any_down  (any_down),
+      .m_plane_up  (unused_plane_up),
+      .m_plane_down(unused_plane_down)
+  );
 
   // Plane empty bit of the frames, registered once
   always @(posedge clk) begin
@@ -202,15 +210,11 @@ module lpps_plane_die #(
           .s_tx_limit  (tx_limit[i]),
           .s_force_down(hold),
           .s_hold      (hold),
-          .s_plane_seen(plane_seen_reg),
+          .s_plane_seen(plane_seen),
           .m_down      (lane_down[i]),
           .m_crc_err   (crc_err[i]),
           .m_empty     (rx_empty[i])
       );
-
-      assign lane_up[i] = (lane_state[i*`LPPS_LANE_STATE_W+:`LPPS_LANE_STATE_W] == `LPPS_LANE_UP);
-      assign lane_down_state[i] =
-          (lane_state[i*`LPPS_LANE_STATE_W+:`LPPS_LANE_STATE_W] == `LPPS_LANE_DOWN);
     end
   endgenerate
 
@@ -267,7 +271,7 @@ module lpps_plane_die #(
           .s_live_empty(empty_reg),
           .s_lane_state(lane_state[i*`LPPS_LANE_STATE_W+:`LPPS_LANE_STATE_W]),
           .s_hold      (hold),
-          .s_plane_seen(plane_seen_reg),
+          .s_plane_seen(plane_seen),
           .s_rx_expect (rx_expect[i*`LPPS_LINK_SEQ_W+:`LPPS_LINK_SEQ_W]),
           .s_rx_nak    (rx_nak[i]),
           .s_far_valid (far_valid[i]),

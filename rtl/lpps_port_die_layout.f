@@ -1,0 +1,2 @@
++define+LPPS_LAYOUT
+-f rtl/lpps_port_die.f
