@@ -17,6 +17,9 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/lpps_reseq_lists.v" -match "*rd_err_a
 // lpps_isch: the lane inputs and take counts serve the die build's live crosspoint room only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_isch.v" -match "*s_lane_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_isch.v" -match "*s_take*"
-// lpps_port_side: the plane down and link strobes feed the register block of the die build
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_port_side.v" -match "*s_plane_down*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_port_side.v" -match "*s_link_*"
+// lpps_csr: the die-build inputs are in the port list ahead of the logic that reads them
+lint_off -rule UNUSEDPARAM -file "*rtl/lpps_csr.v" -match "*DIE_BUILD*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_plane_avail*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_plane_down*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_lane_up*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpps_csr.v" -match "*s_link_*"

@@ -627,7 +627,8 @@ module lpps_port_side #(
       .NUM_CLASSES(NC),
       .IBUF_CELLS (IBUF_CELLS),
       .EBUF_CELLS (EBUF_CELLS),
-      .LMAX       (LMAX)
+      .LMAX       (LMAX),
+      .DIE_BUILD  (DIE_BUILD)
   ) u_csr (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -681,6 +682,16 @@ module lpps_port_side #(
       .s_drop_class       (ing_drop_class),
       .s_malformed_valid  (ing_malformed_valid),
       .s_lenerr_valid     (ing_lenerr_valid),
+      .s_plane_avail      (s_plane_avail),
+      .s_plane_down       (s_plane_down),
+      .s_lane_up          (s_lane_up),
+      .s_link_down        (s_link_down),
+      .s_link_crc_err     (s_link_crc_err),
+      .s_link_nak         (s_link_nak),
+      .s_link_replay      (s_link_replay),
+      .s_link_ecc_corr    (s_link_ecc_corr),
+      .s_link_ecc_uncorr  (s_link_ecc_uncorr),
+      .s_link_ecc_fatal   (s_link_ecc_fatal),
       .irq                (irq)
   );
 
