@@ -207,24 +207,24 @@ The plan for the die build (the port die, one fabric die per plane and the CRC-a
      - critical
      - Both dies leave reset together at a latency of 8. Each end goes up on the far end's first init, then receives the far end's second init, sent before it had seen anything, and goes down again. The lanes toggle and never stay up, with spurious fatal status. A plane die reset alone fails the same way.
      - Three-way bring-up: inits carry a seen bit, a lane that is down ignores normal frames until it has seen the far end's init, it goes up on an init with the bit set or a normal frame after that, and an up lane goes down only on an init with the bit clear.
-     - ``make model`` (``link_msgs_dl1`` breaks the rule without the fix); ``link_dl1_both_reset``, ``link_bringup_together``, ``link_bringup_port_first``, ``link_bringup_plane_first``, ``link_reset_alone``; die-level power-on and staggered resets planned
+     - ``make model`` (``link_msgs_dl1`` breaks the rule without the fix); ``link_dl1_both_reset``, ``link_bringup_together``, ``link_bringup_port_first``, ``link_bringup_plane_first``, ``link_reset_alone``; at die level ``die_dl1_power_on`` (every die from reset together at latency 8, clocks in phase) and ``die_dl1_stagger`` (plane dies released before and up to 100 cycles after the port die), each plane's effective enable rising once and never falling, no down counted on either die
    * - DL-2
      - major
      - One corrupted frame at a latency of 8. The receiver sends a NAK in every frame until the replay arrives and the transmitter rewinds on each, so one bit error costs about seven replays.
      - One NAK per error episode. The replay timer covers a lost NAK or a replay that was itself hit.
-     - ``make model`` (``link_msgs_dl2``); ``link_dl2_one_error``, ``link_single_error``, ``link_dl2_lost_nak``, ``link_lost_nak``; the checker's one-NAK-per-episode assertion
+     - ``make model`` (``link_msgs_dl2``); ``link_dl2_one_error``, ``link_single_error``, ``link_dl2_lost_nak``, ``link_lost_nak``; the checker's one-NAK-per-episode assertion; at die level ``die_dl2_one_error`` (one cell frame hit in each direction on four lanes at latency 8, each giving exactly one CRC error, one NAK and one replay in the registers of the two dies and no other count)
    * - DL-3
      - critical
      - The port die is reset alone in traffic. The plane dies only discard their replay buffers, so a crosspoint still holds cells when the lanes come up with counts at zero. Those cells enter egress space that no grant reserved, and the take count against a send count of 0 closes that crosspoint for good.
      - A lane down takes every lane of its plane down. A plane die whose lanes go down flushes its whole plane before it starts its inits (``s_hold``). A port-die reset resets every plane die's session, and a plane die alone may be reset only when drained and disabled.
-     - ``make model`` (``link_msgs_dl3``); ``link_dl3_hold``, ``link_quiet_reset``, ``link_plane_seen_reset``; ``plane_die_down`` (the plane die flushes on a lane down before its inits); die-level port-die reset in traffic planned
+     - ``make model`` (``link_msgs_dl3``); ``link_dl3_hold``, ``link_quiet_reset``, ``link_plane_seen_reset``; ``plane_die_down`` (the plane die flushes on a lane down before its inits); at die level ``die_dl3_port_reset`` (the port die reset alone in traffic, traffic checked from the first cycle after reset, every plane back once)
    * - DL-4
      - critical
      - Plane 2 is disabled. The last cell reaches the plane die on a lane of latency 1, while the plane empty bit arrives from lane 0 at latency 8, sampled before the cell arrived. Drained rises while the cell sits in a crosspoint, and a reset of the drained plane die loses it with no fatal status.
      - The empty bit is sampled no earlier than the acknowledgement of the same frame, and the port die keeps it per receive lane and needs all sixteen.
-     - ``make model`` (``link_msgs_dl4``); ``link_dl4_empty_per_lane`` and the testbench's live-field check on every frame; die-level drain with unequal lane latencies planned
+     - ``make model`` (``link_msgs_dl4``); ``link_dl4_empty_per_lane`` and the testbench's live-field check on every frame; at die level ``die_dl4_drain_reset`` (plane 2 drained with lane 0 of every plane at latency 8 and the others at 1, its plane die then reset alone, no fatal status, nothing lost)
    * - DL-5
      - critical
      - The port die raises ``s_axis_tready`` while plane die 2 is still in reset, or software enables a drained plane before its lanes are back. The scheduler sends a cell into a lane that is down, the transmitter drops it, and the flow's resequencer waits for ever.
      - A lane that is not up has no room. A plane's effective enable is clear from reset and after any down until all its lanes are up. Without the drain option the ingress holds ``s_axis_tready`` low until every lane is up.
-     - The no-room rule: the checker's room assertion and the room check of the link testbench. Effective enable and the ingress hold belong to the port die, not built yet; die-level tests planned
+     - The no-room rule: the checker's room assertion and the room check of the link testbench. At die level ``die_dl5_held_plane`` (traffic from the first cycle after reset with plane die 2 held in reset for 3,000 cycles, plane 2 never in use meanwhile, then a re-enable written after the port die saw the lanes of a reset plane die go down and before they are back). The ingress hold of a build without drain has no die-level test
