@@ -1,8 +1,11 @@
 // Checker for lpps_isch
+`include "lpps_defs.vh"
 
 // We keep our own crosspoint credit count from the ports (two per output,
 // less decisions, plus credit strobes) and our own copy of the eligible set
-// taken in the sample cycle, the one before the decision phase.
+// taken in the sample cycle, the one before the decision phase. With live
+// take counts we keep our own send count per output instead, cleared while
+// the lane is not up, and our own copy of the take count registered on entry.
 module lpps_isch_chk #(
     parameter int NUM_PORTS   = 16,
     parameter int NUM_CLASSES = 4,
@@ -10,6 +13,9 @@ module lpps_isch_chk #(
     parameter int PHASE_W     = 2,
     parameter int PORT_W      = 4,
     parameter int CLASS_W     = 2,
+    parameter int LIVE_TAKE   = 0,
+    parameter int XP_CELLS    = 2,
+    parameter int COUNT_W     = 4,
     parameter int POINTER_W   = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
     input logic                             clk,
@@ -18,6 +24,9 @@ module lpps_isch_chk #(
     input logic [NUM_PORTS*NUM_CLASSES-1:0] s_voq_ready,
     input logic [NUM_PORTS*NUM_CLASSES-1:0] s_voq_bank,
     input logic [            NUM_PORTS-1:0] s_credit,
+    input logic                             s_lane_up,
+    input logic                             s_lane_room,
+    input logic [    NUM_PORTS*COUNT_W-1:0] s_take,
     input logic                             m_sched_valid,
     input logic [               PORT_W-1:0] m_sched_dest,
     input logic [              CLASS_W-1:0] m_sched_class,
@@ -34,23 +43,46 @@ module lpps_isch_chk #(
   localparam int SAMPLE_PHASE = (PLANE_INDEX + NUM_PHASES - 1) % NUM_PHASES;
   localparam int PRESENT_PHASE = (PLANE_INDEX + 1) % NUM_PHASES;
 
+  localparam int COUNT_MOD = 1 << COUNT_W;
+
   int credits[NUM_PORTS];
+  int sent[NUM_PORTS];
+  int taken[NUM_PORTS];
+  logic [NUM_PORTS-1:0] room;
   logic [NUM_PORTS*NUM_CLASSES-1:0] sampled_eligible;
   logic [NUM_PORTS*NUM_CLASSES-1:0] sampled_bank;
   logic sampled_once;
+  logic lane_up_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         credits[port] <= 2;
+        sent[port] <= 0;
+        taken[port] <= 0;
       end
       sampled_eligible <= '0;
       sampled_bank <= '0;
       sampled_once <= 1'b0;
+      lane_up_before <= 1'b0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         credits[port] <= credits[port] + int'(s_credit[port]) -
             int'(m_sched_valid && (int'(m_sched_dest) == port));
+      end
+
+      // A decision counts as sent in the cycle before it is presented, and
+      // only if the lane was up then, so our count trails by a cycle
+      lane_up_before <= s_lane_up;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!s_lane_up) begin
+          sent[port]  <= 0;
+          taken[port] <= 0;
+        end else begin
+          taken[port] <= int'(s_take[port*COUNT_W+:COUNT_W]);
+          sent[port]  <= (sent[port] +
+              int'(lane_up_before && m_sched_valid && (int'(m_sched_dest) == port))) % COUNT_MOD;
+        end
       end
       if (32'(slot_phase) == SAMPLE_PHASE) begin
         sampled_once <= 1'b1;
@@ -58,22 +90,22 @@ module lpps_isch_chk #(
         for (int port = 0; port < NUM_PORTS; port++) begin
           for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
             sampled_eligible[port*NUM_CLASSES+class_index] <=
-                s_voq_ready[port*NUM_CLASSES+class_index] && (credits[port] > 0 || s_credit[port]);
+                s_voq_ready[port*NUM_CLASSES+class_index] &&
+                ((LIVE_TAKE != 0) ? room[port] : (credits[port] > 0 || s_credit[port]));
           end
         end
       end
     end
   end
 
-  // Credits per output stay in [0, 2]
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        a_credit_range :
-        assert (credits[port] >= 0 && credits[port] <= 2)
-        else $error("lpps_isch[%0d]: output %0d holds %0d crosspoint credits",
-                    PLANE_INDEX, port, credits[port]);
-      end
+  // Room from the live counts, as the sample must see it
+  logic [NUM_PORTS-1:0] untaken_ok;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic int untaken = (sent[port] - taken[port] + COUNT_MOD) % COUNT_MOD;
+      room[port] = (untaken < XP_CELLS) && s_lane_room;
+      untaken_ok[port] = (untaken <= XP_CELLS);
     end
   end
 
@@ -144,16 +176,51 @@ module lpps_isch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) &masks_ok)
   else $error("lpps_isch[%0d]: pointer masks differ from the pointers (%b)", PLANE_INDEX, ~masks_ok);
 
-  a_credit_held :
-  assert property (@(posedge clk) disable iff (!rst_n) &held_ok)
-  else $error("lpps_isch[%0d]: held credits differ from the port count (%b)", PLANE_INDEX, ~held_ok);
+
+  if (LIVE_TAKE == 0) begin : g_strobe
+    // Credits per output stay in [0, 2]
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          a_credit_range :
+          assert (credits[port] >= 0 && credits[port] <= 2)
+          else $error("lpps_isch[%0d]: output %0d holds %0d crosspoint credits",
+                      PLANE_INDEX, port, credits[port]);
+        end
+      end
+    end
+
+    a_credit_held :
+    assert property (@(posedge clk) disable iff (!rst_n) &held_ok)
+    else $error("lpps_isch[%0d]: held credits differ from the port count (%b)", PLANE_INDEX, ~held_ok);
+  end else begin : g_live
+    // No crosspoint ever holds more than XP_CELLS cells sent and not taken,
+    // which also holds the far die to take counts that never run ahead
+    a_untaken :
+    assert property (@(posedge clk) disable iff (!rst_n) s_lane_up |-> &untaken_ok)
+    else $error("lpps_isch[%0d]: more than %0d cells untaken (%b)", PLANE_INDEX, XP_CELLS,
+                ~untaken_ok);
+
+    a_lane_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !$isunknown({s_lane_up, s_lane_room}) && (!s_lane_up || !$isunknown(s_take)))
+    else $error("lpps_isch[%0d]: lane state or take count is X", PLANE_INDEX);
+
+    // A lane that is not up has no room
+    a_room_up :
+    assert property (@(posedge clk) disable iff (!rst_n) s_lane_room |-> $past(s_lane_up))
+    else $error("lpps_isch[%0d]: lane room with the lane not up", PLANE_INDEX);
+  end
 
 endmodule
 
 bind lpps_isch lpps_isch_chk #(
     .NUM_PORTS  (NUM_PORTS),
     .NUM_CLASSES(NUM_CLASSES),
-    .PLANE_INDEX(PLANE_INDEX)
+    .PLANE_INDEX(PLANE_INDEX),
+    .LIVE_TAKE  (LIVE_TAKE),
+    .XP_CELLS   (XP_CELLS),
+    .COUNT_W    (`LPPS_XP_COUNT_W)
 ) u_isch_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -161,6 +228,9 @@ bind lpps_isch lpps_isch_chk #(
     .s_voq_ready  (s_voq_ready),
     .s_voq_bank   (s_voq_bank),
     .s_credit     (s_credit),
+    .s_lane_up    (s_lane_up),
+    .s_lane_room  (s_lane_room),
+    .s_take       (s_take),
     .m_sched_valid(m_sched_valid),
     .m_sched_dest (m_sched_dest),
     .m_sched_class(m_sched_class),
