@@ -8,3 +8,5 @@ rtl/lpps_link_rx.v
 rtl/lpps_lane_group.v
 rtl/lpps_plane_csr.v
 rtl/lpps_plane_die.v
+rtl/lpps_port_die_plane.v
+rtl/lpps_port_die.v

@@ -1,0 +1,1 @@
+dv/sva/lpps_port_die_chk.sv
