@@ -445,6 +445,8 @@ The class of step 3 and both searches are worked out in the sample cycle and reg
 
 An empty primary VOQ therefore moves the primary pointer in the next decision instead of handing the slot to the secondary pointer. The secondary pointer serves while the primary VOQ has cells but no crosspoint credit or no egress credit.
 
+In the die build (``LIVE_TAKE`` = 1) the credit count is replaced by live counts. The scheduler counts the cells it sends to each output modulo 16, and registers the take count of each output as it comes from the port die's receive lane. An output has a credit in the sample cycle when ``(sent - taken) mod 16 < XP_CELLS`` and the transmit lane has room. The compare is a 4-bit subtract per output in front of the searches, in place of the credit test, and both counts are cleared while the lane pair is not up. Everything after the sample is the same in both builds, so the single-die tests of the class and output choice cover the die build's choice too.
+
 Ordering, losslessness and deadlock
 ===================================
 
@@ -862,6 +864,19 @@ The plane die
 ``lpps_plane_die`` holds one deep plane, a receiver per input row, a transmitter per output column, its own slot phase counter and the register block ``lpps_plane_csr``. The receivers release beat 0 at the plane's row phase (``RELEASE_PHASE`` = p + 3). Because the deep plane sends beat 0 one cycle later than the single-die plane, the plane die's transmitters start their frames at ``FRAME_PHASE`` = p + 3, one cycle after beat 0 arrives. This puts one more cycle into the second hop of the latency budget above, which in the worst phase of the plane die can cost a slot. The transmitter of column ``i`` carries the take counts of row ``i`` and the plane empty bit, which we register once from the plane, the receivers and the transmitters' acknowledgement state.
 
 When a receiver reports that its lane left up by a cause of its own, the flush starts. The other lanes are forced down, and every link endpoint and the plane are held (``s_hold``, ``s_flush``), from the next cycle in which the plane's outputs carry the last beat of a cell, so up to four cycles after the down. We wait for that cycle because a transmitter that leaves up in the middle of a cell drops its later beats but finishes the frame it has started, and that frame would carry stale beats under a good CRC to a far end that is still up. The hold lasts at least one slot, and then until the plane, the alignment FIFOs and the take counts are empty. The lanes then start their inits. The plane is seen (``s_plane_seen`` of every endpoint) when no lane pair of it is down, registered once. The register block counts the lane events and memory errors and raises its own interrupt, with the map in ``doc/interface.rst``.
+
+The port die
+------------
+
+``lpps_port_die`` is ``lpps_port_side``, which ``lpps_top`` uses too, with one ``lpps_port_die_plane`` per plane in place of the planes. Each of these holds the sixteen lane pairs of its plane, its own slot phase counter and the glue between the lanes and the port side. The transmitters start their frames at ``FRAME_PHASE`` = p, one cycle after the input buffer sends beat 0, and the receivers release beat 0 at ``RELEASE_PHASE`` = p + 1, where the single-die plane would deliver it to the gearbox. The port die sends no live fields.
+
+Both dies keep the lane states of a plane in ``lpps_lane_group``. It decodes which pairs are up, registers the seen term that every endpoint of the plane gets, and ORs the own-down strobes of the receivers. On the port die that OR is the force down of every receiver of the plane, so the other lanes go down one cycle after the strobe. The group also registers the plane's availability (every pair up) and strobes once when the plane leaves it. The register block turns these into the effective enable, the link interrupt causes and the fatal status of a down in use.
+
+The glue passes each receive lane's take counts to the input schedulers of its row. A receiver keeps the live fields of its last good frame, and after a bring-up on an init those still belong to the last session, so the counts of a lane read 0 until the first frame of the session has arrived and whenever the lane is not up. The AND is the only logic between the receiver's register and the scheduler's entry register, which keeps the credit loop of the link budget at 40 cycles.
+
+For the drain, each receive lane keeps the empty bit of the frame that carried its latest acknowledgement, cleared on a down. The plane counts as empty on the port die when every transmit lane is acknowledged, every receive lane is empty with no beat on its way to a gearbox, and all sixteen empty bits are set. We register that term once, and the register block combines it with the drain conditions of the input side.
+
+A build without drain cannot take traffic off a plane, so in the die build its ingress holds ``s_axis_tready`` low until every plane is available.
 
 Protocol models
 ===============

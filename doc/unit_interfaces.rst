@@ -362,8 +362,38 @@ Port side of the two builds
    * - ``m_slot_phase``
      - out
      - 2
-     - slot phase of input slice 0, for the lane glue of the port die
+     - slot phase of input slice 0; the lane groups of the port die keep their own counters, and its checker compares them with this one
 
 The effective enable, the fatal status of a down and the link registers sit in ``lpps_csr``, which gets ``DIE_BUILD`` and the ``s_plane_avail``, ``s_plane_down``, ``s_lane_up`` and ``s_link_*`` inputs above. Its ``cfg_plane_enable`` output is the effective enable. In a build without drain and with ``DIE_BUILD`` = 1, ``lpps_port_side`` holds ``s_axis_tready`` low, and keeps ``s_axis_tvalid`` from the ingress, until ``s_plane_avail`` is set for every plane.
 
 ``lpps_isch`` gets the parameters ``XP_CELLS`` (``LPPS_XP_CELLS_SINGLE`` or ``LPPS_XP_CELLS_DIE``) and ``LIVE_TAKE`` (0 or 1) and three inputs, ``s_lane_up``, ``s_lane_room`` and ``s_take`` (4 bits per output). With ``LIVE_TAKE`` = 0 it counts credits from ``s_credit`` as before and ignores the three. With ``LIVE_TAKE`` = 1 it ignores ``s_credit``, counts the cells it sends to each output modulo 16 (cleared while ``s_lane_up`` is low), and an output has room when ``(sent - s_take) mod 16 < XP_CELLS``. ``s_lane_room`` is one more eligibility term over every output.
+
+On the port die the lanes of plane ``p`` and their glue are one ``lpps_port_die_plane``, which drives the plane side above for its plane. Both dies keep a plane's lane states in ``lpps_lane_group``:
+
+.. list-table:: ``lpps_lane_group``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_lane_state``, ``s_down``
+     - in
+     - 2 and 1 per lane
+     - ``m_lane_state`` and ``m_down`` of the plane's receivers
+   * - ``m_lane_up``
+     - out
+     - 1 per lane
+     - the lane pair is up
+   * - ``m_plane_seen``
+     - out
+     - 1
+     - no lane pair of the plane is down, registered (``s_plane_seen`` of every endpoint)
+   * - ``m_any_down``
+     - out
+     - 1
+     - OR of ``s_down``: the force down of the port die's receivers, the flush start of the plane die
+   * - ``m_plane_up``, ``m_plane_down``
+     - out
+     - 1 each
+     - every lane pair up, registered, and a strobe in the cycle it falls (``s_plane_avail`` and ``s_plane_down`` of the port side)
