@@ -81,6 +81,14 @@ function automatic int max_latency();
   return value;
 endfunction
 
+function automatic bit distinct_latencies(int direction, int plane);
+  for (int i = 0; i < NUM_PORTS; i++)
+    for (int j = i + 1; j < NUM_PORTS; j++)
+      if (phy_latency[direction][plane*NUM_PORTS+i] == phy_latency[direction][plane*NUM_PORTS+j])
+        return 0;
+  return 1;
+endfunction
+
 // Effective enable rises and falls, plane die hosts' findings
 int enable_rises[NUM_PLANES];
 int enable_falls[NUM_PLANES];
@@ -141,7 +149,8 @@ task automatic plane_expect(int p, int addr, logic [31:0] expected, string what)
     env.fail($sformatf("plane die %0d: %s reads %h, expected %h", p, what, data, expected));
 endtask
 
-// Link counters read so far since the last clear, by die side, kind, plane and lane
+// Link counters of both dies as last read, by kind, plane and lane. They count from the last
+// clearing write, since RC registers are cleared by a write and not by a read.
 longint port_link[4][NUM_PLANES];
 longint plane_link[4][NUM_PLANES][NUM_PORTS];
 longint flipped_at_clear[2][LANES];
@@ -152,18 +161,28 @@ task automatic read_link_counters();
   for (int k = 0; k < 4; k++) begin
     for (int p = 0; p < NUM_PLANES; p++) begin
       apb_read(ADDR_CRC_ERR_COUNT + 'h10 * k + 4 * p, data);
-      port_link[k][p] += data;
+      port_link[k][p] = data;
       for (int i = 0; i < NUM_PORTS; i++) begin
         plane_read(p, PD_CRC_ERR_COUNT + 'h40 * k + 4 * i, data, slverr);
         if (slverr) env.fail($sformatf("plane die %0d: %s[%0d] refused", p, LINK_NAMES[k], i));
-        plane_link[k][p][i] += data;
+        plane_link[k][p][i] = data;
       end
     end
   end
 endtask
 
 task automatic clear_link_counters();
-  read_link_counters();
+  bit slverr;
+  for (int k = 0; k < 4; k++) begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      apb_write(ADDR_CRC_ERR_COUNT + 'h10 * k + 4 * p, 0);
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        plane_write(p, PD_CRC_ERR_COUNT + 'h40 * k + 4 * i, 0, slverr);
+        if (slverr) env.fail($sformatf("plane die %0d: write to %s[%0d] refused", p,
+                                       LINK_NAMES[k], i));
+      end
+    end
+  end
   foreach (port_link[k, p]) port_link[k][p] = 0;
   foreach (plane_link[k, p, i]) plane_link[k][p][i] = 0;
   foreach (phy_flipped[d, l]) flipped_at_clear[d][l] = phy_flipped[d][l];

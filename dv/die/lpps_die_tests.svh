@@ -391,6 +391,16 @@ task automatic test_die_registers();
                          plane_link[LINK_DOWN][NUM_PLANES-1][i]));
   if (port_link[LINK_DOWN][NUM_PLANES-1] == 0)
     env.fail("port die: DOWN_COUNT[3] 0 after the plane die's lanes went down");
+  apb_read(ADDR_LANE_DOWN + 4 * (NUM_PLANES - 1), data);
+  $display("figure: after one PHY down on lane 1 of plane 3 the port die counts %0d downs, LANE_DOWN[3] %h",
+           port_link[LINK_DOWN][NUM_PLANES-1], data);
+
+  // The plane die's inits reach the port die first on the lane of least latency, and with
+  // distinct latencies that lane alone goes down by a cause of its own
+  if (distinct_latencies(TO_PORT, NUM_PLANES - 1) &&
+      (port_link[LINK_DOWN][NUM_PLANES-1] != 1 || $countones(data) != 1))
+    env.fail($sformatf("port die: DOWN_COUNT[3] %0d and LANE_DOWN[3] %h, one lane expected",
+                       port_link[LINK_DOWN][NUM_PLANES-1], data));
   apb_write(ADDR_INT_STATUS, 'hC0);
   for (int p = 0; p < NUM_PLANES; p++) begin
     apb_write(ADDR_LANE_DOWN + 4 * p, LANE_MASK);
@@ -441,6 +451,30 @@ task automatic test_die_latency();
                        env.stats.latency_max, budget_die));
 endtask
 
+// Uniform single cells with delivery judged and occupancy only printed, for runs under frame
+// errors, where the stability rule belongs to the use case runs
+task automatic test_die_load();
+  longint warm, offered, delivered;
+  longint windows[$];
+  warm = run_cycles / 10;
+  windows = '{run_cycles / 8, run_cycles / 4, run_cycles / 2, run_cycles};
+  foreach (env.source[i]) begin
+    env.source[i].set_dest_model(DEST_UNIFORM, 0.0, 0);
+    start_traffic(i, run_load, LEN_ONE);
+  end
+  env.stats.set_voq_windows(env.cycle, windows);
+  env.stats.open_window(env.cycle + warm, env.cycle + run_cycles);
+  wait_cycles(run_cycles + SETTLE_CYCLES);
+  offered   = env.stats.sum_offered();
+  delivered = env.stats.sum_delivered();
+  $display("figure: uniform single cells at load %.2f, run length %0d cycles", run_load,
+           run_cycles);
+  $display("figure: delivered/offered after %0d cycles of warm-up %.4f (%0d of %0d cells)", warm,
+           ratio(delivered, offered), delivered, offered);
+  if (ratio(delivered, offered) < 0.99) env.fail("delivered load below 99% of offered");
+  void'(voq_growing(windows));
+endtask
+
 task automatic die_test(string name, output bit known);
   known = 1;
   case (name)
@@ -453,6 +487,7 @@ task automatic die_test(string name, output bit known);
     "die_registers":   test_die_registers();
     "die_plane_port":  test_die_plane_port();
     "die_latency":     test_die_latency();
+    "die_load":        test_die_load();
     default:           known = 0;
   endcase
 endtask
