@@ -212,7 +212,7 @@ The plan for the die build (the port die, one fabric die per plane and the CRC-a
      - major
      - One corrupted frame at a latency of 8. The receiver sends a NAK in every frame until the replay arrives and the transmitter rewinds on each, so one bit error costs about seven replays.
      - One NAK per error episode. The replay timer covers a lost NAK or a replay that was itself hit.
-     - ``make model`` (``link_msgs_dl2``); ``link_dl2_one_error``, ``link_single_error``, ``link_dl2_lost_nak``, ``link_lost_nak``; the checker's one-NAK-per-episode assertion; at die level ``die_dl2_one_error`` (one cell frame hit in each direction on four lanes at latency 8, each giving exactly one CRC error, one NAK and one replay in the registers of the two dies and no other count)
+     - ``make model`` (``link_msgs_dl2``); ``link_dl2_one_error``, ``link_single_error``, ``link_dl2_lost_nak``, ``link_lost_nak``; the checker's one-NAK-per-episode assertion; at die level ``die_dl2_one_error`` (one cell frame hit at a time, twice in each direction, at latency 8, each giving exactly one CRC error, one NAK and one replay in the registers of the two dies and no other count)
    * - DL-3
      - critical
      - The port die is reset alone in traffic. The plane dies only discard their replay buffers, so a crosspoint still holds cells when the lanes come up with counts at zero. Those cells enter egress space that no grant reserved, and the take count against a send count of 0 closes that crosspoint for good.

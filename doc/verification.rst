@@ -497,3 +497,37 @@ Every die test first waits until all four planes are in use on the port die, rea
 * under a frame error rate, frames hit, CRC errors and replays counted in both directions
 
 The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset and in the first cycle after it, high otherwise.
+
+.. list-table:: Die-level tests (4-port layout build unless named)
+   :header-rows: 1
+
+   * - Test
+     - What it runs
+   * - ``die_smoke``, ``die_random``, ``die_mcast``, ``die_ecc``, ``die_reset_traffic``
+     - the top-level ``smoke``, ``random``, ``multicast``, ``ecc_corrected`` and ``reset`` tests across the dies, with the channel latencies spread over 1 to 8; ``reset`` resets both dies together
+   * - ``die_random_full``
+     - ``random`` on the full 16-port build for 3,000 cycles with a frame error rate of 10^-3 on every lane
+   * - ``die_frame_errors``
+     - uniform single cells at 90% load for 10,000 cycles with a frame error rate of 10^-3 on every lane; at least 0.99 delivered, errors and replays counted on both dies. The VOQ means are printed but not judged, because the stability rule belongs to the use case runs below
+   * - ``die_perf_uniform``, ``die_perf_bursty``
+     - use case 1, uniform and bursty at 95% load for 20,000 cycles with every lane at latency 8, judged like ``perf``: at least 0.99 delivered and stable by the rule
+   * - ``die_plane_port``
+     - planes 1 to 3 drained, 4,000 single cells of one flow at full rate on plane 0 at latency 8; the plane port must carry at least 990 cells in 1,000 slots
+   * - ``die_drain``
+     - use case 4 (``drain_return``, uniform at 70%) across the dies
+   * - ``die_registers``
+     - the top-level ``registers`` test on the port die (with ``BUILD[19]``, the link registers in the map and ``INT_ENABLE`` at 0x7B), the plane die registers (``ID``, ``BUILD``, ``STATUS``, ``INT_*`` and ``irq``, the error counters, refused accesses), and a PHY down on a lane of drained plane 3, which both dies must count as one down and not as fatal, before the plane returns
+   * - ``die_dl1_power_on``, ``die_dl1_stagger``
+     - DL-1: all dies from reset together at latency 8 with the clocks in phase, and the plane dies released before and after the port die; each plane's effective enable rises once and never falls under traffic, no down is counted
+   * - ``die_dl2_one_error``
+     - DL-2: one cell frame hit at a time, twice in each direction, at latency 8; each gives exactly one CRC error, one NAK and one replay on the right lane of the right die and nothing else
+   * - ``die_dl3_port_reset``
+     - DL-3: the port die reset alone in traffic; the plane dies flush, every plane comes back once, and the traffic after the reset is checked from its first cycle
+   * - ``die_dl4_drain_reset``
+     - DL-4: plane 2 drained with lane 0 of every plane at latency 8 and the others at 1, then its plane die reset alone; no fatal status, the plane returns after ``PLANE_EN`` is set, nothing lost
+   * - ``die_dl5_held_plane``
+     - DL-5: traffic from the first cycle after reset while plane die 2 is held in reset for 3,000 cycles, with plane 2 never in use meanwhile; then plane 1 drained, its die reset, and ``PLANE_EN`` written after the port die saw its lanes down; the plane must not be in use within the quiet time
+   * - ``die_plane_fatal``
+     - plane die 1 reset alone while its plane is in use: ``FATAL``, ``LINK_DOWN``, ``LANE_DOWN`` and ``irq`` on the port die, then both dies reset and traffic checked again
+   * - ``die_latency``, ``die_latency_short``
+     - unloaded latency of single-cell packets with every lane at latency 8 and at 1, against the single-die limit of 48 cycles plus the link budget of 2 x (L + 10) cycles of ``doc/architecture.rst``

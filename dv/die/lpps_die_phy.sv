@@ -2,7 +2,8 @@
 module lpps_die_phy #(
     parameter int BEAT_W  = 128,
     parameter int SIDE_W  = 40,
-    parameter int LAT_MAX = 8
+    parameter int LAT_MAX = 8,
+    parameter int SALT    = 1
 ) (
     input logic tx_clk,
     input logic tx_valid,
@@ -37,6 +38,17 @@ module lpps_die_phy #(
   int flip_bit;
   bit hit_this_frame;
 
+  // A generator of its own per model, so that no two lanes hit the same frames
+  int unsigned state;
+  bit trace_hits;
+
+  function automatic int unsigned draw();
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
   initial begin
     valid_line = '0;
     foreach (flit_line[k]) flit_line[k] = '0;
@@ -47,6 +59,9 @@ module lpps_die_phy #(
     flit = 0;
     run = 0;
     flip_flit = -1;
+    state = $urandom ^ (32'h9E37_79B9 * SALT);
+    if (state == 0) state = SALT;
+    trace_hits = $test$plusargs("TRACE_HITS");
   end
 
   // Status as each die sees it in its own clock
@@ -76,14 +91,16 @@ module lpps_die_phy #(
           hits_done++;
           hit_this_frame = 1;
           flip_flit = 0;
-          flip_bit = $urandom_range(BEAT_W - 1);
-        end else if (frame_error_rate > 0.0 &&
-                     real'($urandom) / 4294967296.0 < frame_error_rate) begin
+          flip_bit = draw() % BEAT_W;
+        end else if (frame_error_rate > 0.0 && real'(draw()) / 4294967296.0 < frame_error_rate) begin
           hit_this_frame = 1;
-          flip_flit = $urandom_range(3);
-          flip_bit = $urandom_range(FLIT_W - 1);
+          flip_flit = draw() % 4;
+          flip_bit = draw() % FLIT_W;
         end
         if (hit_this_frame) flipped_frames++;
+        if (hit_this_frame && trace_hits)
+          $display("trace %t: %m hits frame %0d (type %0d) in flit %0d bit %0d", $realtime,
+                   frames, tx_side[1:0], flip_flit, flip_bit);
       end
       if (flit == flip_flit) flit_in[flip_bit] = ~flit_in[flip_bit];
       flit = (flit + 1) % 4;

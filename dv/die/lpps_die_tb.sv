@@ -169,7 +169,8 @@ module lpps_die_tb;
       lpps_die_phy #(
           .BEAT_W (BEAT_W),
           .SIDE_W (SIDE_W),
-          .LAT_MAX(LAT_MAX)
+          .LAT_MAX(LAT_MAX),
+          .SALT   (2 * L + 1)
       ) u_to_plane (
           .tx_clk          (clk),
           .tx_valid        (port_tx_valid[L]),
@@ -194,7 +195,8 @@ module lpps_die_tb;
       lpps_die_phy #(
           .BEAT_W (BEAT_W),
           .SIDE_W (SIDE_W),
-          .LAT_MAX(LAT_MAX)
+          .LAT_MAX(LAT_MAX),
+          .SALT   (2 * L + 2)
       ) u_to_port (
           .tx_clk          (plane_clk[p]),
           .tx_valid        (tx_valid[i]),

@@ -20,6 +20,10 @@ task automatic die_finish();
   longint port_total[4];
   longint plane_total[4];
   longint flips[2];
+
+  // Errors stop before the counters are read, so every hit frame is counted by then
+  foreach (phy_error_rate[d, l]) phy_error_rate[d][l] = 0.0;
+  wait_cycles(300);
   expect_lanes_up("at the end");
   read_link_counters();
   foreach (port_total[k]) begin
@@ -59,6 +63,17 @@ task automatic die_finish();
       if (port_link[LINK_NAK][p] > port_link[LINK_CRC][p])
         env.fail($sformatf("port die: NAK_COUNT[%0d] %0d above its CRC_ERR_COUNT %0d", p,
                            port_link[LINK_NAK][p], port_link[LINK_CRC][p]));
+    end
+  end
+  if ($test$plusargs("LINK_DETAIL")) begin
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      $display("link: port die plane %0d: CRC %0d NAK %0d replay %0d down %0d", p,
+               port_link[0][p], port_link[1][p], port_link[2][p], port_link[3][p]);
+      for (int i = 0; i < NUM_PORTS; i++)
+        $display("link: plane die %0d lane %0d: hits in %0d out %0d, CRC %0d NAK %0d replay %0d down %0d",
+                 p, i, flips_since_clear(TO_PLANE, p * NUM_PORTS + i),
+                 flips_since_clear(TO_PORT, p * NUM_PORTS + i), plane_link[0][p][i],
+                 plane_link[1][p][i], plane_link[2][p][i], plane_link[3][p][i]);
     end
   end
   $display("figure: frames hit toward the planes %0d, toward the port die %0d", flips[TO_PLANE],
