@@ -512,7 +512,7 @@ The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset an
    * - ``die_perf_uniform``, ``die_perf_bursty``
      - use case 1, uniform and bursty at 95% load for 20,000 cycles with every lane at latency 8, judged like ``perf``: at least 0.99 delivered and stable by the rule
    * - ``die_plane_port``
-     - planes 1 to 3 drained, 4,000 single cells of one flow at full rate on plane 0 at latency 8; the plane port must carry at least 990 cells in 1,000 slots
+     - planes 1 to 3 drained, 9,000 single cells of one lossy flow (alpha 8) at full rate on plane 0 at latency 8; over 1,000 slots with the VOQ never empty the plane port must carry at least 990 cells
    * - ``die_drain``
      - use case 4 (``drain_return``, uniform at 70%) across the dies
    * - ``die_registers``

@@ -430,18 +430,25 @@ endtask
 
 // One flow at full rate on plane 0 alone at a channel latency of 8: one cell per slot
 task automatic test_die_plane_port();
-  longint drained_at, start, cells;
+  longint drained_at, start, cells, voq_sum, voq_min;
+  // Class 0 admits up to eight times the free space, so the flow's VOQ stays backlogged
+  set_class(0, 0, 7);
   for (int p = 1; p < NUM_PLANES; p++) drain_plane(p, drained_at, 'hF & ~((1 << p) - 2));
-  for (int k = 0; k < 4000; k++) void'(send(0, 1, 0, 1));
+  for (int k = 0; k < 9000; k++) void'(send(0, 1, 0, 1));
   wait_cycles(1000);
   start = env.cycle;
   cells = 0;
+  voq_sum = 0;
+  voq_min = -1;
   while (env.cycle - start < 4000) begin
     @(ticked);
     if (env.pin_valid[0] === 1'b1 && env.pin_sop[0] === 1'b1) cells++;
+    voq_sum += env.voq_cells;
+    if (voq_min < 0 || env.voq_cells < voq_min) voq_min = env.voq_cells;
   end
-  $display("figure: one flow on plane 0 at latency %0d: %0d cells in %0d slots (%.4f per slot)",
-           max_latency(), cells, 1000, real'(cells) / 1000.0);
+  $display("figure: one flow on plane 0 at latency %0d: %0d cells in %0d slots (%.4f per slot), VOQ mean %.1f and least %0d cells",
+           max_latency(), cells, 1000, real'(cells) / 1000.0, real'(voq_sum) / 4000.0, voq_min);
+  if (voq_min == 0) env.fail("the flow's VOQ ran empty, so the window does not measure the plane port");
   if (cells < 990) env.fail($sformatf("plane port carried %0d cells in 1000 slots", cells));
   wait_delivered(20000);
   apb_write(ADDR_PLANE_EN, 'hF);
