@@ -14,50 +14,50 @@ module lpps_port_die #(
     parameter EBUF_CELLS  = `LPPS_EBUF_CELLS,
     parameter LMAX        = `LPPS_LMAX
 ) (
-    input  wire                                         clk,
-    input  wire                                         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Ingress ports
-    input  wire [NUM_PORTS-1:0]                         s_axis_tvalid,
-    output wire [NUM_PORTS-1:0]                         s_axis_tready,
-    input  wire [NUM_PORTS*`LPPS_CELL_W-1:0]            s_axis_tdata,
-    input  wire [NUM_PORTS*`LPPS_KEEP_W-1:0]            s_axis_tkeep,
-    input  wire [NUM_PORTS-1:0]                         s_axis_tlast,
-    input  wire [NUM_PORTS*`LPPS_TUSER_IN_W-1:0]        s_axis_tuser,
-    output wire [NUM_PORTS*NUM_CLASSES-1:0]             s_pause,
+    input  wire [                 NUM_PORTS-1:0] s_axis_tvalid,
+    output wire [                 NUM_PORTS-1:0] s_axis_tready,
+    input  wire [    NUM_PORTS*`LPPS_CELL_W-1:0] s_axis_tdata,
+    input  wire [    NUM_PORTS*`LPPS_KEEP_W-1:0] s_axis_tkeep,
+    input  wire [                 NUM_PORTS-1:0] s_axis_tlast,
+    input  wire [NUM_PORTS*`LPPS_TUSER_IN_W-1:0] s_axis_tuser,
+    output wire [     NUM_PORTS*NUM_CLASSES-1:0] s_pause,
 
     // Egress ports
-    output wire [NUM_PORTS-1:0]                         m_axis_tvalid,
-    input  wire [NUM_PORTS-1:0]                         m_axis_tready,
-    output wire [NUM_PORTS*`LPPS_CELL_W-1:0]            m_axis_tdata,
-    output wire [NUM_PORTS*`LPPS_KEEP_W-1:0]            m_axis_tkeep,
-    output wire [NUM_PORTS-1:0]                         m_axis_tlast,
-    output wire [NUM_PORTS*`LPPS_TUSER_OUT_W-1:0]       m_axis_tuser,
-    input  wire [NUM_PORTS*NUM_CLASSES-1:0]             m_xoff,
+    output wire [                  NUM_PORTS-1:0] m_axis_tvalid,
+    input  wire [                  NUM_PORTS-1:0] m_axis_tready,
+    output wire [     NUM_PORTS*`LPPS_CELL_W-1:0] m_axis_tdata,
+    output wire [     NUM_PORTS*`LPPS_KEEP_W-1:0] m_axis_tkeep,
+    output wire [                  NUM_PORTS-1:0] m_axis_tlast,
+    output wire [NUM_PORTS*`LPPS_TUSER_OUT_W-1:0] m_axis_tuser,
+    input  wire [      NUM_PORTS*NUM_CLASSES-1:0] m_xoff,
 
     // Register access
-    input  wire                                         s_apb_psel,
-    input  wire                                         s_apb_penable,
-    input  wire                                         s_apb_pwrite,
-    input  wire [11:0]                                  s_apb_paddr,
-    input  wire [31:0]                                  s_apb_pwdata,
-    input  wire [3:0]                                   s_apb_pstrb,
-    input  wire [2:0]                                   s_apb_pprot,
-    output wire [31:0]                                  s_apb_prdata,
-    output wire                                         s_apb_pready,
-    output wire                                         s_apb_pslverr,
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [11:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pready,
+    output wire        s_apb_pslverr,
 
-    output wire                                         irq,
+    output wire irq,
 
     // Lanes, index plane*NUM_PORTS + port
-    output wire [NUM_PLANES*NUM_PORTS-1:0]                    m_tx_valid,
-    output wire [NUM_PLANES*NUM_PORTS*`LPPS_BEAT_W-1:0]       m_tx_data,
-    output wire [NUM_PLANES*NUM_PORTS*`LPPS_LINK_SIDE_W-1:0]  m_tx_side,
-    input  wire [NUM_PLANES*NUM_PORTS-1:0]                    s_tx_phy_up,
-    input  wire [NUM_PLANES*NUM_PORTS-1:0]                    s_rx_phy_up,
-    input  wire [NUM_PLANES*NUM_PORTS-1:0]                    s_rx_valid,
-    input  wire [NUM_PLANES*NUM_PORTS*`LPPS_BEAT_W-1:0]       s_rx_data,
-    input  wire [NUM_PLANES*NUM_PORTS*`LPPS_LINK_SIDE_W-1:0]  s_rx_side
+    output wire [                  NUM_PLANES*NUM_PORTS-1:0] m_tx_valid,
+    output wire [     NUM_PLANES*NUM_PORTS*`LPPS_BEAT_W-1:0] m_tx_data,
+    output wire [NUM_PLANES*NUM_PORTS*`LPPS_LINK_SIDE_W-1:0] m_tx_side,
+    input  wire [                  NUM_PLANES*NUM_PORTS-1:0] s_tx_phy_up,
+    input  wire [                  NUM_PLANES*NUM_PORTS-1:0] s_rx_phy_up,
+    input  wire [                  NUM_PLANES*NUM_PORTS-1:0] s_rx_valid,
+    input  wire [     NUM_PLANES*NUM_PORTS*`LPPS_BEAT_W-1:0] s_rx_data,
+    input  wire [NUM_PLANES*NUM_PORTS*`LPPS_LINK_SIDE_W-1:0] s_rx_side
 );
 
   localparam NP = NUM_PORTS;
@@ -66,32 +66,32 @@ module lpps_port_die #(
   localparam ROW_W = NP * NP * COUNT_W;
 
   // Plane inputs and outputs, index plane*NP + port
-  wire [NK*NP-1:0]                 pin_valid;
-  wire [NK*NP-1:0]                 pin_sop;
-  wire [NK*NP*`LPPS_BEAT_W-1:0]    pin_data;
-  wire [NK*NP*`LPPS_HDR_W-1:0]     pin_hdr;
-  wire [NK*NP-1:0]                 pout_valid;
-  wire [NK*NP-1:0]                 pout_sop;
-  wire [NK*NP*`LPPS_BEAT_W-1:0]    pout_data;
-  wire [NK*NP*`LPPS_HDR_W-1:0]     pout_hdr;
+  wire [             NK*NP-1:0] pin_valid;
+  wire [             NK*NP-1:0] pin_sop;
+  wire [NK*NP*`LPPS_BEAT_W-1:0] pin_data;
+  wire [ NK*NP*`LPPS_HDR_W-1:0] pin_hdr;
+  wire [             NK*NP-1:0] pout_valid;
+  wire [             NK*NP-1:0] pout_sop;
+  wire [NK*NP*`LPPS_BEAT_W-1:0] pout_data;
+  wire [ NK*NP*`LPPS_HDR_W-1:0] pout_hdr;
 
   // Lane and plane state
-  wire [NK*NP*NP*COUNT_W-1:0]      xp_take;
-  wire [NK*NP-1:0]                 lane_up;
-  wire [NK*NP-1:0]                 lane_room;
-  wire [NK-1:0]                    plane_avail;
-  wire [NK-1:0]                    plane_down;
-  wire [NK-1:0]                    plane_empty;
-  wire [`LPPS_PHASE_W-1:0]         unused_slot_phase;
+  wire [  NK*NP*NP*COUNT_W-1:0] xp_take;
+  wire [             NK*NP-1:0] lane_up;
+  wire [             NK*NP-1:0] lane_room;
+  wire [                NK-1:0] plane_avail;
+  wire [                NK-1:0] plane_down;
+  wire [                NK-1:0] plane_empty;
+  wire [     `LPPS_PHASE_W-1:0] unused_slot_phase;
 
   // Link events
-  wire [NK*NP-1:0]                 link_down;
-  wire [NK*NP-1:0]                 link_crc_err;
-  wire [NK*NP-1:0]                 link_nak;
-  wire [NK*NP-1:0]                 link_replay;
-  wire [NK*NP-1:0]                 link_ecc_corr;
-  wire [NK*NP-1:0]                 link_ecc_uncorr;
-  wire [NK*NP-1:0]                 link_ecc_fatal;
+  wire [             NK*NP-1:0] link_down;
+  wire [             NK*NP-1:0] link_crc_err;
+  wire [             NK*NP-1:0] link_nak;
+  wire [             NK*NP-1:0] link_replay;
+  wire [             NK*NP-1:0] link_ecc_corr;
+  wire [             NK*NP-1:0] link_ecc_uncorr;
+  wire [             NK*NP-1:0] link_ecc_fatal;
 
   genvar k;
 

@@ -16,14 +16,14 @@ module lpps_port_die_plane #(
     input wire rst_n,
 
     // Plane side of the port side, this plane's inputs and outputs
-    input  wire [                  NUM_PORTS-1:0] s_pin_valid,
-    input  wire [                  NUM_PORTS-1:0] s_pin_sop,
-    input  wire [     NUM_PORTS*`LPPS_BEAT_W-1:0] s_pin_data,
-    input  wire [      NUM_PORTS*`LPPS_HDR_W-1:0] s_pin_hdr,
-    output wire [                  NUM_PORTS-1:0] m_pout_valid,
-    output wire [                  NUM_PORTS-1:0] m_pout_sop,
-    output wire [     NUM_PORTS*`LPPS_BEAT_W-1:0] m_pout_data,
-    output wire [      NUM_PORTS*`LPPS_HDR_W-1:0] m_pout_hdr,
+    input  wire [             NUM_PORTS-1:0] s_pin_valid,
+    input  wire [             NUM_PORTS-1:0] s_pin_sop,
+    input  wire [NUM_PORTS*`LPPS_BEAT_W-1:0] s_pin_data,
+    input  wire [ NUM_PORTS*`LPPS_HDR_W-1:0] s_pin_hdr,
+    output wire [             NUM_PORTS-1:0] m_pout_valid,
+    output wire [             NUM_PORTS-1:0] m_pout_sop,
+    output wire [NUM_PORTS*`LPPS_BEAT_W-1:0] m_pout_data,
+    output wire [ NUM_PORTS*`LPPS_HDR_W-1:0] m_pout_hdr,
 
     // Crosspoint take counts of the rows, index input*NUM_PORTS + output
     output wire [NUM_PORTS*NUM_PORTS*`LPPS_XP_COUNT_W-1:0] m_xp_take,
@@ -68,30 +68,30 @@ module lpps_port_die_plane #(
   localparam [`LPPS_PHASE_W-1:0] FRAME_PHASE = FRAME_INT[`LPPS_PHASE_W-1:0];
   localparam [`LPPS_PHASE_W-1:0] RELEASE_PHASE = RELEASE_INT[`LPPS_PHASE_W-1:0];
 
-  wire [ `LPPS_PHASE_W-1:0] slot_phase;
+  wire [`LPPS_PHASE_W-1:0] slot_phase;
 
   // Lane pairs
-  wire [    NP*STATE_W-1:0] lane_state;
-  wire [      NP*SEQ_W-1:0] rx_expect;
-  wire [            NP-1:0] rx_nak;
-  wire [            NP-1:0] far_valid;
-  wire [      NP*SEQ_W-1:0] far_ack;
-  wire [            NP-1:0] far_nak;
-  wire [            NP-1:0] rx_empty;
-  wire [            NP-1:0] tx_acked;
-  wire [            NP-1:0] tx_limit;
-  wire [            NP-1:0] live_valid;
-  wire [         NP*TAKE_W-1:0] live_take;
-  wire [            NP-1:0] live_empty;
+  wire [   NP*STATE_W-1:0] lane_state;
+  wire [     NP*SEQ_W-1:0] rx_expect;
+  wire [           NP-1:0] rx_nak;
+  wire [           NP-1:0] far_valid;
+  wire [     NP*SEQ_W-1:0] far_ack;
+  wire [           NP-1:0] far_nak;
+  wire [           NP-1:0] rx_empty;
+  wire [           NP-1:0] tx_acked;
+  wire [           NP-1:0] tx_limit;
+  wire [           NP-1:0] live_valid;
+  wire [    NP*TAKE_W-1:0] live_take;
+  wire [           NP-1:0] live_empty;
 
   // Plane-wide terms
-  wire                      plane_seen;
-  wire                      any_down;
+  wire                     plane_seen;
+  wire                     any_down;
 
   // Per receive lane: live fields seen in this session, and the empty bit
-  reg  [            NP-1:0] live_seen_reg;
-  reg  [            NP-1:0] lane_empty_reg;
-  reg                       plane_empty_reg;
+  reg  [           NP-1:0] live_seen_reg;
+  reg  [           NP-1:0] lane_empty_reg;
+  reg                      plane_empty_reg;
 
   genvar i;
 
@@ -207,7 +207,7 @@ module lpps_port_die_plane #(
       wire [TAKE_W-1:0] lane_take;
 
       assign take_valid = m_lane_up[i] && (live_seen_reg[i] || live_valid[i]);
-      assign lane_take  = live_take[i*TAKE_W+:TAKE_W];
+      assign lane_take = live_take[i*TAKE_W+:TAKE_W];
       assign m_xp_take[i*ROW_TAKE_W+:ROW_TAKE_W] =
           lane_take[ROW_TAKE_W-1:0] & {ROW_TAKE_W{take_valid}};
 

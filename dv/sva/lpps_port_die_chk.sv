@@ -10,18 +10,18 @@ module lpps_port_die_plane_chk #(
     parameter int PLANE_INDEX = 0,
     parameter int COUNT_W     = 4
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic [            NUM_PORTS-1:0] s_pin_valid,
-    input logic [            NUM_PORTS-1:0] s_pin_sop,
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [                  NUM_PORTS-1:0] s_pin_valid,
+    input logic [                  NUM_PORTS-1:0] s_pin_sop,
     input logic [NUM_PORTS*NUM_PORTS*COUNT_W-1:0] m_xp_take,
-    input logic [            NUM_PORTS-1:0] m_lane_up,
-    input logic [            NUM_PORTS-1:0] m_lane_room,
-    input logic                             m_plane_avail,
-    input logic                             m_plane_down,
-    input logic                             m_plane_empty,
-    input logic [            NUM_PORTS-1:0] m_link_down,
-    input logic [            NUM_PORTS-1:0] tx_acked
+    input logic [                  NUM_PORTS-1:0] m_lane_up,
+    input logic [                  NUM_PORTS-1:0] m_lane_room,
+    input logic                                   m_plane_avail,
+    input logic                                   m_plane_down,
+    input logic                                   m_plane_empty,
+    input logic [                  NUM_PORTS-1:0] m_link_down,
+    input logic [                  NUM_PORTS-1:0] tx_acked
 );
 
   // Cycles since each lane last left up, saturating
@@ -56,13 +56,15 @@ module lpps_port_die_plane_chk #(
 
   a_cell_lane_up :
   assert property (@(posedge clk) disable iff (!rst_n) &cell_ok)
-  else $error("lpps_port_die plane %0d: cell for a lane that is not up (%b)", PLANE_INDEX,
-              ~cell_ok);
+  else
+    $error("lpps_port_die plane %0d: cell for a lane that is not up (%b)", PLANE_INDEX, ~cell_ok);
 
   a_take_down :
   assert property (@(posedge clk) disable iff (!rst_n) &take_ok)
-  else $error("lpps_port_die plane %0d: take counts of a lane that is not up (%b)", PLANE_INDEX,
-              ~take_ok);
+  else
+    $error(
+        "lpps_port_die plane %0d: take counts of a lane that is not up (%b)", PLANE_INDEX, ~take_ok
+    );
 
   a_room_up :
   assert property (@(posedge clk) disable iff (!rst_n) (m_lane_room & ~$past(m_lane_up)) == '0)
@@ -74,8 +76,8 @@ module lpps_port_die_plane_chk #(
 
   a_empty_acked :
   assert property (@(posedge clk) disable iff (!rst_n) m_plane_empty |-> $past(&tx_acked))
-  else $error("lpps_port_die plane %0d: empty while a transmit lane was unacknowledged",
-              PLANE_INDEX);
+  else
+    $error("lpps_port_die plane %0d: empty while a transmit lane was unacknowledged", PLANE_INDEX);
 
   a_empty_up :
   assert property (@(posedge clk) disable iff (!rst_n) m_plane_empty |-> $past(&m_lane_up, 2))
@@ -92,8 +94,8 @@ module lpps_port_die_plane_chk #(
 
   a_down_was_avail :
   assert property (@(posedge clk) disable iff (!rst_n) m_plane_down |-> $past(m_plane_avail))
-  else $error("lpps_port_die plane %0d: plane down strobe without a plane that was up",
-              PLANE_INDEX);
+  else
+    $error("lpps_port_die plane %0d: plane down strobe without a plane that was up", PLANE_INDEX);
 
 endmodule
 
@@ -102,9 +104,9 @@ endmodule
 module lpps_port_die_chk #(
     parameter int NUM_PLANES = 4
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic [     `LPPS_PHASE_W-1:0]  slot_phase,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [           `LPPS_PHASE_W-1:0] slot_phase,
     input logic [NUM_PLANES*`LPPS_PHASE_W-1:0] lane_phase
 );
 
@@ -112,8 +114,13 @@ module lpps_port_die_chk #(
     a_phase :
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_phase[k*`LPPS_PHASE_W+:`LPPS_PHASE_W] == slot_phase)
-    else $error("lpps_port_die: lanes of plane %0d at slot phase %0d, port side at %0d", k,
-                lane_phase[k*`LPPS_PHASE_W+:`LPPS_PHASE_W], slot_phase);
+    else
+      $error(
+          "lpps_port_die: lanes of plane %0d at slot phase %0d, port side at %0d",
+          k,
+          lane_phase[k*`LPPS_PHASE_W+:`LPPS_PHASE_W],
+          slot_phase
+      );
   end
 
 endmodule
@@ -140,8 +147,8 @@ bind lpps_port_die_plane lpps_port_die_plane_chk #(
 bind lpps_port_die lpps_port_die_chk #(
     .NUM_PLANES(NUM_PLANES)
 ) u_port_die_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .slot_phase(unused_slot_phase),
     .lane_phase({
       g_plane[3].u_lanes.slot_phase,
