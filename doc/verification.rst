@@ -495,3 +495,63 @@ The testbench keeps its own count of the frame each receiver is collecting, from
 Sixteen mutants of the link endpoints were drawn for these tests with ``dv/mutants/draw.py`` (M42 to M58, M56 left out because it does not build), with ``link_pair_ecc`` named beside them because this testbench cannot reach the replay buffer. Fourteen are killed by the link tests and two (M42 and M55) are proved equivalent with ``dv/mutants/equiv.sh``. M45 keeps a leaving cell in the alignment FIFO's count on a flush only in the cycle it pops, so after the cell is out the count stands at 1 for a cycle, and ``link_force_down_last_cell`` sees ``m_empty`` low there in each of its six downs during the cell. M48 sets the receiver's cell flag after a skipped flit of the hunt, and ``link_replay_limit``, whose lane hunts while every frame is hit, sees ``m_empty`` low with no cell frame collected. M42 resets ``poison_reg`` to 1, which flit 0 of every frame overwrites before flit 3 reads it, and M55 widens a zero field in the CRC expression of flit 3, whose extra bits fall above the 40-bit output register. ``dv/mutants/README.rst`` describes their proof.
 
 The testbench leaves some things out. It cannot reach the replay buffer's memory, so it checks only that no ECC error is reported; ``link_pair_ecc`` injects one. It has one lane pair per die, so ``s_force_down`` stands in for another lane of the plane going down. It checks ``m_room`` only against the lane state and through full-rate traffic, not against the count of decided cells, and the take counts are random values, not counts of a plane. The dies, their registers and the schedulers around the endpoints are not part of it.
+
+Die-level testbench
+-------------------
+
+``dv/die`` runs the die build from port to port. ``lpps_die_tb`` holds the port die ``lpps_port_die`` (instance ``dut``), four ``lpps_plane_die`` instances and a PHY model (``lpps_die_phy``) on every lane in each direction, so a 4-port build has 32 PHY models and the full build 128. It shares the reference model, the scoreboard, the sources, the sinks and the tests of ``dv/top``: the file list ``dv/die/tb.f`` compiles ``lpps_tb_pkg`` with ``LPPS_TB_DIE`` defined, and ``lpps_die_tb`` includes the same test files as ``lpps_tb`` and its own ``lpps_die_tests.svh``. Any top-level test therefore runs on the die build with ``+TEST=name``, and checks there what it checks on ``lpps_top``.
+
+The environment reads the port die as it reads ``lpps_top``: the ports and the observation points of ``doc/interface.rst`` (dispatch handshake and result, plane inputs), which sit in the port side of the port die. The die build adds one observation point, the effective plane enable of the port die (``cfg_plane_enable`` of ``lpps_csr``). The model takes its plane enables from it rather than from ``PLANE_EN`` writes. A change seen in cycle ``t`` holds for dispatches from ``t + 1``, which is the timing of a ``PLANE_EN`` write in ``lpps_top``, and every rise is a re-enable, so the plane rejoins each group at its largest offset. Everything else the model predicts is unchanged: admission, the plane and sequence number of every copy, the headers on the plane inputs, and delivery exactly once and in flow order with the data intact or marked. The CRC is the link's own business, so the testbench does not check frames. It checks what the link must deliver, and the link registers of both dies against the PHY models.
+
+Each die has its own clock of the same period. The plane dies run 0.13, 0.50, 0.87 and 1.24 ns behind the port die, or in phase with ``+SAME_PHASE``. A plane die is reset with the port die unless a test holds it or releases it on its own (``+STAGGER=n`` releases the plane dies 2 + 3n, 2, 2 + 5n and 2 + n cycles after power-on, against 4 for the port die, and ``+HOLD_PLANE=p`` keeps one in reset until the test lets it go).
+
+PHY model
+~~~~~~~~~
+
+A PHY model takes the flits of its transmitter at each edge of the receiving die's clock and delivers them after the lane's channel latency of 1 to 8 cycles of that clock. ``+LAT=n`` sets every lane to ``n``. Without it the latencies are spread over 1 to 8 so that the lanes of a plane differ (lane ``l`` of direction ``d`` gets ``(5l + 3d) mod 8 + 1``), and ``+LAT_PATTERN=slow0`` sets lane 0 of every plane to 8 and the others to 1. The model counts flits from the first valid flit of a run, so it knows where each frame starts. It hits a frame with a set probability (``+FER``, for every lane), flipping one random bit of data or side in one of its four flits, and a test can ask it to hit the next cell frame of a lane in flit 0. It never touches ``valid``. Its up control is given to the transmitting and the receiving die, each in its own clock, and while it is low no flit passes.
+
+Checks of the die build
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every die test first waits until all four planes are in use on the port die, reads ``LANE_UP`` on both dies and clears the link counters, unless it starts with ``+FROM_RESET``. At its end, after the checks of the top-level tests, it reads the link counters of both dies again:
+
+* every lane pair up on both dies, and ``STATUS`` of each plane die with every lane up
+* no ``DOWN_COUNT`` on either die, in a test without a down
+* CRC errors of each receive lane at most the frames its PHY model hit, and NAKs of each lane at most its CRC errors
+* under a frame error rate, frames hit, CRC errors and replays counted in both directions
+
+The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset and in the first cycle after it, high otherwise.
+
+.. list-table:: Die-level tests (4-port layout build unless named)
+   :header-rows: 1
+
+   * - Test
+     - What it runs
+   * - ``die_smoke``, ``die_random``, ``die_mcast``, ``die_ecc``, ``die_reset_traffic``
+     - the top-level ``smoke``, ``random``, ``multicast``, ``ecc_corrected`` and ``reset`` tests across the dies, with the channel latencies spread over 1 to 8; ``reset`` resets both dies together
+   * - ``die_random_full``
+     - ``random`` on the full 16-port build for 3,000 cycles with a frame error rate of 10^-3 on every lane
+   * - ``die_frame_errors``
+     - uniform single cells at 90% load for 10,000 cycles with a frame error rate of 10^-3 on every lane; at least 0.99 delivered, errors and replays counted on both dies. The VOQ means are printed but not judged, because the stability rule belongs to the use case runs below
+   * - ``die_perf_uniform``, ``die_perf_bursty``
+     - use case 1, uniform and bursty at 95% load for 20,000 cycles with every lane at latency 8, judged like ``perf``: at least 0.99 delivered and stable by the rule
+   * - ``die_plane_port``
+     - planes 1 to 3 drained, 9,000 single cells of one lossy flow (alpha 8) at full rate on plane 0 at latency 8; over 1,000 slots with the VOQ never empty the plane port must carry at least 990 cells
+   * - ``die_drain``
+     - use case 4 (``drain_return``, uniform at 70%) across the dies
+   * - ``die_registers``
+     - the top-level ``registers`` test on the port die (with ``BUILD[19]``, the link registers in the map and ``INT_ENABLE`` at 0x7B), the plane die registers (``ID``, ``BUILD``, ``STATUS``, ``INT_*`` and ``irq``, the error counters, refused accesses), and a PHY down on a lane of drained plane 3, which both dies must count as one down and not as fatal, before the plane returns
+   * - ``die_dl1_power_on``, ``die_dl1_stagger``
+     - DL-1: all dies from reset together at latency 8 with the clocks in phase, and the plane dies released before and after the port die; each plane's effective enable rises once and never falls under traffic, no down is counted
+   * - ``die_dl2_one_error``
+     - DL-2: one cell frame hit at a time, twice in each direction, at latency 8; each gives exactly one CRC error, one NAK and one replay on the right lane of the right die and nothing else
+   * - ``die_dl3_port_reset``
+     - DL-3: the port die reset alone in traffic; the plane dies flush, every plane comes back once, and the traffic after the reset is checked from its first cycle
+   * - ``die_dl4_drain_reset``
+     - DL-4: plane 2 drained with lane 0 of every plane at latency 8 and the others at 1, then its plane die reset alone; no fatal status, the plane returns after ``PLANE_EN`` is set, nothing lost
+   * - ``die_dl5_held_plane``
+     - DL-5: traffic from the first cycle after reset while plane die 2 is held in reset for 3,000 cycles, with plane 2 never in use meanwhile; then plane 1 drained, its die reset, and ``PLANE_EN`` written after the port die saw its lanes down; the plane must not be in use within the quiet time
+   * - ``die_plane_fatal``
+     - plane die 1 reset alone while its plane is in use: ``FATAL``, ``LINK_DOWN``, ``LANE_DOWN`` and ``irq`` on the port die, then both dies reset and traffic checked again
+   * - ``die_latency``, ``die_latency_short``
+     - unloaded latency of single-cell packets with every lane at latency 8 and at 1, against the single-die limit of 48 cycles plus the link budget of 2 x (L + 10) cycles of ``doc/architecture.rst``
