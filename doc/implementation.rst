@@ -749,12 +749,9 @@ The following have not been run or not finished:
 
 - ``make synth`` on the release RTL, which was stopped for memory twice (see Full build).
 - ``make synth`` after the changes of ``98f5b9d`` to ``e109d28`` (dispatcher, egress credit, input scheduler, output buffer). A full build on ``31a45d1`` was stopped by the kernel for memory after 22 minutes at 4.4 GB, when the shared machine had less than 1 GB free, and the machine did not have 10 GB free again before hand-over. The figures of Full build and Layout build are still those of ``d4a2cdb``.
-- ``make pnr`` of ``lpps_isch``, ``lpps_disp``, ``lpps_ecred``, ``lpps_reasm`` and ``lpps_reseq`` after those changes, so the Layout table below is still that of ``726bb8a``.
-- ``make pnr`` under the unit boundary budgets and the hold uncertainty of 10 ps.
 - Hold in synthesis, which times setup only, so hold is timed only by the layout. The fast corner and power are not estimated in synthesis either.
 - The equivalence check of the netlists of ``make synth`` and ``make synth-layout`` against the RTL.
 - ``make synth`` of the full build on the RTL of the ingress and input buffer changes (see Ingress and input buffer).
-- ``make pnr`` of ``lpps_ing`` and of the eight units other than ``lpps_ibuf`` since ``726bb8a``.
 
 Layout
 ------
@@ -831,91 +828,91 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 4.7
      - 261.9
      - 32.3
-     - not measured
-     - not measured
+     - 3.1
+     - 1.3
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_isch``
-     - 1,767
-     - 217.4
-     - 217.4
-     - 25.1
-     - not measured
-     - not measured
+     - 1,944
+     - 237.0
+     - 217.2
+     - 28.5
+     - 13.1
+     - 8.4
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_disp``
-     - 3,411
-     - 481.8
-     - 163.6
-     - 24.6
-     - not measured
-     - not measured
+     - 3,527
+     - 503.0
+     - 127.9
+     - 31.1
+     - 16.6
+     - 10.1
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_csr``
      - 11,490
      - 1,444.9
      - 131.8
      - 20.1
-     - not measured
-     - not measured
+     - 14.0
+     - 9.6
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_ing``
-     - 17,322
-     - 2,321.7
-     - 112.2
-     - 24.1
-     - not measured
-     - not measured
+     - 19,082
+     - 2,520.3
+     - 132.3
+     - 26.5
+     - 18.1
+     - 12.8
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_ecred``
-     - 10,691
-     - 1,378.1
-     - 122.2
-     - 32.0
-     - not measured
-     - not measured
+     - 10,551
+     - 1,369.4
+     - 124.1
+     - 31.6
+     - 15.1
+     - 10.1
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_reseq``
      - 39,493
      - 6,003.6
      - 64.0
      - 18.9
-     - not measured
-     - not measured
+     - 20.4
+     - 15.9
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_reasm``
-     - 45,605
-     - 12,828.8
-     - 49.3
-     - 16.2
-     - not measured
-     - not measured
+     - 52,216
+     - 13,560.8
+     - 0.4
+     - 8.6
+     - 43.2
+     - 27.8
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_plane``
-     - 73,569
-     - 10,463.9
-     - 72.4
-     - 22.4
-     - not measured
-     - not measured
+     - 74,228
+     - 10,547.6
+     - 47.2
+     - 24.1
+     - 25.7
+     - 20.8
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_ibuf``
      - 94,622
      - 21,130.7
@@ -927,7 +924,11 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - proved
      - ``3a2e7bb``
 
-The rows of nine units come from ``make pnr`` on ``726bb8a``, run as three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units) on the shared machine, before the clock spread was reported. The row of ``lpps_ibuf`` comes from ``make pnr UNITS=lpps_ibuf`` on ``3a2e7bb``, with ``NUM_CORES=2`` on a machine loaded far past its cores, where it took about 80 minutes. On ``726bb8a`` the input buffer was routed with no DRC violation and proved equal to its RTL, but it missed hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sat a few gates behind their registers. The port clock's late latency at BC was the latest clock arrival of the unit (266 ps) while these registers were clocked at 145 ps, and at WC its early latency was the earliest arrival (142 ps against 274 ps), so the same outputs were squeezed at both corners and hold repair could not add the 15 ps without breaking setup. The attempts are listed below.
+The rows of nine units come from ``make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`` on ``4cc86c6``, run one unit after another with ``NUM_CORES=3`` on the shared machine at a load average of 25 to 77. The nine took 37 minutes together, from 1 minute for the slot phase counter to 9 minutes for the output buffer. The slot phase counter, the register block and the resequencer have the RTL they had on ``726bb8a``, apart from definitions of the die build added to ``lpps_defs.vh`` and the head register option of the shared FIFO, which the resequencer does not use. They were laid out again to measure their clock spread, and each came out with the cells, area and slacks of ``726bb8a``. The input buffer's sources have not changed since ``3a2e7bb``, so its row is kept.
+
+Every unit of the layout build passes. Two have less than a picosecond of setup slack at WC, and in both the latest path is an output straight from a register. In the output buffer it is ``m_rd_data`` from ``cell_data_reg`` (+0.4 ps). That register is clocked 279 ps into the tree at WC, while the port clock's early latency is the earliest arrival at BC (138 ps). The port clock's late latency is the latest arrival at WC (288 ps), so hold at BC needs about 100 ps on the same outputs, and hold repair put six buffers behind the register, which take 155 ps of the output's 400 ps at WC. The output buffer grew from 45,605 to 52,216 cells since ``726bb8a`` with the flop arrays that hold the bank of the next links. The plane lost 25 ps of setup slack (+47.2 ps, on ``m_data`` from the output scheduler's data register) with the crosspoint depth parameter and the take counts, and the dispatcher 36 ps (+127.9 ps, ``enable_reg`` into ``s_req_ready``).
+
+On ``726bb8a`` the input buffer was routed with no DRC violation and proved equal to its RTL, but it missed hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sat a few gates behind their registers. That run was one of three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units). The row of ``lpps_ibuf`` now comes from ``make pnr UNITS=lpps_ibuf`` on ``3a2e7bb``, with ``NUM_CORES=2`` on a machine loaded far past its cores, where it took about 80 minutes. The port clock's late latency at BC was the latest clock arrival of the unit (266 ps) while these registers were clocked at 145 ps, and at WC its early latency was the earliest arrival (142 ps against 274 ps), so the same outputs were squeezed at both corners and hold repair could not add the 15 ps without breaking setup. The attempts are listed below.
 
 .. list-table:: Layout attempts of ``lpps_ibuf`` under the unit boundary budgets
    :header-rows: 1
@@ -970,7 +971,7 @@ The rows of nine units come from ``make pnr`` on ``726bb8a``, run as three calls
 
 With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps.
 
-Since ``777dce8`` ``m_plane_valid`` and ``m_free_valid`` come straight from registers, and the clock tree settings were tried as listed above. With both, the input buffer passes on ``3a2e7bb``, though with only 0.6 ps of setup slack at WC. Its clock tree step built a tree of 295.9 to 323.7 ps at WC and a port clock from 161.1 to 309.3 ps, and after routing the spread of each corner's own tree is 39.3 ps at WC and 30.9 ps at BC, the latest arrivals being at the clock pins of the register file macros. So the port clock still spans about 150 ps, most of it from the delay of the tree at the two corners. ``make pnr UNITS=lpps_ing`` was not run on the new RTL, and the clock spread of the other units is not measured yet.
+Since ``777dce8`` ``m_plane_valid`` and ``m_free_valid`` come straight from registers, and the clock tree settings were tried as listed above. With both, the input buffer passes on ``3a2e7bb``, though with only 0.6 ps of setup slack at WC. Its clock tree step built a tree of 295.9 to 323.7 ps at WC and a port clock from 161.1 to 309.3 ps, and after routing the spread of each corner's own tree is 39.3 ps at WC and 30.9 ps at BC, the latest arrivals being at the clock pins of the register file macros. So the port clock still spans about 150 ps, most of it from the delay of the tree at the two corners. The output buffer has the same squeeze on ``m_rd_data`` on ``4cc86c6`` (above).
 
 Plane die units
 ~~~~~~~~~~~~~~~

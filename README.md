@@ -37,8 +37,8 @@ Since release 1.1 the paths that the last whole-core runs named were changed in 
 |---|---|---|
 | `.ci/run` on a fresh clone, 8 cores of the CI kind | `07fd72c` | 51 minutes 56 seconds of wall time and 365.7 minutes of CPU time (342.4 user, 23.2 system, from `time`); `make test` 206 passed, 0 failed and `top_drain_stability` run and listed; coverage, formal, mutants and the netlist test passed |
 | `.ci/run` (`make lint test elab coverage formal mutants netlist-test`) on a fresh clone, 8 cores | `14f4543` | 27 minutes 37 seconds of wall time and 199.6 minutes of CPU time (182.0 user, 17.6 system, from `time`; the run's own CPU line printed 0.0, a fault since fixed); lint clean on 5 builds; `make test` 205 passed and 1 failed, with `top_drain_stability` run and listed: `top_reset_flow_stats` failed on an output buffer checker that expected read data for a read cleared by a reset in traffic, fixed in the checker (`3f3706f`), after which the test passes; elab clean; coverage 99.0% of lines and 98.3% of branches with 33 of 33 cover points; 6 proofs passed; 30 mutants (27 killed, 1 proved equivalent, 2 waived); `smoke` passed on the netlist. The checker fix and the commits after it were not run through `.ci/run` in full before hand-over |
-| `make pnr`, all ten units of the layout build | `726bb8a` | nine units pass; `lpps_ibuf` routes with 0 DRC and is proved equal but misses hold at BC by 13.1 ps, listed (table below) |
-| `make pnr UNITS=lpps_ibuf` | `3a2e7bb` | passes: +0.6 ps setup at WC, +13.4 ps hold at BC, 0 DRC, proved equal; the clock tree spreads its arrivals over 39.3 ps at WC and 30.9 ps at BC. The other units were not laid out again on the RTL of this version |
+| `make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`, every unit of the layout build but the input buffer | `4cc86c6` | all nine pass: routed, 0 DRC, no negative setup at WC or hold at BC, proved equal; the output buffer has only +0.4 ps of setup at WC, listed (table below) |
+| `make pnr UNITS=lpps_ibuf` | `3a2e7bb` | passes: +0.6 ps setup at WC, +13.4 ps hold at BC, 0 DRC, proved equal; the clock tree spreads its arrivals over 39.3 ps at WC and 30.9 ps at BC. The input buffer's sources have not changed since |
 | `make pnr` of the link endpoints, the plane die register block and the plane with 11-cell crosspoints | `b1b6867`, `8f798ca`, `0444e5d` | all pass (table below) |
 | `make synth`, full build in one run, repeated units and the planes each mapped once and kept apart | `d4a2cdb` | estimate misses by 54 ps, inside the units, listed; 10,958,474 cells, 12 minutes, 9.7 GB |
 | `make synth-layout` | `d4a2cdb` | estimate misses by 53 ps, listed |
@@ -125,7 +125,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps | `make synth UNITS=...` on `d4a2cdb` and `31a45d1`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 10,958,474 cells, 4,320,121 um2, 12 minutes 25 seconds, 9.7 GB: estimate misses by 54 ps inside the units (latest path inside `lpps_ibuf` into `m_disp_len`); before buffering the worst path between units is -94 ps (`lpps_ibuf` into the admission registers of `lpps_ing`) | `make synth` on `d4a2cdb`, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | nine units pass on `726bb8a`; `lpps_ibuf`, which missed hold there by 13.1 ps, passes on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal); the other nine were not run on the new RTL | `make pnr` on `726bb8a`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table in `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | every unit passes: nine on `4cc86c6`, the least setup slack +0.4 ps in `lpps_reasm` and the least hold slack +8.6 ps in the same unit; `lpps_ibuf`, whose sources have not changed since, on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal) | `make pnr UNITS=...` on `4cc86c6`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table with the clock spread in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
@@ -140,15 +140,15 @@ Each figure comes from the make target named with it. The stability test is the 
 
 | Unit | Cells | Area (um2) | Setup at WC (ps) | Hold at BC (ps) | Router DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|
-| `lpps_slot_phase` | 13 | 4.7 | +261.9 | +32.3 | 0 | proved | `726bb8a` |
-| `lpps_isch` | 1,767 | 217.4 | +217.4 | +25.1 | 0 | proved | `726bb8a` |
-| `lpps_disp` | 3,411 | 481.8 | +163.6 | +24.6 | 0 | proved | `726bb8a` |
-| `lpps_csr` | 11,490 | 1,444.9 | +131.8 | +20.1 | 0 | proved | `726bb8a` |
-| `lpps_ing` | 17,322 | 2,321.7 | +112.2 | +24.1 | 0 | proved | `726bb8a` |
-| `lpps_ecred` | 10,691 | 1,378.1 | +122.2 | +32.0 | 0 | proved | `726bb8a` |
-| `lpps_reseq` | 39,493 | 6,003.6 | +64.0 | +18.9 | 0 | proved | `726bb8a` |
-| `lpps_reasm` | 45,605 | 12,828.8 | +49.3 | +16.2 | 0 | proved | `726bb8a` |
-| `lpps_plane` | 73,569 | 10,463.9 | +72.4 | +22.4 | 0 | proved | `726bb8a` |
+| `lpps_slot_phase` | 13 | 4.7 | +261.9 | +32.3 | 0 | proved | `4cc86c6` |
+| `lpps_isch` | 1,944 | 237.0 | +217.2 | +28.5 | 0 | proved | `4cc86c6` |
+| `lpps_disp` | 3,527 | 503.0 | +127.9 | +31.1 | 0 | proved | `4cc86c6` |
+| `lpps_csr` | 11,490 | 1,444.9 | +131.8 | +20.1 | 0 | proved | `4cc86c6` |
+| `lpps_ing` | 19,082 | 2,520.3 | +132.3 | +26.5 | 0 | proved | `4cc86c6` |
+| `lpps_ecred` | 10,551 | 1,369.4 | +124.1 | +31.6 | 0 | proved | `4cc86c6` |
+| `lpps_reseq` | 39,493 | 6,003.6 | +64.0 | +18.9 | 0 | proved | `4cc86c6` |
+| `lpps_reasm` | 52,216 | 13,560.8 | +0.4 | +8.6 | 0 | proved | `4cc86c6` |
+| `lpps_plane` | 74,228 | 10,547.6 | +47.2 | +24.1 | 0 | proved | `4cc86c6` |
 | `lpps_ibuf` | 94,622 | 21,130.7 | +0.6 | +13.4 | 0 | proved | `3a2e7bb` |
 | `lpps_plane_csr` (plane die) | 4,474 | 592.3 | +136.0 | +24.7 | 0 | proved | `8f798ca` |
 | `lpps_link_tx` (die build) | 9,270 | 2,013.8 | +39.7 | +19.6 | 0 | proved | `b1b6867` |
@@ -162,7 +162,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
 | Open timing paths | The full build was not synthesized whole on the RTL of this version. On `d4a2cdb` the full build with the planes missed 600 MHz by 54 ps by the synthesis estimate, inside the units (`make synth`). The layout build meets by the estimate with 40 ps to spare on `9bc382f` (`make synth-layout`), after missing by 19 ps on `fdd102c`. Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp`, `lpps_ecred`, `lpps_reasm` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that still miss before buffering: in `lpps_ing` the pause level (-120 ps in the layout build on `fdd102c`) and the admission decision into the queue and slack registers (-105 ps, layout build); in `lpps_ibuf` the request pick into the flow heads (-83 ps alone on `9546d13`), the scheduler ports into the VOQs (-83 ps alone) and the VOQ link table into the VOQ credit flags (-170 ps alone, -340 ps in the layout build); in `lpps_ecred` a request FIFO pointer into the store's difference register (-59 ps alone); between units `lpps_ibuf` into the admission registers of `lpps_ing` (-78 ps in the layout build on `fdd102c`). See `doc/implementation.rst`. |
-| `lpps_ibuf` has 0.6 ps of setup slack at WC in `make pnr` (`3a2e7bb`), and `lpps_ing` was not laid out again | The input buffer missed hold at BC by 13.1 ps on `726bb8a`, on `m_plane_valid` and `m_free_valid`, which sat a few gates behind their registers. Both now come straight from registers, and with them the input buffer passes with +0.6 ps setup at WC and +13.4 ps hold at BC, 0 DRC, proved equal to its RTL. Its port clock still spans 161 to 309 ps, because it takes its early latency from the BC corner and its late one from WC; the tree's own spread is 39.3 ps at WC and 30.9 ps at BC. Smaller and larger clock tree clusters and buffer runs only made the tree deeper (`doc/implementation.rst`, Layout). `make pnr UNITS=lpps_ing` and the other units were not run on the new RTL. |
+| `lpps_reasm` and `lpps_ibuf` pass `make pnr` with under a picosecond of setup slack at WC (+0.4 ps on `4cc86c6`, +0.6 ps on `3a2e7bb`) | In both the latest path is an output straight from a register (`m_rd_data` of the output buffer, the plane and free outputs of the input buffer). The port clock takes its early latency from the earliest clock arrival at BC and its late one from the latest at WC, so it spans about 150 ps (138 to 288 ps in the output buffer, 161 to 309 ps in the input buffer), while each tree's own spread is 43.2 ps at WC and 27.8 ps at BC in the output buffer and 39.3 and 30.9 ps in the input buffer. Hold at BC then needs buffers on these outputs, which take most of the output budget at WC. Both pass with 0 DRC and are proved equal to their RTL, but a small change of either unit can tip it. Smaller and larger clock tree clusters and buffer runs only made the input buffer's tree deeper (`doc/implementation.rst`, Layout). |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. The runner now runs one test per core at one thread each. | 
