@@ -574,6 +574,8 @@ The full build on ``d4a2cdb`` left four paths inside the units of the egress cre
      - +370
      - -55
 
+The output buffer's error log moved into ``lpps_errlog_select`` after ``31a45d1``. ``make synth UNITS=lpps_reasm`` on ``4cc86c6`` meets by the estimate with 50 ps to spare, with 59,127 cells and 84,046.3 um2, in 24 s and 0.3 GB. Every path meets before buffering: the inputs by 42.6 ps (``slot_phase`` into the read register of the ``u_before`` flop array), the outputs by 186.6 ps and the paths between its own registers by 155.4 ps. The path from ``s_rd_first`` into the free ring count, which missed by 37 ps on ``31a45d1``, has 112.7 ps. The RTL of that path did not change, and we have not traced how much of the difference is the spread between runs.
+
 Switching plane alone
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -44,7 +44,8 @@ Since release 1.1 the paths that the last whole-core runs named were changed in 
 | `make synth-layout` | `d4a2cdb` | estimate misses by 53 ps, listed |
 | `make synth-layout` | `fdd102c` | estimate misses by 19 ps inside `lpps_ecred`, before the egress credit, scheduler, dispatcher and output buffer changes were merged, listed |
 | `make synth-layout` | `9bc382f` | meets by the estimate with 40 ps to spare; 1,018,430 cells; latest path from the ingress pause reserve into the pause register of one slice; before buffering the worst paths are inside the input buffer (VOQ link table into the credit flags, -257 ps), the resequencer's class deficit (-200 ps) and the egress credit store (-171 ps) |
-| `make synth UNITS="lpps_isch lpps_disp lpps_ecred lpps_reasm lpps_reseq"`, units alone at full size | `31a45d1` | all five meet by the estimate (+1, +5, +5, +8 and +8 ps); `m_rd_next_bank` leaves registers; the whole-core runs were not repeated on this RTL, see known issues |
+| `make synth UNITS="lpps_isch lpps_disp lpps_ecred lpps_reasm lpps_reseq"`, units alone at full size | `31a45d1` | all five meet by the estimate (+1, +5, +5, +8 and +8 ps); `m_rd_next_bank` leaves registers |
+| `make synth UNITS=lpps_reasm`, output buffer alone at full size | `4cc86c6` | meets by the estimate with 50 ps to spare, every path meets before buffering; 59,127 cells, 24 s, 0.3 GB |
 | `make perf`, 200,000 cycles | `bcb4ef3` | uniform at 95% unstable by the rule with flat segment means, listed; bursty, unbalanced, diagonal and log-diagonal stable; use case 4 on three planes stable under uniform and bursty traffic |
 | `make model` | `5d63e50` | egress models 1,010,497 and 476,280 states, link message model 564,372 (frame error), 680,774 (die reset) and 108,016 (drain) states, link transmitter model 497,136 states with every cover point hit, no error, each run within five minutes; the raise-in-a-grant-cycle fault and the five link faults (no seen bit, a NAK in every frame, no flush, one empty bit per plane, no quiet time) each break their expected property; under a load average near 50 from other jobs every run took at most 212 seconds, and `make model -j3` took 42 minutes, most of it compiling the link checkers |
 
@@ -122,7 +123,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9902 | `make test` (`top_admission`) |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order and stop (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer stop proved, resequencer order bounded at 11 cycles with the output-buffer stop free | `make formal` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.0% of lines (1,988 of 2,008), 98.3% of branches (1,927 of 1,961), 33 of 33 cover points hit, in the CI run on `14f4543` | `make coverage` |
-| Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps | `make synth UNITS=...` on `d4a2cdb` and `31a45d1`, see `doc/implementation.rst` |
+| Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps. On `4cc86c6` `lpps_reasm` meets with 50 ps | `make synth UNITS=...` on `d4a2cdb`, `31a45d1` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 10,958,474 cells, 4,320,121 um2, 12 minutes 25 seconds, 9.7 GB: estimate misses by 54 ps inside the units (latest path inside `lpps_ibuf` into `m_disp_len`); before buffering the worst path between units is -94 ps (`lpps_ibuf` into the admission registers of `lpps_ing`) | `make synth` on `d4a2cdb`, see `doc/implementation.rst` |
 | Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | every unit passes: nine on `4cc86c6`, the least setup slack +0.4 ps in `lpps_reasm` and the least hold slack +8.6 ps in the same unit; `lpps_ibuf`, whose sources have not changed since, on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal) | `make pnr UNITS=...` on `4cc86c6`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table with the clock spread in `doc/implementation.rst` |
