@@ -281,7 +281,7 @@ On ``10f94cd`` the pause term was one register summed from the settings as they 
      - -170
      - ``9546d13``
 
-The input buffer's RTL is the same on ``9546d13`` and ``fdd102c``. Alone, the request loop gained 79 ps but still misses by 83 ps: the pick of 64 flows goes on through the 64-way select of the picked head into the flow registers and the link table's read address, and that select is still in one cycle. The scheduler ports into the VOQs and the VOQ credit flags came out worse alone, while the same ports meet with 29 ps in the layout build, so we cannot tell the two-half decode apart from the spread between runs. The full build, where ``d4a2cdb`` showed -230 ps for the request loop, -94 ps from the input buffer into the ingress and -83 ps from the scheduler into the VOQ counts, was not run again for these units.
+The input buffer's RTL is the same on ``9546d13`` and ``fdd102c``. Alone, the request loop gained 79 ps but still misses by 83 ps: the pick of 64 flows goes on through the 64-way select of the picked head into the flow registers and the link table's read address, and that select is still in one cycle. The scheduler ports into the VOQs and the VOQ credit flags came out worse alone, while the same ports meet with 29 ps in the layout build, so we cannot tell the two-half decode apart from the spread between runs. The full build showed -230 ps for the request loop, -94 ps from the input buffer into the ingress and -83 ps from the scheduler into the VOQ counts on ``d4a2cdb``. On ``4cc86c6`` the same paths give -162 ps (``u_request.g_flow.eligible_reg`` into the link table's register file), -79 ps and -23 ps, and the worst path of the input buffer is now its free count into the offer register of the write side (-269 ps, see Full build on ``4cc86c6``).
 
 Register block decode
 ---------------------
@@ -660,6 +660,16 @@ Full build
      - 1,629
      - 12 min 25 s
      - 9.7 GB
+   * - ``4cc86c6``
+     - kept apart
+     - 11,449,389
+     - 2,629,183
+     - 4,394,249
+     - -30
+     - -269
+     - 3,181
+     - 30 min 31 s
+     - 9.2 GB
 
 The latest path of the estimate on ``d4a2cdb`` runs inside ``lpps_ibuf``, from ``u_write.disp_len_reg`` to its output ``m_disp_len``. On the release RTL the same run was stopped twice when the available memory of the shared machine fell below 2 GB, at 8.8 GB after 4 min 41 s (``425aa12``, sampled every 20 s) and at 7.5 GB after 8 min 25 s (``000b029``). Both were still growing, because the front end elaborates all four planes, 1,024 crosspoints, before each unit is mapped once. So the full build needs about 10 GB, and on a shared machine it can only be run while that much is free.
 
@@ -741,6 +751,94 @@ The latest path of the estimate on ``d4a2cdb`` runs inside ``lpps_ibuf``, from `
 
 Every other pair of units meets before buffering. The planes meet inside and at both ends, and the two paths that miss the boundary budgets in the runs of single units meet here, because a path between units has the whole period: the plane empty flag into the register block, and the bank bit of the next link from the output buffer into the resequencer (+341 ps). The reset input is the worst path before buffering because the register block is mapped with the top here, not alone, and takes the reset from the top's net before any buffer tree. The same input reaches the kept units with at least 38 ps to spare. Paths inside a unit come out worse here than in the run of the unit alone (the dispatcher's offsets at -130 ps against +92 ps), while the estimate, which includes buffering, misses by 54 ps.
 
+Full build on ``4cc86c6``
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SYNTH_THREADS=3 make synth`` on ``4cc86c6`` has every timing change of this version. It ran alone with the layout runs finished, on the shared machine at a load average of about 30, and its memory was sampled every 10 s with the run to be stopped below 2 GB available, which did not happen. The estimate misses by 30 ps, against 54 ps on ``d4a2cdb``. The estimate lists 16 variants of the input buffer, 4 of the input scheduler and 4 of the plane, one for each set of parameters, so those units were mapped once per variant rather than once.
+
+The latest paths of the estimate are unit outputs that leave a register through one inverter: ``m_disp_dest`` (-30 ps) and the error log outputs ``m_ecc_log_*`` (-24 to -29 ps) of the input buffer, its ``m_voq_ready`` (-28 ps) and ``m_grant_input`` of the egress credit unit (-27 ps). In this run the estimate needs these outputs 94 to 113 ps after the clock edge, where the register alone takes 90 to 109 ps, although alone the input buffer met its outputs before buffering with 124 ps to spare (``d4a2cdb``) and the egress credit unit with 150 ps (``31a45d1``). We have not traced how the estimate sets those times in the kept units of the full build. A register in the RTL cannot shorten a path that is already one register and one inverter, so no RTL change was tried for them. At the top the settings register ``u_csr.u_regs.lossless_reg``, which drives all 16 ingress slices, misses by 20 ps into ``cfg_lossless``, and ``rst_n`` into the resequencers by 19 ps.
+
+.. list-table:: Worst paths before buffering by pair of units, ``make synth`` on ``d4a2cdb`` and ``4cc86c6``
+   :header-rows: 1
+
+   * - Start
+     - End
+     - ``d4a2cdb`` (ps)
+     - ``4cc86c6`` (ps)
+     - Worst path on ``4cc86c6``
+   * - core inputs
+     - ``u_csr``
+     - -401 (``rst_n``)
+     - -74
+     - ``s_apb_paddr`` into ``u_regs.room_change_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ibuf``
+     - -230
+     - -269
+     - ``u_cell_store.g_bank.u_pool.free_count_reg`` into ``u_write.offer_write_reg``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.g_sched.u_isch``
+     - -185
+     - -186
+     - ``quota_reg`` into ``quota_reg``
+   * - ``g_out.u_ecred``
+     - ``g_out.u_ecred``
+     - -212
+     - -172
+     - ``u_store.step_min_reg`` into ``u_store.headroom_reg``
+   * - ``u_csr``
+     - ``g_in.u_ing``
+     - meets
+     - -157
+     - ``u_regs.headroom_reg`` into ``u_pause.reserve_reg``
+   * - ``g_in.u_ing``
+     - ``g_in.u_ing``
+     - -176
+     - -124
+     - ``u_hdr.hdr_class_reg`` into ``u_admit.empty_reg``
+   * - ``g_out.u_reseq``
+     - ``g_out.u_reseq``
+     - -76
+     - -111
+     - ``u_sched.weight_reg`` into ``u_lists.class_ready_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ing``
+     - -94
+     - -79
+     - ``u_read.leave_class_reg`` into ``u_admit.queue_reg``
+   * - ``u_csr``
+     - ``u_csr``
+     - meets
+     - -45
+     - ``u_errlog.corr_events_reg`` into ``u_counters.ecc_corr_count_reg``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.u_ibuf``
+     - -83
+     - -23
+     - ``sched_dest_reg`` into ``u_voq.g_voq.left_reg``
+   * - core inputs
+     - ``g_in.u_ing``
+     - meets
+     - -19
+     - ``s_axis_tuser`` into ``u_hdr.hdr_fanout_reg``
+   * - ``u_csr``
+     - core outputs
+     - -32
+     - +20
+     - ``class_reg`` into ``s_apb_prdata``
+   * - ``g_out.u_reasm``
+     - ``g_out.u_reasm``
+     - -48
+     - +21
+     - ``u_gearbox.write_valid_reg`` into the free ring count
+   * - ``g_in.u_disp``
+     - ``g_in.u_disp``
+     - -130
+     - +203
+     - ``upd_len_reg`` into ``back_offset_reg``
+
+Every other pair of units meets before buffering on ``4cc86c6``. The register block into the ingress is new in this list. The ingress now scales the reserve and headroom settings as they arrive, and in the full build the register block is mapped with the top and its settings registers drive all 16 slices with no buffer tree before buffering. The planes meet inside (+127 ps), from the input buffers (+219 ps) and into the output buffers (+764 ps).
+
 Not run
 -------
 
@@ -750,10 +848,8 @@ Not run
 The following have not been run or not finished:
 
 - ``make synth`` on the release RTL, which was stopped for memory twice (see Full build).
-- ``make synth`` after the changes of ``98f5b9d`` to ``e109d28`` (dispatcher, egress credit, input scheduler, output buffer). A full build on ``31a45d1`` was stopped by the kernel for memory after 22 minutes at 4.4 GB, when the shared machine had less than 1 GB free, and the machine did not have 10 GB free again before hand-over. The figures of Full build and Layout build are still those of ``d4a2cdb``.
 - Hold in synthesis, which times setup only, so hold is timed only by the layout. The fast corner and power are not estimated in synthesis either.
 - The equivalence check of the netlists of ``make synth`` and ``make synth-layout`` against the RTL.
-- ``make synth`` of the full build on the RTL of the ingress and input buffer changes (see Ingress and input buffer).
 
 Layout
 ------
