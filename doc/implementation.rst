@@ -105,6 +105,15 @@ Layout build
      - not recorded
      - about 17 min on a loaded machine
      - not recorded
+   * - ``4cc86c6``
+     - 1,018,430
+     - 248,315
+     - 206,564
+     - +40
+     - -257
+     - 868
+     - 10 min 14 s
+     - 3.3 GB
 
 ``5baf898`` is the last run before release 1.0. The estimate of this build came down from -335 ps on ``898c551`` to between -35 and -77 ps on the commits from ``276f623`` to ``39ecaad``, through the register block decode (below) and three timing changes: the input buffer takes the dispatch result and the scheduler decisions into registers on entry, the resequencer does the same with the done strobe of the output buffer, and the egress credit unit applies a raised minimum in steps. ``5baf898`` then built the 1R1W tables from the 64x64 register file (see Layout below). ``425aa12`` has the RTL of release 1.0 and the constraints of ``1fe7ca9``, and its netlist has exactly the cell count, area and slacks of ``5baf898``. The new constraints change nothing in this run, because its ports keep their 500 ps and synthesis does not time hold. The estimate misses by 38 ps, and its latest path runs inside one slice of the egress credit unit, from ``g_out[2].u_ecred.grant_len_reg`` into ``u_store.store_room_reg``.
 
@@ -842,7 +851,7 @@ Every other pair of units meets before buffering on ``4cc86c6``. The register bl
 Not run
 -------
 
-``9bc382f`` holds every timing change of this version, in the ingress, the input buffer, the dispatcher, the egress credit unit, the input scheduler and the output buffer. Its estimate meets with 40 ps to spare, and its latest path runs from the pause reserve of one ingress slice into the pause register of the same slice, so no register drives more than one slice. Before buffering the worst paths are the input buffer's VOQ link table into its credit flags (-257 ps), the resequencer's class deficit into its lists and pick (-200 ps) and the egress credit store's raise step into its room registers (-171 ps). The run shared the machine with the CI run and the full build, so its time and memory are not given.
+``9bc382f`` holds every timing change of this version, in the ingress, the input buffer, the dispatcher, the egress credit unit, the input scheduler and the output buffer. Its estimate meets with 40 ps to spare, and its latest path runs from the pause reserve of one ingress slice into the pause register of the same slice, so no register drives more than one slice. Before buffering the worst paths are the input buffer's VOQ link table into its credit flags (-257 ps), the resequencer's class deficit into its lists and pick (-200 ps) and the egress credit store's raise step into its room registers (-171 ps). The RTL of the layout build did not change from ``9bc382f`` to ``4cc86c6``, and ``SYNTH_THREADS=3 make synth-layout`` on ``4cc86c6`` gave the same netlist figures and latest path, in 10 min 14 s and 3.3 GB on the shared machine after the full build had finished.
 
 
 The following have not been run or not finished:
