@@ -1033,7 +1033,7 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
 
 The rows of nine units come from ``make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`` on ``4cc86c6``, run one unit after another with ``NUM_CORES=3`` on the shared machine at a load average of 25 to 77. The nine took 37 minutes together, from 1 minute for the slot phase counter to 9 minutes for the output buffer. The slot phase counter, the register block and the resequencer have the RTL they had on ``726bb8a``, apart from definitions of the die build added to ``lpps_defs.vh`` and the head register option of the shared FIFO, which the resequencer does not use. They were laid out again to measure their clock spread, and each came out with the cells, area and slacks of ``726bb8a``. The input buffer's sources have not changed since ``3a2e7bb``, so its row is kept.
 
-Every unit of the layout build passes. Two have less than a picosecond of setup slack at WC, and in both the latest path is an output straight from a register. In the output buffer it is ``m_rd_data`` from ``cell_data_reg`` (+0.4 ps). That register is clocked 279 ps into the tree at WC, while the port clock's early latency is the earliest arrival at BC (138 ps). The port clock's late latency is the latest arrival at WC (288 ps), so hold at BC needs about 100 ps on the same outputs, and hold repair put six buffers behind the register, which take 155 ps of the output's 400 ps at WC. The output buffer grew from 45,605 to 52,216 cells since ``726bb8a`` with the flop arrays that hold the bank of the next links. The plane lost 25 ps of setup slack (+47.2 ps, on ``m_data`` from the output scheduler's data register) with the crosspoint depth parameter and the take counts, and the dispatcher 36 ps (+127.9 ps, ``enable_reg`` into ``s_req_ready``).
+Every unit of the layout build passes. Two have less than a picosecond of setup slack at WC, and in both the latest path is an output straight from a register. In the output buffer it is ``m_rd_data`` from ``cell_data_reg`` (+0.4 ps). That register is clocked 279 ps into the tree at WC, while the port clock's early latency is the earliest arrival at BC (138 ps). The port clock's late latency is the latest arrival at WC (288 ps), so hold at BC needs buffers on the same outputs, and hold repair put six buffers behind the register, which take 155 ps of the output's 400 ps at WC. The output buffer has 52,216 cells against 45,605 on ``726bb8a``, and has gained the flop arrays that hold the bank of the next links since then. The plane has 25 ps less setup slack than on ``726bb8a`` (+47.2 ps, on ``m_data`` from the output scheduler's data register), after the crosspoint depth parameter and the take counts were added, and the dispatcher 36 ps less (+127.9 ps, ``enable_reg`` into ``s_req_ready``).
 
 On ``726bb8a`` the input buffer was routed with no DRC violation and proved equal to its RTL, but it missed hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sat a few gates behind their registers. That run was one of three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units). The row of ``lpps_ibuf`` now comes from ``make pnr UNITS=lpps_ibuf`` on ``3a2e7bb``, with ``NUM_CORES=2`` on a machine loaded far past its cores, where it took about 80 minutes. The port clock's late latency at BC was the latest clock arrival of the unit (266 ps) while these registers were clocked at 145 ps, and at WC its early latency was the earliest arrival (142 ps against 274 ps), so the same outputs were squeezed at both corners and hold repair could not add the 15 ps without breaking setup. The attempts are listed below.
 
