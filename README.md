@@ -40,12 +40,8 @@ Since release 1.1 the paths that the last whole-core runs named were changed in 
 | `make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`, every unit of the layout build but the input buffer | `4cc86c6` | all nine pass: routed, 0 DRC, no negative setup at WC or hold at BC, proved equal; the output buffer has only +0.4 ps of setup at WC, listed (table below) |
 | `make pnr UNITS=lpps_ibuf` | `3a2e7bb` | passes: +0.6 ps setup at WC, +13.4 ps hold at BC, 0 DRC, proved equal; the clock tree spreads its arrivals over 39.3 ps at WC and 30.9 ps at BC. The input buffer's sources have not changed since |
 | `make pnr` of the link endpoints, the plane die register block and the plane with 11-cell crosspoints | `b1b6867`, `8f798ca`, `0444e5d` | all pass (table below) |
-| `make synth`, full build in one run, repeated units and the planes each mapped once and kept apart | `d4a2cdb` | estimate misses by 54 ps, inside the units, listed; 10,958,474 cells, 12 minutes, 9.7 GB |
-| `make synth`, full build in one run, planes included | `4cc86c6` | estimate misses by 30 ps, listed: the latest paths are unit outputs straight from a register and one inverter; 11,449,389 cells, 30 minutes on the shared machine, 9.2 GB |
-| `make synth-layout` | `d4a2cdb` | estimate misses by 53 ps, listed |
-| `make synth-layout` | `fdd102c` | estimate misses by 19 ps inside `lpps_ecred`, before the egress credit, scheduler, dispatcher and output buffer changes were merged, listed |
-| `make synth-layout` | `9bc382f` | meets by the estimate with 40 ps to spare; 1,018,430 cells; latest path from the ingress pause reserve into the pause register of one slice; before buffering the worst paths are inside the input buffer (VOQ link table into the credit flags, -257 ps), the resequencer's class deficit (-200 ps) and the egress credit store (-171 ps) |
-| `make synth-layout` | `4cc86c6` | same RTL of the layout build as `9bc382f`, same result: meets by the estimate with 40 ps to spare, 1,018,430 cells; 10 minutes, 3.3 GB on the shared machine |
+| `make synth`, full build in one run, repeated units and the planes kept apart | `4cc86c6` | estimate misses by 30 ps (54 ps on `d4a2cdb`), listed: the latest paths are unit outputs straight from a register and one inverter; 11,449,389 cells, 30 minutes on the shared machine, 9.2 GB |
+| `make synth-layout` | `9bc382f`, `4cc86c6` | meets by the estimate with 40 ps to spare on both, whose layout-build RTL is the same (53 ps short on `d4a2cdb`, 19 ps on `fdd102c`); 1,018,430 cells; latest path from the ingress pause reserve into the pause register of one slice; before buffering the worst paths are inside the input buffer (VOQ link table into the credit flags, -257 ps), the resequencer's class deficit (-200 ps) and the egress credit store (-171 ps); 10 minutes and 3.3 GB on `4cc86c6` |
 | `make synth UNITS="lpps_isch lpps_disp lpps_ecred lpps_reasm lpps_reseq"`, units alone at full size | `31a45d1` | all five meet by the estimate (+1, +5, +5, +8 and +8 ps); `m_rd_next_bank` leaves registers |
 | `make synth UNITS=lpps_reasm`, output buffer alone at full size | `4cc86c6` | meets by the estimate with 50 ps to spare, every path meets before buffering; 59,127 cells, 24 s, 0.3 GB |
 | `make perf`, 200,000 cycles | `bcb4ef3` | uniform at 95% unstable by the rule with flat segment means, listed; bursty, unbalanced, diagonal and log-diagonal stable; use case 4 on three planes stable under uniform and bursty traffic |
