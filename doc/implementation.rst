@@ -765,7 +765,7 @@ Full build on ``4cc86c6``
 
 ``SYNTH_THREADS=3 make synth`` on ``4cc86c6`` has every timing change of this version. It ran alone with the layout runs finished, on the shared machine at a load average of about 30, and its memory was sampled every 10 s with the run to be stopped below 2 GB available, which did not happen. The estimate misses by 30 ps, against 54 ps on ``d4a2cdb``. The estimate lists 16 variants of the input buffer, 4 of the input scheduler and 4 of the plane, one for each set of parameters, so those units were mapped once per variant rather than once.
 
-The latest paths of the estimate are unit outputs that leave a register through one inverter: ``m_disp_dest`` (-30 ps) and the error log outputs ``m_ecc_log_*`` (-24 to -29 ps) of the input buffer, its ``m_voq_ready`` (-28 ps) and ``m_grant_input`` of the egress credit unit (-27 ps). In this run the estimate needs these outputs 94 to 122 ps after the clock edge, where the register alone takes 90 to 119 ps, although alone the input buffer met its outputs before buffering with 124 ps to spare (``d4a2cdb``) and the egress credit unit with 150 ps (``31a45d1``). We have not traced how the estimate sets those times in the kept units of the full build. A register in the RTL cannot shorten a path that is already one register and one inverter, so no RTL change was tried for them. At the top the settings register ``u_csr.u_regs.lossless_reg``, which drives all 16 ingress slices, misses by 20 ps into ``cfg_lossless``, and ``rst_n`` into the resequencers by 19 ps.
+The latest paths of the estimate are unit outputs that leave a register through one inverter: ``m_disp_dest`` (-30 ps) and the error log outputs ``m_ecc_log_*`` (-24 to -29 ps) of the input buffer, its ``m_voq_ready`` (-28 ps) and ``m_grant_input`` of the egress credit unit (-27 ps). In this run the estimate needs these outputs 94 to 122 ps after the clock edge, where the register alone takes 90 to 119 ps, Alone at full size on ``4cc86c6`` (``make synth UNITS="lpps_ecred lpps_ibuf"``, 1 min 11 s, 0.85 GB) both units meet by the estimate, the egress credit unit with 5 ps and the input buffer with 6 ps to spare, their outputs are needed 351 to 367 ps after the edge, and before buffering the outputs meet with 150 ps and 200 ps. The estimate gives both runs the same clock tree (182 ps and 250 ps), so the 250 ps by which the full build moves the outputs earlier do not come from the tree. We have not traced how the estimate sets those times in the kept units of the full build. A register in the RTL cannot shorten a path that is already one register and one inverter, so no RTL change was tried for them. At the top the settings register ``u_csr.u_regs.lossless_reg``, which drives all 16 ingress slices, misses by 20 ps into ``cfg_lossless``, and ``rst_n`` into the resequencers by 19 ps.
 
 .. list-table:: Worst paths before buffering by pair of units, ``make synth`` on ``d4a2cdb`` and ``4cc86c6``
    :header-rows: 1
