@@ -38,6 +38,7 @@ Since release 1.1 the paths that the last whole-core runs named were changed in 
 | `.ci/run` on a fresh clone, 8 cores of the CI kind | `07fd72c` | 51 minutes 56 seconds of wall time and 365.7 minutes of CPU time (342.4 user, 23.2 system, from `time`); `make test` 206 passed, 0 failed and `top_drain_stability` run and listed; coverage, formal, mutants and the netlist test passed |
 | `.ci/run` (`make lint test elab coverage formal mutants netlist-test`) on a fresh clone, 8 cores | `14f4543` | 27 minutes 37 seconds of wall time and 199.6 minutes of CPU time (182.0 user, 17.6 system, from `time`; the run's own CPU line printed 0.0, a fault since fixed); lint clean on 5 builds; `make test` 205 passed and 1 failed, with `top_drain_stability` run and listed: `top_reset_flow_stats` failed on an output buffer checker that expected read data for a read cleared by a reset in traffic, fixed in the checker (`3f3706f`), after which the test passes; elab clean; coverage 99.0% of lines and 98.3% of branches with 33 of 33 cover points; 6 proofs passed; 30 mutants (27 killed, 1 proved equivalent, 2 waived); `smoke` passed on the netlist. The checker fix and the commits after it were not run through `.ci/run` in full before hand-over |
 | `make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`, every unit of the layout build but the input buffer | `4cc86c6` | all nine pass: routed, 0 DRC, no negative setup at WC or hold at BC, proved equal; the output buffer has only +0.4 ps of setup at WC, listed (table below) |
+| `make pnr UNITS=lpps_csr`, with the register block of the port die | `561ebf1` | passes: +137.4 ps setup at WC, +19.1 ps hold at BC, 0 DRC, proved equal |
 | `make pnr UNITS=lpps_ibuf` | `3a2e7bb` | passes: +0.6 ps setup at WC, +13.4 ps hold at BC, 0 DRC, proved equal; the clock tree spreads its arrivals over 39.3 ps at WC and 30.9 ps at BC. The input buffer's sources have not changed since |
 | `make pnr` of the link endpoints, the plane die register block and the plane with 11-cell crosspoints | `b1b6867`, `8f798ca`, `0444e5d` | all pass (table below) |
 | `make synth`, full build in one run, repeated units and the planes kept apart | `4cc86c6` | estimate misses by 30 ps (54 ps on `d4a2cdb`), listed: the latest paths are unit outputs straight from a register and one inverter; 11,449,389 cells, 30 minutes on the shared machine, 9.2 GB |
@@ -143,7 +144,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `lpps_slot_phase` | 13 | 4.7 | +261.9 | +32.3 | 0 | proved | `4cc86c6` |
 | `lpps_isch` | 1,944 | 237.0 | +217.2 | +28.5 | 0 | proved | `4cc86c6` |
 | `lpps_disp` | 3,527 | 503.0 | +127.9 | +31.1 | 0 | proved | `4cc86c6` |
-| `lpps_csr` | 11,490 | 1,444.9 | +131.8 | +20.1 | 0 | proved | `4cc86c6` |
+| `lpps_csr` | 11,369 | 1,437.9 | +137.4 | +19.1 | 0 | proved | `561ebf1` |
 | `lpps_ing` | 19,082 | 2,520.3 | +132.3 | +26.5 | 0 | proved | `4cc86c6` |
 | `lpps_ecred` | 10,551 | 1,369.4 | +124.1 | +31.6 | 0 | proved | `4cc86c6` |
 | `lpps_reseq` | 39,493 | 6,003.6 | +64.0 | +18.9 | 0 | proved | `4cc86c6` |
