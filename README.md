@@ -126,7 +126,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps. On `4cc86c6` `lpps_reasm` meets with 50 ps | `make synth UNITS=...` on `d4a2cdb`, `31a45d1` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,449,389 cells, 4,394,249 um2, 30 minutes 31 seconds on the shared machine, 9.2 GB: estimate misses by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest); before buffering the worst path between units is -157 ps (register block settings into the pause terms of `lpps_ing`); on `d4a2cdb` the estimate missed by 54 ps | `make synth` on `4cc86c6`, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | every unit passes: nine on `4cc86c6`, the least setup slack +0.4 ps in `lpps_reasm` and the least hold slack +8.6 ps in the same unit; `lpps_ibuf`, whose sources have not changed since, on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal) | `make pnr UNITS=...` on `4cc86c6`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table with the clock spread in `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | every unit passes: eight on `4cc86c6`, the least setup slack +0.4 ps in `lpps_reasm` and the least hold slack +8.6 ps in the same unit; `lpps_csr` with the port die registers on `561ebf1`; `lpps_ibuf`, whose sources have not changed since, on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal) | `make pnr UNITS=...` on `4cc86c6` and `561ebf1`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table with the clock spread in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
