@@ -1031,7 +1031,7 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - proved
      - ``3a2e7bb``
 
-The rows of nine units come from ``make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`` on ``4cc86c6``, run one unit after another with ``NUM_CORES=3`` on the shared machine at a load average of 25 to 77. The nine took 37 minutes together, from 1 minute for the slot phase counter to 9 minutes for the output buffer. The slot phase counter, the register block and the resequencer have the RTL they had on ``726bb8a``, apart from definitions of the die build added to ``lpps_defs.vh`` and the head register option of the shared FIFO, which the resequencer does not use. They were laid out again to measure their clock spread, and each came out with the cells, area and slacks of ``726bb8a``. The register block then gained the link registers and effective plane enables of the port die, and its row comes from ``make pnr UNITS=lpps_csr`` on ``561ebf1``, which has that RTL. On ``4cc86c6`` it had 11,490 cells, 1,444.9 um2, +131.8 ps setup, +20.1 ps hold and a spread of 14.0 ps at WC and 9.6 ps at BC. The input buffer's sources have not changed since ``3a2e7bb``, so its row is kept.
+Eight rows come from ``make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`` on ``4cc86c6``, run one unit after another with ``NUM_CORES=3`` on the shared machine at a load average of 25 to 77. The nine took 37 minutes together, from 1 minute for the slot phase counter to 9 minutes for the output buffer. The slot phase counter, the register block and the resequencer have the RTL they had on ``726bb8a``, apart from definitions of the die build added to ``lpps_defs.vh`` and the head register option of the shared FIFO, which the resequencer does not use. They were laid out again to measure their clock spread, and each came out with the cells, area and slacks of ``726bb8a``. The register block then gained the link registers and effective plane enables of the port die, and its row comes from ``make pnr UNITS=lpps_csr`` on ``561ebf1``, which has that RTL. On ``4cc86c6`` it had 11,490 cells, 1,444.9 um2, +131.8 ps setup, +20.1 ps hold and a spread of 14.0 ps at WC and 9.6 ps at BC. The input buffer's sources have not changed since ``3a2e7bb``, so its row is kept.
 
 Every unit of the layout build passes. Two have less than a picosecond of setup slack at WC, and in both the latest path is an output straight from a register. In the output buffer it is ``m_rd_data`` from ``cell_data_reg`` (+0.4 ps). That register is clocked 279 ps into the tree at WC, while the port clock's early latency is the earliest arrival at BC (138 ps). The port clock's late latency is the latest arrival at WC (288 ps), so hold at BC needs buffers on the same outputs, and hold repair put six buffers behind the register, which take 155 ps of the output's 400 ps at WC. The output buffer has 52,216 cells against 45,605 on ``726bb8a``, and has gained the flop arrays that hold the bank of the next links since then. The plane has 25 ps less setup slack than on ``726bb8a`` (+47.2 ps, on ``m_data`` from the output scheduler's data register), after the crosspoint depth parameter and the take counts were added, and the dispatcher 36 ps less (+127.9 ps, ``enable_reg`` into ``s_req_ready``).
 
