@@ -105,6 +105,15 @@ Layout build
      - not recorded
      - about 17 min on a loaded machine
      - not recorded
+   * - ``4cc86c6``
+     - 1,018,430
+     - 248,315
+     - 206,564
+     - +40
+     - -257
+     - 868
+     - 10 min 14 s
+     - 3.3 GB
 
 ``5baf898`` is the last run before release 1.0. The estimate of this build came down from -335 ps on ``898c551`` to between -35 and -77 ps on the commits from ``276f623`` to ``39ecaad``, through the register block decode (below) and three timing changes: the input buffer takes the dispatch result and the scheduler decisions into registers on entry, the resequencer does the same with the done strobe of the output buffer, and the egress credit unit applies a raised minimum in steps. ``5baf898`` then built the 1R1W tables from the 64x64 register file (see Layout below). ``425aa12`` has the RTL of release 1.0 and the constraints of ``1fe7ca9``, and its netlist has exactly the cell count, area and slacks of ``5baf898``. The new constraints change nothing in this run, because its ports keep their 500 ps and synthesis does not time hold. The estimate misses by 38 ps, and its latest path runs inside one slice of the egress credit unit, from ``g_out[2].u_ecred.grant_len_reg`` into ``u_store.store_room_reg``.
 
@@ -281,7 +290,7 @@ On ``10f94cd`` the pause term was one register summed from the settings as they 
      - -170
      - ``9546d13``
 
-The input buffer's RTL is the same on ``9546d13`` and ``fdd102c``. Alone, the request loop gained 79 ps but still misses by 83 ps: the pick of 64 flows goes on through the 64-way select of the picked head into the flow registers and the link table's read address, and that select is still in one cycle. The scheduler ports into the VOQs and the VOQ credit flags came out worse alone, while the same ports meet with 29 ps in the layout build, so we cannot tell the two-half decode apart from the spread between runs. The full build, where ``d4a2cdb`` showed -230 ps for the request loop, -94 ps from the input buffer into the ingress and -83 ps from the scheduler into the VOQ counts, was not run again for these units.
+The input buffer's RTL is the same on ``9546d13`` and ``fdd102c``. Alone, the request loop gained 79 ps but still misses by 83 ps: the pick of 64 flows goes on through the 64-way select of the picked head into the flow registers and the link table's read address, and that select is still in one cycle. The scheduler ports into the VOQs and the VOQ credit flags came out worse alone, while the same ports meet with 29 ps in the layout build, so we cannot tell the two-half decode apart from the spread between runs. The full build showed -230 ps for the request loop, -94 ps from the input buffer into the ingress and -83 ps from the scheduler into the VOQ counts on ``d4a2cdb``. On ``4cc86c6`` the same paths give -162 ps (``u_request.g_flow.eligible_reg`` into the link table's register file), -79 ps and -23 ps, and the worst path of the input buffer is now its free count into the offer register of the write side (-269 ps, see Full build on ``4cc86c6``).
 
 Register block decode
 ---------------------
@@ -574,6 +583,8 @@ The full build on ``d4a2cdb`` left four paths inside the units of the egress cre
      - +370
      - -55
 
+The output buffer's error log moved into ``lpps_errlog_select`` after ``31a45d1``. ``make synth UNITS=lpps_reasm`` on ``4cc86c6`` meets by the estimate with 50 ps to spare, with 59,127 cells and 84,046.3 um2, in 24 s and 0.3 GB. Every path meets before buffering: the inputs by 42.6 ps (``slot_phase`` into the read register of the ``u_before`` flop array), the outputs by 186.6 ps and the paths between its own registers by 155.4 ps. The path from ``s_rd_first`` into the free ring count, which missed by 37 ps on ``31a45d1``, has 112.7 ps. The RTL of that path did not change, and we have not traced how much of the difference is the spread between runs.
+
 Switching plane alone
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -658,6 +669,16 @@ Full build
      - 1,629
      - 12 min 25 s
      - 9.7 GB
+   * - ``4cc86c6``
+     - kept apart
+     - 11,449,389
+     - 2,629,183
+     - 4,394,249
+     - -30
+     - -269
+     - 3,181
+     - 30 min 31 s
+     - 9.2 GB
 
 The latest path of the estimate on ``d4a2cdb`` runs inside ``lpps_ibuf``, from ``u_write.disp_len_reg`` to its output ``m_disp_len``. On the release RTL the same run was stopped twice when the available memory of the shared machine fell below 2 GB, at 8.8 GB after 4 min 41 s (``425aa12``, sampled every 20 s) and at 7.5 GB after 8 min 25 s (``000b029``). Both were still growing, because the front end elaborates all four planes, 1,024 crosspoints, before each unit is mapped once. So the full build needs about 10 GB, and on a shared machine it can only be run while that much is free.
 
@@ -739,22 +760,105 @@ The latest path of the estimate on ``d4a2cdb`` runs inside ``lpps_ibuf``, from `
 
 Every other pair of units meets before buffering. The planes meet inside and at both ends, and the two paths that miss the boundary budgets in the runs of single units meet here, because a path between units has the whole period: the plane empty flag into the register block, and the bank bit of the next link from the output buffer into the resequencer (+341 ps). The reset input is the worst path before buffering because the register block is mapped with the top here, not alone, and takes the reset from the top's net before any buffer tree. The same input reaches the kept units with at least 38 ps to spare. Paths inside a unit come out worse here than in the run of the unit alone (the dispatcher's offsets at -130 ps against +92 ps), while the estimate, which includes buffering, misses by 54 ps.
 
+Full build on ``4cc86c6``
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SYNTH_THREADS=3 make synth`` on ``4cc86c6`` has every timing change of this version. It ran alone with the layout runs finished, on the shared machine at a load average of about 30, and its memory was sampled every 10 s with the run to be stopped below 2 GB available, which did not happen. The estimate misses by 30 ps, against 54 ps on ``d4a2cdb``. The estimate lists 16 variants of the input buffer, 4 of the input scheduler and 4 of the plane, one for each set of parameters, so those units were mapped once per variant rather than once.
+
+The latest paths of the estimate are unit outputs that leave a register through one inverter: ``m_disp_dest`` (-30 ps) and the error log outputs ``m_ecc_log_*`` (-24 to -29 ps) of the input buffer, its ``m_voq_ready`` (-28 ps) and ``m_grant_input`` of the egress credit unit (-27 ps). In this run the estimate needs these outputs 94 to 122 ps after the clock edge, where the register alone takes 90 to 119 ps, Alone at full size on ``4cc86c6`` (``make synth UNITS="lpps_ecred lpps_ibuf"``, 1 min 11 s, 0.85 GB) both units meet by the estimate, the egress credit unit with 5 ps and the input buffer with 6 ps to spare, their outputs are needed 351 to 367 ps after the edge, and before buffering the outputs meet with 150 ps and 200 ps. The estimate gives both runs the same clock tree (182 ps and 250 ps), so the 250 ps by which the full build moves the outputs earlier do not come from the tree. We have not traced how the estimate sets those times in the kept units of the full build. A register in the RTL cannot shorten a path that is already one register and one inverter, so no RTL change was tried for them. At the top the settings register ``u_csr.u_regs.lossless_reg``, which drives all 16 ingress slices, misses by 20 ps into ``cfg_lossless``, and ``rst_n`` into the resequencers by 19 ps.
+
+.. list-table:: Worst paths before buffering by pair of units, ``make synth`` on ``d4a2cdb`` and ``4cc86c6``
+   :header-rows: 1
+
+   * - Start
+     - End
+     - ``d4a2cdb`` (ps)
+     - ``4cc86c6`` (ps)
+     - Worst path on ``4cc86c6``
+   * - core inputs
+     - ``u_csr``
+     - -401 (``rst_n``)
+     - -74
+     - ``s_apb_paddr`` into ``u_regs.room_change_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ibuf``
+     - -230
+     - -269
+     - ``u_cell_store.g_bank.u_pool.free_count_reg`` into ``u_write.offer_write_reg``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.g_sched.u_isch``
+     - -185
+     - -186
+     - ``quota_reg`` into ``quota_reg``
+   * - ``g_out.u_ecred``
+     - ``g_out.u_ecred``
+     - -212
+     - -172
+     - ``u_store.step_min_reg`` into ``u_store.headroom_reg``
+   * - ``u_csr``
+     - ``g_in.u_ing``
+     - meets
+     - -157
+     - ``u_regs.headroom_reg`` into ``u_pause.reserve_reg``
+   * - ``g_in.u_ing``
+     - ``g_in.u_ing``
+     - -176
+     - -124
+     - ``u_hdr.hdr_class_reg`` into ``u_admit.empty_reg``
+   * - ``g_out.u_reseq``
+     - ``g_out.u_reseq``
+     - -76
+     - -111
+     - ``u_sched.weight_reg`` into ``u_lists.class_ready_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_ing``
+     - -94
+     - -79
+     - ``u_read.leave_class_reg`` into ``u_admit.queue_reg``
+   * - ``u_csr``
+     - ``u_csr``
+     - meets
+     - -45
+     - ``u_errlog.corr_events_reg`` into ``u_counters.ecc_corr_count_reg``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.u_ibuf``
+     - -83
+     - -23
+     - ``sched_dest_reg`` into ``u_voq.g_voq.left_reg``
+   * - core inputs
+     - ``g_in.u_ing``
+     - meets
+     - -19
+     - ``s_axis_tuser`` into ``u_hdr.hdr_fanout_reg``
+   * - ``u_csr``
+     - core outputs
+     - -32
+     - +20
+     - ``class_reg`` into ``s_apb_prdata``
+   * - ``g_out.u_reasm``
+     - ``g_out.u_reasm``
+     - -48
+     - +21
+     - ``u_gearbox.write_valid_reg`` into the free ring count
+   * - ``g_in.u_disp``
+     - ``g_in.u_disp``
+     - -130
+     - +203
+     - ``upd_len_reg`` into ``back_offset_reg``
+
+Every other pair of units meets before buffering on ``4cc86c6``. The register block into the ingress is new in this list. The ingress now scales the reserve and headroom settings as they arrive, and in the full build the register block is mapped with the top and its settings registers drive all 16 slices with no buffer tree before buffering. The planes meet inside (+127 ps), from the input buffers (+219 ps) and into the output buffers (+764 ps).
+
 Not run
 -------
 
-``9bc382f`` holds every timing change of this version, in the ingress, the input buffer, the dispatcher, the egress credit unit, the input scheduler and the output buffer. Its estimate meets with 40 ps to spare, and its latest path runs from the pause reserve of one ingress slice into the pause register of the same slice, so no register drives more than one slice. Before buffering the worst paths are the input buffer's VOQ link table into its credit flags (-257 ps), the resequencer's class deficit into its lists and pick (-200 ps) and the egress credit store's raise step into its room registers (-171 ps). The run shared the machine with the CI run and the full build, so its time and memory are not given.
+``9bc382f`` holds every timing change of this version, in the ingress, the input buffer, the dispatcher, the egress credit unit, the input scheduler and the output buffer. Its estimate meets with 40 ps to spare, and its latest path runs from the pause reserve of one ingress slice into the pause register of the same slice, so no register drives more than one slice. Before buffering the worst paths are the input buffer's VOQ link table into its credit flags (-257 ps), the resequencer's class deficit into its lists and pick (-200 ps) and the egress credit store's raise step into its room registers (-171 ps). The RTL of the layout build did not change from ``9bc382f`` to ``4cc86c6``, and ``SYNTH_THREADS=3 make synth-layout`` on ``4cc86c6`` gave the same netlist figures and latest path, in 10 min 14 s and 3.3 GB on the shared machine after the full build had finished.
 
 
 The following have not been run or not finished:
 
 - ``make synth`` on the release RTL, which was stopped for memory twice (see Full build).
-- ``make synth`` after the changes of ``98f5b9d`` to ``e109d28`` (dispatcher, egress credit, input scheduler, output buffer). A full build on ``31a45d1`` was stopped by the kernel for memory after 22 minutes at 4.4 GB, when the shared machine had less than 1 GB free, and the machine did not have 10 GB free again before hand-over. The figures of Full build and Layout build are still those of ``d4a2cdb``.
-- ``make pnr`` of ``lpps_isch``, ``lpps_disp``, ``lpps_ecred``, ``lpps_reasm`` and ``lpps_reseq`` after those changes, so the Layout table below is still that of ``726bb8a``.
-- ``make pnr`` under the unit boundary budgets and the hold uncertainty of 10 ps.
 - Hold in synthesis, which times setup only, so hold is timed only by the layout. The fast corner and power are not estimated in synthesis either.
 - The equivalence check of the netlists of ``make synth`` and ``make synth-layout`` against the RTL.
-- ``make synth`` of the full build on the RTL of the ingress and input buffer changes (see Ingress and input buffer).
-- ``make pnr`` of ``lpps_ing`` and of the eight units other than ``lpps_ibuf`` since ``726bb8a``.
 
 Layout
 ------
@@ -831,91 +935,91 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - 4.7
      - 261.9
      - 32.3
-     - not measured
-     - not measured
+     - 3.1
+     - 1.3
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_isch``
-     - 1,767
-     - 217.4
-     - 217.4
-     - 25.1
-     - not measured
-     - not measured
+     - 1,944
+     - 237.0
+     - 217.2
+     - 28.5
+     - 13.1
+     - 8.4
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_disp``
-     - 3,411
-     - 481.8
-     - 163.6
-     - 24.6
-     - not measured
-     - not measured
+     - 3,527
+     - 503.0
+     - 127.9
+     - 31.1
+     - 16.6
+     - 10.1
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_csr``
-     - 11,490
-     - 1,444.9
-     - 131.8
-     - 20.1
-     - not measured
-     - not measured
+     - 11,369
+     - 1,437.9
+     - 137.4
+     - 19.1
+     - 15.2
+     - 9.8
      - 0
      - proved
-     - ``726bb8a``
+     - ``561ebf1``
    * - ``lpps_ing``
-     - 17,322
-     - 2,321.7
-     - 112.2
-     - 24.1
-     - not measured
-     - not measured
+     - 19,082
+     - 2,520.3
+     - 132.3
+     - 26.5
+     - 18.1
+     - 12.8
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_ecred``
-     - 10,691
-     - 1,378.1
-     - 122.2
-     - 32.0
-     - not measured
-     - not measured
+     - 10,551
+     - 1,369.4
+     - 124.1
+     - 31.6
+     - 15.1
+     - 10.1
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_reseq``
      - 39,493
      - 6,003.6
      - 64.0
      - 18.9
-     - not measured
-     - not measured
+     - 20.4
+     - 15.9
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_reasm``
-     - 45,605
-     - 12,828.8
-     - 49.3
-     - 16.2
-     - not measured
-     - not measured
+     - 52,216
+     - 13,560.8
+     - 0.4
+     - 8.6
+     - 43.2
+     - 27.8
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_plane``
-     - 73,569
-     - 10,463.9
-     - 72.4
-     - 22.4
-     - not measured
-     - not measured
+     - 74,228
+     - 10,547.6
+     - 47.2
+     - 24.1
+     - 25.7
+     - 20.8
      - 0
      - proved
-     - ``726bb8a``
+     - ``4cc86c6``
    * - ``lpps_ibuf``
      - 94,622
      - 21,130.7
@@ -927,7 +1031,11 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - proved
      - ``3a2e7bb``
 
-The rows of nine units come from ``make pnr`` on ``726bb8a``, run as three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units) on the shared machine, before the clock spread was reported. The row of ``lpps_ibuf`` comes from ``make pnr UNITS=lpps_ibuf`` on ``3a2e7bb``, with ``NUM_CORES=2`` on a machine loaded far past its cores, where it took about 80 minutes. On ``726bb8a`` the input buffer was routed with no DRC violation and proved equal to its RTL, but it missed hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sat a few gates behind their registers. The port clock's late latency at BC was the latest clock arrival of the unit (266 ps) while these registers were clocked at 145 ps, and at WC its early latency was the earliest arrival (142 ps against 274 ps), so the same outputs were squeezed at both corners and hold repair could not add the 15 ps without breaking setup. The attempts are listed below.
+Eight rows come from ``make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`` on ``4cc86c6``, run one unit after another with ``NUM_CORES=3`` on the shared machine at a load average of 25 to 77. The nine took 37 minutes together, from 1 minute for the slot phase counter to 9 minutes for the output buffer. The slot phase counter, the register block and the resequencer have the RTL they had on ``726bb8a``, apart from definitions of the die build added to ``lpps_defs.vh`` and the head register option of the shared FIFO, which the resequencer does not use. They were laid out again to measure their clock spread, and each came out with the cells, area and slacks of ``726bb8a``. The register block then gained the link registers and effective plane enables of the port die, and its row comes from ``make pnr UNITS=lpps_csr`` on ``561ebf1``, which has that RTL. On ``4cc86c6`` it had 11,490 cells, 1,444.9 um2, +131.8 ps setup, +20.1 ps hold and a spread of 14.0 ps at WC and 9.6 ps at BC. The input buffer's sources have not changed since ``3a2e7bb``, so its row is kept.
+
+Every unit of the layout build passes. Two have less than a picosecond of setup slack at WC, and in both the latest path is an output straight from a register. In the output buffer it is ``m_rd_data`` from ``cell_data_reg`` (+0.4 ps). That register is clocked 279 ps into the tree at WC, while the port clock's early latency is the earliest arrival at BC (138 ps). The port clock's late latency is the latest arrival at WC (288 ps), so hold at BC needs buffers on the same outputs, and hold repair put six buffers behind the register, which take 155 ps of the output's 400 ps at WC. The output buffer has 52,216 cells against 45,605 on ``726bb8a``, and has gained the flop arrays that hold the bank of the next links since then. The plane has 25 ps less setup slack than on ``726bb8a`` (+47.2 ps, on ``m_data`` from the output scheduler's data register), after the crosspoint depth parameter and the take counts were added, and the dispatcher 36 ps less (+127.9 ps, ``enable_reg`` into ``s_req_ready``).
+
+On ``726bb8a`` the input buffer was routed with no DRC violation and proved equal to its RTL, but it missed hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sat a few gates behind their registers. That run was one of three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units). The row of ``lpps_ibuf`` now comes from ``make pnr UNITS=lpps_ibuf`` on ``3a2e7bb``, with ``NUM_CORES=2`` on a machine loaded far past its cores, where it took about 80 minutes. The port clock's late latency at BC was the latest clock arrival of the unit (266 ps) while these registers were clocked at 145 ps, and at WC its early latency was the earliest arrival (142 ps against 274 ps), so the same outputs were squeezed at both corners and hold repair could not add the 15 ps without breaking setup. The attempts are listed below.
 
 .. list-table:: Layout attempts of ``lpps_ibuf`` under the unit boundary budgets
    :header-rows: 1
@@ -970,7 +1078,7 @@ The rows of nine units come from ``make pnr`` on ``726bb8a``, run as three calls
 
 With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps.
 
-Since ``777dce8`` ``m_plane_valid`` and ``m_free_valid`` come straight from registers, and the clock tree settings were tried as listed above. With both, the input buffer passes on ``3a2e7bb``, though with only 0.6 ps of setup slack at WC. Its clock tree step built a tree of 295.9 to 323.7 ps at WC and a port clock from 161.1 to 309.3 ps, and after routing the spread of each corner's own tree is 39.3 ps at WC and 30.9 ps at BC, the latest arrivals being at the clock pins of the register file macros. So the port clock still spans about 150 ps, most of it from the delay of the tree at the two corners. ``make pnr UNITS=lpps_ing`` was not run on the new RTL, and the clock spread of the other units is not measured yet.
+Since ``777dce8`` ``m_plane_valid`` and ``m_free_valid`` come straight from registers, and the clock tree settings were tried as listed above. With both, the input buffer passes on ``3a2e7bb``, though with only 0.6 ps of setup slack at WC. Its clock tree step built a tree of 295.9 to 323.7 ps at WC and a port clock from 161.1 to 309.3 ps, and after routing the spread of each corner's own tree is 39.3 ps at WC and 30.9 ps at BC, the latest arrivals being at the clock pins of the register file macros. So the port clock still spans about 150 ps, most of it from the delay of the tree at the two corners. The output buffer has the same squeeze on ``m_rd_data`` on ``4cc86c6`` (above).
 
 Plane die units
 ~~~~~~~~~~~~~~~
