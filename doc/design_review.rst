@@ -42,7 +42,7 @@ First review
      - critical
      - The multicast group was read at admission and again at fan-out. If software rewrites the group from {1, 2} to {1, 2, 3} during a packet, a third copy reads cells that were already freed and reallocated, which corrupts another packet and the free list. A smaller group leaks cells.
      - The destination bitmap is read once at the first beat and carried with the packet.
-     - ``ing_random`` (groups rewritten while their packets arrive, fan-out checked against the bitmap at the first beat), ``ibuf_mcast`` (free count back to full at the end), ``top_multicast``, ``top_mcast_rewrite`` (the group rewritten while its packets arrive, then every input buffer filled to its size)
+     - ``ing_random`` (groups rewritten while their packets arrive, fan-out checked against the bitmap at the first beat), ``ibuf_mcast`` (free count back to full at the end), ``top_multicast_layout``, ``top_mcast_rewrite`` (the group rewritten while its packets arrive, then every input buffer filled to its size)
    * - DR-6
      - major
      - The plan claimed that cells to any two planes differ by at most ``LMAX`` over any interval. From offsets (0, 0, 0, 144), 144 single cells go to plane 3, one cell to each of planes 0 to 2, then a 144-cell packet to plane 3. Over that interval plane 3 gets 288 cells and plane 0 one.
