@@ -40,13 +40,15 @@ last_times() {
 # (those that begin with --), and its tests share one compile. The shortest
 # test of a build compiles it while the others wait, because a test that
 # starts during the compile would compile again. Then the longest tests
-# start first, by their last wall time. A test with no time yet counts as ten minutes.
+# start first, by their last CPU time, which at one thread is close to the
+# wall time and moves less with the load of the machine. A test with no time
+# yet counts as ten minutes.
 grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -E "^\S*($pattern)\S*\s" >"$run/selected.txt"
-awk 'FILENAME == ARGV[1] { wall[$1] = $2; next }
+awk 'FILENAME == ARGV[1] { cpu[$1] = $3; next }
   {
     build = $2 " " $4
     for (i = 5; i <= NF; i++) if ($i ~ /^--/) build = build " " $i
-    cost = ($1 in wall) ? wall[$1] : 600
+    cost = ($1 in cpu) ? cpu[$1] : 600
     key[NR] = build; line[NR] = $0; c[NR] = cost
     if (!(build in first) || cost < c[first[build]]) first[build] = NR
     if (cost > longest[build]) longest[build] = cost
