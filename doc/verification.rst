@@ -291,16 +291,68 @@ CI run
 
 ``.ci/run`` runs ``make test`` in front and the other checks beside it at a lower priority, so the checks take the cores that the tests leave idle. CI must end within 120 minutes on a machine with two cores. We aim at 90 minutes of wall time there (``taskset -c 0,1``, so that ``nproc`` gives 2), and at 30 minutes of wall time and 150 minutes of CPU time on eight cores. Two cores give at most 180 CPU minutes in 90 minutes, less the tail in which the last long test runs alone, so the CPU time is the figure that decides both.
 
-What each part costs, and the CI run on ``07fd72c`` that all this starts from, are in the README (CI cost, and the known issues).
+What each part costs, and the CI runs that all this starts from, are in the README (CI cost, and the known issues).
+
+Nearly all of the CPU time goes into the top-level tests of the full build, and a simulated cycle costs about the same whatever the traffic. In the layout build a 6,000-cycle ``perf`` run of uniform single cells (8,318 and 8,341 cycles with its drain) took 41.2 s of CPU time at 10% load and 47.3 s at 90%. A test therefore costs its cycles times the cycle cost of its build, and many tests spend half their cycles or more on the drain at the end, in which the scoreboard waits for every admitted copy. At one simulator thread and a load average of 25 to 35 on the shared machine, a full-build cycle took 9 to 11 ms (``top_plane_balance`` at 20,000 cycles ran 39,321 cycles in 393.7 s, ``top_random_1`` 23,875 cycles in 267.0 s) and a layout-build cycle about 4 ms. The bound checkers of ``dv/sva`` take about 40% of a cycle. The 4-port run at 90% load took 54.5 and 54.3 s of CPU time with them and 32.1 and 33.4 s without them, in runs taken in turn. CPU times on the shared machine vary by up to a factor of four for the same run with the load of the other jobs (``top_plane_balance`` at 6,000 cycles took 358.9 s at a load average near 50 and 93.0 s at about 25), so the cycle counts below are the steadier measure.
 
 The run is kept short in these ways:
 
-* Each test runs with one simulator thread, and the runner starts one test per core. At four threads a top-level test used 1.0 to 2.2 times the CPU time of one thread in the run on ``14f4543`` (``top_drain_uniform`` 245 against 239 s, ``top_ecc_fatal`` 615 against 284 s), On the shared machine at a load average of 34 to 60 (``aec2276``), ``top_perf_uniform`` took 367.5 s of CPU time at one thread, and at two threads it had used 478 s when its 2,400 s wall-clock limit ended it. The longest test, ``top_perf_bursty``, took 405 s of CPU time at four threads in the run on ``14f4543``, so we expect it to end within about a quarter of an hour at one thread on the CI machine, which we have not measured. ``SIM_THREADS`` and ``JOBS`` set both by hand.
+* Each test runs with one simulator thread, and the runner starts one test per core, at most as many as the memory holds. ``SIM_THREADS`` and ``JOBS`` set both by hand.
 * The tests of one build share one compile. The runner starts the shortest test of a build first and holds the others back until it has finished, because a test that starts during the compile would compile again.
 * The memory taps of the top-level testbench wake only while a test watches their macro. The full build has 3,104 macro instances (counted in the simulator's signal profile of ``smoke``), and every one of them used to copy its pins at every falling clock edge of every test, although only the memory error tests ever read them.
 * A mutant row ends at its first kill, so its later tests are not run. A kill needs the testbench's own verdict and an exit of 0 or 1 from the simulator. A build error, a crash or a wall-clock time-out is no kill.
+* Top-level tests whose feature does not depend on the port count run in the 4-port layout build where a full-size test of the same feature stays in the list, and tests that ran past the length their figure needs run shorter. Both are listed below.
 
-No test left the list, none was shortened, and no top-level test moved to the layout build.
+Tests moved to the layout build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No test left the list. These two run in the layout build (``rtl/lpps_layout.f``) instead of the full build, with their seeds and settings unchanged. Both pass there, and their checks fire at four ports, since neither names a port above 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, before and now
+     - Cycles and CPU time (full build, then layout build)
+     - Full-size tests of the same feature that stay in CI
+   * - ``top_random_1`` is now ``top_random_1_layout``
+     - 23,875 cycles in 267.0 s, then 25,977 cycles in 100.8 s (at a load average near 50)
+     - ``top_random_2`` (random traffic with multicast, length errors and malformed headers) and the random tests of the three reduced builds
+   * - ``top_multicast`` is now ``top_multicast_layout``
+     - 10,062 cycles in 104.7 s, then 1,964 cycles in 11.8 s
+     - ``top_mcast_rewrite`` and ``top_random_2``, whose multicast groups reach all 16 outputs
+
+At four ports the multicast test's group of four outputs (``0x3C``) becomes a group of two, and the group of every output has four members. ``top_reset`` was tried in the layout build too and failed there (``the packet offered in the first cycle after reset was not taken normally``, seed 4), so it stays at full size, where it passes. We have not looked into that failure. ``top_errors`` would also move, but it takes only 17 s in the full build, so it stays.
+
+Shorter runs
+~~~~~~~~~~~~
+
+The first three measure a figure over a window and then drain. The window was longer than the figure needs, while the drain, which empties the buffers that the test filled, is the same at either length. The figures are from the same seed before and after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Setting
+     - Cycles with the drain, CPU time
+     - Figure before, then after
+   * - ``top_plane_balance``
+     - ``+CYCLES`` 20,000, now 6,000
+     - 39,321 in 393.7 s, now 25,356 in 93.0 s
+     - 1.0000 cells per cycle at output 0, then 1.0000 (limit 0.97)
+   * - ``top_class_shares``
+     - ``+CYCLES`` 20,000, now 10,000
+     - 38,096 in 389.7 s, now 28,028 in 199.3 s
+     - shares 0.753 : 0.247 at 0.9711 cells per cycle, then 0.746 : 0.254 at 0.9359 (limit 0.75 ± 0.05)
+   * - ``top_pause_headroom``
+     - ``+CYCLES`` 10,000, now 5,000
+     - 22,161 in 206.4 s, now 12,985 in 123.8 s
+     - class 0 of input 0 delivered/offered 1.0000 and ``tready`` never low, then the same (limits 0.99 and ``LMAX`` cycles)
+   * - ``top_ecc_fatal``
+     - ``+LOAD`` 0.5, now 0.8
+     - 22,452 in 327.6 s, now 12,028 in 205.9 s
+     - the cell link error of input 10 and the VOQ link error of input 8 each raise ``FATAL`` with the log, count and interrupt checked, and 0 traffic checks are muted before each reset, in both runs
+
+``top_ecc_fatal`` waits for the next write into the VOQ link table of one input before its second error, and at 50% load that write came 12,700 cycles after the first reset (flipped in cycle 17,006). At 80% load the VOQs hold more packets and the write came in cycle 4,146. The errors, their inputs and every check are the same in both runs, and the test has no length of its own. ``top_ecc_egress_fatal`` also waits for table writes, but at 80% load its other outputs take longer to drain after each error, and it ran 43,089 cycles in 446.0 s against 48,038 cycles in 442.9 s at 50%, so it keeps its load. ``top_class_shares`` at 6,000 cycles gave 0.762 : 0.238, further from the weights, so it runs 10,000. ``top_admission`` at 8,000 instead of 20,000 cycles gave 0.9948 instead of 0.9939 for the other outputs, but only 8 predicted drops of the lossy class against 171, and the test needs at least one, so it keeps its length. ``top_isolation`` keeps the 20,000 cycles of pause that use case 3 names, the ``perf`` tests keep theirs (``dv/top/README.rst``), and so do the drain tests, whose stability windows decide their verdict.
 
 Netlist simulation
 ------------------
