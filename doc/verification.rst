@@ -293,7 +293,7 @@ CI run
 
 What each part costs, and the CI runs that all this starts from, are in the README (CI cost, and the known issues).
 
-Nearly all of the CPU time goes into the top-level tests of the full build, and a simulated cycle costs about the same whatever the traffic. In the layout build a 6,000-cycle ``perf`` run of uniform single cells (8,318 and 8,341 cycles with its drain) took 41.2 s of CPU time at 10% load and 47.3 s at 90%. A test therefore costs its cycles times the cycle cost of its build, and many tests spend half their cycles or more on the drain at the end, in which the scoreboard waits for every admitted copy. At one simulator thread and a load average of 25 to 35 on the shared machine, a full-build cycle took 9 to 11 ms (``top_plane_balance`` at 20,000 cycles ran 39,321 cycles in 393.7 s, ``top_random_1`` 23,875 cycles in 267.0 s) and a layout-build cycle about 4 ms. The bound checkers of ``dv/sva`` take about 40% of a cycle. The 4-port run at 90% load took 54.5 and 54.3 s of CPU time with them and 32.1 and 33.4 s without them, in runs taken in turn. CPU times on the shared machine vary by up to a factor of four for the same run with the load of the other jobs (``top_plane_balance`` at 6,000 cycles took 358.9 s at a load average near 50 and 93.0 s at about 25), so the cycle counts below are the steadier measure.
+Nearly all of the CPU time goes into the top-level tests of the full build, and a simulated cycle costs about the same whatever the traffic. In the layout build a 6,000-cycle ``perf`` run of uniform single cells (8,318 and 8,341 cycles with its drain) took 41.2 s of CPU time at 10% load and 47.3 s at 90%. A test therefore costs its cycles times the cycle cost of its build, and many tests spend half their cycles or more on the drain at the end, in which the scoreboard waits for every admitted copy. At one simulator thread and a load average of 25 to 35 on the shared machine, a full-build cycle took 9 to 11 ms (``top_plane_balance`` at 20,000 cycles ran 39,321 cycles in 393.7 s, ``top_random_1`` 23,875 cycles in 267.0 s) and a layout-build cycle about 4 ms. The bound checkers of ``dv/sva`` take about 40% of a cycle. In four later runs of the same 4-port test at 90% load, taken in turn, it took 54.5 and 54.3 s of CPU time with them and 32.1 and 33.4 s without them. CPU times on the shared machine vary by up to a factor of four for the same run with the load of the other jobs (``top_plane_balance`` at 6,000 cycles took 358.9 s at a load average near 50 and 93.0 s at about 25), so the cycle counts below are the steadier measure.
 
 The run is kept short in these ways:
 
@@ -326,7 +326,7 @@ At four ports the multicast test's group of four outputs (``0x3C``) becomes a gr
 Shorter runs
 ~~~~~~~~~~~~
 
-The first three measure a figure over a window and then drain. The window was longer than the figure needs, while the drain, which empties the buffers that the test filled, is the same at either length. The figures are from the same seed before and after.
+The first three measure a figure over a window and then drain. Their window was longer than the figure needs, while the drain, which empties the buffers that the test filled, is the same at either length. The last two wait for table writes at a higher load, as described below the table. The figures are from the same seed before and after.
 
 .. list-table::
    :header-rows: 1
@@ -351,8 +351,12 @@ The first three measure a figure over a window and then drain. The window was lo
      - ``+LOAD`` 0.5, now 0.8
      - 22,452 in 327.6 s, now 12,028 in 205.9 s
      - the cell link error of input 10 and the VOQ link error of input 8 each raise ``FATAL`` with the log, count and interrupt checked, and 0 traffic checks are muted before each reset, in both runs
+   * - ``top_ecc_packet_links``
+     - ``+LOAD`` 0.5, now 0.8
+     - 14,132 in 289.4 s, now 10,594 in 165.4 s (run side by side)
+     - the corrected and then the uncorrectable error in the packet links of output 13, with log, counts and ``FATAL`` checked, the double error flipped in cycle 9,431, then 4,683
 
-``top_ecc_fatal`` waits for the next write into the VOQ link table of one input before its second error, and at 50% load that write came 12,700 cycles after the first reset (flipped in cycle 17,006). At 80% load the VOQs hold more packets and the write came in cycle 4,146. The errors, their inputs and every check are the same in both runs, and the test has no length of its own. ``top_ecc_egress_fatal`` also waits for table writes, but at 80% load its other outputs take longer to drain after each error, and it ran 43,089 cycles in 446.0 s against 48,038 cycles in 442.9 s at 50%, so it keeps its load. ``top_class_shares`` at 6,000 cycles gave 0.762 : 0.238, further from the weights, so it runs 10,000. ``top_admission`` at 8,000 instead of 20,000 cycles gave 0.9948 instead of 0.9939 for the other outputs, but only 8 predicted drops of the lossy class against 171, and the test needs at least one, so it keeps its length. ``top_isolation`` keeps the 20,000 cycles of pause that use case 3 names, the ``perf`` tests keep theirs (``dv/top/README.rst``), and so do the drain tests, whose stability windows decide their verdict.
+The error tests wait for the next write into the table they flip. ``top_ecc_fatal`` waits for one into the VOQ link table of one input before its second error, and at 50% load that write came 12,700 cycles after the first reset (flipped in cycle 17,006). At 80% load the VOQs hold more packets and the write came in cycle 4,146. The errors, their inputs and every check are the same in both runs, and the test has no length of its own. ``top_ecc_packet_links`` waits in the same way for a write into the resequencer's packet links. ``top_ecc_egress_fatal`` also waits for table writes, but at 80% load its other outputs take longer to drain after each error, and it ran 43,089 cycles in 446.0 s against 48,038 cycles in 442.9 s at 50%, so it keeps its load. ``top_class_shares`` at 6,000 cycles gave 0.762 : 0.238, further from the weights, so it runs 10,000. ``top_admission`` at 8,000 instead of 20,000 cycles gave 0.9948 instead of 0.9939 for the other outputs, but only 8 predicted drops of the lossy class against 171, and the test needs at least one, so it keeps its length. ``top_isolation`` keeps the 20,000 cycles of pause that use case 3 names, the ``perf`` tests keep theirs (``dv/top/README.rst``), and so do the drain tests, whose stability windows decide their verdict.
 
 Netlist simulation
 ------------------
