@@ -62,7 +62,7 @@ This is the command CI runs (`.ci/run`). CI runs `make test` in front and the ot
 
 | Part | Work | Cost and where it was measured |
 |---|---|---|
-| `make test`, top-level tests | 63 tests in six builds (43 in the full core, one of them started from a random state, 6 in its three reduced builds and 14 in the layout build), one compile per build | about 180 CPU minutes at one thread, the sum of the last time of each test in `dv/test_times.txt` (9 tests timed two at a time on `4bc1854`, or on `4cc86c6` where that commit does not change the test, with `make test TESTS=...` or by `/usr/bin/time` of the same command, 8 in the CI run on `4cc86c6` that was stopped, the other 46 from their four-thread times on `14f4543` scaled by 1.31, the middle of the ratios between the two for the 9 tests timed both ways). A simulated cycle costs about the same at any traffic, 9 to 11 ms in the full build and about 4 ms in the layout build at a load average of 25 to 35 (`doc/verification.rst`, CI run). |
+| `make test`, top-level tests | 63 tests in six builds (43 in the full core, one of them started from a random state, 6 in its three reduced builds and 14 in the layout build), one compile per build | about 180 CPU minutes at one thread, the sum of the last time of each test in `dv/test_times.txt` (10 tests timed two at a time on `3b99089`, or on `4cc86c6` where it does not change the test, with `make test TESTS=...` or by `/usr/bin/time` of the same command, 8 in the CI run on `4cc86c6` that was stopped, the other 45 from their four-thread times on `14f4543` scaled by 1.31, the middle of the ratios between the two for 9 tests timed both ways). A simulated cycle costs about the same at any traffic, 9 to 11 ms in the full build and about 4 ms in the layout build at a load average of 25 to 35 (`doc/verification.rst`, CI run). |
 | `make test`, unit tests | 206 tests of the unit and library testbenches | about 10 CPU minutes. 75 of them took 142.6 s in the CI run on `4cc86c6` that was stopped, the others are from `dv/test_times.txt` |
 | `make coverage` | Verilator builds of the top level (layout build), the dispatcher, egress, input buffer, deep plane, plane die register block, link endpoint and library testbenches, then 54 tests | not measured alone. In the CI run on `4cc86c6`, stopped after 29 minutes at a load average of 40 to 60, only the build of the plane die register block's testbench had ended, after 548 s of wall time. The `make coverage` run on `a8f5c41` (`doc/verification.rst`, Coverage) took 1,200 s of wall time with two jobs. |
 | `make mutants` | 30 copies of `rtl/`, each compiled for its unit's testbench, and the row's tests until the first kill | not measured in a whole run. Rows M06 and M25 took 83 s and 55 s of wall time at a load average of about 60, nearly all of it the compile of their copy. |
@@ -166,7 +166,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. The runner now runs one test per core at one thread each. | 
-| CI's CPU time is above its aim, and the 2-core run was not measured | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. A run of `.ci/run` on a fresh clone of `4cc86c6` with an empty HOME was stopped after 28 minutes 56 seconds, with the longest tests and all the checks beside them still running, so no whole run of this version was measured. By the sum of the last per-test times, `make test` alone takes about 190 CPU minutes at one thread (CI cost above), which is over the 150-minute aim for the whole run. A simulated cycle of the full build costs 9 to 11 ms whatever the traffic, and many tests spend half their cycles on the final drain, which the scoreboard needs. The bound checkers of `dv/sva` take about 40% of each cycle: a 4-port `perf` run took 54.5 s of CPU time with them and 32.8 s without (two runs each, `4cc86c6`). Two tests moved to the layout build and four run shorter (`doc/verification.rst`, CI run), which saves about 13 CPU minutes by their cycle counts and times. So the 150-minute aim is missed on this machine, and the 2-core run was not made. |
+| CI's CPU time is above its aim, and the 2-core run was not measured | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. A run of `.ci/run` on a fresh clone of `4cc86c6` with an empty HOME was stopped after 28 minutes 56 seconds, with the longest tests and all the checks beside them still running, so no whole run of this version was measured. By the sum of the last per-test times, `make test` alone takes about 190 CPU minutes at one thread (CI cost above), which is over the 150-minute aim for the whole run. A simulated cycle of the full build costs 9 to 11 ms whatever the traffic, and many tests spend half their cycles on the final drain, which the scoreboard needs. The bound checkers of `dv/sva` take about 40% of each cycle: a 4-port `perf` run took 54.5 s of CPU time with them and 32.8 s without (two runs each, `4cc86c6`). Two tests moved to the layout build and five run shorter (`doc/verification.rst`, CI run), which saves about 15 CPU minutes by their cycle counts and times. So the 150-minute aim is missed on this machine, and the 2-core run was not made. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | The link endpoints have no mutant rows in `make mutants` yet | Sixteen rows were drawn for `lpps_link_tx`, `lpps_link_rx` and their leaves with `dv/mutants/draw.py`, and four of them survive every link test: M42 (`poison_reg` reset to 1) and M55 (a widened zero field in the serializer's CRC expression) look equivalent, since flit 0 of the first frame overwrites the reset value before it is read and the widened bits fall outside the 40-bit register, but their proofs (`dv/mutants/equiv.sh`, a 168-bit CRC on each side of the miter) did not finish in 300 s; M45 (the alignment FIFO keeps a leaving cell on a flush only when it pops) is reachable and is not caught by `link_force_down_leaving`, which cuts a leaving cell at each of its beats; M48 (the receiver's cell flag set on a slip while hunting for the frame boundary) can hold `m_empty` low for one cycle on a lane that is not up, which no test checks. At most two rows may be waived and both waivers are used, so these rows join the table once each has a killing test or a finished proof. The other twelve rows were killed by the link tests. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
