@@ -356,7 +356,7 @@ The first three measure a figure over a window and then drain. Their window was 
      - 14,132 in 289.4 s, now 10,594 in 165.4 s (run side by side)
      - the corrected and then the uncorrectable error in the packet links of output 13, with log, counts and ``FATAL`` checked, the double error flipped in cycle 9,431, then 4,683
 
-The error tests wait for the next write into the table they flip. ``top_ecc_fatal`` waits for one into the VOQ link table of one input before its second error, and at 50% load that write came 12,700 cycles after the first reset (flipped in cycle 17,006). At 80% load the VOQs hold more packets and the write came in cycle 4,146. The errors, their inputs and every check are the same in both runs, and the test has no length of its own. ``top_ecc_packet_links`` waits in the same way for a write into the resequencer's packet links. ``top_ecc_egress_fatal`` also waits for table writes, but at 80% load its other outputs take longer to drain after each error, and it ran 43,089 cycles in 446.0 s against 48,038 cycles in 442.9 s at 50%, so it keeps its load. ``top_class_shares`` at 6,000 cycles gave 0.762 : 0.238, further from the weights, so it runs 10,000. ``top_admission`` at 8,000 instead of 20,000 cycles gave 0.9948 instead of 0.9939 for the other outputs, but only 8 predicted drops of the lossy class against 171, and the test needs at least one, so it keeps its length. ``top_isolation`` keeps the 20,000 cycles of pause that use case 3 names, the ``perf`` tests keep theirs (``dv/top/README.rst``), and so do the drain tests, whose stability windows decide their verdict.
+The error tests wait for the next write into the table they flip. ``top_ecc_fatal`` waits for one into the VOQ link table of one input before its second error, and at 50% load that write came 12,700 cycles after the first reset (flipped in cycle 17,006). At 80% load the VOQs hold more packets and the write came in cycle 4,146. The errors, their inputs and every check are the same in both runs, and the test has no length of its own. ``top_ecc_packet_links`` waits in the same way for a write into the resequencer's packet links. ``top_ecc_egress_fatal`` also waits for table writes, but at 80% load its other outputs take longer to drain after each error, and it ran 43,089 cycles in 446.0 s against 48,038 cycles in 442.9 s at 50%, so it keeps its load. So does ``top_ecc_corrected``, which ran 25,067 cycles at 80% load against 23,798 at 50%. ``top_class_shares`` at 6,000 cycles gave 0.762 : 0.238, further from the weights, so it runs 10,000. ``top_admission`` at 8,000 instead of 20,000 cycles gave 0.9948 instead of 0.9939 for the other outputs, but only 8 predicted drops of the lossy class against 171, and the test needs at least one, so it keeps its length. ``top_isolation`` keeps the 20,000 cycles of pause that use case 3 names, the ``perf`` tests keep theirs (``dv/top/README.rst``), and so do the drain tests, whose stability windows decide their verdict.
 
 Netlist simulation
 ------------------
