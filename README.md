@@ -166,7 +166,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. The runner now runs one test per core at one thread each. | 
-| CI's CPU time is above its aim, and the 2-core run was not measured | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. A run of `.ci/run` on a fresh clone of `4cc86c6` with an empty HOME was stopped after 28 minutes 56 seconds, with the longest tests and all the checks beside them still running, so no whole run of this version was measured. By the sum of the last per-test times, `make test` alone takes about 190 CPU minutes at one thread without the die-level tests, which were not timed (CI cost above), and that is over the 150-minute aim for the whole run. A simulated cycle of the full build costs 9 to 11 ms whatever the traffic, and many tests spend half their cycles on the final drain, which the scoreboard needs. The bound checkers of `dv/sva` take about 40% of each cycle: a 4-port `perf` run took 54.5 s of CPU time with them and 32.8 s without (two runs each, `4cc86c6`). Two tests moved to the layout build and five run shorter (`doc/verification.rst`, CI run), which saves about 15 CPU minutes by their cycle counts and times. So the 150-minute aim is missed on this machine, and the 2-core run was not made. |
+| CI's CPU time is above its aim, and the 2-core run was not measured | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. A run of `.ci/run` on a fresh clone of `4cc86c6` with an empty HOME was stopped after 28 minutes 56 seconds, with the longest tests and all the checks beside them still running, so no whole run of this version was measured. By the sum of the last per-test times, `make test` alone takes about 190 CPU minutes at one thread without the die-level tests, which were not timed (CI cost above), and that is over the 150-minute aim for the whole run. A simulated cycle of the full build costs 9 to 11 ms whatever the traffic, and many tests spend half their cycles on the final drain, which the scoreboard needs. The bound checkers of `dv/sva` take about 40% of each cycle, since a 4-port `perf` run took 54.3 and 54.5 s of CPU time with them and 32.1 and 33.4 s without them (`4cc86c6`). Two tests moved to the layout build and five run shorter (`doc/verification.rst`, CI run), which saves about 15 CPU minutes by their cycle counts and times. So the 150-minute aim is missed on this machine, and the 2-core run was not made. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 | The die build is not complete | The port die `lpps_port_die`, the crosspoint room from take counts in `lpps_isch`, the effective plane enable, the drained condition across dies, the link registers of `lpps_csr`, the die-level testbench with its PHY model and the die-level tests (use cases 1 and 4 across the link, a frame error rate of 10^-3, the DL-1 to DL-5 cases at die level, resets of each die alone, latency across the link) are not built. The link endpoints and the plane die are tested at unit level only. |
