@@ -67,7 +67,7 @@ This is the command CI runs (`.ci/run`). CI runs `make test` in front and the ot
 | `make coverage` | Verilator builds of the top level (layout build), the dispatcher, egress, input buffer, deep plane, plane die register block, link endpoint and library testbenches, then 55 tests | not measured alone. In the CI run on `4cc86c6`, stopped after 29 minutes at a load average of 40 to 60, only the build of the plane die register block's testbench had ended, after 548 s of wall time. The `make coverage` run on `a8f5c41` (`doc/verification.rst`, Coverage) took 1,200 s of wall time with two jobs. |
 | `make mutants` | 46 copies of `rtl/`, each compiled for its unit's testbench, the row's tests until the first kill, and three equivalence proofs | not measured in a whole run. Rows M06 and M25 took 83 s and 55 s of wall time at a load average of about 60, nearly all of it the compile of their copy. The 16 link rows took 2 to 16 s each, except M42 and M55, which run every link test and then their proof (142 s and 116 s, the proofs alone about a minute each), at a load average of about 50 (`354147a`). |
 | `make netlist-test` | synthesis of the layout build with two threads, then `smoke` on the netlist | 2 to 6 minutes of wall time on the shared machine (`doc/verification.rst`, Netlist simulation), not measured in CPU time |
-| `make lint` | Verilator and slang on the five core builds (four of them at full size), the two link endpoints, the plane die and the port die in two sizes, two at a time | 24.8 CPU minutes (1,462 s user and 23 s system), 22 minutes of wall time and 3.2 GB at most for the eight jobs of `4cc86c6`, all clean, on the shared machine at a load average of about 25 (the link endpoint and plane die jobs read the RTL of `f2813cd`, merged during the run). The four full-size builds take nearly all of it: the full build took 12 minutes of wall time and the layout build 2. The port die jobs were added later and not timed |
+| `make lint` | Verilator and slang on the five core builds (four of them at full size), the two link endpoints, the plane die and the port die in two sizes, two at a time | 24.8 CPU minutes (1,462 s user and 23 s system), 22 minutes of wall time and 3.2 GB at most for the eight jobs of `4cc86c6`, all clean, on the shared machine at a load average of about 25 (the link endpoint and plane die jobs read the RTL of `f2813cd`, merged during the run). The four full-size builds take nearly all of it, with 12 minutes of wall time for the full build against 2 for the layout build. The port die jobs were added later and not timed |
 | `make elab`, `make formal` | synthesis front end on ten builds one after the other; six proofs two at a time | `make elab` 31.0 s of CPU time, 51 s of wall time and 0.37 GB at most on the eight builds of `4cc86c6`, before the two port die builds were added; `make formal` 71.4 s of CPU time and 85 s of wall time (both on `4cc86c6`, shared machine at a load average of about 30) |
 
 ## Features
