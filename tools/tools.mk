@@ -8,6 +8,12 @@ SYNTH_RUN  := tools/synth.sh
 ifeq ($(UNITS),)
 synth: export SYNTH_APART ?= lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq
 endif
+
+# A die top maps the units it repeats once, the link endpoints included
+SYNTH_DIE_APART_lpps_plane_die := lpps_plane lpps_link_tx lpps_link_rx
+SYNTH_DIE_APART_lpps_port_die  := lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_ecred lpps_reasm lpps_reseq lpps_link_tx lpps_link_rx
+SYNTH_DIE_RUN = SYNTH_APART="$(or $(SYNTH_APART),$(SYNTH_DIE_APART_$(2)))" $(SYNTH_RUN) $(1) $(2)
+
 NETLIST_TEST_RUN := tools/netlist_test.sh
 
 TOOLS_USED := poppy gatesyn laypnr eqcheck
