@@ -66,7 +66,7 @@ model:
 	@$(MAKE) -C model
 
 # Synthesis, not in CI. UNITS names modules to build alone at the build's sizes.
-.PHONY: synth synth-layout synth-link
+.PHONY: synth synth-layout synth-link synth-die
 
 synth:
 	@$(SYNTH_RUN) rtl/lpps.f $(UNITS)
@@ -77,6 +77,12 @@ synth-layout:
 # The link endpoints of the die build, each alone under the unit boundary budgets
 synth-link:
 	@$(SYNTH_RUN) $(LINK_BUILD) $(or $(UNITS),$(LINK_TOPS))
+
+# Both die tops at full size, each in a run of its own; DIE picks one
+DIE_TOPS := lpps_plane_die lpps_port_die
+
+synth-die:
+	@$(foreach top,$(or $(DIE),$(DIE_TOPS)),$(call SYNTH_DIE_RUN,rtl/$(top).f,$(top)) &&) true
 
 # Top-level test on the synthesized layout build from X
 .PHONY: netlist-test

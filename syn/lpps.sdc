@@ -21,18 +21,22 @@ set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_ports}]
 # Every core port is registered on the far side, so a third of the cycle is
 # left outside the core. Reset is synchronous but not yet buffered, so it is
 # timed from a register outside the core with the same budget as the data
-# inputs. The same names mark the core ports of a unit built alone.
+# inputs. The same names mark the core ports of a unit built alone. The
+# lanes of a die top go to the PHY, which registers them, so they are core
+# ports of the die.
 set io_max 500
 set io_min 50
 set core_inputs {
   rst_n s_axis_tvalid s_axis_tdata s_axis_tkeep s_axis_tlast s_axis_tuser
   m_axis_tready m_xoff s_xoff
   s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr s_apb_pwdata s_apb_pstrb s_apb_pprot
+  s_rx_phy_up s_rx_valid s_rx_data s_rx_side s_tx_phy_up
 }
 set core_outputs {
   s_axis_tready s_pause
   m_axis_tvalid m_axis_tdata m_axis_tkeep m_axis_tlast m_axis_tuser
   s_apb_prdata s_apb_pready s_apb_pslverr irq
+  m_tx_valid m_tx_data m_tx_side
 }
 
 # Unit boundaries
