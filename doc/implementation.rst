@@ -1191,6 +1191,39 @@ Both meet. Before buffering, the transmitter's worst path runs from ``s_lane_sta
 
 Both endpoints pass on the current RTL (``b1b6867``). The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
 
+Die tops
+--------
+
+``make synth-die`` synthesizes the two die tops at full size, ``lpps_plane_die`` from ``rtl/lpps_plane_die.f`` and then ``lpps_port_die`` from ``rtl/lpps_port_die.f``, each in a run of its own. ``DIE`` picks one of them (``make synth-die DIE=lpps_port_die``). The rules are those of the full build. The units that a die repeats are mapped once and kept apart with their ports: the plane and the two link endpoints on the plane die, and the seven repeated units of the port side and the two link endpoints on the port die. The lanes of a die go to its PHY, which registers both directions, so ``syn/lpps.sdc`` names them as core ports (``s_rx_phy_up``, ``s_rx_valid``, ``s_rx_data``, ``s_rx_side``, ``s_tx_phy_up``, ``m_tx_valid``, ``m_tx_data`` and ``m_tx_side``). They get the 500 ps outside the core of the other core ports, and the ports of the units inside keep the unit boundary budgets. No budget value was changed. Note that ``lpps_plane_csr`` and ``lpps_port_die_plane`` also carry ``s_tx_phy_up``, so built alone they now time it as a core port too (100 ps less inside than before).
+
+.. list-table:: ``make synth-die``, slow corner, 1,667 ps, ``SYNTH_THREADS=3``
+   :header-rows: 1
+
+   * - Die
+     - Commit
+     - Cells
+     - Registers
+     - Area (um2)
+     - Estimate (ps)
+     - Worst before buffering (ps)
+     - Wall time
+     - Peak memory
+   * - ``lpps_plane_die``
+     - ``d0916e8``
+     - 494,830
+     - 109,966
+     - 258,705.4
+     - -28
+     - -247.5
+     - 1 min 36 s
+     - 0.93 GB
+
+The plane die misses by 28 ps by the estimate. Its latest path is new to this build, because it lies in the plane die's register block, which the die top maps with its own logic. It runs from ``u_csr.index_reg`` into ``u_csr.g_counter[59].count_reg``. With 16 lanes the block has 70 saturating event counters of 32 bits (four per lane and six for the plane), and a clearing write selects its counter by comparing ``index_reg`` with the counter's number. That compare, with ``index_reg`` fanned out to all 70 counters, decides ``base`` in front of the adder, so the decode, the 32-bit carry chain and the saturation select on the carry-out all lie on one path. Before buffering it misses by 247.5 ps, and 2,060 of the block's 2,306 endpoints miss. The plane's correction flag into the same counters (-105.5 ps) and ``index_reg`` into ``s_apb_prdata`` (-49.6 ps) follow. Laid out alone with four lanes the block met with +136.0 ps, where it has 22 counters. The fix belongs in the RTL. The clear can be applied behind the adder (``count_reg`` takes the increment alone on a clearing write, which is what the sum gives now), so that the compare runs beside the carry chain and only drives the last select. A one-hot clear select registered in the setup phase of the write would serve as well.
+
+Two smaller misses of the estimate lie at the ports of the kept link endpoints. The receiver's ``m_lane_state`` into the transmitter's ``s_lane_state`` of the same lane misses by 7.7 ps, and the receiver's ``m_live_valid`` by 5.9 ps. ``m_lane_state`` is ``state_reg`` of the receiver with a buffer at the die top, and ``m_live_valid`` is ``far_valid_reg`` through one inverter, so they are of the kind that sets the full build's estimate (unit outputs that the estimate needs 110 to 175 ps after the clock edge, see Full build). Alone both endpoints meet (see Link endpoints). A register cannot shorten these outputs. The transmitter could take ``s_lane_state`` into a register on entry, but that delays its reaction to the lane state by a cycle and would have to be checked against the link models first, so we propose no change until the way the estimate times kept units is understood. Before buffering the transmitter's own paths miss by up to 124.7 ps (``phase_reg`` into ``send_seq_reg``) and the plane's by 140.8 ps (``ram_index_reg`` into the read data register of an output scheduler), and the estimate closes both. The lanes meet as core ports: before buffering ``s_rx_side`` into the receiver has +27.2 ps, ``s_tx_phy_up`` into the transmitter -10.7 ps (+20.9 ps by the estimate) and the transmitter into ``m_tx_valid`` +1,019.1 ps.
+
+The port die has not finished a run yet.
+
 Gate-level simulation
 ---------------------
 
