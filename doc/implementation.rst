@@ -1217,6 +1217,15 @@ Die tops
      - -247.5
      - 1 min 36 s
      - 0.93 GB
+   * - ``lpps_port_die``
+     - ``e450c64``
+     - 8,471,167
+     - 1,700,948
+     - 3,986,801
+     - -41
+     - -257.0
+     - 17 min 9 s
+     - 6.6 GB
 
 The plane die row was run with the variables that ``make synth-die`` passes before the target was committed, and ``make synth-die DIE=lpps_plane_die`` on ``e450c64`` (same RTL and constraints) gave the same cells, area, estimate and latest path in 1 min 48 s and 0.93 GB.
 
@@ -1224,7 +1233,11 @@ The plane die misses by 28 ps by the estimate. Its latest path is new to this bu
 
 Two smaller misses of the estimate lie at the ports of the kept link endpoints. The receiver's ``m_lane_state`` into the transmitter's ``s_lane_state`` of the same lane misses by 7.7 ps, and the receiver's ``m_live_valid`` by 5.9 ps. ``m_lane_state`` is ``state_reg`` of the receiver with a buffer at the die top, and ``m_live_valid`` is ``far_valid_reg`` through one inverter, so they are of the kind that sets the full build's estimate (unit outputs that the estimate needs 110 to 175 ps after the clock edge, see Full build). Alone both endpoints meet (see Link endpoints). A register cannot shorten these outputs. The transmitter could take ``s_lane_state`` into a register on entry, but that delays its reaction to the lane state by a cycle and would have to be checked against the link models first, so we propose no change until the way the estimate times kept units is understood. Before buffering the transmitter's own paths miss by up to 124.7 ps (``phase_reg`` into ``send_seq_reg``) and the plane's by 140.8 ps (``ram_index_reg`` into the read data register of an output scheduler), and the estimate closes both. The lanes meet as core ports: before buffering ``s_rx_side`` into the receiver has +27.2 ps, ``s_tx_phy_up`` into the transmitter -10.7 ps (+20.9 ps by the estimate) and the transmitter into ``m_tx_valid`` +1,019.1 ps.
 
-The port die has not finished a run yet.
+``SYNTH_THREADS=3 make synth-die DIE=lpps_port_die`` on ``e450c64`` (the RTL and constraints of ``d0916e8``) was started with 11.8 GB available on the shared machine, and its memory was sampled every 10 s with the run to be stopped below 2 GB available, which did not happen. It took 2,085 s of CPU time. The port die has more than 4 million cells, so its estimate covers the paths inside each kept unit and inside the top's own logic, and the paths between units are timed before buffering alone (see How synthesis is run).
+
+The port die misses by 41 ps by the estimate. Every path that misses is of a kind that the full build on ``4cc86c6`` also has, and none lies in the link endpoints' logic, the lane glue (``lpps_port_die_plane`` and ``lpps_lane_group``) or the link registers of the register block (``lpps_csr_link``). The latest path is ``m_disp_len`` of four input buffers, which leaves ``u_write.disp_len_reg`` through one inverter (-41 ps). It was the latest path of the full build on ``d4a2cdb``, and on ``4cc86c6`` the same unit's ``m_disp_dest`` was. Next come ``m_grant_input`` of the egress credit unit (-29 ps), the input buffer's ``m_ecc_log_addr`` and ``m_disp_dest`` (-24 ps), the resequencer's and the output buffer's ``m_ecc_log_addr`` (-16 and -14 ps), and within a few picoseconds ``m_plane_busy`` of the dispatcher, ``m_sched_bank`` of the input scheduler and ``m_limit`` of the link transmitter. All of them leave a register through one inverter, as in the full build. The receiver's ``m_live_valid`` misses by 14.7 ps here (5.9 ps on the plane die). In the top's own logic the settings register ``u_csr.u_regs.headroom_reg``, which drives all 16 ingress slices, misses by 25.6 ps into ``cfg_headroom``, as ``lossless_reg`` did by 20 ps in the full build, and ``rst_n`` into the resequencers by 16 ps (19 ps in the full build).
+
+Before buffering the worst paths are inside the input buffer (``u_request.g_flow.eligible_reg`` into the read address of the link table, -257.0 ps), the egress credit unit (-178.8 ps), the resequencer (-163.8 ps) and the transmitter (``phase_reg`` into ``send_seq_reg``, -150.5 ps, closed by its estimate). The lanes meet as core ports apart from ``s_tx_phy_up`` into the transmitter's ``send_seq_reg`` (-31.7 ps before buffering, +33.5 ps by the estimate). The receivers take ``s_rx_data`` with +35.6 ps and ``m_tx_valid`` has +1,022.9 ps. The lane glue meets with hundreds of picoseconds to spare, the receivers into the port side with +193.4 ps and the port side into the transmitters with +360.4 ps. The link counters of ``lpps_csr_link`` have +90.1 ps, so the 32-bit saturating counter of the plane die's register block is not a problem there, where no index compare lies in front of the add.
 
 Gate-level simulation
 ---------------------
