@@ -1229,7 +1229,7 @@ Die tops
 
 The plane die row was run with the variables that ``make synth-die`` passes before the target was committed, and ``make synth-die DIE=lpps_plane_die`` on ``e450c64`` (same RTL and constraints) gave the same cells, area, estimate and latest path in 1 min 48 s and 0.93 GB.
 
-The plane die misses by 28 ps by the estimate. Its latest path is new to this build, because it lies in the plane die's register block, which the die top maps with its own logic. It runs from ``u_csr.index_reg`` into ``u_csr.g_counter[59].count_reg``. With 16 lanes the block has 70 saturating event counters of 32 bits (four per lane and six for the plane), and a clearing write selects its counter by comparing ``index_reg`` with the counter's number. That compare, with ``index_reg`` fanned out to all 70 counters, decides ``base`` in front of the adder, so the decode, the 32-bit carry chain and the saturation select on the carry-out all lie on one path. Before buffering it misses by 247.5 ps, and 2,060 of the block's 2,306 endpoints miss. The plane's correction flag into the same counters (-105.5 ps) and ``index_reg`` into ``s_apb_prdata`` (-49.6 ps) follow. Laid out alone with four lanes the block met with +136.0 ps, where it has 22 counters. The fix belongs in the RTL. The clear can be applied behind the adder (``count_reg`` takes the increment alone on a clearing write, which is what the sum gives now), so that the compare runs beside the carry chain and only drives the last select. A one-hot clear select registered in the setup phase of the write would serve as well.
+The plane die misses by 28 ps by the estimate. Its latest path is new to this build, because it lies in the plane die's register block, which the die top maps with its own logic. It runs from ``u_csr.index_reg`` into ``u_csr.g_counter[59].count_reg``. With 16 lanes the block has 70 saturating event counters of 32 bits (four per lane and six for the plane), and a clearing write selects its counter by comparing ``index_reg`` with the counter's number. That compare, with ``index_reg`` fanned out to all 70 counters, decides ``base`` in front of the adder, so the decode, the 32-bit carry chain and the saturation select on the carry-out all lie on one path. Before buffering it misses by 247.5 ps, and 2,060 of the block's 2,306 endpoints miss. The plane's correction flag into the same counters (-105.5 ps) and ``index_reg`` into ``s_apb_prdata`` (-49.6 ps) follow. Laid out alone with four lanes the block met with +136.0 ps, where it has 22 counters. The fix belongs in the RTL. The clear can be applied behind the adder (``count_reg`` takes the increment alone on a clearing write, which is what the sum gives now), so that the compare runs beside the carry chain and only drives the last select. A one-hot clear select registered in the setup phase of the write would serve as well. The link counters of the port die's register block are built the first way (below).
 
 Two smaller misses of the estimate lie at the ports of the kept link endpoints. The receiver's ``m_lane_state`` into the transmitter's ``s_lane_state`` of the same lane misses by 7.7 ps, and the receiver's ``m_live_valid`` by 5.9 ps. ``m_lane_state`` is ``state_reg`` of the receiver with a buffer at the die top, and ``m_live_valid`` is ``far_valid_reg`` through one inverter, so they are of the kind that sets the full build's estimate (unit outputs that the estimate needs 110 to 175 ps after the clock edge, see Full build). Alone both endpoints meet (see Link endpoints). A register cannot shorten these outputs. The transmitter could take ``s_lane_state`` into a register on entry, but that delays its reaction to the lane state by a cycle and would have to be checked against the link models first, so we propose no change until the way the estimate times kept units is understood. Before buffering the transmitter's own paths miss by up to 124.7 ps (``phase_reg`` into ``send_seq_reg``) and the plane's by 140.8 ps (``ram_index_reg`` into the read data register of an output scheduler), and the estimate closes both. The lanes meet as core ports: before buffering ``s_rx_side`` into the receiver has +27.2 ps, ``s_tx_phy_up`` into the transmitter -10.7 ps (+20.9 ps by the estimate) and the transmitter into ``m_tx_valid`` +1,019.1 ps.
 
@@ -1237,7 +1237,7 @@ Two smaller misses of the estimate lie at the ports of the kept link endpoints. 
 
 The port die misses by 41 ps by the estimate. Every path that misses is of a kind that the full build on ``4cc86c6`` also has, and none lies in the link endpoints' logic, the lane glue (``lpps_port_die_plane`` and ``lpps_lane_group``) or the link registers of the register block (``lpps_csr_link``). The latest path is ``m_disp_len`` of four input buffers, which leaves ``u_write.disp_len_reg`` through one inverter (-41 ps). It was the latest path of the full build on ``d4a2cdb``, and on ``4cc86c6`` the same unit's ``m_disp_dest`` was. Next come ``m_grant_input`` of the egress credit unit (-29 ps), the input buffer's ``m_ecc_log_addr`` and ``m_disp_dest`` (-24 ps), the resequencer's and the output buffer's ``m_ecc_log_addr`` (-16 and -14 ps), and within a few picoseconds ``m_plane_busy`` of the dispatcher, ``m_sched_bank`` of the input scheduler and ``m_limit`` of the link transmitter. All of them leave a register through one inverter, as in the full build. The receiver's ``m_live_valid`` misses by 14.7 ps here (5.9 ps on the plane die). In the top's own logic the settings register ``u_csr.u_regs.headroom_reg``, which drives all 16 ingress slices, misses by 25.6 ps into ``cfg_headroom``, as ``lossless_reg`` did by 20 ps in the full build, and ``rst_n`` into the resequencers by 16 ps (19 ps in the full build).
 
-Before buffering the worst paths are inside the input buffer (``u_request.g_flow.eligible_reg`` into the read address of the link table, -257.0 ps), the egress credit unit (-178.8 ps), the resequencer (-163.8 ps) and the transmitter (``phase_reg`` into ``send_seq_reg``, -150.5 ps, closed by its estimate). The lanes meet as core ports apart from ``s_tx_phy_up`` into the transmitter's ``send_seq_reg`` (-31.7 ps before buffering, +33.5 ps by the estimate). The receivers take ``s_rx_data`` with +35.6 ps and ``m_tx_valid`` has +1,022.9 ps. The lane glue meets with hundreds of picoseconds to spare, the receivers into the port side with +193.4 ps and the port side into the transmitters with +360.4 ps. The link counters of ``lpps_csr_link`` have +90.1 ps, so the 32-bit saturating counter of the plane die's register block is not a problem there, where no index compare lies in front of the add.
+Before buffering the worst paths are inside the input buffer (``u_request.g_flow.eligible_reg`` into the read address of the link table, -257.0 ps), the egress credit unit (-178.8 ps), the resequencer (-163.8 ps) and the transmitter (``phase_reg`` into ``send_seq_reg``, -150.5 ps, closed by its estimate). The lanes meet as core ports apart from ``s_tx_phy_up`` into the transmitter's ``send_seq_reg`` (-31.7 ps before buffering, +33.5 ps by the estimate). The receivers take ``s_rx_data`` with +35.6 ps and ``m_tx_valid`` has +1,022.9 ps. The lane glue meets with hundreds of picoseconds to spare, the receivers into the port side with +193.4 ps and the port side into the transmitters with +360.4 ps. The link counters of ``lpps_csr_link`` have +90.1 ps. They load the events alone on a clearing write instead of adding to a cleared base, and they split the add and foresee the saturation from the upper bits, which is the form proposed above for the plane die's register block.
 
 Gate-level simulation
 ---------------------
