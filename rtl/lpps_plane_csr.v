@@ -328,16 +328,20 @@ module lpps_plane_csr #(
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
       reg  [COUNTER_W-1:0] count_reg;
       wire [  COUNTER_W:0] sum;
-      wire [COUNTER_W-1:0] base;
+      wire [COUNTER_W-1:0] events;
       wire                 clear;
 
-      assign clear = counter_write && (index_reg == counter);
-      assign base = clear ? {COUNTER_W{1'b0}} : count_reg;
-      assign sum   = {1'b0, base} + {{(COUNTER_W + 1 - EVENT_W) {1'b0}}, increment[counter*EVENT_W+:EVENT_W]};
+      // A clearing write loads the events of its cycle beside the adder, so
+      // the index compare stays off the carry chain
+      assign clear  = counter_write && (index_reg == counter);
+      assign events = {{(COUNTER_W - EVENT_W) {1'b0}}, increment[counter*EVENT_W+:EVENT_W]};
+      assign sum    = {1'b0, count_reg} + {1'b0, events};
 
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg <= {COUNTER_W{1'b0}};
+        end else if (clear) begin
+          count_reg <= events;
         end else begin
           count_reg <= sum[COUNTER_W] ? COUNTER_MAX : sum[COUNTER_W-1:0];
         end
