@@ -1231,6 +1231,8 @@ The plane die row was run with the variables that ``make synth-die`` passes befo
 
 The plane die misses by 28 ps by the estimate. Its latest path is new to this build, because it lies in the plane die's register block, which the die top maps with its own logic. It runs from ``u_csr.index_reg`` into ``u_csr.g_counter[59].count_reg``. With 16 lanes the block has 70 saturating event counters of 32 bits (four per lane and six for the plane), and a clearing write selects its counter by comparing ``index_reg`` with the counter's number. That compare, with ``index_reg`` fanned out to all 70 counters, decides ``base`` in front of the adder, so the decode, the 32-bit carry chain and the saturation select on the carry-out all lie on one path. Before buffering it misses by 247.5 ps, and 2,060 of the block's 2,306 endpoints miss. The plane's correction flag into the same counters (-105.5 ps) and ``index_reg`` into ``s_apb_prdata`` (-49.6 ps) follow. Laid out alone with four lanes the block met with +136.0 ps, where it has 22 counters. The fix belongs in the RTL. The clear can be applied behind the adder (``count_reg`` takes the increment alone on a clearing write, which is what the sum gives now), so that the compare runs beside the carry chain and only drives the last select. A one-hot clear select registered in the setup phase of the write would serve as well. The link counters of the port die's register block are built the first way (below).
 
+The counters were changed the first way on ``f0a80c8``: a clearing write now loads the events of its cycle, and the adder always adds to ``count_reg``. ``make synth-die DIE=lpps_plane_die`` on that commit meets by the estimate with 4 ps to spare, with 496,330 cells and 258,500 um2. Its latest path runs from ``u_csr.index_reg`` to ``s_apb_prdata``. Before buffering the counters still miss by 167.9 ps (a counter's own carry chain and saturation) and the link transmitter's ``phase_reg`` into ``send_seq_reg`` by 166.3 ps, and the estimate closes both. The two endpoint outputs below met in this run.
+
 Two smaller misses of the estimate lie at the ports of the kept link endpoints. The receiver's ``m_lane_state`` into the transmitter's ``s_lane_state`` of the same lane misses by 7.7 ps, and the receiver's ``m_live_valid`` by 5.9 ps. ``m_lane_state`` is ``state_reg`` of the receiver with a buffer at the die top, and ``m_live_valid`` is ``far_valid_reg`` through one inverter, so they are of the kind that sets the full build's estimate (unit outputs that the estimate needs 110 to 175 ps after the clock edge, see Full build). Alone both endpoints meet (see Link endpoints). A register cannot shorten these outputs. The transmitter could take ``s_lane_state`` into a register on entry, but that delays its reaction to the lane state by a cycle and would have to be checked against the link models first, so we propose no change until the way the estimate times kept units is understood. Before buffering the transmitter's own paths miss by up to 124.7 ps (``phase_reg`` into ``send_seq_reg``) and the plane's by 140.8 ps (``ram_index_reg`` into the read data register of an output scheduler), and the estimate closes both. The lanes meet as core ports: before buffering ``s_rx_side`` into the receiver has +27.2 ps, ``s_tx_phy_up`` into the transmitter -10.7 ps (+20.9 ps by the estimate) and the transmitter into ``m_tx_valid`` +1,019.1 ps.
 
 ``SYNTH_THREADS=3 make synth-die DIE=lpps_port_die`` on ``e450c64`` (the RTL and constraints of ``d0916e8``) was started with 11.8 GB available on the shared machine, and its memory was sampled every 10 s with the run to be stopped below 2 GB available, which did not happen. It took 2,085 s of CPU time. The port die has more than 4 million cells, so its estimate covers the paths inside each kept unit and inside the top's own logic, and the paths between units are timed before buffering alone (see How synthesis is run).
