@@ -84,15 +84,15 @@ This is the command CI runs (`.ci/run`). CI runs `make test` in front and the ot
 - Multicast by ingress replication over 64 groups, plane drain and return in service, SECDED on every cell store and macro side table with counters, an error log and an interrupt, per-flow packet and byte counters.
 - Build switches `LPPS_NO_MCAST`, `LPPS_NO_DRAIN` and `LPPS_NO_FLOWSTATS` remove multicast, drain and flow statistics; `LPPS_LAYOUT` selects the 4-port layout build with 256-cell buffers and 48-cell packets.
 
-## Die build (in progress)
+## Die build
 
-The die build puts each plane on a fabric die of its own and joins it to a port die by one lane pair per (port, plane), with a CRC-32C and go-back-N replay on every lane (`doc/architecture.rst` and `doc/interface.rst`, die build sections). `lpps_top` stays the default build and is not changed by it. What exists so far:
+The die build puts each plane on a fabric die of its own and joins it to a port die by one lane pair per (port, plane), with a CRC-32C and go-back-N replay on every lane (`doc/architecture.rst` and `doc/interface.rst`, die build sections). Its tops are `lpps_port_die` (`rtl/lpps_port_die.f`, and `rtl/lpps_port_die_layout.f` at the 4-port size) and `lpps_plane_die` (`rtl/lpps_plane_die.f`), and `rtl/lpps_die.f` adds both to a build's file list. `lpps_top` stays the default build.
 
-- The link endpoints `lpps_link_tx` and `lpps_link_rx` with the CRC leaf `lpps_crc32c`, their bound checkers, a lane-pair testbench (`dv/unit/link_pair`) and an endpoint testbench written from the specification (`dv/unit/link`), with its own bitwise CRC-32C, a channel model of latency 1 to 8 with bit errors, lost frames, PHY drops and resets of each end. Both endpoints are laid out alone (table below).
-- The plane with its crosspoint depth as a parameter (2 in `lpps_top`, 11 in the die build, where each crosspoint is held in register files with SECDED), take counts, lane room and flush, and the plane die `lpps_plane_die` with its register block `lpps_plane_csr` and header `sw/lpps_plane_regs.h`.
-- The Murphi models of the link (`make model`), which checked the rules before the endpoint RTL was finished and added two rules to the plan.
-
-The port die (`lpps_port_die` with the port-side wiring shared with `lpps_top`, crosspoint room from the take counts in `lpps_isch`, the effective plane enable and the link registers of `lpps_csr`) and the die-level testbench are not built yet, so no test runs traffic from port to port across the link. See the known issues.
+- `lpps_port_side` holds the sixteen port slices and the register block and is used by both `lpps_top` (with the four planes) and `lpps_port_die` (with 64 lane pairs), so the port-side wiring exists once.
+- On the port die each plane's lane pairs sit in `lpps_port_die_plane`, which keeps the take counts and the empty bit of every receive lane, and `lpps_lane_group` (shared with the plane die) keeps the plane's lanes going up and down together. The input scheduler takes crosspoint room from its send counts and the live take counts, and lane room as one more term. The register block gives the effective plane enable, the fatal status of a down while a plane is in use and the link registers (`doc/interface.rst`, Port die registers).
+- The plane die holds one plane with 11-cell crosspoints in register files with SECDED, 16 receive and 16 transmit lanes, its register block `lpps_plane_csr` (`sw/lpps_plane_regs.h`) and the flush on a lane down.
+- The link endpoints `lpps_link_tx` and `lpps_link_rx` with the CRC leaf `lpps_crc32c` have their own testbenches (`dv/unit/link`, `dv/unit/link_pair`) and their share of the mutants, and the link rules were model-checked in Murphi (`make model`) before the endpoint RTL.
+- The die-level testbench (`dv/die`) joins the port die and four plane dies by a PHY model per lane and direction, with a channel latency per lane, bit errors, PHY up control, a clock per die with its own phase and a reset per die. It shares the reference model, scoreboard and test classes of `dv/top`, and its `die_*` tests are in `make test` (`doc/verification.rst`, Die-level testbench).
 
 ## Measured results
 
