@@ -40,6 +40,10 @@ UNIT_TESTS = [
     ("lpps_xpoint", "plane_random,plane_pair,plane_column,plane_full_load"),
     ("lpps_reasm", "egress_random,egress_order4,egress_full,egress_ecc_tables"),
     ("lpps_reseq", "egress_random,egress_order4,egress_b2b,egress_xoff,egress_dwrr,egress_stats,egress_ecc_tables"),
+    ("lpps_csr_link", "csr_die_enable,csr_die_fatal,csr_die_lanes,csr_die_counters,csr_die_ecc,"
+     "csr_die_reset,csr_die_random_links"),
+    ("lpps_lane_group", "plane_die_smoke,plane_die_down,die_smoke"),
+    ("lpps_port_die", "die_smoke,die_dl2_one_error,die_plane_fatal,die_dl5_held_plane"),
     ("lpps_csr", "csr_random,csr_errors,csr_same_cycle,csr_w1c,csr_rc,csr_ecc_counters,csr_error_log,csr_drain,csr_flow_stats"),
     ("lpps_fifo", "lib_fifo"),
     ("lpps_rr_arb", "lib_rr_arb"),
@@ -58,11 +62,13 @@ CONTROL = re.compile(r"\b(if|case)\b|==|!=|&&|\|\||\bvalid|\bready|state|_reg\s*
 SKIP = re.compile(r"^\s*(//|`|input|output|wire|reg|localparam|parameter|genvar|module|endmodule|end|begin|else\s*$|\)|\.)")
 
 
-def candidates(path):
+def candidates(path, first=1, last=None):
     rows = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             line = text.rstrip("\n")
+            if number < first or (last is not None and number > last):
+                continue
             if not line.strip() or SKIP.match(line):
                 continue
             code = line.split("//")[0]
@@ -97,8 +103,11 @@ def main():
     args = parser.parse_args()
 
     pool = []
-    for path in args.files:
-        pool.extend(candidates(path))
+    # A file may carry a line range, rtl/lpps_isch.v:180-201
+    for spec in args.files:
+        path, _, span = spec.partition(":")
+        first, _, last = span.partition("-")
+        pool.extend(candidates(path, int(first or 1), int(last) if last else None))
     keys = {f"{p}:{n}": (p, n, line, kind, ops) for p, n, line, kind, ops in pool}
 
     taken = set()
