@@ -289,7 +289,7 @@ The table is from the run on ``a8f5c41``. In the CI run on ``14f4543``, after th
 Mutants
 -------
 
-``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` in a copy of the RTL and runs the tests the row names, as ``dv/mutants/README.rst`` describes. The table has 46 rows, 30 from the units of the core and 16 from the link endpoints of the die build. Every row must be killed by a test or proved equivalent under its unit's input contract, and at most two may be waived.
+``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` in a copy of the RTL and runs the tests the row names, as ``dv/mutants/README.rst`` describes. The table has 58 rows, 30 from the units of the core, 16 from the link endpoints of the die build and 12 from the other new units of the die build (the port die's lanes, the lane group, the link registers and the live take counts of the input scheduler). Every row must be killed by a test or proved equivalent under its unit's input contract, and at most two may be waived.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -303,8 +303,13 @@ Mutants
    * - the 16 rows of the link endpoints, M42 to M58 without M56
      - 14 killed, 2 proved equivalent (M42, M55)
      - ``make mutants UNITS=lpps_link`` on ``354147a``
+   * - the 12 rows of the port die's lanes, the lane group, the link registers and the live take counts, M59 to M70
+     - 12 killed
+     - ``make mutants UNITS=lpps_csr_link`` and ``make mutants UNITS="lpps_isch|lpps_lane_group|lpps_port_die_plane"`` on ``ec4e3b3``
 
 The whole table has not been run in one ``make mutants`` since the link rows joined it. The link rows and their tests are described under Endpoint testbench below.
+
+The rows of the link registers are killed by the register block's die tests (``csr_die_*``), the live take rows by the scheduler's live testbench (``isch_live_room``) and the lane group row by ``plane_die_smoke``, whose plane die shares that leaf. The two rows of ``lpps_port_die_plane`` need the die-level testbench, because no unit testbench holds that module. M64 passes the take counts only in the cycle of a live frame, so the schedulers see crosspoints fill and stop, and ``die_random`` ends at its progress watchdog (``die_smoke`` passes with it). M69 keeps a lane's empty bit only in the cycle of a live frame, so the plane is never seen drained, and ``die_drain`` reads no drained status after the plane 2 drain.
 
 CI run
 ------

@@ -54,7 +54,7 @@ Since release 1.1 the paths that the last whole-core runs named were changed in 
 make lint test elab coverage formal mutants netlist-test
 ```
 
-This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). It also lints the two link endpoints of the die build, `lpps_link_tx` and `lpps_link_rx`, as tops of their own from `rtl/lpps_link.f`, and the plane die `lpps_plane_die` from `rtl/lpps_plane_die.f`, and `make elab` reads them in the same way. `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, one test per core with one simulator thread each (`SIM_THREADS` and `JOBS` change both), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 46 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-link` (the link endpoints alone), `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). It also lints the two link endpoints of the die build, `lpps_link_tx` and `lpps_link_rx`, as tops of their own from `rtl/lpps_link.f`, and the plane die `lpps_plane_die` from `rtl/lpps_plane_die.f`, and `make elab` reads them in the same way. `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, one test per core with one simulator thread each (`SIM_THREADS` and `JOBS` change both), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level in the 4-port layout build), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 58 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-link` (the link endpoints alone), `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
 ### CI cost
 
