@@ -3,3 +3,4 @@
 coverage_off -file "*dv/top/*"
 coverage_off -file "*dv/unit/*"
 coverage_off -file "*dv/sva/*"
+coverage_off -file "*dv/die/*"

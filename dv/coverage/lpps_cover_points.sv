@@ -572,3 +572,142 @@ bind lpps_top lpps_top_cover #(
     .pin_sop     (pin_sop),
     .pin_hdr     (pin_hdr)
 );
+
+// Port die lanes of one plane: link events and the plane coming up
+module lpps_port_die_plane_cover #(
+    parameter int NUM_PORTS = 16
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [NUM_PORTS-1:0] lane_up,
+    input logic [NUM_PORTS-1:0] link_down,
+    input logic [NUM_PORTS-1:0] crc_err,
+    input logic [NUM_PORTS-1:0] nak,
+    input logic [NUM_PORTS-1:0] replay,
+    input logic                 plane_avail,
+    input logic                 plane_empty
+);
+
+  logic [NUM_PORTS-1:0] lane_up_last;
+  logic                 avail_last;
+  logic                 empty_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_up_last <= '0;
+      avail_last   <= 1'b0;
+      empty_last   <= 1'b0;
+    end else begin
+      lane_up_last <= lane_up;
+      avail_last   <= plane_avail;
+      empty_last   <= plane_empty;
+    end
+  end
+
+  // Events of this cycle
+  logic link_down_while_up_event;
+  logic link_crc_error_event;
+  logic link_nak_sent_event;
+  logic link_replay_event;
+  logic link_plane_up_event;
+  logic link_plane_drained_event;
+
+  assign link_down_while_up_event = rst_n && |(link_down & lane_up_last);
+  assign link_crc_error_event     = rst_n && |crc_err;
+  assign link_nak_sent_event      = rst_n && |nak;
+  assign link_replay_event        = rst_n && |replay;
+  assign link_plane_up_event      = rst_n && plane_avail && !avail_last;
+  assign link_plane_drained_event = rst_n && plane_avail && plane_empty && !empty_last;
+
+  covergroup cg_port_die_plane with function sample (
+      bit link_down_while_up,
+      bit link_crc_error,
+      bit link_nak_sent,
+      bit link_replay,
+      bit link_plane_up,
+      bit link_plane_drained
+  );
+    c_link_down_while_up: coverpoint link_down_while_up {bins hit = {1};}
+    c_link_crc_error: coverpoint link_crc_error {bins hit = {1};}
+    c_link_nak_sent: coverpoint link_nak_sent {bins hit = {1};}
+    c_link_replay: coverpoint link_replay {bins hit = {1};}
+    c_link_plane_up: coverpoint link_plane_up {bins hit = {1};}
+    c_link_plane_drained: coverpoint link_plane_drained {bins hit = {1};}
+  endgroup
+
+  cg_port_die_plane points = new();
+
+  always @(posedge clk) begin
+    points.sample(link_down_while_up_event, link_crc_error_event, link_nak_sent_event,
+                  link_replay_event, link_plane_up_event, link_plane_drained_event);
+  end
+
+endmodule
+
+bind lpps_port_die_plane lpps_port_die_plane_cover #(
+    .NUM_PORTS(NUM_PORTS)
+) u_plane_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .lane_up    (m_lane_up),
+    .link_down  (m_link_down),
+    .crc_err    (m_link_crc_err),
+    .nak        (m_link_nak),
+    .replay     (m_link_replay),
+    .plane_avail(m_plane_avail),
+    .plane_empty(m_plane_empty)
+);
+
+// Link registers of the port die: the effective enable back after a down,
+// and a plane going down while in use
+module lpps_csr_link_cover #(
+    parameter int NUM_PLANES = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [NUM_PLANES-1:0] plane_down,
+    input logic [NUM_PLANES-1:0] plane_enable,
+    input logic [NUM_PLANES-1:0] in_use
+);
+
+  logic [NUM_PLANES-1:0] enable_last;
+  logic [NUM_PLANES-1:0] had_down;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_last <= '0;
+      had_down    <= '0;
+    end else begin
+      enable_last <= plane_enable;
+      had_down    <= had_down | plane_down;
+    end
+  end
+
+  logic link_enable_after_down_event;
+  logic link_fatal_down_event;
+
+  assign link_enable_after_down_event = rst_n && |(plane_enable & ~enable_last & had_down);
+  assign link_fatal_down_event        = rst_n && |(plane_down & in_use);
+
+  covergroup cg_csr_link with function sample (bit link_enable_after_down, bit link_fatal_down);
+    c_link_enable_after_down: coverpoint link_enable_after_down {bins hit = {1};}
+    c_link_fatal_down: coverpoint link_fatal_down {bins hit = {1};}
+  endgroup
+
+  cg_csr_link points = new();
+
+  always @(posedge clk) begin
+    points.sample(link_enable_after_down_event, link_fatal_down_event);
+  end
+
+endmodule
+
+bind lpps_csr_link lpps_csr_link_cover #(
+    .NUM_PLANES(NUM_PLANES)
+) u_link_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .plane_down  (s_plane_down),
+    .plane_enable(enable_reg),
+    .in_use      (in_use_reg)
+);
