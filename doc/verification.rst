@@ -184,6 +184,30 @@ Each cover point is a coverpoint with one bin in a covergroup of a checker modul
      - ``lpps_top``
      - a plane disabled while a packet copy has entered it with its first cell and not yet its last
      - ``top_drain_mid_cell_layout``, ``top_plane_drain_layout`` and others
+   * - ``c_link_down_while_up``
+     - ``lpps_port_die_plane``
+     - a lane pair of the port die goes down while its lane was up
+     - ``die_plane_fatal``, ``die_dl4_drain_reset``
+   * - ``c_link_crc_error``, ``c_link_nak_sent``, ``c_link_replay``
+     - ``lpps_port_die_plane``
+     - a receive lane counts a CRC error, sends a NAK, a transmit lane starts a replay
+     - ``die_dl2_one_error`` (every one), ``die_dl4_drain_reset`` (NAK)
+   * - ``c_link_plane_up``
+     - ``lpps_port_die_plane``
+     - every lane pair of a plane up, so the plane becomes available
+     - ``die_dl2_one_error``, ``die_plane_fatal``, ``die_dl4_drain_reset``
+   * - ``c_link_plane_drained``
+     - ``lpps_port_die_plane``
+     - the drained term of an available plane rises
+     - ``die_dl2_one_error``, ``die_plane_fatal``, ``die_dl4_drain_reset``
+   * - ``c_link_enable_after_down``
+     - ``lpps_csr_link``
+     - the effective enable of a plane rises after that plane went down
+     - ``die_dl4_drain_reset``
+   * - ``c_link_fatal_down``
+     - ``lpps_csr_link``
+     - a plane goes down while in use
+     - ``die_plane_fatal``
 
 The report names every test that hits each point, so this column can be checked against ``build/coverage/report.txt``.
 
@@ -211,9 +235,16 @@ The top-level tests run in the 4-port layout build (``rtl/lpps_layout.f``). Its 
 
 The register block testbench (``dv/unit/csr``) is not used either. It drives everything from tasks of its module, which Verilator inlines at every call, giving one 32 MB C++ function. Verilator refuses ``no_inline`` for tasks. The register block is measured through the top-level tests instead.
 
-The unit tests in the list are the ones that add to the top-level tests: the library tests, the dispatcher tests, which interleave ``LMAX`` and single-cell copies of one group hundreds of times where the top-level tests do it once, ``ibuf_ecc``, whose bit flips in the full build's cell link table reach the cell store's report of a corrected side-table error, and four egress tests (table errors and the flow counter preload). The input scheduler, egress credit, ingress and plane tests added no line, branch or cover point to the top-level tests in a run of the whole unit list without the input buffer tests. They are left out, because each costs a build of 40 s to 2.5 minutes on the loaded machine. The deep-crosspoint plane tests (``plane_deep_*``, in the 4-port build but for ``plane_deep_ecc_single``) and two tests of ``lpps_plane_csr`` are in, because only they reach the RAM crosspoints, the take counts, the flush and the plane die's register block. The plane die testbench (``plane_die_*``) has not been built in Verilator, so ``lpps_plane_die`` is not in the coverage run and its lines are not counted. ``ibuf_random`` and ``ibuf_busy`` pass in Verilator as well, but in a run with all three input buffer tests their data added no line or branch to that of ``ibuf_ecc``, and they ran for 321 s and 354 s, so they are left out too.
+The unit tests in the list are the ones that add to the top-level tests: the library tests, the dispatcher tests, which interleave ``LMAX`` and single-cell copies of one group hundreds of times where the top-level tests do it once, ``ibuf_ecc``, whose bit flips in the full build's cell link table reach the cell store's report of a corrected side-table error, and four egress tests (table errors and the flow counter preload). The input scheduler, egress credit, ingress and plane tests added no line, branch or cover point to the top-level tests in a run of the whole unit list without the input buffer tests. They are left out, because each costs a build of 40 s to 2.5 minutes on the loaded machine. The deep-crosspoint plane tests (``plane_deep_*``, in the 4-port build but for ``plane_deep_ecc_single``) and two tests of ``lpps_plane_csr`` are in, because only they reach the RAM crosspoints, the take counts, the flush and the plane die's register block. The plane die testbench (``plane_die_*``) has not been built in Verilator, and ``lpps_plane_die`` is measured through the die-level testbench below. ``ibuf_random`` and ``ibuf_busy`` pass in Verilator as well, but in a run with all three input buffer tests their data added no line or branch to that of ``ibuf_ecc``, and they ran for 321 s and 354 s, so they are left out too.
 
 Eleven quick tests of the link endpoints from ``dv/unit/link`` are in the list, all from one build. Their header generator once filled the 39-bit header with two 32-bit part-select writes. Verilator 5.052 kept the bits of the second write above bit 38, and the encoder of the replay buffer then stored a check word that did not match the header, which showed up as a correction or a fatal report after the first cell. The header is now assigned whole and truncated, as the language requires either way.
+
+The die build adds one build of the die-level testbench (``dv/die``) in the 4-port layout build and one of the input scheduler's live testbench. The register block testbench cannot be used for the link registers, for the reason above, and no unit testbench holds ``lpps_port_die_plane``, so the port die's lanes, its lane groups and ``lpps_csr_link`` are measured only through three die tests: ``die_dl2_one_error`` (a CRC error, NAK and replay in each direction), ``die_plane_fatal`` (a plane die reset in use, then both dies reset) and ``die_dl4_drain_reset`` (a drain, the plane die reset alone and the plane enabled again). ``isch_live_room`` adds the room rule of the live take counts. Some die build tests fail in Verilator while they pass in the simulator, so they are left out and their coverage is not counted:
+
+* ``isch_live_random`` and ``isch_live_down`` end with cells left in the testbench's VOQs after the drain (147 and -2), and both pass in the simulator. The testbench sets single bits of ``voq_ready`` and ``voq_cells`` with non-blocking assignments in a rolled loop, the Verilator case described under Builds, which we take to be the cause without having confirmed it. The live lines of ``lpps_isch`` are reached without these two tests.
+* ``die_registers`` counts two downs on the port die for one PHY down of lane 1 of plane 3, where the test expects one, in a Verilator build of the testbench before the PHY models had generators of their own. It passes in the simulator. It was not tried again in Verilator.
+
+The die-level build is the costliest of the list (see Results). Verilator writes it as one 97 MB C++ file group, because ``dv/coverage/run.sh`` builds it with one job.
 
 Exclusions
 ~~~~~~~~~~
@@ -235,6 +266,8 @@ Testbench code, checkers and cover points are not counted (``dv/coverage/coverag
      - called only for the ``ECC_W`` localparam
    * - ``rtl/lpps_top.v``
      - instances and continuous assignments only, which Verilator does not count as lines or branches, so the file has no points. ``c_drain_mid_cell`` shows that the top-level tests reach it.
+   * - ``rtl/lpps_port_side.v``, ``rtl/lpps_port_die.v``
+     - instances and continuous assignments only, as in ``lpps_top.v``. The cover points of ``lpps_port_die_plane`` show that the die-level tests reach the port die.
 
 Results
 ~~~~~~~
