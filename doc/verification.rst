@@ -187,7 +187,7 @@ Each cover point is a coverpoint with one bin in a covergroup of a checker modul
    * - ``c_link_down_while_up``
      - ``lpps_port_die_plane``
      - a lane pair of the port die goes down while its lane was up
-     - ``die_plane_fatal``, ``die_dl4_drain_reset``
+     - ``die_plane_fatal``, ``die_dl4_drain_reset``, ``die_registers``
    * - ``c_link_crc_error``, ``c_link_nak_sent``, ``c_link_replay``
      - ``lpps_port_die_plane``
      - a receive lane counts a CRC error, sends a NAK, a transmit lane starts a replay
@@ -195,15 +195,15 @@ Each cover point is a coverpoint with one bin in a covergroup of a checker modul
    * - ``c_link_plane_up``
      - ``lpps_port_die_plane``
      - every lane pair of a plane up, so the plane becomes available
-     - ``die_dl2_one_error``, ``die_plane_fatal``, ``die_dl4_drain_reset``
+     - every die test of the list
    * - ``c_link_plane_drained``
      - ``lpps_port_die_plane``
      - the drained term of an available plane rises
-     - ``die_dl2_one_error``, ``die_plane_fatal``, ``die_dl4_drain_reset``
+     - every die test of the list
    * - ``c_link_enable_after_down``
      - ``lpps_csr_link``
      - the effective enable of a plane rises after that plane went down
-     - ``die_dl4_drain_reset``
+     - ``die_dl4_drain_reset``, ``die_registers``
    * - ``c_link_fatal_down``
      - ``lpps_csr_link``
      - a plane goes down while in use
@@ -239,10 +239,11 @@ The unit tests in the list are the ones that add to the top-level tests: the lib
 
 Eleven quick tests of the link endpoints from ``dv/unit/link`` are in the list, all from one build. Their header generator once filled the 39-bit header with two 32-bit part-select writes. Verilator 5.052 kept the bits of the second write above bit 38, and the encoder of the replay buffer then stored a check word that did not match the header, which showed up as a correction or a fatal report after the first cell. The header is now assigned whole and truncated, as the language requires either way.
 
-The die build adds one build of the die-level testbench (``dv/die``) in the 4-port layout build and one of the input scheduler's live testbench. The register block testbench cannot be used for the link registers, for the reason above, and no unit testbench holds ``lpps_port_die_plane``, so the port die's lanes, its lane groups and ``lpps_csr_link`` are measured only through three die tests: ``die_dl2_one_error`` (a CRC error, NAK and replay in each direction), ``die_plane_fatal`` (a plane die reset in use, then both dies reset) and ``die_dl4_drain_reset`` (a drain, the plane die reset alone and the plane enabled again). ``isch_live_room`` adds the room rule of the live take counts. Some die build tests fail in Verilator while they pass in the simulator, so they are left out and their coverage is not counted:
+The die build adds one build of the die-level testbench (``dv/die``) in the 4-port layout build and one of the input scheduler's live testbench. The register block testbench cannot be used for the link registers, for the reason above, and no unit testbench holds ``lpps_port_die_plane``, so the port die's lanes, its lane groups and ``lpps_csr_link`` are measured only through four die tests: ``die_dl2_one_error`` (a CRC error, NAK and replay in each direction), ``die_plane_fatal`` (a plane die reset in use, then both dies reset), ``die_dl4_drain_reset`` (a drain, the plane die reset alone and the plane enabled again) and ``die_registers`` (the registers of both dies and a PHY down on a drained plane). The last one also brings ``lpps_plane_die`` and the plane die's register block to full coverage, which they were not before. ``isch_live_room`` adds the room rule of the live take counts. Some die build tests fail in Verilator while they pass in the simulator, so they are left out and their coverage is not counted:
 
 * ``isch_live_random`` and ``isch_live_down`` end with cells left in the testbench's VOQs after the drain (147 and -2), and both pass in the simulator. The testbench sets single bits of ``voq_ready`` and ``voq_cells`` with non-blocking assignments in a rolled loop, the Verilator case described under Builds, which we take to be the cause without having confirmed it. The live lines of ``lpps_isch`` are reached without these two tests.
-* ``die_registers`` counts two downs on the port die for one PHY down of lane 1 of plane 3, where the test expects one, in a Verilator build of the testbench before the PHY models had generators of their own. It passes in the simulator. It was not tried again in Verilator.
+
+``die_registers`` counted two downs on the port die for one PHY down of lane 1 of plane 3, where the test expects one, in a Verilator build of the testbench before its PHY models had random generators of their own. Built from the current testbench it passes in Verilator too.
 
 The die-level build is the costliest of the list (see Results). Verilator writes it as one 97 MB C++ file group, because ``dv/coverage/run.sh`` builds it with one job.
 
@@ -318,6 +319,46 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on ``a8f5
      -
 
 The table is from the run on ``a8f5c41``. In the CI run on ``14f4543``, after the timing changes at the unit boundaries, all 35 tests of the list passed and ``rtl/`` came to 1,988 of 2,008 lines (99.0%) and 1,927 of 1,961 branches (98.3%), with 33 of 33 cover points hit. The CI run on ``07fd72c`` passed coverage too. We have not broken either run down by unit or by line. Below 95% in the run on ``14f4543`` are ``lpps_csr_counters.v`` (44 of 49 lines, 19 of 21 branches) and the branches of ``lpps_ing.v`` (120 of 136). On ``a8f5c41`` the lines missed were the input buffer cell store's report of an uncorrectable error in its cell link, free ring and read count tables, which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. The RTL has changed since, so the line numbers of that run no longer point at these lines, and we do not give them. A ``make coverage`` run on ``aec2276`` with the tap change of the CI run section was stopped after an hour on the shared machine at a load average of 45 to 65, with one of its nine builds done, so the current misses are not listed line by line. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
+
+Die build results
+~~~~~~~~~~~~~~~~~
+
+We ran the die build's part of the list alone, ``COVERAGE_LIST`` holding ``isch_live_room`` and the four die tests, with ``BUILD_JOBS=1 JOBS=2 bash dv/coverage/run.sh`` on ``727747b``. All five tests passed and all eight link cover points were hit. The whole list of ``make coverage`` has not been run since these tests joined it, so the figure for all of ``rtl/`` below comes from these five tests alone, and the cover points of the core that only the top-level tests reach were missed in this run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``lpps_port_die_plane.v``
+     - 12 of 12
+     - 14 of 14
+   * - ``lpps_lane_group.v``
+     - 9 of 9
+     - 2 of 2
+   * - ``lpps_csr_link.v``
+     - 97 of 98, 99.0%
+     - 17 of 18, 94.4%
+   * - ``lpps_isch.v`` (live take counts, port die and live testbench)
+     - 141 of 141
+     - 168 of 168
+   * - ``lpps_plane_die.v``
+     - 20 of 20
+     - 25 of 25
+   * - ``lpps_plane_csr.v``
+     - 130 of 131, 99.2%
+     - 144 of 147, 98.0%
+   * - ``lpps_port_die.v``, ``lpps_port_side.v``
+     - no points (Exclusions)
+     -
+   * - all of ``rtl/``, these five tests only
+     - 2,577 of 2,660, 96.9%
+     - 1,890 of 1,985, 95.2%
+
+The line missed in ``lpps_csr_link.v`` is the saturation of a link counter, which needs 2\ :sup:`32` events. It is a gap of the list, not an exclusion.
+
+The same builds had been made in a run of four of these tests on ``967d386`` (without ``die_registers``), at a load average of about 20 to 30. The die-level build took 1,423 s of wall time and the live scheduler build 63 s, and that run took 31 min 21 s of wall time and 29 min 21 s of CPU time (28 min 32 s user, 49 s system, from ``time``). A separate build of the die-level testbench before the last merge of the testbench took 16 min 33 s user and 40 s system for the C++ compile alone, so the die-level build costs about 20 CPU minutes, nearly all of it one C++ file. The second run reused both builds, and its tests took 146 s (``die_dl2_one_error``), 187 s (``die_plane_fatal``), 184 s (``die_dl4_drain_reset``), 121 s (``die_registers``) and 2 s (``isch_live_room``) of wall time, 10 min 19 s of CPU time in all. The die build therefore adds about half an hour of CPU time to ``make coverage``.
 
 Mutants
 -------
