@@ -510,7 +510,7 @@ The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset an
    * - ``die_frame_errors``
      - uniform single cells at 90% load for 10,000 cycles with a frame error rate of 10^-3 on every lane; at least 0.99 delivered, errors and replays counted on both dies. The VOQ means are printed but not judged, because the stability rule belongs to the use case runs below
    * - ``die_perf_uniform``, ``die_perf_bursty``
-     - use case 1, uniform and bursty at 95% load for 20,000 cycles with every lane at latency 8, judged like ``perf``: at least 0.99 delivered and stable by the rule
+     - use case 1 on the full 16-port build, uniform at 95% load for 20,000 cycles and bursty for 40,000, with every lane at latency 8, judged like ``perf``: at least 0.99 delivered and stable by the rule. They run at full size because the 256-cell input buffers of the 4-port build drop much of the bursty mix at 95% in either build: over 20,000 cycles ``lpps_tb`` delivered 0.6588 of offered and ``lpps_die_tb`` 0.5972
    * - ``die_plane_port``
      - planes 1 to 3 drained, 9,000 single cells of one lossy flow (alpha 8) at full rate on plane 0 at latency 8; over 1,000 slots with the VOQ never empty the plane port must carry at least 990 cells
    * - ``die_drain``

@@ -173,6 +173,15 @@ endtask
 
 task automatic clear_link_counters();
   bit slverr;
+  real rate[2][LANES];
+
+  // Errors pause while the counters are cleared, so that no frame is hit between the clear of
+  // its counter and the count of hit frames taken below
+  foreach (phy_error_rate[d, l]) begin
+    rate[d][l] = phy_error_rate[d][l];
+    phy_error_rate[d][l] = 0.0;
+  end
+  wait_cycles(100);
   for (int k = 0; k < 4; k++) begin
     for (int p = 0; p < NUM_PLANES; p++) begin
       apb_write(ADDR_CRC_ERR_COUNT + 'h10 * k + 4 * p, 0);
@@ -186,6 +195,7 @@ task automatic clear_link_counters();
   foreach (port_link[k, p]) port_link[k][p] = 0;
   foreach (plane_link[k, p, i]) plane_link[k][p][i] = 0;
   foreach (phy_flipped[d, l]) flipped_at_clear[d][l] = phy_flipped[d][l];
+  foreach (phy_error_rate[d, l]) phy_error_rate[d][l] = rate[d][l];
 endtask
 
 function automatic longint flips_since_clear(int direction, int lane);
