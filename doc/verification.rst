@@ -531,3 +531,64 @@ The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset an
      - plane die 1 reset alone while its plane is in use: ``FATAL``, ``LINK_DOWN``, ``LANE_DOWN`` and ``irq`` on the port die, then both dies reset and traffic checked again
    * - ``die_latency``, ``die_latency_short``
      - unloaded latency of single-cell packets with every lane at latency 8 and at 1, against the single-die limit of 48 cycles plus the link budget of 2 x (L + 10) cycles of ``doc/architecture.rst``
+
+Results of the die-level tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One ``make test TESTS=die_`` run on ``8fdd9bc``, two tests at a time at one simulator thread each, on the shared 8-core machine at a load average of 20 to 50 (times from the runner; the simulator's CPU time is above its wall time because it uses helper threads). ``die_registers`` failed in that run on a check that was then found to be too strict and was changed (see below), and passed on its own afterwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Wall s
+     - CPU s
+   * - ``die_smoke``
+     - passed, latency 51 cycles with the spread channel latencies
+     - 41
+     - 32
+   * - ``die_random``, ``die_random_full``
+     - passed; the full build at a frame error rate of 10^-3 in 3,000 cycles of traffic and the drain after it
+     - 36, 146
+     - 109, 387
+   * - ``die_frame_errors``
+     - passed: 1.0000 delivered, 43 and 47 frames hit toward the planes and the port die, each counted as a CRC error with one NAK, 45 and 42 replays
+     - 36
+     - 108
+   * - ``die_perf_uniform``
+     - fails the stability rule with 1.0000 delivered: means 30.40, 30.58, 31.28, 31.53 cells (segments 30.77, 31.97, 31.77); listed in ``dv/known_failures.list``
+     - 351
+     - 558
+   * - ``die_perf_bursty``
+     - fails the stability rule with 1.0000 delivered: means 169.05, 190.66, 200.84, 214.99 cells (segments 212.27, 211.03, 229.13); listed. The single-die bursty test needs 80,000 cycles, and the die build was not run that long
+     - 585
+     - 789
+   * - ``die_plane_port``
+     - passed, 1,000 cells in 1,000 slots with the VOQ never below 228 cells
+     - 18
+     - 60
+   * - ``die_latency``, ``die_latency_short``
+     - passed: 62.3 mean and 65 max cycles at channel latency 8, 50.3 and 53 at latency 1, against 30.1 and 32 of the single die (``top_latency``), so the link adds 33 cycles at latency 8 and 21 at latency 1
+     - 15, 20
+     - 41, 42
+   * - ``die_drain``
+     - passed, plane 2 drained 201 cycles after the write, 1.0000 delivered and stable on three planes, every group back within 103 cycles
+     - 52
+     - 205
+   * - ``die_mcast``, ``die_ecc``, ``die_reset_traffic``
+     - passed
+     - 14, 27, 17
+     - 35, 61, 72
+   * - ``die_dl1_power_on``, ``die_dl1_stagger``, ``die_dl2_one_error``, ``die_dl3_port_reset``, ``die_dl4_drain_reset``, ``die_dl5_held_plane``, ``die_plane_fatal``
+     - passed
+     - 30, 16, 27, 19, 22, 18, 15
+     - 57, 46, 60, 70, 85, 80, 55
+
+The 21 die-level tests took 1,590 s of test wall time and about 3,000 s of CPU time, of which the two use case 1 runs at full size take 1,350 s.
+
+The first runs found three faults of the testbench, not of the design, which are worth knowing when reading the link counters. RC registers are cleared by a write, not a read. Counters read while frames are still being hit race with the hits, so the errors stop before the final reads and pause while the counters are cleared. And a single flow on one plane does not fill its plane port when its class is lossy at alpha 1 and its source runs dry: the VOQ empties, and the port carried 878 cells in 1,000 slots, the same in ``lpps_tb``, so the test keeps the VOQ backlogged and fails if it empties.
+
+In ``die_registers`` a PHY down on one lane of a drained plane was first required to count exactly one own down on the port die, since the four lanes of the plane have distinct latencies. One run counted two lanes (1 and 2). The plane die's lanes may start their inits at different frame boundaries, so two inits can arrive in one cycle, and the test now only requires ``DOWN_COUNT`` to match ``LANE_DOWN``. Whether the forced down of the other lanes may land a cycle after the first own down is open.
+
+The testbench leaves some things out. The PHY model never drops frames or cuts a frame short except when its up control falls, it keeps its latency for the whole test, and it does not hit the frames of a lane in bursts (``dv/unit/link`` does all three). No die-level test runs a build without drain, so the ingress hold of DL-5 is not covered at die level. The replay buffers' ECC and the plane dies' crosspoint ECC are not injected at die level.

@@ -81,14 +81,6 @@ function automatic int max_latency();
   return value;
 endfunction
 
-function automatic bit distinct_latencies(int direction, int plane);
-  for (int i = 0; i < NUM_PORTS; i++)
-    for (int j = i + 1; j < NUM_PORTS; j++)
-      if (phy_latency[direction][plane*NUM_PORTS+i] == phy_latency[direction][plane*NUM_PORTS+j])
-        return 0;
-  return 1;
-endfunction
-
 // Effective enable rises and falls, plane die hosts' findings
 int enable_rises[NUM_PLANES];
 int enable_falls[NUM_PLANES];

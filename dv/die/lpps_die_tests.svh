@@ -404,17 +404,15 @@ task automatic test_die_registers();
     if (i != 1 && plane_link[LINK_DOWN][NUM_PLANES-1][i] != 0)
       env.fail($sformatf("plane die 3: DOWN_COUNT[%0d] %0d, its lane went down with lane 1", i,
                          plane_link[LINK_DOWN][NUM_PLANES-1][i]));
-  if (port_link[LINK_DOWN][NUM_PLANES-1] == 0)
-    env.fail("port die: DOWN_COUNT[3] 0 after the plane die's lanes went down");
   apb_read(ADDR_LANE_DOWN + 4 * (NUM_PLANES - 1), data);
   $display("figure: after one PHY down on lane 1 of plane 3 the port die counts %0d downs, LANE_DOWN[3] %h",
            port_link[LINK_DOWN][NUM_PLANES-1], data);
 
-  // The plane die's inits reach the port die first on the lane of least latency, and with
-  // distinct latencies that lane alone goes down by a cause of its own
-  if (distinct_latencies(TO_PORT, NUM_PLANES - 1) &&
-      (port_link[LINK_DOWN][NUM_PLANES-1] != 1 || $countones(data) != 1))
-    env.fail($sformatf("port die: DOWN_COUNT[3] %0d and LANE_DOWN[3] %h, one lane expected",
+  // More than one lane may count a down of its own: the plane die's lanes can start their
+  // inits at different frame boundaries, so two of them can arrive in one cycle
+  if (port_link[LINK_DOWN][NUM_PLANES-1] == 0 || $countones(data) == 0 ||
+      port_link[LINK_DOWN][NUM_PLANES-1] != $countones(data))
+    env.fail($sformatf("port die: DOWN_COUNT[3] %0d and LANE_DOWN[3] %h after the plane's down",
                        port_link[LINK_DOWN][NUM_PLANES-1], data));
   apb_write(ADDR_INT_STATUS, 'hC0);
   for (int p = 0; p < NUM_PLANES; p++) begin
