@@ -496,6 +496,8 @@ Every die test first waits until all four planes are in use on the port die, rea
 * CRC errors of each receive lane at most the frames its PHY model hit, and NAKs of each lane at most its CRC errors
 * under a frame error rate, frames hit, CRC errors and replays counted in both directions
 
+The PHY models stop hitting frames 300 cycles before these reads, and pause while the counters are cleared, so every hit frame has been counted by the time its count is compared.
+
 The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset and in the first cycle after it, high otherwise.
 
 .. list-table:: Die-level tests (4-port layout build unless named)
@@ -585,7 +587,7 @@ One ``make test TESTS=die_`` run on ``8fdd9bc``, two tests at a time at one simu
      - 30, 16, 27, 19, 22, 18, 15
      - 57, 46, 60, 70, 85, 80, 55
 
-The 21 die-level tests took 1,590 s of test wall time and about 3,000 s of CPU time, of which the two use case 1 runs at full size take 1,350 s.
+The 21 die-level tests took 1,535 s of test wall time and 3,026 s of CPU time in that run, of which the two use case 1 runs at full size took 937 s and 1,347 s.
 
 The first runs found three faults of the testbench, not of the design, which are worth knowing when reading the link counters. RC registers are cleared by a write, not a read. Counters read while frames are still being hit race with the hits, so the errors stop before the final reads and pause while the counters are cleared. And a single flow on one plane does not fill its plane port when its class is lossy at alpha 1 and its source runs dry: the VOQ empties, and the port carried 878 cells in 1,000 slots, the same in ``lpps_tb``, so the test keeps the VOQ backlogged and fails if it empties.
 
