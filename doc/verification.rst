@@ -383,7 +383,7 @@ Mutants
 
 The whole table has not been run in one ``make mutants`` since the link rows joined it. The link rows and their tests are described under Endpoint testbench below.
 
-The rows of the link registers are killed by the register block's die tests (``csr_die_*``), the live take rows by the scheduler's live testbench (``isch_live_room``) and the lane group row by ``plane_die_smoke``, whose plane die shares that leaf. The two rows of ``lpps_port_die_plane`` need the die-level testbench, because no unit testbench holds that module. M64 passes the take counts only in the cycle of a live frame, so the schedulers see crosspoints fill and stop, and ``die_random`` ends at its progress watchdog (``die_smoke`` passes with it). M69 keeps a lane's empty bit only in the cycle of a live frame, so the plane is never seen drained, and ``die_drain`` reads no drained status after the plane 2 drain. Both were killed again by the same tests with ``make mutants UNITS=lpps_port_die_plane`` on ``9325992``, after the port die was reformatted.
+The rows of the link registers are killed by the register block's die tests (``csr_die_*``), the live take rows by the scheduler's live testbench (``isch_live_room``) and the lane group row by ``plane_die_smoke``, whose plane die shares that leaf. The two rows of ``lpps_port_die_plane`` need the die-level testbench, because no unit testbench holds that module. M64 passes the take counts only in the cycle of a live frame, so the schedulers see crosspoints fill and stop, and ``die_random`` ends at its progress watchdog (``die_smoke`` passes with it). M69 keeps a lane's empty bit only in the cycle of a live frame, so the plane is never seen drained, and ``die_drain`` reads no drained status after the plane 2 drain. Both were killed again by the same tests with ``make mutants UNITS=lpps_port_die_plane`` on ``9325992``, after the port die was reformatted, and again with the lane group row on ``31596d7``, after the die-level testbench changed.
 
 CI run
 ------
