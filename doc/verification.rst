@@ -184,6 +184,30 @@ Each cover point is a coverpoint with one bin in a covergroup of a checker modul
      - ``lpps_top``
      - a plane disabled while a packet copy has entered it with its first cell and not yet its last
      - ``top_drain_mid_cell_layout``, ``top_plane_drain_layout`` and others
+   * - ``c_link_down_while_up``
+     - ``lpps_port_die_plane``
+     - a lane pair of the port die goes down while its lane was up
+     - ``die_plane_fatal``, ``die_dl4_drain_reset``, ``die_registers``
+   * - ``c_link_crc_error``, ``c_link_nak_sent``, ``c_link_replay``
+     - ``lpps_port_die_plane``
+     - a receive lane counts a CRC error, sends a NAK, a transmit lane starts a replay
+     - ``die_dl2_one_error`` (every one), ``die_dl4_drain_reset`` (NAK)
+   * - ``c_link_plane_up``
+     - ``lpps_port_die_plane``
+     - every lane pair of a plane up, so the plane becomes available
+     - every die test of the list
+   * - ``c_link_plane_drained``
+     - ``lpps_port_die_plane``
+     - the drained term of an available plane rises
+     - every die test of the list
+   * - ``c_link_enable_after_down``
+     - ``lpps_csr_link``
+     - the effective enable of a plane rises after that plane went down
+     - ``die_dl4_drain_reset``, ``die_registers``
+   * - ``c_link_fatal_down``
+     - ``lpps_csr_link``
+     - a plane goes down while in use
+     - ``die_plane_fatal``
 
 The report names every test that hits each point, so this column can be checked against ``build/coverage/report.txt``.
 
@@ -211,9 +235,17 @@ The top-level tests run in the 4-port layout build (``rtl/lpps_layout.f``). Its 
 
 The register block testbench (``dv/unit/csr``) is not used either. It drives everything from tasks of its module, which Verilator inlines at every call, giving one 32 MB C++ function. Verilator refuses ``no_inline`` for tasks. The register block is measured through the top-level tests instead.
 
-The unit tests in the list are the ones that add to the top-level tests: the library tests, the dispatcher tests, which interleave ``LMAX`` and single-cell copies of one group hundreds of times where the top-level tests do it once, ``ibuf_ecc``, whose bit flips in the full build's cell link table reach the cell store's report of a corrected side-table error, and four egress tests (table errors and the flow counter preload). The input scheduler, egress credit, ingress and plane tests added no line, branch or cover point to the top-level tests in a run of the whole unit list without the input buffer tests. They are left out, because each costs a build of 40 s to 2.5 minutes on the loaded machine. The deep-crosspoint plane tests (``plane_deep_*``, in the 4-port build but for ``plane_deep_ecc_single``) and two tests of ``lpps_plane_csr`` are in, because only they reach the RAM crosspoints, the take counts, the flush and the plane die's register block. The plane die testbench (``plane_die_*``) has not been built in Verilator, so ``lpps_plane_die`` is not in the coverage run and its lines are not counted. ``ibuf_random`` and ``ibuf_busy`` pass in Verilator as well, but in a run with all three input buffer tests their data added no line or branch to that of ``ibuf_ecc``, and they ran for 321 s and 354 s, so they are left out too.
+The unit tests in the list are the ones that add to the top-level tests: the library tests, the dispatcher tests, which interleave ``LMAX`` and single-cell copies of one group hundreds of times where the top-level tests do it once, ``ibuf_ecc``, whose bit flips in the full build's cell link table reach the cell store's report of a corrected side-table error, and four egress tests (table errors and the flow counter preload). The input scheduler, egress credit, ingress and plane tests added no line, branch or cover point to the top-level tests in a run of the whole unit list without the input buffer tests. They are left out, because each costs a build of 40 s to 2.5 minutes on the loaded machine. The deep-crosspoint plane tests (``plane_deep_*``, in the 4-port build but for ``plane_deep_ecc_single``) and two tests of ``lpps_plane_csr`` are in, because only they reach the RAM crosspoints, the take counts, the flush and the plane die's register block. The plane die testbench (``plane_die_*``) has not been built in Verilator, and ``lpps_plane_die`` is measured through the die-level testbench below. ``ibuf_random`` and ``ibuf_busy`` pass in Verilator as well, but in a run with all three input buffer tests their data added no line or branch to that of ``ibuf_ecc``, and they ran for 321 s and 354 s, so they are left out too.
 
 Eleven quick tests of the link endpoints from ``dv/unit/link`` are in the list, all from one build. Their header generator once filled the 39-bit header with two 32-bit part-select writes. Verilator 5.052 kept the bits of the second write above bit 38, and the encoder of the replay buffer then stored a check word that did not match the header, which showed up as a correction or a fatal report after the first cell. The header is now assigned whole and truncated, as the language requires either way.
+
+The die build adds one build of the die-level testbench (``dv/die``) in the 4-port layout build and one of the input scheduler's live testbench. The register block testbench cannot be used for the link registers, for the reason above, and no unit testbench holds ``lpps_port_die_plane``, so the port die's lanes, its lane groups and ``lpps_csr_link`` are measured only through four die tests: ``die_dl2_one_error`` (a CRC error, NAK and replay in each direction), ``die_plane_fatal`` (a plane die reset in use, then both dies reset), ``die_dl4_drain_reset`` (a drain, the plane die reset alone and the plane enabled again) and ``die_registers`` (the registers of both dies and a PHY down on a drained plane). The last one also brings ``lpps_plane_die`` and the plane die's register block to full coverage, which they were not before. ``isch_live_room`` adds the room rule of the live take counts. Some die build tests fail in Verilator while they pass in the simulator, so they are left out and their coverage is not counted:
+
+* ``isch_live_random`` and ``isch_live_down`` end with cells left in the testbench's VOQs after the drain (147 and -2), and both pass in the simulator. The testbench sets single bits of ``voq_ready`` and ``voq_cells`` with non-blocking assignments in a rolled loop, the Verilator case described under Builds, which we take to be the cause without having confirmed it. The live lines of ``lpps_isch`` are reached without these two tests.
+
+``die_registers`` counted two downs on the port die for one PHY down of lane 1 of plane 3, where the test expects one, in a Verilator build of the testbench before its PHY models had random generators of their own. Built from the current testbench it passes in Verilator too.
+
+The die-level build is the costliest of the list (see Results). Verilator writes it as one 97 MB C++ file group, because ``dv/coverage/run.sh`` builds it with one job.
 
 Exclusions
 ~~~~~~~~~~
@@ -235,6 +267,8 @@ Testbench code, checkers and cover points are not counted (``dv/coverage/coverag
      - called only for the ``ECC_W`` localparam
    * - ``rtl/lpps_top.v``
      - instances and continuous assignments only, which Verilator does not count as lines or branches, so the file has no points. ``c_drain_mid_cell`` shows that the top-level tests reach it.
+   * - ``rtl/lpps_port_side.v``, ``rtl/lpps_port_die.v``
+     - instances and continuous assignments only, as in ``lpps_top.v``. The cover points of ``lpps_port_die_plane`` show that the die-level tests reach the port die.
 
 Results
 ~~~~~~~
@@ -286,10 +320,50 @@ We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on ``a8f5
 
 The table is from the run on ``a8f5c41``. In the CI run on ``14f4543``, after the timing changes at the unit boundaries, all 35 tests of the list passed and ``rtl/`` came to 1,988 of 2,008 lines (99.0%) and 1,927 of 1,961 branches (98.3%), with 33 of 33 cover points hit. The CI run on ``07fd72c`` passed coverage too. We have not broken either run down by unit or by line. Below 95% in the run on ``14f4543`` are ``lpps_csr_counters.v`` (44 of 49 lines, 19 of 21 branches) and the branches of ``lpps_ing.v`` (120 of 136). On ``a8f5c41`` the lines missed were the input buffer cell store's report of an uncorrectable error in its cell link, free ring and read count tables, which ``top_ecc_fatal`` reaches in the full build only, because in the layout build these tables are flops and the testbench flips bits in macros, two counter clears of the register block (``lpps_csr_counters.v``), five lines of the output buffer's error log (``lpps_reasm_errlog.v``), one of ``lpps_reasm.v`` and one of ``lpps_reseq_out.v``. The RTL has changed since, so the line numbers of that run no longer point at these lines, and we do not give them. A ``make coverage`` run on ``aec2276`` with the tap change of the CI run section was stopped after an hour on the shared machine at a load average of 45 to 65, with one of its nine builds done, so the current misses are not listed line by line. These are gaps of the list, not exclusions. Branch totals depend on the builds in the list, because a file built at two sizes can have different branch points in Verilator's data, so the figures hold for this list.
 
+Die build results
+~~~~~~~~~~~~~~~~~
+
+We ran the die build's part of the list alone, ``COVERAGE_LIST`` holding ``isch_live_room`` and the four die tests, with ``BUILD_JOBS=1 JOBS=2 bash dv/coverage/run.sh`` on ``727747b``. All five tests passed and all eight link cover points were hit. The whole list of ``make coverage`` has not been run since these tests joined it, so the figure for all of ``rtl/`` below comes from these five tests alone, and the cover points of the core that only the top-level tests reach were missed in this run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``lpps_port_die_plane.v``
+     - 12 of 12
+     - 14 of 14
+   * - ``lpps_lane_group.v``
+     - 9 of 9
+     - 2 of 2
+   * - ``lpps_csr_link.v``
+     - 97 of 98, 99.0%
+     - 17 of 18, 94.4%
+   * - ``lpps_isch.v`` (live take counts, port die and live testbench)
+     - 141 of 141
+     - 168 of 168
+   * - ``lpps_plane_die.v``
+     - 20 of 20
+     - 25 of 25
+   * - ``lpps_plane_csr.v``
+     - 130 of 131, 99.2%
+     - 144 of 147, 98.0%
+   * - ``lpps_port_die.v``, ``lpps_port_side.v``
+     - no points (Exclusions)
+     -
+   * - all of ``rtl/``, these five tests only
+     - 2,577 of 2,660, 96.9%
+     - 1,890 of 1,985, 95.2%
+
+The line missed in ``lpps_csr_link.v`` is the saturation of a link counter, which needs 2\ :sup:`32` events. It is a gap of the list, not an exclusion.
+
+The same builds had been made in a run of four of these tests on ``967d386`` (without ``die_registers``), at a load average of about 20 to 30. The die-level build took 1,423 s of wall time and the live scheduler build 63 s, and that run took 31 min 21 s of wall time and 29 min 21 s of CPU time (28 min 32 s user, 49 s system, from ``time``). A separate build of the die-level testbench before the last merge of the testbench took 16 min 33 s user and 40 s system for the C++ compile alone, so the die-level build costs about 20 CPU minutes, nearly all of it one C++ file. The second run reused both builds, and its tests took 146 s (``die_dl2_one_error``), 187 s (``die_plane_fatal``), 184 s (``die_dl4_drain_reset``), 121 s (``die_registers``) and 2 s (``isch_live_room``) of wall time, 10 min 19 s of CPU time in all. The die build therefore adds about half an hour of CPU time to ``make coverage``.
+
 Mutants
 -------
 
-``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` in a copy of the RTL and runs the tests the row names, as ``dv/mutants/README.rst`` describes. The table has 46 rows, 30 from the units of the core and 16 from the link endpoints of the die build. Every row must be killed by a test or proved equivalent under its unit's input contract, and at most two may be waived.
+``make mutants`` plants each row of ``dv/mutants/mutants.tsv`` in a copy of the RTL and runs the tests the row names, as ``dv/mutants/README.rst`` describes. The table has 58 rows, 30 from the units of the core, 16 from the link endpoints of the die build and 12 from the other new units of the die build (the port die's lanes, the lane group, the link registers and the live take counts of the input scheduler). Every row must be killed by a test or proved equivalent under its unit's input contract, and at most two may be waived.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -303,8 +377,13 @@ Mutants
    * - the 16 rows of the link endpoints, M42 to M58 without M56
      - 14 killed, 2 proved equivalent (M42, M55)
      - ``make mutants UNITS=lpps_link`` on ``354147a``
+   * - the 12 rows of the port die's lanes, the lane group, the link registers and the live take counts, M59 to M70
+     - 12 killed
+     - ``make mutants UNITS=lpps_csr_link`` and ``make mutants UNITS="lpps_isch|lpps_lane_group|lpps_port_die_plane"`` on ``ec4e3b3``
 
 The whole table has not been run in one ``make mutants`` since the link rows joined it. The link rows and their tests are described under Endpoint testbench below.
+
+The rows of the link registers are killed by the register block's die tests (``csr_die_*``), the live take rows by the scheduler's live testbench (``isch_live_room``) and the lane group row by ``plane_die_smoke``, whose plane die shares that leaf. The two rows of ``lpps_port_die_plane`` need the die-level testbench, because no unit testbench holds that module. M64 passes the take counts only in the cycle of a live frame, so the schedulers see crosspoints fill and stop, and ``die_random`` ends at its progress watchdog (``die_smoke`` passes with it). M69 keeps a lane's empty bit only in the cycle of a live frame, so the plane is never seen drained, and ``die_drain`` reads no drained status after the plane 2 drain. Both were killed again by the same tests with ``make mutants UNITS=lpps_port_die_plane`` on ``9325992``, after the port die was reformatted, and again with the lane group row on ``31596d7``, after the die-level testbench changed.
 
 CI run
 ------
@@ -576,6 +655,8 @@ Every die test first waits until all four planes are in use on the port die, rea
 * CRC errors of each receive lane at most the frames its PHY model hit, and NAKs of each lane at most its CRC errors
 * under a frame error rate, frames hit, CRC errors and replays counted in both directions
 
+The PHY models stop hitting frames 300 cycles before these reads, and pause while the counters are cleared, so every hit frame has been counted by the time its count is compared.
+
 The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset and in the first cycle after it, high otherwise.
 
 .. list-table:: Die-level tests (4-port layout build unless named)
@@ -590,7 +671,7 @@ The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset an
    * - ``die_frame_errors``
      - uniform single cells at 90% load for 10,000 cycles with a frame error rate of 10^-3 on every lane; at least 0.99 delivered, errors and replays counted on both dies. The VOQ means are printed but not judged, because the stability rule belongs to the use case runs below
    * - ``die_perf_uniform``, ``die_perf_bursty``
-     - use case 1, uniform and bursty at 95% load for 20,000 cycles with every lane at latency 8, judged like ``perf``: at least 0.99 delivered and stable by the rule
+     - use case 1 on the full 16-port build, uniform at 95% load for 20,000 cycles and bursty for 40,000, with every lane at latency 8, judged like ``perf``: at least 0.99 delivered and stable by the rule. They run at full size because the 256-cell input buffers of the 4-port build drop much of the bursty mix at 95% in either build: over 20,000 cycles ``lpps_tb`` delivered 0.6588 of offered and ``lpps_die_tb`` 0.5972
    * - ``die_plane_port``
      - planes 1 to 3 drained, 9,000 single cells of one lossy flow (alpha 8) at full rate on plane 0 at latency 8; over 1,000 slots with the VOQ never empty the plane port must carry at least 990 cells
    * - ``die_drain``
@@ -611,3 +692,64 @@ The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset an
      - plane die 1 reset alone while its plane is in use: ``FATAL``, ``LINK_DOWN``, ``LANE_DOWN`` and ``irq`` on the port die, then both dies reset and traffic checked again
    * - ``die_latency``, ``die_latency_short``
      - unloaded latency of single-cell packets with every lane at latency 8 and at 1, against the single-die limit of 48 cycles plus the link budget of 2 x (L + 10) cycles of ``doc/architecture.rst``
+
+Results of the die-level tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One ``make test TESTS=die_`` run on ``8fdd9bc``, two tests at a time at one simulator thread each, on the shared 8-core machine at a load average of 20 to 50 (times from the runner; the simulator's CPU time is above its wall time because it uses helper threads). ``die_registers`` failed in that run on a check that was then found to be too strict and was changed (see below), and passed on its own afterwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Wall s
+     - CPU s
+   * - ``die_smoke``
+     - passed, latency 51 cycles with the spread channel latencies
+     - 41
+     - 32
+   * - ``die_random``, ``die_random_full``
+     - passed; the full build at a frame error rate of 10^-3 in 3,000 cycles of traffic and the drain after it
+     - 36, 146
+     - 109, 387
+   * - ``die_frame_errors``
+     - passed: 1.0000 delivered, 43 and 47 frames hit toward the planes and the port die, each counted as a CRC error with one NAK, 45 and 42 replays
+     - 36
+     - 108
+   * - ``die_perf_uniform``
+     - fails the stability rule with 1.0000 delivered: means 30.40, 30.58, 31.28, 31.53 cells (segments 30.77, 31.97, 31.77); listed in ``dv/known_failures.list``
+     - 351
+     - 558
+   * - ``die_perf_bursty``
+     - fails the stability rule with 1.0000 delivered: means 169.05, 190.66, 200.84, 214.99 cells (segments 212.27, 211.03, 229.13); listed. The single-die bursty test needs 80,000 cycles, and the die build was not run that long
+     - 585
+     - 789
+   * - ``die_plane_port``
+     - passed, 1,000 cells in 1,000 slots with the VOQ never below 228 cells
+     - 18
+     - 60
+   * - ``die_latency``, ``die_latency_short``
+     - passed: 62.3 mean and 65 max cycles at channel latency 8, 50.3 and 53 at latency 1, against 30.1 and 32 of the single die (``top_latency``), so the link adds 33 cycles at latency 8 and 21 at latency 1
+     - 15, 20
+     - 41, 42
+   * - ``die_drain``
+     - passed, plane 2 drained 201 cycles after the write, 1.0000 delivered and stable on three planes, every group back within 103 cycles
+     - 52
+     - 205
+   * - ``die_mcast``, ``die_ecc``, ``die_reset_traffic``
+     - passed
+     - 14, 27, 17
+     - 35, 61, 72
+   * - ``die_dl1_power_on``, ``die_dl1_stagger``, ``die_dl2_one_error``, ``die_dl3_port_reset``, ``die_dl4_drain_reset``, ``die_dl5_held_plane``, ``die_plane_fatal``
+     - passed
+     - 30, 16, 27, 19, 22, 18, 15
+     - 57, 46, 60, 70, 85, 80, 55
+
+The 21 die-level tests took 1,535 s of test wall time and 3,026 s of CPU time in that run, of which the two use case 1 runs at full size took 937 s and 1,347 s.
+
+The first runs found three faults of the testbench, not of the design, which are worth knowing when reading the link counters. RC registers are cleared by a write, not a read. Counters read while frames are still being hit race with the hits, so the errors stop before the final reads and pause while the counters are cleared. And a single flow on one plane does not fill its plane port when its class is lossy at alpha 1 and its source runs dry: the VOQ empties, and the port carried 878 cells in 1,000 slots, the same in ``lpps_tb``, so the test keeps the VOQ backlogged and fails if it empties.
+
+In ``die_registers`` a PHY down on one lane of a drained plane was first required to count exactly one own down on the port die, since the four lanes of the plane have distinct latencies. One run counted two lanes (1 and 2). The plane die's lanes may start their inits at different frame boundaries, so two inits can arrive in one cycle, and the test now only requires ``DOWN_COUNT`` to match ``LANE_DOWN``. Whether the forced down of the other lanes may land a cycle after the first own down is open.
+
+The testbench leaves some things out. The PHY model never drops frames or cuts a frame short except when its up control falls, it keeps its latency for the whole test, and it does not hit the frames of a lane in bursts (``dv/unit/link`` does all three). No die-level test runs a build without drain, so the ingress hold of DL-5 is not covered at die level. The replay buffers' ECC and the plane dies' crosspoint ECC are not injected at die level.
