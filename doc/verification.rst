@@ -563,7 +563,7 @@ One ``make test TESTS=die_`` run on ``8fdd9bc``, two tests at a time at one simu
      - 351
      - 558
    * - ``die_perf_bursty``
-     - fails the stability rule with 1.0000 delivered: means 169.05, 190.66, 200.84, 214.99 cells (segments 212.27, 211.03, 229.13); listed. The single-die bursty test needs 80,000 cycles, and the die build was not run that long
+     - fails the stability rule with 1.0000 delivered: means 169.05, 190.66, 200.84, 214.99 cells (segments 212.27, 211.03, 229.13); listed. The single-die bursty test needs 80,000 cycles. A run of 80,000 cycles by hand (same seed, 787 s wall, 1,124 s CPU) also failed the rule: 190.66, 200.84, 214.99, 219.15 cells (segments 211.03, 229.13, 223.31), still with everything delivered, so the list keeps the 40,000-cycle run
      - 585
      - 789
    * - ``die_plane_port``
