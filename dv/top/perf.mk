@@ -1,9 +1,14 @@
-# Full-length performance runs of the top-level testbench, side by side
+# Full-length performance runs of the top-level and die-level testbenches, side by side
 
-PERF_DIR    := build/perf
-PERF_RUNS   ?= perf:uniform:0.95 perf:bursty:0.95 perf:unbalanced:0.90 perf:diagonal:0.90 \
-               perf:logdiag:0.90 drain_return:uniform:0.70 drain_return:bursty:0.70
-PERF_CYCLES ?= 200000
+PERF_DIR      := build/perf
+PERF_RUNS     ?= perf:uniform:0.95 perf:bursty:0.95 perf:unbalanced:0.90 perf:diagonal:0.90 \
+                 perf:logdiag:0.90 drain_return:uniform:0.70 drain_return:bursty:0.70
+PERF_DIE_RUNS ?= perf:uniform:0.95 perf:bursty:0.95
+PERF_CYCLES   ?= 200000
+
+# Use case 1 across the dies runs with every channel at the longest latency
+PERF_TOP_FILES := rtl/lpps.f,dv/sva/lpps_sva.f,dv/top/tb.f
+PERF_DIE_FILES := rtl/lpps.f,rtl/lpps_die.f,dv/die/sva.f,dv/die/tb.f
 
 .PHONY: perf
 
@@ -11,14 +16,18 @@ perf:
 	@mkdir -p $(PERF_DIR)
 	@for run in $(PERF_RUNS); do \
 	  test=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; load=$${rest##*:}; \
-	  $(SIM_RUN) $(PERF_DIR)/$${test}_$${model}_$${load}.log lpps_tb 1 \
-	    rtl/lpps.f,dv/sva/lpps_sva.f,dv/top/tb.f \
+	  $(SIM_RUN) $(PERF_DIR)/$${test}_$${model}_$${load}.log lpps_tb 1 $(PERF_TOP_FILES) \
 	    +TEST=$$test +MODEL=$$model +LOAD=$$load +W=0.5 +CYCLES=$(PERF_CYCLES) & \
+	done; \
+	for run in $(PERF_DIE_RUNS); do \
+	  test=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; load=$${rest##*:}; \
+	  $(SIM_RUN) $(PERF_DIR)/die_$${test}_$${model}_$${load}.log lpps_die_tb 1 $(PERF_DIE_FILES) \
+	    +TEST=$$test +MODEL=$$model +LOAD=$$load +LAT=8 +CYCLES=$(PERF_CYCLES) & \
 	done; wait
 	@status=0; \
-	for run in $(PERF_RUNS); do \
-	  test=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; load=$${rest##*:}; \
-	  name=$${test}_$${model}_$${load}; log=$(PERF_DIR)/$$name.log; \
+	for name in $(foreach run,$(PERF_RUNS),$(subst :,_,$(run))) \
+	            $(foreach run,$(PERF_DIE_RUNS),die_$(subst :,_,$(run))); do \
+	  log=$(PERF_DIR)/$$name.log; \
 	  if grep -q "TEST PASSED" $$log && ! grep -q "TEST FAILED" $$log; then \
 	    echo "PASS  $$name"; \
 	  else \

@@ -101,6 +101,11 @@ Each figure comes from the make target named with it. The stability test is the 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
 | Unloaded latency, single-cell packet, ingress first beat to egress first beat | at most 48 cycles | 30.1 mean, 32 max on `ff1ddec` and again on `e109d28` | `make test` (`top_latency`) |
+| Die build, unloaded latency, single-cell packet, ingress first beat to egress first beat, with the channel latency of every lane | stated beside the channel latency (48 cycles is the single-die figure) | 62.3 mean, 65 max at a channel latency of 8; 50.3 mean, 53 max at 1 (4-port die build) | `make test` (`die_latency`, `die_latency_short`) |
+| Die build, one flow filling one plane port across the link, every channel at latency 8 | one cell per slot | 1,000 cells in 1,000 slots, the flow's VOQ never empty | `make test` (`die_plane_port`) |
+| Die build, frame error rate of 10^-3 on every lane, uniform single cells at 90% load | nothing lost, duplicated or reordered, at least 0.99 delivered/offered, replays counted | 1.0000 (32,420 of 32,420 cells); 43 frames hit toward the planes and 47 toward the port die, each counted as one CRC error and one NAK, replays counted on both dies | `make test` (`die_frame_errors`) |
+| Die build, use case 1 uniform at 95% load, 16 ports, every channel at latency 8, 20,000 cycles | at least 0.99, stable | 1.0000; 30.40, 30.58, 31.28, 31.53 cells, unstable by the rule, listed | `make test` (`die_perf_uniform`) |
+| Die build, use case 1 bursty at 95% load, 16 ports, every channel at latency 8, 40,000 cycles | at least 0.99, stable | 1.0000; unstable by the rule, listed | `make test` (`die_perf_bursty`) |
 | Uniform single-cell packets, 95% load, 16 ports, delivered/offered | at least 0.99 | 1.0000 | `make test` (`top_perf_uniform`, 20,000 cycles) |
 | Same, mean VOQ occupancy per input over [0, 2.5k], [0, 5k], [0, 10k], [0, 20k] | not growing in every window | 31.05, 31.00, 31.16, 30.79 cells | `make test` (`top_perf_uniform`) |
 | Unbalanced (w = 0.5) at 90% load, delivered/offered and occupancy over [0, 5k], [0, 10k], [0, 20k], [0, 40k] | at least 0.99, stable | 1.0000, 36.54, 38.88, 39.63, 38.98 cells | `make test` (`top_perf_unbalanced`, 40,000 cycles) |
@@ -110,7 +115,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Bursty mix (ON 1, 10, 24 cells) at 95% load, delivered/offered and occupancy over [0, 10k], [0, 20k], [0, 40k], [0, 80k] | at least 0.99, stable | 1.0000, 255.34, 291.44, 322.53, 317.64 cells, stable by the rule, on `7cde582` (the 200,000-cycle run of `make perf` is not, see above) | `make test` (`top_perf_bursty`, 80,000 cycles) |
 | Back-to-back single-cell packets of one flow | consecutive egress cycles | 2,000 packets, 0 gaps | `make test` (`top_back_to_back`) |
 | Packets of a class started (first beat taken) after its `m_xoff` rises, output 1, a stream of single-cell packets, the rise at four phases and four fill levels of the output FIFO | at most seven | 7 at most, reached with the sink not ready across the rise (6 counted by first beat valid) on `fb0d0fd` | `make test` (`top_xoff_window`) |
-| Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.736 : 0.264 at 0.954 cells per cycle | `make test` (`top_class_shares`) |
+| Class shares at output 0, weights 3:1, classes from different inputs | within 5% | 0.746 : 0.254 (10,000 cycles, on `4bc1854`) | `make test` (`top_class_shares`) |
 | Class isolation, output 0 class 1 paused 20,000 cycles with its cap at 1,024 | shares within 5%, other outputs 99% | shares 0.493, 0.252, 0.255 against 0.50, 0.25, 0.25; other outputs 0.9907; class 1 holds 560 cells at most | `make test` (`top_isolation`) |
 | Class 1 at its cap behind `m_xoff`, class 0 single cells, six 144-cell class 2 packets | class 2 granted and delivered | 1,486 to 1,491 cells held by class 1, six packets delivered in 7,873 cycles | `make test` (`top_starvation`) |
 | Raise of `POOL_MIN[2]` from `LMAX` to `LMAX` + 33 around the grant of class 1's last copy (layout build, class 1 at 79 of its 112-cell cap) | claims within `EBUF_CELLS`, classes reach their minimums | 11 trials, the grant goes first from a raise written 40 cycles after the copy's first beat, claims at most 256 | `make test` (`top_min_raise_layout`) |
@@ -174,7 +179,11 @@ Each figure comes from the make target named with it. The stability test is the 
 | CI's CPU time is above its aim, and the 2-core run was not measured | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. A run of `.ci/run` on a fresh clone of `4cc86c6` with an empty HOME was stopped after 28 minutes 56 seconds, with the longest tests and all the checks beside them still running, so no whole run of this version was measured. By the sum of the last per-test times, `make test` alone takes about 190 CPU minutes at one thread without the die-level tests, which were not timed (CI cost above), and that is over the 150-minute aim for the whole run. A simulated cycle of the full build costs 9 to 11 ms whatever the traffic, and many tests spend half their cycles on the final drain, which the scoreboard needs. The bound checkers of `dv/sva` take about 40% of each cycle, since a 4-port `perf` run took 54.3 and 54.5 s of CPU time with them and 32.1 and 33.4 s without them (`4cc86c6`). Two tests moved to the layout build and five run shorter (`doc/verification.rst`, CI run), which saves about 15 CPU minutes by their cycle counts and times. So the 150-minute aim is missed on this machine, and the 2-core run was not made. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
-| The die build is not complete | The port die `lpps_port_die`, the crosspoint room from take counts in `lpps_isch`, the effective plane enable, the drained condition across dies, the link registers of `lpps_csr`, the die-level testbench with its PHY model and the die-level tests (use cases 1 and 4 across the link, a frame error rate of 10^-3, the DL-1 to DL-5 cases at die level, resets of each die alone, latency across the link) are not built. The link endpoints and the plane die are tested at unit level only. |
+| The die build's closure is not complete | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die (`doc/verification.rst`, Die-level testbench). Not done: a die-level test of a build without drain (the ingress hold of DL-5 is in the RTL and was seen working in one run, but no test in `dv/tests.list` checks it), die-level injection of replay buffer and crosspoint memory errors (covered at unit level by `link_pair_ecc` and the `plane_deep_ecc_*` tests) and of PHY frame drops or error bursts (covered by the link testbench); the full-size use case 1 runs of `make perf` were added but not run; `lpps_plane_csr` was not laid out again after its counter change (`f0a80c8`) and after `syn/lpps.sdc` began to time the lane ports as core ports; the port die units and the port die as a whole were not laid out; the whole `make coverage` list with the die-level build was first run in CI (see CI run below). |
+| Use case 1 at 95% across the dies is unstable by the rule | `die_perf_uniform` and `die_perf_bursty` deliver 1.0000 of offered load, and nothing is lost or reordered, but the mean VOQ occupancy grows in every window (uniform 30.40, 30.58, 31.28, 31.53 cells; segment means 30.77, 31.97, 31.77). Bursty at 40,000 cycles and in an 80,000-cycle run by hand is also unstable. The single-die uniform run of the same length is stable (31.05, 31.00, 31.16, 30.79). The link adds about 30 cycles to every credit loop, so the VOQs hold about half a cell more on average, and the rule, which has no tolerance, reads the slower fill as growth. Both run at 16 ports, because the 4-port build's 256-cell buffers drop the bursty mix at 95% in either build (0.6588 delivered on the single die, 0.5972 across the dies). |
+| The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`. |
+| `isch_live_random` and `isch_live_down` are left out of the coverage run | Both pass in the simulator, but under Verilator they end with cells left in the testbench's VOQs after the drain. The testbench sets single bits of `voq_ready` and `voq_cells` with non-blocking assignments in a rolled loop, which Verilator is known to mishandle; this was not confirmed. `isch_live_room` runs under coverage (`doc/verification.rst`, Coverage). |
+| `top_reset` stays at full size | Run on the 4-port layout build, its check that the packet offered in the first cycle after reset is taken normally fails because the testbench's source offers that packet three cycles after the release, not because of the design (the packet is admitted). The test was kept at full size, where it passes. |
 | Deep crosspoints mark only errors found in beat 0 or the header | A double-bit error in beats 1 to 3 of a crosspoint word is found after the cell's header has left the plane, so the plane die reports it as fatal rather than setting the cell's error bit (`doc/architecture.rst`, Deep crosspoints). |
 | The deep plane adds a cycle to the die build's unloaded latency | Beat 0 leaves a deep crosspoint two cycles after its read phase instead of one, so the plane die starts its frames a cycle later (`FRAME_PHASE` = p + 3). The link budget had no spare cycle in the worst die phase, so the die build may miss its latency target by a slot there. Not measured, since there is no die-build top-level test yet. |
 
