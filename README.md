@@ -180,7 +180,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 | The die build's closure is not complete | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die (`doc/verification.rst`, Die-level testbench). Not done: a die-level test of a build without drain (the ingress hold of DL-5 is in the RTL and was seen working in one run, but no test in `dv/tests.list` checks it), die-level injection of replay buffer and crosspoint memory errors (covered at unit level by `link_pair_ecc` and the `plane_deep_ecc_*` tests) and of PHY frame drops or error bursts (covered by the link testbench); the full-size use case 1 runs of `make perf` were added but not run; `lpps_plane_csr` was not laid out again after its counter change (`f0a80c8`) and after `syn/lpps.sdc` began to time the lane ports as core ports; the port die units and the port die as a whole were not laid out; the whole `make coverage` list with the die-level build was first run in CI (see CI run below). |
-| Use case 1 at 95% across the dies is unstable by the rule | `die_perf_uniform` and `die_perf_bursty` deliver 1.0000 of offered load, and nothing is lost or reordered, but the mean VOQ occupancy grows in every window (uniform 30.40, 30.58, 31.28, 31.53 cells; segment means 30.77, 31.97, 31.77). Bursty at 40,000 cycles and in an 80,000-cycle run by hand is also unstable. The single-die uniform run of the same length is stable (31.05, 31.00, 31.16, 30.79). The link adds about 30 cycles to every credit loop, so the VOQs hold about half a cell more on average, and the rule, which has no tolerance, reads the slower fill as growth. Both run at 16 ports, because the 4-port build's 256-cell buffers drop the bursty mix at 95% in either build (0.6588 delivered on the single die, 0.5972 across the dies). |
+| Use case 1 at 95% across the dies is unstable by the rule | `die_perf_uniform` and `die_perf_bursty` deliver 1.0000 of offered load, and nothing is lost or reordered, but the mean VOQ occupancy grows in every window (uniform 30.40, 30.58, 31.28, 31.53 cells; segment means 30.77, 31.97, 31.77). Bursty at 40,000 cycles and in an 80,000-cycle run by hand is also unstable. The single-die uniform run of the same length is stable (31.05, 31.00, 31.16, 30.79). The growth is under one cell over the run and its cause was not found. The rule has no tolerance, and the single-die uniform run of `make perf` shows the same kind of growth at 200,000 cycles (above). Both run at 16 ports, because the 4-port build's 256-cell buffers drop the bursty mix at 95% in either build (0.6588 delivered on the single die, 0.5972 across the dies). |
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`. |
 | `isch_live_random` and `isch_live_down` are left out of the coverage run | Both pass in the simulator, but under Verilator they end with cells left in the testbench's VOQs after the drain. The testbench sets single bits of `voq_ready` and `voq_cells` with non-blocking assignments in a rolled loop, which Verilator is known to mishandle; this was not confirmed. `isch_live_room` runs under coverage (`doc/verification.rst`, Coverage). |
 | `top_reset` stays at full size | Run on the 4-port layout build, its check that the packet offered in the first cycle after reset is taken normally fails because the testbench's source offers that packet three cycles after the release, not because of the design (the packet is admitted). The test was kept at full size, where it passes. |
