@@ -192,7 +192,7 @@ These cases held. Back-to-back single-cell packets of one flow make a first read
 Fabric dies and the die-to-die link
 ===================================
 
-The plan for the die build (the port die, one fabric die per plane and the CRC-and-replay link between them) was reviewed from the requirements and the plan before any of its RTL. The budgets were recomputed at a channel latency of 8 cycles each way: the crosspoint credit loop across the link is about 40 cycles, so ``XP_CELLS`` is 11 and the counts need 4 bits, and the acknowledgement loop is about seven frames, within a 16-frame replay buffer and an 8-bit frame number. The link rules were then model-checked in Murphi (``make model``, see Protocol models in ``doc/architecture.rst``), and each fix below was taken out of the model one at a time to show that the model finds its fault. The model runs added two rules of their own, a quiet time of 64 cycles after every reset and down, and a lane that goes up only while every lane of its plane has seen the far end. The port die and the die-level testbench are not built yet, so the die-level tests named below are planned.
+The plan for the die build (the port die, one fabric die per plane and the CRC-and-replay link between them) was reviewed from the requirements and the plan before any of its RTL. The budgets were recomputed at a channel latency of 8 cycles each way: the crosspoint credit loop across the link is about 40 cycles, so ``XP_CELLS`` is 11 and the counts need 4 bits, and the acknowledgement loop is about seven frames, within a 16-frame replay buffer and an 8-bit frame number. The link rules were then model-checked in Murphi (``make model``, see Protocol models in ``doc/architecture.rst``), and each fix below was taken out of the model one at a time to show that the model finds its fault. The model runs added two rules of their own, a quiet time of 64 cycles after every reset and down, and a lane that goes up only while every lane of its plane has seen the far end. The die-level tests named below run the port die and four plane dies through a PHY model per lane (``dv/die``).
 
 .. list-table::
    :header-rows: 1

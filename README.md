@@ -31,7 +31,7 @@ The specification is in `doc/`: `interface.rst` (ports, registers, behaviour see
 
 This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the RTL and exercised by a top-level test, every acceptance target is met or listed under known issues below, and no data corruption or hang is known. Since release 1.0 every boundary between units is a timing boundary, with port budgets that add up to one period at the two ends of each boundary (`doc/architecture.rst`, Unit boundaries).
 
-Since release 1.1 the paths that the last whole-core runs named were changed in the RTL (ingress pause level and admission queue, the input buffer's request pick and output registers, the egress credit plane flags, the input scheduler's pointers, the dispatcher's group table write, and the output buffer's read bank, which now leaves registers), every unit of the layout build passes `make pnr`, the egress read interface was reviewed (`doc/design_review.rst`), the ingress cell FIFO uses the shared FIFO with a head register, and the tests run at one simulator thread each. The die build has begun: its link is specified and model-checked, the link endpoints and the plane die are built and tested at unit level, and the port die is not built yet (see Die build below). The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core, the stability rule for uniform traffic at 95% over 200,000 cycles, stability on three planes under the long-packet mix, and CI's CPU time. The checks behind the release:
+Since release 1.1 the paths that the last whole-core runs named were changed in the RTL (ingress pause level and admission queue, the input buffer's request pick and output registers, the egress credit plane flags, the input scheduler's pointers, the dispatcher's group table write, and the output buffer's read bank, which now leaves registers), every unit of the layout build passes `make pnr`, the egress read interface was reviewed (`doc/design_review.rst`), the ingress cell FIFO uses the shared FIFO with a head register, and the tests run at one simulator thread each. The die build is built: its link is specified and model-checked, the port die shares its port side with `lpps_top`, and the die-level testbench runs traffic from port to port across the link with bit errors, resets of each die and drains (see Die build below). The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core and of the port die, the stability rule for uniform traffic at 95% over 200,000 cycles and for use case 1 across the dies, stability on three planes under the long-packet mix, and CI's CPU and wall time. The checks behind the release:
 
 | Check | Commit | Result |
 |---|---|---|
