@@ -392,6 +392,8 @@ CI run
 
 What each part costs, and the CI runs that all this starts from, are in the README (CI cost, and the known issues).
 
+The last whole run, ``.ci/run`` on a fresh clone of ``674348c`` with an empty HOME on an 8-core machine, passed in 83 minutes 40 seconds of wall time and 423.1 minutes of CPU time. Its last test ended after 45 minutes, coverage after 61 and the mutants after 64, and the netlist test, lint, elab and formal then ran one after another to the end, because they were queued behind coverage and the mutants in one ``make -k``. ``.ci/run`` therefore starts them in a second ``make -k`` when the tests end, with four lint builds at a time (``LINT_PARALLEL``), since the memory that the tests held is free by then. The two-core run was not made, because at this CPU time it cannot end within 90 minutes.
+
 Nearly all of the CPU time goes into the top-level tests of the full build, and a simulated cycle costs about the same whatever the traffic. In the layout build a 6,000-cycle ``perf`` run of uniform single cells (8,318 and 8,341 cycles with its drain) took 41.2 s of CPU time at 10% load and 47.3 s at 90%. A test therefore costs its cycles times the cycle cost of its build, and many tests spend half their cycles or more on the drain at the end, in which the scoreboard waits for every admitted copy. At one simulator thread and a load average of 25 to 35 on the shared machine, a full-build cycle took 9 to 11 ms (``top_plane_balance`` at 20,000 cycles ran 39,321 cycles in 393.7 s, ``top_random_1`` 23,875 cycles in 267.0 s) and a layout-build cycle about 4 ms. The bound checkers of ``dv/sva`` take about 40% of a cycle. In four later runs of the same 4-port test at 90% load, taken in turn, it took 54.5 and 54.3 s of CPU time with them and 32.1 and 33.4 s without them. CPU times on the shared machine vary by up to a factor of four for the same run with the load of the other jobs (``top_plane_balance`` at 6,000 cycles took 358.9 s at a load average near 50 and 93.0 s at about 25), so the cycle counts below are the steadier measure.
 
 The run is kept short in these ways:

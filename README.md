@@ -35,6 +35,7 @@ Since release 1.1 the paths that the last whole-core runs named were changed in 
 
 | Check | Commit | Result |
 |---|---|---|
+| `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `674348c` | passed in 83 minutes 40 seconds of wall time and 423.1 minutes of CPU time (399.7 user, 23.4 system, from the run's own line); `make test` 321 passed, 0 failed, with `top_drain_stability`, `die_perf_uniform` and `die_perf_bursty` run and listed, in 16,043 s of test wall time and 17,465 s of CPU time; coverage 98.8% of lines and 98.5% of branches with 41 of 41 cover points; 58 mutants (53 killed, 3 proved equivalent, 2 waived); lint clean on ten builds; elab clean; 6 proofs passed; `smoke` passed on the netlist. The commits after it change documents, the test times file and `.ci/run` (below) |
 | `.ci/run` on a fresh clone, 8 cores of the CI kind | `07fd72c` | 51 minutes 56 seconds of wall time and 365.7 minutes of CPU time (342.4 user, 23.2 system, from `time`); `make test` 206 passed, 0 failed and `top_drain_stability` run and listed; coverage, formal, mutants and the netlist test passed |
 | `.ci/run` (`make lint test elab coverage formal mutants netlist-test`) on a fresh clone, 8 cores | `14f4543` | 27 minutes 37 seconds of wall time and 199.6 minutes of CPU time (182.0 user, 17.6 system, from `time`; the run's own CPU line printed 0.0, a fault since fixed); lint clean on 5 builds; `make test` 205 passed and 1 failed, with `top_drain_stability` run and listed: `top_reset_flow_stats` failed on an output buffer checker that expected read data for a read cleared by a reset in traffic, fixed in the checker (`3f3706f`), after which the test passes; elab clean; coverage 99.0% of lines and 98.3% of branches with 33 of 33 cover points; 6 proofs passed; 30 mutants (27 killed, 1 proved equivalent, 2 waived); `smoke` passed on the netlist. The checker fix and the commits after it were not run through `.ci/run` in full before hand-over |
 | `make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`, every unit of the layout build but the input buffer | `4cc86c6` | all nine pass: routed, 0 DRC, no negative setup at WC or hold at BC, proved equal; the output buffer has only +0.4 ps of setup at WC, listed (table below) |
@@ -67,9 +68,9 @@ This is the command CI runs (`.ci/run`). CI runs `make test` in front and the ot
 | Part | Work | Cost and where it was measured |
 |---|---|---|
 | `make test`, top-level tests | 63 tests in six builds (43 in the full core, one of them started from a random state, 6 in its three reduced builds and 14 in the layout build), one compile per build | about 180 CPU minutes at one thread, the sum of the last time of each test in `dv/test_times.txt` (10 tests timed two at a time on `3b99089`, or on `4cc86c6` where it does not change the test, with `make test TESTS=...` or by `/usr/bin/time` of the same command, 8 in the CI run on `4cc86c6` that was stopped, the other 45 from their four-thread times on `14f4543` scaled by 1.31, the middle of the ratios between the two for 9 tests timed both ways). A simulated cycle costs about the same at any traffic, 9 to 11 ms in the full build and about 4 ms in the layout build at a load average of 25 to 35 (`doc/verification.rst`, CI run). |
-| `make test`, unit tests | 240 tests of the unit and library testbenches, and 21 die-level tests (`dv/die`) | about 10 CPU minutes for the 206 unit tests of `4cc86c6`. 75 of them took 142.6 s in the CI run on `4cc86c6` that was stopped, the others are from `dv/test_times.txt`. The die-level tests and the unit tests added with them were not timed here |
-| `make coverage` | Verilator builds of the top level (layout build), the dispatcher, egress, input buffer, deep plane, plane die register block, link endpoint and library testbenches, then 55 tests | not measured alone. In the CI run on `4cc86c6`, stopped after 29 minutes at a load average of 40 to 60, only the build of the plane die register block's testbench had ended, after 548 s of wall time. The `make coverage` run on `a8f5c41` (`doc/verification.rst`, Coverage) took 1,200 s of wall time with two jobs. |
-| `make mutants` | 46 copies of `rtl/`, each compiled for its unit's testbench, the row's tests until the first kill, and three equivalence proofs | not measured in a whole run. Rows M06 and M25 took 83 s and 55 s of wall time at a load average of about 60, nearly all of it the compile of their copy. The 16 link rows took 2 to 16 s each, except M42 and M55, which run every link test and then their proof (142 s and 116 s, the proofs alone about a minute each), at a load average of about 50 (`354147a`). |
+| `make test`, unit and die-level tests | 240 tests of the unit and library testbenches, and 21 die-level tests (`dv/die`) | 51 CPU minutes for the die-level tests (`die_perf_bursty` 784 s, `die_perf_uniform` 617 s and `die_random_full` 409 s at 16 ports, the 18 others at 4 ports) and about 10 for the unit tests, by the times of the CI run on `674348c` in `dv/test_times.txt` |
+| `make coverage` | Verilator builds of the top level and the die-level testbench (both at the 4-port size), the dispatcher, egress, input buffer, deep plane, plane die register block, live input scheduler, link endpoint and library testbenches, then 60 tests | in the CI run on `674348c`, at the lower priority beside the tests, the top-level build took 2,812 s and the die-level build 3,287 s of wall time, and coverage ended 61 minutes after the start of the run; its CPU time was not taken apart from the run's |
+| `make mutants` | 58 copies of `rtl/`, each compiled for its unit's testbench, the row's tests until the first kill, and three equivalence proofs | ended 64 minutes after the start of the CI run on `674348c`, beside the tests and coverage; not measured alone. Rows M06 and M25 took 83 s and 55 s of wall time at a load average of about 60, nearly all of it the compile of their copy |
 | `make netlist-test` | synthesis of the layout build with two threads, then `smoke` on the netlist | 2 to 6 minutes of wall time on the shared machine (`doc/verification.rst`, Netlist simulation), not measured in CPU time |
 | `make lint` | Verilator and slang on the five core builds (four of them at full size), the two link endpoints, the plane die and the port die in two sizes, two at a time | 24.8 CPU minutes (1,462 s user and 23 s system), 22 minutes of wall time and 3.2 GB at most for the eight jobs of `4cc86c6`, all clean, on the shared machine at a load average of about 25 (the link endpoint and plane die jobs read the RTL of `f2813cd`, merged during the run). The four full-size builds take nearly all of it, with 12 minutes of wall time for the full build against 2 for the layout build. The port die jobs were added later and not timed |
 | `make elab`, `make formal` | synthesis front end on ten builds one after the other; six proofs two at a time | `make elab` 31.0 s of CPU time, 51 s of wall time and 0.37 GB at most on the eight builds of `4cc86c6`, before the two port die builds were added; `make formal` 71.4 s of CPU time and 85 s of wall time (both on `4cc86c6`, shared machine at a load average of about 30) |
@@ -130,7 +131,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Long packets from every input to one output, reset pool settings | line rate | 1.0000 cells per cycle | `make test` (`top_plane_balance`) |
 | Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9902 | `make test` (`top_admission`) |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order and stop (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer stop proved, resequencer order bounded at 11 cycles with the output-buffer stop free | `make formal` |
-| Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 99.0% of lines (1,988 of 2,008), 98.3% of branches (1,927 of 1,961), 33 of 33 cover points hit, in the CI run on `14f4543` | `make coverage` |
+| Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 98.8% of lines (2,666 of 2,699), 98.5% of branches (3,118 of 3,166), 41 of 41 cover points hit, in the CI run on `674348c`, with the die-level testbench in the 4-port size | `make coverage` |
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps. On `4cc86c6` `lpps_reasm` meets with 50 ps | `make synth UNITS=...` on `d4a2cdb`, `31a45d1` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,449,389 cells, 4,394,249 um2, 30 minutes 31 seconds on the shared machine, 9.2 GB: estimate misses by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest); before buffering the worst path between units is -157 ps (register block settings into the pause terms of `lpps_ing`); on `d4a2cdb` the estimate missed by 54 ps | `make synth` on `4cc86c6`, see `doc/implementation.rst` |
@@ -175,11 +176,11 @@ Each figure comes from the make target named with it. The stability test is the 
 | `lpps_reasm` and `lpps_ibuf` pass `make pnr` with under a picosecond of setup slack at WC (+0.4 ps on `4cc86c6`, +0.6 ps on `3a2e7bb`) | In both the latest path is an output straight from a register (`m_rd_data` of the output buffer, the plane and free outputs of the input buffer). The port clock takes its early latency from the earliest clock arrival at BC and its late one from the latest at WC, so it spans about 150 ps (138 to 288 ps in the output buffer, 161 to 309 ps in the input buffer), while each tree's own spread is 43.2 ps at WC and 27.8 ps at BC in the output buffer and 39.3 and 30.9 ps in the input buffer. Hold at BC then needs buffers on these outputs, which take most of the output budget at WC. Both pass with 0 DRC and are proved equal to their RTL, but a small change of either unit can tip it. Smaller and larger clock tree clusters and buffer runs only made the input buffer's tree deeper (`doc/implementation.rst`, Layout). |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
-| `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, and the bursty run is 80,000 cycles long. In the run of `.ci/run` on `14f4543` on 8 cores, `make test` ran 207 tests in 3,310 seconds of test wall time, two at a time with four simulator threads each, and CI as a whole took 27 minutes 37 seconds. The runner now runs one test per core at one thread each. | 
-| CI's CPU time is above its aim, and the 2-core run was not measured | The aims are in `doc/verification.rst` (CI run). In the run of `.ci/run` on `07fd72c` the tests took 292 of the 365.7 CPU minutes, at four simulator threads each. A run of `.ci/run` on a fresh clone of `4cc86c6` with an empty HOME was stopped after 28 minutes 56 seconds, with the longest tests and all the checks beside them still running, so no whole run of this version was measured. By the sum of the last per-test times, `make test` alone takes about 190 CPU minutes at one thread without the die-level tests, which were not timed (CI cost above), and that is over the 150-minute aim for the whole run. A simulated cycle of the full build costs 9 to 11 ms whatever the traffic, and many tests spend half their cycles on the final drain, which the scoreboard needs. The bound checkers of `dv/sva` take about 40% of each cycle, since a 4-port `perf` run took 54.3 and 54.5 s of CPU time with them and 32.1 and 33.4 s without them (`4cc86c6`). Two tests moved to the layout build and five run shorter (`doc/verification.rst`, CI run), which saves about 15 CPU minutes by their cycle counts and times. So the 150-minute aim is missed on this machine, and the 2-core run was not made. |
+| `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, the bursty run is 80,000 cycles long, and the die-level tests add the link of 64 lane pairs. In the run of `.ci/run` on `674348c` on 8 cores, `make test` ran 324 tests in 16,043 s of test wall time and 17,465 s of CPU time, six at a time at one simulator thread each, and its part of the run took about 45 minutes. |
+| CI misses its aims of 150 CPU minutes and 30 minutes on 8 cores, and the 2-core run was not made | The aims are in `doc/verification.rst` (CI run). `.ci/run` on a fresh clone of `674348c` with an empty HOME passed on the 8-core machine used for this version in 83 minutes 40 seconds of wall time and 423.1 minutes of CPU time. `make test` took 291 of those CPU minutes (the sum of the per-test times in `dv/test_times.txt`), 51 of them the 21 die-level tests, and the coverage run's two largest builds, the top level and the die-level testbench, took 2,812 s and 3,287 s of wall time at the lower priority. Two cores give at most 240 CPU minutes in 120 minutes, so a 2-core run cannot meet 90 minutes at this CPU time, and it was not made. A simulated cycle of the full build costs 9 to 11 ms whatever the traffic, and many tests spend half their cycles on the final drain, which the scoreboard needs. The bound checkers of `dv/sva` take about 40% of each cycle, since a 4-port `perf` run took 54.3 and 54.5 s of CPU time with them and 32.1 and 33.4 s without them (`4cc86c6`). Two tests moved to the layout build and five run shorter or busier (`doc/verification.rst`, CI run), which saves about 15 CPU minutes. In that run the last test ended 45 minutes after the start, coverage and the mutants ended at 64 minutes, and only then did the netlist test, lint, elab and formal run, one after another, for the last 20 minutes. `.ci/run` now starts those four when the tests end, with four lint builds at a time, beside the rest of coverage and the mutants. That change was checked by running the four alone as the new `.ci/run` does (`LINT_PARALLEL=4 make -k lint elab formal netlist-test` on a fresh clone of `54f57c3`: all passed in 793 s of wall time and 33.6 minutes of CPU time on the otherwise idle machine), not by a whole run. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
-| The die build's closure is not complete | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die (`doc/verification.rst`, Die-level testbench). Not done: a die-level test of a build without drain (the ingress hold of DL-5 is in the RTL and was seen working in one run, but no test in `dv/tests.list` checks it), die-level injection of replay buffer and crosspoint memory errors (covered at unit level by `link_pair_ecc` and the `plane_deep_ecc_*` tests) and of PHY frame drops or error bursts (covered by the link testbench); the full-size use case 1 runs of `make perf` were added but not run; `lpps_plane_csr` was not laid out again after its counter change (`f0a80c8`) and after `syn/lpps.sdc` began to time the lane ports as core ports; the port die units and the port die as a whole were not laid out; the whole `make coverage` list with the die-level build was first run in CI (see CI run below). |
+| The die build's closure is not complete | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die (`doc/verification.rst`, Die-level testbench). Not done: a die-level test of a build without drain (the ingress hold of DL-5 is in the RTL and was seen working in one run, but no test in `dv/tests.list` checks it), die-level injection of replay buffer and crosspoint memory errors (covered at unit level by `link_pair_ecc` and the `plane_deep_ecc_*` tests) and of PHY frame drops or error bursts (covered by the link testbench); the full-size use case 1 runs of `make perf` were added but not run; `lpps_plane_csr` was not laid out again after its counter change (`f0a80c8`) and after `syn/lpps.sdc` began to time the lane ports as core ports; the port die units and the port die as a whole were not laid out. |
 | Use case 1 at 95% across the dies is unstable by the rule | `die_perf_uniform` and `die_perf_bursty` deliver 1.0000 of offered load, and nothing is lost or reordered, but the mean VOQ occupancy grows in every window (uniform 30.40, 30.58, 31.28, 31.53 cells; segment means 30.77, 31.97, 31.77). Bursty at 40,000 cycles and in an 80,000-cycle run by hand is also unstable. The single-die uniform run of the same length is stable (31.05, 31.00, 31.16, 30.79). The growth is under one cell over the run and its cause was not found. The rule has no tolerance, and the single-die uniform run of `make perf` shows the same kind of growth at 200,000 cycles (above). Both run at 16 ports, because the 4-port build's 256-cell buffers drop the bursty mix at 95% in either build (0.6588 delivered on the single die, 0.5972 across the dies). |
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`. |
 | `isch_live_random` and `isch_live_down` are left out of the coverage run | Both pass in the simulator, but under Verilator they end with cells left in the testbench's VOQs after the drain. The testbench sets single bits of `voq_ready` and `voq_cells` with non-blocking assignments in a rolled loop, which Verilator is known to mishandle; this was not confirmed. `isch_live_room` runs under coverage (`doc/verification.rst`, Coverage). |
