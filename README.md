@@ -72,7 +72,7 @@ This is the command CI runs (`.ci/run`). CI runs `make test` in front and the ot
 | `make coverage` | Verilator builds of the top level and the die-level testbench (both at the 4-port size), the dispatcher, egress, input buffer, deep plane, plane die register block, live input scheduler, link endpoint and library testbenches, then 60 tests | in the CI run on `674348c`, at the lower priority beside the tests, the top-level build took 2,812 s and the die-level build 3,287 s of wall time, and coverage ended 61 minutes after the start of the run; its CPU time was not taken apart from the run's |
 | `make mutants` | 58 copies of `rtl/`, each compiled for its unit's testbench, the row's tests until the first kill, and three equivalence proofs | ended 64 minutes after the start of the CI run on `674348c`, beside the tests and coverage; not measured alone. Rows M06 and M25 took 83 s and 55 s of wall time at a load average of about 60, nearly all of it the compile of their copy |
 | `make netlist-test` | synthesis of the layout build with two threads, then `smoke` on the netlist | 2 to 6 minutes of wall time on the shared machine (`doc/verification.rst`, Netlist simulation), not measured in CPU time |
-| `make lint` | Verilator and slang on the five core builds (four of them at full size), the two link endpoints, the plane die and the port die in two sizes, two at a time | 24.8 CPU minutes (1,462 s user and 23 s system), 22 minutes of wall time and 3.2 GB at most for the eight jobs of `4cc86c6`, all clean, on the shared machine at a load average of about 25 (the link endpoint and plane die jobs read the RTL of `f2813cd`, merged during the run). The four full-size builds take nearly all of it, with 12 minutes of wall time for the full build against 2 for the layout build. The port die jobs were added later and not timed |
+| `make lint` | Verilator and slang on the five core builds (four of them at full size), the two link endpoints, the plane die and the port die in two sizes, two at a time (four at a time in `.ci/run`, after the tests) | 24.8 CPU minutes (1,462 s user and 23 s system), 22 minutes of wall time and 3.2 GB at most for the eight jobs of `4cc86c6`, all clean, on the shared machine at a load average of about 25 (the link endpoint and plane die jobs read the RTL of `f2813cd`, merged during the run). The four full-size builds take nearly all of it, with 12 minutes of wall time for the full build against 2 for the layout build. The port die jobs were added later and not timed |
 | `make elab`, `make formal` | synthesis front end on ten builds one after the other; six proofs two at a time | `make elab` 31.0 s of CPU time, 51 s of wall time and 0.37 GB at most on the eight builds of `4cc86c6`, before the two port die builds were added; `make formal` 71.4 s of CPU time and 85 s of wall time (both on `4cc86c6`, shared machine at a load average of about 30) |
 
 ## Features
