@@ -359,10 +359,6 @@ Port side of the two builds
      - in
      - per plane and port: 1 each
      - replay buffer errors of the transmitters
-   * - ``m_slot_phase``
-     - out
-     - 2
-     - slot phase of input slice 0; the lane groups of the port die keep their own counters, and its checker compares them with this one
 
 The effective enable, the fatal status of a down and the link registers sit in ``lpps_csr``, which gets ``DIE_BUILD`` and the ``s_plane_avail``, ``s_plane_down``, ``s_lane_up`` and ``s_link_*`` inputs above. Its ``cfg_plane_enable`` output is the effective enable. In a build without drain and with ``DIE_BUILD`` = 1, ``lpps_port_side`` holds ``s_axis_tready`` low, and keeps ``s_axis_tvalid`` from the ingress, until ``s_plane_avail`` is set for every plane.
 

@@ -82,7 +82,6 @@ module lpps_port_die #(
   wire [                NK-1:0] plane_avail;
   wire [                NK-1:0] plane_down;
   wire [                NK-1:0] plane_empty;
-  wire [     `LPPS_PHASE_W-1:0] unused_slot_phase;
 
   // Link events
   wire [             NK*NP-1:0] link_down;
@@ -153,8 +152,7 @@ module lpps_port_die #(
       .s_link_replay    (link_replay),
       .s_link_ecc_corr  (link_ecc_corr),
       .s_link_ecc_uncorr(link_ecc_uncorr),
-      .s_link_ecc_fatal (link_ecc_fatal),
-      .m_slot_phase     (unused_slot_phase)
+      .s_link_ecc_fatal (link_ecc_fatal)
   );
 
   // Lane pairs, one group per plane

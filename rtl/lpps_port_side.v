@@ -77,8 +77,7 @@ module lpps_port_side #(
     input  wire [NUM_PLANES*NUM_PORTS-1:0]              s_link_replay,
     input  wire [NUM_PLANES*NUM_PORTS-1:0]              s_link_ecc_corr,
     input  wire [NUM_PLANES*NUM_PORTS-1:0]              s_link_ecc_uncorr,
-    input  wire [NUM_PLANES*NUM_PORTS-1:0]              s_link_ecc_fatal,
-    output wire [`LPPS_PHASE_W-1:0]                     m_slot_phase
+    input  wire [NUM_PLANES*NUM_PORTS-1:0]              s_link_ecc_fatal
 );
 
   localparam IBUF_AW = $clog2(IBUF_CELLS);
@@ -292,10 +291,6 @@ module lpps_port_side #(
           .rst_n     (rst_n),
           .slot_phase(slot_phase)
       );
-
-      if (i == 0) begin : g_phase_out
-        assign m_slot_phase = slot_phase;
-      end
 
       lpps_ing #(
           .NUM_PORTS  (NP),

@@ -64,7 +64,6 @@ module lpps_top #(
   // Crosspoint credits, index plane*NP*NP + input*NP + output
   wire [NK*NP*NP-1:0]              xp_credit;
   wire [NK-1:0]                    plane_empty;
-  wire [`LPPS_PHASE_W-1:0]         unused_slot_phase;
 
   genvar k;
 
@@ -126,8 +125,7 @@ module lpps_top #(
       .s_link_replay    ({(NK * NP) {1'b0}}),
       .s_link_ecc_corr  ({(NK * NP) {1'b0}}),
       .s_link_ecc_uncorr({(NK * NP) {1'b0}}),
-      .s_link_ecc_fatal ({(NK * NP) {1'b0}}),
-      .m_slot_phase     (unused_slot_phase)
+      .s_link_ecc_fatal ({(NK * NP) {1'b0}})
   );
 
   // Switching planes

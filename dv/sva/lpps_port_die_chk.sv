@@ -149,7 +149,7 @@ bind lpps_port_die lpps_port_die_chk #(
 ) u_port_die_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .slot_phase(unused_slot_phase),
+    .slot_phase(u_port_side.g_in[0].slot_phase),
     .lane_phase({
       g_plane[3].u_lanes.slot_phase,
       g_plane[2].u_lanes.slot_phase,
