@@ -61,9 +61,9 @@ module lpps_disp #(
   reg  [   NUM_PLANES-1:0] enable_reg;
 
   // Group state
-  reg  [    OFFSETS_W-1:0] offset_reg     [           0:NUM_GROUPS-1];
-  reg  [        SEQ_W-1:0] seq_reg        [           0:NUM_GROUPS-1];
-  reg  [   NUM_PLANES-1:0] stale_reg      [           0:NUM_GROUPS-1];
+  reg  [    OFFSETS_W-1:0] offset_reg      [           0:NUM_GROUPS-1];
+  reg  [        SEQ_W-1:0] seq_reg         [           0:NUM_GROUPS-1];
+  reg  [   NUM_PLANES-1:0] stale_reg       [           0:NUM_GROUPS-1];
 
   // Update stage
   reg                      upd_valid_reg;
@@ -107,11 +107,11 @@ module lpps_disp #(
   wire                     no_leader;
   wire [   NUM_PLANES-1:0] chosen;
   wire [     OFFSET_W-1:0] len;
-  wire [     OFFSET_W-1:0] offset         [           0:NUM_PLANES-1];
+  wire [     OFFSET_W-1:0] offset          [           0:NUM_PLANES-1];
   wire [   NUM_PLANES-1:0] covers;
-  wire [     OFFSET_W-1:0] remainder      [           0:NUM_PLANES-1];
-  wire [     OFFSET_W-1:0] rejoin_level   [           0:NUM_PLANES-1];
-  wire [     OFFSET_W-1:0] raised         [0:NUM_PLANES*NUM_PLANES-1];
+  wire [     OFFSET_W-1:0] remainder       [           0:NUM_PLANES-1];
+  wire [     OFFSET_W-1:0] rejoin_level    [           0:NUM_PLANES-1];
+  wire [     OFFSET_W-1:0] raised          [0:NUM_PLANES*NUM_PLANES-1];
   reg  [     OFFSET_W-1:0] chosen_next;
   reg  [     OFFSET_W-1:0] rejoin_next;
   reg  [    OFFSETS_W-1:0] offset_next;
@@ -143,16 +143,15 @@ module lpps_disp #(
 `endif
 
   assign s_req_ready = |enable_reg;
-  assign take        = s_req_valid && s_req_ready;
-  assign req_group   = {req_dest[DEST_W-1:0], s_req_class};
+  assign take = s_req_valid && s_req_ready;
+  assign req_group = {req_dest[DEST_W-1:0], s_req_class};
 
   // Group read, bypassed when one of the two copies ahead updates the same
   // group
   assign upd_group = {upd_dest_reg[DEST_W-1:0], upd_class_reg};
   assign bypass = upd_valid_reg && (upd_group == req_group);
   assign bypass_back = back_valid_reg && (back_group_reg == req_group);
-  assign read_offset = bypass ? offset_next :
-      bypass_back ? back_offset_reg : offset_reg[req_group];
+  assign read_offset = bypass ? offset_next : bypass_back ? back_offset_reg : offset_reg[req_group];
   assign read_stale = bypass ? ~upd_enable_reg :
       bypass_back ? back_stale_reg : stale_reg[req_group];
   assign read_seq = bypass ? seq_next : bypass_back ? back_seq_reg : seq_reg[req_group];

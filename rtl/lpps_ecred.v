@@ -467,8 +467,8 @@ module lpps_ecred #(
         case ({
           plane_returned[first], plane_returned[second]
         })
-          2'b10: diff_now = diff_now - DIFF_ONE;
-          2'b01: diff_now = diff_now + DIFF_ONE;
+          2'b10:   diff_now = diff_now - DIFF_ONE;
+          2'b01:   diff_now = diff_now + DIFF_ONE;
           default: ;
         endcase
         pair_diff_next[pair*DIFF_W+:DIFF_W] = diff_now;

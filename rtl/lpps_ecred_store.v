@@ -72,8 +72,8 @@ module lpps_ecred_store #(
   // Configuration as sampled, one cycle after the port. Every output samples
   // the same registers, and the attribute keeps synthesis from joining the
   // copies into one register that drives all outputs.
-  (* keep *) reg  [ NUM_CLASSES*CNT_W-1:0] min_reg;
-  (* keep *) reg  [ NUM_CLASSES*CNT_W-1:0] cap_reg;
+  (* keep *)reg  [ NUM_CLASSES*CNT_W-1:0] min_reg;
+  (* keep *)reg  [ NUM_CLASSES*CNT_W-1:0] cap_reg;
 
   reg  [ NUM_CLASSES*USE_W-1:0] used_reg;
   wire [ NUM_CLASSES*USE_W-1:0] used_next;

@@ -88,24 +88,24 @@ module lpps_isch #(
     end
   endfunction
 
-  wire                            sample;
-  wire                            decide;
+  wire sample;
+  wire decide;
 
   // Crosspoint credits
   localparam COUNT_W = `LPPS_XP_COUNT_W;
   localparam [COUNT_W-1:0] XP_LIMIT = XP_CELLS;
-  reg  [  NUM_PORTS*CREDIT_W-1:0] credit_reg;
-  reg  [  NUM_PORTS*CREDIT_W-1:0] credit_next;
-  wire [           NUM_PORTS-1:0] credit_available;
-  wire [           NUM_PORTS-1:0] credit_taken;
+  reg  [   NUM_PORTS*CREDIT_W-1:0] credit_reg;
+  reg  [   NUM_PORTS*CREDIT_W-1:0] credit_next;
+  wire [            NUM_PORTS-1:0] credit_available;
+  wire [            NUM_PORTS-1:0] credit_taken;
 
   // Pointers and quota, per class
-  reg  [ NUM_CLASSES*PORT_IW-1:0] primary_reg;
-  reg  [ NUM_CLASSES*PORT_IW-1:0] primary_next;
-  reg  [ NUM_CLASSES*PORT_IW-1:0] secondary_reg;
-  reg  [ NUM_CLASSES*PORT_IW-1:0] secondary_next;
-  reg  [   NUM_CLASSES*CNT_W-1:0] quota_reg;
-  reg  [   NUM_CLASSES*CNT_W-1:0] quota_next;
+  reg  [  NUM_CLASSES*PORT_IW-1:0] primary_reg;
+  reg  [  NUM_CLASSES*PORT_IW-1:0] primary_next;
+  reg  [  NUM_CLASSES*PORT_IW-1:0] secondary_reg;
+  reg  [  NUM_CLASSES*PORT_IW-1:0] secondary_next;
+  reg  [    NUM_CLASSES*CNT_W-1:0] quota_reg;
+  reg  [    NUM_CLASSES*CNT_W-1:0] quota_next;
 
   // Pointer masks: the primary as one-hot, the ports after it, and the
   // ports from the secondary on
@@ -114,55 +114,55 @@ module lpps_isch #(
   reg  [NUM_CLASSES*NUM_PORTS-1:0] from_secondary_reg;
 
   // Sampled VOQ state and search results, per class
-  wire [         NUM_CLASSES-1:0] class_eligible;
-  wire [         NUM_CLASSES-1:0] primary_eligible;
-  wire [         NUM_CLASSES-1:0] primary_nonempty;
-  wire [ NUM_CLASSES*PORT_IW-1:0] move_port;
-  wire [   NUM_CLASSES*CNT_W-1:0] move_cells;
-  wire [ NUM_CLASSES*PORT_IW-1:0] second_port;
-  wire [         NUM_CLASSES-1:0] primary_bank;
-  wire [         NUM_CLASSES-1:0] move_bank;
-  wire [         NUM_CLASSES-1:0] second_bank;
+  wire [          NUM_CLASSES-1:0] class_eligible;
+  wire [          NUM_CLASSES-1:0] primary_eligible;
+  wire [          NUM_CLASSES-1:0] primary_nonempty;
+  wire [  NUM_CLASSES*PORT_IW-1:0] move_port;
+  wire [    NUM_CLASSES*CNT_W-1:0] move_cells;
+  wire [  NUM_CLASSES*PORT_IW-1:0] second_port;
+  wire [          NUM_CLASSES-1:0] primary_bank;
+  wire [          NUM_CLASSES-1:0] move_bank;
+  wire [          NUM_CLASSES-1:0] second_bank;
 
-  reg  [         NUM_CLASSES-1:0] primary_eligible_reg;
-  reg  [         NUM_CLASSES-1:0] primary_nonempty_reg;
-  reg  [ NUM_CLASSES*PORT_IW-1:0] move_port_reg;
-  reg  [   NUM_CLASSES*CNT_W-1:0] move_cells_reg;
-  reg  [ NUM_CLASSES*PORT_IW-1:0] second_port_reg;
-  reg  [         NUM_CLASSES-1:0] primary_bank_reg;
-  reg  [         NUM_CLASSES-1:0] move_bank_reg;
-  reg  [         NUM_CLASSES-1:0] second_bank_reg;
+  reg  [          NUM_CLASSES-1:0] primary_eligible_reg;
+  reg  [          NUM_CLASSES-1:0] primary_nonempty_reg;
+  reg  [  NUM_CLASSES*PORT_IW-1:0] move_port_reg;
+  reg  [    NUM_CLASSES*CNT_W-1:0] move_cells_reg;
+  reg  [  NUM_CLASSES*PORT_IW-1:0] second_port_reg;
+  reg  [          NUM_CLASSES-1:0] primary_bank_reg;
+  reg  [          NUM_CLASSES-1:0] move_bank_reg;
+  reg  [          NUM_CLASSES-1:0] second_bank_reg;
 
   // Class DWRR. The weights are copied here, less one, because one register
   // field feeds every scheduler of the core.
-  reg  [NUM_CLASSES*WEIGHT_W-1:0] quantum_reg;
-  reg  [            CLASS_IW-1:0] class_reg;
-  reg  [            WEIGHT_W-1:0] remaining_reg;
-  reg  [            CLASS_IW-1:0] class_next;
-  reg  [            WEIGHT_W-1:0] remaining_next;
+  reg  [ NUM_CLASSES*WEIGHT_W-1:0] quantum_reg;
+  reg  [             CLASS_IW-1:0] class_reg;
+  reg  [             WEIGHT_W-1:0] remaining_reg;
+  reg  [             CLASS_IW-1:0] class_next;
+  reg  [             WEIGHT_W-1:0] remaining_next;
 
   // Class choice, made in the sample cycle. The class state moves only in
   // the decision cycle, which follows, so the choice is the same as one
   // made there.
-  wire                            any_eligible;
-  wire [            CLASS_IW-1:0] next_class;
-  wire                            stay;
-  reg                             any_eligible_reg;
-  reg                             stay_reg;
-  reg  [            CLASS_IW-1:0] chosen_class_reg;
+  wire                             any_eligible;
+  wire [             CLASS_IW-1:0] next_class;
+  wire                             stay;
+  reg                              any_eligible_reg;
+  reg                              stay_reg;
+  reg  [             CLASS_IW-1:0] chosen_class_reg;
 
   // Decision
-  wire [            CLASS_IW-1:0] chosen_class;
-  wire [         NUM_CLASSES-1:0] quota_spent;
-  wire [ NUM_CLASSES*PORT_IW-1:0] class_dest;
-  wire [         NUM_CLASSES-1:0] class_bank;
-  wire [             PORT_IW-1:0] dest;
-  wire                            decision;
+  wire [             CLASS_IW-1:0] chosen_class;
+  wire [          NUM_CLASSES-1:0] quota_spent;
+  wire [  NUM_CLASSES*PORT_IW-1:0] class_dest;
+  wire [          NUM_CLASSES-1:0] class_bank;
+  wire [              PORT_IW-1:0] dest;
+  wire                             decision;
 
-  reg                             sched_valid_reg;
-  reg  [             PORT_IW-1:0] sched_dest_reg;
-  reg  [            CLASS_IW-1:0] sched_class_reg;
-  reg                             sched_bank_reg;
+  reg                              sched_valid_reg;
+  reg  [              PORT_IW-1:0] sched_dest_reg;
+  reg  [             CLASS_IW-1:0] sched_class_reg;
+  reg                              sched_bank_reg;
 
   assign sample = (slot_phase == SAMPLE_PHASE);
   assign decide = (slot_phase == DECIDE_PHASE);
@@ -209,19 +209,19 @@ module lpps_isch #(
   genvar class_index;
   generate
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_search
-      wire [      NUM_PORTS-1:0] eligible;
-      wire [      NUM_PORTS-1:0] nonempty;
-      wire [NUM_PORTS*CNT_W-1:0] cells;
-      wire [      NUM_PORTS-1:0] bank;
-      wire [      NUM_PORTS-1:0] primary_onehot;
-      wire [      NUM_PORTS-1:0] move_upper;
-      wire [      NUM_PORTS-1:0] move_pool;
-      wire [      NUM_PORTS-1:0] move_onehot;
-      wire [      NUM_PORTS-1:0] second_upper;
-      wire [      NUM_PORTS-1:0] second_pool;
-      wire [      NUM_PORTS-1:0] second_onehot;
-      reg  [          CNT_W-1:0] cells_mux;
-      integer                    mux_port;
+      wire    [      NUM_PORTS-1:0] eligible;
+      wire    [      NUM_PORTS-1:0] nonempty;
+      wire    [NUM_PORTS*CNT_W-1:0] cells;
+      wire    [      NUM_PORTS-1:0] bank;
+      wire    [      NUM_PORTS-1:0] primary_onehot;
+      wire    [      NUM_PORTS-1:0] move_upper;
+      wire    [      NUM_PORTS-1:0] move_pool;
+      wire    [      NUM_PORTS-1:0] move_onehot;
+      wire    [      NUM_PORTS-1:0] second_upper;
+      wire    [      NUM_PORTS-1:0] second_pool;
+      wire    [      NUM_PORTS-1:0] second_onehot;
+      reg     [          CNT_W-1:0] cells_mux;
+      integer                       mux_port;
 
       for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
         assign eligible[port] = s_voq_ready[port*NUM_CLASSES+class_index] && credit_available[port];
@@ -380,8 +380,9 @@ module lpps_isch #(
       for (mask_class = 0; mask_class < NUM_CLASSES; mask_class = mask_class + 1) begin
         primary_onehot_reg[mask_class*NUM_PORTS+:NUM_PORTS] <=
             PORT_ONE << primary_next[mask_class*PORT_IW+:PORT_IW];
-        after_primary_reg[mask_class*NUM_PORTS+:NUM_PORTS] <=
-            PORT_ALL << port_after(primary_next[mask_class*PORT_IW+:PORT_IW]);
+        after_primary_reg[mask_class*NUM_PORTS+:NUM_PORTS] <= PORT_ALL << port_after(
+            primary_next[mask_class*PORT_IW+:PORT_IW]
+        );
         from_secondary_reg[mask_class*NUM_PORTS+:NUM_PORTS] <=
             PORT_ALL << secondary_next[mask_class*PORT_IW+:PORT_IW];
       end

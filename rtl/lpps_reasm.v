@@ -372,17 +372,17 @@ module lpps_reasm #(
   // Destination, checked by the bound checker
   wire [`LPPS_PORT_W-1:0] unused_dest;
 
-  assign unused_dest  = write_hdr[`LPPS_HDR_DEST];
+  assign unused_dest = write_hdr[`LPPS_HDR_DEST];
 
   assign m_done_valid = done_valid_reg && !stopped_reg;
   assign m_done_plane = done_plane_reg;
-  assign m_done_src   = done_src_reg;
+  assign m_done_src = done_src_reg;
   assign m_done_class = done_class_reg;
-  assign m_done_seq   = done_seq_reg;
-  assign m_done_head  = done_head_reg;
-  assign m_done_len   = done_len_reg;
-  assign m_done_bcnt  = done_bcnt_reg;
-  assign m_done_err   = done_err_reg;
+  assign m_done_seq = done_seq_reg;
+  assign m_done_head = done_head_reg;
+  assign m_done_len = done_len_reg;
+  assign m_done_bcnt = done_bcnt_reg;
+  assign m_done_err = done_err_reg;
 
   assign m_rd_next_bank = next_bank;
 

@@ -9,40 +9,40 @@ module lpps_top #(
     parameter EBUF_CELLS  = `LPPS_EBUF_CELLS,
     parameter LMAX        = `LPPS_LMAX
 ) (
-    input  wire                                         clk,
-    input  wire                                         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Ingress ports
-    input  wire [NUM_PORTS-1:0]                         s_axis_tvalid,
-    output wire [NUM_PORTS-1:0]                         s_axis_tready,
-    input  wire [NUM_PORTS*`LPPS_CELL_W-1:0]            s_axis_tdata,
-    input  wire [NUM_PORTS*`LPPS_KEEP_W-1:0]            s_axis_tkeep,
-    input  wire [NUM_PORTS-1:0]                         s_axis_tlast,
-    input  wire [NUM_PORTS*`LPPS_TUSER_IN_W-1:0]        s_axis_tuser,
-    output wire [NUM_PORTS*NUM_CLASSES-1:0]             s_pause,
+    input  wire [                 NUM_PORTS-1:0] s_axis_tvalid,
+    output wire [                 NUM_PORTS-1:0] s_axis_tready,
+    input  wire [    NUM_PORTS*`LPPS_CELL_W-1:0] s_axis_tdata,
+    input  wire [    NUM_PORTS*`LPPS_KEEP_W-1:0] s_axis_tkeep,
+    input  wire [                 NUM_PORTS-1:0] s_axis_tlast,
+    input  wire [NUM_PORTS*`LPPS_TUSER_IN_W-1:0] s_axis_tuser,
+    output wire [     NUM_PORTS*NUM_CLASSES-1:0] s_pause,
 
     // Egress ports
-    output wire [NUM_PORTS-1:0]                         m_axis_tvalid,
-    input  wire [NUM_PORTS-1:0]                         m_axis_tready,
-    output wire [NUM_PORTS*`LPPS_CELL_W-1:0]            m_axis_tdata,
-    output wire [NUM_PORTS*`LPPS_KEEP_W-1:0]            m_axis_tkeep,
-    output wire [NUM_PORTS-1:0]                         m_axis_tlast,
-    output wire [NUM_PORTS*`LPPS_TUSER_OUT_W-1:0]       m_axis_tuser,
-    input  wire [NUM_PORTS*NUM_CLASSES-1:0]             m_xoff,
+    output wire [                  NUM_PORTS-1:0] m_axis_tvalid,
+    input  wire [                  NUM_PORTS-1:0] m_axis_tready,
+    output wire [     NUM_PORTS*`LPPS_CELL_W-1:0] m_axis_tdata,
+    output wire [     NUM_PORTS*`LPPS_KEEP_W-1:0] m_axis_tkeep,
+    output wire [                  NUM_PORTS-1:0] m_axis_tlast,
+    output wire [NUM_PORTS*`LPPS_TUSER_OUT_W-1:0] m_axis_tuser,
+    input  wire [      NUM_PORTS*NUM_CLASSES-1:0] m_xoff,
 
     // Register access
-    input  wire                                         s_apb_psel,
-    input  wire                                         s_apb_penable,
-    input  wire                                         s_apb_pwrite,
-    input  wire [11:0]                                  s_apb_paddr,
-    input  wire [31:0]                                  s_apb_pwdata,
-    input  wire [3:0]                                   s_apb_pstrb,
-    input  wire [2:0]                                   s_apb_pprot,
-    output wire [31:0]                                  s_apb_prdata,
-    output wire                                         s_apb_pready,
-    output wire                                         s_apb_pslverr,
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [11:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pready,
+    output wire        s_apb_pslverr,
 
-    output wire                                         irq
+    output wire irq
 );
 
   localparam NP = NUM_PORTS;
@@ -50,20 +50,20 @@ module lpps_top #(
   localparam COUNT_W = `LPPS_XP_COUNT_W;
 
   // Plane inputs, index plane*NP + input
-  wire [NK*NP-1:0]                 pin_valid;
-  wire [NK*NP-1:0]                 pin_sop;
-  wire [NK*NP*`LPPS_BEAT_W-1:0]    pin_data;
-  wire [NK*NP*`LPPS_HDR_W-1:0]     pin_hdr;
+  wire [             NK*NP-1:0] pin_valid;
+  wire [             NK*NP-1:0] pin_sop;
+  wire [NK*NP*`LPPS_BEAT_W-1:0] pin_data;
+  wire [ NK*NP*`LPPS_HDR_W-1:0] pin_hdr;
 
   // Plane outputs, index plane*NP + output
-  wire [NK*NP-1:0]                 pout_valid;
-  wire [NK*NP-1:0]                 pout_sop;
-  wire [NK*NP*`LPPS_BEAT_W-1:0]    pout_data;
-  wire [NK*NP*`LPPS_HDR_W-1:0]     pout_hdr;
+  wire [             NK*NP-1:0] pout_valid;
+  wire [             NK*NP-1:0] pout_sop;
+  wire [NK*NP*`LPPS_BEAT_W-1:0] pout_data;
+  wire [ NK*NP*`LPPS_HDR_W-1:0] pout_hdr;
 
   // Crosspoint credits, index plane*NP*NP + input*NP + output
-  wire [NK*NP*NP-1:0]              xp_credit;
-  wire [NK-1:0]                    plane_empty;
+  wire [          NK*NP*NP-1:0] xp_credit;
+  wire [                NK-1:0] plane_empty;
 
   genvar k;
 
@@ -134,7 +134,7 @@ module lpps_top #(
       // The single-die planes have two-cell crosspoints, no flush and no
       // lane room, and their take counts and error strobes stay open.
       wire [NP*NP*`LPPS_XP_COUNT_W-1:0] unused_take;
-      wire [              3*NP-1:0] unused_ecc;
+      wire [                  3*NP-1:0] unused_ecc;
 
       lpps_plane #(
           .NUM_PORTS  (NP),

@@ -47,8 +47,8 @@ class lpps_plane_host;
     end else begin
       out_of_reset++;
       if (out_of_reset == 1 && pready !== 1'b0)
-        failures.push_back($sformatf(
-                           "plane die %0d: pready %b in the first cycle after reset", plane, pready));
+        failures.push_back(
+            $sformatf("plane die %0d: pready %b in the first cycle after reset", plane, pready));
       if (out_of_reset > 1 && pready !== 1'b1)
         failures.push_back($sformatf("plane die %0d: pready %b out of reset", plane, pready));
     end

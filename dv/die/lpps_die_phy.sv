@@ -99,8 +99,14 @@ module lpps_die_phy #(
         end
         if (hit_this_frame) flipped_frames++;
         if (hit_this_frame && trace_hits)
-          $display("trace %t: %m hits frame %0d (type %0d) in flit %0d bit %0d", $realtime,
-                   frames, tx_side[1:0], flip_flit, flip_bit);
+          $display(
+              "trace %t: %m hits frame %0d (type %0d) in flit %0d bit %0d",
+              $realtime,
+              frames,
+              tx_side[1:0],
+              flip_flit,
+              flip_bit
+          );
       end
       if (flit == flip_flit) flit_in[flip_bit] = ~flit_in[flip_bit];
       flit = (flit + 1) % 4;

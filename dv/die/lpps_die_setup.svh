@@ -65,8 +65,12 @@ initial begin
 end
 
 function automatic string lane_name(int direction, int lane);
-  return $sformatf("%s lane (%0d, %0d)", (direction == TO_PLANE) ? "port-to-plane" : "plane-to-port",
-                   lane / NUM_PORTS, lane % NUM_PORTS);
+  return $sformatf(
+      "%s lane (%0d, %0d)",
+      (direction == TO_PLANE) ? "port-to-plane" : "plane-to-port",
+      lane / NUM_PORTS,
+      lane % NUM_PORTS
+  );
 endfunction
 
 function automatic int min_latency();
@@ -89,8 +93,8 @@ logic [NUM_PLANES-1:0] enable_before;
 
 function automatic void die_tick();
   logic [NUM_PLANES-1:0] enable;
-  foreach (plane_host[p]) while (plane_host[p].failures.size() > 0)
-    env.fail(plane_host[p].failures.pop_front());
+  foreach (plane_host[p])
+  while (plane_host[p].failures.size() > 0) env.fail(plane_host[p].failures.pop_front());
   if (env.rst_now !== 1'b1) begin
     enable_before = '0;
     return;
@@ -179,8 +183,8 @@ task automatic clear_link_counters();
       apb_write(ADDR_CRC_ERR_COUNT + 'h10 * k + 4 * p, 0);
       for (int i = 0; i < NUM_PORTS; i++) begin
         plane_write(p, PD_CRC_ERR_COUNT + 'h40 * k + 4 * i, 0, slverr);
-        if (slverr) env.fail($sformatf("plane die %0d: write to %s[%0d] refused", p,
-                                       LINK_NAMES[k], i));
+        if (slverr)
+          env.fail($sformatf("plane die %0d: write to %s[%0d] refused", p, LINK_NAMES[k], i));
       end
     end
   end
@@ -215,6 +219,10 @@ task automatic wait_planes(logic [NUM_PLANES-1:0] planes, longint limit, string 
   if ((env.plane_enable & planes) !== planes)
     env.fail($sformatf("%s: effective enable %b after %0d cycles", what, env.plane_enable, limit));
   else
-    $display("figure: %s: planes %b in use %0d cycles after the wait began", what, planes,
-             env.cycle - start);
+    $display(
+        "figure: %s: planes %b in use %0d cycles after the wait began",
+        what,
+        planes,
+        env.cycle - start
+    );
 endtask

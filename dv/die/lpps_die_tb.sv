@@ -88,7 +88,7 @@ module lpps_die_tb;
   `include "lpps_die_host.svh"
   `include "lpps_die_setup.svh"
 
-  lpps_port_die dut (
+lpps_port_die dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tvalid(s_axis_tvalid),

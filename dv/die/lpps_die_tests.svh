@@ -5,9 +5,10 @@ bit die_downs_allowed;
 
 // Lane pairs up before the test's traffic, unless it starts from the first cycle after reset
 task automatic die_start();
-  $display("figure: channel latency %0d to %0d cycles%s, plane die clock phases %.3f %.3f %.3f %.3f ns",
-           min_latency(), max_latency(), (lat_setting > 0) ? "" : " (spread over the lanes)",
-           plane_phase[0], plane_phase[1], plane_phase[2 % NUM_PLANES], plane_phase[3 % NUM_PLANES]);
+  $display(
+      "figure: channel latency %0d to %0d cycles%s, plane die clock phases %.3f %.3f %.3f %.3f ns",
+      min_latency(), max_latency(), (lat_setting > 0) ? "" : " (spread over the lanes)",
+      plane_phase[0], plane_phase[1], plane_phase[2%NUM_PLANES], plane_phase[3%NUM_PLANES]);
   if (error_rate > 0.0) $display("figure: frame error rate %.1e on every lane", error_rate);
   if ($test$plusargs("FROM_RESET")) return;
   wait_planes('1, 5000, "bring-up after reset");
@@ -42,14 +43,26 @@ task automatic die_finish();
       for (int k = 0; k < 4; k++) plane_total[k] += plane_link[k][p][i];
       if (!die_downs_allowed) begin
         if (plane_link[LINK_DOWN][p][i] != 0)
-          env.fail($sformatf("plane die %0d: DOWN_COUNT[%0d] %0d", p, i,
-                             plane_link[LINK_DOWN][p][i]));
+          env.fail($sformatf("plane die %0d: DOWN_COUNT[%0d] %0d", p, i, plane_link[LINK_DOWN][p][i]
+                   ));
         if (plane_link[LINK_CRC][p][i] > flips_since_clear(TO_PLANE, lane))
-          env.fail($sformatf("plane die %0d: CRC_ERR_COUNT[%0d] %0d with %0d frames hit", p, i,
-                             plane_link[LINK_CRC][p][i], flips_since_clear(TO_PLANE, lane)));
+          env.fail($sformatf(
+                   "plane die %0d: CRC_ERR_COUNT[%0d] %0d with %0d frames hit",
+                   p,
+                   i,
+                   plane_link[LINK_CRC][p][i],
+                   flips_since_clear(
+                       TO_PLANE, lane
+                   )
+                   ));
         if (plane_link[LINK_NAK][p][i] > plane_link[LINK_CRC][p][i])
-          env.fail($sformatf("plane die %0d: NAK_COUNT[%0d] %0d above its CRC_ERR_COUNT %0d", p,
-                             i, plane_link[LINK_NAK][p][i], plane_link[LINK_CRC][p][i]));
+          env.fail($sformatf(
+                   "plane die %0d: NAK_COUNT[%0d] %0d above its CRC_ERR_COUNT %0d",
+                   p,
+                   i,
+                   plane_link[LINK_NAK][p][i],
+                   plane_link[LINK_CRC][p][i]
+                   ));
       end
     end
     flips[TO_PORT] += to_port;
@@ -58,22 +71,41 @@ task automatic die_finish();
       if (port_link[LINK_DOWN][p] != 0)
         env.fail($sformatf("port die: DOWN_COUNT[%0d] %0d", p, port_link[LINK_DOWN][p]));
       if (port_link[LINK_CRC][p] > to_port)
-        env.fail($sformatf("port die: CRC_ERR_COUNT[%0d] %0d with %0d frames hit", p,
-                           port_link[LINK_CRC][p], to_port));
+        env.fail($sformatf(
+                 "port die: CRC_ERR_COUNT[%0d] %0d with %0d frames hit",
+                 p,
+                 port_link[LINK_CRC][p],
+                 to_port
+                 ));
       if (port_link[LINK_NAK][p] > port_link[LINK_CRC][p])
-        env.fail($sformatf("port die: NAK_COUNT[%0d] %0d above its CRC_ERR_COUNT %0d", p,
-                           port_link[LINK_NAK][p], port_link[LINK_CRC][p]));
+        env.fail($sformatf(
+                 "port die: NAK_COUNT[%0d] %0d above its CRC_ERR_COUNT %0d",
+                 p,
+                 port_link[LINK_NAK][p],
+                 port_link[LINK_CRC][p]
+                 ));
     end
   end
   if ($test$plusargs("LINK_DETAIL")) begin
     for (int p = 0; p < NUM_PLANES; p++) begin
-      $display("link: port die plane %0d: CRC %0d NAK %0d replay %0d down %0d", p,
-               port_link[0][p], port_link[1][p], port_link[2][p], port_link[3][p]);
+      $display("link: port die plane %0d: CRC %0d NAK %0d replay %0d down %0d", p, port_link[0][p],
+               port_link[1][p], port_link[2][p], port_link[3][p]);
       for (int i = 0; i < NUM_PORTS; i++)
-        $display("link: plane die %0d lane %0d: hits in %0d out %0d, CRC %0d NAK %0d replay %0d down %0d",
-                 p, i, flips_since_clear(TO_PLANE, p * NUM_PORTS + i),
-                 flips_since_clear(TO_PORT, p * NUM_PORTS + i), plane_link[0][p][i],
-                 plane_link[1][p][i], plane_link[2][p][i], plane_link[3][p][i]);
+      $display(
+          "link: plane die %0d lane %0d: hits in %0d out %0d, CRC %0d NAK %0d replay %0d down %0d",
+          p,
+          i,
+          flips_since_clear(
+              TO_PLANE, p * NUM_PORTS + i
+          ),
+          flips_since_clear(
+              TO_PORT, p * NUM_PORTS + i
+          ),
+          plane_link[0][p][i],
+          plane_link[1][p][i],
+          plane_link[2][p][i],
+          plane_link[3][p][i]
+      );
     end
   end
   $display("figure: frames hit toward the planes %0d, toward the port die %0d", flips[TO_PLANE],
@@ -100,14 +132,22 @@ task automatic test_die_bringup();
   bit slverr;
   foreach (enable_rises[p])
     if (enable_rises[p] != 1 || enable_falls[p] != 0)
-      env.fail($sformatf("plane %0d: effective enable rose %0d and fell %0d times in bring-up",
-                         p, enable_rises[p], enable_falls[p]));
+      env.fail($sformatf(
+               "plane %0d: effective enable rose %0d and fell %0d times in bring-up",
+               p,
+               enable_rises[p],
+               enable_falls[p]
+               ));
   random_setup(run_load, 0);
   wait_cycles(run_cycles);
   foreach (enable_rises[p])
     if (enable_rises[p] != 1 || enable_falls[p] != 0)
-      env.fail($sformatf("plane %0d: effective enable rose %0d and fell %0d times", p,
-                         enable_rises[p], enable_falls[p]));
+      env.fail($sformatf(
+               "plane %0d: effective enable rose %0d and fell %0d times",
+               p,
+               enable_rises[p],
+               enable_falls[p]
+               ));
   apb_read(ADDR_INT_STATUS, data);
   if (data[6] !== 1'b0 || data[4] !== 1'b0 || data[7] !== 1'b1)
     env.fail($sformatf("port die INT_STATUS %h after bring-up, expected LINKS_UP alone", data));
@@ -149,9 +189,17 @@ task automatic one_error(int direction, int lane);
       if (direction == TO_PORT && k == LINK_REPLAY) expected = 1;
     end
     if (plane_link[k][q][j] != expected)
-      env.fail($sformatf("plane die %0d: %s[%0d] %0d after one error on %s, expected %0d", q,
-                         LINK_NAMES[k], j, plane_link[k][q][j], lane_name(direction, lane),
-                         expected));
+      env.fail($sformatf(
+               "plane die %0d: %s[%0d] %0d after one error on %s, expected %0d",
+               q,
+               LINK_NAMES[k],
+               j,
+               plane_link[k][q][j],
+               lane_name(
+                   direction, lane
+               ),
+               expected
+               ));
   end
   foreach (port_link[k, q]) begin
     longint expected;
@@ -161,8 +209,16 @@ task automatic one_error(int direction, int lane);
       if (direction == TO_PLANE && k == LINK_REPLAY) expected = 1;
     end
     if (port_link[k][q] != expected)
-      env.fail($sformatf("port die: %s[%0d] %0d after one error on %s, expected %0d",
-                         LINK_NAMES[k], q, port_link[k][q], lane_name(direction, lane), expected));
+      env.fail($sformatf(
+               "port die: %s[%0d] %0d after one error on %s, expected %0d",
+               LINK_NAMES[k],
+               q,
+               port_link[k][q],
+               lane_name(
+                   direction, lane
+               ),
+               expected
+               ));
   end
 endtask
 
@@ -191,8 +247,12 @@ task automatic test_die_port_reset();
   wait_planes('1, 5000, "return after the port die reset");
   foreach (enable_rises[p])
     if (enable_rises[p] != 1 || enable_falls[p] != 0)
-      env.fail($sformatf("plane %0d: effective enable rose %0d and fell %0d times after the reset",
-                         p, enable_rises[p], enable_falls[p]));
+      env.fail($sformatf(
+               "plane %0d: effective enable rose %0d and fell %0d times after the reset",
+               p,
+               enable_rises[p],
+               enable_falls[p]
+               ));
   wait_cycles(run_cycles);
   die_downs_allowed = 1;
 endtask
@@ -235,12 +295,14 @@ task automatic test_die_drain_reset();
   released = env.cycle;
   wait_cycles(400);
   apb_read(ADDR_INT_STATUS, data);
-  if (data[4] !== 1'b0) env.fail($sformatf("FATAL after the reset of drained plane die 2 (%h)", data));
+  if (data[4] !== 1'b0)
+    env.fail($sformatf("FATAL after the reset of drained plane die 2 (%h)", data));
   apb_write(ADDR_PLANE_EN, 'hF);
   wait_planes('1, 5000, "plane 2 back after its die reset");
   if (enable_falls[2] != 0 || enable_rises[2] != 1)
-    env.fail($sformatf("plane 2: effective enable rose %0d and fell %0d times", enable_rises[2],
-                       enable_falls[2]));
+    env.fail(
+        $sformatf(
+        "plane 2: effective enable rose %0d and fell %0d times", enable_rises[2], enable_falls[2]));
   $display("figure: plane die 2 reset alone, plane back in use %0d cycles after its release",
            enable_changed[2] - released);
   wait_cycles(3000);
@@ -281,13 +343,17 @@ task automatic test_die_held_plane();
   while (env.plane_enable[1] !== 1'b1 && env.cycle - released < 5000) @(ticked);
   if (env.plane_enable[1] !== 1'b1) env.fail("plane 1 never came back after its die reset");
   else if (env.cycle - released < 64)
-    env.fail($sformatf("plane 1 in use %0d cycles after its die left reset, inside the quiet time",
-                       env.cycle - released));
+    env.fail($sformatf(
+             "plane 1 in use %0d cycles after its die left reset, inside the quiet time",
+             env.cycle - released
+             ));
   if (enable_rises[1] != 1 || enable_falls[1] != 0)
-    env.fail($sformatf("plane 1: effective enable rose %0d and fell %0d times", enable_rises[1],
-                       enable_falls[1]));
-  $display("figure: PLANE_EN written %0d cycles after plane die 1 left reset, plane in use %0d cycles after the write",
-           written - released, env.cycle - written);
+    env.fail(
+        $sformatf(
+        "plane 1: effective enable rose %0d and fell %0d times", enable_rises[1], enable_falls[1]));
+  $display(
+      "figure: PLANE_EN written %0d cycles after plane die 1 left reset, plane in use %0d cycles after the write",
+      written - released, env.cycle - written);
   wait_cycles(3000);
   apb_read(ADDR_INT_STATUS, data);
   if (data[4] !== 1'b0) env.fail($sformatf("FATAL in the held-plane test (%h)", data));
@@ -349,7 +415,7 @@ task automatic test_die_registers();
     plane_expect(p, PD_INT_ENABLE, PD_INT_ENABLE_RESET, "INT_ENABLE");
     plane_expect(p, PD_INT_STATUS, 'h2, "INT_STATUS after bring-up");
     for (int a = PD_XP_ECC_CORR; a <= PD_REPLAY_ECC_FATAL; a += 4)
-      plane_expect(p, a, 0, $sformatf("counter %03h", a));
+    plane_expect(p, a, 0, $sformatf("counter %03h", a));
 
     // Refused accesses read 0 and change nothing
     plane_write(p, PD_ID, 0, slverr);
@@ -358,8 +424,8 @@ task automatic test_die_registers();
     if (!slverr) env.fail($sformatf("plane die %0d: write to STATUS not refused", p));
     plane_read(p, 'h0FC, data, slverr);
     if (!slverr || data !== 0)
-      env.fail($sformatf("plane die %0d: read outside the map gave %h, pslverr %0d", p, data,
-                         slverr));
+      env.fail($sformatf("plane die %0d: read outside the map gave %h, pslverr %0d", p, data, slverr
+               ));
     plane_write(p, 'h200, 1, slverr);
     if (!slverr) env.fail($sformatf("plane die %0d: write outside the map not refused", p));
 
@@ -367,7 +433,8 @@ task automatic test_die_registers();
     if (plane_irq[p] !== 1'b0) env.fail($sformatf("plane die %0d: irq high after bring-up", p));
     plane_write(p, PD_INT_ENABLE, 'h1F, slverr);
     wait_cycles(3);
-    if (plane_irq[p] !== 1'b1) env.fail($sformatf("plane die %0d: irq low with LANES_UP enabled", p));
+    if (plane_irq[p] !== 1'b1)
+      env.fail($sformatf("plane die %0d: irq low with LANES_UP enabled", p));
     plane_write(p, PD_INT_STATUS, 'h2, slverr);
     wait_cycles(3);
     if (plane_irq[p] !== 1'b0) env.fail($sformatf("plane die %0d: irq high after the W1C", p));
@@ -384,7 +451,8 @@ task automatic test_die_registers();
   phy_up[TO_PLANE][lane] = 0;
   wait_cycles(200);
   plane_read(NUM_PLANES - 1, PD_LANE_DOWN, data, slverr);
-  if (data[1] !== 1'b1) env.fail($sformatf("plane die 3: LANE_DOWN %h after the PHY of lane 1 went down", data));
+  if (data[1] !== 1'b1)
+    env.fail($sformatf("plane die 3: LANE_DOWN %h after the PHY of lane 1 went down", data));
   plane_read(NUM_PLANES - 1, PD_INT_STATUS, data, slverr);
   if (data[0] !== 1'b1) env.fail($sformatf("plane die 3: INT_STATUS %h without LANE_DOWN", data));
   if (plane_irq[NUM_PLANES-1] !== 1'b1) env.fail("plane die 3: irq low with LANE_DOWN");
@@ -398,22 +466,34 @@ task automatic test_die_registers();
   wait_planes('1, 5000, "plane 3 after its PHY came back");
   read_link_counters();
   if (plane_link[LINK_DOWN][NUM_PLANES-1][1] != 1)
-    env.fail($sformatf("plane die 3: DOWN_COUNT[1] %0d after one PHY down",
-                       plane_link[LINK_DOWN][NUM_PLANES-1][1]));
+    env.fail(
+        $sformatf(
+        "plane die 3: DOWN_COUNT[1] %0d after one PHY down", plane_link[LINK_DOWN][NUM_PLANES-1][1]
+        ));
   for (int i = 0; i < NUM_PORTS; i++)
     if (i != 1 && plane_link[LINK_DOWN][NUM_PLANES-1][i] != 0)
-      env.fail($sformatf("plane die 3: DOWN_COUNT[%0d] %0d, its lane went down with lane 1", i,
-                         plane_link[LINK_DOWN][NUM_PLANES-1][i]));
+      env.fail($sformatf(
+               "plane die 3: DOWN_COUNT[%0d] %0d, its lane went down with lane 1",
+               i,
+               plane_link[LINK_DOWN][NUM_PLANES-1][i]
+               ));
   apb_read(ADDR_LANE_DOWN + 4 * (NUM_PLANES - 1), data);
-  $display("figure: after one PHY down on lane 1 of plane 3 the port die counts %0d downs, LANE_DOWN[3] %h",
-           port_link[LINK_DOWN][NUM_PLANES-1], data);
+  $display(
+      "figure: after one PHY down on lane 1 of plane 3 the port die counts %0d downs, LANE_DOWN[3] %h",
+      port_link[LINK_DOWN][NUM_PLANES-1], data);
 
   // More than one lane may count a down of its own: the plane die's lanes can start their
   // inits at different frame boundaries, so two of them can arrive in one cycle
-  if (port_link[LINK_DOWN][NUM_PLANES-1] == 0 || $countones(data) == 0 ||
-      port_link[LINK_DOWN][NUM_PLANES-1] != $countones(data))
-    env.fail($sformatf("port die: DOWN_COUNT[3] %0d and LANE_DOWN[3] %h after the plane's down",
-                       port_link[LINK_DOWN][NUM_PLANES-1], data));
+  if (port_link[LINK_DOWN][NUM_PLANES-1] == 0 || $countones(
+          data
+      ) == 0 || port_link[LINK_DOWN][NUM_PLANES-1] != $countones(
+          data
+      ))
+    env.fail($sformatf(
+             "port die: DOWN_COUNT[3] %0d and LANE_DOWN[3] %h after the plane's down",
+             port_link[LINK_DOWN][NUM_PLANES-1],
+             data
+             ));
   apb_write(ADDR_INT_STATUS, 'hC0);
   for (int p = 0; p < NUM_PLANES; p++) begin
     apb_write(ADDR_LANE_DOWN + 4 * p, LANE_MASK);
@@ -434,8 +514,8 @@ task automatic test_die_plane_port();
   for (int p = 1; p < NUM_PLANES; p++) drain_plane(p, drained_at, 'hF & ~((1 << p) - 2));
   for (int k = 0; k < 9000; k++) void'(send(0, 1, 0, 1));
   wait_cycles(1000);
-  start = env.cycle;
-  cells = 0;
+  start   = env.cycle;
+  cells   = 0;
   voq_sum = 0;
   voq_min = -1;
   while (env.cycle - start < 4000) begin
@@ -444,9 +524,11 @@ task automatic test_die_plane_port();
     voq_sum += env.voq_cells;
     if (voq_min < 0 || env.voq_cells < voq_min) voq_min = env.voq_cells;
   end
-  $display("figure: one flow on plane 0 at latency %0d: %0d cells in %0d slots (%.4f per slot), VOQ mean %.1f and least %0d cells",
-           max_latency(), cells, 1000, real'(cells) / 1000.0, real'(voq_sum) / 4000.0, voq_min);
-  if (voq_min == 0) env.fail("the flow's VOQ ran empty, so the window does not measure the plane port");
+  $display(
+      "figure: one flow on plane 0 at latency %0d: %0d cells in %0d slots (%.4f per slot), VOQ mean %.1f and least %0d cells",
+      max_latency(), cells, 1000, real'(cells) / 1000.0, real'(voq_sum) / 4000.0, voq_min);
+  if (voq_min == 0)
+    env.fail("the flow's VOQ ran empty, so the window does not measure the plane port");
   if (cells < 990) env.fail($sformatf("plane port carried %0d cells in 1000 slots", cells));
   wait_delivered(20000);
   apb_write(ADDR_PLANE_EN, 'hF);
@@ -463,12 +545,15 @@ task automatic test_die_latency();
     wait_cycles(20);
   end
   budget_die = 48 + 2 * (max_latency() + 10);
-  $display("figure: die build unloaded latency mean %.1f max %0d cycles at channel latency %0d to %0d (single-die limit 48, die budget %0d)",
-           real'(env.stats.latency_sum) / env.stats.latency_count, env.stats.latency_max,
-           min_latency(), max_latency(), budget_die);
+  $display(
+      "figure: die build unloaded latency mean %.1f max %0d cycles at channel latency %0d to %0d (single-die limit 48, die budget %0d)",
+      real'(env.stats.latency_sum) / env.stats.latency_count, env.stats.latency_max, min_latency(),
+      max_latency(), budget_die);
   if (env.stats.latency_max > budget_die)
-    env.fail($sformatf("unloaded latency %0d cycles over the die budget of %0d",
-                       env.stats.latency_max, budget_die));
+    env.fail(
+        $sformatf(
+        "unloaded latency %0d cycles over the die budget of %0d", env.stats.latency_max, budget_die
+        ));
 endtask
 
 // Uniform single cells with delivery judged and occupancy only printed, for runs under frame

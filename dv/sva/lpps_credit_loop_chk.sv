@@ -12,14 +12,14 @@ module lpps_credit_loop_chk #(
     parameter int XP_CELLS   = 2,
     parameter int CELLS_W    = 2
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic [             NUM_PORTS*NUM_PLANES-1:0] sched_valid,
-    input logic [NUM_PORTS*NUM_PLANES*`LPPS_PORT_W-1:0] sched_dest,
-    input logic [             NUM_PLANES*NUM_PORTS-1:0] pin_valid,
-    input logic [             NUM_PLANES*NUM_PORTS-1:0] pin_sop,
-    input logic [ NUM_PLANES*NUM_PORTS*`LPPS_HDR_W-1:0] pin_hdr,
-    input logic [   NUM_PLANES*NUM_PORTS*NUM_PORTS-1:0] xp_credit,
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic [                  NUM_PORTS*NUM_PLANES-1:0] sched_valid,
+    input logic [     NUM_PORTS*NUM_PLANES*`LPPS_PORT_W-1:0] sched_dest,
+    input logic [                  NUM_PLANES*NUM_PORTS-1:0] pin_valid,
+    input logic [                  NUM_PLANES*NUM_PORTS-1:0] pin_sop,
+    input logic [      NUM_PLANES*NUM_PORTS*`LPPS_HDR_W-1:0] pin_hdr,
+    input logic [        NUM_PLANES*NUM_PORTS*NUM_PORTS-1:0] xp_credit,
     input logic [NUM_PLANES*CELLS_W*NUM_PORTS*NUM_PORTS-1:0] xpoint_cells
 );
 
@@ -49,7 +49,7 @@ module lpps_credit_loop_chk #(
 
   int                held         [POINTS];
   int                forward      [POINTS];
-  int                age          [POINTS][XP_CELLS];
+  int                age          [POINTS] [XP_CELLS];
   logic [POINTS-1:0] sum_ok;
   logic [POINTS-1:0] occupancy_ok;
   logic [POINTS-1:0] return_ok;

@@ -150,32 +150,35 @@ module lpps_csr_chk #(
   logic        errlog_valid_before;
   logic        errlog_cleared_before;
   logic [63:0] errlog_value_before;
-  int          link_corr_staged[3];
-  int          link_uncorr_staged[3];
+  int          link_corr_staged      [3];
+  int          link_uncorr_staged    [3];
 
   always_ff @(posedge clk) begin
     link_corr_staged[0] <= (rst_n && DIE_BUILD != 0) ? $countones(s_link_ecc_corr) : 0;
-    link_uncorr_staged[0] <= (rst_n && DIE_BUILD != 0) ?
-        $countones({s_link_ecc_uncorr, s_link_ecc_fatal}) : 0;
+    link_uncorr_staged[0] <= (rst_n && DIE_BUILD != 0) ? $countones(
+        {s_link_ecc_uncorr, s_link_ecc_fatal}
+    ) : 0;
     link_corr_staged[1] <= rst_n ? link_corr_staged[0] : 0;
     link_uncorr_staged[1] <= rst_n ? link_uncorr_staged[0] : 0;
     link_corr_staged[2] <= link_corr_staged[1];
     link_uncorr_staged[2] <= link_uncorr_staged[1];
-    corr_events_staged <= rst_n ?
-        $countones({s_ibuf_ecc_corr, s_ebuf_ecc_corr, s_eseq_ecc_corr}) : 0;
-    uncorr_events_staged <= rst_n ?
-        $countones({s_ibuf_ecc_uncorr, s_ebuf_ecc_uncorr, s_eseq_ecc_uncorr}) : 0;
+    corr_events_staged <= rst_n ? $countones(
+        {s_ibuf_ecc_corr, s_ebuf_ecc_corr, s_eseq_ecc_corr}
+    ) : 0;
+    uncorr_events_staged <= rst_n ? $countones(
+        {s_ibuf_ecc_uncorr, s_ebuf_ecc_uncorr, s_eseq_ecc_uncorr}
+    ) : 0;
     log_staged <= rst_n && |{s_ibuf_ecc_log_valid, s_ebuf_ecc_log_valid, s_eseq_ecc_log_valid};
-    ecc_corr_before       <= ecc_corr_count_reg;
-    ecc_uncorr_before     <= ecc_uncorr_count_reg;
-    corr_events_before    <= corr_events_staged;
-    uncorr_events_before  <= uncorr_events_staged;
-    corr_cleared_before   <= good_write && s_apb_paddr == 12'h070;
+    ecc_corr_before <= ecc_corr_count_reg;
+    ecc_uncorr_before <= ecc_uncorr_count_reg;
+    corr_events_before <= corr_events_staged;
+    uncorr_events_before <= uncorr_events_staged;
+    corr_cleared_before <= good_write && s_apb_paddr == 12'h070;
     uncorr_cleared_before <= good_write && s_apb_paddr == 12'h074;
-    log_staged_before     <= log_staged;
-    errlog_valid_before   <= errlog_valid_reg;
+    log_staged_before <= log_staged;
+    errlog_valid_before <= errlog_valid_reg;
     errlog_cleared_before <= good_write && s_apb_paddr == 12'h080;
-    errlog_value_before   <= errlog_value;
+    errlog_value_before <= errlog_value;
   end
 
   function automatic logic [31:0] add_saturated(logic [31:0] count, int events);
@@ -188,10 +191,10 @@ module lpps_csr_chk #(
   always_comb begin
     automatic int corr = corr_events_before + link_corr_staged[2];
     automatic int uncorr = uncorr_events_before + link_uncorr_staged[2];
-    ecc_counts_ok = (ecc_corr_count_reg == (corr_cleared_before ? 32'(corr) :
-        add_saturated(ecc_corr_before, corr))) &&
-        (ecc_uncorr_count_reg == (uncorr_cleared_before ? 32'(uncorr) :
-                                  add_saturated(ecc_uncorr_before, uncorr)));
+    ecc_counts_ok = (ecc_corr_count_reg ==
+                     (corr_cleared_before ? 32'(corr) : add_saturated(ecc_corr_before, corr))) &&
+        (ecc_uncorr_count_reg ==
+         (uncorr_cleared_before ? 32'(uncorr) : add_saturated(ecc_uncorr_before, uncorr)));
   end
 
   a_ecc_counters :
@@ -339,8 +342,8 @@ module lpps_csr_chk #(
   logic [NUM_PLANES-1:0] waiting;
   logic [NUM_PLANES-1:0] in_use;
   logic [NUM_PLANES-1:0] enable_before;
-  logic [NUM_PLANES-1:0] fatal_due[3];
-  logic                  link_down_due[3];
+  logic [NUM_PLANES-1:0] fatal_due     [3];
+  logic                  link_down_due [3];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -364,17 +367,20 @@ module lpps_csr_chk #(
 
   a_enable_within_plane_en :
   assert property (@(posedge clk) disable iff (!rst_n) (cfg_plane_enable & ~plane_enable) == '0)
-  else $error("lpps_csr: plane enabled against PLANE_EN (%b, %b)", cfg_plane_enable,
-               plane_enable);
+  else $error("lpps_csr: plane enabled against PLANE_EN (%b, %b)", cfg_plane_enable, plane_enable);
 
   a_enable_needs_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      DIE_BUILD != 0 && armed |-> (cfg_plane_enable & ~$past(s_plane_avail & ~s_plane_down)) == '0)
+      DIE_BUILD != 0 && armed |-> (cfg_plane_enable & ~$past(
+      s_plane_avail & ~s_plane_down
+  )) == '0)
   else $error("lpps_csr: plane enabled without its lanes up");
 
   a_enable_after_down :
   assert property (@(posedge clk) disable iff (!rst_n)
-      DIE_BUILD != 0 && armed |-> (cfg_plane_enable & $past(waiting)) == '0)
+      DIE_BUILD != 0 && armed |-> (cfg_plane_enable & $past(
+      waiting
+  )) == '0)
   else $error("lpps_csr: plane enabled again before its lanes went down and up");
 
   a_enable_clear_from_reset :

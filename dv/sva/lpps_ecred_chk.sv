@@ -20,22 +20,22 @@ module lpps_ecred_chk #(
     parameter int APPLIED_W   = NUM_CLASSES * CNT_W,
     parameter int GRANT_LEN_W = LEN_W
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic [   NUM_CLASSES*CNT_W-1:0]  cfg_pool_min,
-    input logic [   NUM_CLASSES*CNT_W-1:0]  cfg_pool_cap,
-    input logic [           NUM_PORTS-1:0]  s_req_valid,
-    input logic [   NUM_PORTS*CLASS_W-1:0]  s_req_class,
-    input logic [     NUM_PORTS*LEN_W-1:0]  s_req_len,
-    input logic [   NUM_PORTS*PLANE_W-1:0]  s_req_plane,
-    input logic [         NUM_CLASSES-1:0]  m_grant_valid,
-    input logic [  NUM_CLASSES*PORT_W-1:0]  m_grant_input,
-    input logic                             s_ret_valid,
-    input logic [             CLASS_W-1:0]  s_ret_class,
-    input logic [             PLANE_W-1:0]  s_ret_plane,
-    input logic [           APPLIED_W-1:0]  applied,
-    input logic [         GRANT_LEN_W-1:0]  grant_len,
-    input logic                             step
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [ NUM_CLASSES*CNT_W-1:0] cfg_pool_min,
+    input logic [ NUM_CLASSES*CNT_W-1:0] cfg_pool_cap,
+    input logic [         NUM_PORTS-1:0] s_req_valid,
+    input logic [ NUM_PORTS*CLASS_W-1:0] s_req_class,
+    input logic [   NUM_PORTS*LEN_W-1:0] s_req_len,
+    input logic [ NUM_PORTS*PLANE_W-1:0] s_req_plane,
+    input logic [       NUM_CLASSES-1:0] m_grant_valid,
+    input logic [NUM_CLASSES*PORT_W-1:0] m_grant_input,
+    input logic                          s_ret_valid,
+    input logic [           CLASS_W-1:0] s_ret_class,
+    input logic [           PLANE_W-1:0] s_ret_plane,
+    input logic [         APPLIED_W-1:0] applied,
+    input logic [       GRANT_LEN_W-1:0] grant_len,
+    input logic                          step
 );
 
   localparam int NUM_QUEUES = NUM_CLASSES * NUM_PORTS;
@@ -83,7 +83,7 @@ module lpps_ecred_chk #(
       ret_class_prev <= '0;
     end else begin
       automatic int next_in_use[NUM_CLASSES] = in_use;
-      automatic int next_count[NUM_QUEUES] = queue_count;
+      automatic int next_count [ NUM_QUEUES] = queue_count;
       automatic int claims = 0;
       granted_len = 0;
 
@@ -104,20 +104,34 @@ module lpps_ecred_chk #(
             granted_len = queue_len[queue][0];
             a_grant_order :
             assert (int'(grant_len) == granted_len)
-            else $error("lpps_ecred: class %0d input %0d granted %0d cells, oldest request is %0d",
-                        class_index, input_index, grant_len, granted_len);
+            else
+              $error(
+                  "lpps_ecred: class %0d input %0d granted %0d cells, oldest request is %0d",
+                  class_index,
+                  input_index,
+                  grant_len,
+                  granted_len
+              );
 
             // The decision was taken in the previous cycle, before that
             // cycle's return and after its grant strobe. A cap lowered below
             // the cells in use only stops further grants.
             begin
-              automatic int decided_in_use = in_use[class_index] +
+              automatic
+              int
+              decided_in_use = in_use[class_index] +
                   int'(ret_valid_prev && (int'(ret_class_prev) == class_index));
               automatic int cap = field(cap_seen[CAP_DELAY-1], class_index);
               a_pool_cap :
               assert (decided_in_use + granted_len <= cap)
-              else $error("lpps_ecred: class %0d grant of %0d cells over its cap %0d with %0d in use",
-                          class_index, granted_len, cap, decided_in_use);
+              else
+                $error(
+                    "lpps_ecred: class %0d grant of %0d cells over its cap %0d with %0d in use",
+                    class_index,
+                    granted_len,
+                    cap,
+                    decided_in_use
+                );
             end
 
             a_pacing :
@@ -140,8 +154,12 @@ module lpps_ecred_chk #(
           automatic int queue = class_index * NUM_PORTS + input_index;
           a_fifo_room :
           assert (next_count[queue] < FIFO_DEPTH)
-          else $error("lpps_ecred: request FIFO of class %0d input %0d overfilled", class_index,
-                      input_index);
+          else
+            $error(
+                "lpps_ecred: request FIFO of class %0d input %0d overfilled",
+                class_index,
+                input_index
+            );
           if (next_count[queue] < SHADOW_DEPTH) begin
             queue_len[queue][next_count[queue]] <= int'(s_req_len[input_index*LEN_W+:LEN_W]);
             next_count[queue]++;
@@ -161,8 +179,9 @@ module lpps_ecred_chk #(
       // this cycle's return
       total = 0;
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        automatic int used_now = in_use[class_index] +
-            (m_grant_valid[class_index] ? granted_len : 0);
+        automatic
+        int
+        used_now = in_use[class_index] + (m_grant_valid[class_index] ? granted_len : 0);
         automatic int minimum = field(applied, class_index);
         total += used_now;
         claims += (used_now > minimum) ? used_now : minimum;
@@ -172,7 +191,8 @@ module lpps_ecred_chk #(
       else $error("lpps_ecred: %0d cells reserved, above the %0d of the buffer", total, EBUF_CELLS);
       a_claims :
       assert (claims <= EBUF_CELLS)
-      else $error("lpps_ecred: claims of %0d cells, above the %0d of the buffer", claims, EBUF_CELLS);
+      else
+        $error("lpps_ecred: claims of %0d cells, above the %0d of the buffer", claims, EBUF_CELLS);
 
       // Applied minimums: never above what the port showed two cycles ago,
       // and raised only after two cycles whose decisions granted nothing
@@ -180,13 +200,28 @@ module lpps_ecred_chk #(
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
           a_min_applied :
           assert (field(applied, class_index) <= field(min_seen[1], class_index))
-          else $error("lpps_ecred: class %0d applies minimum %0d above the configured %0d",
-                      class_index, field(applied, class_index), field(min_seen[1], class_index));
+          else
+            $error(
+                "lpps_ecred: class %0d applies minimum %0d above the configured %0d",
+                class_index,
+                field(
+                    applied, class_index
+                ),
+                field(
+                    min_seen[1], class_index
+                )
+            );
           if (field(applied, class_index) > field(applied_prev, class_index)) begin
             a_raise_alone :
             assert (m_grant_valid == '0 && !grant_prev)
-            else $error("lpps_ecred: class %0d minimum raised to %0d next to a grant decision",
-                        class_index, field(applied, class_index));
+            else
+              $error(
+                  "lpps_ecred: class %0d minimum raised to %0d next to a grant decision",
+                  class_index,
+                  field(
+                      applied, class_index
+                  )
+              );
           end
         end
       end

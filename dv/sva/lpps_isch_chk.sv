@@ -32,11 +32,11 @@ module lpps_isch_chk #(
     input logic [              CLASS_W-1:0] m_sched_class,
     input logic                             m_sched_bank,
     input logic [          NUM_PORTS*2-1:0] credit_held,
-    input logic [    NUM_CLASSES*POINTER_W-1:0] primary,
-    input logic [    NUM_CLASSES*POINTER_W-1:0] secondary,
-    input logic [    NUM_CLASSES*NUM_PORTS-1:0] primary_onehot,
-    input logic [    NUM_CLASSES*NUM_PORTS-1:0] after_primary,
-    input logic [    NUM_CLASSES*NUM_PORTS-1:0] from_secondary
+    input logic [NUM_CLASSES*POINTER_W-1:0] primary,
+    input logic [NUM_CLASSES*POINTER_W-1:0] secondary,
+    input logic [NUM_CLASSES*NUM_PORTS-1:0] primary_onehot,
+    input logic [NUM_CLASSES*NUM_PORTS-1:0] after_primary,
+    input logic [NUM_CLASSES*NUM_PORTS-1:0] from_secondary
 );
 
   localparam int NUM_PHASES = 1 << PHASE_W;
@@ -114,8 +114,11 @@ module lpps_isch_chk #(
   else $error("lpps_isch[%0d]: slot_phase or s_credit is X", PLANE_INDEX);
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown(m_sched_valid) && (!m_sched_valid || !$isunknown({m_sched_dest, m_sched_class})))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      m_sched_valid
+  ) && (!m_sched_valid || !$isunknown(
+      {m_sched_dest, m_sched_class}
+  )))
   else $error("lpps_isch[%0d]: decision is X", PLANE_INDEX);
 
   a_phase :
@@ -129,14 +132,35 @@ module lpps_isch_chk #(
   a_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_sched_valid |-> sampled_eligible[32'(m_sched_dest)*NUM_CLASSES+32'(m_sched_class)])
-  else $error("lpps_isch[%0d]: decision (%0d, %0d) names a VOQ that was not eligible",
-              PLANE_INDEX, $sampled(m_sched_dest), $sampled(m_sched_class));
+  else
+    $error(
+        "lpps_isch[%0d]: decision (%0d, %0d) names a VOQ that was not eligible",
+        PLANE_INDEX,
+        $sampled(
+            m_sched_dest
+        ),
+        $sampled(
+            m_sched_class
+        )
+    );
 
   a_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_sched_valid |-> m_sched_bank == sampled_bank[32'(m_sched_dest)*NUM_CLASSES+32'(m_sched_class)])
-  else $error("lpps_isch[%0d]: decision (%0d, %0d) names bank %0b, sampled the other",
-              PLANE_INDEX, $sampled(m_sched_dest), $sampled(m_sched_class), $sampled(m_sched_bank));
+  else
+    $error(
+        "lpps_isch[%0d]: decision (%0d, %0d) names bank %0b, sampled the other",
+        PLANE_INDEX,
+        $sampled(
+            m_sched_dest
+        ),
+        $sampled(
+            m_sched_class
+        ),
+        $sampled(
+            m_sched_bank
+        )
+    );
 
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -174,7 +198,8 @@ module lpps_isch_chk #(
 
   a_pointer_masks :
   assert property (@(posedge clk) disable iff (!rst_n) &masks_ok)
-  else $error("lpps_isch[%0d]: pointer masks differ from the pointers (%b)", PLANE_INDEX, ~masks_ok);
+  else
+    $error("lpps_isch[%0d]: pointer masks differ from the pointers (%b)", PLANE_INDEX, ~masks_ok);
 
 
   if (LIVE_TAKE == 0) begin : g_strobe
@@ -184,26 +209,37 @@ module lpps_isch_chk #(
         for (int port = 0; port < NUM_PORTS; port++) begin
           a_credit_range :
           assert (credits[port] >= 0 && credits[port] <= 2)
-          else $error("lpps_isch[%0d]: output %0d holds %0d crosspoint credits",
-                      PLANE_INDEX, port, credits[port]);
+          else
+            $error(
+                "lpps_isch[%0d]: output %0d holds %0d crosspoint credits",
+                PLANE_INDEX,
+                port,
+                credits[port]
+            );
         end
       end
     end
 
     a_credit_held :
     assert property (@(posedge clk) disable iff (!rst_n) &held_ok)
-    else $error("lpps_isch[%0d]: held credits differ from the port count (%b)", PLANE_INDEX, ~held_ok);
+    else
+      $error("lpps_isch[%0d]: held credits differ from the port count (%b)", PLANE_INDEX, ~held_ok);
   end else begin : g_live
     // No crosspoint ever holds more than XP_CELLS cells sent and not taken,
     // which also holds the far die to take counts that never run ahead
     a_untaken :
     assert property (@(posedge clk) disable iff (!rst_n) s_lane_up |-> &untaken_ok)
-    else $error("lpps_isch[%0d]: more than %0d cells untaken (%b)", PLANE_INDEX, XP_CELLS,
-                ~untaken_ok);
+    else
+      $error(
+          "lpps_isch[%0d]: more than %0d cells untaken (%b)", PLANE_INDEX, XP_CELLS, ~untaken_ok
+      );
 
     a_lane_known :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !$isunknown({s_lane_up, s_lane_room}) && (!s_lane_up || !$isunknown(s_take)))
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        {s_lane_up, s_lane_room}
+    ) && (!s_lane_up || !$isunknown(
+        s_take
+    )))
     else $error("lpps_isch[%0d]: lane state or take count is X", PLANE_INDEX);
 
     // A lane that is not up has no room
@@ -222,19 +258,19 @@ bind lpps_isch lpps_isch_chk #(
     .XP_CELLS   (XP_CELLS),
     .COUNT_W    (`LPPS_XP_COUNT_W)
 ) u_isch_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .slot_phase   (slot_phase),
-    .s_voq_ready  (s_voq_ready),
-    .s_voq_bank   (s_voq_bank),
-    .s_credit     (s_credit),
-    .s_lane_up    (s_lane_up),
-    .s_lane_room  (s_lane_room),
-    .s_take       (s_take),
-    .m_sched_valid(m_sched_valid),
-    .m_sched_dest (m_sched_dest),
-    .m_sched_class(m_sched_class),
-    .m_sched_bank (m_sched_bank),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot_phase    (slot_phase),
+    .s_voq_ready   (s_voq_ready),
+    .s_voq_bank    (s_voq_bank),
+    .s_credit      (s_credit),
+    .s_lane_up     (s_lane_up),
+    .s_lane_room   (s_lane_room),
+    .s_take        (s_take),
+    .m_sched_valid (m_sched_valid),
+    .m_sched_dest  (m_sched_dest),
+    .m_sched_class (m_sched_class),
+    .m_sched_bank  (m_sched_bank),
     .credit_held   (credit_reg),
     .primary       (primary_reg),
     .secondary     (secondary_reg),

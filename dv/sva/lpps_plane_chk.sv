@@ -7,24 +7,24 @@ module lpps_plane_chk #(
     parameter int XP_CELLS    = 2,
     parameter int CELLS_W     = 2
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  s_flush,
-    input logic [             `LPPS_PHASE_W-1:0] slot_phase,
-    input logic [                 NUM_PORTS-1:0] s_valid,
-    input logic [                 NUM_PORTS-1:0] s_sop,
-    input logic [    NUM_PORTS*`LPPS_BEAT_W-1:0] s_data,
-    input logic [     NUM_PORTS*`LPPS_HDR_W-1:0] s_hdr,
-    input logic [       NUM_PORTS*NUM_PORTS-1:0] m_credit,
-    input logic [                 NUM_PORTS-1:0] m_valid,
-    input logic [                 NUM_PORTS-1:0] m_sop,
-    input logic [    NUM_PORTS*`LPPS_BEAT_W-1:0] m_data,
-    input logic [     NUM_PORTS*`LPPS_HDR_W-1:0] m_hdr,
-    input logic                                  m_empty,
-    input logic [                 NUM_PORTS-1:0] m_ecc_uncorr,
-    input logic [                 NUM_PORTS-1:0] m_ecc_fatal,
-    input logic [ CELLS_W*NUM_PORTS*NUM_PORTS-1:0] xpoint_cells,
-    input logic [       NUM_PORTS*NUM_PORTS-1:0] column_take
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   s_flush,
+    input logic [              `LPPS_PHASE_W-1:0] slot_phase,
+    input logic [                  NUM_PORTS-1:0] s_valid,
+    input logic [                  NUM_PORTS-1:0] s_sop,
+    input logic [     NUM_PORTS*`LPPS_BEAT_W-1:0] s_data,
+    input logic [      NUM_PORTS*`LPPS_HDR_W-1:0] s_hdr,
+    input logic [        NUM_PORTS*NUM_PORTS-1:0] m_credit,
+    input logic [                  NUM_PORTS-1:0] m_valid,
+    input logic [                  NUM_PORTS-1:0] m_sop,
+    input logic [     NUM_PORTS*`LPPS_BEAT_W-1:0] m_data,
+    input logic [      NUM_PORTS*`LPPS_HDR_W-1:0] m_hdr,
+    input logic                                   m_empty,
+    input logic [                  NUM_PORTS-1:0] m_ecc_uncorr,
+    input logic [                  NUM_PORTS-1:0] m_ecc_fatal,
+    input logic [CELLS_W*NUM_PORTS*NUM_PORTS-1:0] xpoint_cells,
+    input logic [        NUM_PORTS*NUM_PORTS-1:0] column_take
 );
 
   localparam int NP = NUM_PORTS;
@@ -40,19 +40,19 @@ module lpps_plane_chk #(
   typedef logic [`LPPS_HDR_W-1:0] hdr_t;
 
   // Shadow state built from the ports
-  int          input_target   [NP];
-  int          input_left     [NP];
-  int          output_source  [NP];
-  int          output_left    [NP];
-  int          take_source    [NP][$];
-  int          outstanding    [PAIRS];
-  int          returning      [PAIRS];
-  beat_t       shadow_data    [PAIRS][$];
-  hdr_t        shadow_hdr     [PAIRS][$];
-  int          shadow_beats;
-  logic        data_error;
-  logic        hdr_error;
-  int          error_pair;
+  int    input_target [   NP];
+  int    input_left   [   NP];
+  int    output_source[   NP];
+  int    output_left  [   NP];
+  int    take_source  [   NP] [$];
+  int    outstanding  [PAIRS];
+  int    returning    [PAIRS];
+  beat_t shadow_data  [PAIRS] [$];
+  hdr_t  shadow_hdr   [PAIRS] [$];
+  int    shadow_beats;
+  logic  data_error;
+  logic  hdr_error;
+  int    error_pair;
 
   function automatic int pair_cells(int pair);
     return int'(xpoint_cells[CELLS_W*pair+:CELLS_W]);
@@ -100,7 +100,7 @@ module lpps_plane_chk #(
           if (s_sop[port]) begin
             target = header_dest(s_hdr, port);
             input_target[port] <= target;
-            input_left[port] <= 3;
+            input_left[port]   <= 3;
             if (target < NP) begin
               shadow_hdr[port*NP+target].push_back(s_hdr[port*`LPPS_HDR_W+:`LPPS_HDR_W]);
             end
@@ -137,14 +137,14 @@ module lpps_plane_chk #(
       // bit, on a later beat the error is fatal. A header with a double-bit
       // error is fatal and must carry the error bit.
       for (int port = 0; port < NP; port++) begin
-        automatic int source = output_source[port];
+        automatic int   source = output_source[port];
         automatic logic errored = m_ecc_uncorr[port];
         automatic logic fatal = m_ecc_fatal[port];
         if (m_valid[port]) begin
           if (m_sop[port]) begin
             source = (take_source[port].size() > 0) ? take_source[port].pop_front() : -1;
             output_source[port] <= source;
-            output_left[port] <= 3;
+            output_left[port]   <= 3;
           end else begin
             output_left[port] <= output_left[port] - 1;
           end
@@ -152,8 +152,9 @@ module lpps_plane_chk #(
             automatic int pair = source * NP + port;
             if (m_sop[port]) begin
               automatic hdr_t out_hdr = m_hdr[port*`LPPS_HDR_W+:`LPPS_HDR_W];
-              automatic hdr_t in_hdr = shadow_hdr[pair].size() > 0 ? shadow_hdr[pair].pop_front() :
-                  ~out_hdr;
+              automatic
+              hdr_t
+              in_hdr = shadow_hdr[pair].size() > 0 ? shadow_hdr[pair].pop_front() : ~out_hdr;
               automatic hdr_t in_flagged = in_hdr;
               in_flagged[`LPPS_HDR_ERR] = 1'b1;
               if (fatal) begin
@@ -198,7 +199,11 @@ module lpps_plane_chk #(
     for (int pair = 0; pair < PAIRS; pair++) begin
       automatic int source = pair / NP;
       automatic int target = pair % NP;
-      automatic logic arrive = s_valid[source] && s_sop[source] && header_dest(s_hdr, source) == target;
+      automatic
+      logic
+      arrive = s_valid[source] && s_sop[source] && header_dest(
+          s_hdr, source
+      ) == target;
       occupancy_ok[pair] = pair_cells(pair) <= XP_CELLS;
       write_ok[pair] = !arrive || pair_cells(pair) < XP_CELLS;
       conservation_ok[pair] = outstanding[pair] <= XP_CELLS &&
@@ -252,7 +257,9 @@ module lpps_plane_chk #(
 
     a_input_dest :
     assert property (@(posedge clk) disable iff (!rst_n)
-        s_valid[port] && s_sop[port] |-> header_dest(s_hdr, port) < NP)
+        s_valid[port] && s_sop[port] |-> header_dest(
+        s_hdr, port
+    ) < NP)
     else $error("lpps_plane: input %0d cell for output %0d", port, header_dest(s_hdr, port));
 
     // A receive lane of the die build that goes down cuts the cell it is
@@ -284,13 +291,13 @@ module lpps_plane_chk #(
     else $error("lpps_plane: output %0d beat outside a cell", port);
 
     a_credit_with_cell :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0(column_credit(m_credit, port)))
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(column_credit(m_credit, port)))
     else $error("lpps_plane: output %0d returned two credits at once", port);
 
     a_credit_at_sop :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (column_credit(m_credit, port) != '0) == (m_valid[port] && m_sop[port]))
+    assert property (@(posedge clk) disable iff (!rst_n) (column_credit(
+        m_credit, port
+    ) != '0) == (m_valid[port] && m_sop[port]))
     else $error("lpps_plane: output %0d credit not beside beat 0", port);
   end
 

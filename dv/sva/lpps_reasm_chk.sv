@@ -109,8 +109,15 @@ module lpps_reasm_chk #(
   // A read taken in the first cycle of a reset is cleared from the pipeline,
   // so the expected strobe also needs the three cycles since to be out of reset.
   a_data_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_rd_data_valid == ($past(read_take, 3) && $past(rst_n, 3) && $past(rst_n, 2) && $past(rst_n)))
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_data_valid == ($past(
+      read_take, 3
+  ) && $past(
+      rst_n, 3
+  ) && $past(
+      rst_n, 2
+  ) && $past(
+      rst_n
+  )))
   else $error("lpps_reasm: read data not three cycles after the read");
 
   a_done_known :
@@ -121,8 +128,7 @@ module lpps_reasm_chk #(
 
   // Drain status and memory error reports
   a_busy_until_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid |-> m_plane_busy[write_plane])
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> m_plane_busy[write_plane])
   else $error("lpps_reasm: completed cell waits for its write with the plane idle");
 
   a_reports_known :
@@ -162,7 +168,7 @@ module lpps_reasm_chk #(
 
   // The last-cell flag of a cell is written a cycle late, which needs every
   // read at least two cycles after the cell's write
-  int written_at[EBUF_CELLS];
+  int written_at  [EBUF_CELLS];
   int cycle_count;
 
   always_ff @(posedge clk) begin
@@ -203,8 +209,10 @@ module lpps_reasm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_rd_valid && !s_rd_first && owned && !link_suspect |->
       m_rd_next_bank == link_next[EBUF_AW-1])
-  else $error("lpps_reasm: next bank %0b, the link names bank %0b", m_rd_next_bank,
-              link_next[EBUF_AW-1]);
+  else
+    $error(
+        "lpps_reasm: next bank %0b, the link names bank %0b", m_rd_next_bank, link_next[EBUF_AW-1]
+    );
 
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n)

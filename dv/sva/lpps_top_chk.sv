@@ -8,21 +8,31 @@ module lpps_top_chk #(
     parameter int NUM_PORTS  = 16,
     parameter int NUM_PLANES = 4
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
+    input logic                     clk,
+    input logic                     rst_n,
     input logic [`LPPS_PHASE_W-1:0] slot_phase
 );
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in_copy
     a_in_phase :
     assert property (@(posedge clk) disable iff (!rst_n) lpps_top.u_port_side.g_in[i].slot_phase == slot_phase)
-    else $error("lpps_top: input %0d slot phase %0d, input 0 at %0d", i, lpps_top.u_port_side.g_in[i].slot_phase,
-                slot_phase);
+    else
+      $error(
+          "lpps_top: input %0d slot phase %0d, input 0 at %0d",
+          i,
+          lpps_top.u_port_side.g_in[i].slot_phase,
+          slot_phase
+      );
 
     a_out_phase :
     assert property (@(posedge clk) disable iff (!rst_n) lpps_top.u_port_side.g_out[i].slot_phase == slot_phase)
-    else $error("lpps_top: output %0d slot phase %0d, input 0 at %0d", i,
-                lpps_top.u_port_side.g_out[i].slot_phase, slot_phase);
+    else
+      $error(
+          "lpps_top: output %0d slot phase %0d, input 0 at %0d",
+          i,
+          lpps_top.u_port_side.g_out[i].slot_phase,
+          slot_phase
+      );
   end
 
   for (genvar k = 0; k < NUM_PLANES; k++) begin : g_plane_copy
@@ -30,14 +40,26 @@ module lpps_top_chk #(
       a_row_phase :
       assert property (@(posedge clk) disable iff (!rst_n)
           lpps_top.g_plane[k].u_plane.g_row[i].u_slot_phase.slot_phase == slot_phase)
-      else $error("lpps_top: plane %0d row %0d slot phase %0d, input 0 at %0d", k, i,
-                  lpps_top.g_plane[k].u_plane.g_row[i].u_slot_phase.slot_phase, slot_phase);
+      else
+        $error(
+            "lpps_top: plane %0d row %0d slot phase %0d, input 0 at %0d",
+            k,
+            i,
+            lpps_top.g_plane[k].u_plane.g_row[i].u_slot_phase.slot_phase,
+            slot_phase
+        );
 
       a_column_phase :
       assert property (@(posedge clk) disable iff (!rst_n)
           lpps_top.g_plane[k].u_plane.g_osch[i].u_slot_phase.slot_phase == slot_phase)
-      else $error("lpps_top: plane %0d column %0d slot phase %0d, input 0 at %0d", k, i,
-                  lpps_top.g_plane[k].u_plane.g_osch[i].u_slot_phase.slot_phase, slot_phase);
+      else
+        $error(
+            "lpps_top: plane %0d column %0d slot phase %0d, input 0 at %0d",
+            k,
+            i,
+            lpps_top.g_plane[k].u_plane.g_osch[i].u_slot_phase.slot_phase,
+            slot_phase
+        );
     end
   end
 

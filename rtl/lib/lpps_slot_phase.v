@@ -2,9 +2,9 @@
 `include "lpps_defs.vh"
 
 module lpps_slot_phase (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    output wire [`LPPS_PHASE_W-1:0]   slot_phase
+    input  wire                     clk,
+    input  wire                     rst_n,
+    output wire [`LPPS_PHASE_W-1:0] slot_phase
 );
 
   // Every copy counts in step from reset, so synthesis would join them into

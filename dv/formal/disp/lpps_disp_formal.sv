@@ -190,7 +190,7 @@ module lpps_disp_formal #(
   // Group state as the next read sees it. The table is written a cycle
   // after the update, so the write-back stage holds the newest value.
   logic [NUM_PLANES*OFFSET_W-1:0] stored_offset[NUM_GROUPS];
-  logic [        NUM_PLANES-1:0] stored_stale [NUM_GROUPS];
+  logic [         NUM_PLANES-1:0] stored_stale [NUM_GROUPS];
 
   always_comb begin
     for (int group = 0; group < NUM_GROUPS; group++) begin

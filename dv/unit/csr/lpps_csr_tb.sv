@@ -40,69 +40,69 @@ module lpps_csr_tb;
   localparam bit DIE = 0;
 `endif
 
-  logic                               clk = 1'b0;
-  logic                               rst_n = 1'b0;
-  logic                               s_apb_psel;
-  logic                               s_apb_penable;
-  logic                               s_apb_pwrite;
-  logic [                       11:0] s_apb_paddr;
-  logic [                       31:0] s_apb_pwdata;
-  logic [                        3:0] s_apb_pstrb;
-  logic [                        2:0] s_apb_pprot;
-  logic [                       31:0] s_apb_prdata;
-  logic                               s_apb_pready;
-  logic                               s_apb_pslverr;
-  logic [                     NK-1:0] cfg_plane_enable;
-  logic [        NC*`LPPS_CNT_W-1:0]  cfg_pool_min;
-  logic [        NC*`LPPS_CNT_W-1:0]  cfg_pool_cap;
-  logic [     NC*`LPPS_WEIGHT_W-1:0]  cfg_isch_weight;
-  logic [     NC*`LPPS_WEIGHT_W-1:0]  cfg_reseq_weight;
-  logic [                     NC-1:0] cfg_lossless;
-  logic [      NC*`LPPS_ALPHA_W-1:0]  cfg_alpha;
-  logic [        NC*`LPPS_CNT_W-1:0]  cfg_headroom;
-  logic [                  NG*NP-1:0] cfg_mcast_group;
-  logic [          `LPPS_PORT_W-1:0]  m_stat_input;
-  logic [         `LPPS_CLASS_W-1:0]  m_stat_class;
-  logic [              NP*PKTS_W-1:0] s_stat_pkts;
-  logic [             NP*BYTES_W-1:0] s_stat_bytes;
-  logic [                  NP*NK-1:0] s_disp_busy;
-  logic [                  NP*NK-1:0] s_ibuf_busy;
-  logic [                  NP*NK-1:0] s_reasm_busy;
-  logic [                   NP*2-1:0] s_ibuf_ecc_corr;
-  logic [                   NP*2-1:0] s_ibuf_ecc_uncorr;
-  logic [                     NP-1:0] s_ibuf_ecc_log_valid;
-  logic [              NP*KIND_W-1:0] s_ibuf_ecc_log_kind;
-  logic [          NP*ERR_ADDR_W-1:0] s_ibuf_ecc_log_addr;
-  logic [               NP*SYN_W-1:0] s_ibuf_ecc_log_syndrome;
-  logic [                   NP*2-1:0] s_ebuf_ecc_corr;
-  logic [                   NP*2-1:0] s_ebuf_ecc_uncorr;
-  logic [                     NP-1:0] s_ebuf_ecc_log_valid;
-  logic [              NP*KIND_W-1:0] s_ebuf_ecc_log_kind;
-  logic [          NP*ERR_ADDR_W-1:0] s_ebuf_ecc_log_addr;
-  logic [               NP*SYN_W-1:0] s_ebuf_ecc_log_syndrome;
-  logic [             NP*TABLE_W-1:0] s_ibuf_ecc_log_table;
-  logic [             NP*TABLE_W-1:0] s_ebuf_ecc_log_table;
-  logic [                     NP-1:0] s_eseq_ecc_corr;
-  logic [                     NP-1:0] s_eseq_ecc_uncorr;
-  logic [                     NP-1:0] s_eseq_ecc_log_valid;
-  logic [          NP*ERR_ADDR_W-1:0] s_eseq_ecc_log_addr;
-  logic [               NP*SYN_W-1:0] s_eseq_ecc_log_syndrome;
-  logic [                     NK-1:0] s_plane_empty;
-  logic [                     NP-1:0] s_drop_valid;
-  logic [      NP*`LPPS_CLASS_W-1:0]  s_drop_class;
-  logic [                     NP-1:0] s_malformed_valid;
-  logic [                     NP-1:0] s_lenerr_valid;
-  logic [                     NK-1:0] s_plane_avail;
-  logic [                     NK-1:0] s_plane_down;
-  logic [                  NK*NP-1:0] s_lane_up;
-  logic [                  NK*NP-1:0] s_link_down;
-  logic [                  NK*NP-1:0] s_link_crc_err;
-  logic [                  NK*NP-1:0] s_link_nak;
-  logic [                  NK*NP-1:0] s_link_replay;
-  logic [                  NK*NP-1:0] s_link_ecc_corr;
-  logic [                  NK*NP-1:0] s_link_ecc_uncorr;
-  logic [                  NK*NP-1:0] s_link_ecc_fatal;
-  logic                               irq;
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  logic                         s_apb_psel;
+  logic                         s_apb_penable;
+  logic                         s_apb_pwrite;
+  logic [                 11:0] s_apb_paddr;
+  logic [                 31:0] s_apb_pwdata;
+  logic [                  3:0] s_apb_pstrb;
+  logic [                  2:0] s_apb_pprot;
+  logic [                 31:0] s_apb_prdata;
+  logic                         s_apb_pready;
+  logic                         s_apb_pslverr;
+  logic [               NK-1:0] cfg_plane_enable;
+  logic [   NC*`LPPS_CNT_W-1:0] cfg_pool_min;
+  logic [   NC*`LPPS_CNT_W-1:0] cfg_pool_cap;
+  logic [NC*`LPPS_WEIGHT_W-1:0] cfg_isch_weight;
+  logic [NC*`LPPS_WEIGHT_W-1:0] cfg_reseq_weight;
+  logic [               NC-1:0] cfg_lossless;
+  logic [ NC*`LPPS_ALPHA_W-1:0] cfg_alpha;
+  logic [   NC*`LPPS_CNT_W-1:0] cfg_headroom;
+  logic [            NG*NP-1:0] cfg_mcast_group;
+  logic [     `LPPS_PORT_W-1:0] m_stat_input;
+  logic [    `LPPS_CLASS_W-1:0] m_stat_class;
+  logic [        NP*PKTS_W-1:0] s_stat_pkts;
+  logic [       NP*BYTES_W-1:0] s_stat_bytes;
+  logic [            NP*NK-1:0] s_disp_busy;
+  logic [            NP*NK-1:0] s_ibuf_busy;
+  logic [            NP*NK-1:0] s_reasm_busy;
+  logic [             NP*2-1:0] s_ibuf_ecc_corr;
+  logic [             NP*2-1:0] s_ibuf_ecc_uncorr;
+  logic [               NP-1:0] s_ibuf_ecc_log_valid;
+  logic [        NP*KIND_W-1:0] s_ibuf_ecc_log_kind;
+  logic [    NP*ERR_ADDR_W-1:0] s_ibuf_ecc_log_addr;
+  logic [         NP*SYN_W-1:0] s_ibuf_ecc_log_syndrome;
+  logic [             NP*2-1:0] s_ebuf_ecc_corr;
+  logic [             NP*2-1:0] s_ebuf_ecc_uncorr;
+  logic [               NP-1:0] s_ebuf_ecc_log_valid;
+  logic [        NP*KIND_W-1:0] s_ebuf_ecc_log_kind;
+  logic [    NP*ERR_ADDR_W-1:0] s_ebuf_ecc_log_addr;
+  logic [         NP*SYN_W-1:0] s_ebuf_ecc_log_syndrome;
+  logic [       NP*TABLE_W-1:0] s_ibuf_ecc_log_table;
+  logic [       NP*TABLE_W-1:0] s_ebuf_ecc_log_table;
+  logic [               NP-1:0] s_eseq_ecc_corr;
+  logic [               NP-1:0] s_eseq_ecc_uncorr;
+  logic [               NP-1:0] s_eseq_ecc_log_valid;
+  logic [    NP*ERR_ADDR_W-1:0] s_eseq_ecc_log_addr;
+  logic [         NP*SYN_W-1:0] s_eseq_ecc_log_syndrome;
+  logic [               NK-1:0] s_plane_empty;
+  logic [               NP-1:0] s_drop_valid;
+  logic [ NP*`LPPS_CLASS_W-1:0] s_drop_class;
+  logic [               NP-1:0] s_malformed_valid;
+  logic [               NP-1:0] s_lenerr_valid;
+  logic [               NK-1:0] s_plane_avail;
+  logic [               NK-1:0] s_plane_down;
+  logic [            NK*NP-1:0] s_lane_up;
+  logic [            NK*NP-1:0] s_link_down;
+  logic [            NK*NP-1:0] s_link_crc_err;
+  logic [            NK*NP-1:0] s_link_nak;
+  logic [            NK*NP-1:0] s_link_replay;
+  logic [            NK*NP-1:0] s_link_ecc_corr;
+  logic [            NK*NP-1:0] s_link_ecc_uncorr;
+  logic [            NK*NP-1:0] s_link_ecc_fatal;
+  logic                         irq;
 
   always #5 clk = !clk;
 
@@ -202,51 +202,51 @@ module lpps_csr_tb;
     PHASE_ACCESS
   } apb_phase_e;
 
-  string      test_name;
-  int         cycle;
-  int         errors;
-  csr_model   model;
-  apb_op      apb_queue[$];
-  apb_op      apb_current;
-  apb_phase_e apb_phase;
-  int         gap_max;
-  int         gap_left;
-  int         reset_left;
-  int         cycles_out_of_reset;
-  bit         apb_wait;
-  int         event_percent;
-  int         ecc_percent;
-  int         busy_percent;
-  apb_op      event_next;
+  string               test_name;
+  int                  cycle;
+  int                  errors;
+  csr_model            model;
+  apb_op               apb_queue           [ $];
+  apb_op               apb_current;
+  apb_phase_e          apb_phase;
+  int                  gap_max;
+  int                  gap_left;
+  int                  reset_left;
+  int                  cycles_out_of_reset;
+  bit                  apb_wait;
+  int                  event_percent;
+  int                  ecc_percent;
+  int                  busy_percent;
+  apb_op               event_next;
 
   // Busy flags held on top of every cycle's inputs, and planes held not empty
-  bit   [3:0] hold_disp_busy [NP];
-  bit   [3:0] hold_ibuf_busy [NP];
-  bit   [3:0] hold_reasm_busy[NP];
-  bit   [3:0] hold_not_empty;
+  bit         [   3:0] hold_disp_busy      [NP];
+  bit         [   3:0] hold_ibuf_busy      [NP];
+  bit         [   3:0] hold_reasm_busy     [NP];
+  bit         [   3:0] hold_not_empty;
 
   // Stand-in for the resequencers: per-flow counters of every output, and
   // the registered counters of the selected flow
-  bit   [31:0] flow_pkts_of  [NP][16][4];
-  bit   [47:0] flow_bytes_of [NP][16][4];
-  bit   [31:0] stat_pkts_now [];
-  bit   [47:0] stat_bytes_now[];
-  bit   [31:0] stat_pkts_next[];
-  bit   [47:0] stat_bytes_next[];
-  int          stat_percent;
+  bit         [  31:0] flow_pkts_of        [NP] [16][4];
+  bit         [  47:0] flow_bytes_of       [NP] [16][4];
+  bit         [  31:0] stat_pkts_now       [];
+  bit         [  47:0] stat_bytes_now      [];
+  bit         [  31:0] stat_pkts_next      [];
+  bit         [  47:0] stat_bytes_next     [];
+  int                  stat_percent;
 
   // Stand-in for the lanes of the port die. Lanes of a plane that should be
   // up come up one per cycle in random order, s_plane_avail follows their AND
   // one cycle later as it leaves a register at the port side, and a down
   // takes every lane of the plane down in the cycle after its strobes.
-  bit   [NP-1:0] lanes_up       [NK];
-  bit   [NK-1:0] avail_now;
-  bit   [NK-1:0] lanes_wanted;
-  bit   [NP-1:0] down_request   [NK];
-  bit   [NK-1:0] down_requested;
-  bit   [NK-1:0] down_now;
-  int            link_percent;
-  int            bring_up_percent;
+  bit         [NP-1:0] lanes_up            [NK];
+  bit         [NK-1:0] avail_now;
+  bit         [NK-1:0] lanes_wanted;
+  bit         [NP-1:0] down_request        [NK];
+  bit         [NK-1:0] down_requested;
+  bit         [NK-1:0] down_now;
+  int                  link_percent;
+  int                  bring_up_percent;
 
   task automatic fail(string message);
     errors++;
@@ -293,7 +293,7 @@ module lpps_csr_tb;
     end
     for (int plane = 0; plane < NK; plane++) begin
       s_plane_avail[plane] = op.plane_avail[plane];
-      s_plane_down[plane] = op.plane_down[plane];
+      s_plane_down[plane]  = op.plane_down[plane];
       for (int port = 0; port < NP; port++) begin
         s_lane_up[plane*NP+port] = op.lane_up[plane][port];
         s_link_down[plane*NP+port] = op.link_down[plane][port];
@@ -315,13 +315,14 @@ module lpps_csr_tb;
       avail_now[plane] = !in_reset && (&lanes_up[plane]);
       if (in_reset || down_now[plane]) begin
         lanes_up[plane] = '0;
-      end else if (lanes_wanted[plane] && !(&lanes_up[plane]) &&
-                   $urandom_range(99) < bring_up_percent) begin
+      end else if (lanes_wanted[plane] && !(&lanes_up[plane]) && $urandom_range(
+              99
+          ) < bring_up_percent) begin
         int down_lanes[$];
         for (int port = 0; port < NP; port++) begin
           if (!lanes_up[plane][port]) down_lanes.push_back(port);
         end
-        lanes_up[plane][down_lanes[$urandom_range(down_lanes.size() - 1)]] = 1;
+        lanes_up[plane][down_lanes[$urandom_range(down_lanes.size()-1)]] = 1;
       end
       down_now[plane] = !in_reset && down_requested[plane];
       down_requested[plane] = 0;
@@ -363,8 +364,8 @@ module lpps_csr_tb;
       s_eseq_ecc_log_addr[port*ERR_ADDR_W+:ERR_ADDR_W] = op.eseq_log_addr[port];
       s_eseq_ecc_log_syndrome[port*SYN_W+:SYN_W] = op.eseq_log_syndrome[port];
       for (int plane = 0; plane < NK; plane++) begin
-        s_disp_busy[port*NK+plane] = op.disp_busy[port][plane];
-        s_ibuf_busy[port*NK+plane] = op.ibuf_busy[port][plane];
+        s_disp_busy[port*NK+plane]  = op.disp_busy[port][plane];
+        s_ibuf_busy[port*NK+plane]  = op.ibuf_busy[port][plane];
         s_reasm_busy[port*NK+plane] = op.reasm_busy[port][plane];
       end
       s_stat_pkts[port*PKTS_W+:PKTS_W] = stat_pkts_next[port];
@@ -380,7 +381,7 @@ module lpps_csr_tb;
     int input_index = int'(m_stat_input);
     int class_index = int'(m_stat_class);
     for (int port = 0; port < NP; port++) begin
-      stat_pkts_next[port]  = (input_index < NP) ? flow_pkts_of[port][input_index][class_index] : 0;
+      stat_pkts_next[port] = (input_index < NP) ? flow_pkts_of[port][input_index][class_index] : 0;
       stat_bytes_next[port] = (input_index < NP) ? flow_bytes_of[port][input_index][class_index] :
           0;
     end
@@ -413,13 +414,19 @@ module lpps_csr_tb;
     end
     for (int g = 0; g < NG; g++) begin
       if (cfg_mcast_group[g*NP+:NP] !== model.mcast_group[g][NP-1:0]) begin
-        fail($sformatf("cfg_mcast_group[%0d] %h, expected %h", g, cfg_mcast_group[g*NP+:NP],
-                       model.mcast_group[g][NP-1:0]));
+        fail($sformatf(
+             "cfg_mcast_group[%0d] %h, expected %h",
+             g,
+             cfg_mcast_group[g*NP+:NP],
+             model.mcast_group[g][NP-1:0]
+             ));
       end
     end
     if (m_stat_input !== model.flow_sel[3:0] || m_stat_class !== model.flow_sel[9:8]) begin
-      fail($sformatf("flow select input %0d class %0d, FLOW_SEL %h", m_stat_input, m_stat_class,
-                     model.flow_sel));
+      fail(
+          $sformatf(
+          "flow select input %0d class %0d, FLOW_SEL %h", m_stat_input, m_stat_class, model.flow_sel
+          ));
     end
     if (irq !== model.irq()) begin
       fail($sformatf("irq %b, status %h enable %h", irq, model.int_status, model.int_enable));
@@ -494,8 +501,7 @@ module lpps_csr_tb;
     if (s_apb_pready !== ready_expected) begin
       fail($sformatf("pready %b, expected %b", s_apb_pready, ready_expected));
     end
-    if (!completes && !first_reset_cycle &&
-        (s_apb_prdata !== '0 || s_apb_pslverr !== 1'b0)) begin
+    if (!completes && !first_reset_cycle && (s_apb_prdata !== '0 || s_apb_pslverr !== 1'b0)) begin
       fail("response outside a completing access phase");
     end
     if ((!rst_n || cycles_out_of_reset == 1) && irq !== 1'b0) begin
@@ -518,9 +524,15 @@ module lpps_csr_tb;
         expected_error = model.read(apb_current.address, expected_data);
       end
       if (s_apb_pslverr !== expected_error || s_apb_prdata !== expected_data) begin
-        fail($sformatf("%s %h: prdata %h pslverr %b, expected %h %b",
-                       apb_current.write ? "write" : "read", apb_current.address, s_apb_prdata,
-                       s_apb_pslverr, expected_data, expected_error));
+        fail($sformatf(
+             "%s %h: prdata %h pslverr %b, expected %h %b",
+             apb_current.write ? "write" : "read",
+             apb_current.address,
+             s_apb_prdata,
+             s_apb_pslverr,
+             expected_data,
+             expected_error
+             ));
       end
       apb_current.read_data = s_apb_prdata;
       apb_current.error = s_apb_pslverr;
@@ -542,15 +554,14 @@ module lpps_csr_tb;
 
   task automatic apb_read(bit [11:0] address, output bit [31:0] data, output bit error);
     apb_op op = random_events(event_percent);
-    op.write = 0;
+    op.write   = 0;
     op.address = address;
     transfer(op);
-    data = op.read_data;
+    data  = op.read_data;
     error = op.error;
   endtask
 
-  task automatic apb_write(bit [11:0] address, bit [31:0] data, bit [3:0] strobe,
-                           output bit error);
+  task automatic apb_write(bit [11:0] address, bit [31:0] data, bit [3:0] strobe, output bit error);
     apb_op op = random_events(event_percent);
     op.write = 1;
     op.address = address;
@@ -565,8 +576,8 @@ module lpps_csr_tb;
     bit error;
     apb_read(address, data, error);
     if (error || data !== expected) begin
-      fail($sformatf("%s at %h reads %h (error %b), expected %h", what, address, data, error,
-                     expected));
+      fail($sformatf(
+           "%s at %h reads %h (error %b), expected %h", what, address, data, error, expected));
     end
   endtask
 
@@ -577,8 +588,8 @@ module lpps_csr_tb;
     bit [31:0] previous = model.value(address);
     apb_write(address, data, strobe, error);
     if (error !== expected) begin
-      fail($sformatf("%s: write %h to %h strobe %b gave pslverr %b", what, data, address,
-                     strobe, error));
+      fail($sformatf(
+           "%s: write %h to %h strobe %b gave pslverr %b", what, data, address, strobe, error));
     end
     if (expected && model.read(address, current) == 0) begin
       expect_read(address, previous, {what, ", value after a refused write"});
@@ -665,9 +676,9 @@ module lpps_csr_tb;
       hold_ibuf_busy[port]  = 0;
       hold_reasm_busy[port] = 0;
     end
-    stat_pkts_now = new[NP];
-    stat_bytes_now = new[NP];
-    stat_pkts_next = new[NP];
+    stat_pkts_now   = new[NP];
+    stat_bytes_now  = new[NP];
+    stat_pkts_next  = new[NP];
     stat_bytes_next = new[NP];
     foreach (flow_pkts_of[port, source, c]) begin
       flow_pkts_of[port][source][c]  = $urandom();

@@ -204,9 +204,9 @@ package lpps_csr_tb_pkg;
         malformed[port] = $urandom_range(99) < event_percent / 2;
         lenerr[port] = $urandom_range(99) < event_percent / 2;
         for (int kind = 0; kind < 2; kind++) begin
-          ibuf_corr[port][kind] = $urandom_range(999) < 10 * ecc_percent;
+          ibuf_corr[port][kind]   = $urandom_range(999) < 10 * ecc_percent;
           ibuf_uncorr[port][kind] = $urandom_range(999) < 3 * ecc_percent;
-          ebuf_corr[port][kind] = $urandom_range(999) < 10 * ecc_percent;
+          ebuf_corr[port][kind]   = $urandom_range(999) < 10 * ecc_percent;
           ebuf_uncorr[port][kind] = $urandom_range(999) < 3 * ecc_percent;
         end
         ibuf_log_valid[port] = (ibuf_corr[port] | ibuf_uncorr[port]) != 0;
@@ -225,8 +225,8 @@ package lpps_csr_tb_pkg;
         eseq_log_addr[port] = 12'($urandom());
         eseq_log_syndrome[port] = 11'($urandom());
         for (int plane = 0; plane < 4; plane++) begin
-          disp_busy[port][plane] = $urandom_range(999) < 10 * busy_percent / num_ports;
-          ibuf_busy[port][plane] = $urandom_range(999) < 10 * busy_percent / num_ports;
+          disp_busy[port][plane]  = $urandom_range(999) < 10 * busy_percent / num_ports;
+          ibuf_busy[port][plane]  = $urandom_range(999) < 10 * busy_percent / num_ports;
           reasm_busy[port][plane] = $urandom_range(999) < 10 * busy_percent / num_ports;
         end
       end
@@ -455,7 +455,8 @@ package lpps_csr_tb_pkg;
         INT_ENABLE: return {24'd0, int_enable};
         ECC_CORR_COUNT: return ecc_corr_count;
         ECC_UNCORR_COUNT: return ecc_uncorr_count;
-        ERRLOG0: return {4'd0, log_addr, 4'd0, log_port, 3'd0, log_egress, 1'b0, log_kind, log_valid};
+        ERRLOG0:
+        return {4'd0, log_addr, 4'd0, log_port, 3'd0, log_egress, 1'b0, log_kind, log_valid};
         ERRLOG1: return {16'd0, log_table, 1'b0, log_syndrome};
         FLOW_SEL: return {22'd0, flow_sel};
         FLOW_STATUS: return {31'd0, fetch_stage != 0};
@@ -465,11 +466,11 @@ package lpps_csr_tb_pkg;
         default: ;
       endcase
       case (address[11:4])
-        8'h02: return {4'd0, headroom[c], 12'd0, alpha[c], lossless[c]};
-        8'h03: return {16'd0, isch_weight[c]};
-        8'h04: return {16'd0, reseq_weight[c]};
-        8'h05: return {20'd0, pool_min[c]};
-        8'h09: return {20'd0, pool_cap[c]};
+        8'h02:   return {4'd0, headroom[c], 12'd0, alpha[c], lossless[c]};
+        8'h03:   return {16'd0, isch_weight[c]};
+        8'h04:   return {16'd0, reseq_weight[c]};
+        8'h05:   return {20'd0, pool_min[c]};
+        8'h09:   return {20'd0, pool_cap[c]};
         default: ;
       endcase
       if (address[11:8] == 4'h5) begin
@@ -523,11 +524,11 @@ package lpps_csr_tb_pkg;
         return 0;
       end
       if (kind == KIND_W1C && address == INT_STATUS) begin
-        int_status &= ~(data[7:0] & {8{strobe[0]}});
+        int_status &= ~(data[7:0] &{8{strobe[0]}});
         return 0;
       end
       if (kind == KIND_W1C) begin
-        lane_down[c] &= ~(data[15:0] & {{8{strobe[1]}}, {8{strobe[0]}}});
+        lane_down[c] &= ~(data[15:0] &{{8{strobe[1]}}, {8{strobe[0]}}});
         return 0;
       end
       case (address)
@@ -602,7 +603,7 @@ package lpps_csr_tb_pkg;
         cell_uncorr |= in.ibuf_uncorr[port][0] | in.ebuf_uncorr[port][0];
         table_uncorr |= in.ibuf_uncorr[port][1] | in.ebuf_uncorr[port][1] | in.eseq_uncorr[port];
       end
-      ecc_corr_count = add_saturated(ecc_corr_count, corr);
+      ecc_corr_count   = add_saturated(ecc_corr_count, corr);
       ecc_uncorr_count = add_saturated(ecc_uncorr_count, uncorr);
       if (corr != 0) int_status[INT_ECC_CORR] = 1;
       if (cell_uncorr) int_status[INT_ECC_UNCORR] = 1;
@@ -660,7 +661,7 @@ package lpps_csr_tb_pkg;
         if (in.link_uncorr[plane] != 0) int_status[INT_ECC_UNCORR] = 1;
         if (in.link_fatal[plane] != 0) int_status[INT_FATAL] = 1;
       end
-      ecc_corr_count = add_saturated(ecc_corr_count, corr);
+      ecc_corr_count   = add_saturated(ecc_corr_count, corr);
       ecc_uncorr_count = add_saturated(ecc_uncorr_count, uncorr);
       if (in.fatal_down) int_status[INT_FATAL] = 1;
       if (in.links_up) int_status[INT_LINKS_UP] = 1;
@@ -688,7 +689,7 @@ package lpps_csr_tb_pkg;
 
       // Memory errors of the previous cycle, counted one by one
       if (ecc_staged != null) apply_memory_errors(ecc_staged);
-      ecc_staged = in;
+      ecc_staged  = in;
 
       // Drain: a plane reads drained from the cycle after one in which it was
       // idle everywhere and its enable had been low for four cycles

@@ -324,7 +324,9 @@ module tb_lpps_disp;
                    "group %0d plane %0d stored offset %0d, model %0d",
                    want.group,
                    p,
-                   stored_offset(want.group, p),
+                   stored_offset(
+                       want.group, p
+                   ),
                    want.offsets[p]
                    ));
             end
@@ -437,13 +439,15 @@ module tb_lpps_disp;
           if (seen.size() == 3 && !reached) begin
             reached = 1'b1;
             for (int p = 0; p < NUM_PLANES; p++) begin
-              if (stored_offset(group_of(
-                      dest, class_id
-                  ), p) != ((p == NUM_PLANES - 1) ? LMAX : 0)) begin
+              if (stored_offset(
+                      group_of(dest, class_id), p
+                  ) != ((p == NUM_PLANES - 1) ? LMAX : 0)) begin
                 fail($sformatf(
                      "counterexample: plane %0d offset %0d after three LMAX packets",
                      p,
-                     stored_offset(group_of(dest, class_id), p)
+                     stored_offset(
+                         group_of(dest, class_id), p
+                     )
                      ));
               end
             end

@@ -63,7 +63,7 @@ package lpps_ecred_tb_pkg;
       end
       foreach (reserved[plane]) begin
         reserved[plane] = 0;
-        ranking[plane] = 0;
+        ranking[plane]  = 0;
       end
       last_class = NUM_CLASSES - 1;
       previous_grant = -1;
@@ -107,7 +107,7 @@ package lpps_ecred_tb_pkg;
       // heads on the least reserved plane among those the class's heads use
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         choice[class_index] = -1;
-        fits[class_index] = 0;
+        fits[class_index]   = 0;
         if (hold[class_index]) begin
           choice[class_index] = held[class_index];
         end else begin
@@ -208,7 +208,7 @@ package lpps_ecred_tb_pkg;
         int claim = (in_use[raise_class] > applied[raise_class]) ? in_use[raise_class] :
             applied[raise_class];
         step_class = raise_class;
-        step_min = (wanted[raise_class] < claim + spare) ? wanted[raise_class] : claim + spare;
+        step_min   = (wanted[raise_class] < claim + spare) ? wanted[raise_class] : claim + spare;
       end
       stepping = step_start;
       cap_used = cap_seen;
@@ -261,20 +261,20 @@ module lpps_ecred_tb;
   localparam int PLANE_PERIOD = 4;
   localparam int MAX_CYCLES = 300000;
 
-  logic                               clk;
-  logic                               rst_n;
-  logic [  NUM_CLASSES*CNT_W-1:0]     cfg_pool_min;
-  logic [  NUM_CLASSES*CNT_W-1:0]     cfg_pool_cap;
-  logic [NUM_CLASSES*WEIGHT_W-1:0]    cfg_weight;
-  logic [          NUM_PORTS-1:0]     s_req_valid;
-  logic [  NUM_PORTS*CLASS_W-1:0]     s_req_class;
-  logic [    NUM_PORTS*LEN_W-1:0]     s_req_len;
-  logic [  NUM_PORTS*PLANE_W-1:0]     s_req_plane;
-  logic [        NUM_CLASSES-1:0]     m_grant_valid;
-  logic [ NUM_CLASSES*PORT_W-1:0]     m_grant_input;
-  logic                               s_ret_valid;
-  logic [            CLASS_W-1:0]     s_ret_class;
-  logic [            PLANE_W-1:0]     s_ret_plane;
+  logic                            clk;
+  logic                            rst_n;
+  logic [   NUM_CLASSES*CNT_W-1:0] cfg_pool_min;
+  logic [   NUM_CLASSES*CNT_W-1:0] cfg_pool_cap;
+  logic [NUM_CLASSES*WEIGHT_W-1:0] cfg_weight;
+  logic [           NUM_PORTS-1:0] s_req_valid;
+  logic [   NUM_PORTS*CLASS_W-1:0] s_req_class;
+  logic [     NUM_PORTS*LEN_W-1:0] s_req_len;
+  logic [   NUM_PORTS*PLANE_W-1:0] s_req_plane;
+  logic [         NUM_CLASSES-1:0] m_grant_valid;
+  logic [  NUM_CLASSES*PORT_W-1:0] m_grant_input;
+  logic                            s_ret_valid;
+  logic [             CLASS_W-1:0] s_ret_class;
+  logic [             PLANE_W-1:0] s_ret_plane;
 
   lpps_ecred #(
       .NUM_PORTS  (NUM_PORTS),
@@ -385,13 +385,13 @@ module lpps_ecred_tb;
 
   // Packet sources per flow, drawn a few packets ahead of the requests
   int source_left[NUM_PORTS][NUM_CLASSES];
-  int source_min[NUM_PORTS][NUM_CLASSES];
-  int source_max[NUM_PORTS][NUM_CLASSES];
+  int source_min [NUM_PORTS][NUM_CLASSES];
+  int source_max [NUM_PORTS][NUM_CLASSES];
 
   task automatic add_packets(int port, int class_index, int count, int min_len, int max_len);
     source_left[port][class_index] = count;
-    source_min[port][class_index] = min_len;
-    source_max[port][class_index] = max_len;
+    source_min[port][class_index]  = min_len;
+    source_max[port][class_index]  = max_len;
   endtask
 
   task automatic refill_backlog();
@@ -456,9 +456,20 @@ module lpps_ecred_tb;
       min_now[class_index] = int'(cfg_pool_min[class_index*CNT_W+:CNT_W]);
     end
     applied_now = model.applied;
-    expect_valid = model.step(req_valid_now, req_class_now, req_len_now, req_plane_now,
-                              ret_valid_now, ret_class_now, ret_plane_now, cap_now, min_now,
-                              weight, grant_class, grant_input);
+    expect_valid = model.step(
+        req_valid_now,
+        req_class_now,
+        req_len_now,
+        req_plane_now,
+        ret_valid_now,
+        ret_class_now,
+        ret_plane_now,
+        cap_now,
+        min_now,
+        weight,
+        grant_class,
+        grant_input
+    );
     expect_class = grant_class;
     expect_input = grant_input;
 
@@ -487,7 +498,8 @@ module lpps_ecred_tb;
           grant_count[port][class_index]++;
           cells_granted[class_index] += len;
           in_use[class_index] += len;
-          if (in_use[class_index] > peak_in_use[class_index]) peak_in_use[class_index] = in_use[class_index];
+          if (in_use[class_index] > peak_in_use[class_index])
+            peak_in_use[class_index] = in_use[class_index];
           if (cycle >= measure_start) begin
             measured_cells[class_index] += len;
             measured_grants[class_index]++;
@@ -567,7 +579,7 @@ module lpps_ecred_tb;
             pending_len[port][class_index].size() < FIFO_DEPTH) begin
           req_valid_now[port] = 1;
           req_class_now[port] = class_index;
-          req_len_now[port] = backlog_len[port][class_index].pop_front();
+          req_len_now[port]   = backlog_len[port][class_index].pop_front();
           req_plane_now[port] = backlog_plane[port][class_index].pop_front();
           pending_len[port][class_index].push_back(req_len_now[port]);
           pending_plane[port][class_index].push_back(req_plane_now[port]);
@@ -618,7 +630,7 @@ module lpps_ecred_tb;
   longint returned_base;
 
   task automatic setup();
-    sink_percent = 100;
+    sink_percent  = 100;
     measure_start = 0;
     foreach (pool_cap[class_index]) begin
       pool_min[class_index] = LMAX;
@@ -668,8 +680,8 @@ module lpps_ecred_tb;
       end
       // Classes 0 and 2 from different inputs, quanta 3:1, bursty mix
       "shares": begin
-        weight[0] = 3 * LMAX;
-        weight[2] = LMAX;
+        weight[0]   = 3 * LMAX;
+        weight[2]   = LMAX;
         input_split = NUM_PORTS / 2;
         if (!$value$plusargs("max_len=%d", max_len)) max_len = 0;
         for (int port = 0; port < NUM_PORTS; port++) begin
@@ -691,13 +703,13 @@ module lpps_ecred_tb;
       // presented grant in the fit check.
       "fit_presented": begin
         sink_percent = 0;
-        pool_cap[0] = LMAX;
+        pool_cap[0]  = LMAX;
       end
       // Cap of class 0 cut from 2 LMAX to LMAX just as an LMAX request
       // reaches its FIFO head, with LMAX / 2 cells already granted
       "shrink_race": begin
         sink_percent = 0;
-        pool_cap[0] = 2 * LMAX;
+        pool_cap[0]  = 2 * LMAX;
       end
       // Class 1 fills its cap and is paused, so the claims fill the store.
       // Then class 0 single cells from most inputs take every cell that
@@ -713,7 +725,7 @@ module lpps_ecred_tb;
       // and raise the minimum of class 2 by as much, a cycle before, in and
       // after the cycle the head is decided.
       "raise_grant": begin
-        paused[1] = 1;
+        paused[1]   = 1;
         raise_cells = (LMAX == 144) ? 100 : LMAX / 2;
         fill_class(1, pool_cap[1] - raise_cells);
         measure_start = 0;
@@ -723,7 +735,7 @@ module lpps_ecred_tb;
       // gives cells back one at a time. Class 2 steps up with the returns and
       // class 3 follows once class 2 is done, so both are done after 2 R.
       "raise_pair": begin
-        paused[1] = 1;
+        paused[1]   = 1;
         raise_cells = LMAX / 2;
         fill_class(1, pool_cap[1]);
       end
@@ -836,7 +848,7 @@ module lpps_ecred_tb;
 
     if (phase == 0) begin
       raise_offset = rounds_done % 3 - 1;
-      raise_cycle = -1;
+      raise_cycle  = -1;
       round_grants = class_grants(1);
       if (in_use[1] != pool_cap[1] - raise_cells || applied_min(2) != LMAX) begin
         $error("raise_grant: round starts with class 1 at %0d cells and minimum 2 at %0d",
@@ -853,9 +865,10 @@ module lpps_ecred_tb;
       longint granted = class_grants(1) - round_grants;
       longint expect_granted = grant_first ? 1 : 0;
       int expect_min = grant_first ? LMAX : LMAX + raise_cells;
-      $display("raise_grant: raise %s the %0d-cell head, %0d granted, minimum 2 at %0d, class 1 at %0d",
-               (raise_offset < 0) ? "a cycle before" : (raise_offset == 0) ? "with" : "a cycle after",
-               raise_cells, granted, applied_min(2), in_use[1]);
+      $display(
+          "raise_grant: raise %s the %0d-cell head, %0d granted, minimum 2 at %0d, class 1 at %0d",
+          (raise_offset < 0) ? "a cycle before" : (raise_offset == 0) ? "with" : "a cycle after",
+          raise_cells, granted, applied_min(2), in_use[1]);
       if (granted != expect_granted || applied_min(2) != expect_min) begin
         $error("raise_grant: expected %0d grants and minimum 2 at %0d", expect_granted, expect_min);
         errors++;
@@ -863,7 +876,7 @@ module lpps_ecred_tb;
       if (!grant_first) begin
         pool_min[2] = LMAX;
       end else begin
-        returned_base = returned_cells[1];
+        returned_base   = returned_cells[1];
         release_left[1] = raise_cells;
       end
     end
@@ -896,15 +909,16 @@ module lpps_ecred_tb;
     end
     if (cycle == RAISE_START + 2) pool_min[3] = LMAX + raise_cells;
     if (cycle == RAISE_START + 100) begin
-      returned_base = returned_cells[1];
+      returned_base   = returned_cells[1];
       release_left[1] = 3 * raise_cells;
     end
     if (cycle > RAISE_START) begin
       done[0] = applied_min(2) == LMAX + raise_cells;
       done[1] = applied_min(3) == LMAX + raise_cells;
       if (!done[0] && applied_min(3) > LMAX && !overflow_reported) begin
-        $error("raise_pair: cycle %0d, minimums %0d and %0d, class 3 stepped before class 2 was done",
-               cycle, applied_min(2), applied_min(3));
+        $error(
+            "raise_pair: cycle %0d, minimums %0d and %0d, class 3 stepped before class 2 was done",
+            cycle, applied_min(2), applied_min(3));
         overflow_reported = 1;
         errors++;
       end
@@ -930,7 +944,7 @@ module lpps_ecred_tb;
       errors++;
     end
     if (cycle == STREAM_START) begin
-      pool_min[2] = LMAX + raise_cells;
+      pool_min[2]  = LMAX + raise_cells;
       round_grants = class_grants(0);
     end
     if (cycle == STREAM_START + STEP_BOUND && applied_min(2) != LMAX + raise_cells) begin
@@ -956,14 +970,15 @@ module lpps_ecred_tb;
         $error("raise_stream: the store is not full before the second raise");
         errors++;
       end
-      pool_min[3] = LMAX + raise_cells;
-      sink_percent = 100;
+      pool_min[3]   = LMAX + raise_cells;
+      sink_percent  = 100;
       returned_base = returned_cells[0];
     end
     if (cycle > STREAM_FULL && raise_cycle < 0 && applied_min(3) == LMAX + raise_cells) begin
       raise_cycle = int'(cycle);
-      $display("raise_stream: minimum 3 applied %0d cycles after the write, after %0d class 0 returns",
-               cycle - STREAM_FULL, returned_cells[0] - returned_base);
+      $display(
+          "raise_stream: minimum 3 applied %0d cycles after the write, after %0d class 0 returns",
+          cycle - STREAM_FULL, returned_cells[0] - returned_base);
       if (returned_cells[0] - returned_base > raise_cells + STEP_BOUND) begin
         $error("raise_stream: the raise waited for %0d returns, expected at most %0d",
                returned_cells[0] - returned_base, raise_cells + STEP_BOUND);
@@ -993,10 +1008,12 @@ module lpps_ecred_tb;
       end
       "poolmove": begin
         if (cycle == 3000) begin
-          $display("poolmove: class 1 holds %0d cells, its minimum and cap cut to %0d, class 0 minimum raised to %0d",
-                   in_use[1], LMAX, move_cells);
+          $display(
+              "poolmove: class 1 holds %0d cells, its minimum and cap cut to %0d, class 0 minimum raised to %0d",
+              in_use[1], LMAX, move_cells);
           if (in_use[1] != pool_cap[1]) begin
-            $error("poolmove: class 1 holds %0d cells, expected its cap %0d", in_use[1], pool_cap[1]);
+            $error("poolmove: class 1 holds %0d cells, expected its cap %0d", in_use[1],
+                   pool_cap[1]);
             errors++;
           end
           pool_min[1] = LMAX;
@@ -1077,8 +1094,7 @@ module lpps_ecred_tb;
 
         // Decisions from two cycles after the cut see the new cap
         if (in_use[0] > pool_cap[0] && !overflow_reported) begin
-          $error("shrink_race: class 0 holds %0d cells under a cap of %0d", in_use[0],
-                 pool_cap[0]);
+          $error("shrink_race: class 0 holds %0d cells under a cap of %0d", in_use[0], pool_cap[0]);
           overflow_reported = 1;
           errors++;
         end
@@ -1123,7 +1139,8 @@ module lpps_ecred_tb;
           longint granted = class_grants(0) - round_grants;
           longint expected = filler_ahead ? 1 : 0;
           if (granted != expected) begin
-            $error("shrink_race: %0d grants with the sink stopped, expected %0d", granted, expected);
+            $error("shrink_race: %0d grants with the sink stopped, expected %0d", granted,
+                   expected);
             errors++;
           end
           sink_percent = 100;
@@ -1214,19 +1231,22 @@ module lpps_ecred_tb;
           errors++;
         end
         if (peak_in_use[0] <= room_while_held) begin
-          $error("poolmove: class 0 never went above the %0d cells it had while class 1 held its cells",
-                 room_while_held);
+          $error(
+              "poolmove: class 0 never went above the %0d cells it had while class 1 held its cells",
+              room_while_held);
           errors++;
         end
       end
       "starve": begin
         longint expected = (run_cycles - measure_start) / (8 * LMAX);
-        $display("starve: class 2 granted %0d LMAX packets, %0d of them with the store fully claimed, class 0 %0d cells, class 1 holds %0d",
-                 measured_grants[2], full_grants, measured_cells[0], in_use[1]);
+        $display(
+            "starve: class 2 granted %0d LMAX packets, %0d of them with the store fully claimed, class 0 %0d cells, class 1 holds %0d",
+            measured_grants[2], full_grants, measured_cells[0], in_use[1]);
         if (measured_grants[2] < expected || full_grants == 0 || measured_cells[0] == 0 ||
             in_use[1] != pool_cap[1]) begin
-          $error("starve: expected at least %0d class 2 grants, some with a full store, while class 1 holds its cap %0d",
-                 expected, pool_cap[1]);
+          $error(
+              "starve: expected at least %0d class 2 grants, some with a full store, while class 1 holds its cap %0d",
+              expected, pool_cap[1]);
           errors++;
         end
       end
@@ -1260,10 +1280,10 @@ module lpps_ecred_tb;
       "shares": begin
         longint total = measured_cells[0] + measured_cells[2];
         real share = (total > 0) ? real'(measured_cells[0]) / real'(total) : 0.0;
-        $display("shares: class 0 %0d cells, class 2 %0d cells, class 0 share %0.3f", measured_cells[0],
-                 measured_cells[2], share);
-        $display("shares: output carried %0.3f cells per cycle", real'(measured_returns) /
-                 real'(run_cycles - measure_start));
+        $display("shares: class 0 %0d cells, class 2 %0d cells, class 0 share %0.3f",
+                 measured_cells[0], measured_cells[2], share);
+        $display("shares: output carried %0.3f cells per cycle",
+                 real'(measured_returns) / real'(run_cycles - measure_start));
         if (share < 0.70 || share > 0.80) begin
           $error("shares: class 0 share %0.3f outside 0.75 +- 0.05", share);
           errors++;
@@ -1339,13 +1359,13 @@ module lpps_ecred_tb;
     full_grants = 0;
     stamp = 0;
     foreach (returned_cells[class_index]) begin
-      returned_cells[class_index] = 0;
+      returned_cells[class_index]  = 0;
       measured_grants[class_index] = 0;
     end
 
     setup();
-    $display("ecred %s: %0d ports, LMAX %0d, minimums %p, caps %p, weights %p", test_name, NUM_PORTS,
-             LMAX, pool_min, pool_cap, weight);
+    $display("ecred %s: %0d ports, LMAX %0d, minimums %p, caps %p, weights %p", test_name,
+             NUM_PORTS, LMAX, pool_min, pool_cap, weight);
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       cfg_pool_min[class_index*CNT_W+:CNT_W] = CNT_W'(pool_min[class_index]);
       cfg_pool_cap[class_index*CNT_W+:CNT_W] = CNT_W'(pool_cap[class_index]);
@@ -1362,9 +1382,9 @@ module lpps_ecred_tb;
       @(posedge clk);
     end
 
-    $display("ecred %s: %0d grants checked, %0d cells granted, %0d returned", test_name,
-             grants_checked, cells_granted[0] + cells_granted[1] + cells_granted[2] + cells_granted[3],
-             cells_returned);
+    $display(
+        "ecred %s: %0d grants checked, %0d cells granted, %0d returned", test_name, grants_checked,
+        cells_granted[0] + cells_granted[1] + cells_granted[2] + cells_granted[3], cells_returned);
     check_results();
     if (grants_checked == 0) begin
       $error("no grant was checked");

@@ -121,64 +121,64 @@ module tb_lpps_ibuf;
   localparam XP_CREDITS = 2;
 
   // DUT signals
-  logic                                 clk = 1'b0;
-  logic                                 rst_n = 1'b0;
-  logic                                 s_cell_valid;
-  logic                                 s_cell_ready;
-  logic [          `LPPS_CELL_W-1:0]    s_cell_data;
-  logic                                 s_cell_first;
-  logic                                 s_cell_last;
-  logic [                PORT_W-1:0]    s_cell_dest;
-  logic [               CLASS_W-1:0]    s_cell_class;
-  logic [           `LPPS_LEN_W-1:0]    s_cell_len;
-  logic [          `LPPS_BCNT_W-1:0]    s_cell_bcnt;
-  logic                                 s_cell_err;
-  logic                                 s_cell_mcast;
-  logic [             NUM_PORTS-1:0]    s_cell_dests;
-  logic                                 m_buf_ready;
-  logic                                 m_leave_valid;
-  logic [                PORT_W-1:0]    m_leave_dest;
-  logic [               CLASS_W-1:0]    m_leave_class;
-  logic                                 m_free_valid;
-  logic                                 m_disp_valid;
-  logic                                 m_disp_ready;
-  logic [                PORT_W-1:0]    m_disp_dest;
-  logic [               CLASS_W-1:0]    m_disp_class;
-  logic [           `LPPS_LEN_W-1:0]    m_disp_len;
-  logic [               IBUF_AW-1:0]    m_disp_tag;
-  logic                                 m_disp_mcast;
-  logic [             NUM_PORTS-1:0]    m_disp_dests;
-  logic                                 s_disp_valid;
-  logic [                PORT_W-1:0]    s_disp_dest;
-  logic [               CLASS_W-1:0]    s_disp_class;
-  logic [               PLANE_W-1:0]    s_disp_plane;
-  logic [                 SEQ_W-1:0]    s_disp_seq;
-  logic [               IBUF_AW-1:0]    s_disp_tag;
-  logic                                 m_req_valid;
-  logic [                PORT_W-1:0]    m_req_dest;
-  logic [               CLASS_W-1:0]    m_req_class;
-  logic [           `LPPS_LEN_W-1:0]    m_req_len;
-  logic [               PLANE_W-1:0]    m_req_plane;
-  logic [             NUM_FLOWS-1:0]    s_grant;
-  logic [              NUM_VOQS-1:0]    m_voq_ready;
-  logic [        NUM_VOQS*CNT_W-1:0]    m_voq_cells;
-  logic [              NUM_VOQS-1:0]    m_voq_bank;
-  logic [            NUM_PLANES-1:0]    s_sched_valid;
-  logic [     NUM_PLANES*PORT_W-1:0]    s_sched_dest;
-  logic [    NUM_PLANES*CLASS_W-1:0]    s_sched_class;
-  logic [            NUM_PLANES-1:0]    s_sched_bank;
-  logic [            NUM_PLANES-1:0]    m_plane_valid;
-  logic [            NUM_PLANES-1:0]    m_plane_sop;
-  logic [     NUM_PLANES*BEAT_W-1:0]    m_plane_data;
-  logic [      NUM_PLANES*HDR_W-1:0]    m_plane_hdr;
-  logic [            NUM_PLANES-1:0]    m_plane_busy;
-  logic [                       1:0]    m_ecc_corr;
-  logic [                       1:0]    m_ecc_uncorr;
-  logic                                 m_ecc_log_valid;
-  logic [      `LPPS_ERR_KIND_W-1:0]    m_ecc_log_kind;
-  logic [      `LPPS_ERR_ADDR_W-1:0]    m_ecc_log_addr;
-  logic [       `LPPS_ERR_SYN_W-1:0]    m_ecc_log_syndrome;
-  logic [     `LPPS_ERR_TABLE_W-1:0]    m_ecc_log_table;
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic                          s_cell_valid;
+  logic                          s_cell_ready;
+  logic [      `LPPS_CELL_W-1:0] s_cell_data;
+  logic                          s_cell_first;
+  logic                          s_cell_last;
+  logic [            PORT_W-1:0] s_cell_dest;
+  logic [           CLASS_W-1:0] s_cell_class;
+  logic [       `LPPS_LEN_W-1:0] s_cell_len;
+  logic [      `LPPS_BCNT_W-1:0] s_cell_bcnt;
+  logic                          s_cell_err;
+  logic                          s_cell_mcast;
+  logic [         NUM_PORTS-1:0] s_cell_dests;
+  logic                          m_buf_ready;
+  logic                          m_leave_valid;
+  logic [            PORT_W-1:0] m_leave_dest;
+  logic [           CLASS_W-1:0] m_leave_class;
+  logic                          m_free_valid;
+  logic                          m_disp_valid;
+  logic                          m_disp_ready;
+  logic [            PORT_W-1:0] m_disp_dest;
+  logic [           CLASS_W-1:0] m_disp_class;
+  logic [       `LPPS_LEN_W-1:0] m_disp_len;
+  logic [           IBUF_AW-1:0] m_disp_tag;
+  logic                          m_disp_mcast;
+  logic [         NUM_PORTS-1:0] m_disp_dests;
+  logic                          s_disp_valid;
+  logic [            PORT_W-1:0] s_disp_dest;
+  logic [           CLASS_W-1:0] s_disp_class;
+  logic [           PLANE_W-1:0] s_disp_plane;
+  logic [             SEQ_W-1:0] s_disp_seq;
+  logic [           IBUF_AW-1:0] s_disp_tag;
+  logic                          m_req_valid;
+  logic [            PORT_W-1:0] m_req_dest;
+  logic [           CLASS_W-1:0] m_req_class;
+  logic [       `LPPS_LEN_W-1:0] m_req_len;
+  logic [           PLANE_W-1:0] m_req_plane;
+  logic [         NUM_FLOWS-1:0] s_grant;
+  logic [          NUM_VOQS-1:0] m_voq_ready;
+  logic [    NUM_VOQS*CNT_W-1:0] m_voq_cells;
+  logic [          NUM_VOQS-1:0] m_voq_bank;
+  logic [        NUM_PLANES-1:0] s_sched_valid;
+  logic [ NUM_PLANES*PORT_W-1:0] s_sched_dest;
+  logic [NUM_PLANES*CLASS_W-1:0] s_sched_class;
+  logic [        NUM_PLANES-1:0] s_sched_bank;
+  logic [        NUM_PLANES-1:0] m_plane_valid;
+  logic [        NUM_PLANES-1:0] m_plane_sop;
+  logic [ NUM_PLANES*BEAT_W-1:0] m_plane_data;
+  logic [  NUM_PLANES*HDR_W-1:0] m_plane_hdr;
+  logic [        NUM_PLANES-1:0] m_plane_busy;
+  logic [                   1:0] m_ecc_corr;
+  logic [                   1:0] m_ecc_uncorr;
+  logic                          m_ecc_log_valid;
+  logic [  `LPPS_ERR_KIND_W-1:0] m_ecc_log_kind;
+  logic [  `LPPS_ERR_ADDR_W-1:0] m_ecc_log_addr;
+  logic [   `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome;
+  logic [ `LPPS_ERR_TABLE_W-1:0] m_ecc_log_table;
 
   lpps_ibuf #(
       .NUM_PORTS  (NUM_PORTS),
@@ -188,127 +188,127 @@ module tb_lpps_ibuf;
       .LMAX       (LMAX),
       .PORT_INDEX (PORT_INDEX)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_cell_valid (s_cell_valid),
-      .s_cell_ready (s_cell_ready),
-      .s_cell_data  (s_cell_data),
-      .s_cell_first (s_cell_first),
-      .s_cell_last  (s_cell_last),
-      .s_cell_dest  (s_cell_dest),
-      .s_cell_class (s_cell_class),
-      .s_cell_len   (s_cell_len),
-      .s_cell_bcnt  (s_cell_bcnt),
-      .s_cell_err   (s_cell_err),
-      .s_cell_mcast (s_cell_mcast),
-      .s_cell_dests (s_cell_dests),
-      .m_buf_ready  (m_buf_ready),
-      .m_leave_valid(m_leave_valid),
-      .m_leave_dest (m_leave_dest),
-      .m_leave_class(m_leave_class),
-      .m_free_valid (m_free_valid),
-      .m_disp_valid (m_disp_valid),
-      .m_disp_ready (m_disp_ready),
-      .m_disp_dest  (m_disp_dest),
-      .m_disp_class (m_disp_class),
-      .m_disp_len   (m_disp_len),
-      .m_disp_tag   (m_disp_tag),
-      .m_disp_mcast (m_disp_mcast),
-      .m_disp_dests (m_disp_dests),
-      .s_disp_valid (s_disp_valid),
-      .s_disp_dest  (s_disp_dest),
-      .s_disp_class (s_disp_class),
-      .s_disp_plane (s_disp_plane),
-      .s_disp_seq   (s_disp_seq),
-      .s_disp_tag   (s_disp_tag),
-      .m_req_valid  (m_req_valid),
-      .m_req_dest   (m_req_dest),
-      .m_req_class  (m_req_class),
-      .m_req_len    (m_req_len),
-      .m_req_plane  (m_req_plane),
-      .s_grant      (s_grant),
-      .m_voq_ready  (m_voq_ready),
-      .m_voq_cells  (m_voq_cells),
-      .m_voq_bank   (m_voq_bank),
-      .s_sched_valid(s_sched_valid),
-      .s_sched_dest (s_sched_dest),
-      .s_sched_class(s_sched_class),
-      .s_sched_bank (s_sched_bank),
-      .m_plane_valid(m_plane_valid),
-      .m_plane_sop  (m_plane_sop),
-      .m_plane_data (m_plane_data),
-      .m_plane_hdr  (m_plane_hdr),
-      .m_plane_busy (m_plane_busy),
-      .m_ecc_corr   (m_ecc_corr),
-      .m_ecc_uncorr (m_ecc_uncorr),
-      .m_ecc_log_valid(m_ecc_log_valid),
-      .m_ecc_log_kind (m_ecc_log_kind),
-      .m_ecc_log_addr (m_ecc_log_addr),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_cell_valid      (s_cell_valid),
+      .s_cell_ready      (s_cell_ready),
+      .s_cell_data       (s_cell_data),
+      .s_cell_first      (s_cell_first),
+      .s_cell_last       (s_cell_last),
+      .s_cell_dest       (s_cell_dest),
+      .s_cell_class      (s_cell_class),
+      .s_cell_len        (s_cell_len),
+      .s_cell_bcnt       (s_cell_bcnt),
+      .s_cell_err        (s_cell_err),
+      .s_cell_mcast      (s_cell_mcast),
+      .s_cell_dests      (s_cell_dests),
+      .m_buf_ready       (m_buf_ready),
+      .m_leave_valid     (m_leave_valid),
+      .m_leave_dest      (m_leave_dest),
+      .m_leave_class     (m_leave_class),
+      .m_free_valid      (m_free_valid),
+      .m_disp_valid      (m_disp_valid),
+      .m_disp_ready      (m_disp_ready),
+      .m_disp_dest       (m_disp_dest),
+      .m_disp_class      (m_disp_class),
+      .m_disp_len        (m_disp_len),
+      .m_disp_tag        (m_disp_tag),
+      .m_disp_mcast      (m_disp_mcast),
+      .m_disp_dests      (m_disp_dests),
+      .s_disp_valid      (s_disp_valid),
+      .s_disp_dest       (s_disp_dest),
+      .s_disp_class      (s_disp_class),
+      .s_disp_plane      (s_disp_plane),
+      .s_disp_seq        (s_disp_seq),
+      .s_disp_tag        (s_disp_tag),
+      .m_req_valid       (m_req_valid),
+      .m_req_dest        (m_req_dest),
+      .m_req_class       (m_req_class),
+      .m_req_len         (m_req_len),
+      .m_req_plane       (m_req_plane),
+      .s_grant           (s_grant),
+      .m_voq_ready       (m_voq_ready),
+      .m_voq_cells       (m_voq_cells),
+      .m_voq_bank        (m_voq_bank),
+      .s_sched_valid     (s_sched_valid),
+      .s_sched_dest      (s_sched_dest),
+      .s_sched_class     (s_sched_class),
+      .s_sched_bank      (s_sched_bank),
+      .m_plane_valid     (m_plane_valid),
+      .m_plane_sop       (m_plane_sop),
+      .m_plane_data      (m_plane_data),
+      .m_plane_hdr       (m_plane_hdr),
+      .m_plane_busy      (m_plane_busy),
+      .m_ecc_corr        (m_ecc_corr),
+      .m_ecc_uncorr      (m_ecc_uncorr),
+      .m_ecc_log_valid   (m_ecc_log_valid),
+      .m_ecc_log_kind    (m_ecc_log_kind),
+      .m_ecc_log_addr    (m_ecc_log_addr),
       .m_ecc_log_syndrome(m_ecc_log_syndrome),
-      .m_ecc_log_table(m_ecc_log_table)
+      .m_ecc_log_table   (m_ecc_log_table)
   );
 
   always #5 clk = ~clk;
 
   // Scenario knobs
-  string       test_name;
-  int          total_packets;
-  int          max_cycles;
-  int          cell_gap_pct;
-  int          disp_stall_pct;
-  int          disp_hold_period;
-  int          disp_hold_length;
-  int          grant_delay_min;
-  int          grant_delay_max;
-  int          grant_hold_period;
-  int          grant_hold_length;
-  int          sched_idle_pct;
-  int          credit_delay_max;
-  bit          one_flow;
-  bit          single_cells;
-  bit          slot_rule;
-  bit          early_cells;
-  int          ecc_period;
-  int          table_ecc_period;
-  int          reset_period;
-  int          mcast_pct;
-  int          fanout_max;
-  bit          hold_head;
-  bit          block_grants;
+  string                  test_name;
+  int                     total_packets;
+  int                     max_cycles;
+  int                     cell_gap_pct;
+  int                     disp_stall_pct;
+  int                     disp_hold_period;
+  int                     disp_hold_length;
+  int                     grant_delay_min;
+  int                     grant_delay_max;
+  int                     grant_hold_period;
+  int                     grant_hold_length;
+  int                     sched_idle_pct;
+  int                     credit_delay_max;
+  bit                     one_flow;
+  bit                     single_cells;
+  bit                     slot_rule;
+  bit                     early_cells;
+  int                     ecc_period;
+  int                     table_ecc_period;
+  int                     reset_period;
+  int                     mcast_pct;
+  int                     fanout_max;
+  bit                     hold_head;
+  bit                     block_grants;
 
   // Model state
-  longint      cyc;
-  longint      reset_release;
-  int          errors;
-  int          free_cells;
-  int          live_copies;
-  int          offer_sent;
-  int          generated;
-  int          delivered_cells;
-  ibuf_packet  cur_packet;
-  int          cur_cell;
-  ibuf_packet  offer_q      [$];
-  ibuf_packet  req_q        [NUM_FLOWS][$];
-  ibuf_packet  voq_q        [NUM_VOQS][$];
-  int          voq_count    [NUM_VOQS];
-  longint      blackout     [NUM_VOQS];
-  bit [SEQ_W-1:0] frontier  [NUM_FLOWS];
-  bit [SEQ_W-1:0] next_seq  [NUM_FLOWS];
-  int          next_plane   [NUM_FLOWS];
-  int          outstanding  [NUM_FLOWS];
-  longint      grant_at     [NUM_FLOWS][$];
-  longint      last_grant   [NUM_FLOWS];
-  int          xp_credit    [NUM_PLANES][NUM_PORTS];
-  longint      credit_back  [NUM_PLANES][NUM_PORTS][$];
-  ibuf_packet  disp_new;
-  ibuf_packet  disp_old;
-  ibuf_packet  disp_result;
-  ibuf_packet  append_packet;
-  ibuf_packet  next_packet;
-  int          granted      [NUM_FLOWS];
-  int          held_voq;
-  bit          holding;
-  bit          grants_blocked;
+  longint                 cyc;
+  longint                 reset_release;
+  int                     errors;
+  int                     free_cells;
+  int                     live_copies;
+  int                     offer_sent;
+  int                     generated;
+  int                     delivered_cells;
+  ibuf_packet             cur_packet;
+  int                     cur_cell;
+  ibuf_packet             offer_q           [         $];
+  ibuf_packet             req_q             [ NUM_FLOWS] [        $];
+  ibuf_packet             voq_q             [  NUM_VOQS] [        $];
+  int                     voq_count         [  NUM_VOQS];
+  longint                 blackout          [  NUM_VOQS];
+  bit         [SEQ_W-1:0] frontier          [ NUM_FLOWS];
+  bit         [SEQ_W-1:0] next_seq          [ NUM_FLOWS];
+  int                     next_plane        [ NUM_FLOWS];
+  int                     outstanding       [ NUM_FLOWS];
+  longint                 grant_at          [ NUM_FLOWS] [        $];
+  longint                 last_grant        [ NUM_FLOWS];
+  int                     xp_credit         [NUM_PLANES] [NUM_PORTS];
+  longint                 credit_back       [NUM_PLANES] [NUM_PORTS] [$];
+  ibuf_packet             disp_new;
+  ibuf_packet             disp_old;
+  ibuf_packet             disp_result;
+  ibuf_packet             append_packet;
+  ibuf_packet             next_packet;
+  int                     granted           [ NUM_FLOWS];
+  int                     held_voq;
+  bit                     holding;
+  bit                     grants_blocked;
 
   typedef struct {
     longint start;
@@ -333,59 +333,59 @@ module tb_lpps_ibuf;
     int table_code;
   } expect_report_t;
 
-  expect_report_t report_expect [$];
+  expect_report_t report_expect[$];
 
   // Table codes of the cell, flow and VOQ link tables, from the interface specification
-  localparam int LINK_TABLE_CODE [3] = '{1, 4, 5};
+  localparam int LINK_TABLE_CODE[3] = '{1, 4, 5};
 
   // Read addresses at the RAM ports, and the last cell read
-  int          read_cell_seen;
-  int          link_addr_seen [3];
-  ibuf_reads   last_read_packet;
-  int          last_read_cell;
-  longint      last_read_cycle;
+  int                         read_cell_seen;
+  int                         link_addr_seen    [         3];
+  ibuf_reads                  last_read_packet;
+  int                         last_read_cell;
+  longint                     last_read_cycle;
 
-  expect_cell_t  plane_expect [NUM_PLANES][$];
-  expect_leave_t leave_expect [$];
-  bit            busy_before    [NUM_PLANES];
+  expect_cell_t               plane_expect      [NUM_PLANES] [$];
+  expect_leave_t              leave_expect      [         $];
+  bit                         busy_before       [NUM_PLANES];
 
   // Bit flips for the cell read of this cycle's decision, forced by the injection process
-  bit          inject_request;
-  logic [CODE_W-1:0] inject_flip;
-  logic [63:0] table_flip;
+  bit                         inject_request;
+  logic          [CODE_W-1:0] inject_flip;
+  logic          [      63:0] table_flip;
 
   // Coverage of the directed cases
-  int          cov_same_voq;
-  int          cov_same_voq_last;
-  int          cov_req_grant;
-  int          cov_realloc;
-  int          cov_backpressure;
-  int          cov_bank_wait;
-  int          cov_rw_cycles;
-  int          cov_seq_wrap;
-  int          cov_singles;
-  int          cov_doubles;
-  int          cov_table_errors;
-  int          cov_resets;
-  int          cov_ready_wait;
-  int          cov_req_limit;
-  int          cov_unloaded;
-  int          cov_early_offer;
-  int          cov_mcast_packets;
-  int          cov_mcast_copies;
-  int          cov_full_fanout;
-  int          cov_split_free;
-  int          cov_count_bypass;
-  int          cov_busy_checks;
-  int          cov_cell_reports;
-  int          cov_table_reports;
-  int          cov_table_corr;
-  int          cov_cell_corr;
-  int          cov_cell_uncorr;
-  int          cov_offer_depth;
-  int          cov_held_ready;
-  int          cov_held_half;
-  int          cov_ungranted_max;
+  int                         cov_same_voq;
+  int                         cov_same_voq_last;
+  int                         cov_req_grant;
+  int                         cov_realloc;
+  int                         cov_backpressure;
+  int                         cov_bank_wait;
+  int                         cov_rw_cycles;
+  int                         cov_seq_wrap;
+  int                         cov_singles;
+  int                         cov_doubles;
+  int                         cov_table_errors;
+  int                         cov_resets;
+  int                         cov_ready_wait;
+  int                         cov_req_limit;
+  int                         cov_unloaded;
+  int                         cov_early_offer;
+  int                         cov_mcast_packets;
+  int                         cov_mcast_copies;
+  int                         cov_full_fanout;
+  int                         cov_split_free;
+  int                         cov_count_bypass;
+  int                         cov_busy_checks;
+  int                         cov_cell_reports;
+  int                         cov_table_reports;
+  int                         cov_table_corr;
+  int                         cov_cell_corr;
+  int                         cov_cell_uncorr;
+  int                         cov_offer_depth;
+  int                         cov_held_ready;
+  int                         cov_held_half;
+  int                         cov_ungranted_max;
 
   function automatic int voq_index(int plane, int dest, int cls);
     return (plane * NUM_PORTS + dest) * NUM_CLASSES + cls;
@@ -418,11 +418,11 @@ module tb_lpps_ibuf;
   // Reset the model along with the DUT
   task automatic reset_model();
     cur_packet = null;
-    cur_cell = 0;
+    cur_cell   = 0;
     offer_q.delete();
-    free_cells = IBUF_CELLS;
+    free_cells  = IBUF_CELLS;
     live_copies = 0;
-    offer_sent = 0;
+    offer_sent  = 0;
     report_expect.delete();
     disp_new = null;
     disp_old = null;
@@ -430,7 +430,7 @@ module tb_lpps_ibuf;
     append_packet = null;
     leave_expect.delete();
     busy_before = '{default: 1'b0};
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       req_q[flow].delete();
       grant_at[flow].delete();
       frontier[flow] = '0;
@@ -443,7 +443,7 @@ module tb_lpps_ibuf;
     for (int voq = 0; voq < NUM_VOQS; voq++) begin
       voq_q[voq].delete();
       voq_count[voq] = 0;
-      blackout[voq] = -1;
+      blackout[voq]  = -1;
     end
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       plane_expect[plane].delete();
@@ -518,11 +518,14 @@ module tb_lpps_ibuf;
         packet.dests = (1 << NUM_PORTS) - 1;
       end else begin
         packet.dests = 0;
-        repeat ($urandom_range(fanout_max, 1)) packet.dests |= 1 << $urandom_range(NUM_PORTS - 1, 0);
+        repeat ($urandom_range(
+            fanout_max, 1
+        ))
+        packet.dests |= 1 << $urandom_range(NUM_PORTS - 1, 0);
       end
       if (one_flow) packet.dests = packet.dests | 2;
       packet.fanout = $countones(packet.dests);
-      packet.dest = $urandom_range(15, 0);
+      packet.dest   = $urandom_range(15, 0);
     end
     packet.id = generated;
     generated++;
@@ -532,15 +535,15 @@ module tb_lpps_ibuf;
   function automatic logic [HDR_W-1:0] expected_header(ibuf_packet packet, bit err);
     logic [HDR_W-1:0] hdr;
     hdr = '0;
-    hdr[`LPPS_HDR_DEST]  = packet.dest[PORT_W-1:0];
-    hdr[`LPPS_HDR_SRC]   = PORT_INDEX;
+    hdr[`LPPS_HDR_DEST] = packet.dest[PORT_W-1:0];
+    hdr[`LPPS_HDR_SRC] = PORT_INDEX;
     hdr[`LPPS_HDR_CLASS] = packet.cls[CLASS_W-1:0];
-    hdr[`LPPS_HDR_SEQ]   = packet.seq[SEQ_W-1:0];
+    hdr[`LPPS_HDR_SEQ] = packet.seq[SEQ_W-1:0];
     hdr[`LPPS_HDR_FIRST] = (packet.sent == 0);
-    hdr[`LPPS_HDR_LAST]  = (packet.sent == packet.len - 1);
-    hdr[`LPPS_HDR_LEN]   = packet.len[`LPPS_LEN_W-1:0];
-    hdr[`LPPS_HDR_BCNT]  = packet.bcnt[`LPPS_BCNT_W-1:0];
-    hdr[`LPPS_HDR_ERR]   = err;
+    hdr[`LPPS_HDR_LAST] = (packet.sent == packet.len - 1);
+    hdr[`LPPS_HDR_LEN] = packet.len[`LPPS_LEN_W-1:0];
+    hdr[`LPPS_HDR_BCNT] = packet.bcnt[`LPPS_BCNT_W-1:0];
+    hdr[`LPPS_HDR_ERR] = err;
     return hdr;
   endfunction
 
@@ -554,8 +557,8 @@ module tb_lpps_ibuf;
       bit appending;
       appending = (append_packet != null) && (append_packet.plane == plane);
       busy = appending;
-      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-        if (voq_count[plane * NUM_FLOWS + flow] != 0) begin
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+        if (voq_count[plane*NUM_FLOWS+flow] != 0) begin
           busy = 1'b1;
         end
       end
@@ -565,8 +568,12 @@ module tb_lpps_ibuf;
         end
       end
       if (m_plane_busy[plane] !== (busy_before[plane] || appending)) begin
-        fail($sformatf("plane %0d busy %b, expected %b", plane, m_plane_busy[plane],
-                       busy_before[plane] || appending));
+        fail($sformatf(
+             "plane %0d busy %b, expected %b",
+             plane,
+             m_plane_busy[plane],
+             busy_before[plane] || appending
+             ));
       end
       if (busy) begin
         cov_busy_checks++;
@@ -579,8 +586,9 @@ module tb_lpps_ibuf;
         fail($sformatf("VOQ %0d ready %b, expected %b", voq, m_voq_ready[voq], model_ready(voq)));
       end
       if (m_voq_cells[voq*CNT_W+:CNT_W] !== CNT_W'(voq_count[voq])) begin
-        fail($sformatf("VOQ %0d cells %0d, expected %0d", voq, m_voq_cells[voq*CNT_W+:CNT_W],
-                       voq_count[voq]));
+        fail($sformatf(
+             "VOQ %0d cells %0d, expected %0d", voq, m_voq_cells[voq*CNT_W+:CNT_W], voq_count[voq]
+             ));
       end
     end
 
@@ -591,17 +599,30 @@ module tb_lpps_ibuf;
       if (active) begin
         beat = int'(cyc - plane_expect[plane][0].start);
         if (m_plane_valid[plane] !== 1'b1 || m_plane_sop[plane] !== (beat == 0)) begin
-          fail($sformatf("plane %0d beat %0d: valid %b sop %b", plane, beat, m_plane_valid[plane],
-                         m_plane_sop[plane]));
+          fail($sformatf(
+               "plane %0d beat %0d: valid %b sop %b",
+               plane,
+               beat,
+               m_plane_valid[plane],
+               m_plane_sop[plane]
+               ));
         end
         if (m_plane_data[plane*BEAT_W+:BEAT_W] !== plane_expect[plane][0].data[beat*BEAT_W+:BEAT_W]) begin
-          fail($sformatf("plane %0d beat %0d data %h, expected %h", plane, beat,
-                         m_plane_data[plane*BEAT_W+:BEAT_W],
-                         plane_expect[plane][0].data[beat*BEAT_W+:BEAT_W]));
+          fail($sformatf(
+               "plane %0d beat %0d data %h, expected %h",
+               plane,
+               beat,
+               m_plane_data[plane*BEAT_W+:BEAT_W],
+               plane_expect[plane][0].data[beat*BEAT_W+:BEAT_W]
+               ));
         end
         if (beat == 0 && m_plane_hdr[plane*HDR_W+:HDR_W] !== plane_expect[plane][0].hdr) begin
-          fail($sformatf("plane %0d header %h, expected %h", plane, m_plane_hdr[plane*HDR_W+:HDR_W],
-                         plane_expect[plane][0].hdr));
+          fail($sformatf(
+               "plane %0d header %h, expected %h",
+               plane,
+               m_plane_hdr[plane*HDR_W+:HDR_W],
+               plane_expect[plane][0].hdr
+               ));
         end
         if (beat == `LPPS_BEATS_PER_CELL - 1) begin
           void'(plane_expect[plane].pop_front());
@@ -616,9 +637,16 @@ module tb_lpps_ibuf;
       if (m_leave_valid !== 1'b1 || m_leave_dest !== PORT_W'(leave_expect[0].dest) ||
           m_leave_class !== CLASS_W'(leave_expect[0].cls) ||
           m_free_valid !== leave_expect[0].free) begin
-        fail($sformatf("leave %b %0d/%0d free %b, expected %0d/%0d free %b", m_leave_valid,
-                       m_leave_dest, m_leave_class, m_free_valid, leave_expect[0].dest,
-                       leave_expect[0].cls, leave_expect[0].free));
+        fail($sformatf(
+             "leave %b %0d/%0d free %b, expected %0d/%0d free %b",
+             m_leave_valid,
+             m_leave_dest,
+             m_leave_class,
+             m_free_valid,
+             leave_expect[0].dest,
+             leave_expect[0].cls,
+             leave_expect[0].free
+             ));
       end
       if (!leave_expect[0].free) begin
         cov_split_free++;
@@ -631,8 +659,12 @@ module tb_lpps_ibuf;
     // Memory error reports: the strobes, and one log entry per cycle with an
     // uncorrectable error first and a side table before the cell store
     if (m_ecc_log_valid !== (|{m_ecc_corr, m_ecc_uncorr})) begin
-      fail($sformatf("log valid %b with corrected %b uncorrectable %b", m_ecc_log_valid,
-                     m_ecc_corr, m_ecc_uncorr));
+      fail($sformatf(
+           "log valid %b with corrected %b uncorrectable %b",
+           m_ecc_log_valid,
+           m_ecc_corr,
+           m_ecc_uncorr
+           ));
     end else if (m_ecc_log_valid) begin
       int kind;
       kind = m_ecc_uncorr[1] ? `LPPS_ERR_TABLE_UNCORR : m_ecc_uncorr[0] ? `LPPS_ERR_CELL_UNCORR :
@@ -653,7 +685,7 @@ module tb_lpps_ibuf;
     begin
       bit cell_corr;
       bit cell_uncorr;
-      cell_corr = 1'b0;
+      cell_corr   = 1'b0;
       cell_uncorr = 1'b0;
       foreach (report_expect[n]) begin
         if (report_expect[n].cycle == cyc) begin
@@ -663,10 +695,16 @@ module tb_lpps_ibuf;
             if (int'(m_ecc_log_addr) != report_expect[n].addr ||
                 int'(m_ecc_log_syndrome) != report_expect[n].syndrome ||
                 int'(m_ecc_log_table) != report_expect[n].table_code) begin
-              fail($sformatf("log kind %0d address %0h syndrome %0h table %0d, expected %0h %0h %0d",
-                             m_ecc_log_kind, m_ecc_log_addr, m_ecc_log_syndrome, m_ecc_log_table,
-                             report_expect[n].addr, report_expect[n].syndrome,
-                             report_expect[n].table_code));
+              fail($sformatf(
+                   "log kind %0d address %0h syndrome %0h table %0d, expected %0h %0h %0d",
+                   m_ecc_log_kind,
+                   m_ecc_log_addr,
+                   m_ecc_log_syndrome,
+                   m_ecc_log_table,
+                   report_expect[n].addr,
+                   report_expect[n].syndrome,
+                   report_expect[n].table_code
+                   ));
             end else if (report_expect[n].kind <= `LPPS_ERR_CELL_UNCORR) begin
               cov_cell_reports++;
             end else begin
@@ -676,8 +714,13 @@ module tb_lpps_ibuf;
         end
       end
       if (m_ecc_corr[0] !== cell_corr || m_ecc_uncorr[0] !== cell_uncorr) begin
-        fail($sformatf("cell store reports %b/%b, expected %b/%b", m_ecc_corr[0],
-                       m_ecc_uncorr[0], cell_corr, cell_uncorr));
+        fail($sformatf(
+             "cell store reports %b/%b, expected %b/%b",
+             m_ecc_corr[0],
+             m_ecc_uncorr[0],
+             cell_corr,
+             cell_uncorr
+             ));
       end
       cov_cell_corr += m_ecc_corr[0];
       cov_cell_uncorr += m_ecc_uncorr[0];
@@ -698,8 +741,9 @@ module tb_lpps_ibuf;
     if (hold_head && holding && voq_q[held_voq].size() != 0 &&
         granted[flow] > voq_q[held_voq][0].seq) begin
       if (m_voq_ready[held_voq] !== 1'b1) begin
-        fail($sformatf("held head seq %0d not ready after %0d grants", voq_q[held_voq][0].seq,
-                       granted[flow]));
+        fail($sformatf(
+             "held head seq %0d not ready after %0d grants", voq_q[held_voq][0].seq, granted[flow]
+             ));
       end
       cov_held_ready++;
       if (granted[flow] - voq_q[held_voq][0].seq == `LPPS_SEQ_HALF) begin
@@ -720,8 +764,9 @@ module tb_lpps_ibuf;
         queued += voq_q[voq].size();
         if (m_voq_ready[voq] === 1'b1 && voq_q[voq].size() != 0 &&
             voq_q[voq][0].seq >= granted[flow]) begin
-          fail($sformatf("VOQ %0d head seq %0d ready after %0d grants", voq, voq_q[voq][0].seq,
-                         granted[flow]));
+          fail($sformatf(
+               "VOQ %0d head seq %0d ready after %0d grants", voq, voq_q[voq][0].seq, granted[flow]
+               ));
         end
       end
       if (grants_blocked && queued > cov_ungranted_max) begin
@@ -768,9 +813,20 @@ module tb_lpps_ibuf;
       if (m_disp_dest !== PORT_W'(packet.dest) || m_disp_class !== CLASS_W'(packet.cls) ||
           m_disp_len !== `LPPS_LEN_W'(packet.len) || m_disp_mcast !== packet.mcast ||
           (packet.mcast && m_disp_dests !== NUM_PORTS'(remaining))) begin
-        fail($sformatf("offer %0d/%0d len %0d mcast %b dests %b, expected packet %0d %0d/%0d len %0d mcast %b dests %b",
-                       m_disp_dest, m_disp_class, m_disp_len, m_disp_mcast, m_disp_dests, packet.id,
-                       packet.dest, packet.cls, packet.len, packet.mcast, NUM_PORTS'(remaining)));
+        fail($sformatf(
+             "offer %0d/%0d len %0d mcast %b dests %b, expected packet %0d %0d/%0d len %0d mcast %b dests %b",
+             m_disp_dest,
+             m_disp_class,
+             m_disp_len,
+             m_disp_mcast,
+             m_disp_dests,
+             packet.id,
+             packet.dest,
+             packet.cls,
+             packet.len,
+             packet.mcast,
+             NUM_PORTS'(remaining)
+             ));
       end
       if (packet.mcast) begin
         cov_mcast_copies++;
@@ -804,7 +860,7 @@ module tb_lpps_ibuf;
 
       // With nothing else to request, a copy is requested in the cycle after its append
       waiting = 0;
-      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
         waiting += req_q[flow].size();
       end
       packet.request_due = -1;
@@ -816,7 +872,7 @@ module tb_lpps_ibuf;
       voq_q[voq].push_back(packet);
       voq_count[voq] += packet.len;
       packet.sent = 0;
-      packet.bad = 1'b0;
+      packet.bad  = 1'b0;
     end
 
     // Credit requests and grants
@@ -830,12 +886,23 @@ module tb_lpps_ibuf;
         ibuf_packet packet;
         packet = req_q[flow].pop_front();
         if (m_req_len !== `LPPS_LEN_W'(packet.len) || m_req_plane !== PLANE_W'(packet.plane)) begin
-          fail($sformatf("request flow %0d len %0d plane %0d, expected packet %0d len %0d plane %0d",
-                         flow, m_req_len, m_req_plane, packet.id, packet.len, packet.plane));
+          fail($sformatf(
+               "request flow %0d len %0d plane %0d, expected packet %0d len %0d plane %0d",
+               flow,
+               m_req_len,
+               m_req_plane,
+               packet.id,
+               packet.len,
+               packet.plane
+               ));
         end
         if (packet.request_due >= 0 && packet.request_due != cyc) begin
-          fail($sformatf("unloaded packet %0d requested in cycle %0d, expected %0d", packet.id, cyc,
-                         packet.request_due));
+          fail($sformatf(
+               "unloaded packet %0d requested in cycle %0d, expected %0d",
+               packet.id,
+               cyc,
+               packet.request_due
+               ));
         end
       end
       outstanding[flow]++;
@@ -858,7 +925,7 @@ module tb_lpps_ibuf;
         cov_req_grant++;
       end
     end
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       if (s_grant[flow]) begin
         frontier[flow]++;
         granted[flow]++;
@@ -876,15 +943,16 @@ module tb_lpps_ibuf;
         expect_cell_t expected;
         logic [CODE_W-1:0] flip;
         dest = int'(s_sched_dest[plane*PORT_W+:PORT_W]);
-        cls = int'(s_sched_class[plane*CLASS_W+:CLASS_W]);
-        voq = voq_index(plane, dest, cls);
+        cls  = int'(s_sched_class[plane*CLASS_W+:CLASS_W]);
+        voq  = voq_index(plane, dest, cls);
         if (voq_q[voq].size() == 0) begin
           fail($sformatf("decision for empty VOQ %0d", voq));
           continue;
         end
         packet = voq_q[voq][0];
-        if (append_packet != null &&
-            voq_index(append_packet.plane, append_packet.dest, append_packet.cls) == voq) begin
+        if (append_packet != null && voq_index(
+                append_packet.plane, append_packet.dest, append_packet.cls
+            ) == voq) begin
           cov_same_voq++;
           if (voq_q[voq].size() == 2 && packet.sent == packet.len - 1) begin
             cov_same_voq_last++;
@@ -913,29 +981,29 @@ module tb_lpps_ibuf;
         end
 
         expected.start = cyc + 2;
-        expected.hdr = expected_header(packet, packet.err || packet.bad);
-        expected.data = packet.cells[packet.sent];
+        expected.hdr   = expected_header(packet, packet.err || packet.bad);
+        expected.data  = packet.cells[packet.sent];
         if ($countones(flip) == 2) begin
           expected.data = expected.data ^ flip[`LPPS_CELL_W-1:0];
         end
         if (flip != '0) begin
-          report_expect.push_back('{cyc + 3,
-                                    ($countones(flip) == 2) ? `LPPS_ERR_CELL_UNCORR : `LPPS_ERR_CELL_CORR,
-                                    read_cell_seen, cell_syndrome(flip), 0});
+          report_expect.push_back(
+              '{cyc + 3, ($countones(flip) == 2) ? `LPPS_ERR_CELL_UNCORR : `LPPS_ERR_CELL_CORR,
+              read_cell_seen, cell_syndrome(flip), 0});
         end
         plane_expect[plane].push_back(expected);
 
         // The last of the copies to read a cell frees it
         packet.reads.count[packet.sent]++;
         leave_expect.push_back('{cyc + 2, dest, cls,
-                                 packet.reads.count[packet.sent] == packet.fanout});
+                               packet.reads.count[packet.sent] == packet.fanout});
         if (packet.mcast && last_read_packet == packet.reads && last_read_cell == packet.sent &&
             last_read_cycle == cyc - 1) begin
           cov_count_bypass++;
         end
         last_read_packet = packet.reads;
-        last_read_cell = packet.sent;
-        last_read_cycle = cyc;
+        last_read_cell   = packet.sent;
+        last_read_cycle  = cyc;
         packet.sent++;
         voq_count[voq]--;
         if (packet.sent == packet.len) begin
@@ -969,7 +1037,7 @@ module tb_lpps_ibuf;
       return 1 << (code_bit - data_width);
     end
     data_bit = 0;
-    for (position = 3; ; position++) begin
+    for (position = 3;; position++) begin
       if ((position & (position - 1)) != 0) begin
         if (data_bit == code_bit) begin
           return position;
@@ -1039,8 +1107,10 @@ module tb_lpps_ibuf;
     end
 
     // Dispatcher stand-in
-    m_disp_ready <= ($urandom_range(99, 0) >= disp_stall_pct) &&
-        !(disp_hold_period != 0 && ((cyc + 1 - reset_release) % disp_hold_period) < disp_hold_length);
+    m_disp_ready <= ($urandom_range(
+        99, 0
+    ) >= disp_stall_pct) && !(disp_hold_period != 0 &&
+                              ((cyc + 1 - reset_release) % disp_hold_period) < disp_hold_length);
     disp_result = disp_old;
     s_disp_valid <= (disp_old != null);
     if (disp_old != null) begin
@@ -1057,8 +1127,8 @@ module tb_lpps_ibuf;
     // assigned once, because Verilator 5.052 keeps only the last of the bit
     // assignments that a loop it does not unroll makes to s_grant, which the
     // initial block also assigns.
-    grants = '0;
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+    grants   = '0;
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       if (!grants_blocked && grant_at[flow].size() != 0 && grant_at[flow][0] <= cyc + 1) begin
         grants[flow] = 1'b1;
         void'(grant_at[flow].pop_front());
@@ -1081,13 +1151,13 @@ module tb_lpps_ibuf;
     s_sched_valid <= '0;
     begin
       int choices[$];
-      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
         int voq;
         voq = plane * NUM_FLOWS + flow;
         if (holding && voq == held_voq) begin
           continue;
         end
-        if (m_voq_ready[voq] && xp_credit[plane][flow / NUM_CLASSES] > 0) begin
+        if (m_voq_ready[voq] && xp_credit[plane][flow/NUM_CLASSES] > 0) begin
           choices.push_back(voq);
         end else if (m_voq_ready[voq]) begin
           cov_ready_wait++;
@@ -1095,7 +1165,7 @@ module tb_lpps_ibuf;
       end
       if (choices.size() != 0 && $urandom_range(99, 0) >= sched_idle_pct) begin
         int voq;
-        voq = choices[$urandom_range(choices.size() - 1, 0)];
+        voq = choices[$urandom_range(choices.size()-1, 0)];
         s_sched_valid[plane] <= 1'b1;
         s_sched_dest[plane*PORT_W+:PORT_W] <= PORT_W'((voq % NUM_FLOWS) / NUM_CLASSES);
         s_sched_class[plane*CLASS_W+:CLASS_W] <= CLASS_W'(voq % NUM_CLASSES);
@@ -1118,7 +1188,7 @@ module tb_lpps_ibuf;
   end
 
   // Free-and-reallocate coverage from the buffer's own strobes
-  logic            free_seen;
+  logic               free_seen;
   logic [IBUF_AW-1:0] free_seen_cell;
 
   always @(posedge clk) begin
@@ -1148,12 +1218,12 @@ module tb_lpps_ibuf;
       reset_model();
       idle_inputs();
       inject_request = 1'b0;
-      reset_release = cyc + 1;
+      reset_release  = cyc + 1;
 
       // Offer a cell from the first cycle after reset. It must wait for m_buf_ready.
       if (early_cells && generated < total_packets) begin
         cur_packet = new_packet();
-        cur_cell = 0;
+        cur_cell   = 0;
         free_cells -= cur_packet.len;
         live_copies += cur_packet.fanout;
         drive_cell();
@@ -1225,25 +1295,25 @@ module tb_lpps_ibuf;
           force dut.u_cell_store.u_link_ram.g_ecc.read_code =
               dut.u_cell_store.u_link_ram.g_ecc.u_ram.g_macros.row_rdata ^ table_flip;
           reading = dut.u_cell_store.u_link_ram.g_ecc.read_done_reg;
-          width = $bits(dut.u_cell_store.u_link_ram.wr_data);
+          width   = $bits(dut.u_cell_store.u_link_ram.wr_data);
         end
         1: begin
           force dut.u_request.u_link_ram.g_ecc.read_code =
               dut.u_request.u_link_ram.g_ecc.u_ram.g_macros.row_rdata ^ table_flip;
           reading = dut.u_request.u_link_ram.g_ecc.read_done_reg;
-          width = $bits(dut.u_request.u_link_ram.wr_data);
+          width   = $bits(dut.u_request.u_link_ram.wr_data);
         end
         default: begin
           force dut.u_voq.u_link_ram.g_ecc.read_code =
               dut.u_voq.u_link_ram.g_ecc.u_ram.g_macros.row_rdata ^ table_flip;
           reading = dut.u_voq.u_link_ram.g_ecc.read_done_reg;
-          width = $bits(dut.u_voq.u_link_ram.wr_data);
+          width   = $bits(dut.u_voq.u_link_ram.wr_data);
         end
       endcase
       if (reading) begin
         cov_table_errors++;
         report_expect.push_back('{cyc + 2, `LPPS_ERR_TABLE_CORR, link_addr_seen[table_forced],
-                                  table_syndrome(flip_bit, width), LINK_TABLE_CODE[table_forced]});
+                                table_syndrome(flip_bit, width), LINK_TABLE_CODE[table_forced]});
       end
     end
 `endif
@@ -1254,7 +1324,9 @@ module tb_lpps_ibuf;
     forever begin
       @(posedge clk);
       if (rst_n && reset_period != 0 && cyc > reset_release + 100 && generated < total_packets / 2 &&
-          $urandom_range(reset_period - 1, 0) == 0) begin
+          $urandom_range(
+              reset_period - 1, 0
+          ) == 0) begin
         cov_resets++;
         rst_n <= 1'b0;
         repeat (3) @(posedge clk);
@@ -1279,7 +1351,7 @@ module tb_lpps_ibuf;
         return 1'b0;
       end
     end
-    for (int flow = 0; flow < NUM_FLOWS; flow++) begin
+    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
       if (req_q[flow].size() != 0 || grant_at[flow].size() != 0) begin
         return 1'b0;
       end
@@ -1309,12 +1381,18 @@ module tb_lpps_ibuf;
       fail("descriptor pool not back to full");
     end
     if (cov_cell_corr != cov_singles || cov_cell_uncorr != cov_doubles) begin
-      fail($sformatf("cell store reports %0d/%0d, injected %0d/%0d", cov_cell_corr,
-                     cov_cell_uncorr, cov_singles, cov_doubles));
+      fail($sformatf(
+           "cell store reports %0d/%0d, injected %0d/%0d",
+           cov_cell_corr,
+           cov_cell_uncorr,
+           cov_singles,
+           cov_doubles
+           ));
     end
     if (cov_table_corr != cov_table_errors) begin
-      fail($sformatf("side-table corrections %0d, injected into reads %0d", cov_table_corr,
-                     cov_table_errors));
+      fail($sformatf(
+           "side-table corrections %0d, injected into reads %0d", cov_table_corr, cov_table_errors
+           ));
     end
     if (live_copies != 0 || offer_q.size() != 0) begin
       fail($sformatf("%0d copies and %0d packets still in the model", live_copies, offer_q.size()));
@@ -1353,7 +1431,7 @@ module tb_lpps_ibuf;
     case (test_name)
       "random": ;
       "mcast": begin
-        mcast_pct = 40;
+        mcast_pct  = 40;
         fanout_max = NUM_PORTS;
       end
       "mcast_same": begin
@@ -1440,7 +1518,7 @@ module tb_lpps_ibuf;
         early_cells = 1'b1;
         mcast_pct = 20;
       end
-      default: $fatal(1, "unknown test %s", test_name);
+      default:  $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("PACKETS=%d", total_packets));
     held_voq = voq_index(0, 1, 2);
@@ -1468,8 +1546,8 @@ module tb_lpps_ibuf;
     while (!all_done()) begin
       @(posedge clk);
       if (cyc > max_cycles) begin
-        $display("TEST FAILED: watchdog at cycle %0d, %0d of %0d packets generated", cyc, generated,
-                 total_packets);
+        $display("TEST FAILED: watchdog at cycle %0d, %0d of %0d packets generated", cyc,
+                 generated, total_packets);
         $fatal(1, "watchdog");
       end
     end

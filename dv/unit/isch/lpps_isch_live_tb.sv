@@ -15,17 +15,17 @@ module lpps_isch_live_tb;
 
   logic                                   clk;
   logic                                   rst_n;
-  logic [             `LPPS_PHASE_W-1:0]  slot_phase;
-  logic [    NUM_CLASSES*WEIGHT_W-1:0]    cfg_weight;
-  logic [   NUM_PORTS*NUM_CLASSES-1:0]    voq_ready  [NUM_PLANES];
+  logic [              `LPPS_PHASE_W-1:0] slot_phase;
+  logic [       NUM_CLASSES*WEIGHT_W-1:0] cfg_weight;
+  logic [      NUM_PORTS*NUM_CLASSES-1:0] voq_ready  [NUM_PLANES];
   logic [NUM_PORTS*NUM_CLASSES*CNT_W-1:0] voq_cells  [NUM_PLANES];
-  logic [   NUM_PORTS*NUM_CLASSES-1:0]    voq_bank   [NUM_PLANES];
+  logic [      NUM_PORTS*NUM_CLASSES-1:0] voq_bank   [NUM_PLANES];
   logic                                   lane_up    [NUM_PLANES];
   logic                                   lane_room  [NUM_PLANES];
-  logic [       NUM_PORTS*COUNT_W-1:0]    take       [NUM_PLANES];
+  logic [          NUM_PORTS*COUNT_W-1:0] take       [NUM_PLANES];
   logic                                   sched_valid[NUM_PLANES];
-  logic [            `LPPS_PORT_W-1:0]    sched_dest [NUM_PLANES];
-  logic [           `LPPS_CLASS_W-1:0]    sched_class[NUM_PLANES];
+  logic [               `LPPS_PORT_W-1:0] sched_dest [NUM_PLANES];
+  logic [              `LPPS_CLASS_W-1:0] sched_class[NUM_PLANES];
   logic                                   sched_bank [NUM_PLANES];
 
   lpps_slot_phase u_slot_phase (
@@ -128,7 +128,7 @@ module lpps_isch_live_tb;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          ready_now[plane][port][class_index] = queued[plane][port][class_index] > 0;
+          ready_now[plane][port][class_index]  = queued[plane][port][class_index] > 0;
           queued_now[plane][port][class_index] = queued[plane][port][class_index];
           voq_bank[plane][port*NUM_CLASSES+class_index] <= 1'b0;
           voq_ready[plane][port*NUM_CLASSES+class_index] <= ready_now[plane][port][class_index];
@@ -187,10 +187,10 @@ module lpps_isch_live_tb;
       end
 
       if (phase == phase_of(plane, -1)) begin
-        bit ready_sample[NUM_PORTS][NUM_CLASSES];
+        bit ready_sample [NUM_PORTS][NUM_CLASSES];
         int queued_sample[NUM_PORTS][NUM_CLASSES];
         foreach (ready_sample[port, class_index]) begin
-          ready_sample[port][class_index] = ready_now[plane][port][class_index];
+          ready_sample[port][class_index]  = ready_now[plane][port][class_index];
           queued_sample[port][class_index] = queued_now[plane][port][class_index];
           if (ready_sample[port][class_index] && room_now[plane] && !room_ok[port]) full_slots++;
         end
@@ -204,7 +204,7 @@ module lpps_isch_live_tb;
           if (model[plane].eligible[port][class_index]) any_eligible = 1;
         end
         expect_valid[plane] = model[plane].decide(weight, dest, chosen);
-        expect_dest[plane] = dest;
+        expect_dest[plane]  = dest;
         expect_class[plane] = chosen;
         if (any_eligible) eligible_slots++;
         if (expect_valid[plane]) busy_slots++;
@@ -241,7 +241,7 @@ module lpps_isch_live_tb;
         end
       end
       last_valid[plane] = sched_valid[plane];
-      last_dest[plane] = int'(sched_dest[plane]);
+      last_dest[plane]  = int'(sched_dest[plane]);
       last_class[plane] = int'(sched_class[plane]);
     end
 
@@ -249,7 +249,7 @@ module lpps_isch_live_tb;
     if (cycle < run_cycles) begin
       for (int plane = 0; plane < NUM_PLANES; plane++) begin
         if (phase == phase_of(plane, 1) && $urandom_range(99) < arrival_percent) begin
-          queued[plane][$urandom_range(NUM_PORTS - 1)][$urandom_range(NUM_CLASSES - 1)]++;
+          queued[plane][$urandom_range(NUM_PORTS-1)][$urandom_range(NUM_CLASSES-1)]++;
           arrived++;
         end
       end
@@ -278,8 +278,9 @@ module lpps_isch_live_tb;
       if (up_now[plane] && !up_next) far_session(plane);
       if (up_now[plane] && cycle >= freeze_until) begin
         for (int port = 0; port < NUM_PORTS; port++) begin
-          if (xp_cells[plane][port] > 0 && $urandom_range(99) < take_percent &&
-              !(output_stopped[port] && cycle < run_cycles)) begin
+          if (xp_cells[plane][port] > 0 && $urandom_range(
+                  99
+              ) < take_percent && !(output_stopped[port] && cycle < run_cycles)) begin
             xp_cells[plane][port]--;
             take_far[plane][port] = (take_far[plane][port] + 1) % COUNT_MOD;
           end
@@ -311,7 +312,7 @@ module lpps_isch_live_tb;
       room_now[plane] = up_now[plane] && ($urandom_range(99) < room_percent);
       up_before[plane] = up_now[plane];
       up_now[plane] = up_next;
-      lane_up[plane] <= up_next;
+      lane_up[plane]   <= up_next;
       lane_room[plane] <= room_now[plane];
     end
 
@@ -352,7 +353,7 @@ module lpps_isch_live_tb;
     freeze_until = 2000;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        queued[plane][port][port % NUM_CLASSES] = 3 * COUNT_MOD;
+        queued[plane][port][port%NUM_CLASSES] = 3 * COUNT_MOD;
         arrived += 3 * COUNT_MOD;
       end
     end
@@ -371,7 +372,7 @@ module lpps_isch_live_tb;
   // lane pair stays down for at least its quiet time of 64 cycles.
   task automatic setup_down();
     setup_random();
-    down_every = 1500;
+    down_every  = 1500;
     down_length = $urandom_range(64, 200);
   endtask
 
@@ -416,9 +417,10 @@ module lpps_isch_live_tb;
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       cfg_weight[class_index*WEIGHT_W+:WEIGHT_W] = WEIGHT_W'(weight[class_index]);
     end
-    $display("isch live %s: %0d ports, arrivals %0d%%, takes %0d%%, stalls %0d%%, lane room %0d%%, delay %0d",
-             test_name, NUM_PORTS, arrival_percent, take_percent, stall_percent, room_percent,
-             take_delay);
+    $display(
+        "isch live %s: %0d ports, arrivals %0d%%, takes %0d%%, stalls %0d%%, lane room %0d%%, delay %0d",
+        test_name, NUM_PORTS, arrival_percent, take_percent, stall_percent, room_percent,
+        take_delay);
     drive_inputs();
 
     repeat (3) @(posedge clk);

@@ -43,8 +43,8 @@ package lpps_isch_tb_pkg;
       end
     endfunction
 
-    function void take_sample(bit ready[NUM_PORTS][NUM_CLASSES],
-                              int queued[NUM_PORTS][NUM_CLASSES], bit credit_ok[NUM_PORTS]);
+    function void take_sample(bit ready[NUM_PORTS][NUM_CLASSES], int queued[NUM_PORTS][NUM_CLASSES],
+                              bit credit_ok[NUM_PORTS]);
       foreach (eligible[port, class_index]) begin
         eligible[port][class_index] = ready[port][class_index] && credit_ok[port];
         cells[port][class_index] = queued[port][class_index];
@@ -69,7 +69,7 @@ package lpps_isch_tb_pkg;
 
     function bit decide(int weight[NUM_CLASSES], output int dest, output int chosen);
       bit any = 0;
-      dest = -1;
+      dest   = -1;
       chosen = -1;
 
       // A primary VOQ that shows no cells loses its quota
@@ -126,18 +126,18 @@ module lpps_isch_tb;
   localparam int CREDIT_LATENCY = 4;
   localparam int MAX_CYCLES = 400000;
 
-  logic                                     clk;
-  logic                                     rst_n;
-  logic [               `LPPS_PHASE_W-1:0]  slot_phase;
-  logic [      NUM_CLASSES*WEIGHT_W-1:0]    cfg_weight;
-  logic [   NUM_PORTS*NUM_CLASSES-1:0]      voq_ready  [NUM_PLANES];
-  logic [NUM_PORTS*NUM_CLASSES*CNT_W-1:0]   voq_cells  [NUM_PLANES];
-  logic [   NUM_PORTS*NUM_CLASSES-1:0]      voq_bank   [NUM_PLANES];
-  logic [               NUM_PORTS-1:0]      credit     [NUM_PLANES];
-  logic                                     sched_valid[NUM_PLANES];
-  logic [            `LPPS_PORT_W-1:0]      sched_dest [NUM_PLANES];
-  logic [           `LPPS_CLASS_W-1:0]      sched_class[NUM_PLANES];
-  logic                                     sched_bank [NUM_PLANES];
+  logic                                   clk;
+  logic                                   rst_n;
+  logic [              `LPPS_PHASE_W-1:0] slot_phase;
+  logic [       NUM_CLASSES*WEIGHT_W-1:0] cfg_weight;
+  logic [      NUM_PORTS*NUM_CLASSES-1:0] voq_ready  [NUM_PLANES];
+  logic [NUM_PORTS*NUM_CLASSES*CNT_W-1:0] voq_cells  [NUM_PLANES];
+  logic [      NUM_PORTS*NUM_CLASSES-1:0] voq_bank   [NUM_PLANES];
+  logic [                  NUM_PORTS-1:0] credit     [NUM_PLANES];
+  logic                                   sched_valid[NUM_PLANES];
+  logic [               `LPPS_PORT_W-1:0] sched_dest [NUM_PLANES];
+  logic [              `LPPS_CLASS_W-1:0] sched_class[NUM_PLANES];
+  logic                                   sched_bank [NUM_PLANES];
 
   lpps_slot_phase u_slot_phase (
       .clk       (clk),
@@ -229,9 +229,9 @@ module lpps_isch_tb;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          ready_now[plane][port][class_index] = credited[plane][port][class_index] > 0;
+          ready_now[plane][port][class_index]  = credited[plane][port][class_index] > 0;
           queued_now[plane][port][class_index] = queued[plane][port][class_index];
-          bank_now[plane][port][class_index] = 1'($urandom_range(1));
+          bank_now[plane][port][class_index]   = 1'($urandom_range(1));
           voq_bank[plane][port*NUM_CLASSES+class_index] <= bank_now[plane][port][class_index];
           voq_ready[plane][port*NUM_CLASSES+class_index] <= ready_now[plane][port][class_index];
           voq_cells[plane][(port*NUM_CLASSES+class_index)*CNT_W+:CNT_W] <=
@@ -268,7 +268,8 @@ module lpps_isch_tb;
       if (expect_valid[plane]) begin
         decisions_checked++;
         class_sent[expect_class[plane]]++;
-        if (plane == 0) sequence_log.push_back(expect_dest[plane] * NUM_CLASSES + expect_class[plane]);
+        if (plane == 0)
+          sequence_log.push_back(expect_dest[plane] * NUM_CLASSES + expect_class[plane]);
       end
       expect_valid[plane] = 0;
 
@@ -278,11 +279,11 @@ module lpps_isch_tb;
         model_credits[plane][port] += int'(credit[plane][port]);
       end
       if (phase == phase_of(plane, -1)) begin
-        bit ready_sample[NUM_PORTS][NUM_CLASSES];
-        int queued_sample[NUM_PORTS][NUM_CLASSES];
+        bit ready_sample [NUM_PORTS] [NUM_CLASSES];
+        int queued_sample[NUM_PORTS] [NUM_CLASSES];
         bit credit_sample[NUM_PORTS];
         foreach (ready_sample[port, class_index]) begin
-          ready_sample[port][class_index] = ready_now[plane][port][class_index];
+          ready_sample[port][class_index]  = ready_now[plane][port][class_index];
           queued_sample[port][class_index] = queued_now[plane][port][class_index];
         end
         foreach (credit_sample[port]) credit_sample[port] = credit_now[plane][port];
@@ -299,7 +300,7 @@ module lpps_isch_tb;
           if (model[plane].eligible[port][class_index]) any_eligible = 1;
         end
         expect_valid[plane] = model[plane].decide(weight, dest, chosen);
-        expect_dest[plane] = dest;
+        expect_dest[plane]  = dest;
         expect_class[plane] = chosen;
         if (expect_valid[plane]) expect_bank[plane] = bank_sample[plane][dest][chosen];
         if (any_eligible) eligible_slots++;
@@ -326,7 +327,7 @@ module lpps_isch_tb;
         end
       end
       last_valid[plane] = sched_valid[plane];
-      last_dest[plane] = int'(sched_dest[plane]);
+      last_dest[plane]  = int'(sched_dest[plane]);
       last_class[plane] = int'(sched_class[plane]);
       if (sched_valid[plane]) begin
         credit_due[plane][int'(sched_dest[plane])].push_back(int'(cycle) + CREDIT_LATENCY);
@@ -356,8 +357,9 @@ module lpps_isch_tb;
         for (int port = 0; port < NUM_PORTS; port++) begin
           for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
             int uncredited = queued[plane][port][class_index] - credited[plane][port][class_index];
-            if (uncredited > 0 && ($urandom_range(999) < credit_percent * 2 || cycle >= run_cycles))
-            begin
+            if (uncredited > 0 && ($urandom_range(
+                    999
+                ) < credit_percent * 2 || cycle >= run_cycles)) begin
               credited[plane][port][class_index] += $urandom_range(1, uncredited);
             end
           end
@@ -385,13 +387,13 @@ module lpps_isch_tb;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
       model[plane].reset();
       expect_valid[plane] = 0;
-      last_valid[plane] = 0;
+      last_valid[plane]   = 0;
       for (int port = 0; port < NUM_PORTS; port++) begin
         model_credits[plane][port] = 2;
         credit_due[plane][port].delete();
         credit[plane][port] <= 1'b0;
         for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-          queued[plane][port][class_index] = 0;
+          queued[plane][port][class_index]   = 0;
           credited[plane][port][class_index] = 0;
         end
       end

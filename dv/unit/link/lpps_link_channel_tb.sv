@@ -19,8 +19,8 @@ module lpps_link_channel_tb;
     for (int word = 0; word < FLITS * BEAT_W / 32; word++) frame.data[word*32+:32] = $urandom();
     for (int word = 0; word < 5; word++) frame.side[word*32+:32] = $urandom();
     frame.side[`LPPS_LF_TYPE] = kind;
-    frame.side[`LPPS_LF_NAK] = nak;
-    frame.side[`LPPS_LF_CRC] = frame_crc(frame.data, frame.side);
+    frame.side[`LPPS_LF_NAK]  = nak;
+    frame.side[`LPPS_LF_CRC]  = frame_crc(frame.data, frame.side);
     return frame;
   endfunction
 
@@ -88,8 +88,18 @@ module lpps_link_channel_tb;
   endtask
 
   task automatic test_directed();
-    field_t fields[$] = '{FIELD_DATA, FIELD_HDR, FIELD_SEQ, FIELD_ACK, FIELD_NAK, FIELD_TYPE,
-                          FIELD_SEEN, FIELD_CRC, FIELD_EMPTY, FIELD_TAKE};
+    field_t fields[$] = '{
+        FIELD_DATA,
+        FIELD_HDR,
+        FIELD_SEQ,
+        FIELD_ACK,
+        FIELD_NAK,
+        FIELD_TYPE,
+        FIELD_SEEN,
+        FIELD_CRC,
+        FIELD_EMPTY,
+        FIELD_TAKE
+    };
     foreach (fields[field_index]) begin
       link_channel channel = new(latency);
       link_frame frames[$];
@@ -107,18 +117,24 @@ module lpps_link_channel_tb;
         bit [FLITS*BEAT_W-1:0] data_diff = received[index].data ^ frames[index].data;
         int flips = $countones(side_diff) + $countones(data_diff);
         if (index != target) begin
-          if (flips != 0) fail($sformatf("directed %s: frame %0d hit", fields[field_index].name(), index));
+          if (flips != 0)
+            fail($sformatf("directed %s: frame %0d hit", fields[field_index].name(), index));
         end else begin
-          if (flips != 1) fail($sformatf("directed %s: %0d bits flipped", fields[field_index].name(), flips));
-          if (received[index].crc_good()) fail($sformatf("directed %s: CRC still good", fields[field_index].name()));
+          if (flips != 1)
+            fail($sformatf("directed %s: %0d bits flipped", fields[field_index].name(), flips));
+          if (received[index].crc_good())
+            fail($sformatf("directed %s: CRC still good", fields[field_index].name()));
           if (fields[field_index] == FIELD_DATA) begin
             if (data_diff == '0) fail("directed data: no data bit flipped");
           end else begin
             for (int side_index = 0; side_index < `LPPS_LINK_FRAME_SIDE_W; side_index++) begin
               if (side_diff[side_index] && !in_field(fields[field_index], side_index))
-                fail($sformatf("directed %s: sideband bit %0d flipped", fields[field_index].name(), side_index));
+                fail($sformatf(
+                     "directed %s: sideband bit %0d flipped", fields[field_index].name(), side_index
+                     ));
             end
-            if (side_diff == '0) fail($sformatf("directed %s: no sideband bit flipped", fields[field_index].name()));
+            if (side_diff == '0)
+              fail($sformatf("directed %s: no sideband bit flipped", fields[field_index].name()));
           end
         end
       end
@@ -140,7 +156,8 @@ module lpps_link_channel_tb;
     foreach (received[index]) begin
       bit changed = received[index].data != frames[index].data
           || received[index].side != frames[index].side;
-      if (changed == received[index].crc_good()) fail($sformatf("rate: frame %0d CRC verdict", index));
+      if (changed == received[index].crc_good())
+        fail($sformatf("rate: frame %0d CRC verdict", index));
       if (changed) bad++;
     end
     $display("rate: %0d of %0d frames hit, %0d counted", bad, frames.size(), channel.corrupted);
@@ -185,8 +202,8 @@ module lpps_link_channel_tb;
     if (!$value$plusargs("LAT=%d", latency)) latency = $urandom_range(1, `LPPS_LINK_LAT_MAX);
     $display("lpps_link_channel_tb: latency %0d", latency);
     if (!crc_self_test()) begin
-      fail($sformatf("CRC-32C of \"123456789\" is %h, expected e3069283",
-                     crc32c_string("123456789")));
+      fail($sformatf("CRC-32C of \"123456789\" is %h, expected e3069283", crc32c_string("123456789")
+           ));
     end
     if (crc32c_string("") != 32'h0) fail("CRC-32C of the empty string");
     test_clean();

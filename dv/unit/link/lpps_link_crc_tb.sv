@@ -94,8 +94,14 @@ module lpps_link_crc_tb;
       if (crc_byte != reference(crc_in, {160'd0, data_byte}, 1)) fail("8-bit leaf");
       if (crc_check != reference(crc_in, {96'd0, data_check}, 9)) fail("72-bit leaf");
       if (crc_flit != reference(crc_in, data_flit, FLIT_BYTES)) begin
-        fail($sformatf("168-bit leaf: %h from %h, expected %h", crc_flit, crc_in,
-                       reference(crc_in, data_flit, FLIT_BYTES)));
+        fail($sformatf(
+             "168-bit leaf: %h from %h, expected %h",
+             crc_flit,
+             crc_in,
+             reference(
+                 crc_in, data_flit, FLIT_BYTES
+             )
+             ));
       end
     end
     repeat (200) check_frame();

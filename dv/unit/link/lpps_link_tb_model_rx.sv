@@ -11,13 +11,13 @@ module lpps_link_tb_model_rx #(
     input  logic                          s_phy_up,
     input  logic                          s_phy_valid,
     input  logic [      `LPPS_BEAT_W-1:0] s_phy_data,
-    input  logic [  `LPPS_LINK_SIDE_W-1:0] s_phy_side,
+    input  logic [ `LPPS_LINK_SIDE_W-1:0] s_phy_side,
     output logic                          m_valid,
     output logic                          m_sop,
     output logic [      `LPPS_BEAT_W-1:0] m_data,
     output logic [       `LPPS_HDR_W-1:0] m_hdr,
     output logic                          m_live_valid,
-    output logic [  `LPPS_LINK_TAKE_W-1:0] m_live_take,
+    output logic [ `LPPS_LINK_TAKE_W-1:0] m_live_take,
     output logic                          m_live_empty,
     output logic [`LPPS_LANE_STATE_W-1:0] m_lane_state,
     output logic [  `LPPS_LINK_SEQ_W-1:0] m_rx_expect,
@@ -87,7 +87,7 @@ module lpps_link_tb_model_rx #(
         skip = 0;
       end else begin
         if (count == 0) begin
-          collecting = new();
+          collecting   = new();
           drop_current = 0;
         end
         collecting.set_flit(count, '{1'b1, s_phy_data, s_phy_side});
@@ -158,7 +158,7 @@ module lpps_link_tb_model_rx #(
       end
       if (state != `LPPS_LANE_UP) begin
         expect_seq = 0;
-        nak_state = 0;
+        nak_state  = 0;
         fifo_data.delete();
         fifo_hdr.delete();
         // The frame being collected is dropped, and the flit count keeps
@@ -169,14 +169,14 @@ module lpps_link_tb_model_rx #(
       // Release at the die's phase; slot_phase is the phase of this cycle
       if (out_beat < 4) begin
         m_valid <= 1'b1;
-        m_data <= out_data[out_beat*`LPPS_BEAT_W+:`LPPS_BEAT_W];
+        m_data  <= out_data[out_beat*`LPPS_BEAT_W+:`LPPS_BEAT_W];
         out_beat++;
       end else if ((slot_phase + 1) % 4 == RELEASE_PHASE && fifo_data.size() > 0) begin
         out_data = fifo_data.pop_front();
         m_valid <= 1'b1;
-        m_sop <= 1'b1;
-        m_hdr <= fifo_hdr.pop_front();
-        m_data <= out_data[`LPPS_BEAT_W-1:0];
+        m_sop   <= 1'b1;
+        m_hdr   <= fifo_hdr.pop_front();
+        m_data  <= out_data[`LPPS_BEAT_W-1:0];
         out_beat = 1;
       end
 

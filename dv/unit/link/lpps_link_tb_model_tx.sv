@@ -4,7 +4,7 @@
 
 module lpps_link_tb_model_tx #(
     parameter int FRAME_PHASE = 0,
-    parameter int CARRY_LIVE = 1
+    parameter int CARRY_LIVE  = 1
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -13,7 +13,7 @@ module lpps_link_tb_model_tx #(
     input  logic [      `LPPS_BEAT_W-1:0] s_data,
     input  logic [       `LPPS_HDR_W-1:0] s_hdr,
     output logic                          m_room,
-    input  logic [  `LPPS_LINK_TAKE_W-1:0] s_live_take,
+    input  logic [ `LPPS_LINK_TAKE_W-1:0] s_live_take,
     input  logic                          s_live_empty,
     input  logic [`LPPS_LANE_STATE_W-1:0] s_lane_state,
     input  logic                          s_hold,
@@ -33,7 +33,7 @@ module lpps_link_tb_model_tx #(
     input  logic                          s_phy_up,
     output logic                          m_phy_valid,
     output logic [      `LPPS_BEAT_W-1:0] m_phy_data,
-    output logic [  `LPPS_LINK_SIDE_W-1:0] m_phy_side
+    output logic [ `LPPS_LINK_SIDE_W-1:0] m_phy_side
 );
 
   import lpps_link_tb_pkg::*;
@@ -64,9 +64,9 @@ module lpps_link_tb_model_tx #(
   int entry;
   bit is_cell;
 
-  assign m_ecc_corr = 1'b0;
+  assign m_ecc_corr   = 1'b0;
   assign m_ecc_uncorr = 1'b0;
-  assign m_ecc_fatal = 1'b0;
+  assign m_ecc_fatal  = 1'b0;
 
   function automatic bit [`LPPS_CELL_W-1:0] frame_data();
     return is_cell ? ring_data[entry] : '0;
@@ -99,13 +99,13 @@ module lpps_link_tb_model_tx #(
       m_phy_side <= '0;
     end else begin
       phase = (phase + 1) % 4;
-      flit = (phase - FRAME_PHASE + 4) % 4;
+      flit  = (phase - FRAME_PHASE + 4) % 4;
 
       // Beats into the ring
       if (s_valid && s_sop) begin
         write_active = up;
-        write_entry = next_write % DEPTH;
-        write_beat = 0;
+        write_entry  = next_write % DEPTH;
+        write_beat   = 0;
         if (up) next_write++;
       end
       if (s_valid && write_active) begin
@@ -187,20 +187,20 @@ module lpps_link_tb_model_tx #(
         nak_request = 0;
       end
 
-      m_room <= up && 8'(next_write - oldest) <= DEPTH - 2;
+      m_room  <= up && 8'(next_write - oldest) <= DEPTH - 2;
       m_acked <= oldest == next_write;
       // Flits leave from a frame start on, and stop while the PHY is down
       if (!s_phy_up) running = 0;
       else if (flit == 0) running = 1;
       m_phy_valid <= lane_valid[1] && s_phy_up;
-      m_phy_data <= lane_data[1];
-      m_phy_side <= lane_side[1];
+      m_phy_data  <= lane_data[1];
+      m_phy_side  <= lane_side[1];
       lane_valid[1] = lane_valid[0];
-      lane_data[1] = lane_data[0];
-      lane_side[1] = lane_side[0];
+      lane_data[1]  = lane_data[0];
+      lane_side[1]  = lane_side[0];
       lane_valid[0] = running;
-      lane_data[0] = frame_data() >> (flit * `LPPS_BEAT_W);
-      lane_side[0] = side >> (flit * `LPPS_LINK_SIDE_W);
+      lane_data[0]  = frame_data() >> (flit * `LPPS_BEAT_W);
+      lane_side[0]  = side >> (flit * `LPPS_LINK_SIDE_W);
     end
   end
 

@@ -187,7 +187,7 @@ package lpps_link_tb_pkg;
         cell_part = 0;
         if (!hunt) begin
           skip = 0;
-          bad = 0;
+          bad  = 0;
         end
         return;
       end
@@ -210,11 +210,11 @@ package lpps_link_tb_pkg;
         if (hunt) begin
           bit good = frame.crc_good();
           slip = !good && bad;
-          bad = !good && !bad;
+          bad  = !good && !bad;
         end
       end
       if (!hunt) begin
-        bad = 0;
+        bad  = 0;
         slip = 0;
       end
       skip = slip;
@@ -224,13 +224,13 @@ package lpps_link_tb_pkg;
   // Cell with its payload filled from $urandom, which is far cheaper than
   // randomize() in Verilator
   class link_cell;
-    bit [`LPPS_CELL_W-1:0] payload;
-    hdr_t                  header;
-    int                    id;
-    int                    epoch;
-    int                    decide_cycle;
-    bit                    doomed;
-    bit                    lane_idle;
+    bit   [`LPPS_CELL_W-1:0] payload;
+    hdr_t                    header;
+    int                      id;
+    int                      epoch;
+    int                      decide_cycle;
+    bit                      doomed;
+    bit                      lane_idle;
 
     function new(int id, int epoch, int decide_cycle);
       this.id           = id;
@@ -276,33 +276,33 @@ package lpps_link_tb_pkg;
   // transmitter cycle and the receiver side deliver() once per receiver
   // cycle, alternately.
   class link_channel;
-    int          latency;
-    flit_t       line[$];
-    flit_t       mailbox;
+    int                   latency;
+    flit_t                line              [$];
+    flit_t                mailbox;
 
     // Error settings
-    int          rate_ppm;
-    int          burst_left;
-    bit          corrupt_all;
-    int          lose_left;
-    int          lose_type;
-    field_t      directed_field;
-    int          directed_type;
-    bit          directed_nak_only;
-    int          directed_pending;
+    int                   rate_ppm;
+    int                   burst_left;
+    bit                   corrupt_all;
+    int                   lose_left;
+    int                   lose_type;
+    field_t               directed_field;
+    int                   directed_type;
+    bit                   directed_nak_only;
+    int                   directed_pending;
 
     // Frame being carried
-    int          flit_index;
-    bit [FRAME_W-1:0] mask;
-    bit          frame_lost;
-    bit          frame_nak;
+    int                   flit_index;
+    bit     [FRAME_W-1:0] mask;
+    bit                   frame_lost;
+    bit                   frame_nak;
 
     // Counts
-    int          frames;
-    int          corrupted;
-    int          lost;
-    int          naks_hit;
-    int          directed_done;
+    int                   frames;
+    int                   corrupted;
+    int                   lost;
+    int                   naks_hit;
+    int                   directed_done;
 
     function new(int latency);
       flit_t idle = '0;
@@ -344,11 +344,12 @@ package lpps_link_tb_pkg;
         directed_done++;
         mask[field_bit(directed_field)] = 1'b1;
         hit = 1'b1;
-      end else if (corrupt_all || burst_left > 0
-                   || (rate_ppm > 0 && $urandom_range(0, 999999) < rate_ppm)) begin
+      end else if (corrupt_all || burst_left > 0 || (rate_ppm > 0 && $urandom_range(
+              0, 999999
+          ) < rate_ppm)) begin
         int flips = $urandom_range(1, 3);
         if (burst_left > 0) burst_left--;
-        for (int index = 0; index < flips; index++) mask[$urandom_range(0, FRAME_W - 1)] = 1'b1;
+        for (int index = 0; index < flips; index++) mask[$urandom_range(0, FRAME_W-1)] = 1'b1;
         hit = 1'b1;
       end
       if (hit) begin

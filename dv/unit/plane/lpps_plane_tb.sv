@@ -27,25 +27,25 @@ module lpps_plane_tb;
   localparam int ENTER_PHASE = (PLANE_INDEX + 3) % 4;
   localparam int WATCHDOG_CYCLES = 400000;
 
-  logic                          clk = 1'b0;
-  logic                          rst_n = 1'b0;
-  logic                          s_flush;
-  logic [                NP-1:0] s_out_room;
-  logic [     NP*NP*COUNT_W-1:0] m_take;
-  logic [                NP-1:0] m_ecc_corr;
-  logic [                NP-1:0] m_ecc_uncorr;
-  logic [                NP-1:0] m_ecc_fatal;
-  logic [     `LPPS_PHASE_W-1:0] slot_phase;
-  logic [                NP-1:0] s_valid;
-  logic [                NP-1:0] s_sop;
-  logic [   NP*`LPPS_BEAT_W-1:0] s_data;
-  logic [    NP*`LPPS_HDR_W-1:0] s_hdr;
-  logic [             NP*NP-1:0] m_credit;
-  logic [                NP-1:0] m_valid;
-  logic [                NP-1:0] m_sop;
-  logic [   NP*`LPPS_BEAT_W-1:0] m_data;
-  logic [    NP*`LPPS_HDR_W-1:0] m_hdr;
-  logic                          m_empty;
+  logic                       clk = 1'b0;
+  logic                       rst_n = 1'b0;
+  logic                       s_flush;
+  logic [             NP-1:0] s_out_room;
+  logic [  NP*NP*COUNT_W-1:0] m_take;
+  logic [             NP-1:0] m_ecc_corr;
+  logic [             NP-1:0] m_ecc_uncorr;
+  logic [             NP-1:0] m_ecc_fatal;
+  logic [  `LPPS_PHASE_W-1:0] slot_phase;
+  logic [             NP-1:0] s_valid;
+  logic [             NP-1:0] s_sop;
+  logic [NP*`LPPS_BEAT_W-1:0] s_data;
+  logic [ NP*`LPPS_HDR_W-1:0] s_hdr;
+  logic [          NP*NP-1:0] m_credit;
+  logic [             NP-1:0] m_valid;
+  logic [             NP-1:0] m_sop;
+  logic [NP*`LPPS_BEAT_W-1:0] m_data;
+  logic [ NP*`LPPS_HDR_W-1:0] m_hdr;
+  logic                       m_empty;
 
   always #5 clk = !clk;
 
@@ -81,41 +81,41 @@ module lpps_plane_tb;
   );
 
   // Test state
-  string       test_name;
-  int          cycle;
-  int          errors;
-  int          next_id;
-  plane_model  model;
-  int          id_source      [int];
+  string      test_name;
+  int         cycle;
+  int         errors;
+  int         next_id;
+  plane_model model;
+  int         id_source   [int];
 
   // Input side: VOQs, crosspoint credits and the cell on each plane input
-  plane_cell   voq            [NP][NP][$];
-  int          credits        [NP][NP];
-  int          in_flight      [NP][NP];
-  int          outstanding    [NP][NP];
-  int          isch_pointer   [NP];
-  plane_cell   launch         [NP];
-  plane_cell   driving        [NP];
-  int          driving_beat   [NP];
+  plane_cell  voq         [NP]  [NP] [$];
+  int         credits     [NP]  [NP];
+  int         in_flight   [NP]  [NP];
+  int         outstanding [NP]  [NP];
+  int         isch_pointer[NP];
+  plane_cell  launch      [NP];
+  plane_cell  driving     [NP];
+  int         driving_beat[NP];
 
   // Delivery record
-  int          generated      [NP][NP];
-  int          delivered      [NP][NP];
-  int          lost           [NP][NP];
-  int          sop_cycles     [NP][$];
-  int          sop_sources    [NP][$];
+  int         generated   [NP]  [NP];
+  int         delivered   [NP]  [NP];
+  int         lost        [NP]  [NP];
+  int         sop_cycles  [NP]  [ $];
+  int         sop_sources [NP]  [ $];
 
   // Output delay line of a deep plane, and the die-build controls
-  plane_cell   delay_cell     [NP][$];
-  int          delay_beat     [NP][$];
-  bit          room           [];
-  bit          flushing;
-  int          ecc_seen       [3];
+  plane_cell  delay_cell  [NP]  [ $];
+  int         delay_beat  [NP]  [ $];
+  bit         room        [];
+  bit         flushing;
+  int         ecc_seen    [ 3];
 
   // Traffic settings
-  real         load           [NP];
-  int          dest_weight    [NP][NP];
-  int          cells_left     [NP];
+  real        load        [NP];
+  int         dest_weight [NP]  [NP];
+  int         cells_left  [NP];
 
   task automatic fail(string message);
     errors++;
@@ -226,12 +226,24 @@ module lpps_plane_tb;
         int seen = int'(dut.xpoint_cells[CELLS_W*(source*NP+target)+:CELLS_W]);
         int count = int'(m_take[COUNT_W*(source*NP+target)+:COUNT_W]);
         if (seen != model.cells(source, target)) begin
-          fail($sformatf("crosspoint (%0d, %0d) holds %0d cells, model %0d", source, target,
-                         seen, model.cells(source, target)));
+          fail($sformatf(
+               "crosspoint (%0d, %0d) holds %0d cells, model %0d",
+               source,
+               target,
+               seen,
+               model.cells(
+                   source, target
+               )
+               ));
         end
         if (DEEP && count != model.taken[source*NP+target]) begin
-          fail($sformatf("crosspoint (%0d, %0d) take count %0d, model %0d", source, target,
-                         count, model.taken[source*NP+target]));
+          fail($sformatf(
+               "crosspoint (%0d, %0d) take count %0d, model %0d",
+               source,
+               target,
+               count,
+               model.taken[source*NP+target]
+               ));
         end
       end
     end
@@ -260,17 +272,32 @@ module lpps_plane_tb;
         if (m_valid[target] !== 1'b0) fail($sformatf("output %0d valid while idle", target));
       end else begin
         if (m_valid[target] !== 1'b1 || m_sop[target] !== (beat_index == 0)) begin
-          fail($sformatf("output %0d valid %b sop %b, expected beat %0d of cell %0d", target,
-                         m_valid[target], m_sop[target], beat_index, item.id));
+          fail($sformatf(
+               "output %0d valid %b sop %b, expected beat %0d of cell %0d",
+               target,
+               m_valid[target],
+               m_sop[target],
+               beat_index,
+               item.id
+               ));
         end
         if (m_data[target*`LPPS_BEAT_W+:`LPPS_BEAT_W] !== item.out_beat(beat_index)) begin
-          fail($sformatf("output %0d beat %0d of cell %0d (input %0d) data mismatch", target,
-                         beat_index, item.id, item.source));
+          fail($sformatf(
+               "output %0d beat %0d of cell %0d (input %0d) data mismatch",
+               target,
+               beat_index,
+               item.id,
+               item.source
+               ));
         end
         if (beat_index == 0) begin
           if (m_hdr[target*`LPPS_HDR_W+:`LPPS_HDR_W] !== item.out_header()) begin
-            fail($sformatf("output %0d header %h, expected %h", target,
-                           m_hdr[target*`LPPS_HDR_W+:`LPPS_HDR_W], item.out_header()));
+            fail($sformatf(
+                 "output %0d header %h, expected %h",
+                 target,
+                 m_hdr[target*`LPPS_HDR_W+:`LPPS_HDR_W],
+                 item.out_header()
+                 ));
           end
           credit_expected[item.source*NP+target] = 1'b1;
           sop_cycles[target].push_back(cycle);
@@ -294,9 +321,14 @@ module lpps_plane_tb;
         int total = credits[source][target] + in_flight[source][target] +
             outstanding[source][target];
         if (total != CREDITS || outstanding[source][target] < 0) begin
-          fail($sformatf("credits of (%0d, %0d): %0d held, %0d in flight, %0d in crosspoint",
-                         source, target, credits[source][target], in_flight[source][target],
-                         outstanding[source][target]));
+          fail($sformatf(
+               "credits of (%0d, %0d): %0d held, %0d in flight, %0d in crosspoint",
+               source,
+               target,
+               credits[source][target],
+               in_flight[source][target],
+               outstanding[source][target]
+               ));
         end
       end
     end
@@ -397,7 +429,7 @@ module lpps_plane_tb;
     clear_inputs();
     drop_plane_state();
     repeat (cycles) step(0);
-    s_flush = 1'b0;
+    s_flush  = 1'b0;
     flushing = 1'b0;
   endtask
 
@@ -446,8 +478,14 @@ module lpps_plane_tb;
   task automatic check_no_gap(int target, int first, int last);
     for (int index = first + 1; index <= last && index < sop_cycles[target].size(); index++) begin
       if (sop_cycles[target][index] - sop_cycles[target][index-1] != 4) begin
-        fail($sformatf("output %0d idle between cells %0d and %0d (cycles %0d and %0d)", target,
-                       index - 1, index, sop_cycles[target][index-1], sop_cycles[target][index]));
+        fail($sformatf(
+             "output %0d idle between cells %0d and %0d (cycles %0d and %0d)",
+             target,
+             index - 1,
+             index,
+             sop_cycles[target][index-1],
+             sop_cycles[target][index]
+             ));
       end
     end
   endtask
@@ -472,8 +510,11 @@ module lpps_plane_tb;
     check_no_gap(target, 0, NP * count - 1);
     for (int index = 1; index < sop_sources[target].size(); index++) begin
       if (sop_sources[target][index] != (sop_sources[target][index-1] + 1) % NP) begin
-        fail($sformatf("column: input %0d served after input %0d", sop_sources[target][index],
-                       sop_sources[target][index-1]));
+        fail($sformatf(
+             "column: input %0d served after input %0d",
+             sop_sources[target][index],
+             sop_sources[target][index-1]
+             ));
       end
     end
   endtask
@@ -510,8 +551,14 @@ module lpps_plane_tb;
     repeat (4 * XP_CELLS + 40) step(0);
     for (int source = 0; source < NP; source++) begin
       if (model.cells(source, target) != XP_CELLS || voq[source][target].size() != 1) begin
-        fail($sformatf("deep_fill: input %0d holds %0d cells with %0d waiting", source,
-                       model.cells(source, target), voq[source][target].size()));
+        fail($sformatf(
+             "deep_fill: input %0d holds %0d cells with %0d waiting",
+             source,
+             model.cells(
+                 source, target
+             ),
+             voq[source][target].size()
+             ));
       end
     end
     if (sop_cycles[target].size() != 0) fail("deep_fill: output sent without room");
@@ -554,11 +601,14 @@ module lpps_plane_tb;
 
   task automatic flip_word_bit(int address, int bit_index);
     case (bit_index / 64)
-      0: dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][bit_index%64] =
+      0:
+      dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][bit_index%64] =
           ~dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][bit_index%64];
-      1: dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][bit_index%64] =
+      1:
+      dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][bit_index%64] =
           ~dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][bit_index%64];
-      default: dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[2].g_regfile.u_macro.mem[address][bit_index%64] =
+      default:
+      dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[2].g_regfile.u_macro.mem[address][bit_index%64] =
           ~dut.g_in[1].g_out[2].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[2].g_regfile.u_macro.mem[address][bit_index%64];
     endcase
   endtask
@@ -575,7 +625,7 @@ module lpps_plane_tb;
   // the error bit and is fatal.
   task automatic test_ecc(bit doubles);
     int count = 8;
-    int expected[3] = '{0, 0, 0};
+    int expected  [3] = '{0, 0, 0};
     $display("ecc: %0d cells in crosspoint (%0d, %0d), %s errors", count, ECC_SOURCE, ECC_TARGET,
              doubles ? "double-bit" : "single-bit");
     room[ECC_TARGET] = 1'b0;
@@ -594,7 +644,7 @@ module lpps_plane_tb;
         expected[0]++;
       end else if (index % 4 == 1) begin
         // Two header bits other than the error bit
-        first_bit = $urandom_range(`LPPS_HDR_ERR - 1);
+        first_bit  = $urandom_range(`LPPS_HDR_ERR - 1);
         second_bit = (first_bit + 1 + $urandom_range(`LPPS_HDR_ERR - 2)) % `LPPS_HDR_ERR;
         flip_word_bit(word_address(index, 0), WORD_DATA_W + first_bit);
         flip_word_bit(word_address(index, 0), WORD_DATA_W + second_bit);
@@ -605,11 +655,11 @@ module lpps_plane_tb;
       end else begin
         // Two data bits of beat 0, or of beat 3 on every other cell
         beat_index = (index % 4 == 2) ? `LPPS_BEATS_PER_CELL - 1 : 0;
-        first_bit = $urandom_range(`LPPS_BEAT_W - 1);
+        first_bit  = $urandom_range(`LPPS_BEAT_W - 1);
         second_bit = (first_bit + 1 + $urandom_range(`LPPS_BEAT_W - 2)) % `LPPS_BEAT_W;
         flip_word_bit(word_address(index, beat_index), first_bit);
         flip_word_bit(word_address(index, beat_index), second_bit);
-        item.beat_flip[beat_index][first_bit] = 1'b1;
+        item.beat_flip[beat_index][first_bit]  = 1'b1;
         item.beat_flip[beat_index][second_bit] = 1'b1;
         expected[1]++;
         if (beat_index == 0) item.flag_error = 1'b1;
@@ -620,9 +670,15 @@ module lpps_plane_tb;
     run_until_done(0);
     for (int kind = 0; kind < 3; kind++) begin
       if (ecc_seen[kind] != expected[kind]) begin
-        fail($sformatf("ecc: %0d corrected, %0d uncorrectable, %0d fatal reported, expected %0d, %0d, %0d",
-                       ecc_seen[0], ecc_seen[1], ecc_seen[2], expected[0], expected[1],
-                       expected[2]));
+        fail($sformatf(
+             "ecc: %0d corrected, %0d uncorrectable, %0d fatal reported, expected %0d, %0d, %0d",
+             ecc_seen[0],
+             ecc_seen[1],
+             ecc_seen[2],
+             expected[0],
+             expected[1],
+             expected[2]
+             ));
         break;
       end
     end
@@ -636,13 +692,18 @@ module lpps_plane_tb;
     for (int source = 0; source < NP; source++) begin
       for (int target = 0; target < NP; target++) begin
         if (delivered[source][target] + lost[source][target] != generated[source][target]) begin
-          fail($sformatf("(%0d, %0d): %0d generated, %0d delivered, %0d lost at reset", source,
-                         target, generated[source][target], delivered[source][target],
-                         lost[source][target]));
+          fail($sformatf(
+               "(%0d, %0d): %0d generated, %0d delivered, %0d lost at reset",
+               source,
+               target,
+               generated[source][target],
+               delivered[source][target],
+               lost[source][target]
+               ));
         end
         if (credits[source][target] != CREDITS) begin
-          fail($sformatf("(%0d, %0d): %0d credits at the end", source, target,
-                         credits[source][target]));
+          fail($sformatf(
+               "(%0d, %0d): %0d credits at the end", source, target, credits[source][target]));
         end
       end
     end
@@ -652,7 +713,7 @@ module lpps_plane_tb;
   initial begin
     int total;
     model = new(NP);
-    room = new[NP];
+    room  = new[NP];
     foreach (room[target]) room[target] = 1'b1;
     s_out_room = '1;
     s_flush = 1'b0;
@@ -682,7 +743,7 @@ module lpps_plane_tb;
       "room": test_room();
       "flush": test_flush();
 `ifdef LPPS_TB_DEEP
-      "ecc_single": test_ecc(0);
+"ecc_single": test_ecc(0);
       "ecc_double": test_ecc(1);
 `endif
       default: $fatal(1, "unknown test %s", test_name);

@@ -22,17 +22,17 @@ module lpps_plane_csr_tb;
   localparam bit [31:0] ID_VALUE = 32'h4C505044;
   localparam bit [4:0] INT_ENABLE_RESET = 5'h19;
 
-  logic        clk = 1'b0;
-  logic        rst_n = 1'b0;
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [11:0] paddr;
-  logic [31:0] pwdata;
-  logic [ 3:0] pstrb;
-  logic [31:0] prdata;
-  logic        pready;
-  logic        pslverr;
+  logic          clk = 1'b0;
+  logic          rst_n = 1'b0;
+  logic          psel;
+  logic          penable;
+  logic          pwrite;
+  logic [  11:0] paddr;
+  logic [  31:0] pwdata;
+  logic [   3:0] pstrb;
+  logic [  31:0] prdata;
+  logic          pready;
+  logic          pslverr;
   logic [NP-1:0] lane_up;
   logic [NP-1:0] tx_phy_up;
   logic [NP-1:0] lane_down;
@@ -42,7 +42,7 @@ module lpps_plane_csr_tb;
   logic [NP-1:0] replay;
   logic          plane_empty;
   logic          flushing;
-  logic [NP-1:0] ecc_events[6];
+  logic [NP-1:0] ecc_events   [6];
   logic          irq;
 
   always #5 clk = !clk;
@@ -83,25 +83,25 @@ module lpps_plane_csr_tb;
   );
 
   // Reference model
-  longint unsigned counter[COUNTERS];
-  bit [NP-1:0]     down_status;
-  bit [NP-1:0]     limit_status;
-  bit [4:0]        int_status;
-  bit [4:0]        int_enable;
-  bit              all_up_before;
-  bit [NP-1:0]     lane_up_seen;
-  bit [NP-1:0]     tx_up_seen;
-  bit              empty_seen;
-  bit              flushing_seen;
-  bit              irq_expected;
-  int              cycles_since_reset;
+  longint unsigned          counter            [COUNTERS];
+  bit              [NP-1:0] down_status;
+  bit              [NP-1:0] limit_status;
+  bit              [   4:0] int_status;
+  bit              [   4:0] int_enable;
+  bit                       all_up_before;
+  bit              [NP-1:0] lane_up_seen;
+  bit              [NP-1:0] tx_up_seen;
+  bit                       empty_seen;
+  bit                       flushing_seen;
+  bit                       irq_expected;
+  int                       cycles_since_reset;
 
-  int              cycle;
-  int              errors;
-  int              reads_checked;
-  int              writes_checked;
-  int              event_percent = 20;
-  string           test_name;
+  int                       cycle;
+  int                       errors;
+  int                       reads_checked;
+  int                       writes_checked;
+  int                       event_percent = 20;
+  string                    test_name;
 
   task automatic fail(string message);
     errors++;
@@ -163,9 +163,11 @@ module lpps_plane_csr_tb;
   function automatic bit [31:0] model_read(bit [11:0] address);
     bit writable;
     int index;
-    case (decode(address, writable, index))
-      0: return (address == REG_ID) ? ID_VALUE :
-          {8'd1, 4'd0, 8'(XP_CELLS), 4'(PLANE_INDEX), 8'(NP)};
+    case (decode(
+        address, writable, index
+    ))
+      0:
+      return (address == REG_ID) ? ID_VALUE : {8'd1, 4'd0, 8'(XP_CELLS), 4'(PLANE_INDEX), 8'(NP)};
       1: return {29'd0, &lane_up_seen, flushing_seen, empty_seen};
       2: return (32'(tx_up_seen) << 16) | 32'(lane_up_seen);
       3: return (32'(limit_status) << 16) | 32'(down_status);
@@ -321,7 +323,9 @@ module lpps_plane_csr_tb;
   endtask
 
   function automatic bit [11:0] random_address();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return 12'($urandom_range(0, 15) * 4);
       1: return REG_ECC_BASE + 12'($urandom_range(0, 7) * 4);
       2, 3: return REG_LANE_BASE + 12'($urandom_range(0, 63) * 4);

@@ -84,13 +84,19 @@ module lpps_plane_die_tb;
   always @(posedge clk) begin
     for (int lane = 0; lane < NP; lane++) begin
       for (int stage = MAX_LAT - 1; stage > 0; stage--) begin
-        line_up[lane][stage] <= line_up[lane][stage-1];
+        line_up[lane][stage]   <= line_up[lane][stage-1];
         line_down[lane][stage] <= line_down[lane][stage-1];
       end
-      line_up[lane][0] <= {port_tx_valid[lane], port_tx_side[lane*`LPPS_LINK_SIDE_W+:`LPPS_LINK_SIDE_W],
-                           port_tx_data[lane*`LPPS_BEAT_W+:`LPPS_BEAT_W]};
-      line_down[lane][0] <= {die_tx_valid[lane], die_tx_side[lane*`LPPS_LINK_SIDE_W+:`LPPS_LINK_SIDE_W],
-                             die_tx_data[lane*`LPPS_BEAT_W+:`LPPS_BEAT_W]};
+      line_up[lane][0] <= {
+        port_tx_valid[lane],
+        port_tx_side[lane*`LPPS_LINK_SIDE_W+:`LPPS_LINK_SIDE_W],
+        port_tx_data[lane*`LPPS_BEAT_W+:`LPPS_BEAT_W]
+      };
+      line_down[lane][0] <= {
+        die_tx_valid[lane],
+        die_tx_side[lane*`LPPS_LINK_SIDE_W+:`LPPS_LINK_SIDE_W],
+        die_tx_data[lane*`LPPS_BEAT_W+:`LPPS_BEAT_W]
+      };
     end
   end
 
@@ -110,23 +116,23 @@ module lpps_plane_die_tb;
   end
 
   // Port-side link endpoints
-  logic [   `LPPS_PHASE_W-1:0] port_phase;
-  logic [              NP-1:0] cell_valid;
-  logic [              NP-1:0] cell_sop;
-  logic [ NP*`LPPS_BEAT_W-1:0] cell_data;
-  logic [  NP*`LPPS_HDR_W-1:0] cell_hdr;
-  logic [              NP-1:0] room;
-  logic [              NP-1:0] out_valid;
-  logic [              NP-1:0] out_sop;
-  logic [ NP*`LPPS_BEAT_W-1:0] out_data;
-  logic [  NP*`LPPS_HDR_W-1:0] out_hdr;
-  logic [              NP-1:0] live_valid;
-  logic [NP*`LPPS_LINK_TAKE_W-1:0] live_take;
-  logic [              NP-1:0] live_empty;
+  logic [        `LPPS_PHASE_W-1:0] port_phase;
+  logic [                   NP-1:0] cell_valid;
+  logic [                   NP-1:0] cell_sop;
+  logic [      NP*`LPPS_BEAT_W-1:0] cell_data;
+  logic [       NP*`LPPS_HDR_W-1:0] cell_hdr;
+  logic [                   NP-1:0] room;
+  logic [                   NP-1:0] out_valid;
+  logic [                   NP-1:0] out_sop;
+  logic [      NP*`LPPS_BEAT_W-1:0] out_data;
+  logic [       NP*`LPPS_HDR_W-1:0] out_hdr;
+  logic [                   NP-1:0] live_valid;
+  logic [ NP*`LPPS_LINK_TAKE_W-1:0] live_take;
+  logic [                   NP-1:0] live_empty;
   logic [NP*`LPPS_LANE_STATE_W-1:0] port_state;
 
   // The port side's plane is seen when none of its lane pairs is down
-  logic port_plane_seen;
+  logic                             port_plane_seen;
 
   always @(posedge clk) begin
     if (!port_rst_n) begin
@@ -231,19 +237,19 @@ module lpps_plane_die_tb;
 
   // Source: per input a count of cells to send, a send count per output,
   // and the latest take counts
-  int    cells_left     [NP];
-  int    sent           [NP][NP];
-  int    taken          [NP][NP];
-  int    next_seq       [NP][NP];
-  int    expect_seq     [NP][NP];
+  int    cells_left    [NP];
+  int    sent          [NP] [NP];
+  int    taken         [NP] [NP];
+  int    next_seq      [NP] [NP];
+  int    expect_seq    [NP] [NP];
   int    generated;
   int    delivered;
-  int    driving_target [NP];
-  int    driving_beat   [NP];
-  int    driving_seq    [NP];
-  int    sink_source    [NP];
-  int    sink_seq       [NP];
-  int    sink_beat      [NP];
+  int    driving_target[NP];
+  int    driving_beat  [NP];
+  int    driving_seq   [NP];
+  int    sink_source   [NP];
+  int    sink_seq      [NP];
+  int    sink_beat     [NP];
 
   task automatic fail(string message);
     errors++;
@@ -263,9 +269,9 @@ module lpps_plane_die_tb;
   function automatic logic [`LPPS_HDR_W-1:0] header(int source, int target, int seq);
     logic [`LPPS_HDR_W-1:0] hdr = '0;
     hdr[`LPPS_HDR_DEST] = `LPPS_PORT_W'(target);
-    hdr[`LPPS_HDR_SRC] = `LPPS_PORT_W'(source);
-    hdr[`LPPS_HDR_SEQ] = `LPPS_SEQ_W'(seq);
-    hdr[`LPPS_HDR_LEN] = `LPPS_LEN_W'(session);
+    hdr[`LPPS_HDR_SRC]  = `LPPS_PORT_W'(source);
+    hdr[`LPPS_HDR_SEQ]  = `LPPS_SEQ_W'(seq);
+    hdr[`LPPS_HDR_LEN]  = `LPPS_LEN_W'(session);
     return hdr;
   endfunction
 
@@ -298,7 +304,7 @@ module lpps_plane_die_tb;
   // Inputs of the next cycle, at the falling edge
   task automatic drive();
     cell_valid = '0;
-    cell_sop = '0;
+    cell_sop   = '0;
     for (int source = 0; source < NP; source++) begin
       // Take counts from every frame with live fields
       if (live_valid[source]) begin
@@ -309,7 +315,9 @@ module lpps_plane_die_tb;
 
       // One decision per slot, beat 0 three cycles later
       if (port_phase == DECIDE_PHASE && driving_target[source] < 0 && cells_left[source] > 0 &&
-          room[source] && lane_up(source)) begin
+          room[source] && lane_up(
+              source
+          )) begin
         int target = $urandom_range(NP - 1);
         if ((sent[source][target] - taken[source][target] + 16) % 16 < XP_CELLS) begin
           sent[source][target] = (sent[source][target] + 1) % 16;
@@ -327,9 +335,8 @@ module lpps_plane_die_tb;
         if (driving_beat[source] >= 0) begin
           cell_valid[source] = 1'b1;
           cell_sop[source] = driving_beat[source] == 0;
-          cell_data[source*`LPPS_BEAT_W+:`LPPS_BEAT_W] = payload(source, target,
-                                                                 driving_seq[source],
-                                                                 driving_beat[source]);
+          cell_data[source*`LPPS_BEAT_W+:`LPPS_BEAT_W] =
+              payload(source, target, driving_seq[source], driving_beat[source]);
           cell_hdr[source*`LPPS_HDR_W+:`LPPS_HDR_W] = header(source, target, driving_seq[source]);
         end
         driving_beat[source]++;
@@ -347,11 +354,20 @@ module lpps_plane_die_tb;
         int source = int'(hdr[`LPPS_HDR_SRC]);
         int seq = int'(hdr[`LPPS_HDR_SEQ]);
         if (int'(hdr[`LPPS_HDR_DEST]) != target || int'(hdr[`LPPS_HDR_LEN]) != session % 256) begin
-          fail($sformatf("output %0d: cell for %0d of session %0d", target,
-                         int'(hdr[`LPPS_HDR_DEST]), int'(hdr[`LPPS_HDR_LEN])));
+          fail($sformatf(
+               "output %0d: cell for %0d of session %0d",
+               target,
+               int'(hdr[`LPPS_HDR_DEST]),
+               int'(hdr[`LPPS_HDR_LEN])
+               ));
         end else if (seq != expect_seq[source][target] % 4096) begin
-          fail($sformatf("output %0d: cell %0d from input %0d, expected %0d", target, seq, source,
-                         expect_seq[source][target]));
+          fail($sformatf(
+               "output %0d: cell %0d from input %0d, expected %0d",
+               target,
+               seq,
+               source,
+               expect_seq[source][target]
+               ));
         end
         expect_seq[source][target]++;
         sink_source[target] = source;
@@ -359,10 +375,16 @@ module lpps_plane_die_tb;
         sink_beat[target] = 0;
       end
       if (sink_source[target] >= 0) begin
-        if (out_data[target*`LPPS_BEAT_W+:`LPPS_BEAT_W] !==
-            payload(sink_source[target], target, sink_seq[target], sink_beat[target])) begin
-          fail($sformatf("output %0d: beat %0d of cell %0d from input %0d corrupted", target,
-                         sink_beat[target], sink_seq[target], sink_source[target]));
+        if (out_data[target*`LPPS_BEAT_W+:`LPPS_BEAT_W] !== payload(
+                sink_source[target], target, sink_seq[target], sink_beat[target]
+            )) begin
+          fail($sformatf(
+               "output %0d: beat %0d of cell %0d from input %0d corrupted",
+               target,
+               sink_beat[target],
+               sink_seq[target],
+               sink_source[target]
+               ));
         end
         sink_beat[target]++;
         if (sink_beat[target] == `LPPS_BEATS_PER_CELL) begin
@@ -479,11 +501,11 @@ module lpps_plane_die_tb;
   initial begin
     phy_up = '1;
     foreach (latency_up[lane]) begin
-      latency_up[lane] = $urandom_range(1, MAX_LAT);
+      latency_up[lane]   = $urandom_range(1, MAX_LAT);
       latency_down[lane] = $urandom_range(1, MAX_LAT);
     end
     foreach (line_up[lane, stage]) begin
-      line_up[lane][stage] = '0;
+      line_up[lane][stage]   = '0;
       line_down[lane][stage] = '0;
     end
     cell_valid = '0;
@@ -503,7 +525,7 @@ module lpps_plane_die_tb;
 
     case (test_name)
       "smoke": test_smoke();
-      "down": test_down();
+      "down":  test_down();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

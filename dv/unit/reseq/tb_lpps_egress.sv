@@ -148,60 +148,60 @@ module tb_lpps_egress;
   end
 
   // Between the two units
-  logic                         done_valid;
-  logic [    `LPPS_PLANE_W-1:0] done_plane;
-  logic [     `LPPS_PORT_W-1:0] done_src;
-  logic [    `LPPS_CLASS_W-1:0] done_class;
-  logic [      `LPPS_SEQ_W-1:0] done_seq;
-  logic [               AW-1:0] done_head;
-  logic [      `LPPS_LEN_W-1:0] done_len;
-  logic [     `LPPS_BCNT_W-1:0] done_bcnt;
-  logic                         done_err;
-  logic                         rd_valid;
-  logic [                  1:0] rd_ready;
-  logic                         rd_first;
-  logic [               AW-1:0] rd_addr;
-  logic                         rd_next_bank;
-  logic                         rd_data_valid;
-  logic [           CELL_W-1:0] rd_data;
-  logic                         rd_data_err;
-  logic                         rd_link_err;
-  logic                         ebuf_stop;
+  logic                          done_valid;
+  logic [     `LPPS_PLANE_W-1:0] done_plane;
+  logic [      `LPPS_PORT_W-1:0] done_src;
+  logic [     `LPPS_CLASS_W-1:0] done_class;
+  logic [       `LPPS_SEQ_W-1:0] done_seq;
+  logic [                AW-1:0] done_head;
+  logic [       `LPPS_LEN_W-1:0] done_len;
+  logic [      `LPPS_BCNT_W-1:0] done_bcnt;
+  logic                          done_err;
+  logic                          rd_valid;
+  logic [                   1:0] rd_ready;
+  logic                          rd_first;
+  logic [                AW-1:0] rd_addr;
+  logic                          rd_next_bank;
+  logic                          rd_data_valid;
+  logic [            CELL_W-1:0] rd_data;
+  logic                          rd_data_err;
+  logic                          rd_link_err;
+  logic                          ebuf_stop;
 
   // Egress port
-  logic                         m_axis_tvalid;
-  logic                         m_axis_tready;
-  logic [           CELL_W-1:0] m_axis_tdata;
-  logic [     `LPPS_KEEP_W-1:0] m_axis_tkeep;
-  logic                         m_axis_tlast;
-  logic [`LPPS_TUSER_OUT_W-1:0] m_axis_tuser;
-  logic [               NC-1:0] xoff;
-  logic [      NC*WEIGHT_W-1:0] cfg_weight;
-  logic                         ret_valid;
-  logic [    `LPPS_CLASS_W-1:0] ret_class;
-  logic [    `LPPS_PLANE_W-1:0] ret_plane;
+  logic                          m_axis_tvalid;
+  logic                          m_axis_tready;
+  logic [            CELL_W-1:0] m_axis_tdata;
+  logic [      `LPPS_KEEP_W-1:0] m_axis_tkeep;
+  logic                          m_axis_tlast;
+  logic [ `LPPS_TUSER_OUT_W-1:0] m_axis_tuser;
+  logic [                NC-1:0] xoff;
+  logic [       NC*WEIGHT_W-1:0] cfg_weight;
+  logic                          ret_valid;
+  logic [     `LPPS_CLASS_W-1:0] ret_class;
+  logic [     `LPPS_PLANE_W-1:0] ret_plane;
 
   // Reports of the output buffer
-  logic [               NK-1:0] plane_busy;
-  logic [                  1:0] ecc_corr;
-  logic [                  1:0] ecc_uncorr;
-  logic                         ecc_log_valid;
-  logic [ `LPPS_ERR_KIND_W-1:0] ecc_log_kind;
-  logic [ `LPPS_ERR_ADDR_W-1:0] ecc_log_addr;
-  logic [  `LPPS_ERR_SYN_W-1:0] ecc_log_syndrome;
-  logic [`LPPS_ERR_TABLE_W-1:0] ecc_log_table;
+  logic [                NK-1:0] plane_busy;
+  logic [                   1:0] ecc_corr;
+  logic [                   1:0] ecc_uncorr;
+  logic                          ecc_log_valid;
+  logic [  `LPPS_ERR_KIND_W-1:0] ecc_log_kind;
+  logic [  `LPPS_ERR_ADDR_W-1:0] ecc_log_addr;
+  logic [   `LPPS_ERR_SYN_W-1:0] ecc_log_syndrome;
+  logic [ `LPPS_ERR_TABLE_W-1:0] ecc_log_table;
 
   // Reports of the resequencer's packet links
-  logic                         link_corr;
-  logic                         link_uncorr;
-  logic                         link_log_valid;
-  logic [ `LPPS_ERR_ADDR_W-1:0] link_log_addr;
-  logic [  `LPPS_ERR_SYN_W-1:0] link_log_syndrome;
+  logic                          link_corr;
+  logic                          link_uncorr;
+  logic                          link_log_valid;
+  logic [  `LPPS_ERR_ADDR_W-1:0] link_log_addr;
+  logic [   `LPPS_ERR_SYN_W-1:0] link_log_syndrome;
 
   // Flow statistics
-  logic [     `LPPS_PORT_W-1:0] stat_input;
-  logic [    `LPPS_CLASS_W-1:0] stat_class;
-  logic [`LPPS_STAT_PKTS_W-1:0] stat_pkts;
+  logic [      `LPPS_PORT_W-1:0] stat_input;
+  logic [     `LPPS_CLASS_W-1:0] stat_class;
+  logic [ `LPPS_STAT_PKTS_W-1:0] stat_pkts;
   logic [`LPPS_STAT_BYTES_W-1:0] stat_bytes;
 
   lpps_reasm #(
@@ -211,40 +211,40 @@ module tb_lpps_egress;
       .EBUF_CELLS (EBUF),
       .PORT_INDEX (PORT_INDEX)
   ) u_reasm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .slot_phase     (slot_phase),
-      .s_valid        (s_valid),
-      .s_sop          (s_sop),
-      .s_data         (s_data),
-      .s_hdr          (s_hdr),
-      .m_done_valid   (done_valid),
-      .m_done_plane   (done_plane),
-      .m_done_src     (done_src),
-      .m_done_class   (done_class),
-      .m_done_seq     (done_seq),
-      .m_done_head    (done_head),
-      .m_done_len     (done_len),
-      .m_done_bcnt    (done_bcnt),
-      .m_done_err     (done_err),
-      .s_rd_valid     (rd_valid),
-      .s_rd_ready     (rd_ready),
-      .s_rd_first     (rd_first),
-      .s_rd_addr      (rd_addr),
-      .m_rd_next_bank (rd_next_bank),
-      .m_rd_data_valid(rd_data_valid),
-      .m_rd_data      (rd_data),
-      .m_rd_data_err  (rd_data_err),
-      .m_rd_link_err  (rd_link_err),
-      .m_stop         (ebuf_stop),
-      .m_plane_busy   (plane_busy),
-      .m_ecc_corr     (ecc_corr),
-      .m_ecc_uncorr   (ecc_uncorr),
-      .m_ecc_log_valid(ecc_log_valid),
-      .m_ecc_log_kind (ecc_log_kind),
-      .m_ecc_log_addr (ecc_log_addr),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slot_phase        (slot_phase),
+      .s_valid           (s_valid),
+      .s_sop             (s_sop),
+      .s_data            (s_data),
+      .s_hdr             (s_hdr),
+      .m_done_valid      (done_valid),
+      .m_done_plane      (done_plane),
+      .m_done_src        (done_src),
+      .m_done_class      (done_class),
+      .m_done_seq        (done_seq),
+      .m_done_head       (done_head),
+      .m_done_len        (done_len),
+      .m_done_bcnt       (done_bcnt),
+      .m_done_err        (done_err),
+      .s_rd_valid        (rd_valid),
+      .s_rd_ready        (rd_ready),
+      .s_rd_first        (rd_first),
+      .s_rd_addr         (rd_addr),
+      .m_rd_next_bank    (rd_next_bank),
+      .m_rd_data_valid   (rd_data_valid),
+      .m_rd_data         (rd_data),
+      .m_rd_data_err     (rd_data_err),
+      .m_rd_link_err     (rd_link_err),
+      .m_stop            (ebuf_stop),
+      .m_plane_busy      (plane_busy),
+      .m_ecc_corr        (ecc_corr),
+      .m_ecc_uncorr      (ecc_uncorr),
+      .m_ecc_log_valid   (ecc_log_valid),
+      .m_ecc_log_kind    (ecc_log_kind),
+      .m_ecc_log_addr    (ecc_log_addr),
       .m_ecc_log_syndrome(ecc_log_syndrome),
-      .m_ecc_log_table(ecc_log_table)
+      .m_ecc_log_table   (ecc_log_table)
   );
 
   lpps_reseq #(
@@ -254,46 +254,46 @@ module tb_lpps_egress;
       .EBUF_CELLS (EBUF),
       .PORT_INDEX (PORT_INDEX)
   ) u_reseq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_weight     (cfg_weight),
-      .s_done_valid   (done_valid),
-      .s_done_plane   (done_plane),
-      .s_done_src     (done_src),
-      .s_done_class   (done_class),
-      .s_done_seq     (done_seq),
-      .s_done_head    (done_head),
-      .s_done_len     (done_len),
-      .s_done_bcnt    (done_bcnt),
-      .s_done_err     (done_err),
-      .m_rd_valid     (rd_valid),
-      .m_rd_ready     (rd_ready),
-      .m_rd_first     (rd_first),
-      .m_rd_addr      (rd_addr),
-      .s_rd_next_bank (rd_next_bank),
-      .s_rd_data_valid(rd_data_valid),
-      .s_rd_data      (rd_data),
-      .s_rd_data_err  (rd_data_err),
-      .s_rd_link_err  (rd_link_err),
-      .s_stop         (ebuf_stop),
-      .m_axis_tvalid  (m_axis_tvalid),
-      .m_axis_tready  (m_axis_tready),
-      .m_axis_tdata   (m_axis_tdata),
-      .m_axis_tkeep   (m_axis_tkeep),
-      .m_axis_tlast   (m_axis_tlast),
-      .m_axis_tuser   (m_axis_tuser),
-      .s_xoff         (xoff),
-      .m_ret_valid    (ret_valid),
-      .m_ret_class    (ret_class),
-      .m_ret_plane    (ret_plane),
-      .s_stat_input   (stat_input),
-      .s_stat_class   (stat_class),
-      .m_stat_pkts    (stat_pkts),
-      .m_stat_bytes   (stat_bytes),
-      .m_ecc_corr     (link_corr),
-      .m_ecc_uncorr   (link_uncorr),
-      .m_ecc_log_valid(link_log_valid),
-      .m_ecc_log_addr (link_log_addr),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_weight        (cfg_weight),
+      .s_done_valid      (done_valid),
+      .s_done_plane      (done_plane),
+      .s_done_src        (done_src),
+      .s_done_class      (done_class),
+      .s_done_seq        (done_seq),
+      .s_done_head       (done_head),
+      .s_done_len        (done_len),
+      .s_done_bcnt       (done_bcnt),
+      .s_done_err        (done_err),
+      .m_rd_valid        (rd_valid),
+      .m_rd_ready        (rd_ready),
+      .m_rd_first        (rd_first),
+      .m_rd_addr         (rd_addr),
+      .s_rd_next_bank    (rd_next_bank),
+      .s_rd_data_valid   (rd_data_valid),
+      .s_rd_data         (rd_data),
+      .s_rd_data_err     (rd_data_err),
+      .s_rd_link_err     (rd_link_err),
+      .s_stop            (ebuf_stop),
+      .m_axis_tvalid     (m_axis_tvalid),
+      .m_axis_tready     (m_axis_tready),
+      .m_axis_tdata      (m_axis_tdata),
+      .m_axis_tkeep      (m_axis_tkeep),
+      .m_axis_tlast      (m_axis_tlast),
+      .m_axis_tuser      (m_axis_tuser),
+      .s_xoff            (xoff),
+      .m_ret_valid       (ret_valid),
+      .m_ret_class       (ret_class),
+      .m_ret_plane       (ret_plane),
+      .s_stat_input      (stat_input),
+      .s_stat_class      (stat_class),
+      .m_stat_pkts       (stat_pkts),
+      .m_stat_bytes      (stat_bytes),
+      .m_ecc_corr        (link_corr),
+      .m_ecc_uncorr      (link_uncorr),
+      .m_ecc_log_valid   (link_log_valid),
+      .m_ecc_log_addr    (link_log_addr),
       .m_ecc_log_syndrome(link_log_syndrome)
   );
 
@@ -416,7 +416,7 @@ module tb_lpps_egress;
   bit                        forced_pending;
 
   // Reports still expected, and cycles where several reports met in one log
-  ecc_report                 expected_reports[$];
+  ecc_report                 expected_reports [$];
   int                        merged_reports;
   int                        reports_seen     [4];
   int                        table_injections;
@@ -430,7 +430,7 @@ module tb_lpps_egress;
     if (code_bit == data_w + ecc_w - 1) return 0;
     if (code_bit >= data_w) return 1 << (code_bit - data_w);
     data_bit = 0;
-    for (int position = 3; ; position++) begin
+    for (int position = 3;; position++) begin
       if ((position & (position - 1)) != 0) begin
         if (data_bit == code_bit) return position;
         data_bit++;
@@ -486,8 +486,14 @@ module tb_lpps_egress;
     ecc_report report;
     if (forced_pending) begin
       if (!u_reasm.write_valid) fail("memory error put into a cycle with no cell write");
-      report = new(forced_kind, int'(u_reasm.write_addr), forced_syndrome, `LPPS_TABLE_NONE, 1'b0,
-                   "cell store");
+      report = new(
+          forced_kind,
+          int'(u_reasm.write_addr),
+          forced_syndrome,
+          `LPPS_TABLE_NONE,
+          1'b0,
+          "cell store"
+      );
       expected_reports.push_back(report);
       forced_pending = 1'b0;
     end
@@ -616,9 +622,9 @@ module tb_lpps_egress;
   // error anywhere in a word is corrected and traffic goes on. The
   // link_double run puts one double error into a word that will be read,
   // after which the output must report it and start no further packet.
-  ecc_report link_reports     [$];
+  ecc_report link_reports      [$];
   int        link_injections;
-  int        link_reports_seen[4];
+  int        link_reports_seen [4];
   int        link_after;
   bit        link_double_armed;
   longint    link_double_cycle;
@@ -665,9 +671,16 @@ module tb_lpps_egress;
         force u_reseq.u_lists.u_link.g_ecc.write_code = code;
         forced = 1'b1;
         link_injections++;
-        report = new(kind, int'(u_reseq.u_lists.u_link.wr_addr),
-                     flip_syndrome(first_bit, second_bit, data_w, code_w - data_w),
-                     `LPPS_TABLE_PACKET_LINK, 1'b0, "packet link");
+        report = new(
+            kind,
+            int'(u_reseq.u_lists.u_link.wr_addr),
+            flip_syndrome(
+                first_bit, second_bit, data_w, code_w - data_w
+            ),
+            `LPPS_TABLE_PACKET_LINK,
+            1'b0,
+            "packet link"
+        );
         link_reports.push_back(report);
       end
     end
@@ -678,8 +691,9 @@ module tb_lpps_egress;
     int found;
     if (rst_n) begin
       if ((link_log_valid !== (link_corr || link_uncorr)) || (link_corr && link_uncorr)) begin
-        fail($sformatf("packet link log valid %b with strobes %b %b", link_log_valid,
-                       link_uncorr, link_corr));
+        fail($sformatf(
+             "packet link log valid %b with strobes %b %b", link_log_valid, link_uncorr, link_corr
+             ));
       end
       if (link_log_valid === 1'b1) begin
         kind = link_uncorr ? `LPPS_ERR_TABLE_UNCORR : `LPPS_ERR_TABLE_CORR;
@@ -697,8 +711,12 @@ module tb_lpps_egress;
           end
         end
         if (found < 0) begin
-          fail($sformatf("packet link report of kind %0d at %0d with syndrome %h matches no injected error",
-                         kind, link_log_addr, link_log_syndrome));
+          fail($sformatf(
+               "packet link report of kind %0d at %0d with syndrome %h matches no injected error",
+               kind,
+               link_log_addr,
+               link_log_syndrome
+               ));
         end else begin
           link_reports.delete(found);
         end
@@ -744,15 +762,21 @@ module tb_lpps_egress;
         if (found < 0) begin
           fail($sformatf(
                "report of kind %0d in table %0d at %0d with syndrome %h matches no injected error",
-               ecc_log_kind, ecc_log_table, ecc_log_addr, ecc_log_syndrome));
+               ecc_log_kind,
+               ecc_log_table,
+               ecc_log_addr,
+               ecc_log_syndrome
+               ));
         end else begin
           expected_reports.delete(found);
         end
       end
     end
     errlog_events = $countones(
-        {u_reasm.u_errlog.table_single | u_reasm.u_errlog.table_double,
-         u_reasm.u_errlog.s_cell_corr || u_reasm.u_errlog.s_cell_uncorr}
+        {
+          u_reasm.u_errlog.table_single | u_reasm.u_errlog.table_double,
+          u_reasm.u_errlog.s_cell_corr || u_reasm.u_errlog.s_cell_uncorr
+        }
     );
   end
 
@@ -929,23 +953,28 @@ module tb_lpps_egress;
   // select moved at random. A packet counts from the second cycle after its
   // TLAST beat, and the unit shows the counters of one cycle's select in the
   // next cycle.
-  longint       stat_pkts_model    [NF];
-  longint       stat_bytes_model   [NF];
-  logic   [`LPPS_STAT_PKTS_W-1:0] stat_pkts_expected;
+  longint                          stat_pkts_model     [NF];
+  longint                          stat_bytes_model    [NF];
+  logic   [ `LPPS_STAT_PKTS_W-1:0] stat_pkts_expected;
   logic   [`LPPS_STAT_BYTES_W-1:0] stat_bytes_expected;
-  int           stat_checks;
-  bit           stat_sweep;
+  int                              stat_checks;
+  bit                              stat_sweep;
 
   task automatic check_stats();
     int source;
     int flow;
     if ((stat_pkts !== stat_pkts_expected) || (stat_bytes !== stat_bytes_expected)) begin
-      fail($sformatf("flow counters %0d packets %0d bytes, expected %0d and %0d", stat_pkts,
-                     stat_bytes, stat_pkts_expected, stat_bytes_expected));
+      fail($sformatf(
+           "flow counters %0d packets %0d bytes, expected %0d and %0d",
+           stat_pkts,
+           stat_bytes,
+           stat_pkts_expected,
+           stat_bytes_expected
+           ));
     end
     stat_checks++;
     source = int'(stat_input);
-    flow = flow_of(source % NP, int'(stat_class));
+    flow   = flow_of(source % NP, int'(stat_class));
     if (HAS_FLOWSTATS && (source < NP)) begin
       stat_pkts_expected  = stat_pkts_model[flow][`LPPS_STAT_PKTS_W-1:0];
       stat_bytes_expected = stat_bytes_model[flow][`LPPS_STAT_BYTES_W-1:0];
@@ -979,7 +1008,7 @@ module tb_lpps_egress;
 
   // Gearbox busy flags: high while a plane holds beats of an unfinished
   // cell, and in the cycle after beat 3, when the cell is written
-  int gear_beats[NK];
+  int gear_beats  [NK];
   bit gear_written[NK];
 
   always @(posedge clk) begin
@@ -993,8 +1022,13 @@ module tb_lpps_egress;
       for (int p = 0; p < NK; p++) begin
         expected = (gear_beats[p] != 0) || gear_written[p];
         if (plane_busy[p] !== expected) begin
-          fail($sformatf("plane %0d busy %b after %0d beats, expected %b", p, plane_busy[p],
-                         gear_beats[p], expected));
+          fail($sformatf(
+               "plane %0d busy %b after %0d beats, expected %b",
+               p,
+               plane_busy[p],
+               gear_beats[p],
+               expected
+               ));
         end
         gear_written[p] = 1'b0;
         if (s_valid[p]) begin
@@ -1151,8 +1185,9 @@ module tb_lpps_egress;
     limit = cycle + 20000;
     while (!link_stopped && (cycle < limit)) @(negedge clk);
     if (!link_stopped) begin
-      fail($sformatf("double error put into the packet link at cycle %0d was not reported",
-                     link_double_cycle));
+      fail($sformatf(
+           "double error put into the packet link at cycle %0d was not reported", link_double_cycle
+           ));
       return;
     end
     quiet = 0;
@@ -1163,19 +1198,25 @@ module tb_lpps_egress;
     end
     pending = 0;
     for (int f = 0; f < NF; f++) pending += expected[f].size();
-    $display("link double error put in at cycle %0d, reported at %0d, %0d packets started after, %0d left waiting",
-             link_double_cycle, link_stop_cycle, starts_after_stop, pending);
+    $display(
+        "link double error put in at cycle %0d, reported at %0d, %0d packets started after, %0d left waiting",
+        link_double_cycle, link_stop_cycle, starts_after_stop, pending);
     if (quiet < 2000) fail("output still sending 20000 cycles after the uncorrectable link");
     if (pending == 0) fail("every packet left, so the stop was not exercised");
     if (starts_after_stop > XOFF_SLACK + 1) begin
-      fail($sformatf("%0d packets started after the uncorrectable link, at most %0d chosen before",
-                     starts_after_stop, XOFF_SLACK + 1));
+      fail($sformatf(
+           "%0d packets started after the uncorrectable link, at most %0d chosen before",
+           starts_after_stop,
+           XOFF_SLACK + 1
+           ));
     end
     if ((link_reports_seen[`LPPS_ERR_TABLE_UNCORR] != 1) ||
         (link_reports_seen[`LPPS_ERR_TABLE_CORR] != 0)) begin
-      fail($sformatf("%0d uncorrectable and %0d corrected packet link reports, expected 1 and 0",
-                     link_reports_seen[`LPPS_ERR_TABLE_UNCORR],
-                     link_reports_seen[`LPPS_ERR_TABLE_CORR]));
+      fail($sformatf(
+           "%0d uncorrectable and %0d corrected packet link reports, expected 1 and 0",
+           link_reports_seen[`LPPS_ERR_TABLE_UNCORR],
+           link_reports_seen[`LPPS_ERR_TABLE_CORR]
+           ));
     end
   endtask
 
@@ -1197,8 +1238,11 @@ module tb_lpps_egress;
     limit = cycle + 300000;
     while (!table_stopped && (cycle < limit)) @(negedge clk);
     if (!table_stopped) begin
-      fail($sformatf("double error put into the %s table at cycle %0d was not reported",
-                     table_double, table_double_cycle));
+      fail($sformatf(
+           "double error put into the %s table at cycle %0d was not reported",
+           table_double,
+           table_double_cycle
+           ));
       return;
     end
     quiet = 0;
@@ -1209,21 +1253,28 @@ module tb_lpps_egress;
     end
     pending = 0;
     for (int f = 0; f < NF; f++) pending += expected[f].size();
-    $display("%s double error put in at cycle %0d, read at %0d, reported at %0d, %0d packets started after the read, %0d after the report, %0d cut, %0d left waiting",
-             table_double, table_double_cycle, table_read_cycle, table_stop_cycle,
-             starts_after_read, starts_after_table_stop, cut_packets, pending);
+    $display(
+        "%s double error put in at cycle %0d, read at %0d, reported at %0d, %0d packets started after the read, %0d after the report, %0d cut, %0d left waiting",
+        table_double, table_double_cycle, table_read_cycle, table_stop_cycle, starts_after_read,
+        starts_after_table_stop, cut_packets, pending);
     if (table_read_cycle == 0) fail("the corrupted word was never seen read");
     if (quiet < 2000) fail("output still sending 20000 cycles after the uncorrectable table error");
     if (pending == 0) fail("every packet left, so the stop was not exercised");
     if (starts_after_read > TABLE_STOP_SLACK) begin
-      fail($sformatf("%0d packets started after the failing word was read, at most %0d",
-                     starts_after_read, TABLE_STOP_SLACK));
+      fail($sformatf(
+           "%0d packets started after the failing word was read, at most %0d",
+           starts_after_read,
+           TABLE_STOP_SLACK
+           ));
     end
     if ((table_double != "link") && (cut_packets != 0)) fail("packet cut without a failed link");
     if ((reports_seen[`LPPS_ERR_TABLE_UNCORR] != 1) ||
         (reports_seen[`LPPS_ERR_TABLE_CORR] != 0)) begin
-      fail($sformatf("%0d uncorrectable and %0d corrected table reports, expected 1 and 0",
-                     reports_seen[`LPPS_ERR_TABLE_UNCORR], reports_seen[`LPPS_ERR_TABLE_CORR]));
+      fail($sformatf(
+           "%0d uncorrectable and %0d corrected table reports, expected 1 and 0",
+           reports_seen[`LPPS_ERR_TABLE_UNCORR],
+           reports_seen[`LPPS_ERR_TABLE_CORR]
+           ));
     end
   endtask
 
@@ -1353,12 +1404,14 @@ module tb_lpps_egress;
       if (!(generating && (total < classes_used * packets_per_class)) && (pending == 0)) break;
     end
     if (link_stopped && (test_name != "link_double")) begin
-      fail($sformatf("output stopped by an uncorrectable packet link reported in cycle %0d",
-                     link_stop_cycle));
+      fail($sformatf(
+           "output stopped by an uncorrectable packet link reported in cycle %0d", link_stop_cycle
+           ));
     end
     if (table_stopped && (test_name != "table_double")) begin
-      fail($sformatf("output stopped by an uncorrectable table error reported in cycle %0d",
-                     table_stop_cycle));
+      fail($sformatf(
+           "output stopped by an uncorrectable table error reported in cycle %0d", table_stop_cycle
+           ));
     end
     generating = 1'b0;
     xoff = '0;
@@ -1382,9 +1435,12 @@ module tb_lpps_egress;
         if (merged_reports > 0) begin
           merged_reports--;
         end else begin
-          fail($sformatf("no report of the %s error at %0d (kind %0d)",
-                         expected_reports[index].memory, expected_reports[index].address,
-                         expected_reports[index].kind));
+          fail($sformatf(
+               "no report of the %s error at %0d (kind %0d)",
+               expected_reports[index].memory,
+               expected_reports[index].address,
+               expected_reports[index].kind
+               ));
         end
       end
     end
@@ -1397,8 +1453,11 @@ module tb_lpps_egress;
       fail("side table errors were put in but none was reported");
     end
     foreach (link_reports[index]) begin
-      fail($sformatf("no report of the packet link error at %0d (kind %0d)",
-                     link_reports[index].address, link_reports[index].kind));
+      fail($sformatf(
+           "no report of the packet link error at %0d (kind %0d)",
+           link_reports[index].address,
+           link_reports[index].kind
+           ));
     end
     if ((table_ecc_rate != 0) && (link_reports_seen[`LPPS_ERR_TABLE_CORR] == 0)) begin
       fail("no corrected packet link error was reported");
@@ -1406,10 +1465,10 @@ module tb_lpps_egress;
     if (!link_stopped && !table_stopped) check_drained();
     $display("%0d packets delivered, %0d errored, %0d with a double-bit error", delivered,
              errored_seen, ecc_double_done);
-    $display("memory error reports: %0d cell corrected, %0d cell uncorrectable, %0d table corrected, %0d table uncorrectable, %0d table errors put in",
-             reports_seen[`LPPS_ERR_CELL_CORR], reports_seen[`LPPS_ERR_CELL_UNCORR],
-             reports_seen[`LPPS_ERR_TABLE_CORR], reports_seen[`LPPS_ERR_TABLE_UNCORR],
-             table_injections);
+    $display(
+        "memory error reports: %0d cell corrected, %0d cell uncorrectable, %0d table corrected, %0d table uncorrectable, %0d table errors put in",
+        reports_seen[`LPPS_ERR_CELL_CORR], reports_seen[`LPPS_ERR_CELL_UNCORR],
+        reports_seen[`LPPS_ERR_TABLE_CORR], reports_seen[`LPPS_ERR_TABLE_UNCORR], table_injections);
     $display("packet link reports: %0d corrected, %0d uncorrectable, %0d errors put in",
              link_reports_seen[`LPPS_ERR_TABLE_CORR], link_reports_seen[`LPPS_ERR_TABLE_UNCORR],
              link_injections);
