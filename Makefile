@@ -25,7 +25,14 @@ LINK_TOPS   := lpps_link_tx lpps_link_rx
 LINT_PARALLEL ?= 2
 LINT_JOBS   := $(foreach f,$(BUILDS),$(f):lpps_top) $(foreach t,$(LINK_TOPS),$(LINK_BUILD):$(t)) $(DIE_BUILDS)
 
+# Every RTL and testbench source must be as Verible formats it
+FORMAT_FILES = $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v rtl/lib/macros/*.v dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh dv/*/*/*.v)
+
 lint:
+	@command -v verible-verilog-format >/dev/null || { echo "lint: missing tool verible-verilog-format"; exit 1; }; \
+	bad=0; for f in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "lint: $$f is not Verible-formatted"; bad=1; }; \
+	done; [ $$bad -eq 0 ] || exit 1; echo "lint: $(words $(FORMAT_FILES)) files Verible-formatted"
 	@mkdir -p build/lint; rm -f build/lint/*.status; \
 	printf '%s\n' $(LINT_JOBS) | xargs -P $(LINT_PARALLEL) -I JOB sh -c ' \
 	  f=$${1%%:*}; top=$${1##*:}; name=$$(basename $$f .f)-$$top; \
@@ -40,8 +47,14 @@ lint:
 	done; \
 	exit $$status
 
+# The per-landing tier of dv/tests.list; regress runs every test of the list
+.PHONY: regress
+
 test:
-	@bash dv/run_tests.sh $(SIM_RUN) '$(TESTS)'
+	@bash dv/run_tests.sh $(SIM_RUN) '$(TESTS)' landing
+
+regress:
+	@bash dv/run_tests.sh $(SIM_RUN) '$(TESTS)' all
 
 elab:
 	@set -e; for b in $(addsuffix :lpps_top,$(BUILDS)) $(DIE_BUILDS); do \
