@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Runs the tests of dv/tests.list in parallel and prints the closing count.
-# Usage: run_tests.sh SIM_RUN [NAME_PATTERN]
+# Usage: run_tests.sh SIM_RUN [NAME_PATTERN] [TIER]
+# TIER landing runs the per-landing tier, all (the default) every test.
 set -u
 sim_run=$1
 pattern=${2:-.}
+tier=${3:-all}
 list=dv/tests.list
 known=dv/known_failures.list
 outdir=build/test
@@ -27,7 +29,7 @@ if [ -z "${JOBS:-}" ] && [ "$jobs" -gt "$mem_jobs" ]; then
   jobs=$mem_jobs
 fi
 export SIM_THREADS=$threads
-echo "test: $jobs at a time with SIM_THREADS=$threads on $cores cores and ${mem_gb} GB, results in $results"
+echo "test: tier $tier, $jobs at a time with SIM_THREADS=$threads on $cores cores and ${mem_gb} GB, results in $results"
 
 # Last times, newest first: this tree's last runs, then the committed list
 times_new=$outdir/times.txt
@@ -43,7 +45,18 @@ last_times() {
 # start first, by their last CPU time, which at one thread is close to the
 # wall time and moves less with the load of the machine. A test with no time
 # yet counts as ten minutes.
-grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -E "^\S*($pattern)\S*\s" >"$run/selected.txt"
+# Each line starts with its tier, landing or regress, which is dropped here
+case $tier in
+  landing) tiers=landing ;;
+  all) tiers='landing|regress' ;;
+  *) echo "test: unknown tier $tier"; exit 1 ;;
+esac
+if grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -vqE '^(landing|regress)\s'; then
+  echo "test: a line of $list has no tier"
+  exit 1
+fi
+grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -E "^($tiers)\s+\S*($pattern)\S*\s" \
+  | cut -d' ' -f2- >"$run/selected.txt"
 awk 'FILENAME == ARGV[1] { cpu[$1] = $3; next }
   {
     build = $2 " " $4

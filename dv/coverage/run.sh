@@ -19,7 +19,7 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name rest; do
   if [ -n "$rest" ]; then
     echo "$name $rest"
   else
-    grep -E "^$name\s" dv/tests.list || { echo "coverage: $name is not in dv/tests.list" >&2; exit 1; }
+    grep -E "^\S+\s+$name\s" dv/tests.list | cut -d' ' -f2- | grep . || { echo "coverage: $name is not in dv/tests.list" >&2; exit 1; }
   fi
 done >"$selected" || exit 1
 

@@ -26,7 +26,7 @@ run_mutant() {
   fi
   local test spec top seed lists extra log rc
   for test in ${tests//,/ }; do
-    spec=$(grep -E "^$test\s" "$root/dv/tests.list" | head -1)
+    spec=$(grep -E "^\S+\s+$test\s" "$root/dv/tests.list" | head -1 | cut -d' ' -f2-)
     if [ -z "$spec" ]; then
       echo "NOTEST   $id $unit ($test is not in dv/tests.list)"
       return
