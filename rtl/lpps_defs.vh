@@ -2,12 +2,18 @@
 `ifndef LPPS_DEFS_VH
 `define LPPS_DEFS_VH
 
-// Build size
+// Build size. LPPS_32 selects the 32-port, eight-plane family and
+// LPPS_LAYOUT the 4-port layout build of either family.
 `ifdef LPPS_LAYOUT
 `define LPPS_NUM_PORTS 4
 `define LPPS_IBUF_CELLS 256
 `define LPPS_EBUF_CELLS 256
 `define LPPS_LMAX 48
+`elsif LPPS_32
+`define LPPS_NUM_PORTS 32
+`define LPPS_IBUF_CELLS 2048
+`define LPPS_EBUF_CELLS 2048
+`define LPPS_LMAX 144
 `else
 `define LPPS_NUM_PORTS 16
 `define LPPS_IBUF_CELLS 2048
@@ -15,20 +21,21 @@
 `define LPPS_LMAX 144
 `endif
 
+`ifdef LPPS_32
+`define LPPS_NUM_PLANES 8
+`else
 `define LPPS_NUM_PLANES 4
+`endif
 `define LPPS_NUM_CLASSES 4
 `define LPPS_NUM_GROUPS 64
 
 // Build switches: LPPS_NO_MCAST, LPPS_NO_DRAIN, LPPS_NO_FLOWSTATS.
 // Each removes its feature when defined.
 
-// Fixed widths
+// Widths. A plane port carries a cell in BEATS_PER_CELL beats of BEAT_W
+// bits, one cell per slot of BEATS_PER_CELL cycles.
 `define LPPS_CELL_W 512
 `define LPPS_KEEP_W 64
-`define LPPS_BEAT_W 128
-`define LPPS_BEATS_PER_CELL 4
-`define LPPS_PORT_W 4
-`define LPPS_PLANE_W 2
 `define LPPS_CLASS_W 2
 `define LPPS_GROUP_W 6
 `define LPPS_LEN_W 8
@@ -37,21 +44,61 @@
 `define LPPS_SEQ_HALF 2048
 `define LPPS_REQ_FIFO_DEPTH 4
 
+`ifdef LPPS_32
+`define LPPS_BEAT_W 64
+`define LPPS_BEATS_PER_CELL 8
+`define LPPS_PORT_W 5
+`define LPPS_PLANE_W 3
+`define LPPS_PHASE_W 3
+`else
+`define LPPS_BEAT_W 128
+`define LPPS_BEATS_PER_CELL 4
+`define LPPS_PORT_W 4
+`define LPPS_PLANE_W 2
+`define LPPS_PHASE_W 2
+`endif
+
 // Ingress TUSER, first beat
 `define LPPS_TUSER_IN_W 24
+`ifdef LPPS_32
+`define LPPS_TUI_DEST 4:0
+`define LPPS_TUI_CLASS 6:5
+`define LPPS_TUI_LEN 14:7
+`define LPPS_TUI_MCAST 15
+`define LPPS_TUI_GROUP 21:16
+`else
 `define LPPS_TUI_DEST 3:0
 `define LPPS_TUI_CLASS 5:4
 `define LPPS_TUI_LEN 13:6
 `define LPPS_TUI_MCAST 14
 `define LPPS_TUI_GROUP 20:15
+`endif
 
 // Egress TUSER, every beat; error on the TLAST beat only
 `define LPPS_TUSER_OUT_W 8
+`ifdef LPPS_32
+`define LPPS_TUO_SRC 4:0
+`define LPPS_TUO_CLASS 6:5
+`define LPPS_TUO_ERR 7
+`else
 `define LPPS_TUO_SRC 3:0
 `define LPPS_TUO_CLASS 5:4
 `define LPPS_TUO_ERR 6
+`endif
 
 // Cell header, carried beside beat 0 of every cell on a plane port
+`ifdef LPPS_32
+`define LPPS_HDR_W 41
+`define LPPS_HDR_DEST 4:0
+`define LPPS_HDR_SRC 9:5
+`define LPPS_HDR_CLASS 11:10
+`define LPPS_HDR_SEQ 23:12
+`define LPPS_HDR_FIRST 24
+`define LPPS_HDR_LAST 25
+`define LPPS_HDR_LEN 33:26
+`define LPPS_HDR_BCNT 39:34
+`define LPPS_HDR_ERR 40
+`else
 `define LPPS_HDR_W 39
 `define LPPS_HDR_DEST 3:0
 `define LPPS_HDR_SRC 7:4
@@ -62,13 +109,11 @@
 `define LPPS_HDR_LEN 31:24
 `define LPPS_HDR_BCNT 37:32
 `define LPPS_HDR_ERR 38
+`endif
 
 // SECDED check bits
 `define LPPS_CELL_ECC_W 11
 `define LPPS_CELL_CODE_W 523
-
-// Slot schedule
-`define LPPS_PHASE_W 2
 
 // Configuration fields
 `define LPPS_WEIGHT_W 16
