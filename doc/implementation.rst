@@ -13,7 +13,7 @@ We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a
 How synthesis is run
 --------------------
 
-``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build, each in one run. In the full build every unit that the top repeats (``lpps_ing``, ``lpps_ibuf``, ``lpps_disp``, ``lpps_isch``, ``lpps_plane``, ``lpps_ecred``, ``lpps_reasm`` and ``lpps_reseq``) is mapped once and kept apart with its ports, and the register block, the slot phase copies and the wiring of the top are mapped around them. The paths between units are still timed over the whole core. The layout build is small enough to be mapped whole. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. ``tools/README.rst`` gives the variables of the synthesis script. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
+``make synth`` synthesizes ``lpps_top`` of the full build and ``make synth-layout`` that of the 4-port layout build, each in one run. In the full build every unit that the top repeats (``lpps_ing``, ``lpps_ibuf``, ``lpps_disp``, ``lpps_isch``, ``lpps_plane``, ``lpps_ecred``, ``lpps_reasm`` and ``lpps_reseq``) is mapped once for each set of parameters with which the top instantiates it, and kept apart with its ports, and the register block, the slot phase copies and the wiring of the top are mapped around them. The paths between units are still timed over the whole core. The layout build is small enough to be mapped whole. ``UNITS`` names modules to synthesize on their own at the sizes of the build, for example ``make synth UNITS="lpps_disp lpps_ing"``. ``tools/README.rst`` gives the variables of the synthesis script. The standard cells are the RVT slow-corner libraries of the ASAP7 platform, and the SRAM macros come from their own Liberty and LEF views. Netlists, logs and reports are written to ``build/synth/<build>/<module>/``.
 
 The constraints are in ``syn/lpps.sdc``. The clock has 50 ps of setup uncertainty and 10 ps of hold uncertainty. Hold compares two edges of the same cycle at one register, so jitter drops out of it and only the skew estimate of placement is left. Port delays are given against a virtual copy of the core clock, which layout gives the arrival of the clock tree at the registers. The same file is used for the core and for a unit synthesized alone, and it tells the two kinds of port apart by name:
 

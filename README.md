@@ -182,10 +182,9 @@ Each figure comes from the make target named with it. The stability test is the 
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 | The die build's closure is not complete | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die (`doc/verification.rst`, Die-level testbench). Not done: a die-level test of a build without drain (the ingress hold of DL-5 is in the RTL and was seen working in one run, but no test in `dv/tests.list` checks it), die-level injection of replay buffer and crosspoint memory errors (covered at unit level by `link_pair_ecc` and the `plane_deep_ecc_*` tests) and of PHY frame drops or error bursts (covered by the link testbench); the full-size use case 1 runs of `make perf` were added but not run; `lpps_plane_csr` was not laid out again after its counter change (`f0a80c8`) and after `syn/lpps.sdc` began to time the lane ports as core ports; the port die units and the port die as a whole were not laid out. |
 | Use case 1 at 95% across the dies is unstable by the rule | `die_perf_uniform` and `die_perf_bursty` deliver 1.0000 of offered load, and nothing is lost or reordered, but the mean VOQ occupancy grows in every window (uniform 30.40, 30.58, 31.28, 31.53 cells; segment means 30.77, 31.97, 31.77). Bursty at 40,000 cycles and in an 80,000-cycle run by hand is also unstable. The single-die uniform run of the same length is stable (31.05, 31.00, 31.16, 30.79). The growth is under one cell over the run and its cause was not found. The rule has no tolerance, and the single-die uniform run of `make perf` shows the same kind of growth at 200,000 cycles (above). Both run at 16 ports, because the 4-port build's 256-cell buffers drop the bursty mix at 95% in either build (0.6588 delivered on the single die, 0.5972 across the dies). |
-| The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`. |
+| The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `isch_live_random` and `isch_live_down` are left out of the coverage run | Both pass in the simulator, but under Verilator they end with cells left in the testbench's VOQs after the drain. The testbench sets single bits of `voq_ready` and `voq_cells` with non-blocking assignments in a rolled loop, which Verilator is known to mishandle; this was not confirmed. `isch_live_room` runs under coverage (`doc/verification.rst`, Coverage). |
 | `top_reset` stays at full size | Run on the 4-port layout build, its check that the packet offered in the first cycle after reset is taken normally fails because the testbench's source offers that packet three cycles after the release, not because of the design (the packet is admitted). The test was kept at full size, where it passes. |
 | Deep crosspoints mark only errors found in beat 0 or the header | A double-bit error in beats 1 to 3 of a crosspoint word is found after the cell's header has left the plane, so the plane die reports it as fatal rather than setting the cell's error bit (`doc/architecture.rst`, Deep crosspoints). |
-| The deep plane adds a cycle to the die build's unloaded latency | Beat 0 leaves a deep crosspoint two cycles after its read phase instead of one, so the plane die starts its frames a cycle later (`FRAME_PHASE` = p + 3). The link budget had no spare cycle in the worst die phase, so the die build may miss its latency target by a slot there. Not measured, since there is no die-build top-level test yet. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
