@@ -5,7 +5,9 @@
 // frame starts at FRAME_PHASE of every slot: the cell at the send pointer
 // while the lane is up and one is waiting, an idle frame otherwise, or an init
 // while the lane is down. A NAK or the replay timer moves the send pointer
-// back, and REPLAY_LIMIT replays without progress take the lane down.
+// back, and REPLAY_LIMIT replays without progress take the lane down. A late
+// error strobed beside a body beat marks the cell's entry, so the cell is
+// sent with its error flag.
 `include "lpps_defs.vh"
 
 module lpps_link_tx #(
@@ -19,6 +21,7 @@ module lpps_link_tx #(
     input wire                    s_sop,
     input wire [`LPPS_BEAT_W-1:0] s_data,
     input wire [ `LPPS_HDR_W-1:0] s_hdr,
+    input wire                    s_beat_err,
 
     output wire m_room,
 
@@ -97,9 +100,13 @@ module lpps_link_tx #(
   reg               write_ok_reg;
   wire              write_first;
   wire              write_beat;
+  wire              write_mark;
 
   assign write_first = s_valid && s_sop && lane_up;
   assign write_beat  = write_first || (s_valid && !s_sop && write_ok_reg);
+
+  // An error on beat 0 is already in the header
+  assign write_mark  = write_beat && !s_sop && s_beat_err;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -246,6 +253,7 @@ module lpps_link_tx #(
       .rst_n        (rst_n),
       .wr_beat      (write_beat),
       .wr_first     (write_first),
+      .wr_mark      (write_mark),
       .wr_slot      (write_first ? wr_seq_reg[SLOT_W-1:0] : write_slot_reg),
       .wr_index     (s_sop ? 2'd0 : write_beat_reg),
       .wr_data      (s_data),

@@ -4,9 +4,10 @@
 // flits follow in the next four cycles as the replay buffer delivers the
 // beats. Each flit is folded into the running CRC-32C on its way into the
 // output register, and flit 3 takes the CRC with the CRC field read as zero.
-// A double-bit error found in body beats 1 to 3, or in the header, comes too
-// late for the header's error flag, so we invert the CRC instead: the far end
-// discards the frame and asks for a replay, and the replay carries the flag.
+// An error found in body beats 1 to 3 of a frame whose header went out
+// without the error flag, or in the stored header, comes too late for the
+// flag, so we invert the CRC instead: the far end discards the frame and asks
+// for a replay, and the replay carries the flag.
 `include "lpps_defs.vh"
 
 module lpps_link_tx_frame #(
@@ -48,10 +49,8 @@ module lpps_link_tx_frame #(
   localparam [1:0] LAST_FLIT = 2'd3;
 
   wire first_flit;
-  wire beat_failed;
 
-  assign first_flit  = flit_valid && (flit == 2'd0);
-  assign beat_failed = frame_cell && rd_double;
+  assign first_flit = flit_valid && (flit == 2'd0);
 
   // Live fields, registered as the frame starts; an init carries only its
   // type and seen bit
@@ -120,15 +119,21 @@ module lpps_link_tx_frame #(
   assign side_seq = !frame_cell ? {`LPPS_LINK_SEQ_W{1'b0}} : first_flit ? rd_seq : seq_reg;
   assign side_hdr = !frame_cell ? {`LPPS_HDR_W{1'b0}} : first_flit ? flagged_hdr : hdr_reg;
 
-  // Errors found too late for the header's flag
-  reg poison_reg;
+  // Errors found too late for the header's flag. A frame that already
+  // carries the flag is not poisoned, so a replayed cell whose stored beat
+  // stays bad is delivered rather than replayed up to the limit.
+  reg  poison_reg;
+  wire late_failed;
+
+  assign late_failed = frame_cell && !first_flit && !hdr_reg[`LPPS_HDR_ERR] &&
+      (rd_double || rd_marked);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       poison_reg <= 1'b0;
     end else if (first_flit) begin
       poison_reg <= frame_cell && rd_hdr_double;
-    end else if (beat_failed) begin
+    end else if (late_failed) begin
       poison_reg <= 1'b1;
     end
   end
@@ -159,7 +164,7 @@ module lpps_link_tx_frame #(
 
   assign flit_data = frame_cell ? rd_data : {BEAT_W{1'b0}};
   assign crc_state = (flit == 2'd0) ? {CRC_W{1'b1}} : crc_reg;
-  assign poison    = poison_reg || beat_failed;
+  assign poison    = poison_reg || late_failed;
 
   lpps_crc32c #(
       .DATA_W(FLIT_W)

@@ -5,10 +5,12 @@
 // bits. A frame read takes one beat a cycle, so a frame may start one cycle
 // after beat 0 of its cell was written and each later beat is read one cycle
 // after its write. rd_beat counts 0 to 3 from the frame start, and rd_cell is
-// high from the cycle after a cell frame starts until the next start. Read data and the error flags are corrected and valid in
-// the cycle after each read, unregistered, and the serializer registers them.
-// A double-bit error in a body beat also marks the entry, so every later
-// transmission of that cell carries the error flag from its first flit.
+// high from the cycle after a cell frame starts until the next start. Read
+// data and the error flags are corrected and valid in the cycle after each
+// read, unregistered, and the serializer registers them. An entry is marked
+// by a double-bit error read from its body or by a late error that came in
+// with one of its beats, and every transmission that starts after the mark
+// carries the error flag from its first flit.
 `include "lpps_defs.vh"
 
 module lpps_link_tx_store #(
@@ -20,6 +22,7 @@ module lpps_link_tx_store #(
 
     input wire                        wr_beat,
     input wire                        wr_first,
+    input wire                        wr_mark,
     input wire [          SLOT_W-1:0] wr_slot,
     input wire [                 1:0] wr_index,
     input wire [    `LPPS_BEAT_W-1:0] wr_data,
@@ -153,7 +156,7 @@ module lpps_link_tx_store #(
 
   // Entries with a failed body, cleared by the next cell written there
   reg  [DEPTH-1:0] marked_reg;
-  reg              marked_read_reg;
+  reg              mark_read_reg;
   wire             beat_failed;
 
   assign beat_failed = check_valid && beat_double;
@@ -165,15 +168,21 @@ module lpps_link_tx_store #(
       if (beat_failed) begin
         marked_reg[read_slot_reg] <= 1'b1;
       end
+      if (wr_mark) begin
+        marked_reg[wr_slot] <= 1'b1;
+      end
       if (wr_first) begin
         marked_reg[wr_slot] <= 1'b0;
       end
     end
   end
 
+  // The mark is read with every beat. A late error written with a beat is
+  // marked before that beat can be read, so the serializer sees it in the
+  // same frame.
   always @(posedge clk) begin
-    if (rd_start) begin
-      marked_read_reg <= marked_reg[rd_slot];
+    if (read_en) begin
+      mark_read_reg <= marked_reg[read_slot];
     end
   end
 
@@ -199,7 +208,7 @@ module lpps_link_tx_store #(
   assign rd_hdr        = hdr_data[`LPPS_HDR_W-1:0];
   assign rd_seq        = hdr_data[HDR_DATA_W-1:`LPPS_HDR_W];
   assign rd_hdr_double = check_hdr && hdr_double;
-  assign rd_marked     = marked_read_reg;
+  assign rd_marked     = mark_read_reg;
 
   assign m_ecc_corr    = ecc_corr_reg;
   assign m_ecc_uncorr  = ecc_uncorr_reg;

@@ -238,7 +238,9 @@ module lpps_osch #(
       end
 
       // A double-bit error in beat 0 or the header marks the cell. One in a
-      // later beat comes after the header has left, so it is fatal.
+      // later beat comes after the header has left, so its uncorrectable
+      // strobe goes out beside the beat and the link transmitter marks the
+      // cell. Only a header error is fatal.
       always @(posedge clk) begin
         if (ram_valid_reg) begin
           data_reg <= beat_data;
@@ -256,9 +258,9 @@ module lpps_osch #(
           uncorr_reg <= 1'b0;
           fatal_reg  <= 1'b0;
         end else begin
-          corr_reg <= (ram_valid_reg && beat_single) || (ram_sop_reg && hdr_single);
+          corr_reg   <= (ram_valid_reg && beat_single) || (ram_sop_reg && hdr_single);
           uncorr_reg <= ram_valid_reg && beat_double;
-          fatal_reg  <= (ram_sop_reg && hdr_double) || (ram_valid_reg && !ram_sop_reg && beat_double);
+          fatal_reg  <= ram_sop_reg && hdr_double;
         end
       end
 

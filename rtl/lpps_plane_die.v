@@ -266,6 +266,7 @@ module lpps_plane_die #(
           .s_sop       (column_sop[i]),
           .s_data      (column_data[i*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
           .s_hdr       (column_hdr[i*`LPPS_HDR_W+:`LPPS_HDR_W]),
+          .s_beat_err  (xp_ecc_uncorr[i]),
           .m_room      (lane_room[i]),
           .s_live_take (live_take),
           .s_live_empty(empty_reg),

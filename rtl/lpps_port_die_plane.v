@@ -128,6 +128,7 @@ module lpps_port_die_plane #(
           .s_sop       (s_pin_sop[i]),
           .s_data      (s_pin_data[i*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
           .s_hdr       (s_pin_hdr[i*`LPPS_HDR_W+:`LPPS_HDR_W]),
+          .s_beat_err  (1'b0),
           .m_room      (m_lane_room[i]),
           .s_live_take ({TAKE_W{1'b0}}),
           .s_live_empty(1'b0),

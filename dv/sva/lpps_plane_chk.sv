@@ -134,8 +134,8 @@ module lpps_plane_chk #(
       // Reads out of the crosspoints, compared beat by beat. A deep
       // crosspoint reports the check of each beat beside it. A beat with a
       // double-bit error leaves as read; on beat 0 the header gets its error
-      // bit, on a later beat the error is fatal. A header with a double-bit
-      // error is fatal and must carry the error bit.
+      // bit, and on a later beat the strobe alone marks it for the link. A
+      // header with a double-bit error is fatal and must carry the error bit.
       for (int port = 0; port < NP; port++) begin
         automatic int   source = output_source[port];
         automatic logic errored = m_ecc_uncorr[port];
@@ -232,10 +232,14 @@ module lpps_plane_chk #(
   else $error("lpps_plane: header out of order or corrupted, crosspoint %0d", error_pair);
 
   for (genvar port = 0; port < NP; port++) begin : g_ecc
-    a_late_beat_fatal :
+    a_late_beat_strobe :
+    assert property (@(posedge clk) disable iff (!rst_n) m_ecc_uncorr[port] |-> m_valid[port])
+    else $error("lpps_plane: output %0d double-bit error strobed without a beat", port);
+
+    a_fatal_header_only :
     assert property (@(posedge clk) disable iff (!rst_n)
-        m_ecc_uncorr[port] && !m_sop[port] |-> m_ecc_fatal[port] && m_valid[port])
-    else $error("lpps_plane: output %0d double-bit error after beat 0 not fatal", port);
+        m_ecc_fatal[port] |-> m_valid[port] && m_sop[port])
+    else $error("lpps_plane: output %0d fatal error strobed beside a body beat", port);
   end
 
   // A deep plane counts a beat that is entering as held

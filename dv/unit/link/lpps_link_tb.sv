@@ -51,6 +51,7 @@ module lpps_link_tb;
   logic                        tx_s_sop     [2];
   logic [  `LPPS_BEAT_W-1:0]   tx_s_data    [2];
   logic [   `LPPS_HDR_W-1:0]   tx_s_hdr     [2];
+  logic                        tx_s_beat_err[2];
   logic                        tx_m_room    [2];
   logic [        TAKE_W-1:0]   tx_s_live_take [2];
   logic                        tx_s_live_empty[2];
@@ -120,6 +121,7 @@ module lpps_link_tb;
         .s_sop       (tx_s_sop[e]),
         .s_data      (tx_s_data[e]),
         .s_hdr       (tx_s_hdr[e]),
+        .s_beat_err  (tx_s_beat_err[e]),
         .m_room      (tx_m_room[e]),
         .s_live_take (tx_s_live_take[e]),
         .s_live_empty(tx_s_live_empty[e]),

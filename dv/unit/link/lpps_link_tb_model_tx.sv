@@ -12,6 +12,7 @@ module lpps_link_tb_model_tx #(
     input  logic                          s_sop,
     input  logic [      `LPPS_BEAT_W-1:0] s_data,
     input  logic [       `LPPS_HDR_W-1:0] s_hdr,
+    input  logic                          s_beat_err,
     output logic                          m_room,
     input  logic [ `LPPS_LINK_TAKE_W-1:0] s_live_take,
     input  logic                          s_live_empty,

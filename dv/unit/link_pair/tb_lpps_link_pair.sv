@@ -142,6 +142,7 @@ module lpps_link_end #(
       .s_sop       (s_sop),
       .s_data      (s_data),
       .s_hdr       (s_hdr),
+      .s_beat_err  (1'b0),
       .m_room      (room),
       .s_live_take ('0),
       .s_live_empty(1'b0),

@@ -171,6 +171,7 @@ module lpps_plane_die_tb;
         .s_sop       (cell_sop[lane]),
         .s_data      (cell_data[lane*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
         .s_hdr       (cell_hdr[lane*`LPPS_HDR_W+:`LPPS_HDR_W]),
+        .s_beat_err  (1'b0),
         .m_room      (room[lane]),
         .s_live_take ('0),
         .s_live_empty(1'b0),
