@@ -246,6 +246,8 @@ module lpps_link_tb;
   int          wire_naks[2];
   int          wire_rewinds[2];
   int          wire_inits[2];
+  int          wire_poisoned[2];
+  int          late_next[2] = '{-1, -1};
 
   // Received frames and unit strobes, per end
   live_entry_t live_expect[2][$];
@@ -298,15 +300,28 @@ module lpps_link_tb;
   // cells given to the transmitter in this session
   function automatic void check_tx_frame(int e, link_frame frame);
     int kind = frame.kind();
+    int index = -1;
+    bit poisoned = 0;
+    int decided = frame.start_cycle - LANE_DELAY;
     wire_frames[e]++;
     if (trace) begin
       $display("cycle %0d: end %0d sends %s, state %0d, hold %0d, PHY %0d %0d", cycle, e,
                frame.describe(), lane_state[e], hold[e], tx_phy_up[e], rx_phy_up[e]);
     end
-    if (!frame.crc_good()) begin
-      fail($sformatf("end %0d sent a frame with CRC %h, expected %h (%s)", e,
+    if (kind == `LPPS_LINK_CELL) begin
+      for (int candidate = sent[e].size() - 1; candidate >= session_base[e]; candidate--) begin
+        if ((candidate - session_base[e]) % SEQ_SPAN == frame.seq()) begin
+          index = candidate;
+          break;
+        end
+      end
+      if (index >= 0) poisoned = sent[e][index].poisoned_at(decided);
+    end
+    if (poisoned) wire_poisoned[e]++;
+    if (frame.side[`LPPS_LF_CRC] != (frame_crc(frame.data, frame.side) ^ 32'(poisoned))) begin
+      fail($sformatf("end %0d sent a frame with CRC %h, expected %h%s (%s)", e,
                      frame.side[`LPPS_LF_CRC], frame_crc(frame.data, frame.side),
-                     frame.describe()));
+                     poisoned ? " with bit 0 inverted" : "", frame.describe()));
     end
     if (kind == 3) fail($sformatf("end %0d sent a frame of the reserved type", e));
     if (frame.side[13] || frame.side[127:125] != 3'd0) begin
@@ -352,23 +367,17 @@ module lpps_link_tb;
     end
     if (kind == `LPPS_LINK_CELL) begin
       int seq = frame.seq();
-      int index = -1;
       wire_cells[e]++;
       if (!frame.start_maybe_up) begin
         fail($sformatf("end %0d started a cell frame while its lane was not up", e));
-      end
-      for (int candidate = sent[e].size() - 1; candidate >= session_base[e]; candidate--) begin
-        if ((candidate - session_base[e]) % SEQ_SPAN == seq) begin
-          index = candidate;
-          break;
-        end
       end
       if (index < 0) begin
         fail($sformatf("end %0d sent cell frame %0d, beyond the %0d cells of this session", e,
                        seq, sent[e].size() - session_base[e]));
       end else begin
-        if (frame.data != sent[e][index].payload || frame.header() != sent[e][index].header) begin
-          string parts = frame.header() != sent[e][index].header ? " header" : "";
+        hdr_t expected_hdr = sent[e][index].sent_header(decided);
+        if (frame.data != sent[e][index].payload || frame.header() != expected_hdr) begin
+          string parts = frame.header() != expected_hdr ? " header" : "";
           for (int beat = 0; beat < FLITS; beat++) begin
             if (frame.data[beat*BEAT_W+:BEAT_W] != sent[e][index].beat(beat))
               parts = {parts, $sformatf(" beat %0d", beat)};
@@ -468,7 +477,7 @@ module lpps_link_tb;
       return;
     end
     item = sent[direction][id];
-    if (item.payload != seen_cell.payload || item.header != seen_cell.header) begin
+    if (item.payload != seen_cell.payload || item.delivered_header() != seen_cell.header) begin
       fail($sformatf("end %0d received cell %0d with wrong contents", e, id));
     end
     if (id <= last_delivered[e]) begin
@@ -596,14 +605,21 @@ module lpps_link_tb;
       src_cell[e].lane_idle = highest_index[e] == sent[e].size() - 1
           && cycle - last_replay_cycle[e] > 2 * `LPPS_LINK_TIMER
           && cycle - last_phy_down[e] > 2 * FLITS;
+      if (late_next[e] >= 0) begin
+        src_cell[e].late_beat = late_next[e];
+        if (late_next[e] > 0) src_cell[e].header[`LPPS_HDR_ERR] = 1'b0;
+        late_next[e] = -1;
+      end
       sent[e].push_back(src_cell[e]);
       src_beat[e] = 0;
       src_left[e]--;
     end
+    tx_s_beat_err[e] = 1'b0;
     if (src_cell[e] != null) begin
       tx_s_valid[e] = 1'b1;
       tx_s_sop[e]   = src_beat[e] == 0;
       tx_s_data[e]  = src_cell[e].beat(src_beat[e]);
+      tx_s_beat_err[e] = src_cell[e].late_beat == src_beat[e];
       if (src_beat[e] == 0) tx_s_hdr[e] = src_cell[e].header;
       src_beat[e]++;
       if (src_beat[e] == FLITS) src_cell[e] = null;
@@ -870,6 +886,7 @@ module lpps_link_tb;
   int base_naks[2];
   int base_rewinds[2];
   int base_bad[2];
+  int base_poisoned[2];
 
   function automatic void mark();
     for (int e = 0; e < 2; e++) begin
@@ -878,6 +895,7 @@ module lpps_link_tb;
       base_naks[e] = wire_naks[e];
       base_rewinds[e] = wire_rewinds[e];
       base_bad[e] = bad_frames[e];
+      base_poisoned[e] = wire_poisoned[e];
     end
   endfunction
 
@@ -978,6 +996,65 @@ module lpps_link_tb;
         fail($sformatf("one error: %0d rewinds on the wire", wire_rewinds[direction] -
                        base_rewinds[direction]));
       end
+    end
+  endtask
+
+  // Gives the next cell from end e a late error strobe on one beat and waits
+  // until it is delivered
+  task automatic late_cell(int e, int place);
+    int first = sent[e].size();
+    int index = -1;
+    late_next[e] = place;
+    while (late_next[e] >= 0) run(1);
+    for (int candidate = first; candidate < sent[e].size(); candidate++) begin
+      if (sent[e][candidate].late_beat == place) index = candidate;
+    end
+    if (index < 0) begin
+      fail("late error: no cell took the strobe");
+      return;
+    end
+    drain($sformatf("late error on beat %0d", place));
+    run(2 * `LPPS_LINK_TIMER);
+    if (last_delivered[1-e] < index) fail($sformatf("late error: cell %0d not delivered", index));
+  endtask
+
+  function automatic void expect_poisoned(string what, int e, int count);
+    int seen = wire_poisoned[e] - base_poisoned[e];
+    if (seen != count) begin
+      fail($sformatf("%s: end %0d sent %0d poisoned frames, expected %0d", what, e, seen, count));
+    end
+  endfunction
+
+  // Late error strobes from the plane die's transmitter. On beat 0 the strobe
+  // changes nothing, because the plane has already flagged the header. On
+  // beats 1 to 3 the frame in flight is poisoned, and the replay carries the
+  // error flag. Then each place again on a cell that waits behind a replay
+  // forced by a corrupted frame, so its first transmission starts after the
+  // mark and carries the flag from the replay buffer.
+  task automatic test_late_error();
+    for (int place = 0; place < FLITS; place++) begin
+      string what = $sformatf("late error on beat %0d", place);
+      traffic(60, 100);
+      run($urandom_range(40, 120));
+      mark();
+      late_cell(PLANE_END, place);
+      expect_counts(what, PLANE_END, place > 0, place > 0, place > 0);
+      expect_poisoned(what, PLANE_END, place > 0);
+    end
+    for (int place = 1; place < FLITS; place++) begin
+      string what = $sformatf("late error on beat %0d behind a replay", place);
+      int waited = 0;
+      traffic(100, 100);
+      run($urandom_range(40, 120));
+      mark();
+      channel[PLANE_END].corrupt_field(FIELD_DATA, `LPPS_LINK_CELL, 0);
+      while (replays[PLANE_END] == base_replays[PLANE_END] && waited < PROGRESS_CYCLES) begin
+        run(1);
+        waited++;
+      end
+      late_cell(PLANE_END, place);
+      expect_counts(what, PLANE_END, 1, 1, 1);
+      expect_poisoned(what, PLANE_END, 0);
     end
   endtask
 
@@ -1269,7 +1346,8 @@ module lpps_link_tb;
       end
       if (steady && limits[0] + limits[1] == 0) begin
         // One replay at most per hit frame of its own lane or lost NAK
-        int limit = channel[e].corrupted + channel[e].lost + channel[1-e].naks_hit;
+        int limit = channel[e].corrupted + channel[e].lost + channel[1-e].naks_hit +
+            wire_poisoned[e];
         if (replays[e] > limit) begin
           fail($sformatf("end %0d replayed %0d times for %0d errors", e, replays[e], limit));
         end
@@ -1354,6 +1432,10 @@ module lpps_link_tb;
       "single": begin
         bring_up(stagger);
         test_single(6);
+      end
+      "late_error": begin
+        bring_up(stagger);
+        test_late_error();
       end
       "fields": begin
         bring_up(stagger);

@@ -231,6 +231,8 @@ package lpps_link_tb_pkg;
     int                      decide_cycle;
     bit                      doomed;
     bit                      lane_idle;
+    // Beat given with a late error strobe, or -1
+    int                      late_beat     = -1;
 
     function new(int id, int epoch, int decide_cycle);
       this.id           = id;
@@ -245,6 +247,30 @@ package lpps_link_tb_pkg;
 
     function beat_t beat(int index);
       return payload[index*BEAT_W+:BEAT_W];
+    endfunction
+
+    // A late error on beats 1 to 3 marks the cell, and a transmission that
+    // starts after the errored beat was written carries the error flag. A
+    // transmission that started earlier is poisoned unless its header
+    // already had the flag.
+    function bit marked_at(int start_cycle);
+      return late_beat > 0 && start_cycle > decide_cycle + late_beat;
+    endfunction
+
+    function bit poisoned_at(int start_cycle);
+      return late_beat > 0 && !header[`LPPS_HDR_ERR] && !marked_at(start_cycle);
+    endfunction
+
+    function hdr_t sent_header(int start_cycle);
+      hdr_t flagged = header;
+      if (marked_at(start_cycle)) flagged[`LPPS_HDR_ERR] = 1'b1;
+      return flagged;
+    endfunction
+
+    function hdr_t delivered_header();
+      hdr_t flagged = header;
+      if (late_beat > 0) flagged[`LPPS_HDR_ERR] = 1'b1;
+      return flagged;
     endfunction
   endclass
 

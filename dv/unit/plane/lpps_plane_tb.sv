@@ -305,6 +305,19 @@ module lpps_plane_tb;
         end
         if (beat_index == `LPPS_BEATS_PER_CELL - 1) delivered[item.source][target]++;
       end
+      // Strobes beside their beat
+      if (DEEP) begin
+        bit [2:0] strobes = (item == null) ? 3'b000 : item.ecc_strobes(beat_index);
+        bit [2:0] seen = {m_ecc_fatal[target], m_ecc_uncorr[target], m_ecc_corr[target]};
+        if (seen !== strobes) begin
+          fail($sformatf(
+               "output %0d ECC strobes fatal, uncorrectable, corrected %b, expected %b",
+               target,
+               seen,
+               strobes
+               ));
+        end
+      end
     end
 
     if (m_credit !== credit_expected) begin
@@ -618,14 +631,27 @@ module lpps_plane_tb;
     return slot * `LPPS_BEATS_PER_CELL + beat_index;
   endfunction
 
+  task automatic flip_code(plane_cell item, int cell_index, int beat_index, int bit_index);
+    flip_word_bit(word_address(cell_index, beat_index), bit_index);
+    if (bit_index >= WORD_DATA_W) begin
+      item.hdr_code_flips++;
+      if (bit_index - WORD_DATA_W < `LPPS_HDR_W) item.hdr_flip[bit_index-WORD_DATA_W] ^= 1'b1;
+    end else begin
+      item.beat_code_flips[beat_index]++;
+      if (bit_index < `LPPS_BEAT_W) item.beat_flip[beat_index][bit_index] ^= 1'b1;
+    end
+  endtask
+
   // Cells of crosspoint (1, 2) held while output 2 has no room, bits flipped
-  // in their stored words, then the column drains. Single-bit errors are
-  // corrected. A double-bit error leaves the beat as read; in beat 0 it sets
-  // the cell's error bit, in beat 3 it is fatal, and in the header it sets
-  // the error bit and is fatal.
+  // in their stored words, then the column drains. Each cell takes one error
+  // place in turn: the header beside beat 0, then beats 0 to 3. Single-bit
+  // errors are corrected anywhere in the code. A double-bit error leaves the
+  // beat as read. In the header it sets the error bit and is fatal, in beat 0
+  // it sets the error bit, and in beats 1 to 3 it is only strobed beside its
+  // beat, for the link to mark the cell. Every other cell leaves untouched.
   task automatic test_ecc(bit doubles);
-    int count = 8;
-    int expected  [3] = '{0, 0, 0};
+    int count = XP_CELLS;
+    int expected[3] = '{0, 0, 0};
     $display("ecc: %0d cells in crosspoint (%0d, %0d), %s errors", count, ECC_SOURCE, ECC_TARGET,
              doubles ? "double-bit" : "single-bit");
     room[ECC_TARGET] = 1'b0;
@@ -634,36 +660,33 @@ module lpps_plane_tb;
     if (model.cells(ECC_SOURCE, ECC_TARGET) != count) fail("ecc: crosspoint not filled");
     for (int index = 0; index < count; index++) begin
       plane_cell item = model.held_cell(ECC_SOURCE, ECC_TARGET, index);
-      int beat_index = $urandom_range(`LPPS_BEATS_PER_CELL - 1);
+      int place = index % 6;
       int first_bit;
       int second_bit;
-      if (!doubles || index % 4 == 3) begin
-        // Anywhere in the word; the header half is checked on beat 0 only
-        first_bit = $urandom_range((beat_index == 0 ? WORD_W : WORD_DATA_W) - 1);
-        flip_word_bit(word_address(index, beat_index), first_bit);
+      if (place == 5) begin
+        // Every sixth cell is left alone
+        continue;
+      end else if (place == 0 && !doubles) begin
+        flip_code(item, index, 0, WORD_DATA_W + $urandom_range(WORD_W - WORD_DATA_W - 1));
         expected[0]++;
-      end else if (index % 4 == 1) begin
+      end else if (place == 0) begin
         // Two header bits other than the error bit
         first_bit  = $urandom_range(`LPPS_HDR_ERR - 1);
         second_bit = (first_bit + 1 + $urandom_range(`LPPS_HDR_ERR - 2)) % `LPPS_HDR_ERR;
-        flip_word_bit(word_address(index, 0), WORD_DATA_W + first_bit);
-        flip_word_bit(word_address(index, 0), WORD_DATA_W + second_bit);
-        item.hdr_flip[first_bit] = 1'b1;
-        item.hdr_flip[second_bit] = 1'b1;
+        flip_code(item, index, 0, WORD_DATA_W + first_bit);
+        flip_code(item, index, 0, WORD_DATA_W + second_bit);
         item.flag_error = 1'b1;
         expected[2]++;
+      end else if (!doubles) begin
+        flip_code(item, index, place - 1, $urandom_range(WORD_DATA_W - 1));
+        expected[0]++;
       end else begin
-        // Two data bits of beat 0, or of beat 3 on every other cell
-        beat_index = (index % 4 == 2) ? `LPPS_BEATS_PER_CELL - 1 : 0;
         first_bit  = $urandom_range(`LPPS_BEAT_W - 1);
         second_bit = (first_bit + 1 + $urandom_range(`LPPS_BEAT_W - 2)) % `LPPS_BEAT_W;
-        flip_word_bit(word_address(index, beat_index), first_bit);
-        flip_word_bit(word_address(index, beat_index), second_bit);
-        item.beat_flip[beat_index][first_bit]  = 1'b1;
-        item.beat_flip[beat_index][second_bit] = 1'b1;
+        flip_code(item, index, place - 1, first_bit);
+        flip_code(item, index, place - 1, second_bit);
+        if (place == 1) item.flag_error = 1'b1;
         expected[1]++;
-        if (beat_index == 0) item.flag_error = 1'b1;
-        else expected[2]++;
       end
     end
     room[ECC_TARGET] = 1'b1;

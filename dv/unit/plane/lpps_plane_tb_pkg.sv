@@ -19,10 +19,13 @@ package lpps_plane_tb_pkg;
     int target;
     int id;
 
-    // Expected damage from errors planted in a crosspoint word
+    // Expected damage from errors planted in a crosspoint word, and the bits
+    // flipped in each beat's code and in the header code beside beat 0
     beat_t beat_flip[`LPPS_BEATS_PER_CELL];
     hdr_t hdr_flip;
     bit flag_error;
+    int beat_code_flips[`LPPS_BEATS_PER_CELL];
+    int hdr_code_flips;
 
     function new(int source, int target, int id);
       this.source = source;
@@ -49,13 +52,24 @@ package lpps_plane_tb_pkg;
     endfunction
 
     function hdr_t out_header();
-      hdr_t hdr = header() ^ hdr_flip;
+      hdr_t hdr = (hdr_code_flips == 1) ? header() : header() ^ hdr_flip;
       if (flag_error) hdr[`LPPS_HDR_ERR] = 1'b1;
       return hdr;
     endfunction
 
     function beat_t out_beat(int index);
-      return beat(index) ^ beat_flip[index];
+      // A single flip is corrected, two leave the beat as read
+      return (beat_code_flips[index] == 1) ? beat(index) : beat(index) ^ beat_flip[index];
+    endfunction
+
+    // Check strobes beside beat index: corrected, uncorrectable, fatal
+    function bit [2:0] ecc_strobes(int index);
+      bit hdr_read = index == 0;
+      return {
+        hdr_read && hdr_code_flips == 2,
+        beat_code_flips[index] == 2,
+        beat_code_flips[index] == 1 || (hdr_read && hdr_code_flips == 1)
+      };
     endfunction
   endclass
 

@@ -11,6 +11,13 @@ module lpps_plane_die_tb;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int FLIT_W = `LPPS_BEAT_W + `LPPS_LINK_SIDE_W;
 
+  // Crosspoint words of the deep plane: beat and check bits, then the header
+  // and its check bits
+  localparam int ECC_SOURCE = 1;
+  localparam int ECC_TARGET = 2;
+  localparam int WORD_DATA_W = `LPPS_BEAT_W + 9;
+  localparam int WORD_W = WORD_DATA_W + `LPPS_HDR_W + 7;
+
   // Port-side phases of plane p, as the link endpoints' phase table gives them
   localparam logic [`LPPS_PHASE_W-1:0] PORT_FRAME = `LPPS_PHASE_W'(PLANE_INDEX % 4);
   localparam logic [`LPPS_PHASE_W-1:0] PORT_RELEASE = `LPPS_PHASE_W'((PLANE_INDEX + 1) % 4);
@@ -131,6 +138,8 @@ module lpps_plane_die_tb;
   logic [                   NP-1:0] live_empty;
   logic [NP*`LPPS_LANE_STATE_W-1:0] port_state;
 
+  logic [                   NP-1:0] port_crc_err;
+
   // The port side's plane is seen when none of its lane pairs is down
   logic                             port_plane_seen;
 
@@ -225,32 +234,40 @@ module lpps_plane_die_tb;
         .s_hold      (1'b0),
         .s_plane_seen(port_plane_seen),
         .m_down      (),
-        .m_crc_err   (),
+        .m_crc_err   (port_crc_err[lane]),
         .m_empty     ()
     );
   end
 
   // Test state
-  int    cycle;
-  int    errors;
-  int    session;
-  string test_name;
+  int                       cycle;
+  int                       errors;
+  int                       session;
+  string                    test_name;
 
   // Source: per input a count of cells to send, a send count per output,
   // and the latest take counts
-  int    cells_left    [NP];
-  int    sent          [NP] [NP];
-  int    taken         [NP] [NP];
-  int    next_seq      [NP] [NP];
-  int    expect_seq    [NP] [NP];
-  int    generated;
-  int    delivered;
-  int    driving_target[NP];
-  int    driving_beat  [NP];
-  int    driving_seq   [NP];
-  int    sink_source   [NP];
-  int    sink_seq      [NP];
-  int    sink_beat     [NP];
+  int                       cells_left     [NP];
+  int                       sent           [NP]  [NP];
+  int                       taken          [NP]  [NP];
+  int                       next_seq       [NP]  [NP];
+  int                       expect_seq     [NP]  [NP];
+  int                       generated;
+  int                       delivered;
+  int                       driving_target [NP];
+  int                       driving_beat   [NP];
+  int                       driving_seq    [NP];
+  int                       sink_source    [NP];
+  int                       sink_seq       [NP];
+  int                       sink_beat      [NP];
+  int                       crc_errors;
+
+  // Errors planted in crosspoint (ECC_SOURCE, ECC_TARGET), by cell number:
+  // the header bits flipped, the error flag and the beat left as read
+  int                       plant_beat     [int];
+  logic  [ `LPPS_HDR_W-1:0] plant_hdr_flip [int];
+  logic  [`LPPS_BEAT_W-1:0] plant_beat_flip[int];
+  bit                       plant_flag     [int];
 
   task automatic fail(string message);
     errors++;
@@ -274,6 +291,27 @@ module lpps_plane_die_tb;
     hdr[`LPPS_HDR_SEQ]  = `LPPS_SEQ_W'(seq);
     hdr[`LPPS_HDR_LEN]  = `LPPS_LEN_W'(session);
     return hdr;
+  endfunction
+
+  // A planted double-bit error leaves its beat or header as read
+  function automatic bit planted(int source, int target, int seq);
+    return source == ECC_SOURCE && target == ECC_TARGET && plant_beat.exists(seq);
+  endfunction
+
+  function automatic logic [`LPPS_HDR_W-1:0] expected_header(int source, int target, int seq);
+    logic [`LPPS_HDR_W-1:0] hdr = header(source, target, seq);
+    if (planted(source, target, seq)) begin
+      hdr = hdr ^ plant_hdr_flip[seq];
+      if (plant_flag[seq]) hdr[`LPPS_HDR_ERR] = 1'b1;
+    end
+    return hdr;
+  endfunction
+
+  function automatic logic [`LPPS_BEAT_W-1:0] expected_beat(int source, int target, int seq,
+                                                            int beat);
+    logic [`LPPS_BEAT_W-1:0] word = payload(source, target, seq, beat);
+    if (planted(source, target, seq) && plant_beat[seq] == beat) word = word ^ plant_beat_flip[seq];
+    return word;
   endfunction
 
   function automatic bit lane_up(int lane);
@@ -370,13 +408,25 @@ module lpps_plane_die_tb;
                expect_seq[source][target]
                ));
         end
+        if (hdr !== expected_header(source, target, seq)) begin
+          fail($sformatf(
+               "output %0d: cell %0d from input %0d header %h, expected %h",
+               target,
+               seq,
+               source,
+               hdr,
+               expected_header(
+                   source, target, seq
+               )
+               ));
+        end
         expect_seq[source][target]++;
         sink_source[target] = source;
         sink_seq[target] = seq;
         sink_beat[target] = 0;
       end
       if (sink_source[target] >= 0) begin
-        if (out_data[target*`LPPS_BEAT_W+:`LPPS_BEAT_W] !== payload(
+        if (out_data[target*`LPPS_BEAT_W+:`LPPS_BEAT_W] !== expected_beat(
                 sink_source[target], target, sink_seq[target], sink_beat[target]
             )) begin
           fail($sformatf(
@@ -396,6 +446,94 @@ module lpps_plane_die_tb;
     end
   endtask
 
+  // Planting: the next cell written into the crosspoint gets one error in
+  // the word of its chosen beat (-1 for the header beside beat 0). The bits
+  // are flipped at the falling edge after the write, before the reader, one
+  // beat behind the writer, can read the word.
+  int plant_place;
+  bit plant_double;
+  bit plant_armed;
+  bit plant_active;
+  int plant_seq;
+  int plant_slot;
+  int flip_address = -1;
+  int flip_bits[$];
+
+  task automatic flip_word_bit(int address, int bit_index);
+    case (bit_index / 64)
+      0:
+      dut.u_plane.g_in[ECC_SOURCE].g_out[ECC_TARGET].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][bit_index%64] =
+          ~dut.u_plane.g_in[ECC_SOURCE].g_out[ECC_TARGET].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][bit_index%64];
+      1:
+      dut.u_plane.g_in[ECC_SOURCE].g_out[ECC_TARGET].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][bit_index%64] =
+          ~dut.u_plane.g_in[ECC_SOURCE].g_out[ECC_TARGET].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][bit_index%64];
+      default:
+      dut.u_plane.g_in[ECC_SOURCE].g_out[ECC_TARGET].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[2].g_regfile.u_macro.mem[address][bit_index%64] =
+          ~dut.u_plane.g_in[ECC_SOURCE].g_out[ECC_TARGET].u_xpoint.g_ram.u_ram.g_macros.g_row[0].g_col[2].g_regfile.u_macro.mem[address][bit_index%64];
+    endcase
+  endtask
+
+  // Two distinct bits of a mask
+  function automatic void two_bits(logic [`LPPS_BEAT_W-1:0] mask, output int first,
+                                   output int second);
+    int candidates[$];
+    for (int index = 0; index < `LPPS_BEAT_W; index++) if (mask[index]) candidates.push_back(index);
+    candidates.shuffle();
+    first  = candidates[0];
+    second = candidates[1];
+  endfunction
+
+  task automatic plant_step();
+    logic [`LPPS_HDR_W-1:0] row_hdr;
+    logic [`LPPS_HDR_W-1:0] field;
+    int first;
+    int second;
+    if (flip_address >= 0) begin
+      foreach (flip_bits[index]) flip_word_bit(flip_address, flip_bits[index]);
+      flip_address = -1;
+      flip_bits.delete();
+    end
+    if (!rst_n || !dut.u_plane.g_in[ECC_SOURCE].g_out[ECC_TARGET].u_xpoint.s_valid) return;
+    if (plant_armed && dut.u_plane.g_in[ECC_SOURCE].g_out[ECC_TARGET].u_xpoint.s_sop) begin
+      row_hdr = dut.u_plane.input_hdr[ECC_SOURCE];
+      plant_seq = int'(row_hdr[`LPPS_HDR_SEQ]);
+      plant_slot = int'(dut.u_plane.g_in[ECC_SOURCE].g_out[ECC_TARGET].u_xpoint.g_ram.write_slot_reg);
+      plant_armed = 0;
+      plant_active = 1;
+    end
+    if (!plant_active ||
+        int'(dut.u_plane.g_in[ECC_SOURCE].g_out[ECC_TARGET].u_xpoint.s_beat) != (plant_place < 0 ? 0 : plant_place))
+      return;
+    plant_active = 0;
+    plant_beat[plant_seq] = plant_place;
+    plant_hdr_flip[plant_seq] = '0;
+    plant_beat_flip[plant_seq] = '0;
+    plant_flag[plant_seq] = 0;
+    flip_address = plant_slot * `LPPS_BEATS_PER_CELL + (plant_place < 0 ? 0 : plant_place);
+    if (!plant_double && plant_place < 0) begin
+      flip_bits.push_back(WORD_DATA_W + $urandom_range(WORD_W - WORD_DATA_W - 1));
+    end else if (!plant_double) begin
+      flip_bits.push_back($urandom_range(WORD_DATA_W - 1));
+    end else if (plant_place < 0) begin
+      // Two bits of the byte count, which the sink does not route by
+      field = '0;
+      field[`LPPS_HDR_BCNT] = '1;
+      two_bits(`LPPS_BEAT_W'(field), first, second);
+      flip_bits.push_back(WORD_DATA_W + first);
+      flip_bits.push_back(WORD_DATA_W + second);
+      plant_hdr_flip[plant_seq][first] = 1'b1;
+      plant_hdr_flip[plant_seq][second] = 1'b1;
+      plant_flag[plant_seq] = 1;
+    end else begin
+      two_bits('1, first, second);
+      flip_bits.push_back(first);
+      flip_bits.push_back(second);
+      plant_beat_flip[plant_seq][first] = 1'b1;
+      plant_beat_flip[plant_seq][second] = 1'b1;
+      plant_flag[plant_seq] = 1;
+    end
+  endtask
+
   task automatic step();
     @(negedge clk);
     cycle++;
@@ -403,6 +541,10 @@ module lpps_plane_die_tb;
       $display("TEST FAILED: watchdog after %0d cycles", cycle);
       $fatal(1, "watchdog");
     end
+    for (int lane = 0; lane < NP; lane++) begin
+      if (port_crc_err[lane] === 1'b1 && lane_up(lane)) crc_errors++;
+    end
+    plant_step();
     check_sink();
     drive();
   endtask
@@ -499,6 +641,78 @@ module lpps_plane_die_tb;
     expect_empty();
   endtask
 
+  task automatic expect_register(string name, bit [11:0] address, int expected);
+    bit [31:0] value;
+    apb_read(address, value);
+    $display("cycle %0d: %s reads %0d, expected %0d", cycle, name, value, expected);
+    if (value != expected) fail($sformatf("%s reads %0d, expected %0d", name, value, expected));
+  endtask
+
+  task automatic expect_interrupts(bit [4:0] mask, bit [4:0] expected);
+    bit [31:0] value;
+    apb_read(12'h020, value);
+    if ((value[4:0] & mask) !== expected) begin
+      fail($sformatf("INT_STATUS %h, expected bits %b under mask %b", value, expected, mask));
+    end
+  endtask
+
+  // Plants one error and waits until its cell has left the port side and
+  // any replay of it is over
+  task automatic plant(int place, bit double_bit);
+    int limit = cycle + 20000;
+    plant_place  = place;
+    plant_double = double_bit;
+    plant_armed  = 1;
+    while (plant_armed || plant_active || flip_address >= 0 ||
+           expect_seq[ECC_SOURCE][ECC_TARGET] % 4096 <= plant_seq) begin
+      step();
+      if (cycle > limit) begin
+        fail($sformatf("ecc: error in place %0d never delivered", place));
+        return;
+      end
+    end
+    $display("cycle %0d: cell %0d of crosspoint (%0d, %0d) delivered with a %s error in %s", cycle,
+             plant_seq, ECC_SOURCE, ECC_TARGET, double_bit ? "double-bit" : "single-bit",
+             place < 0 ? "the header" : $sformatf("beat %0d", place));
+    repeat (200) step();
+  endtask
+
+  // Errors in crosspoint (1, 2) under traffic, one cell at a time, in the
+  // header and in beats 0 to 3. Single-bit errors are corrected and counted.
+  // A double-bit error in a beat flags the cell and counts as uncorrectable,
+  // and one in beats 1 to 3 costs its lane one poisoned frame and one replay.
+  // Only the header error is fatal, so it comes last.
+  task automatic test_ecc(bit double_bit);
+    int places[$] = double_bit ? '{1, 2, 3, 0, -1} : '{-1, 0, 1, 2, 3};
+    int late = double_bit ? 3 : 0;
+    wait_up("bring-up");
+    foreach (cells_left[source]) cells_left[source] = 100000;
+    repeat (200) step();
+    for (int index = 0; index < 4; index++) plant(places[index], double_bit);
+    if (double_bit) begin
+      expect_interrupts(5'b11100, 5'b01000);
+      if (irq !== 1'b1) fail("irq low after uncorrectable crosspoint errors");
+      expect_register("XP_ECC_FATAL_COUNT", 12'h048, 0);
+      expect_register("XP_ECC_UNCORR_COUNT", 12'h044, 4);
+    end
+    plant(places[4], double_bit);
+    foreach (cells_left[source]) cells_left[source] = 0;
+    run_traffic(0);
+    expect_empty();
+    expect_interrupts(5'b11100, double_bit ? 5'b11000 : 5'b00100);
+    expect_register("XP_ECC_CORR_COUNT", 12'h040, double_bit ? 0 : 5);
+    expect_register("XP_ECC_UNCORR_COUNT", 12'h044, double_bit ? 4 : 0);
+    expect_register("XP_ECC_FATAL_COUNT", 12'h048, double_bit ? 1 : 0);
+    expect_register("REPLAY_ECC_UNCORR_COUNT", 12'h050, 0);
+    expect_register("REPLAY_ECC_FATAL_COUNT", 12'h054, 0);
+    for (int lane = 0; lane < NP; lane++) begin
+      expect_register($sformatf("REPLAY_COUNT[%0d]", lane), 12'h180 + 12'(4 * lane),
+                      lane == ECC_TARGET ? late : 0);
+    end
+    if (crc_errors != late)
+      fail($sformatf("port side saw %0d CRC errors, expected %0d", crc_errors, late));
+  endtask
+
   initial begin
     phy_up = '1;
     foreach (latency_up[lane]) begin
@@ -526,7 +740,9 @@ module lpps_plane_die_tb;
 
     case (test_name)
       "smoke": test_smoke();
-      "down":  test_down();
+      "down": test_down();
+      "ecc_single": test_ecc(0);
+      "ecc_double": test_ecc(1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
