@@ -827,6 +827,10 @@ A cell whose beat 0 reaches the transmitter in cycle c = s - 1 therefore has fli
 
 The error flag of a cell is bit 38 of its header, which travels in flit 1. The correction of beats 1 to 3 comes too late for it, so a double-bit error in those beats is handled in two steps. The transmitter inverts bit 0 of the frame's CRC, so the far end discards the frame and sends a NAK, and it marks the entry. Every later transmission of the entry, the replay included, carries the error flag from the start. A double-bit error in beat 0 sets the flag directly. A double-bit error in a stored header is fatal (``m_ecc_fatal``) and its frame always leaves with an inverted CRC, so a header that may be wrong never reaches the far die, and the lane goes down by ``REPLAY_LIMIT``.
 
+The plane die uses the same mark for a late error of its crosspoints. ``s_beat_err`` comes with beats 1 to 3 from the plane's ``m_ecc_uncorr`` and sets the mark of the entry being written. The mark is read again with every beat of a frame, so a frame that is already sending the cell sees it by the time the marked beat is read, one cycle after its write, and is poisoned. A frame that starts after the write carries the flag. For example, with the lane idle, beat 0 arrives in c, the frame starts in c + 1 and beat 2 comes with the error in c + 2. The frame reads beat 2 and the mark in c + 3, inverts its CRC in flit 3, and the replay after the NAK delivers the cell with its flag.
+
+A frame whose header already went out with the flag is never poisoned, whatever its later beats hold. Otherwise a beat whose stored word stays bad would poison every replay of its entry until ``REPLAY_LIMIT`` took the lane down. The packet is errored either way, and the far end takes the beat as it was read.
+
 .. list-table:: Receiver pipeline, flit 3 of a frame arriving in cycle x
    :header-rows: 1
 
@@ -854,7 +858,7 @@ Deep crosspoints
 
 The check bits are made once per input row and checked once per output, after the column mux, rather than at each of the 256 crosspoints. The writer and the reader keep their slot pointers modulo 11, and the reader still runs one beat behind the writer, so a cell can be picked as soon as its beat 0 is in. The macro gives a word in the cycle after its read, and the output scheduler checks it on the way into its output register, so beat 0 leaves two cycles after its read phase instead of one. That is three cycles after the pick, which is the most that the lane room allows for.
 
-A single-bit error is corrected and counted. A double-bit error in beat 0 or in the header sets the error bit of the cell's header, and the cell is delivered and counted like a cell store error. A double-bit error in beats 1 to 3 is found after the header has left, so it is reported fatal together with a header error. We could mark those cells as well by holding every beat until the last one is checked, but that adds four cycles between the pick and beat 0, which the lane room does not cover.
+A single-bit error is corrected and counted. A double-bit error in beat 0 sets the error bit of the cell's header, and the cell is delivered and counted like a cell store error. A double-bit error in beats 1 to 3 is found after the header has left the plane, so the output scheduler strobes ``m_ecc_uncorr`` beside that beat and leaves the marking to the link transmitter of its column (see Link endpoint pipelines). The cell then reaches the port die with its error bit, one lane replay later. Holding every beat until the last one is checked would mark the cell in the plane, but that adds four cycles between the pick and beat 0, which the lane room does not cover. A double-bit error in the header itself is fatal, because the header's fields may be wrong. The cell still leaves with its error bit set.
 
 Each crosspoint of a deep plane also counts the cells taken from it, modulo 16, for the live fields of its row. Every output scheduler takes the lane room of its transmit lane as a condition of its pick, and when the room is low it picks nothing and its pointer stays put. A flush clears the cell counts, slot pointers, take counts, output schedulers and round-robin pointers in one cycle. A deep plane's empty output also counts a beat that is entering the plane, so the plane die's empty bit has no gap between a receive lane and the crosspoint it writes.
 

@@ -718,6 +718,33 @@ Each die has its own ``rst_n`` with the rules of `Reset`_, and no port takes a t
 * Reset of a plane die alone: allowed only while its plane is drained and disabled. Its lanes go down on the port die without fatal status, come up by the same exchange, and the plane is used again once software sets ``PLANE_EN[p]``. If the plane was in use, the port die sets ``INT_STATUS.FATAL``.
 * Reset of both dies at once: both ends send inits with the seen bit clear, then with the seen bit set, and the lanes come up once and stay up.
 
+Memory errors of the die build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The deep crosspoints of a plane die and the replay buffers of both dies keep SECDED check bits. A cell with an uncorrectable error in its body is delivered with the error flag of its header, so its packet leaves errored at egress as after a cell store error, and no other packet is touched. Only an error in a stored header is fatal, because the header's fields may be wrong.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - Single-bit error in a crosspoint word or a replay buffer word
+     - corrected, counted (``XP_ECC_CORR_COUNT`` or ``REPLAY_ECC_CORR_COUNT`` on the plane die, ``ECC_CORR_COUNT`` on the port die), ECC_CORR
+   * - Double-bit error in beat 0 of a crosspoint word
+     - cell leaves the plane with its error flag, ``XP_ECC_UNCORR_COUNT``, ECC_UNCORR
+   * - Double-bit error in beat 1, 2 or 3 of a crosspoint word
+     - the transmitter of the output marks the cell, which reaches the port die with its error flag, ``XP_ECC_UNCORR_COUNT``, ECC_UNCORR
+   * - Double-bit error in the header of a crosspoint word
+     - cell leaves with its error flag, ``XP_ECC_FATAL_COUNT``, FATAL
+   * - Double-bit error in a beat of a replay buffer entry
+     - the entry is marked and the cell reaches the far die with its error flag, counted in ``REPLAY_ECC_UNCORR_COUNT`` or ``ECC_UNCORR_COUNT`` at every read of the word, ECC_UNCORR
+   * - Double-bit error in the header of a replay buffer entry
+     - counted in ``REPLAY_ECC_FATAL_COUNT`` or ``ECC_UNCORR_COUNT``, FATAL; every frame of the entry leaves with an inverted CRC, so the lane goes down by ``REPLAY_LIMIT``
+
+A marked entry is sent with the error flag by every frame that starts after the mark. The mark is set by a double-bit error read from the entry, or on the plane die by ``s_beat_err``, which the plane raises beside a beat 1 to 3 that it read with a double-bit error. A frame that is sending the entry when the mark is set, and whose header went out without the flag, leaves with bit 0 of its CRC inverted. The far end discards it, counts a CRC error and sends a NAK, and the replay carries the flag. A frame whose header carried the flag is never poisoned, so a stored beat that stays bad costs one replay at most.
+
+With the lane idle, a late crosspoint error always meets the first frame of its cell in flight. It then costs one poisoned frame on the lane of output ``j``: ``CRC_ERR_COUNT[p]`` and ``NAK_COUNT[p]`` of the port die rise by one, and so do ``REPLAY_COUNT[j]`` of the plane die and its ``XP_ECC_UNCORR_COUNT``. ``XP_ECC_FATAL_COUNT`` and FATAL stay clear, and ``irq`` rises if ECC_UNCORR is enabled (it is from reset). A cell that waits behind a replay is marked before its first frame and costs no further replay.
+
 Port die ports
 ~~~~~~~~~~~~~~
 

@@ -127,7 +127,7 @@ The die build uses the plane with ``XP_CELLS`` = 11 and the ports below, which t
    * - ``m_ecc_corr``, ``m_ecc_uncorr``, ``m_ecc_fatal``
      - out
      - ``NUM_PORTS`` each
-     - beside each beat of output ``j``: a corrected error, a double-bit error in the beat, and a double-bit error in the header or in a beat after beat 0
+     - beside each beat of output ``j``: a corrected error, a double-bit error in the beat, and a double-bit error in the header (beside beat 0 only)
 
 Output buffer and resequencer
 -----------------------------
@@ -206,6 +206,10 @@ The protocol between the two units and across the lanes is specified under "Die 
      - in
      - 1, 1, 128, 39
      - cell beats from the die
+   * - ``s_beat_err``
+     - in
+     - 1
+     - beside a beat after beat 0: the beat was read with a double-bit error, so the cell's entry is marked (the plane's ``m_ecc_uncorr`` on the plane die, tied to 0 on the port die)
    * - ``m_room``
      - out
      - 1
