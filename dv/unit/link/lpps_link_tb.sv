@@ -6,6 +6,9 @@
 `endif
 
 // The testbench's own check runs it on behavioural endpoints
+`ifdef LPPS_TB_LINK_TX
+`define LPPS_TB_LINK_MODEL
+`endif
 `ifndef LPPS_TB_LINK_TX
 `define LPPS_TB_LINK_TX lpps_link_tx
 `endif
@@ -248,6 +251,10 @@ module lpps_link_tb;
   int          wire_inits[2];
   int          wire_poisoned[2];
   int          late_next[2] = '{-1, -1};
+  int stored_next[2] = '{-1, -1};
+  int stored_uncorr[2];
+  int flip_address[2] = '{-1, -1};
+  beat_t flip_mask[2];
 
   // Received frames and unit strobes, per end
   live_entry_t live_expect[2][$];
@@ -296,12 +303,44 @@ module lpps_link_tb;
     return lane_state[e] == `LPPS_LANE_UP;
   endfunction
 
+  // A cell with a stored error is in this session and not yet delivered
+  function automatic bit stored_armed(int e);
+    for (int index = sent[e].size() - 1; index >= session_base[e]; index--) begin
+      if (sent[e][index].stored_beat >= 0 && index > last_delivered[1-e]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Two bits of a stored beat flipped in the plane die's replay buffer; the
+  // beat code keeps its data in bits 0 to 127, the first two 64-bit columns
+  function automatic void flip_stored(int e, int address, beat_t mask);
+`ifndef LPPS_TB_LINK_MODEL
+    if (e == PLANE_END) begin
+      for (int index = 0; index < 64; index++) begin
+        if (mask[index]) begin
+          g_end[PLANE_END].u_tx.u_store.u_beats.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][index] =
+              ~g_end[PLANE_END].u_tx.u_store.u_beats.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][index];
+        end
+        if (mask[64+index]) begin
+          g_end[PLANE_END].u_tx.u_store.u_beats.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][index] =
+              ~g_end[PLANE_END].u_tx.u_store.u_beats.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][index];
+        end
+      end
+      return;
+    end
+`endif
+    fail("stored errors are planted in the plane die's transmitter of the RTL only");
+  endfunction
+
   // Transmitted frame checks: CRC, fields and the sequenced part against the
   // cells given to the transmitter in this session
   function automatic void check_tx_frame(int e, link_frame frame);
     int kind = frame.kind();
     int index = -1;
     bit poisoned = 0;
+    bit first_send = 0;
+    link_cell item;
+    hdr_t expected_hdr;
     int decided = frame.start_cycle - LANE_DELAY;
     wire_frames[e]++;
     if (trace) begin
@@ -315,7 +354,18 @@ module lpps_link_tb;
           break;
         end
       end
-      if (index >= 0) poisoned = sent[e][index].poisoned_at(decided);
+      if (index >= 0) begin
+        // The first read of a stored error marks the entry
+        item = sent[e][index];
+        first_send = item.sends == 0;
+        item.sends++;
+        poisoned = item.poisoned_at(decided) ||
+            (item.stored_beat > 0 && first_send && !item.header[`LPPS_HDR_ERR]);
+        expected_hdr = item.sent_header(decided);
+        if (item.stored_beat == 0 || (item.stored_beat > 0 && !first_send)) begin
+          expected_hdr[`LPPS_HDR_ERR] = 1'b1;
+        end
+      end
     end
     if (poisoned) wire_poisoned[e]++;
     if (frame.side[`LPPS_LF_CRC] != (frame_crc(frame.data, frame.side) ^ 32'(poisoned))) begin
@@ -375,11 +425,10 @@ module lpps_link_tb;
         fail($sformatf("end %0d sent cell frame %0d, beyond the %0d cells of this session", e,
                        seq, sent[e].size() - session_base[e]));
       end else begin
-        hdr_t expected_hdr = sent[e][index].sent_header(decided);
-        if (frame.data != sent[e][index].payload || frame.header() != expected_hdr) begin
+        if (frame.data != item.wire_payload() || frame.header() != expected_hdr) begin
           string parts = frame.header() != expected_hdr ? " header" : "";
           for (int beat = 0; beat < FLITS; beat++) begin
-            if (frame.data[beat*BEAT_W+:BEAT_W] != sent[e][index].beat(beat))
+            if (frame.data[beat*BEAT_W+:BEAT_W] != BEAT_W'(item.wire_payload() >> (beat * BEAT_W)))
               parts = {parts, $sformatf(" beat %0d", beat)};
           end
           fail($sformatf("end %0d cell frame %0d does not hold cell %0d (given in cycle %0d%s), wrong:%s",
@@ -477,7 +526,7 @@ module lpps_link_tb;
       return;
     end
     item = sent[direction][id];
-    if (item.payload != seen_cell.payload || item.delivered_header() != seen_cell.header) begin
+    if (item.wire_payload() != seen_cell.payload || item.delivered_header() != seen_cell.header) begin
       fail($sformatf("end %0d received cell %0d with wrong contents", e, id));
     end
     if (id <= last_delivered[e]) begin
@@ -556,7 +605,10 @@ module lpps_link_tb;
     end
     if (tx_m_nak_sent[e] === 1'b1) naks_sent[e]++;
     // Unknown counts as reported: a real replay buffer starts with any value
-    if (tx_m_ecc_corr[e] !== 1'b0 || tx_m_ecc_uncorr[e] !== 1'b0 || tx_m_ecc_fatal[e] !== 1'b0) begin
+    if (tx_m_ecc_uncorr[e] === 1'b1 && tx_m_ecc_corr[e] === 1'b0 && tx_m_ecc_fatal[e] === 1'b0 &&
+        stored_armed(e)) begin
+      stored_uncorr[e]++;
+    end else if (tx_m_ecc_corr[e] !== 1'b0 || tx_m_ecc_uncorr[e] !== 1'b0 || tx_m_ecc_fatal[e] !== 1'b0) begin
       fail($sformatf("end %0d reported a replay buffer error (corrected %b, double %b, fatal %b, lane state %0d, %0d cells given), none was injected",
                      e, tx_m_ecc_corr[e], tx_m_ecc_uncorr[e], tx_m_ecc_fatal[e], lane_state[e],
                      sent[e].size()));
@@ -610,6 +662,16 @@ module lpps_link_tb;
         if (late_next[e] > 0) src_cell[e].header[`LPPS_HDR_ERR] = 1'b0;
         late_next[e] = -1;
       end
+      if (stored_next[e] >= 0) begin
+        int first = $urandom_range(0, BEAT_W - 1);
+        int second = (first + 1 + $urandom_range(0, BEAT_W - 2)) % BEAT_W;
+        src_cell[e].stored_beat = stored_next[e];
+        src_cell[e].stored_flip = '0;
+        src_cell[e].stored_flip[first] = 1'b1;
+        src_cell[e].stored_flip[second] = 1'b1;
+        src_cell[e].header[`LPPS_HDR_ERR] = 1'b0;
+        stored_next[e] = -1;
+      end
       sent[e].push_back(src_cell[e]);
       src_beat[e] = 0;
       src_left[e]--;
@@ -620,6 +682,11 @@ module lpps_link_tb;
       tx_s_sop[e]   = src_beat[e] == 0;
       tx_s_data[e]  = src_cell[e].beat(src_beat[e]);
       tx_s_beat_err[e] = src_cell[e].late_beat == src_beat[e];
+      // The word is flipped at the next falling edge, after its write
+      if (src_cell[e].stored_beat == src_beat[e]) begin
+        flip_address[e] = ((src_cell[e].id - session_base[e]) % `LPPS_LINK_DEPTH) * FLITS + src_beat[e];
+        flip_mask[e] = src_cell[e].stored_flip;
+      end
       if (src_beat[e] == 0) tx_s_hdr[e] = src_cell[e].header;
       src_beat[e]++;
       if (src_beat[e] == FLITS) src_cell[e] = null;
@@ -677,6 +744,10 @@ module lpps_link_tb;
     flit_t flit;
     link_frame frame;
     end_cycle[e]++;
+    if (flip_address[e] >= 0) begin
+      flip_stored(e, flip_address[e], flip_mask[e]);
+      flip_address[e] = -1;
+    end
 
     // The flit that the receiver took at this clock edge
     flit.valid = rx_phy_valid[e] && rx_phy_up[e];
@@ -1058,6 +1129,32 @@ module lpps_link_tb;
     end
   endtask
 
+  // A double-bit error stored in beat 0 to 3 of one entry of the plane die's
+  // replay buffer, read at every transmission of the cell. Beat 0 flags the
+  // header at once. A later beat poisons the first frame only, and the replay
+  // carries the flag, so the lane stays up and the cell arrives once with
+  // the beat as read.
+  task automatic test_stored_error();
+    for (int place = 0; place < FLITS; place++) begin
+      string what = $sformatf("stored error in beat %0d", place);
+      int first = sent[PLANE_END].size();
+      int base_uncorr = stored_uncorr[PLANE_END];
+      traffic(60, 100);
+      run($urandom_range(40, 120));
+      mark();
+      stored_next[PLANE_END] = place;
+      while (stored_next[PLANE_END] >= 0) run(1);
+      drain(what);
+      run(2 * `LPPS_LINK_TIMER);
+      expect_counts(what, PLANE_END, place > 0, place > 0, place > 0);
+      expect_poisoned(what, PLANE_END, place > 0);
+      if (stored_uncorr[PLANE_END] - base_uncorr != (place > 0 ? 2 : 1)) begin
+        fail($sformatf("%s: %0d uncorrectable strobes, expected one per read", what,
+                       stored_uncorr[PLANE_END] - base_uncorr));
+      end
+    end
+  endtask
+
   task automatic test_fields();
     field_t fields[$] = '{FIELD_DATA, FIELD_HDR, FIELD_SEQ, FIELD_ACK, FIELD_TYPE, FIELD_CRC,
                           FIELD_TAKE, FIELD_EMPTY};
@@ -1436,6 +1533,10 @@ module lpps_link_tb;
       "late_error": begin
         bring_up(stagger);
         test_late_error();
+      end
+      "stored_error": begin
+        bring_up(stagger);
+        test_stored_error();
       end
       "fields": begin
         bring_up(stagger);

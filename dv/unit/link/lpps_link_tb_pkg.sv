@@ -224,15 +224,20 @@ package lpps_link_tb_pkg;
   // Cell with its payload filled from $urandom, which is far cheaper than
   // randomize() in Verilator
   class link_cell;
-    bit   [`LPPS_CELL_W-1:0] payload;
-    hdr_t                    header;
-    int                      id;
-    int                      epoch;
-    int                      decide_cycle;
-    bit                      doomed;
-    bit                      lane_idle;
+    bit    [`LPPS_CELL_W-1:0] payload;
+    hdr_t                     header;
+    int                       id;
+    int                       epoch;
+    int                       decide_cycle;
+    bit                       doomed;
+    bit                       lane_idle;
     // Beat given with a late error strobe, or -1
-    int                      late_beat     = -1;
+    int                       late_beat     = -1;
+    // Beat stored with a double-bit error in the replay buffer, or -1, the
+    // bits flipped and the transmissions seen
+    int                       stored_beat   = -1;
+    beat_t                    stored_flip;
+    int                       sends;
 
     function new(int id, int epoch, int decide_cycle);
       this.id           = id;
@@ -269,8 +274,15 @@ package lpps_link_tb_pkg;
 
     function hdr_t delivered_header();
       hdr_t flagged = header;
-      if (late_beat > 0) flagged[`LPPS_HDR_ERR] = 1'b1;
+      if (late_beat > 0 || stored_beat >= 0) flagged[`LPPS_HDR_ERR] = 1'b1;
       return flagged;
+    endfunction
+
+    // A stored double-bit error leaves its beat as read
+    function bit [`LPPS_CELL_W-1:0] wire_payload();
+      bit [`LPPS_CELL_W-1:0] data = payload;
+      if (stored_beat >= 0) data[stored_beat*BEAT_W+:BEAT_W] ^= stored_flip;
+      return data;
     endfunction
   endclass
 
