@@ -739,7 +739,7 @@ The deep crosspoints of a plane die and the replay buffers of both dies keep SEC
    * - Double-bit error in a beat of a replay buffer entry
      - the entry is marked and the cell reaches the far die with its error flag, counted in ``REPLAY_ECC_UNCORR_COUNT`` or ``ECC_UNCORR_COUNT`` at every read of the word, ECC_UNCORR
    * - Double-bit error in the header of a replay buffer entry
-     - counted in ``REPLAY_ECC_FATAL_COUNT`` or ``ECC_UNCORR_COUNT``, FATAL; every frame of the entry leaves with an inverted CRC, so the lane goes down by ``REPLAY_LIMIT``
+     - counted in ``REPLAY_ECC_FATAL_COUNT`` or ``ECC_UNCORR_COUNT``, FATAL, and every frame of the entry leaves with an inverted CRC, so the lane goes down by ``REPLAY_LIMIT``
 
 A marked entry is sent with the error flag by every frame that starts after the mark. The mark is set by a double-bit error read from the entry, or on the plane die by ``s_beat_err``, which the plane raises beside a beat 1 to 3 that it read with a double-bit error. A frame that is sending the entry when the mark is set, and whose header went out without the flag, leaves with bit 0 of its CRC inverted. The far end discards it, counts a CRC error and sends a NAK, and the replay carries the flag. A frame whose header carried the flag is never poisoned, so a stored beat that stays bad costs one replay at most.
 

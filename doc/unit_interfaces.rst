@@ -209,7 +209,7 @@ The protocol between the two units and across the lanes is specified under "Die 
    * - ``s_beat_err``
      - in
      - 1
-     - beside a beat after beat 0: the beat was read with a double-bit error, so the cell's entry is marked (the plane's ``m_ecc_uncorr`` on the plane die, tied to 0 on the port die)
+     - high beside a beat after beat 0 that was read with a double-bit error, which marks the cell's entry (the plane's ``m_ecc_uncorr`` on the plane die, tied to 0 on the port die)
    * - ``m_room``
      - out
      - 1
