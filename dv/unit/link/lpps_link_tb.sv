@@ -43,6 +43,9 @@ module lpps_link_tb;
   localparam int HISTORY = 8;
   localparam int LIVE_DELAY_MAX = 12;
 
+  // Place of a stored error in the header rather than a beat
+  localparam int STORED_HEADER = 4;
+
   // Clocks and resets of the two dies
   logic [1:0] clk = 2'b00;
   logic [1:0] rst_n = 2'b00;
@@ -255,6 +258,9 @@ module lpps_link_tb;
   int stored_uncorr[2];
   int flip_address[2] = '{-1, -1};
   beat_t flip_mask[2];
+  int hdr_flip_address[2] = '{-1, -1};
+  hdr_t hdr_flip_mask[2];
+  int stored_fatal[2];
 
   // Received frames and unit strobes, per end
   live_entry_t live_expect[2][$];
@@ -304,9 +310,11 @@ module lpps_link_tb;
   endfunction
 
   // A cell with a stored error is in this session and not yet delivered
-  function automatic bit stored_armed(int e);
+  function automatic bit stored_armed(int e, bit header);
     for (int index = sent[e].size() - 1; index >= session_base[e]; index--) begin
-      if (sent[e][index].stored_beat >= 0 && index > last_delivered[1-e]) return 1;
+      if ((header ? sent[e][index].stored_header : sent[e][index].stored_beat >= 0) &&
+          index > last_delivered[1-e])
+        return 1;
     end
     return 0;
   endfunction
@@ -324,6 +332,23 @@ module lpps_link_tb;
         if (mask[64+index]) begin
           g_end[PLANE_END].u_tx.u_store.u_beats.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][index] =
               ~g_end[PLANE_END].u_tx.u_store.u_beats.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][index];
+        end
+      end
+      return;
+    end
+`endif
+    fail("stored errors are planted in the plane die's transmitter of the RTL only");
+  endfunction
+
+  // The header table of the replay buffer stays in flops, with the header in
+  // its low bits
+  function automatic void flip_stored_header(int e, int address, hdr_t mask);
+`ifndef LPPS_TB_LINK_MODEL
+    if (e == PLANE_END) begin
+      for (int index = 0; index < `LPPS_HDR_W; index++) begin
+        if (mask[index]) begin
+          g_end[PLANE_END].u_tx.u_store.u_hdrs.g_flops.mem_reg[address][index] =
+              ~g_end[PLANE_END].u_tx.u_store.u_hdrs.g_flops.mem_reg[address][index];
         end
       end
       return;
@@ -359,9 +384,9 @@ module lpps_link_tb;
         item = sent[e][index];
         first_send = item.sends == 0;
         item.sends++;
-        poisoned = item.poisoned_at(decided) ||
+        poisoned = item.poisoned_at(decided) || item.stored_header ||
             (item.stored_beat > 0 && first_send && !item.header[`LPPS_HDR_ERR]);
-        expected_hdr = item.sent_header(decided);
+        expected_hdr = item.sent_header(decided) ^ item.stored_hdr_flip;
         if (item.stored_beat == 0 || (item.stored_beat > 0 && !first_send)) begin
           expected_hdr[`LPPS_HDR_ERR] = 1'b1;
         end
@@ -606,8 +631,11 @@ module lpps_link_tb;
     if (tx_m_nak_sent[e] === 1'b1) naks_sent[e]++;
     // Unknown counts as reported: a real replay buffer starts with any value
     if (tx_m_ecc_uncorr[e] === 1'b1 && tx_m_ecc_corr[e] === 1'b0 && tx_m_ecc_fatal[e] === 1'b0 &&
-        stored_armed(e)) begin
+        stored_armed(e, 0)) begin
       stored_uncorr[e]++;
+    end else if (tx_m_ecc_fatal[e] === 1'b1 && tx_m_ecc_corr[e] === 1'b0 &&
+                 tx_m_ecc_uncorr[e] === 1'b0 && stored_armed(e, 1)) begin
+      stored_fatal[e]++;
     end else if (tx_m_ecc_corr[e] !== 1'b0 || tx_m_ecc_uncorr[e] !== 1'b0 || tx_m_ecc_fatal[e] !== 1'b0) begin
       fail($sformatf("end %0d reported a replay buffer error (corrected %b, double %b, fatal %b, lane state %0d, %0d cells given), none was injected",
                      e, tx_m_ecc_corr[e], tx_m_ecc_uncorr[e], tx_m_ecc_fatal[e], lane_state[e],
@@ -662,7 +690,16 @@ module lpps_link_tb;
         if (late_next[e] > 0) src_cell[e].header[`LPPS_HDR_ERR] = 1'b0;
         late_next[e] = -1;
       end
-      if (stored_next[e] >= 0) begin
+      if (stored_next[e] == STORED_HEADER) begin
+        int first = $urandom_range(0, `LPPS_HDR_ERR - 1);
+        int second = (first + 1 + $urandom_range(0, `LPPS_HDR_ERR - 2)) % `LPPS_HDR_ERR;
+        src_cell[e].stored_header = 1;
+        src_cell[e].stored_hdr_flip = '0;
+        src_cell[e].stored_hdr_flip[first] = 1'b1;
+        src_cell[e].stored_hdr_flip[second] = 1'b1;
+        src_cell[e].header[`LPPS_HDR_ERR] = 1'b0;
+        stored_next[e] = -1;
+      end else if (stored_next[e] >= 0) begin
         int first = $urandom_range(0, BEAT_W - 1);
         int second = (first + 1 + $urandom_range(0, BEAT_W - 2)) % BEAT_W;
         src_cell[e].stored_beat = stored_next[e];
@@ -686,6 +723,10 @@ module lpps_link_tb;
       if (src_cell[e].stored_beat == src_beat[e]) begin
         flip_address[e] = ((src_cell[e].id - session_base[e]) % `LPPS_LINK_DEPTH) * FLITS + src_beat[e];
         flip_mask[e] = src_cell[e].stored_flip;
+      end
+      if (src_cell[e].stored_header && src_beat[e] == 0) begin
+        hdr_flip_address[e] = (src_cell[e].id - session_base[e]) % `LPPS_LINK_DEPTH;
+        hdr_flip_mask[e] = src_cell[e].stored_hdr_flip;
       end
       if (src_beat[e] == 0) tx_s_hdr[e] = src_cell[e].header;
       src_beat[e]++;
@@ -747,6 +788,10 @@ module lpps_link_tb;
     if (flip_address[e] >= 0) begin
       flip_stored(e, flip_address[e], flip_mask[e]);
       flip_address[e] = -1;
+    end
+    if (hdr_flip_address[e] >= 0) begin
+      flip_stored_header(e, hdr_flip_address[e], hdr_flip_mask[e]);
+      hdr_flip_address[e] = -1;
     end
 
     // The flit that the receiver took at this clock edge
@@ -1155,6 +1200,47 @@ module lpps_link_tb;
     end
   endtask
 
+  // A double-bit error stored in the header of one entry of the plane die's
+  // replay buffer stays fatal. Every frame of the entry leaves poisoned, so
+  // its header never reaches the far end, and the lane goes down at the
+  // replay limit and comes up again.
+  task automatic test_stored_header();
+    int base_limit = limits[PLANE_END];
+    int base_fatal = stored_fatal[PLANE_END];
+    int waited = 0;
+    traffic(100, 100);
+    run($urandom_range(40, 120));
+    mark();
+    downs_allowed = 1;
+    stored_next[PLANE_END] = STORED_HEADER;
+    while (stored_next[PLANE_END] >= 0) run(1);
+    while (limits[PLANE_END] == base_limit && waited < 40 * `LPPS_LINK_TIMER) begin
+      run(1);
+      waited++;
+    end
+    $display("cycle %0d: stored header error: %0d replays, %0d fatal strobes, %0d poisoned frames",
+             cycle, replays[PLANE_END] - base_replays[PLANE_END],
+             stored_fatal[PLANE_END] - base_fatal,
+             wire_poisoned[PLANE_END] - base_poisoned[PLANE_END]);
+    if (limits[PLANE_END] == base_limit) fail("stored header error: no replay limit");
+    if (replays[PLANE_END] - base_replays[PLANE_END] != `LPPS_LINK_REPLAY_LIMIT) begin
+      fail($sformatf("stored header error: %0d replays before the limit, expected %0d",
+                     replays[PLANE_END] - base_replays[PLANE_END], `LPPS_LINK_REPLAY_LIMIT));
+    end
+    if (stored_fatal[PLANE_END] - base_fatal != `LPPS_LINK_REPLAY_LIMIT + 1) begin
+      fail($sformatf("stored header error: %0d fatal strobes, expected one per transmission",
+                     stored_fatal[PLANE_END] - base_fatal));
+    end
+    run(4);
+    if (is_up(PLANE_END)) fail("stored header error: lane still up after the limit");
+    run(100);
+    wait_up("after the stored header error");
+    run(50);
+    downs_allowed = 0;
+    traffic(100, 80);
+    drain("after the stored header error");
+  endtask
+
   task automatic test_fields();
     field_t fields[$] = '{FIELD_DATA, FIELD_HDR, FIELD_SEQ, FIELD_ACK, FIELD_TYPE, FIELD_CRC,
                           FIELD_TAKE, FIELD_EMPTY};
@@ -1537,6 +1623,11 @@ module lpps_link_tb;
       "stored_error": begin
         bring_up(stagger);
         test_stored_error();
+      end
+      "stored_header": begin
+        bring_up(stagger);
+        test_stored_header();
+        steady = 0;
       end
       "fields": begin
         bring_up(stagger);

@@ -232,12 +232,15 @@ package lpps_link_tb_pkg;
     bit                       doomed;
     bit                       lane_idle;
     // Beat given with a late error strobe, or -1
-    int                       late_beat     = -1;
+    int                       late_beat        = -1;
     // Beat stored with a double-bit error in the replay buffer, or -1, the
     // bits flipped and the transmissions seen
-    int                       stored_beat   = -1;
+    int                       stored_beat      = -1;
     beat_t                    stored_flip;
     int                       sends;
+    // Header stored with a double-bit error, and its bits flipped
+    bit                       stored_header;
+    hdr_t                     stored_hdr_flip;
 
     function new(int id, int epoch, int decide_cycle);
       this.id           = id;
