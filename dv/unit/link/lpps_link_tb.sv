@@ -6,6 +6,9 @@
 `endif
 
 // The testbench's own check runs it on behavioural endpoints
+`ifdef LPPS_TB_LINK_TX
+`define LPPS_TB_LINK_MODEL
+`endif
 `ifndef LPPS_TB_LINK_TX
 `define LPPS_TB_LINK_TX lpps_link_tx
 `endif
@@ -40,6 +43,9 @@ module lpps_link_tb;
   localparam int HISTORY = 8;
   localparam int LIVE_DELAY_MAX = 12;
 
+  // Place of a stored error in the header rather than a beat
+  localparam int STORED_HEADER = 4;
+
   // Clocks and resets of the two dies
   logic [1:0] clk = 2'b00;
   logic [1:0] rst_n = 2'b00;
@@ -51,6 +57,7 @@ module lpps_link_tb;
   logic                        tx_s_sop     [2];
   logic [  `LPPS_BEAT_W-1:0]   tx_s_data    [2];
   logic [   `LPPS_HDR_W-1:0]   tx_s_hdr     [2];
+  logic                        tx_s_beat_err[2];
   logic                        tx_m_room    [2];
   logic [        TAKE_W-1:0]   tx_s_live_take [2];
   logic                        tx_s_live_empty[2];
@@ -120,6 +127,7 @@ module lpps_link_tb;
         .s_sop       (tx_s_sop[e]),
         .s_data      (tx_s_data[e]),
         .s_hdr       (tx_s_hdr[e]),
+        .s_beat_err  (tx_s_beat_err[e]),
         .m_room      (tx_m_room[e]),
         .s_live_take (tx_s_live_take[e]),
         .s_live_empty(tx_s_live_empty[e]),
@@ -244,6 +252,15 @@ module lpps_link_tb;
   int          wire_naks[2];
   int          wire_rewinds[2];
   int          wire_inits[2];
+  int          wire_poisoned[2];
+  int          late_next[2] = '{-1, -1};
+  int stored_next[2] = '{-1, -1};
+  int stored_uncorr[2];
+  int flip_address[2] = '{-1, -1};
+  beat_t flip_mask[2];
+  int hdr_flip_address[2] = '{-1, -1};
+  hdr_t hdr_flip_mask[2];
+  int stored_fatal[2];
 
   // Received frames and unit strobes, per end
   live_entry_t live_expect[2][$];
@@ -292,19 +309,94 @@ module lpps_link_tb;
     return lane_state[e] == `LPPS_LANE_UP;
   endfunction
 
+  // A cell with a stored error is in this session and not yet delivered
+  function automatic bit stored_armed(int e, bit header);
+    for (int index = sent[e].size() - 1; index >= session_base[e]; index--) begin
+      if ((header ? sent[e][index].stored_header : sent[e][index].stored_beat >= 0) &&
+          index > last_delivered[1-e])
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Two bits of a stored beat flipped in the plane die's replay buffer; the
+  // beat code keeps its data in bits 0 to 127, the first two 64-bit columns
+  function automatic void flip_stored(int e, int address, beat_t mask);
+`ifndef LPPS_TB_LINK_MODEL
+    if (e == PLANE_END) begin
+      for (int index = 0; index < 64; index++) begin
+        if (mask[index]) begin
+          g_end[PLANE_END].u_tx.u_store.u_beats.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][index] =
+              ~g_end[PLANE_END].u_tx.u_store.u_beats.g_macros.g_row[0].g_col[0].g_regfile.u_macro.mem[address][index];
+        end
+        if (mask[64+index]) begin
+          g_end[PLANE_END].u_tx.u_store.u_beats.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][index] =
+              ~g_end[PLANE_END].u_tx.u_store.u_beats.g_macros.g_row[0].g_col[1].g_regfile.u_macro.mem[address][index];
+        end
+      end
+      return;
+    end
+`endif
+    fail("stored errors are planted in the plane die's transmitter of the RTL only");
+  endfunction
+
+  // The header table of the replay buffer stays in flops, with the header in
+  // its low bits
+  function automatic void flip_stored_header(int e, int address, hdr_t mask);
+`ifndef LPPS_TB_LINK_MODEL
+    if (e == PLANE_END) begin
+      for (int index = 0; index < `LPPS_HDR_W; index++) begin
+        if (mask[index]) begin
+          g_end[PLANE_END].u_tx.u_store.u_hdrs.g_flops.mem_reg[address][index] =
+              ~g_end[PLANE_END].u_tx.u_store.u_hdrs.g_flops.mem_reg[address][index];
+        end
+      end
+      return;
+    end
+`endif
+    fail("stored errors are planted in the plane die's transmitter of the RTL only");
+  endfunction
+
   // Transmitted frame checks: CRC, fields and the sequenced part against the
   // cells given to the transmitter in this session
   function automatic void check_tx_frame(int e, link_frame frame);
     int kind = frame.kind();
+    int index = -1;
+    bit poisoned = 0;
+    bit first_send = 0;
+    link_cell item;
+    hdr_t expected_hdr;
+    int decided = frame.start_cycle - LANE_DELAY;
     wire_frames[e]++;
     if (trace) begin
       $display("cycle %0d: end %0d sends %s, state %0d, hold %0d, PHY %0d %0d", cycle, e,
                frame.describe(), lane_state[e], hold[e], tx_phy_up[e], rx_phy_up[e]);
     end
-    if (!frame.crc_good()) begin
-      fail($sformatf("end %0d sent a frame with CRC %h, expected %h (%s)", e,
+    if (kind == `LPPS_LINK_CELL) begin
+      for (int candidate = sent[e].size() - 1; candidate >= session_base[e]; candidate--) begin
+        if ((candidate - session_base[e]) % SEQ_SPAN == frame.seq()) begin
+          index = candidate;
+          break;
+        end
+      end
+      if (index >= 0) begin
+        // The first read of a stored error marks the entry
+        item = sent[e][index];
+        first_send = item.sends == 0;
+        item.sends++;
+        poisoned = item.poisoned_at(decided) || item.stored_header ||
+            (item.stored_beat > 0 && first_send && !item.header[`LPPS_HDR_ERR]);
+        expected_hdr = item.sent_header(decided) ^ item.stored_hdr_flip;
+        if (item.stored_beat == 0 || (item.stored_beat > 0 && !first_send)) begin
+          expected_hdr[`LPPS_HDR_ERR] = 1'b1;
+        end
+      end
+    end
+    if (poisoned) wire_poisoned[e]++;
+    if (frame.side[`LPPS_LF_CRC] != (frame_crc(frame.data, frame.side) ^ 32'(poisoned))) begin
+      fail($sformatf("end %0d sent a frame with CRC %h, expected %h%s (%s)", e,
                      frame.side[`LPPS_LF_CRC], frame_crc(frame.data, frame.side),
-                     frame.describe()));
+                     poisoned ? " with bit 0 inverted" : "", frame.describe()));
     end
     if (kind == 3) fail($sformatf("end %0d sent a frame of the reserved type", e));
     if (frame.side[13] || frame.side[127:125] != 3'd0) begin
@@ -350,25 +442,18 @@ module lpps_link_tb;
     end
     if (kind == `LPPS_LINK_CELL) begin
       int seq = frame.seq();
-      int index = -1;
       wire_cells[e]++;
       if (!frame.start_maybe_up) begin
         fail($sformatf("end %0d started a cell frame while its lane was not up", e));
-      end
-      for (int candidate = sent[e].size() - 1; candidate >= session_base[e]; candidate--) begin
-        if ((candidate - session_base[e]) % SEQ_SPAN == seq) begin
-          index = candidate;
-          break;
-        end
       end
       if (index < 0) begin
         fail($sformatf("end %0d sent cell frame %0d, beyond the %0d cells of this session", e,
                        seq, sent[e].size() - session_base[e]));
       end else begin
-        if (frame.data != sent[e][index].payload || frame.header() != sent[e][index].header) begin
-          string parts = frame.header() != sent[e][index].header ? " header" : "";
+        if (frame.data != item.wire_payload() || frame.header() != expected_hdr) begin
+          string parts = frame.header() != expected_hdr ? " header" : "";
           for (int beat = 0; beat < FLITS; beat++) begin
-            if (frame.data[beat*BEAT_W+:BEAT_W] != sent[e][index].beat(beat))
+            if (frame.data[beat*BEAT_W+:BEAT_W] != BEAT_W'(item.wire_payload() >> (beat * BEAT_W)))
               parts = {parts, $sformatf(" beat %0d", beat)};
           end
           fail($sformatf("end %0d cell frame %0d does not hold cell %0d (given in cycle %0d%s), wrong:%s",
@@ -466,7 +551,7 @@ module lpps_link_tb;
       return;
     end
     item = sent[direction][id];
-    if (item.payload != seen_cell.payload || item.header != seen_cell.header) begin
+    if (item.wire_payload() != seen_cell.payload || item.delivered_header() != seen_cell.header) begin
       fail($sformatf("end %0d received cell %0d with wrong contents", e, id));
     end
     if (id <= last_delivered[e]) begin
@@ -545,7 +630,13 @@ module lpps_link_tb;
     end
     if (tx_m_nak_sent[e] === 1'b1) naks_sent[e]++;
     // Unknown counts as reported: a real replay buffer starts with any value
-    if (tx_m_ecc_corr[e] !== 1'b0 || tx_m_ecc_uncorr[e] !== 1'b0 || tx_m_ecc_fatal[e] !== 1'b0) begin
+    if (tx_m_ecc_uncorr[e] === 1'b1 && tx_m_ecc_corr[e] === 1'b0 && tx_m_ecc_fatal[e] === 1'b0 &&
+        stored_armed(e, 0)) begin
+      stored_uncorr[e]++;
+    end else if (tx_m_ecc_fatal[e] === 1'b1 && tx_m_ecc_corr[e] === 1'b0 &&
+                 tx_m_ecc_uncorr[e] === 1'b0 && stored_armed(e, 1)) begin
+      stored_fatal[e]++;
+    end else if (tx_m_ecc_corr[e] !== 1'b0 || tx_m_ecc_uncorr[e] !== 1'b0 || tx_m_ecc_fatal[e] !== 1'b0) begin
       fail($sformatf("end %0d reported a replay buffer error (corrected %b, double %b, fatal %b, lane state %0d, %0d cells given), none was injected",
                      e, tx_m_ecc_corr[e], tx_m_ecc_uncorr[e], tx_m_ecc_fatal[e], lane_state[e],
                      sent[e].size()));
@@ -594,14 +685,49 @@ module lpps_link_tb;
       src_cell[e].lane_idle = highest_index[e] == sent[e].size() - 1
           && cycle - last_replay_cycle[e] > 2 * `LPPS_LINK_TIMER
           && cycle - last_phy_down[e] > 2 * FLITS;
+      if (late_next[e] >= 0) begin
+        src_cell[e].late_beat = late_next[e];
+        if (late_next[e] > 0) src_cell[e].header[`LPPS_HDR_ERR] = 1'b0;
+        late_next[e] = -1;
+      end
+      if (stored_next[e] == STORED_HEADER) begin
+        int first = $urandom_range(0, `LPPS_HDR_ERR - 1);
+        int second = (first + 1 + $urandom_range(0, `LPPS_HDR_ERR - 2)) % `LPPS_HDR_ERR;
+        src_cell[e].stored_header = 1;
+        src_cell[e].stored_hdr_flip = '0;
+        src_cell[e].stored_hdr_flip[first] = 1'b1;
+        src_cell[e].stored_hdr_flip[second] = 1'b1;
+        src_cell[e].header[`LPPS_HDR_ERR] = 1'b0;
+        stored_next[e] = -1;
+      end else if (stored_next[e] >= 0) begin
+        int first = $urandom_range(0, BEAT_W - 1);
+        int second = (first + 1 + $urandom_range(0, BEAT_W - 2)) % BEAT_W;
+        src_cell[e].stored_beat = stored_next[e];
+        src_cell[e].stored_flip = '0;
+        src_cell[e].stored_flip[first] = 1'b1;
+        src_cell[e].stored_flip[second] = 1'b1;
+        src_cell[e].header[`LPPS_HDR_ERR] = 1'b0;
+        stored_next[e] = -1;
+      end
       sent[e].push_back(src_cell[e]);
       src_beat[e] = 0;
       src_left[e]--;
     end
+    tx_s_beat_err[e] = 1'b0;
     if (src_cell[e] != null) begin
       tx_s_valid[e] = 1'b1;
       tx_s_sop[e]   = src_beat[e] == 0;
       tx_s_data[e]  = src_cell[e].beat(src_beat[e]);
+      tx_s_beat_err[e] = src_cell[e].late_beat == src_beat[e];
+      // The word is flipped at the next falling edge, after its write
+      if (src_cell[e].stored_beat == src_beat[e]) begin
+        flip_address[e] = ((src_cell[e].id - session_base[e]) % `LPPS_LINK_DEPTH) * FLITS + src_beat[e];
+        flip_mask[e] = src_cell[e].stored_flip;
+      end
+      if (src_cell[e].stored_header && src_beat[e] == 0) begin
+        hdr_flip_address[e] = (src_cell[e].id - session_base[e]) % `LPPS_LINK_DEPTH;
+        hdr_flip_mask[e] = src_cell[e].stored_hdr_flip;
+      end
       if (src_beat[e] == 0) tx_s_hdr[e] = src_cell[e].header;
       src_beat[e]++;
       if (src_beat[e] == FLITS) src_cell[e] = null;
@@ -659,6 +785,14 @@ module lpps_link_tb;
     flit_t flit;
     link_frame frame;
     end_cycle[e]++;
+    if (flip_address[e] >= 0) begin
+      flip_stored(e, flip_address[e], flip_mask[e]);
+      flip_address[e] = -1;
+    end
+    if (hdr_flip_address[e] >= 0) begin
+      flip_stored_header(e, hdr_flip_address[e], hdr_flip_mask[e]);
+      hdr_flip_address[e] = -1;
+    end
 
     // The flit that the receiver took at this clock edge
     flit.valid = rx_phy_valid[e] && rx_phy_up[e];
@@ -868,6 +1002,7 @@ module lpps_link_tb;
   int base_naks[2];
   int base_rewinds[2];
   int base_bad[2];
+  int base_poisoned[2];
 
   function automatic void mark();
     for (int e = 0; e < 2; e++) begin
@@ -876,6 +1011,7 @@ module lpps_link_tb;
       base_naks[e] = wire_naks[e];
       base_rewinds[e] = wire_rewinds[e];
       base_bad[e] = bad_frames[e];
+      base_poisoned[e] = wire_poisoned[e];
     end
   endfunction
 
@@ -977,6 +1113,132 @@ module lpps_link_tb;
                        base_rewinds[direction]));
       end
     end
+  endtask
+
+  // Gives the next cell from end e a late error strobe on one beat and waits
+  // until it is delivered
+  task automatic late_cell(int e, int place);
+    int first = sent[e].size();
+    int index = -1;
+    late_next[e] = place;
+    while (late_next[e] >= 0) run(1);
+    for (int candidate = first; candidate < sent[e].size(); candidate++) begin
+      if (sent[e][candidate].late_beat == place) index = candidate;
+    end
+    if (index < 0) begin
+      fail("late error: no cell took the strobe");
+      return;
+    end
+    drain($sformatf("late error on beat %0d", place));
+    run(2 * `LPPS_LINK_TIMER);
+    if (last_delivered[1-e] < index) fail($sformatf("late error: cell %0d not delivered", index));
+  endtask
+
+  function automatic void expect_poisoned(string what, int e, int count);
+    int seen = wire_poisoned[e] - base_poisoned[e];
+    if (seen != count) begin
+      fail($sformatf("%s: end %0d sent %0d poisoned frames, expected %0d", what, e, seen, count));
+    end
+  endfunction
+
+  // Late error strobes from the plane die's transmitter. On beat 0 the strobe
+  // changes nothing, because the plane has already flagged the header. On
+  // beats 1 to 3 the frame in flight is poisoned, and the replay carries the
+  // error flag. Then each place again on a cell that waits behind a replay
+  // forced by a corrupted frame, so its first transmission starts after the
+  // mark and carries the flag from the replay buffer.
+  task automatic test_late_error();
+    for (int place = 0; place < FLITS; place++) begin
+      string what = $sformatf("late error on beat %0d", place);
+      traffic(60, 100);
+      run($urandom_range(40, 120));
+      mark();
+      late_cell(PLANE_END, place);
+      expect_counts(what, PLANE_END, place > 0, place > 0, place > 0);
+      expect_poisoned(what, PLANE_END, place > 0);
+    end
+    for (int place = 1; place < FLITS; place++) begin
+      string what = $sformatf("late error on beat %0d behind a replay", place);
+      int waited = 0;
+      traffic(100, 100);
+      run($urandom_range(40, 120));
+      mark();
+      channel[PLANE_END].corrupt_field(FIELD_DATA, `LPPS_LINK_CELL, 0);
+      while (replays[PLANE_END] == base_replays[PLANE_END] && waited < PROGRESS_CYCLES) begin
+        run(1);
+        waited++;
+      end
+      late_cell(PLANE_END, place);
+      expect_counts(what, PLANE_END, 1, 1, 1);
+      expect_poisoned(what, PLANE_END, 0);
+    end
+  endtask
+
+  // A double-bit error stored in beat 0 to 3 of one entry of the plane die's
+  // replay buffer, read at every transmission of the cell. Beat 0 flags the
+  // header at once. A later beat poisons the first frame only, and the replay
+  // carries the flag, so the lane stays up and the cell arrives once with
+  // the beat as read.
+  task automatic test_stored_error();
+    for (int place = 0; place < FLITS; place++) begin
+      string what = $sformatf("stored error in beat %0d", place);
+      int first = sent[PLANE_END].size();
+      int base_uncorr = stored_uncorr[PLANE_END];
+      traffic(60, 100);
+      run($urandom_range(40, 120));
+      mark();
+      stored_next[PLANE_END] = place;
+      while (stored_next[PLANE_END] >= 0) run(1);
+      drain(what);
+      run(2 * `LPPS_LINK_TIMER);
+      expect_counts(what, PLANE_END, place > 0, place > 0, place > 0);
+      expect_poisoned(what, PLANE_END, place > 0);
+      if (stored_uncorr[PLANE_END] - base_uncorr != (place > 0 ? 2 : 1)) begin
+        fail($sformatf("%s: %0d uncorrectable strobes, expected one per read", what,
+                       stored_uncorr[PLANE_END] - base_uncorr));
+      end
+    end
+  endtask
+
+  // A double-bit error stored in the header of one entry of the plane die's
+  // replay buffer stays fatal. Every frame of the entry leaves poisoned, so
+  // its header never reaches the far end, and the lane goes down at the
+  // replay limit and comes up again.
+  task automatic test_stored_header();
+    int base_limit = limits[PLANE_END];
+    int base_fatal = stored_fatal[PLANE_END];
+    int waited = 0;
+    traffic(100, 100);
+    run($urandom_range(40, 120));
+    mark();
+    downs_allowed = 1;
+    stored_next[PLANE_END] = STORED_HEADER;
+    while (stored_next[PLANE_END] >= 0) run(1);
+    while (limits[PLANE_END] == base_limit && waited < 40 * `LPPS_LINK_TIMER) begin
+      run(1);
+      waited++;
+    end
+    $display("cycle %0d: stored header error: %0d replays, %0d fatal strobes, %0d poisoned frames",
+             cycle, replays[PLANE_END] - base_replays[PLANE_END],
+             stored_fatal[PLANE_END] - base_fatal,
+             wire_poisoned[PLANE_END] - base_poisoned[PLANE_END]);
+    if (limits[PLANE_END] == base_limit) fail("stored header error: no replay limit");
+    if (replays[PLANE_END] - base_replays[PLANE_END] != `LPPS_LINK_REPLAY_LIMIT) begin
+      fail($sformatf("stored header error: %0d replays before the limit, expected %0d",
+                     replays[PLANE_END] - base_replays[PLANE_END], `LPPS_LINK_REPLAY_LIMIT));
+    end
+    if (stored_fatal[PLANE_END] - base_fatal != `LPPS_LINK_REPLAY_LIMIT + 1) begin
+      fail($sformatf("stored header error: %0d fatal strobes, expected one per transmission",
+                     stored_fatal[PLANE_END] - base_fatal));
+    end
+    run(4);
+    if (is_up(PLANE_END)) fail("stored header error: lane still up after the limit");
+    run(100);
+    wait_up("after the stored header error");
+    run(50);
+    downs_allowed = 0;
+    traffic(100, 80);
+    drain("after the stored header error");
   endtask
 
   task automatic test_fields();
@@ -1267,7 +1529,8 @@ module lpps_link_tb;
       end
       if (steady && limits[0] + limits[1] == 0) begin
         // One replay at most per hit frame of its own lane or lost NAK
-        int limit = channel[e].corrupted + channel[e].lost + channel[1-e].naks_hit;
+        int limit = channel[e].corrupted + channel[e].lost + channel[1-e].naks_hit +
+            wire_poisoned[e];
         if (replays[e] > limit) begin
           fail($sformatf("end %0d replayed %0d times for %0d errors", e, replays[e], limit));
         end
@@ -1352,6 +1615,19 @@ module lpps_link_tb;
       "single": begin
         bring_up(stagger);
         test_single(6);
+      end
+      "late_error": begin
+        bring_up(stagger);
+        test_late_error();
+      end
+      "stored_error": begin
+        bring_up(stagger);
+        test_stored_error();
+      end
+      "stored_header": begin
+        bring_up(stagger);
+        test_stored_header();
+        steady = 0;
       end
       "fields": begin
         bring_up(stagger);

@@ -224,13 +224,23 @@ package lpps_link_tb_pkg;
   // Cell with its payload filled from $urandom, which is far cheaper than
   // randomize() in Verilator
   class link_cell;
-    bit   [`LPPS_CELL_W-1:0] payload;
-    hdr_t                    header;
-    int                      id;
-    int                      epoch;
-    int                      decide_cycle;
-    bit                      doomed;
-    bit                      lane_idle;
+    bit    [`LPPS_CELL_W-1:0] payload;
+    hdr_t                     header;
+    int                       id;
+    int                       epoch;
+    int                       decide_cycle;
+    bit                       doomed;
+    bit                       lane_idle;
+    // Beat given with a late error strobe, or -1
+    int                       late_beat        = -1;
+    // Beat stored with a double-bit error in the replay buffer, or -1, the
+    // bits flipped and the transmissions seen
+    int                       stored_beat      = -1;
+    beat_t                    stored_flip;
+    int                       sends;
+    // Header stored with a double-bit error, and its bits flipped
+    bit                       stored_header;
+    hdr_t                     stored_hdr_flip;
 
     function new(int id, int epoch, int decide_cycle);
       this.id           = id;
@@ -245,6 +255,37 @@ package lpps_link_tb_pkg;
 
     function beat_t beat(int index);
       return payload[index*BEAT_W+:BEAT_W];
+    endfunction
+
+    // A late error on beats 1 to 3 marks the cell, and a transmission that
+    // starts after the errored beat was written carries the error flag. A
+    // transmission that started earlier is poisoned unless its header
+    // already had the flag.
+    function bit marked_at(int start_cycle);
+      return late_beat > 0 && start_cycle > decide_cycle + late_beat;
+    endfunction
+
+    function bit poisoned_at(int start_cycle);
+      return late_beat > 0 && !header[`LPPS_HDR_ERR] && !marked_at(start_cycle);
+    endfunction
+
+    function hdr_t sent_header(int start_cycle);
+      hdr_t flagged = header;
+      if (marked_at(start_cycle)) flagged[`LPPS_HDR_ERR] = 1'b1;
+      return flagged;
+    endfunction
+
+    function hdr_t delivered_header();
+      hdr_t flagged = header;
+      if (late_beat > 0 || stored_beat >= 0) flagged[`LPPS_HDR_ERR] = 1'b1;
+      return flagged;
+    endfunction
+
+    // A stored double-bit error leaves its beat as read
+    function bit [`LPPS_CELL_W-1:0] wire_payload();
+      bit [`LPPS_CELL_W-1:0] data = payload;
+      if (stored_beat >= 0) data[stored_beat*BEAT_W+:BEAT_W] ^= stored_flip;
+      return data;
     endfunction
   endclass
 
