@@ -230,7 +230,7 @@ class lpps_env;
 
   function void reset_mirror();
     mirror.delete();
-    mirror[ADDR_PLANE_EN] = 'hF;
+    mirror[ADDR_PLANE_EN] = PLANES_ALL;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       mirror[ADDR_CLASS_CFG+4*c] = {4'h0, 12'(2 * LMAX), 12'h0, 3'd4, 1'b0};
       mirror[ADDR_ISCH_WEIGHT+4*c] = LMAX;
@@ -247,6 +247,25 @@ class lpps_env;
     reset_left = cycles;
   endfunction
 
+  // Fields that hold a port or a plane map take the width of the build
+  function int flow_select(int src, int dest, int cls);
+    return src | (dest << PORT_W) | (cls << (2 * PORT_W));
+  endfunction
+
+  function int plane_status(int drained, int enabled);
+    return (drained & PLANES_ALL) | ((enabled & PLANES_ALL) << NUM_PLANES);
+  endfunction
+
+  function int errlog_port(int port);
+    return port << 8;
+  endfunction
+
+  // The counter pages of doc/interface.rst hold 16 inputs. Past that they would overlap, and the
+  // specification gives no other place for them, so a larger build has no counter address.
+  function bit counters_mapped();
+    return NUM_PORTS <= 16;
+  endfunction
+
   // Register map: writable bits, or -1 for read-only, -2 outside the map
   function longint field_mask(int addr);
     if (addr[1:0] != 0) return -2;
@@ -256,14 +275,14 @@ class lpps_env;
     if (addr == ADDR_ID || addr == ADDR_BUILD || addr == ADDR_LIMITS || addr == ADDR_PLANE_STATUS ||
         addr == ADDR_ERRLOG1 || (addr >= ADDR_FLOW_STATUS && addr <= ADDR_FLOW_BYTES_HI))
       return -1;
-    if (addr == ADDR_PLANE_EN) return HAS_DRAIN ? 'hF : 0;
+    if (addr == ADDR_PLANE_EN) return HAS_DRAIN ? PLANES_ALL : 0;
     if (addr >= ADDR_CLASS_CFG && addr < ADDR_CLASS_CFG + 16) return 'h0FFF_000F;
     if (addr >= ADDR_ISCH_WEIGHT && addr < ADDR_RESEQ_WEIGHT + 16) return 'hFFFF;
     if (is_pool_min(addr) || is_pool_cap(addr)) return 'hFFF;
     if (addr == ADDR_INT_STATUS || addr == ADDR_INT_ENABLE) return DIE_BUILD ? 'hFF : 'h3F;
     if (DIE_BUILD && addr >= ADDR_LANE_UP && addr < ADDR_LANE_UP + 4 * NUM_PLANES) return -1;
     if (DIE_BUILD && addr >= ADDR_LANE_DOWN && addr < ADDR_LANE_DOWN + 4 * NUM_PLANES)
-      return (1 << NUM_PORTS) - 1;
+      return PORT_MASK;
     if (DIE_BUILD && addr >= ADDR_CRC_ERR_COUNT && addr < ADDR_DOWN_COUNT + 4 * NUM_PLANES)
       return 'hFFFF_FFFF;
     if (addr == ADDR_ECC_CORR || addr == ADDR_ECC_UNCORR || addr == ADDR_ERRLOG0)
@@ -272,9 +291,8 @@ class lpps_env;
     if (addr >= ADDR_MALFORMED_COUNT && addr < ADDR_MALFORMED_COUNT + 4 * NUM_PORTS)
       return 'hFFFF_FFFF;
     if (addr >= ADDR_LENERR_COUNT && addr < ADDR_LENERR_COUNT + 4 * NUM_PORTS) return 'hFFFF_FFFF;
-    if (addr == ADDR_FLOW_SEL) return 'h3FF;
-    if (addr >= ADDR_MCAST_GROUP && addr < ADDR_MCAST_GROUP + 4 * NUM_GROUPS)
-      return (1 << NUM_PORTS) - 1;
+    if (addr == ADDR_FLOW_SEL) return (1 << (2 * PORT_W + 2)) - 1;
+    if (addr >= ADDR_MCAST_GROUP && addr < ADDR_MCAST_GROUP + 4 * NUM_GROUPS) return PORT_MASK;
     return -2;
   endfunction
 
@@ -357,7 +375,7 @@ class lpps_env;
     entry.from = request.t_done + 1;
     pending.push_back(entry);
     if (request.addr == ADDR_PLANE_EN && !DIE_BUILD)
-      settings.set_planes(request.t_done + 2, value[3:0]);
+      settings.set_planes(request.t_done + 2, value & PLANES_ALL);
   endfunction
 
   function void clear_counter(int addr);
@@ -388,7 +406,7 @@ class lpps_env;
       end else if (is_pool_cap(entry.addr)) begin
         board.set_cap(c, entry.value);
       end else if (entry.addr >= ADDR_MCAST_GROUP) begin
-        settings.group_map[(entry.addr-ADDR_MCAST_GROUP)/4] = entry.value[15:0];
+        settings.group_map[(entry.addr-ADDR_MCAST_GROUP)/4] = entry.value & PORT_MASK;
       end
     end
   endfunction

@@ -23,7 +23,7 @@ class lpps_config;
     end
     foreach (group_map[g]) group_map[g] = 0;
     era.from = 0;
-    era.mask = 'hF;
+    era.mask = PLANES_ALL;
     foreach (era.epoch[p]) era.epoch[p] = 0;
     plane_era.push_back(era);
   endfunction
@@ -75,6 +75,7 @@ endclass
 class lpps_flow;
   int offset[NUM_PLANES];
   int epoch_seen[NUM_PLANES];
+  longint sent[NUM_PLANES];
   int next_seq;
   lpps_copy waiting[$];
   lpps_copy on_plane[int];
@@ -88,25 +89,31 @@ class lpps_flow;
     foreach (offset[p]) begin
       offset[p] = 0;
       epoch_seen[p] = 0;
+      sent[p] = 0;
     end
   endfunction
 
   function int choose(int len, plane_era_t era);
     int best, top, old;
+    longint level;
     bit known;
 
-    // Planes enabled again join at the largest offset of the others
+    // Planes enabled again join at the largest offset of the others, and their cell count is
+    // rebased so that the identity holds for them too
     top   = 0;
+    level = 0;
     known = 0;
     for (int p = 0; p < NUM_PLANES; p++) begin
       if (era.mask[p] && epoch_seen[p] == era.epoch[p]) begin
         if (!known || offset[p] > top) top = offset[p];
+        level = sent[p] + offset[p];
         known = 1;
       end
     end
     for (int p = 0; p < NUM_PLANES; p++) begin
       if (era.mask[p] && epoch_seen[p] != era.epoch[p]) begin
         offset[p] = top;
+        sent[p] = level - top;
         epoch_seen[p] = era.epoch[p];
       end
     end
@@ -128,9 +135,31 @@ class lpps_flow;
       end
       offset[best] = 0;
     end
+    sent[best] += len;
     dispatches++;
     if (len == LMAX && old == LMAX) lmax_copies_to_zero++;
     return best;
+  endfunction
+
+  // The dispatcher invariants over the enabled planes: every offset in [0, LMAX], and cells
+  // sent plus offset the same on each. The smallest offset need not be 0 once the plane that
+  // held the zero is disabled.
+  function string invariant_fault(plane_era_t era);
+    longint level;
+    bit known;
+    known = 0;
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (!era.mask[p] || epoch_seen[p] != era.epoch[p]) continue;
+      if (offset[p] < 0 || offset[p] > LMAX)
+        return $sformatf("plane %0d offset %0d outside [0, %0d]", p, offset[p], LMAX);
+      if (known && sent[p] + offset[p] != level)
+        return $sformatf(
+            "plane %0d sent %0d plus offset %0d is not %0d", p, sent[p], offset[p], level
+        );
+      level = sent[p] + offset[p];
+      known = 1;
+    end
+    return "";
   endfunction
 endclass
 
@@ -184,7 +213,7 @@ class lpps_input_model;
   endfunction
 
   function int destinations(lpps_packet packet);
-    if (packet.mcast) return settings.group_map[packet.group] & ((1 << NUM_PORTS) - 1);
+    if (packet.mcast) return settings.group_map[packet.group] & PORT_MASK;
     return 1 << packet.dest;
   endfunction
 
@@ -327,6 +356,7 @@ class lpps_input_model;
     lpps_copy copy;
     plane_era_t era;
     int predicted;
+    string fault;
     f = flow[dest][cls];
     if (f.waiting.size() == 0) begin
       error($sformatf(
@@ -356,6 +386,8 @@ class lpps_input_model;
             predicted,
             era.mask
             ));
+    fault = f.invariant_fault(era);
+    if (fault != "") error($sformatf("model of out %0d class %0d: %s", dest, cls, fault));
     copy.plane = plane;
     copy.t_dispatch = cycle;
     f.on_plane[seq] = copy;

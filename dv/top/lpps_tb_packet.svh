@@ -67,12 +67,12 @@ class lpps_packet;
   function logic [TUSER_IN_W-1:0] tuser();
     logic [TUSER_IN_W-1:0] user;
     user = '0;
-    user[`LPPS_TUI_DEST] = dest[3:0];
+    user[`LPPS_TUI_DEST] = dest[PORT_W-1:0];
     user[`LPPS_TUI_CLASS] = cls[1:0];
     user[`LPPS_TUI_LEN] = declared_len[7:0];
     user[`LPPS_TUI_MCAST] = mcast;
     user[`LPPS_TUI_GROUP] = group[5:0];
-    user[23:21] = reserved_bits[2:0];
+    for (int b = TUI_RESERVED_LO; b < TUSER_IN_W; b++) user[b] = reserved_bits[b-TUI_RESERVED_LO];
     return user;
   endfunction
 

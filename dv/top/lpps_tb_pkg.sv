@@ -16,6 +16,14 @@ package lpps_tb_pkg;
   localparam int HDR_W = `LPPS_HDR_W;
   localparam int TUSER_IN_W = `LPPS_TUSER_IN_W;
   localparam int TUSER_OUT_W = `LPPS_TUSER_OUT_W;
+  localparam int PORT_W = `LPPS_PORT_W;
+  localparam int BEATS_PER_CELL = `LPPS_BEATS_PER_CELL;
+
+  // Field masks and positions that change with the build
+  localparam longint PORT_MASK = (longint'(1) << NUM_PORTS) - 1;
+  localparam int PLANES_ALL = (1 << NUM_PLANES) - 1;
+  localparam int TUI_RESERVED_LO = `LPPS_TUI_MCAST + 1 + `LPPS_GROUP_W;
+  localparam int TUO_ERR_BIT = `LPPS_TUO_ERR;
 
 `ifdef LPPS_NO_MCAST
   localparam bit HAS_MCAST = 0;

@@ -399,7 +399,8 @@ class lpps_scoreboard;
             data[63:32]
             ));
     if (user[`LPPS_TUO_ERR] != (final_beat && (packet.errored || packet.ecc_errored ||
-                                               packet == cut_packet[port])) || user[7] != 0)
+                                               packet == cut_packet[port])) ||
+        (user >> (TUO_ERR_BIT + 1)) != 0)
       error($sformatf(
             "out %0d cycle %0d: tuser %h on beat %0d of %s (errored %0d)",
             port,

@@ -176,7 +176,7 @@ class lpps_source;
     if (HAS_MCAST && mcast_groups.size() > 0 && chance(mcast_prob)) begin
       packet.mcast = 1;
       packet.group = mcast_groups[$urandom_range(mcast_groups.size()-1)];
-      packet.dest  = $urandom_range(15);
+      packet.dest  = $urandom_range((1 << PORT_W) - 1);
     end
     packet.last_bytes = $urandom_range(64, 1);
     if (chance(zero_keep_prob)) packet.last_bytes = 0;
@@ -192,13 +192,14 @@ class lpps_source;
         0: packet.declared_len = 0;
         1: packet.declared_len = $urandom_range(255, LMAX + 1);
         default: begin
-          if (NUM_PORTS < 16 && !packet.mcast) packet.dest = $urandom_range(15, NUM_PORTS);
+          if (NUM_PORTS < (1 << PORT_W) && !packet.mcast)
+            packet.dest = $urandom_range((1 << PORT_W) - 1, NUM_PORTS);
           else packet.declared_len = 0;
         end
       endcase
       packet.beats = $urandom_range(LMAX, 1);
     end
-    packet.reserved_bits = $urandom_range(7);
+    packet.reserved_bits = $urandom_range((1 << (TUSER_IN_W - TUI_RESERVED_LO)) - 1);
     return packet;
   endfunction
 

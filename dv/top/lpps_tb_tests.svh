@@ -99,6 +99,10 @@ endfunction
 
 // Counters against the model
 task automatic check_counters();
+  if (!env.counters_mapped()) begin
+    env.fail($sformatf("the counter registers of %0d inputs have no address to check", NUM_PORTS));
+    return;
+  end
   for (int i = 0; i < NUM_PORTS; i++) begin
     for (int c = 0; c < NUM_CLASSES; c++)
     apb_expect(ADDR_DROP_COUNT + 4 * (NUM_CLASSES * i + c), 32'(env.model[i].drops[c]), $sformatf(
@@ -219,8 +223,8 @@ endfunction
 
 task automatic test_random();
   set_class(1, 1, 4);
-  apb_write(ADDR_MCAST_GROUP + 4 * 1, $urandom_range((1 << NUM_PORTS) - 1, 1));
-  apb_write(ADDR_MCAST_GROUP + 4 * 2, (1 << NUM_PORTS) - 1);
+  apb_write(ADDR_MCAST_GROUP + 4 * 1, $urandom_range(PORT_MASK, 1));
+  apb_write(ADDR_MCAST_GROUP + 4 * 2, PORT_MASK);
   random_setup(run_load, 1);
   wait_cycles(run_cycles);
 endtask
@@ -387,8 +391,8 @@ task automatic test_errors();
     packet.mcast = 1;
     packet.group = 5;
   end
-  if (NUM_PORTS < 16) begin
-    packet = send(bad, 15, 0, 2);
+  if (NUM_PORTS < (1 << PORT_W)) begin
+    packet = send(bad, (1 << PORT_W) - 1, 0, 2);
   end
   packet = send(bad, 4 % NUM_PORTS, 0, LMAX, 64);
   packet.beats = LMAX + 2;
@@ -425,8 +429,10 @@ task automatic test_errors();
 
   // Counters read, then cleared by a write
   check_counters();
-  apb_write(ADDR_LENERR_COUNT + 4 * bad, 0);
-  apb_expect(ADDR_LENERR_COUNT + 4 * bad, 0, "after clearing");
+  if (env.counters_mapped()) begin
+    apb_write(ADDR_LENERR_COUNT + 4 * bad, 0);
+    apb_expect(ADDR_LENERR_COUNT + 4 * bad, 0, "after clearing");
+  end
 endtask
 
 task automatic test_admission();
@@ -980,8 +986,8 @@ task automatic test_registers();
   apb_expect(ADDR_ID, 32'h4C50_5053, "ID");
   apb_expect(ADDR_BUILD, build, "BUILD");
   apb_expect(ADDR_LIMITS, (IBUF_CELLS / 8) | ((EBUF_CELLS / 8) << 12) | (LMAX << 24), "LIMITS");
-  apb_expect(ADDR_PLANE_EN, 'hF, "PLANE_EN");
-  apb_expect(ADDR_PLANE_STATUS, 'hF0, "PLANE_STATUS");
+  apb_expect(ADDR_PLANE_EN, PLANES_ALL, "PLANE_EN");
+  apb_expect(ADDR_PLANE_STATUS, env.plane_status(0, PLANES_ALL), "PLANE_STATUS");
   apb_expect(ADDR_INT_STATUS, DIE_BUILD ? 'h80 : 0, "INT_STATUS");
   apb_expect(ADDR_INT_ENABLE, DIE_BUILD ? 'h7B : 'h3B, "INT_ENABLE");
   foreach (env.mirror[addr]) apb_expect(addr, env.mirror[addr], "at reset");
@@ -998,7 +1004,7 @@ task automatic test_registers();
   apb_expect(ADDR_ISCH_WEIGHT + 4, 32'h1234, "ISCH_WEIGHT[1]");
   if (HAS_MCAST) begin
     apb_write(ADDR_MCAST_GROUP + 4 * 63, 32'h1234_5678);
-    apb_expect(ADDR_MCAST_GROUP + 4 * 63, 32'h5678 & ((1 << NUM_PORTS) - 1), "MCAST_GROUP[63]");
+    apb_expect(ADDR_MCAST_GROUP + 4 * 63, 32'h1234_5678 & PORT_MASK, "MCAST_GROUP[63]");
   end else begin
     apb_write_refused(ADDR_MCAST_GROUP + 4 * 63, 32'h1234_5678);
   end
@@ -1027,7 +1033,7 @@ task automatic test_registers();
       bytes += (k * 3) * 64 + k * 11 + 7;
     end
     wait_delivered(20000);
-    apb_write(ADDR_FLOW_SEL, (2 % NUM_PORTS) | ((3 % NUM_PORTS) << 4) | (1 << 8));
+    apb_write(ADDR_FLOW_SEL, env.flow_select(2 % NUM_PORTS, 3 % NUM_PORTS, 1));
     wait_cycles(8);
     apb_expect(ADDR_FLOW_STATUS, 0, "FLOW_STATUS 8 cycles after FLOW_SEL");
     if (HAS_FLOWSTATS) begin
@@ -1040,12 +1046,7 @@ endtask
 
 task automatic test_multicast();
   int groups[4];
-  groups = '{
-      (1 << NUM_PORTS) - 1,
-      'h5 % (1 << NUM_PORTS),
-      'h8000 >> (16 - NUM_PORTS),
-      'h3C & ((1 << NUM_PORTS) - 1)
-  };
+  groups = '{PORT_MASK, 'h5 & PORT_MASK, 1 << (NUM_PORTS - 1), 'h3C & PORT_MASK};
   foreach (groups[g]) apb_write(ADDR_MCAST_GROUP + 4 * (g + 1), groups[g]);
   for (int k = 0; k < 40; k++) begin
     lpps_packet packet;
@@ -1067,19 +1068,21 @@ task automatic test_plane_drain();
   wait_cycles(3000);
 
   // Plane 2 out of service
-  apb_write(ADDR_PLANE_EN, 'hB);
+  apb_write(ADDR_PLANE_EN, PLANES_ALL & ~(1 << 2));
   start = env.cycle;
   data  = 0;
   while (data[2] == 0 && env.cycle - start < 20000) apb_read(ADDR_PLANE_STATUS, data);
   $display("figure: plane 2 drained %0d cycles after its enable was cleared", env.cycle - start);
-  if (data[7:0] != 8'hB4) env.fail($sformatf("PLANE_STATUS %h with plane 2 disabled", data));
+  if (data != env.plane_status(1 << 2, PLANES_ALL & ~(1 << 2)))
+    env.fail($sformatf("PLANE_STATUS %h with plane 2 disabled", data));
   apb_read(ADDR_INT_STATUS, data);
   if (data[5] != 1'b1) env.fail("INT_STATUS.DRAINED not set");
   wait_cycles(3000);
 
   // Back in service at the groups' largest offsets
-  apb_write(ADDR_PLANE_EN, 'hF);
-  apb_expect(ADDR_PLANE_STATUS, 'hF0, "after the plane was enabled again");
+  apb_write(ADDR_PLANE_EN, PLANES_ALL);
+  apb_expect(ADDR_PLANE_STATUS, env.plane_status(0, PLANES_ALL),
+             "after the plane was enabled again");
   wait_cycles(3000);
 endtask
 

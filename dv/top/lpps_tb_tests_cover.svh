@@ -83,7 +83,7 @@ endtask
 // moved over the four beats of a cell, and the beat on the plane input in the first
 // cycle with the plane disabled is recorded.
 task automatic test_drain_mid_cell();
-  int seen[4];
+  int seen[BEATS_PER_CELL];
   int trials, missing;
   foreach (env.source[i]) begin
     uniform_classes(i);
@@ -92,8 +92,8 @@ task automatic test_drain_mid_cell();
   wait_cycles(1500);
 
   trials  = 0;
-  missing = 3;
-  while (missing > 0 && trials < 12) begin
+  missing = BEATS_PER_CELL - 1;
+  while (missing > 0 && trials < 3 * BEATS_PER_CELL) begin
     lpps_copy crossing;
     lpps_apb_request request;
     logic [31:0] data;
@@ -131,12 +131,13 @@ task automatic test_drain_mid_cell();
     index = 2 * NUM_PORTS + crossing.packet.src;
     last_sop = env.cycle;
 
-    // Completes in the cycle after sop plus 3 to 6, so the logic sees it on beats 0 to 3
-    repeat (trials % 4) begin
+    // The write completes 3 to BEATS_PER_CELL + 2 cycles after the sop, so the logic sees
+    // it on every beat of a cell in turn
+    repeat (trials % BEATS_PER_CELL) begin
       @(ticked);
       if (env.pin_valid[index] === 1'b1 && env.pin_sop[index] === 1'b1) last_sop = env.cycle;
     end
-    request = env.apb_start(1, ADDR_PLANE_EN, 'hB);
+    request = env.apb_start(1, ADDR_PLANE_EN, PLANES_ALL & ~(1 << 2));
     while (!request.done) begin
       @(ticked);
       if (env.pin_valid[index] === 1'b1 && env.pin_sop[index] === 1'b1) last_sop = env.cycle;
@@ -146,7 +147,7 @@ task automatic test_drain_mid_cell();
     beat = -1;
     if (env.pin_valid[index] === 1'b1)
       beat = (env.pin_sop[index] === 1'b1) ? 0 : env.cycle - last_sop;
-    if (beat >= 0 && beat < 4) seen[beat]++;
+    if (beat >= 0 && beat < BEATS_PER_CELL) seen[beat]++;
     trials++;
     $display("figure: trial %0d, PLANE_EN cleared in cycle %0d, beat %0d on plane 2 from input %0d",
              trials, written, beat, crossing.packet.src);
@@ -156,7 +157,8 @@ task automatic test_drain_mid_cell();
     while (data[2] == 0 && env.cycle - written < 20000) apb_read(ADDR_PLANE_STATUS, data);
     $display("figure: trial %0d, plane 2 drained %0d cycles after its enable was cleared", trials,
              env.cycle - written);
-    if (data[7:0] != 8'hB4) env.fail($sformatf("PLANE_STATUS %h with plane 2 disabled", data));
+    if (data != env.plane_status(1 << 2, PLANES_ALL & ~(1 << 2)))
+      env.fail($sformatf("PLANE_STATUS %h with plane 2 disabled", data));
     if (crossing.cells_sent != crossing.packet.stored_cells)
       env.fail($sformatf(
                "plane 2 drained with %0d of %0d cells of %s sent",
@@ -172,13 +174,20 @@ task automatic test_drain_mid_cell();
     if (env.pin_valid[2*NUM_PORTS+i] === 1'b1)
       env.fail($sformatf("input %0d sends a beat on plane 2 after it drained", i));
 
-    apb_write(ADDR_PLANE_EN, 'hF);
-    apb_expect(ADDR_PLANE_STATUS, 'hF0, "after plane 2 was enabled again");
+    apb_write(ADDR_PLANE_EN, PLANES_ALL);
+    apb_expect(ADDR_PLANE_STATUS, env.plane_status(0, PLANES_ALL),
+               "after plane 2 was enabled again");
     wait_cycles(300);
-    missing = (seen[1] == 0) + (seen[2] == 0) + (seen[3] == 0);
+    missing = 0;
+    for (int b = 1; b < BEATS_PER_CELL; b++) missing += (seen[b] == 0);
   end
-  $display("figure: %0d drains, enable cleared on beats 0 to 3 of a cell %0d, %0d, %0d, %0d times",
-           trials, seen[0], seen[1], seen[2], seen[3]);
+  begin
+    string counts;
+    counts = "";
+    foreach (seen[b]) counts = {counts, $sformatf(" %0d", seen[b])};
+    $display("figure: %0d drains, enable cleared on beats 0 to %0d of a cell%s times", trials,
+             BEATS_PER_CELL - 1, counts);
+  end
   if (missing > 0) env.fail("the enable never fell on every beat inside a cell");
 endtask
 
@@ -225,12 +234,12 @@ task automatic cause_interrupt(int bit_index);
     5: begin
       logic [31:0] data;
       longint start;
-      apb_write(ADDR_PLANE_EN, 'hD);
+      apb_write(ADDR_PLANE_EN, PLANES_ALL & ~(1 << 1));
       start = env.cycle;
       data  = 0;
       while (data[1] == 0 && env.cycle - start < 20000) apb_read(ADDR_PLANE_STATUS, data);
       if (data[1] == 0) env.fail("plane 1 did not drain");
-      apb_write(ADDR_PLANE_EN, 'hF);
+      apb_write(ADDR_PLANE_EN, PLANES_ALL);
     end
     default: ;
   endcase

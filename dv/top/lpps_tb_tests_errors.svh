@@ -84,7 +84,7 @@ task automatic stall_for(int store, int port, lpps_flip_shot shot);
   start = env.cycle;
   while (!shot.taken && env.cycle - start < 2500) @(ticked);
   if (store == `LPPS_TABLE_OFFER) begin
-    apb_write(ADDR_PLANE_EN, 'hF);
+    apb_write(ADDR_PLANE_EN, PLANES_ALL);
   end else begin
     apb_write(ADDR_POOL_CAP, EBUF_CELLS - 3 * LMAX);
     env.sink[output_port].stopped = 0;
@@ -129,8 +129,9 @@ endtask
 task automatic expect_errlog(lpps_flip_shot shot, int kind, string what);
   logic [31:0] log0, log1, want;
   lpps_macro_tap tap;
-  tap  = shot.macro;
-  want = 1 | (kind << 1) | (tap.egress << 4) | (tap.port << 8) | (tap.entry(shot.word) << 16);
+  tap = shot.macro;
+  want = 1 | (kind << 1) | (tap.egress << 4) | env.errlog_port(tap.port) |
+      (tap.entry(shot.word) << 16);
   apb_read(ADDR_ERRLOG0, log0);
   apb_read(ADDR_ERRLOG1, log1);
   if (log0 !== want)
@@ -224,8 +225,8 @@ task automatic check_cell_layout(bit egress, int port);
 endtask
 
 task automatic ecc_traffic(bit mixed);
-  apb_write(ADDR_MCAST_GROUP + 4 * 1, $urandom_range((1 << NUM_PORTS) - 1, 1));
-  apb_write(ADDR_MCAST_GROUP + 4 * 2, (1 << NUM_PORTS) - 1);
+  apb_write(ADDR_MCAST_GROUP + 4 * 1, $urandom_range(PORT_MASK, 1));
+  apb_write(ADDR_MCAST_GROUP + 4 * 2, PORT_MASK);
   if (mixed) set_class(1, 1, 4);
   random_setup(run_load, mixed);
   wait_cycles(1000);
@@ -692,10 +693,14 @@ function automatic void send_toward_plane2(int src);
   int dest, cls;
   for (int k = 0; k < 64; k++) begin
     int offset[NUM_PLANES];
+    bit first;
     dest   = $urandom_range(NUM_PORTS - 1);
     cls    = $urandom_range(NUM_CLASSES - 1);
     offset = env.model[src].flow[dest][cls].offset;
-    if (offset[2] > offset[0] && offset[2] > offset[1] && offset[2] >= offset[3]) break;
+    first  = 1;
+    for (int p = 0; p < NUM_PLANES; p++)
+    if ((p < 2 && offset[p] >= offset[2]) || (p > 2 && offset[p] > offset[2])) first = 0;
+    if (first) break;
   end
   void'(send(src, dest, cls, LMAX));
 endfunction
@@ -739,7 +744,7 @@ task automatic drain_plane2(lpps_copy crossing, output longint drained);
   longint written;
   int left;
   if (irq !== 1'b0) env.fail("irq high before plane 2 was disabled");
-  request = env.apb_start(1, ADDR_PLANE_EN, 'hB);
+  request = env.apb_start(1, ADDR_PLANE_EN, PLANES_ALL & ~(1 << 2));
   while (!request.done) @(ticked);
   written = request.t_done;
   plane2_closed = written + 2;
@@ -753,7 +758,8 @@ task automatic drain_plane2(lpps_copy crossing, output longint drained);
   while (data[2] == 0 && env.cycle - written < 20000) apb_read(ADDR_PLANE_STATUS, data);
   drained = env.cycle;
   $display("figure: plane 2 drained %0d cycles after its enable was cleared", drained - written);
-  if (data[7:0] != 8'hB4) env.fail($sformatf("PLANE_STATUS %h with plane 2 disabled", data));
+  if (data != env.plane_status(1 << 2, PLANES_ALL & ~(1 << 2)))
+    env.fail($sformatf("PLANE_STATUS %h with plane 2 disabled", data));
   left = 0;
   foreach (env.model[i])
     foreach (env.model[i].flow[j, c])
@@ -812,8 +818,8 @@ task automatic test_drain_stability();
                        '{run_cycles / 8, run_cycles / 4, run_cycles / 2, run_cycles});
 
   plane2_closed = -1;
-  apb_write(ADDR_PLANE_EN, 'hF);
-  apb_expect(ADDR_PLANE_STATUS, 'hF0, "after plane 2 was enabled again");
+  apb_write(ADDR_PLANE_EN, PLANES_ALL);
+  apb_expect(ADDR_PLANE_STATUS, env.plane_status(0, PLANES_ALL), "after plane 2 was enabled again");
   wait_cycles(1000);
 endtask
 
@@ -849,9 +855,9 @@ task automatic test_drain_return();
   // Back in service: each group's first copy meets plane 2 at the group's largest offset,
   // which the plane prediction of the model checks
   plane2_closed = -1;
-  apb_write(ADDR_PLANE_EN, 'hF);
+  apb_write(ADDR_PLANE_EN, PLANES_ALL);
   enabled = env.cycle;
-  apb_expect(ADDR_PLANE_STATUS, 'hF0, "after plane 2 was enabled again");
+  apb_expect(ADDR_PLANE_STATUS, env.plane_status(0, PLANES_ALL), "after plane 2 was enabled again");
   era   = env.settings.planes_at(enabled + 2);
   epoch = era.epoch[2];
   start = env.cycle;
@@ -876,15 +882,11 @@ endtask
 
 // Flow statistics
 
-function automatic int flow_select(int src, int dest, int cls);
-  return src | (dest << 4) | (cls << 8);
-endfunction
-
 // Fetches one flow's counters; returns the cycles the fetch took
 task automatic fetch_flow(int src, int dest, int cls, output longint packets, output longint bytes,
                           output longint t_write, output longint t_ready);
   logic [31:0] data, high;
-  apb_write(ADDR_FLOW_SEL, flow_select(src, dest, cls));
+  apb_write(ADDR_FLOW_SEL, env.flow_select(src, dest, cls));
   t_write = env.cycle;
   data = 1;
   while (data[0] && env.cycle - t_write < 40) apb_read(ADDR_FLOW_STATUS, data);
@@ -963,8 +965,8 @@ endtask
 
 task automatic test_flow_stats();
   int checked;
-  apb_write(ADDR_MCAST_GROUP + 4 * 1, $urandom_range((1 << NUM_PORTS) - 1, 1));
-  apb_write(ADDR_MCAST_GROUP + 4 * 2, (1 << NUM_PORTS) - 1);
+  apb_write(ADDR_MCAST_GROUP + 4 * 1, $urandom_range(PORT_MASK, 1));
+  apb_write(ADDR_MCAST_GROUP + 4 * 2, PORT_MASK);
   random_setup(run_load, 1);
   wait_cycles(run_cycles / 2);
   for (int k = 0; k < 6; k++)
@@ -1011,13 +1013,7 @@ task automatic test_mcast_rewrite();
   int stuck[4];
   longint start;
   group = 5;
-  maps = '{
-      'h6 & ((1 << NUM_PORTS) - 1),
-      'hE & ((1 << NUM_PORTS) - 1),
-      'h2,
-      (1 << NUM_PORTS) - 1,
-      'hA & ((1 << NUM_PORTS) - 1)
-  };
+  maps  = '{'h6 & PORT_MASK, 'hE & PORT_MASK, 'h2, PORT_MASK, 'hA & PORT_MASK};
   apb_write(ADDR_MCAST_GROUP + 4 * group, maps[0]);
   for (int i = 0; i < 4; i++) begin
     env.source[i].mcast_prob = 0.6;
@@ -1127,7 +1123,7 @@ task automatic test_reset_flow_stats();
   env.request_reset(4);
   env.hold_apb_in_reset = 1;
   first = env.apb_start(0, ADDR_FLOW_PKTS);
-  select = env.apb_start(1, ADDR_FLOW_SEL, flow_select(src, dest, cls));
+  select = env.apb_start(1, ADDR_FLOW_SEL, env.flow_select(src, dest, cls));
   while (!first.done) @(ticked);
   env.hold_apb_in_reset = 0;
   if (first.t_done != env.t_release + 1 || first.rdata !== 0)
