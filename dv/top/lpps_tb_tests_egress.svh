@@ -38,7 +38,7 @@ end
 // decides how full the output buffer is at the rise: always ready (0), stopped for the eight
 // cycles before the rise (1), stopped from eight cycles before to three after it (2), or
 // ready half of the cycles with a second class mixed in (3). The rise lands on a cycle with
-// (cycle mod 4) == phase.
+// (cycle mod BEATS_PER_CELL) == phase, a phase of the slot.
 task automatic xoff_trial(int mode, int phase, output int valid_count, output int taken_count);
   int port, cls;
   longint rise;
@@ -50,7 +50,7 @@ task automatic xoff_trial(int mode, int phase, output int valid_count, output in
     for (int k = 0; k < 12; k++) void'(send(2 % NUM_PORTS, port, 0, 1));
   end
   wait_cycles(36);
-  while ((env.cycle + 2 + 8) % 4 != phase) @(ticked);
+  while ((env.cycle + 2 + 8) % BEATS_PER_CELL != phase) @(ticked);
 
   // Sink and m_xoff are set at a tick and act from the cycle after the next one
   if (mode == 1 || mode == 2) env.sink[port].stopped = 1;
@@ -102,7 +102,7 @@ task automatic test_xoff_window();
   for (int mode = 0; mode < 4; mode++) begin
     most_valid[mode] = 0;
     most_taken[mode] = 0;
-    for (int phase = 0; phase < 4; phase++) begin
+    for (int phase = 0; phase < BEATS_PER_CELL; phase++) begin
       int valid_count, taken_count;
       xoff_trial(mode, phase, valid_count, taken_count);
       $display(
