@@ -7,23 +7,25 @@ module lpps_disp_chk #(
     parameter int NUM_CLASSES = 4,
     parameter int LMAX        = 144,
     parameter int TAG_W       = 11,
-    parameter int OFFSET_W    = 8
+    parameter int OFFSET_W    = 8,
+    parameter int PORT_W      = 4,
+    parameter int PLANE_W     = 2
 ) (
     input logic                           clk,
     input logic                           rst_n,
     input logic [         NUM_PLANES-1:0] cfg_plane_enable,
     input logic                           s_req_valid,
     input logic                           s_req_ready,
-    input logic [                    3:0] s_req_dest,
+    input logic [             PORT_W-1:0] s_req_dest,
     input logic [                    1:0] s_req_class,
     input logic [                    7:0] s_req_len,
     input logic [              TAG_W-1:0] s_req_tag,
     input logic                           s_req_mcast,
     input logic [          NUM_PORTS-1:0] s_req_dests,
     input logic                           m_res_valid,
-    input logic [                    3:0] m_res_dest,
+    input logic [             PORT_W-1:0] m_res_dest,
     input logic [                    1:0] m_res_class,
-    input logic [                    1:0] m_res_plane,
+    input logic [            PLANE_W-1:0] m_res_plane,
     input logic [                   11:0] m_res_seq,
     input logic [              TAG_W-1:0] m_res_tag,
     input logic [         NUM_PLANES-1:0] m_plane_busy,
@@ -36,7 +38,7 @@ module lpps_disp_chk #(
   localparam int NUM_GROUPS = NUM_PORTS * NUM_CLASSES;
 
   typedef struct packed {
-    logic [3:0]            dest;
+    logic [PORT_W-1:0]     dest;
     logic [1:0]            class_id;
     logic [7:0]            len;
     logic [TAG_W-1:0]      tag;
@@ -45,7 +47,7 @@ module lpps_disp_chk #(
   } copy_t;
 
   logic                   take;
-  logic  [           3:0] req_dest;
+  logic  [    PORT_W-1:0] req_dest;
   logic  [NUM_PLANES-1:0] enable_seen;
   copy_t                  copy_now;
   copy_t                  copy_upd;
@@ -58,7 +60,7 @@ module lpps_disp_chk #(
   logic  [          11:0] seq_expected  [NUM_GROUPS];
   int                     updated_plane;
 
-  function automatic int group_of(logic [3:0] dest, logic [1:0] class_id);
+  function automatic int group_of(logic [PORT_W-1:0] dest, logic [1:0] class_id);
     return int'(dest) * NUM_CLASSES + int'(class_id);
   endfunction
 
@@ -74,7 +76,7 @@ module lpps_disp_chk #(
 `ifndef LPPS_NO_MCAST
     if (s_req_mcast) begin
       for (int dest = NUM_PORTS - 1; dest >= 0; dest--) begin
-        if (s_req_dests[dest]) req_dest = 4'(dest);
+        if (s_req_dests[dest]) req_dest = PORT_W'(dest);
       end
     end
 `endif
@@ -379,7 +381,9 @@ bind lpps_disp lpps_disp_chk #(
     .NUM_CLASSES(NUM_CLASSES),
     .LMAX       (LMAX),
     .TAG_W      (TAG_W),
-    .OFFSET_W   (OFFSET_W)
+    .OFFSET_W   (OFFSET_W),
+    .PORT_W     (`LPPS_PORT_W),
+    .PLANE_W    (`LPPS_PLANE_W)
 ) u_disp_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -254,6 +254,8 @@ bind lpps_isch lpps_isch_chk #(
     .NUM_PORTS  (NUM_PORTS),
     .NUM_CLASSES(NUM_CLASSES),
     .PLANE_INDEX(PLANE_INDEX),
+    .PHASE_W    (`LPPS_PHASE_W),
+    .PORT_W     (`LPPS_PORT_W),
     .LIVE_TAKE  (LIVE_TAKE),
     .XP_CELLS   (XP_CELLS),
     .COUNT_W    (`LPPS_XP_COUNT_W)

@@ -2,20 +2,22 @@
 `include "lpps_defs.vh"
 
 module lpps_disp_formal #(
-    parameter int LMAX = 7
+    parameter int LMAX       = 7,
+    parameter int NUM_PLANES = 3
 ) (
-    input logic       clk,
-    input logic [2:0] cfg_plane_enable,
-    input logic       req_valid,
-    input logic [3:0] req_dest,
-    input logic [1:0] req_class,
-    input logic [7:0] req_len,
-    input logic [1:0] req_tag,
-    input logic [2:0] watch_pick
+    input logic                    clk,
+    input logic [  NUM_PLANES-1:0] cfg_plane_enable,
+    input logic                    req_valid,
+    input logic [`LPPS_PORT_W-1:0] req_dest,
+    input logic [             1:0] req_class,
+    input logic [             7:0] req_len,
+    input logic [             1:0] req_tag,
+    input logic [             2:0] watch_pick
 );
 
   localparam int NUM_PORTS = 2;
-  localparam int NUM_PLANES = 3;
+  localparam int PORT_W = `LPPS_PORT_W;
+  localparam int PLANE_W = `LPPS_PLANE_W;
   localparam int NUM_CLASSES = 4;
   localparam int NUM_GROUPS = NUM_PORTS * NUM_CLASSES;
   localparam int OFFSET_W = $clog2(LMAX + 1);
@@ -33,9 +35,9 @@ module lpps_disp_formal #(
 
   logic                  req_ready;
   logic                  res_valid;
-  logic [           3:0] res_dest;
+  logic [    PORT_W-1:0] res_dest;
   logic [           1:0] res_class;
-  logic [           1:0] res_plane;
+  logic [   PLANE_W-1:0] res_plane;
   logic [          11:0] res_seq;
   logic [           1:0] res_tag;
   logic [NUM_PLANES-1:0] plane_busy;
@@ -87,7 +89,7 @@ module lpps_disp_formal #(
   logic    [NUM_PLANES-1:0] enable;
   logic    [NUM_PLANES-1:0] rejoin;
   logic    [NUM_PLANES-1:0] fresh;
-  logic    [           1:0] chosen;
+  logic    [   PLANE_W-1:0] chosen;
   offset_t                  len;
   offset_t                  old_offset[NUM_PLANES];
   offset_t                  new_offset[NUM_PLANES];
@@ -152,7 +154,7 @@ module lpps_disp_formal #(
     have_anchor = 1'b0;
     level = '0;
     for (int plane = 0; plane < NUM_PLANES; plane++) begin
-      total[plane] = sent[plane] + ((chosen == 2'(plane)) ? COUNT_W'(len) : '0);
+      total[plane] = sent[plane] + ((chosen == PLANE_W'(plane)) ? COUNT_W'(len) : '0);
     end
     for (int plane = NUM_PLANES - 1; plane >= 0; plane--) begin
       if (fresh[plane]) begin
@@ -250,8 +252,8 @@ module lpps_disp_formal #(
   end
 
   // The result names the plane chosen a cycle before
-  logic [1:0] chosen_reg;
-  logic       chosen_watch_reg;
+  logic [PLANE_W-1:0] chosen_reg;
+  logic               chosen_watch_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -11,6 +11,8 @@ module tb_lpps_disp;
   localparam int NUM_GROUPS = NUM_PORTS * NUM_CLASSES;
   localparam int SEQ_MOD = 1 << `LPPS_SEQ_W;
   localparam int OFFSET_W = $clog2(LMAX + 1);
+  localparam int PORT_W = `LPPS_PORT_W;
+  localparam int PLANE_W = `LPPS_PLANE_W;
   localparam int MAX_CYCLES = 200000;
 
   logic                  clk;
@@ -18,16 +20,16 @@ module tb_lpps_disp;
   logic [NUM_PLANES-1:0] cfg_plane_enable;
   logic                  s_req_valid;
   logic                  s_req_ready;
-  logic [           3:0] s_req_dest;
+  logic [    PORT_W-1:0] s_req_dest;
   logic [           1:0] s_req_class;
   logic [           7:0] s_req_len;
   logic [     TAG_W-1:0] s_req_tag;
   logic                  s_req_mcast;
   logic [ NUM_PORTS-1:0] s_req_dests;
   logic                  m_res_valid;
-  logic [           3:0] m_res_dest;
+  logic [    PORT_W-1:0] m_res_dest;
   logic [           1:0] m_res_class;
-  logic [           1:0] m_res_plane;
+  logic [   PLANE_W-1:0] m_res_plane;
   logic [          11:0] m_res_seq;
   logic [     TAG_W-1:0] m_res_tag;
   logic [NUM_PLANES-1:0] m_plane_busy;
@@ -90,6 +92,9 @@ module tb_lpps_disp;
   int                       double_rejoins;
   int                       waits_all_disabled;
   int                       same_group_back_to_back;
+  int                       same_group_two_apart;
+  int                       zero_plane_disables;
+  int                       last_take_of            [NUM_GROUPS];
   int                       last_take_group;
   int                       last_take_cycle;
   int                       multicast_copies;
@@ -126,6 +131,7 @@ module tb_lpps_disp;
     busy_prev   = '0;
     expected.delete();
     last_take_group = -1;
+    for (int group = 0; group < NUM_GROUPS; group++) last_take_of[group] = -10;
   endtask
 
   // One copy by the rule: rejoining planes take the largest fresh offset,
@@ -209,7 +215,7 @@ module tb_lpps_disp;
   task automatic request(input int dest, input int class_id, input int len);
     @(negedge clk);
     s_req_valid = 1'b1;
-    s_req_dest  = 4'(dest);
+    s_req_dest  = PORT_W'(dest);
     s_req_class = 2'(class_id);
     s_req_len   = 8'(len);
     s_req_tag   = TAG_W'($urandom);
@@ -231,7 +237,7 @@ module tb_lpps_disp;
     while (remaining != '0) begin
       @(negedge clk);
       s_req_valid = 1'b1;
-      s_req_dest  = 4'($urandom);
+      s_req_dest  = PORT_W'($urandom);
       s_req_class = 2'(class_id);
       s_req_len   = 8'(len);
       s_req_tag   = tag;
@@ -303,8 +309,8 @@ module tb_lpps_disp;
         end else begin
           if (group_of(
                   int'(m_res_dest), int'(m_res_class)
-              ) != want.group || m_res_plane != 2'(want.plane) || int'(m_res_seq) != want.seq ||
-                  m_res_tag !== want.tag) begin
+              ) != want.group || m_res_plane != PLANE_W'(want.plane) ||
+                  int'(m_res_seq) != want.seq || m_res_tag !== want.tag) begin
             fail($sformatf(
                  "group %0d: result dest %0d class %0d plane %0d seq %0d tag %0h, expected plane %0d seq %0d tag %0h",
                  want.group,
@@ -348,13 +354,15 @@ module tb_lpps_disp;
         group = group_of(dest, int'(s_req_class));
         if (s_req_mcast) multicast_copies++;
         if (group == last_take_group && last_take_cycle == cycle - 1) same_group_back_to_back++;
-        last_take_group = group;
-        last_take_cycle = cycle;
-        want.cycle      = cycle + 2;
-        want.group      = group;
-        want.plane      = model_dispatch(group, int'(s_req_len), enable_now);
-        want.seq        = seq[group];
-        want.tag        = s_req_tag;
+        if (last_take_of[group] == cycle - 2) same_group_two_apart++;
+        last_take_of[group] = cycle;
+        last_take_group     = group;
+        last_take_cycle     = cycle;
+        want.cycle          = cycle + 2;
+        want.group          = group;
+        want.plane          = model_dispatch(group, int'(s_req_len), enable_now);
+        want.seq            = seq[group];
+        want.tag            = s_req_tag;
         for (int p = 0; p < NUM_PLANES; p++) want.offsets[p] = offset[group][p];
         want.len = int'(s_req_len);
         if (seq[group] == SEQ_MOD - 1) seq_wraps++;
@@ -402,28 +410,27 @@ module tb_lpps_disp;
     end
   endtask
 
-  // Expected planes of the sequence in which cells sent to two planes over
-  // an interval differ by 2 LMAX - 1 while the identity holds throughout.
-  task automatic counterexample(input int dest, input int class_id);
-    int plan[$];
-    int seen[$];
-    bit reached;
-    reached = 1'b0;
-    plan.push_back(0);
-    plan.push_back(1);
-    plan.push_back(2);
-    for (int n = 0; n < LMAX; n++) plan.push_back(3);
-    plan.push_back(0);
-    plan.push_back(1);
-    plan.push_back(2);
-    plan.push_back(3);
+  // Enables with the listed planes off, or with only them on
+  function automatic logic [NUM_PLANES-1:0] without(input int first, input int second = -1);
+    without = '1;
+    without[first] = 1'b0;
+    if (second >= 0) without[second] = 1'b0;
+  endfunction
 
+  function automatic logic [NUM_PLANES-1:0] only(input int first, input int second = -1);
+    only = '0;
+    only[first] = 1'b1;
+    if (second >= 0) only[second] = 1'b1;
+  endfunction
+
+  // Sends packets of the given lengths to one group, back to back, and
+  // compares the planes of their results with a plan worked out by hand
+  task automatic expect_planes(input string name, input int dest, input int class_id,
+                               input int lens[$], input int plan[$]);
+    int seen[$];
     fork
       begin
-        for (int n = 0; n < 3; n++) request(dest, class_id, LMAX);
-        for (int n = 0; n < LMAX; n++) request(dest, class_id, 1);
-        for (int n = 0; n < 3; n++) request(dest, class_id, 1);
-        request(dest, class_id, LMAX);
+        foreach (lens[n]) request(dest, class_id, lens[n]);
         idle(1);
       end
       begin
@@ -436,32 +443,188 @@ module tb_lpps_disp;
               )) begin
             seen.push_back(int'(m_res_plane));
           end
-          if (seen.size() == 3 && !reached) begin
-            reached = 1'b1;
-            for (int p = 0; p < NUM_PLANES; p++) begin
-              if (stored_offset(
-                      group_of(dest, class_id), p
-                  ) != ((p == NUM_PLANES - 1) ? LMAX : 0)) begin
-                fail($sformatf(
-                     "counterexample: plane %0d offset %0d after three LMAX packets",
-                     p,
-                     stored_offset(
-                         group_of(dest, class_id), p
-                     )
-                     ));
-              end
-            end
-          end
         end
       end
     join
-    for (int n = 0; n < plan.size(); n++) begin
+    foreach (plan[n]) begin
       if (seen[n] != plan[n]) begin
-        fail($sformatf(
-             "counterexample: copy %0d went to plane %0d, expected %0d", n, seen[n], plan[n]));
+        fail($sformatf("%s: copy %0d went to plane %0d, expected %0d", name, n, seen[n], plan[n]));
       end
     end
     drain();
+  endtask
+
+  task automatic expect_offsets(input string name, input int group, input int want[NUM_PLANES]);
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (stored_offset(group, p) != want[p]) begin
+        fail($sformatf(
+             "%s: group %0d plane %0d offset %0d, expected %0d",
+             name,
+             group,
+             p,
+             stored_offset(
+                 group, p
+             ),
+             want[p]
+             ));
+      end
+    end
+  endtask
+
+  // From all offsets 0, K - 1 packets of LMAX leave the last plane at LMAX
+  // and the others at 0. The last plane then takes LMAX single cells, and
+  // with K - 1 single cells and one more LMAX packet the cells sent to two
+  // planes over the interval differ by 2 LMAX - 1 while the identity holds.
+  task automatic counterexample(input int dest, input int class_id);
+    int lens[$];
+    int plan[$];
+    int want[NUM_PLANES];
+    for (int p = 0; p < NUM_PLANES - 1; p++) begin
+      lens.push_back(LMAX);
+      plan.push_back(p);
+    end
+    expect_planes("counterexample", dest, class_id, lens, plan);
+    for (int p = 0; p < NUM_PLANES; p++) want[p] = (p == NUM_PLANES - 1) ? LMAX : 0;
+    expect_offsets("counterexample", group_of(dest, class_id), want);
+
+    lens.delete();
+    plan.delete();
+    for (int n = 0; n < LMAX; n++) begin
+      lens.push_back(1);
+      plan.push_back(NUM_PLANES - 1);
+    end
+    for (int p = 0; p < NUM_PLANES - 1; p++) begin
+      lens.push_back(1);
+      plan.push_back(p);
+    end
+    lens.push_back(LMAX);
+    plan.push_back(NUM_PLANES - 1);
+    expect_planes("counterexample", dest, class_id, lens, plan);
+  endtask
+
+  // Single cells from all offsets equal go round the planes in index order,
+  // because every pick is a tie that the lowest index wins
+  task automatic ties(input int dest, input int class_id);
+    int lens[$];
+    int plan[$];
+    for (int n = 0; n < 3 * NUM_PLANES; n++) begin
+      lens.push_back(1);
+      plan.push_back(n % NUM_PLANES);
+    end
+    expect_planes("ties", dest, class_id, lens, plan);
+  endtask
+
+  // Copies of one group one and two cycles apart, with another group between
+  task automatic group_spacing(input int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      int first;
+      int other;
+      first = $urandom_range(NUM_GROUPS - 1);
+      other = (first + 1 + $urandom_range(NUM_GROUPS - 2)) % NUM_GROUPS;
+      case ($urandom_range(
+          2
+      ))
+        0: begin
+          request(first / NUM_CLASSES, first % NUM_CLASSES, $urandom_range(1, LMAX));
+          request(other / NUM_CLASSES, other % NUM_CLASSES, $urandom_range(1, LMAX));
+          request(first / NUM_CLASSES, first % NUM_CLASSES, $urandom_range(1, LMAX));
+        end
+        1: begin
+          request(first / NUM_CLASSES, first % NUM_CLASSES, $urandom_range(1, LMAX));
+          idle(1);
+          request(first / NUM_CLASSES, first % NUM_CLASSES, $urandom_range(1, LMAX));
+        end
+        default: begin
+          request(first / NUM_CLASSES, first % NUM_CLASSES, $urandom_range(1, LMAX));
+          request(first / NUM_CLASSES, first % NUM_CLASSES, $urandom_range(1, LMAX));
+          request(other / NUM_CLASSES, other % NUM_CLASSES, $urandom_range(1, LMAX));
+          request(first / NUM_CLASSES, first % NUM_CLASSES, (n % 2 == 0) ? 1 : LMAX);
+        end
+      endcase
+    end
+    drain();
+  endtask
+
+  // The plane that holds the zero offset is disabled. The smallest enabled
+  // offset is then above 0, and the bound and the identity must still hold.
+  // When the plane comes back it takes the group's largest offset, ties with
+  // the leader and, as the lowest index, takes the next copy.
+  task automatic zero_plane();
+    int group;
+    int want[NUM_PLANES];
+    int largest;
+    int lens[$];
+    int plan[$];
+
+    group = group_of(1 % NUM_PORTS, 0);
+    lens.push_back(3);
+    plan.push_back(0);
+    expect_planes("zero plane", 1 % NUM_PORTS, 0, lens, plan);
+    for (int p = 0; p < NUM_PLANES; p++) want[p] = (p == 0) ? 0 : 3;
+    expect_offsets("zero plane", group, want);
+
+    set_enable(without(0));
+    repeat (2) @(posedge clk);
+    zero_plane_disables++;
+    lens.delete();
+    plan.delete();
+    lens.push_back(3);
+    plan.push_back(1);
+    expect_planes("zero plane disabled", 1 % NUM_PORTS, 0, lens, plan);
+    for (int p = 0; p < NUM_PLANES; p++) want[p] = (p <= 1) ? 0 : 3;
+    expect_offsets("zero plane disabled", group, want);
+
+    for (int n = 0; n < 300; n++) begin
+      request(1 % NUM_PORTS, 0, (n % 3 == 0) ? LMAX : $urandom_range(1, 4));
+    end
+    drain();
+
+    largest = 0;
+    for (int p = 1; p < NUM_PLANES; p++) begin
+      if (offset[group][p] > largest) largest = offset[group][p];
+    end
+    set_enable('1);
+    repeat (2) @(posedge clk);
+    lens.delete();
+    plan.delete();
+    lens.push_back(1);
+    plan.push_back(0);
+    expect_planes("zero plane rejoin", 1 % NUM_PORTS, 0, lens, plan);
+    if (stored_offset(group, 0) != ((largest > 0) ? largest - 1 : 0)) begin
+      fail($sformatf(
+           "zero plane rejoin: plane 0 offset %0d, expected the largest %0d less one",
+           stored_offset(
+               group, 0
+           ),
+           largest
+           ));
+    end
+
+    // The same on random groups, each time on a plane that holds the
+    // smallest offset. After a rejoin that need not be 0.
+    for (int round = 0; round < 40; round++) begin
+      int target;
+      int lowest;
+      target = $urandom_range(NUM_GROUPS - 1);
+      for (int n = 0; n < 20; n++) begin
+        request(target / NUM_CLASSES, target % NUM_CLASSES, $urandom_range(1, LMAX));
+      end
+      drain();
+      lowest = NUM_PLANES - 1;
+      for (int p = NUM_PLANES - 1; p >= 0; p--) begin
+        if (offset[target][p] <= offset[target][lowest]) lowest = p;
+      end
+      if (offset[target][lowest] == 0) zero_plane_disables++;
+      set_enable(without(lowest));
+      for (int n = 0; n < 30; n++) begin
+        request(target / NUM_CLASSES, target % NUM_CLASSES, (n % 2 == 0) ? LMAX : 1);
+      end
+      set_enable('1);
+      for (int n = 0; n < 10; n++) begin
+        request(target / NUM_CLASSES, target % NUM_CLASSES, $urandom_range(1, LMAX));
+      end
+      drain();
+    end
   endtask
 
   task automatic apply_reset();
@@ -505,28 +668,28 @@ module tb_lpps_disp;
     dest                 = 3 % NUM_PORTS;
     class_id             = 0;
     for (int n = 0; n < 50; n++) request(dest, class_id, $urandom_range(1, LMAX));
-    set_enable(4'b1101);
+    set_enable(without(1));
     for (int n = 0; n < 30; n++) request(dest, class_id, $urandom_range(1, LMAX));
-    set_enable(4'b0101);
+    set_enable(without(1, 3));
     for (int n = 0; n < 30; n++) request(dest, class_id, $urandom_range(1, LMAX));
-    set_enable(4'b0111);
+    set_enable(without(3));
     for (int n = 0; n < 30; n++) request(dest ^ 1, class_id, $urandom_range(1, LMAX));
-    set_enable(4'b1111);
+    set_enable('1);
     for (int n = 0; n < 30; n++) request(dest ^ 1, 1, $urandom_range(1, LMAX));
     // First use of the group after both came back
     for (int n = 0; n < 60; n++) request(dest, class_id, $urandom_range(1, LMAX));
 
     // Every plane disabled: dispatch waits, then resumes with one plane
-    set_enable(4'b0000);
+    set_enable('0);
     fork
       request(dest, 1, 5);
       begin
         repeat (20) @(posedge clk);
-        set_enable(4'b0100);
+        set_enable(only(2));
       end
     join
     for (int n = 0; n < 40; n++) request($urandom_range(1), 1, $urandom_range(1, LMAX));
-    set_enable(4'b1111);
+    set_enable('1);
     for (int n = 0; n < 40; n++) request($urandom_range(1), 1, $urandom_range(1, LMAX));
     drain();
 
@@ -534,7 +697,11 @@ module tb_lpps_disp;
     apply_reset();
     identity_every_cycle = 1'b1;
     counterexample(1, 2);
+    ties(0, 1);
     identity_every_cycle = 1'b0;
+
+    // Copies of one group one and two cycles apart
+    group_spacing(600);
   endtask
 
   // Fan-out order and sequence numbers per destination. Copies leave lowest
@@ -582,11 +749,11 @@ module tb_lpps_disp;
       request_multicast('1, 3, 7);
       begin
         repeat (5) @(posedge clk);
-        set_enable(4'b0000);
+        set_enable('0);
         repeat (10) @(posedge clk);
-        set_enable(4'b0110);
+        set_enable(only(1, 2));
         repeat (10) @(posedge clk);
-        set_enable(4'b1111);
+        set_enable('1);
       end
     join
     drain();
@@ -665,15 +832,28 @@ module tb_lpps_disp;
     if (scenario == "directed") begin
       directed();
       if (offset_at_lmax == 0 || seq_wraps == 0 || rejoins == 0 || double_rejoins == 0 ||
-          waits_all_disabled == 0 || same_group_back_to_back < 1000) begin
+          waits_all_disabled == 0 || same_group_back_to_back < 1000 ||
+          same_group_two_apart < 200) begin
         fail($sformatf(
-             "cases not reached: at LMAX %0d, wraps %0d, rejoins %0d (double %0d), waits %0d, back to back %0d",
+             "cases not reached: at LMAX %0d, wraps %0d, rejoins %0d (double %0d), waits %0d, back to back %0d, two apart %0d",
              offset_at_lmax,
              seq_wraps,
              rejoins,
              double_rejoins,
              waits_all_disabled,
-             same_group_back_to_back
+             same_group_back_to_back,
+             same_group_two_apart
+             ));
+      end
+    end else if (scenario == "zero_plane") begin
+      identity_every_cycle = 1'b0;
+      zero_plane();
+      if (zero_plane_disables < 20 || offset_at_lmax == 0 || rejoins < 40) begin
+        fail($sformatf(
+             "cases not reached: zero plane disables %0d, at LMAX %0d, rejoins %0d",
+             zero_plane_disables,
+             offset_at_lmax,
+             rejoins
              ));
       end
     end else if (scenario == "multicast") begin
@@ -705,9 +885,9 @@ module tb_lpps_disp;
 
     if (busy_checks == 0) fail("drain status never checked with a copy in flight");
     $display(
-        "disp %s: %0d copies (%0d multicast), at LMAX %0d, wraps %0d, rejoins %0d (double %0d), waits %0d, back to back %0d",
+        "disp %s: %0d copies (%0d multicast), at LMAX %0d, wraps %0d, rejoins %0d (double %0d), waits %0d, back to back %0d, two apart %0d, zero plane disables %0d",
         scenario, copies, multicast_copies, offset_at_lmax, seq_wraps, rejoins, double_rejoins,
-        waits_all_disabled, same_group_back_to_back);
+        waits_all_disabled, same_group_back_to_back, same_group_two_apart, zero_plane_disables);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -116,6 +116,7 @@ module tb_lpps_ibuf;
   localparam SEQ_W = `LPPS_SEQ_W;
   localparam BEAT_W = `LPPS_BEAT_W;
   localparam HDR_W = `LPPS_HDR_W;
+  localparam BEATS = `LPPS_BEATS_PER_CELL;
   localparam CODE_W = `LPPS_CELL_CODE_W;
   localparam REQ_DEPTH = `LPPS_REQ_FIFO_DEPTH;
   localparam XP_CREDITS = 2;
@@ -563,7 +564,7 @@ module tb_lpps_ibuf;
         end
       end
       for (int n = 0; n < plane_expect[plane].size(); n++) begin
-        if (plane_expect[plane][n].start - 1 <= cyc && cyc <= plane_expect[plane][n].start + 3) begin
+        if (plane_expect[plane][n].start - 1 <= cyc && cyc <= plane_expect[plane][n].start + BEATS - 1) begin
           busy = 1'b1;
         end
       end
@@ -1013,7 +1014,8 @@ module tb_lpps_ibuf;
         end
         delivered_cells++;
         xp_credit[plane][dest]--;
-        credit_back[plane][dest].push_back(cyc + 4 + $urandom_range(credit_delay_max, 0));
+        credit_back[plane][dest].push_back(cyc + BEATS + $urandom_range(
+                                           credit_delay_max * BEATS / 4, 0));
       end
     end
 

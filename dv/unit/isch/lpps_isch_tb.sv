@@ -215,6 +215,7 @@ module lpps_isch_tb;
   longint arrived;
   longint sent;
   longint decisions_checked;
+  longint plane_decisions[NUM_PLANES];
   longint class_sent[NUM_CLASSES];
   longint busy_slots;
   longint eligible_slots;
@@ -267,6 +268,7 @@ module lpps_isch_tb;
       end
       if (expect_valid[plane]) begin
         decisions_checked++;
+        plane_decisions[plane]++;
         class_sent[expect_class[plane]]++;
         if (plane == 0)
           sequence_log.push_back(expect_dest[plane] * NUM_CLASSES + expect_class[plane]);
@@ -512,6 +514,7 @@ module lpps_isch_tb;
     sent = 0;
     errors = 0;
     decisions_checked = 0;
+    foreach (plane_decisions[plane]) plane_decisions[plane] = 0;
     busy_slots = 0;
     eligible_slots = 0;
     foreach (class_sent[class_index]) class_sent[class_index] = 0;
@@ -585,6 +588,12 @@ module lpps_isch_tb;
     if (decisions_checked == 0) begin
       $error("no decision was checked");
       errors++;
+    end
+    foreach (plane_decisions[plane]) begin
+      if (test_name != "onecell" && plane_decisions[plane] == 0) begin
+        $error("plane %0d never decided", plane);
+        errors++;
+      end
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
