@@ -1245,3 +1245,101 @@ Gate-level simulation
 ---------------------
 
 ``make netlist-test`` runs the top-level test on the synthesized netlist of the layout build, started from X (see ``doc/verification.rst``). The netlists of the full build and the routed netlists of ``make pnr`` have not been simulated.
+
+Input side of the 32-port build
+-------------------------------
+
+The table gives every table of the input buffer, the dispatcher and the input scheduler in the 32-port build (``rtl/lpps_32.f``), per input port. The sizes follow from the parameters of that build (32 outputs, 8 planes, 4 classes, 2,048 cells, ``LMAX`` 144). A table over 4,096 bits is behind a RAM wrapper with SECDED, and the width given is the data width before the check bits. The flop tables are the ones read or written every cycle: head state that eligibility needs in every decision, the VOQ lengths, which take two read-modify-writes a cycle on different entries, and the dispatcher's group state, whose same-group update closes in one cycle with forwarding. A macro read with SECDED and its write-back cannot close those loops at 600 MHz. The VOQ state is kept per VOQ, so it is already split per plane.
+
+.. list-table:: Tables per input port, 32-port build
+   :header-rows: 1
+
+   * - Table
+     - Unit
+     - Entries x bits
+     - Bits
+     - Place
+   * - cell store
+     - ``lpps_ibuf_cell_store``
+     - 2 banks x 1,024 x 523 (cell with its SECDED code)
+     - 1,071,104
+     - single-port SRAM macros
+   * - cell links
+     - ``lpps_ibuf_cell_store``
+     - 2,048 x 11
+     - 22,528
+     - 1R1W register files, SECDED
+   * - read counts
+     - ``lpps_ibuf_cell_store``
+     - 2 banks x 1,024 x 5
+     - 10,240
+     - flops, so that the compare with the fan-out is registered with the read
+   * - bank free rings
+     - ``lpps_ibuf_free_pool``
+     - 2 x 1,024 x 10
+     - 20,480
+     - 1R1W register files, SECDED
+   * - descriptor free ring
+     - ``lpps_ibuf_free_pool``
+     - 2,048 x 11
+     - 22,528
+     - 1R1W register files, SECDED
+   * - offer table
+     - ``lpps_ibuf_write``
+     - 2,048 x 61 (with the 32-bit destination map)
+     - 124,928
+     - 1R1W register files, SECDED
+   * - flow links
+     - ``lpps_ibuf_request``
+     - 2,048 x 22
+     - 45,056
+     - 1R1W register files, SECDED
+   * - flow heads, tails, counts and frontiers
+     - ``lpps_ibuf_request``
+     - 128 x 77
+     - 9,856
+     - flops
+   * - VOQ links
+     - ``lpps_ibuf_voq``
+     - 2,048 x 54
+     - 110,592
+     - 1R1W register files, SECDED
+   * - VOQ heads and tails
+     - ``lpps_ibuf_voq``
+     - 1,024 x 75
+     - 76,800
+     - flops
+   * - VOQ lengths
+     - ``lpps_ibuf_voq``
+     - 1,024 x 12
+     - 12,288
+     - flops
+   * - plane serializers
+     - ``lpps_ibuf_read``
+     - 8 x (512 + 41 + 9)
+     - 4,496
+     - flops
+   * - group offsets
+     - ``lpps_disp``
+     - 128 x 8 x 8
+     - 8,192
+     - flops
+   * - group sequence numbers
+     - ``lpps_disp``
+     - 128 x 12
+     - 1,536
+     - flops
+   * - group stale bits
+     - ``lpps_disp``
+     - 128 x 8
+     - 1,024
+     - flops
+   * - scheduler state
+     - ``lpps_isch``, one per plane
+     - 8 x about 740 (credits, pointers and their masks, quotas, class deficit, sampled search results)
+     - about 5,900
+     - flops
+
+The VOQ head row counts the head descriptor, its first cell, the cells left, the length, the sequence number, the byte count, the error flags, the fan-out, the credited flag and the tail. The figures are read from the RTL, not from a netlist. No make target synthesizes the 32-port build yet, so the macro tiling, cell counts, area and timing of these units in that build have not been measured.
+
+The input scheduler is still one instance per input and plane, as in the 16-port build, and each instance decides in the phase equal to its plane index modulo 8. A single scheduler per input, time-shared over the planes with per-plane pointer, quota and deficit state, would need one search pair per class instead of eight. It changes the scheduler's ports and the wiring of the port side, and it has not been done.

@@ -35,6 +35,14 @@ Formal proofs
      - proved
      - 16 s
      - as above
+   * - ``disp_lmax7_k8``
+     - ``lpps_disp`` in the 32-port build, 8 planes, ``LMAX`` = 7, 2 outputs, 4 classes
+     - as above
+     - as above
+     - k-induction, depth 4
+     - proved
+     - 69 s
+     - as above
    * - ``reseq_order``
      - ``lpps_reseq_lists``, 2 inputs, 2 planes, 8 buffer cells
      - each sequence number completes once, at most 3 ahead of the next to release, and a plane completes the packets of a flow in sequence order; only a ready flow is picked; the output buffer's stop can rise in any cycle after reset and then stays high
@@ -68,11 +76,11 @@ Formal proofs
      - 7 s
      - ``lpps_credit_loop_chk``: ``a_loop_return``, ``a_forward_latency``
 
-The times are wall-clock times of one ``make formal`` run on the shared 8-core build machine at a load average of about 17, two tasks at a time. The whole run took 62 s.
+The times are wall-clock times of one ``make formal`` run on the shared 8-core build machine at a load average of about 17, two tasks at a time. The whole run took 62 s. The ``disp_lmax7_k8`` task was added later. Its time is from a ``make formal`` run of all seven tasks on ``49846d7``, which took 78 s in all. In an earlier run of the three dispatcher tasks alone, on a busier machine, it took 177 s. That is still short enough for CI, so the task is part of ``make formal``.
 
 Credits in flight are the decisions whose cell has not yet reached the crosspoint and the credit strobe on its way back. The crosspoint harness stands in for the input buffer with its fixed latency: beat 0 of a cell is written three cycles after the decision, as in the credit loop table of ``doc/architecture.rst``. The simulation checker ``a_forward_latency`` holds the real input buffer to that latency. In simulation, with up to 16 inputs on one output, the first cell of a crosspoint can be passed over once by every other input and its second cell once more after the first was taken, so ``a_loop_return`` allows four cycles after the decision leaves the scheduler plus two slots per other input (124 cycles with 16 ports).
 
-The dispatcher harness watches one (output, class) group, chosen freely in the reset cycle, and counts the cells sent to each plane of it modulo 256. The counts of two current planes never differ by more than ``LMAX``, so equality modulo 256 is exact equality. A plane is current in a group while it has not been disabled since the group was last used, which is the plane's stale bit. Note that with ``LMAX`` = 7 the 3-bit offset cannot exceed ``LMAX`` by its width alone, so the ``LMAX`` = 6 task is there to make the range check bite. Requests are unicast.
+The dispatcher harness watches one (output, class) group, chosen freely in the reset cycle, and counts the cells sent to each plane of it modulo 256. The counts of two current planes never differ by more than ``LMAX``, so equality modulo 256 is exact equality. A plane is current in a group while it has not been disabled since the group was last used, which is the plane's stale bit. Note that with ``LMAX`` = 7 the 3-bit offset cannot exceed ``LMAX`` by its width alone, so the ``LMAX`` = 6 task is there to make the range check bite. Requests are unicast. The ``disp_lmax7_k8`` task builds the harness with ``LPPS_32`` defined and eight planes, so the plane field is 3 bits wide and the argmax, the tie rule and the renormalization are proved over eight offsets. Its properties are the bound and the identity, as in the other tasks, and none of them assumes that the smallest enabled offset is 0. That is not true after the plane holding the zero offset is disabled, and the proof lets the enables change in any cycle.
 
 The resequencer harness gives each completed packet the first cell address made of its input and the low bits of its sequence number, which keeps the addresses of held packets distinct. A plane completes the packets of a flow in sequence order, and each sequence number completes once. The unit is built with four planes and four classes and only planes 0 and 1 and class 0 are used, because ``lpps_reseq_lists`` takes the widths of its context and flow indices from the fixed plane and class fields and mis-indexes its contexts with fewer planes or classes.
 
@@ -359,6 +367,23 @@ We ran the die build's part of the list alone, ``COVERAGE_LIST`` holding ``isch_
 The line missed in ``lpps_csr_link.v`` is the saturation of a link counter, which needs 2\ :sup:`32` events. It is a gap of the list, not an exclusion.
 
 The same builds had been made in a run of four of these tests on ``967d386`` (without ``die_registers``), at a load average of about 20 to 30. The die-level build took 1,423 s of wall time and the live scheduler build 63 s, and that run took 31 min 21 s of wall time and 29 min 21 s of CPU time (28 min 32 s user, 49 s system, from ``time``). A separate build of the die-level testbench before the last merge of the testbench took 16 min 33 s user and 40 s system for the C++ compile alone, so the die-level build costs about 20 CPU minutes, nearly all of it one C++ file. The second run reused both builds, and its tests took 146 s (``die_dl2_one_error``), 187 s (``die_plane_fatal``), 184 s (``die_dl4_drain_reset``), 121 s (``die_registers``) and 2 s (``isch_live_room``) of wall time, 10 min 19 s of CPU time in all. The die build therefore adds about half an hour of CPU time to ``make coverage``.
+
+Input side of the 32-port build
+-------------------------------
+
+The dispatcher, input scheduler and input buffer testbenches take their sizes from the build, so they run unchanged at eight planes. The dispatcher and scheduler tests run in the 32-port build itself (``rtl/lpps_32.f``, 32 outputs and 128 groups per input), and the input buffer tests in its layout build (``rtl/lpps_32_layout.f``, 4 ports, 256 cells, 128 VOQs and eight 64-bit serializers). Their names end in ``_32`` and ``_32_layout``.
+
+The dispatcher testbench compares every result with its own model of the dispatch rule, and the model and the bound checker state only the bound [0, ``LMAX``] and the identity, never a zero minimum. The directed scenario checks the following planes by hand as well:
+
+* From all offsets equal, single cells of one group go round the planes in index order, because every pick is a tie that the lowest index wins (24 copies at eight planes).
+* ``K`` - 1 packets of ``LMAX`` cells leave the last plane at ``LMAX`` and the others at 0. ``LMAX`` single cells then go to the last plane, ``K`` - 1 more to planes 0 up to ``K`` - 2, and one more ``LMAX`` packet to the last plane, so two planes differ by 2 ``LMAX`` - 1 cells over the interval while the identity holds.
+* Copies of one group one and two cycles apart, also with a copy of another group between them, so that the third copy reads the group from the write-back stage. The test requires 200 copies two cycles apart.
+
+The ``zero_plane`` scenario runs in both builds (``disp_zero_plane`` and ``disp_zero_plane_32``). A 3-cell packet goes to plane 0 and leaves it at 0 and every other plane at 3. Plane 0 is then disabled, so the smallest enabled offset is 3. The next 3-cell packet must go to plane 1, and 300 more copies of long packets and single cells follow. When plane 0 is enabled again it takes the group's largest offset, ties with the leader and takes the next single cell as the lowest index, so its offset must be that largest offset less one. The scenario then disables the plane with the smallest offset of 40 random groups in turn, with ``LMAX`` packets and single cells between.
+
+The input scheduler testbench checks that plane ``p`` decides only in the cycles whose slot phase is ``p`` modulo 8, that no slot is left idle while a VOQ of that plane was eligible at the sample, and that every plane decides at least once. ``lpps_isch_chk`` checks the same two rules in every build, with the phase width of the build.
+
+``make test TESTS='disp_|isch_|ibuf_' JOBS=2`` on the tree with these tests passed all 63 tests (21 of them new), and ``make test TESTS='top_smoke|top_random_layout' JOBS=2`` passed both.
 
 Mutants
 -------
