@@ -2,8 +2,8 @@
 //
 // The header of the cell read for a decision is carried one cycle beside the
 // RAM access, then the corrected cell and its header are loaded into the
-// serializer of the decision's plane, which sends four 128-bit beats. The
-// leave and free strobes come with beat 0, when the cell (after its last
+// serializer of the decision's plane, which sends it in BEATS_PER_CELL beats.
+// The leave and free strobes come with beat 0, when the cell (after its last
 // reader) and, after its last cell, the descriptor go back to their pools.
 `include "lpps_defs.vh"
 

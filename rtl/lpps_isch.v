@@ -1,6 +1,6 @@
 // Input scheduler for one input and one plane
 //
-// Once per four-cycle slot we pick the VOQ (output, class) whose head cell
+// Once per slot we pick the VOQ (output, class) whose head cell
 // this input sends on plane PLANE_INDEX: a class by deficit-weighted round
 // robin, then an output by the quota dual-pointer round robin of the
 // quota-based dual-pointer round-robin scheduling paper for CICQ switches,
@@ -450,7 +450,7 @@ module lpps_isch #(
 
   // The input buffer steers its cell write away from the bank being read in
   // the cycle it gets the decision, so the head cell's bank travels with it
-  // rather than being selected there from 256 VOQs.
+  // rather than being selected there from every VOQ of the input.
   assign m_sched_bank  = sched_bank_reg;
 
   generate
