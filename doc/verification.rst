@@ -88,7 +88,7 @@ The output buffer holds its stop until reset, and ``lpps_reseq`` registers it on
 
 The order proof is bounded because neither PDR nor k-induction closed on the linked lists in the time we had, and each extra cycle of depth about doubles the run time. With the stop free, ``make formal FORMAL=reseq_order`` took 28 s on its own at 11 cycles with ``abc bmc3``, against 23 s with the stop tied low. PDR on the whole harness with the stop free proved the stop assertions in a few seconds and left the order assertions open after 15 minutes. We also ran ``sby`` by hand on copies of ``reseq.sby`` with another engine or depth. At 11 cycles ``smtbmc bitwuzla`` took 40 s and ``smtbmc yices`` 69 s, side by side, and ``smtbmc boolector`` 154 s beside a deeper run. With ``abc bmc3`` and another proof beside it, 12 cycles took 128 s and 13 cycles 342 s. We keep 11 cycles with ``abc bmc3``, so that ``make formal`` stays near a minute.
 
-We checked that the harnesses can fail by planting faults in copies of the RTL: the dispatcher without its same-group bypass fails ``a_read_offset`` at once, the dispatcher without the bypass of its write-back stage fails the induction step at depth 4 (``a_read_stale``) and ``a_read_offset`` at step 4 of a 7-step base case, the resequencer without the refill of a head whose successor arrives in the pop cycle fails the readiness bound, and the credit return limit lowered to four cycles fails ``xpoint_loop``. With the stop free, the refill fault still fails the readiness bound (step 7), and lists whose readiness drops only through their own stop register, one cycle after the stop input, fail the stop assertions at step 2 in ``reseq_order`` and at step 3 in ``reseq_stop``. The same fault makes ``a_stop_quiet`` fire in ``egress_table_double_context``.
+We checked that the harnesses can fail by planting faults in copies of the RTL: the dispatcher without its same-group bypass fails ``a_read_offset`` at once, the dispatcher without the bypass of its write-back stage fails the induction step at depth 4 (``a_read_stale``) and ``a_read_offset`` at step 4 of a 7-step base case, the resequencer without the refill of a head whose successor arrives in the pop cycle fails the readiness bound, and the credit return limit lowered to four cycles fails ``xpoint_loop``. With the stop free, the refill fault still fails the readiness bound (step 7), and lists whose readiness drops only through their own stop register, one cycle after the stop input, fail the stop assertions at step 2 in ``reseq_order`` and at step 3 in ``reseq_stop``. The same fault makes ``a_stop_quiet`` fire in ``egress_table_double_context``. At eight planes (``disp_lmax7_k8``) a tie rule turned round, so that the highest index wins a tie, fails ``a_chosen_rule`` at step 2, and the dispatcher without the bypass of its write-back stage fails the induction step (``a_read_offset``). The same two faults fail ``disp_directed_32``, and the first also fails ``disp_zero_plane_32``. Making only the lower-index compare strict is not a fault, because the planes that then lead together hold the same offset and give the same results.
 
 Coverage
 --------
