@@ -405,8 +405,11 @@ Mutants
    * - the 12 rows of the port die's lanes, the lane group, the link registers and the live take counts, M59 to M70
      - 12 killed
      - ``make mutants UNITS=lpps_csr_link`` and ``make mutants UNITS="lpps_isch|lpps_lane_group|lpps_port_die_plane"`` on ``ec4e3b3``
+   * - the 14 rows of the input buffer, the dispatcher and the input scheduler (M08, M12, M14, M16, M20, M23, M29, M31, M32, M34, M36, M41, M62, M65), after the three testbenches were made to run at eight planes
+     - 13 killed, 1 proved equivalent (M41)
+     - ``make mutants UNITS="lpps_disp|lpps_isch"`` and ``make mutants UNITS=lpps_ibuf`` on ``b4c1652``
 
-The whole table has not been run in one ``make mutants`` since the link rows joined it. The link rows and their tests are described under Endpoint testbench below.
+The whole table has not been run in one ``make mutants`` since the link rows joined it. The formatting of the sources moved the lines of M16 and M20 down by one, so both rows were left stale until their line numbers were corrected. Their faults are unchanged. The link rows and their tests are described under Endpoint testbench below.
 
 The rows of the link registers are killed by the register block's die tests (``csr_die_*``), the live take rows by the scheduler's live testbench (``isch_live_room``) and the lane group row by ``plane_die_smoke``, whose plane die shares that leaf. The two rows of ``lpps_port_die_plane`` need the die-level testbench, because no unit testbench holds that module. M64 passes the take counts only in the cycle of a live frame, so the schedulers see crosspoints fill and stop, and ``die_random`` ends at its progress watchdog (``die_smoke`` passes with it). M69 keeps a lane's empty bit only in the cycle of a live frame, so the plane is never seen drained, and ``die_drain`` reads no drained status after the plane 2 drain. Both were killed again by the same tests with ``make mutants UNITS=lpps_port_die_plane`` on ``9325992``, after the port die was reformatted, and again with the lane group row on ``31596d7``, after the die-level testbench changed.
 
