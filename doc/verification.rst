@@ -35,6 +35,14 @@ Formal proofs
      - proved
      - 16 s
      - as above
+   * - ``disp_lmax7_k8``
+     - ``lpps_disp`` in the 32-port build, 8 planes, ``LMAX`` = 7, 2 outputs, 4 classes
+     - as above
+     - as above
+     - k-induction, depth 4
+     - proved
+     - 69 s
+     - as above
    * - ``reseq_order``
      - ``lpps_reseq_lists``, 2 inputs, 2 planes, 8 buffer cells
      - each sequence number completes once, at most 3 ahead of the next to release, and a plane completes the packets of a flow in sequence order; only a ready flow is picked; the output buffer's stop can rise in any cycle after reset and then stays high
@@ -68,11 +76,11 @@ Formal proofs
      - 7 s
      - ``lpps_credit_loop_chk``: ``a_loop_return``, ``a_forward_latency``
 
-The times are wall-clock times of one ``make formal`` run on the shared 8-core build machine at a load average of about 17, two tasks at a time. The whole run took 62 s.
+The times are wall-clock times of one ``make formal`` run on the shared 8-core build machine at a load average of about 17, two tasks at a time. The whole run took 62 s. The ``disp_lmax7_k8`` task was added later. Its time is from a ``make formal`` run of all seven tasks on ``49846d7``, which took 78 s in all. In an earlier run of the three dispatcher tasks alone, on a busier machine, it took 177 s. That is still short enough for CI, so the task is part of ``make formal``.
 
 Credits in flight are the decisions whose cell has not yet reached the crosspoint and the credit strobe on its way back. The crosspoint harness stands in for the input buffer with its fixed latency: beat 0 of a cell is written three cycles after the decision, as in the credit loop table of ``doc/architecture.rst``. The simulation checker ``a_forward_latency`` holds the real input buffer to that latency. In simulation, with up to 16 inputs on one output, the first cell of a crosspoint can be passed over once by every other input and its second cell once more after the first was taken, so ``a_loop_return`` allows four cycles after the decision leaves the scheduler plus two slots per other input (124 cycles with 16 ports).
 
-The dispatcher harness watches one (output, class) group, chosen freely in the reset cycle, and counts the cells sent to each plane of it modulo 256. The counts of two current planes never differ by more than ``LMAX``, so equality modulo 256 is exact equality. A plane is current in a group while it has not been disabled since the group was last used, which is the plane's stale bit. Note that with ``LMAX`` = 7 the 3-bit offset cannot exceed ``LMAX`` by its width alone, so the ``LMAX`` = 6 task is there to make the range check bite. Requests are unicast.
+The dispatcher harness watches one (output, class) group, chosen freely in the reset cycle, and counts the cells sent to each plane of it modulo 256. The counts of two current planes never differ by more than ``LMAX``, so equality modulo 256 is exact equality. A plane is current in a group while it has not been disabled since the group was last used, which is the plane's stale bit. Note that with ``LMAX`` = 7 the 3-bit offset cannot exceed ``LMAX`` by its width alone, so the ``LMAX`` = 6 task is there to make the range check bite. Requests are unicast. The ``disp_lmax7_k8`` task builds the harness with ``LPPS_32`` defined and eight planes, so the plane field is 3 bits wide and the argmax, the tie rule and the renormalization are proved over eight offsets. Its properties are the bound and the identity, as in the other tasks, and none of them assumes that the smallest enabled offset is 0. That is not true after the plane holding the zero offset is disabled, and the proof lets the enables change in any cycle.
 
 The resequencer harness gives each completed packet the first cell address made of its input and the low bits of its sequence number, which keeps the addresses of held packets distinct. A plane completes the packets of a flow in sequence order, and each sequence number completes once. The unit is built with four planes and four classes and only planes 0 and 1 and class 0 are used, because ``lpps_reseq_lists`` takes the widths of its context and flow indices from the fixed plane and class fields and mis-indexes its contexts with fewer planes or classes.
 
@@ -80,7 +88,7 @@ The output buffer holds its stop until reset, and ``lpps_reseq`` registers it on
 
 The order proof is bounded because neither PDR nor k-induction closed on the linked lists in the time we had, and each extra cycle of depth about doubles the run time. With the stop free, ``make formal FORMAL=reseq_order`` took 28 s on its own at 11 cycles with ``abc bmc3``, against 23 s with the stop tied low. PDR on the whole harness with the stop free proved the stop assertions in a few seconds and left the order assertions open after 15 minutes. We also ran ``sby`` by hand on copies of ``reseq.sby`` with another engine or depth. At 11 cycles ``smtbmc bitwuzla`` took 40 s and ``smtbmc yices`` 69 s, side by side, and ``smtbmc boolector`` 154 s beside a deeper run. With ``abc bmc3`` and another proof beside it, 12 cycles took 128 s and 13 cycles 342 s. We keep 11 cycles with ``abc bmc3``, so that ``make formal`` stays near a minute.
 
-We checked that the harnesses can fail by planting faults in copies of the RTL: the dispatcher without its same-group bypass fails ``a_read_offset`` at once, the dispatcher without the bypass of its write-back stage fails the induction step at depth 4 (``a_read_stale``) and ``a_read_offset`` at step 4 of a 7-step base case, the resequencer without the refill of a head whose successor arrives in the pop cycle fails the readiness bound, and the credit return limit lowered to four cycles fails ``xpoint_loop``. With the stop free, the refill fault still fails the readiness bound (step 7), and lists whose readiness drops only through their own stop register, one cycle after the stop input, fail the stop assertions at step 2 in ``reseq_order`` and at step 3 in ``reseq_stop``. The same fault makes ``a_stop_quiet`` fire in ``egress_table_double_context``.
+We checked that the harnesses can fail by planting faults in copies of the RTL: the dispatcher without its same-group bypass fails ``a_read_offset`` at once, the dispatcher without the bypass of its write-back stage fails the induction step at depth 4 (``a_read_stale``) and ``a_read_offset`` at step 4 of a 7-step base case, the resequencer without the refill of a head whose successor arrives in the pop cycle fails the readiness bound, and the credit return limit lowered to four cycles fails ``xpoint_loop``. With the stop free, the refill fault still fails the readiness bound (step 7), and lists whose readiness drops only through their own stop register, one cycle after the stop input, fail the stop assertions at step 2 in ``reseq_order`` and at step 3 in ``reseq_stop``. The same fault makes ``a_stop_quiet`` fire in ``egress_table_double_context``. At eight planes (``disp_lmax7_k8``) a tie rule turned round, so that the highest index wins a tie, fails ``a_chosen_rule`` at step 2, and the dispatcher without the bypass of its write-back stage fails the induction step (``a_read_offset``). The same two faults fail ``disp_directed_32``, and the first also fails ``disp_zero_plane_32``. Making only the lower-index compare strict is not a fault, because the planes that then lead together hold the same offset and give the same results.
 
 Coverage
 --------
@@ -360,6 +368,23 @@ The line missed in ``lpps_csr_link.v`` is the saturation of a link counter, whic
 
 The same builds had been made in a run of four of these tests on ``967d386`` (without ``die_registers``), at a load average of about 20 to 30. The die-level build took 1,423 s of wall time and the live scheduler build 63 s, and that run took 31 min 21 s of wall time and 29 min 21 s of CPU time (28 min 32 s user, 49 s system, from ``time``). A separate build of the die-level testbench before the last merge of the testbench took 16 min 33 s user and 40 s system for the C++ compile alone, so the die-level build costs about 20 CPU minutes, nearly all of it one C++ file. The second run reused both builds, and its tests took 146 s (``die_dl2_one_error``), 187 s (``die_plane_fatal``), 184 s (``die_dl4_drain_reset``), 121 s (``die_registers``) and 2 s (``isch_live_room``) of wall time, 10 min 19 s of CPU time in all. The die build therefore adds about half an hour of CPU time to ``make coverage``.
 
+Input side of the 32-port build
+-------------------------------
+
+The dispatcher, input scheduler and input buffer testbenches take their sizes from the build, so they run unchanged at eight planes. The dispatcher and scheduler tests run in the 32-port build itself (``rtl/lpps_32.f``, 32 outputs and 128 groups per input), and the input buffer tests in its layout build (``rtl/lpps_32_layout.f``, 4 ports, 256 cells, 128 VOQs and eight 64-bit serializers). Their names end in ``_32`` and ``_32_layout``.
+
+The dispatcher testbench compares every result with its own model of the dispatch rule, and the model and the bound checker state only the bound [0, ``LMAX``] and the identity, never a zero minimum. The directed scenario checks the following planes by hand as well:
+
+* From all offsets equal, single cells of one group go round the planes in index order, because every pick is a tie that the lowest index wins (24 copies at eight planes).
+* ``K`` - 1 packets of ``LMAX`` cells leave the last plane at ``LMAX`` and the others at 0. ``LMAX`` single cells then go to the last plane, ``K`` - 1 more to planes 0 up to ``K`` - 2, and one more ``LMAX`` packet to the last plane, so two planes differ by 2 ``LMAX`` - 1 cells over the interval while the identity holds.
+* Copies of one group one and two cycles apart, also with a copy of another group between them, so that the third copy reads the group from the write-back stage. The test requires 200 copies two cycles apart.
+
+The ``zero_plane`` scenario runs in both builds (``disp_zero_plane`` and ``disp_zero_plane_32``). A 3-cell packet goes to plane 0 and leaves it at 0 and every other plane at 3. Plane 0 is then disabled, so the smallest enabled offset is 3. The next 3-cell packet must go to plane 1, and 300 more copies of long packets and single cells follow. When plane 0 is enabled again it takes the group's largest offset, ties with the leader and takes the next single cell as the lowest index, so its offset must be that largest offset less one. The scenario then disables the plane with the smallest offset of 40 random groups in turn, with ``LMAX`` packets and single cells between.
+
+The input scheduler testbench checks that plane ``p`` decides only in the cycles whose slot phase is ``p`` modulo 8, that no slot is left idle while a VOQ of that plane was eligible at the sample, and that every plane decides at least once. ``lpps_isch_chk`` checks the same two rules in every build, with the phase width of the build.
+
+``make test TESTS='disp_|isch_|ibuf_' JOBS=2`` on the tree with these tests passed all 63 tests (21 of them new), and ``make test TESTS='top_smoke|top_random_layout' JOBS=2`` passed both.
+
 Mutants
 -------
 
@@ -380,8 +405,11 @@ Mutants
    * - the 12 rows of the port die's lanes, the lane group, the link registers and the live take counts, M59 to M70
      - 12 killed
      - ``make mutants UNITS=lpps_csr_link`` and ``make mutants UNITS="lpps_isch|lpps_lane_group|lpps_port_die_plane"`` on ``ec4e3b3``
+   * - the 14 rows of the input buffer, the dispatcher and the input scheduler (M08, M12, M14, M16, M20, M23, M29, M31, M32, M34, M36, M41, M62, M65), after the three testbenches were made to run at eight planes
+     - 13 killed, 1 proved equivalent (M41)
+     - ``make mutants UNITS="lpps_disp|lpps_isch"`` and ``make mutants UNITS=lpps_ibuf`` on ``b4c1652``
 
-The whole table has not been run in one ``make mutants`` since the link rows joined it. The link rows and their tests are described under Endpoint testbench below.
+The whole table has not been run in one ``make mutants`` since the link rows joined it. The formatting of the sources moved the lines of M16 and M20 down by one, so both rows were left stale until their line numbers were corrected. Their faults are unchanged. The link rows and their tests are described under Endpoint testbench below.
 
 The rows of the link registers are killed by the register block's die tests (``csr_die_*``), the live take rows by the scheduler's live testbench (``isch_live_room``) and the lane group row by ``plane_die_smoke``, whose plane die shares that leaf. The two rows of ``lpps_port_die_plane`` need the die-level testbench, because no unit testbench holds that module. M64 passes the take counts only in the cycle of a live frame, so the schedulers see crosspoints fill and stop, and ``die_random`` ends at its progress watchdog (``die_smoke`` passes with it). M69 keeps a lane's empty bit only in the cycle of a live frame, so the plane is never seen drained, and ``die_drain`` reads no drained status after the plane 2 drain. Both were killed again by the same tests with ``make mutants UNITS=lpps_port_die_plane`` on ``9325992``, after the port die was reformatted, and again with the lane group row on ``31596d7``, after the die-level testbench changed.
 
