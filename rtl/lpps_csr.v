@@ -95,7 +95,8 @@ module lpps_csr #(
   localparam NK = NUM_PLANES;
   localparam NC = NUM_CLASSES;
   localparam NG = `LPPS_NUM_GROUPS;
-  localparam WORDS = 64;
+  localparam PORT_W = `LPPS_PORT_W;
+  localparam DATA_W = 32;
   localparam INT_W = 8;
   localparam EVENT_W = $clog2(5 * NP + 1);
   localparam LINK_W = DIE_BUILD ? $clog2(2 * NK * NP + 1) : 1;
@@ -118,24 +119,34 @@ module lpps_csr #(
   localparam [11:0] ADDR_FLOW_BYTES_LO = 12'h30C;
   localparam [11:0] ADDR_FLOW_BYTES_HI = 12'h310;
 
-  // Pages by paddr[11:8]: the core registers, DROP_COUNT, MALFORMED_COUNT
-  // and LENERR_COUNT, flow statistics, MCAST_GROUP
+  // DROP_COUNT takes a word per (input, class). With a five-bit port field
+  // it no longer fits page 1, so the 32-port family moves it to 0x600-0x7FF.
+  localparam DROP_SPAN_W = PORT_W + 4;
+  localparam [11:0] ADDR_DROP_COUNT = (PORT_W > 4) ? 12'h600 : 12'h100;
+
+  // One-hot entries cover a multicast group page or the whole DROP_COUNT
+  // block, whichever needs more address bits
+  localparam ENTRY_W = (PORT_W + 2 > 6) ? PORT_W + 2 : 6;
+  localparam WORDS = 1 << ENTRY_W;
+
+  // Pages by paddr[11:8]: the core registers, MALFORMED_COUNT and
+  // LENERR_COUNT, flow statistics, MCAST_GROUP
   localparam [3:0] PAGE_CORE = 4'h0;
-  localparam [3:0] PAGE_DROP_COUNT = 4'h1;
   localparam [3:0] PAGE_EVENT_COUNT = 4'h2;
   localparam [3:0] PAGE_FLOW = 4'h3;
   localparam [3:0] PAGE_MCAST_GROUP = 4'h4;
   localparam [3:0] PAGE_LINK = 4'h5;
 
-  // Per-class blocks of the core page by paddr[7:4], event counters by
-  // paddr[7:6]
+  // Per-class blocks of the core page by paddr[7:4], event counters by the
+  // address bits above the port field
   localparam [3:0] BLOCK_CLASS_CFG = 4'h2;
   localparam [3:0] BLOCK_ISCH_WEIGHT = 4'h3;
   localparam [3:0] BLOCK_RESEQ_WEIGHT = 4'h4;
   localparam [3:0] BLOCK_POOL_MIN = 4'h5;
   localparam [3:0] BLOCK_POOL_CAP = 4'h9;
-  localparam [1:0] BLOCK_MALFORMED_COUNT = 2'd0;
-  localparam [1:0] BLOCK_LENERR_COUNT = 2'd1;
+  localparam EVENT_BLOCK_W = 6 - PORT_W;
+  localparam [EVENT_BLOCK_W-1:0] BLOCK_MALFORMED_COUNT = 0;
+  localparam [EVENT_BLOCK_W-1:0] BLOCK_LENERR_COUNT = 1;
 
   // Link page of the port die by paddr[7:4], the plane by paddr[3:2]
   localparam [3:0] BLOCK_LANE_UP = 4'h0;
@@ -233,8 +244,11 @@ module lpps_csr #(
   wire [5:0] word;
   wire [3:0] block;
   wire [1:0] class_field;
-  wire [3:0] drop_port_field;
-  wire [3:0] event_port_field;
+  wire [PORT_W-1:0] drop_port_field;
+  wire [PORT_W-1:0] event_port_field;
+  wire [EVENT_BLOCK_W-1:0] event_block;
+  wire [ENTRY_W-1:0] entry_field;
+  wire drop_region;
   wire class_in_build;
   wire drop_port_in_build;
   wire event_port_in_build;
@@ -245,11 +259,14 @@ module lpps_csr #(
   assign word                = s_apb_paddr[7:2];
   assign block               = s_apb_paddr[7:4];
   assign class_field         = s_apb_paddr[3:2];
-  assign drop_port_field     = s_apb_paddr[7:4];
-  assign event_port_field    = s_apb_paddr[5:2];
+  assign drop_port_field     = s_apb_paddr[DROP_SPAN_W-1:4];
+  assign event_port_field    = s_apb_paddr[PORT_W+1:2];
+  assign event_block         = s_apb_paddr[7:PORT_W+2];
+  assign entry_field         = s_apb_paddr[ENTRY_W+1:2];
+  assign drop_region         = (s_apb_paddr[11:DROP_SPAN_W] == ADDR_DROP_COUNT[11:DROP_SPAN_W]);
   assign class_in_build      = ({30'd0, class_field} < NC);
-  assign drop_port_in_build  = ({28'd0, drop_port_field} < NP);
-  assign event_port_in_build = ({28'd0, event_port_field} < NP);
+  assign drop_port_in_build  = ({{(32 - PORT_W) {1'b0}}, drop_port_field} < NP);
+  assign event_port_in_build = ({{(32 - PORT_W) {1'b0}}, event_port_field} < NP);
   assign plane_in_build      = ({30'd0, class_field} < NK);
 
   // Page selects
@@ -261,7 +278,7 @@ module lpps_csr #(
   wire link_page;
 
   assign core_page  = word_aligned && (page == PAGE_CORE);
-  assign drop_page  = word_aligned && (page == PAGE_DROP_COUNT);
+  assign drop_page  = word_aligned && drop_region;
   assign event_page = word_aligned && (page == PAGE_EVENT_COUNT);
   assign flow_page  = word_aligned && (page == PAGE_FLOW) && BUILD_FLOWSTATS;
   assign group_page = word_aligned && (page == PAGE_MCAST_GROUP) && BUILD_MCAST;
@@ -290,9 +307,9 @@ module lpps_csr #(
     select[SEL_ERRLOG1] = core_page && (word == ADDR_ERRLOG1[7:2]);
     select[SEL_DROP_COUNT] = drop_page && class_in_build && drop_port_in_build;
     select[SEL_MALFORMED_COUNT] = event_page && event_port_in_build &&
-        (s_apb_paddr[7:6] == BLOCK_MALFORMED_COUNT);
+        (event_block == BLOCK_MALFORMED_COUNT);
     select[SEL_LENERR_COUNT] = event_page && event_port_in_build &&
-        (s_apb_paddr[7:6] == BLOCK_LENERR_COUNT);
+        (event_block == BLOCK_LENERR_COUNT);
     select[SEL_FLOW_SEL] = flow_page && (word == ADDR_FLOW_SEL[7:2]);
     select[SEL_FLOW_STATUS] = flow_page && (word == ADDR_FLOW_STATUS[7:2]);
     select[SEL_FLOW_PKTS] = flow_page && (word == ADDR_FLOW_PKTS[7:2]);
@@ -318,7 +335,8 @@ module lpps_csr #(
 
   // Array entries as one-hot selects, so the counters and groups need no
   // index decode behind the registers. Drop counters and multicast groups
-  // both take their entry from paddr[7:2].
+  // both take their entry from the word address. A group page has paddr[8]
+  // low, so a group entry stays below 64 where the field is seven bits.
   wire [WORDS-1:0] entry_select;
   wire [NP-1:0] event_select;
   wire [NC-1:0] class_select;
@@ -326,7 +344,7 @@ module lpps_csr #(
 
   generate
     for (entry = 0; entry < WORDS; entry = entry + 1) begin : g_entry_select
-      assign entry_select[entry] = (word == entry);
+      assign entry_select[entry] = (entry_field == entry);
     end
     for (entry = 0; entry < NP; entry = entry + 1) begin : g_event_select
       assign event_select[entry] = (event_port_field == entry);
@@ -341,20 +359,24 @@ module lpps_csr #(
   // checked against the reset register file in the first cycle after it. The
   // write data is taken here too, because APB holds it through the access
   // phase and the registers then see no port in the cycle they are written.
-  wire             decode_load;
-  reg              pending_reg;
-  reg  [SEL_W-1:0] select_reg;
-  reg              read_reg;
-  reg              error_reg;
-  reg              write_ok_reg;
-  reg  [      1:0] class_reg;
-  reg  [   NC-1:0] class_select_reg;
-  reg  [WORDS-1:0] entry_select_reg;
-  reg  [   NP-1:0] event_select_reg;
-  reg  [     27:0] data_reg;
-  reg  [      3:0] strobe_reg;
+  wire              decode_load;
+  reg               pending_reg;
+  reg  [ SEL_W-1:0] select_reg;
+  reg               read_reg;
+  reg               error_reg;
+  reg               write_ok_reg;
+  reg  [       1:0] class_reg;
+  reg  [    NC-1:0] class_select_reg;
+  reg  [ WORDS-1:0] entry_select_reg;
+  reg  [    NP-1:0] event_select_reg;
+  reg  [DATA_W-1:0] data_reg;
+  reg  [       3:0] strobe_reg;
 
   assign decode_load = s_apb_psel && (!s_apb_penable || !ready);
+
+  // Entries past both the groups and the drop counters of a small build
+  wire unused_entry_select;
+  assign unused_entry_select = |{1'b0, entry_select_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -380,14 +402,14 @@ module lpps_csr #(
       class_select_reg <= class_select;
       entry_select_reg <= entry_select;
       event_select_reg <= event_select;
-      data_reg         <= s_apb_pwdata[27:0];
+      data_reg         <= s_apb_pwdata;
       strobe_reg       <= s_apb_pstrb;
     end
   end
 
-  wire [27:0] write_data = data_reg;
-  wire [27:0] write_mask = {
-    {4{strobe_reg[3]}}, {8{strobe_reg[2]}}, {8{strobe_reg[1]}}, {8{strobe_reg[0]}}
+  wire [DATA_W-1:0] write_data = data_reg;
+  wire [DATA_W-1:0] write_mask = {
+    {8{strobe_reg[3]}}, {8{strobe_reg[2]}}, {8{strobe_reg[1]}}, {8{strobe_reg[0]}}
   };
 
   // Access phase. APB follows a setup phase with its access phase, so a
@@ -643,8 +665,8 @@ module lpps_csr #(
   ) u_flow (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .s_data               (write_data[9:0]),
-      .s_mask               (write_mask[9:0]),
+      .s_data               (write_data[2*PORT_W+1:0]),
+      .s_mask               (write_mask[2*PORT_W+1:0]),
       .s_write_select       (write_enable && select_reg[SEL_FLOW_SEL]),
       .m_stat_input         (m_stat_input),
       .m_stat_class         (m_stat_class),

@@ -66,6 +66,7 @@ module lpps_csr_errlog #(
   localparam SYN_W = `LPPS_ERR_SYN_W;
   localparam TABLE_W = `LPPS_ERR_TABLE_W;
   localparam INT_W = 8;
+  localparam PORT_W = `LPPS_PORT_W;
 
   // Interrupt bits
   localparam INT_LENERR = 0;
@@ -126,7 +127,7 @@ module lpps_csr_errlog #(
   wire    [         NP-1:0] port_first;
   wire    [NP*REPORT_W-1:0] port_report;
   reg     [   REPORT_W-1:0] log_report;
-  reg     [            3:0] log_port;
+  reg     [     PORT_W-1:0] log_port;
   wire                      log_egress;
   wire    [     KIND_W-1:0] log_kind;
   wire    [ ERR_ADDR_W-1:0] log_addr;
@@ -179,11 +180,11 @@ module lpps_csr_errlog #(
 
   always @(*) begin
     log_report = {REPORT_W{1'b0}};
-    log_port   = 4'd0;
+    log_port   = {PORT_W{1'b0}};
     for (source_port = 0; source_port < NP; source_port = source_port + 1) begin
       if (port_first[source_port]) begin
         log_report = log_report | port_report[source_port*REPORT_W+:REPORT_W];
-        log_port   = log_port | source_port[3:0];
+        log_port   = log_port | source_port[PORT_W-1:0];
       end
     end
   end
@@ -198,7 +199,7 @@ module lpps_csr_errlog #(
   reg                  error_valid_reg;
   reg [    KIND_W-1:0] error_kind_reg;
   reg                  error_egress_reg;
-  reg [           3:0] error_port_reg;
+  reg [    PORT_W-1:0] error_port_reg;
   reg [ERR_ADDR_W-1:0] error_addr_reg;
   reg [     SYN_W-1:0] error_syndrome_reg;
   reg [   TABLE_W-1:0] error_table_reg;
@@ -232,7 +233,7 @@ module lpps_csr_errlog #(
   reg                   errlog_valid_reg;
   reg  [    KIND_W-1:0] errlog_kind_reg;
   reg                   errlog_egress_reg;
-  reg  [           3:0] errlog_port_reg;
+  reg  [    PORT_W-1:0] errlog_port_reg;
   reg  [ERR_ADDR_W-1:0] errlog_addr_reg;
   reg  [     SYN_W-1:0] errlog_syndrome_reg;
   reg  [   TABLE_W-1:0] errlog_table_reg;
@@ -245,7 +246,7 @@ module lpps_csr_errlog #(
       errlog_valid_reg    <= 1'b0;
       errlog_kind_reg     <= {KIND_W{1'b0}};
       errlog_egress_reg   <= 1'b0;
-      errlog_port_reg     <= 4'd0;
+      errlog_port_reg     <= {PORT_W{1'b0}};
       errlog_addr_reg     <= {ERR_ADDR_W{1'b0}};
       errlog_syndrome_reg <= {SYN_W{1'b0}};
       errlog_table_reg    <= {TABLE_W{1'b0}};
@@ -305,7 +306,7 @@ module lpps_csr_errlog #(
   assign m_errlog0_value = {
     4'd0,
     errlog_addr_reg,
-    4'd0,
+    {(8 - PORT_W) {1'b0}},
     errlog_port_reg,
     3'd0,
     errlog_egress_reg,

@@ -7,9 +7,9 @@ module lpps_csr_flow #(
     input wire clk,
     input wire rst_n,
 
-    input wire [9:0] s_data,
-    input wire [9:0] s_mask,
-    input wire       s_write_select,
+    input wire [2*`LPPS_PORT_W+1:0] s_data,
+    input wire [2*`LPPS_PORT_W+1:0] s_mask,
+    input wire                      s_write_select,
 
     output wire [                `LPPS_PORT_W-1:0] m_stat_input,
     output wire [               `LPPS_CLASS_W-1:0] m_stat_class,
@@ -37,7 +37,9 @@ module lpps_csr_flow #(
   localparam NP = NUM_PORTS;
   localparam PKTS_W = `LPPS_STAT_PKTS_W;
   localparam BYTES_W = `LPPS_STAT_BYTES_W;
-  localparam FLOW_SEL_W = 10;
+  localparam PORT_W = `LPPS_PORT_W;
+  localparam CLASS_W = `LPPS_CLASS_W;
+  localparam FLOW_SEL_W = 2 * PORT_W + CLASS_W;
   localparam PORT_IW = (NP > 1) ? $clog2(NP) : 1;
 
   // The resequencers register the counters of the selected flow one cycle
@@ -47,12 +49,12 @@ module lpps_csr_flow #(
   reg  [           1:0] fetch_reg;
   reg  [    PKTS_W-1:0] flow_pkts_reg;
   reg  [   BYTES_W-1:0] flow_bytes_reg;
-  wire [           3:0] flow_output;
+  wire [    PORT_W-1:0] flow_output;
   wire                  flow_output_in_build;
   wire [   PORT_IW-1:0] flow_output_index;
 
-  assign flow_output = flow_sel_reg[7:4];
-  assign flow_output_in_build = ({28'd0, flow_output} < NP);
+  assign flow_output = flow_sel_reg[2*PORT_W-1:PORT_W];
+  assign flow_output_in_build = ({{(32 - PORT_W) {1'b0}}, flow_output} < NP);
   assign flow_output_index = flow_output[PORT_IW-1:0];
 
   always @(posedge clk) begin
@@ -75,8 +77,8 @@ module lpps_csr_flow #(
     end
   end
 
-  assign m_stat_input          = flow_sel_reg[3:0];
-  assign m_stat_class          = flow_sel_reg[9:8];
+  assign m_stat_input          = flow_sel_reg[PORT_W-1:0];
+  assign m_stat_class          = flow_sel_reg[FLOW_SEL_W-1:2*PORT_W];
   assign m_flow_sel_value      = {{(32 - FLOW_SEL_W) {1'b0}}, flow_sel_reg};
   assign m_flow_status_value   = {31'd0, |fetch_reg};
   assign m_flow_pkts_value     = flow_pkts_reg;

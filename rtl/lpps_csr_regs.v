@@ -20,8 +20,8 @@ module lpps_csr_regs #(
 
     input wire [`LPPS_WEIGHT_W-1:0] s_check_data,
     input wire [               1:0] s_check_strobe,
-    input wire [              27:0] s_data,
-    input wire [              27:0] s_mask,
+    input wire [              31:0] s_data,
+    input wire [              31:0] s_mask,
 
     input  wire [1:0] s_check_class,
     input  wire       s_check_load,
@@ -69,6 +69,10 @@ module lpps_csr_regs #(
     output wire [`LPPS_NUM_GROUPS*NUM_PORTS-1:0] cfg_mcast_group
 );
   localparam NP = NUM_PORTS;
+
+  // Bits 31:28 carry group bits in a build of more than 28 ports only
+  wire unused_data_top;
+  assign unused_data_top = |{s_data[31:28], s_mask[31:28]};
   localparam NK = NUM_PLANES;
   localparam NC = NUM_CLASSES;
   localparam NG = `LPPS_NUM_GROUPS;

@@ -113,7 +113,7 @@ module lpps_top #(
       .s_pout_data      (pout_data),
       .s_pout_hdr       (pout_hdr),
       .s_xp_credit      (xp_credit),
-      .s_xp_take        ({(NK * NP * NP * COUNT_W) {1'b0}}),
+      .s_xp_take        ({(NK * NP) {{(NP * COUNT_W) {1'b0}}}}),
       .s_lane_up        ({(NK * NP) {1'b1}}),
       .s_lane_room      ({(NK * NP) {1'b1}}),
       .s_plane_avail    ({NK{1'b1}}),
