@@ -65,6 +65,8 @@ module lpps_csr_chk #(
   localparam int NP = NUM_PORTS;
   localparam int NC = NUM_CLASSES;
   localparam int COUNTERS = NP * NC + 2 * NP;
+  localparam int PW = `LPPS_PORT_W;
+  localparam bit [11:0] DROP_BASE = (PW > 4) ? 12'h600 : 12'h100;
 
   logic access;
   logic good_write;
@@ -80,14 +82,12 @@ module lpps_csr_chk #(
   always_comb begin
     cleared = '0;
     if (good_write && s_apb_paddr[1:0] == 2'b00) begin
-      if (s_apb_paddr[11:8] == 4'h1 && int'(s_apb_paddr[7:4]) < NP) begin
-        cleared[int'(s_apb_paddr[7:4])*NC+int'(s_apb_paddr[3:2])] = 1'b1;
+      if (s_apb_paddr[11:PW+4] == DROP_BASE[11:PW+4] && int'(s_apb_paddr[PW+3:4]) < NP) begin
+        cleared[int'(s_apb_paddr[PW+3:4])*NC+int'(s_apb_paddr[3:2])] = 1'b1;
       end
-      if (s_apb_paddr[11:6] == 6'h08 && int'(s_apb_paddr[5:2]) < NP) begin
-        cleared[NP*NC+int'(s_apb_paddr[5:2])] = 1'b1;
-      end
-      if (s_apb_paddr[11:6] == 6'h09 && int'(s_apb_paddr[5:2]) < NP) begin
-        cleared[NP*NC+NP+int'(s_apb_paddr[5:2])] = 1'b1;
+      if (s_apb_paddr[11:8] == 4'h2 && int'(s_apb_paddr[PW+1:2]) < NP) begin
+        if (s_apb_paddr[7:PW+2] == 0) cleared[NP*NC+int'(s_apb_paddr[PW+1:2])] = 1'b1;
+        if (s_apb_paddr[7:PW+2] == 1) cleared[NP*NC+NP+int'(s_apb_paddr[PW+1:2])] = 1'b1;
       end
     end
     for (int port = 0; port < NP; port++) begin

@@ -422,7 +422,7 @@ module lpps_csr_tb;
              ));
       end
     end
-    if (m_stat_input !== model.flow_sel[3:0] || m_stat_class !== model.flow_sel[9:8]) begin
+    if (m_stat_input !== model.flow_sel[PW-1:0] || m_stat_class !== model.flow_sel[2*PW+:2]) begin
       fail(
           $sformatf(
           "flow select input %0d class %0d, FLOW_SEL %h", m_stat_input, m_stat_class, model.flow_sel

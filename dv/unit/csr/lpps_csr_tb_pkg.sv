@@ -3,6 +3,9 @@
 
 package lpps_csr_tb_pkg;
 
+  localparam int PW = `LPPS_PORT_W;
+  localparam int NK = `LPPS_NUM_PLANES;
+
   // Register addresses
   localparam bit [11:0] ID = 12'h000;
   localparam bit [11:0] BUILD = 12'h004;
@@ -20,9 +23,9 @@ package lpps_csr_tb_pkg;
   localparam bit [11:0] ERRLOG0 = 12'h080;
   localparam bit [11:0] ERRLOG1 = 12'h084;
   localparam bit [11:0] POOL_CAP = 12'h090;
-  localparam bit [11:0] DROP_COUNT = 12'h100;
+  localparam bit [11:0] DROP_COUNT = (PW > 4) ? 12'h600 : 12'h100;
   localparam bit [11:0] MALFORMED_COUNT = 12'h200;
-  localparam bit [11:0] LENERR_COUNT = 12'h240;
+  localparam bit [11:0] LENERR_COUNT = 12'h200 + 12'(4 << PW);
   localparam bit [11:0] FLOW_SEL = 12'h300;
   localparam bit [11:0] FLOW_STATUS = 12'h304;
   localparam bit [11:0] FLOW_PKTS = 12'h308;
@@ -99,23 +102,23 @@ package lpps_csr_tb_pkg;
     bit [10:0] eseq_log_syndrome[];
 
     // Drain inputs, by port and plane
-    bit [3:0] disp_busy[];
-    bit [3:0] ibuf_busy[];
-    bit [3:0] reasm_busy[];
-    bit [3:0] plane_empty;
+    bit [NK-1:0] disp_busy[];
+    bit [NK-1:0] ibuf_busy[];
+    bit [NK-1:0] reasm_busy[];
+    bit [NK-1:0] plane_empty;
 
     // Lanes of the port die, by plane: lane state, strobes and replay
     // buffer errors, one bit per port
-    bit [3:0] plane_avail;
-    bit [3:0] plane_down;
-    bit [15:0] lane_up[4];
-    bit [15:0] link_down[4];
-    bit [15:0] link_crc[4];
-    bit [15:0] link_nak[4];
-    bit [15:0] link_replay[4];
-    bit [15:0] link_corr[4];
-    bit [15:0] link_uncorr[4];
-    bit [15:0] link_fatal[4];
+    bit [NK-1:0] plane_avail;
+    bit [NK-1:0] plane_down;
+    bit [31:0] lane_up[NK];
+    bit [31:0] link_down[NK];
+    bit [31:0] link_crc[NK];
+    bit [31:0] link_nak[NK];
+    bit [31:0] link_replay[NK];
+    bit [31:0] link_corr[NK];
+    bit [31:0] link_uncorr[NK];
+    bit [31:0] link_fatal[NK];
 
     // Filled in by the model: a down of a plane in use, and a plane whose
     // lanes all came up
@@ -154,12 +157,12 @@ package lpps_csr_tb_pkg;
       drop_valid = 0;
       malformed = 0;
       lenerr = 0;
-      plane_empty = 4'hF;
+      plane_empty = '1;
       plane_avail = 0;
       plane_down = 0;
       fatal_down = 0;
       links_up = 0;
-      for (int plane = 0; plane < 4; plane++) begin
+      for (int plane = 0; plane < NK; plane++) begin
         lane_up[plane] = 0;
         link_down[plane] = 0;
         link_crc[plane] = 0;
@@ -224,20 +227,20 @@ package lpps_csr_tb_pkg;
         eseq_log_valid[port] = eseq_corr[port] || eseq_uncorr[port];
         eseq_log_addr[port] = 12'($urandom());
         eseq_log_syndrome[port] = 11'($urandom());
-        for (int plane = 0; plane < 4; plane++) begin
+        for (int plane = 0; plane < NK; plane++) begin
           disp_busy[port][plane]  = $urandom_range(999) < 10 * busy_percent / num_ports;
           ibuf_busy[port][plane]  = $urandom_range(999) < 10 * busy_percent / num_ports;
           reasm_busy[port][plane] = $urandom_range(999) < 10 * busy_percent / num_ports;
         end
       end
-      for (int plane = 0; plane < 4; plane++) begin
+      for (int plane = 0; plane < NK; plane++) begin
         plane_empty[plane] = $urandom_range(99) >= busy_percent;
       end
     endfunction
 
     // Link strobes of every lane, each at its rate in percent
     function void randomize_link(int link_percent, int ecc_percent);
-      for (int plane = 0; plane < 4; plane++) begin
+      for (int plane = 0; plane < NK; plane++) begin
         for (int port = 0; port < num_ports; port++) begin
           link_crc[plane][port] = $urandom_range(99) < link_percent;
           link_nak[plane][port] = $urandom_range(99) < link_percent;
@@ -262,7 +265,7 @@ package lpps_csr_tb_pkg;
     bit has_flowstats;
     bit die_build;
 
-    bit [3:0] plane_enable;
+    bit [NK-1:0] plane_enable;
     bit lossless[4];
     bit [2:0] alpha[4];
     bit [11:0] headroom[4];
@@ -282,7 +285,7 @@ package lpps_csr_tb_pkg;
     bit log_valid;
     bit [1:0] log_kind;
     bit log_egress;
-    bit [3:0] log_port;
+    bit [PW-1:0] log_port;
     bit [11:0] log_addr;
     bit [10:0] log_syndrome;
     bit [3:0] log_table;
@@ -293,36 +296,36 @@ package lpps_csr_tb_pkg;
 
     // Drain: PLANE_EN as it was at the start of the cycle, and how many
     // cycles in a row up to the last one each enable has been low
-    bit [3:0] plane_enable_before;
-    int enable_low_cycles[4];
-    bit [3:0] drained;
+    bit [NK-1:0] plane_enable_before;
+    int enable_low_cycles[NK];
+    bit [NK-1:0] drained;
 
     // Flow statistics: the select, a fetch in its two stages, the snapshot
-    bit [9:0] flow_sel;
+    bit [2*PW+1:0] flow_sel;
     bit flow_written;
     bit [1:0] fetch_stage;
     bit [31:0] flow_pkts;
     bit [47:0] flow_bytes;
 
-    bit [15:0] mcast_group[NUM_GROUPS];
+    bit [31:0] mcast_group[NUM_GROUPS];
 
     // Port die. The effective enable of each plane, planes waiting for their
     // lanes to be seen down after a down, planes in use, and the lane inputs
     // of the cycle before. Link strobes reach the registers two cycles later
     // than the memory errors of the core, from the third cycle after them.
-    bit [3:0] effective_enable;
-    bit [3:0] waiting;
-    bit [3:0] in_use;
-    bit [3:0] avail_before;
-    bit [15:0] lane_up_before[4];
-    bit [15:0] lane_down[4];
-    bit [31:0] link_count[4][4];
+    bit [NK-1:0] effective_enable;
+    bit [NK-1:0] waiting;
+    bit [NK-1:0] in_use;
+    bit [NK-1:0] avail_before;
+    bit [31:0] lane_up_before[NK];
+    bit [31:0] lane_down[NK];
+    bit [31:0] link_count[NK][4];
     csr_cycle link_staged[2];
 
     function new(int num_ports, int lmax, int ibuf_cells, int ebuf_cells, bit has_mcast,
                  bit has_drain, bit has_flowstats, bit die_build);
       this.num_ports = num_ports;
-      this.num_planes = 4;
+      this.num_planes = NK;
       this.lmax = lmax;
       this.ibuf_cells = ibuf_cells;
       this.ebuf_cells = ebuf_cells;
@@ -337,8 +340,8 @@ package lpps_csr_tb_pkg;
     endfunction
 
     function void reset();
-      plane_enable = 4'hF;
-      plane_enable_before = 4'hF;
+      plane_enable = '1;
+      plane_enable_before = '1;
       for (int c = 0; c < 4; c++) begin
         lossless[c] = 0;
         alpha[c] = 4;
@@ -347,15 +350,15 @@ package lpps_csr_tb_pkg;
         reseq_weight[c] = 16'(lmax);
         pool_min[c] = 12'(lmax);
         pool_cap[c] = 12'(ebuf_cells - 3 * lmax);
-        enable_low_cycles[c] = 0;
       end
+      foreach (enable_low_cycles[plane]) enable_low_cycles[plane] = 0;
       int_status = 0;
       int_enable = die_build ? 8'h7B : 8'h3B;
       effective_enable = 0;
       waiting = 0;
       in_use = 0;
       avail_before = 0;
-      for (int plane = 0; plane < 4; plane++) begin
+      for (int plane = 0; plane < NK; plane++) begin
         lane_up_before[plane] = 0;
         lane_down[plane] = 0;
         for (int kind = 0; kind < 4; kind++) link_count[plane][kind] = 0;
@@ -392,7 +395,15 @@ package lpps_csr_tb_pkg;
 
     function bit [31:0] build_value();
       return {
-        8'd1, 4'd0, die_build, has_flowstats, has_drain, has_mcast, 4'd4, 4'd4, 8'(num_ports)
+        8'd1,
+        4'd0,
+        die_build,
+        has_flowstats,
+        has_drain,
+        has_mcast,
+        4'd4,
+        4'(num_planes),
+        8'(num_ports)
       };
     endfunction
 
@@ -417,12 +428,12 @@ package lpps_csr_tb_pkg;
         default: ;
       endcase
       if (address[11:4] inside {8'h02, 8'h03, 8'h04, 8'h05, 8'h09}) return KIND_RW;
-      if (address[11:8] == 4'h1) begin
-        port = int'(address[7:4]);
+      if (is_drop(address)) begin
+        port = int'(address[PW+3:4]);
         return (port < num_ports) ? KIND_RC : KIND_NONE;
       end
-      if (address[11:7] == 5'b00100) begin
-        port = int'(address[5:2]);
+      if (address[11:8] == 4'h2 && int'(address[7:PW+2]) < 2) begin
+        port = int'(address[PW+1:2]);
         return (port < num_ports) ? KIND_RC : KIND_NONE;
       end
       if (address[11:8] == 4'h4) begin
@@ -440,6 +451,10 @@ package lpps_csr_tb_pkg;
       return KIND_NONE;
     endfunction
 
+    static function bit is_drop(bit [11:0] address);
+      return address[11:PW+4] == DROP_COUNT[11:PW+4];
+    endfunction
+
     function bit [31:0] value(bit [11:0] address);
       int port;
       int c;
@@ -449,16 +464,17 @@ package lpps_csr_tb_pkg;
         ID: return 32'h4C50_5053;
         BUILD: return build_value();
         LIMITS: return limits_value();
-        PLANE_EN: return {28'd0, plane_enable};
-        PLANE_STATUS: return {24'd0, die_build ? effective_enable : plane_enable, drained};
+        PLANE_EN: return 32'(plane_enable);
+        PLANE_STATUS: return 32'({die_build ? effective_enable : plane_enable, drained});
         INT_STATUS: return {24'd0, int_status};
         INT_ENABLE: return {24'd0, int_enable};
         ECC_CORR_COUNT: return ecc_corr_count;
         ECC_UNCORR_COUNT: return ecc_uncorr_count;
         ERRLOG0:
-        return {4'd0, log_addr, 4'd0, log_port, 3'd0, log_egress, 1'b0, log_kind, log_valid};
+        return (32'(log_addr) << 16) | (32'(log_port) << 8) |
+            32'({log_egress, 1'b0, log_kind, log_valid});
         ERRLOG1: return {16'd0, log_table, 1'b0, log_syndrome};
-        FLOW_SEL: return {22'd0, flow_sel};
+        FLOW_SEL: return 32'(flow_sel);
         FLOW_STATUS: return {31'd0, fetch_stage != 0};
         FLOW_PKTS: return flow_pkts;
         FLOW_BYTES_LO: return flow_bytes[31:0];
@@ -474,13 +490,13 @@ package lpps_csr_tb_pkg;
         default: ;
       endcase
       if (address[11:8] == 4'h5) begin
-        if (address[7:4] == 4'h0) return {16'd0, lane_up_before[c]};
-        if (address[7:4] == 4'h1) return {16'd0, lane_down[c]};
+        if (address[7:4] == 4'h0) return lane_up_before[c];
+        if (address[7:4] == 4'h1) return lane_down[c];
         return link_count[c][int'(address[7:4])-2];
       end
-      if (address[11:8] == 4'h1) return drop_count[port][c];
-      if (address[11:8] == 4'h4) return {16'd0, mcast_group[port]};
-      if (address[11:6] == 6'h08) return malformed_count[port];
+      if (is_drop(address)) return drop_count[port][c];
+      if (address[11:8] == 4'h4) return mcast_group[port];
+      if (address[7:PW+2] == 0) return malformed_count[port];
       return lenerr_count[port];
     endfunction
 
@@ -518,8 +534,8 @@ package lpps_csr_tb_pkg;
         else if (address == ECC_UNCORR_COUNT) ecc_uncorr_count = 0;
         else if (address == ERRLOG0) clear_log();
         else if (address[11:8] == 4'h5) link_count[c][int'(address[7:4])-2] = 0;
-        else if (address[11:8] == 4'h1) drop_count[port][c] = 0;
-        else if (address[11:6] == 6'h08) malformed_count[port] = 0;
+        else if (is_drop(address)) drop_count[port][c] = 0;
+        else if (address[7:PW+2] == 0) malformed_count[port] = 0;
         else lenerr_count[port] = 0;
         return 0;
       end
@@ -528,12 +544,12 @@ package lpps_csr_tb_pkg;
         return 0;
       end
       if (kind == KIND_W1C) begin
-        lane_down[c] &= ~(data[15:0] &{{8{strobe[1]}}, {8{strobe[0]}}});
+        lane_down[c] &= ~32'(data[15:0] &{{8{strobe[1]}}, {8{strobe[0]}}});
         return 0;
       end
       case (address)
         PLANE_EN: begin
-          plane_enable = merged[3:0];
+          plane_enable = merged[NK-1:0];
           return 0;
         end
         INT_ENABLE: begin
@@ -541,14 +557,14 @@ package lpps_csr_tb_pkg;
           return 0;
         end
         FLOW_SEL: begin
-          flow_sel = merged[9:0];
+          flow_sel = merged[2*PW+1:0];
           flow_written = 1;
           return 0;
         end
         default: ;
       endcase
       if (address[11:8] == 4'h4) begin
-        mcast_group[port] = merged[15:0] & 16'((32'd1 << num_ports) - 1);
+        mcast_group[port] = merged & 32'((64'd1 << num_ports) - 1);
         return 0;
       end
       case (address[11:4])
@@ -616,7 +632,7 @@ package lpps_csr_tb_pkg;
           log_valid = 1;
           log_kind = in.ibuf_log_kind[port];
           log_egress = 0;
-          log_port = 4'(port);
+          log_port = PW'(port);
           log_addr = in.ibuf_log_addr[port];
           log_syndrome = in.ibuf_log_syndrome[port];
           log_table = in.ibuf_log_table[port];
@@ -624,7 +640,7 @@ package lpps_csr_tb_pkg;
           log_valid = 1;
           log_kind = in.ebuf_log_kind[port];
           log_egress = 1;
-          log_port = 4'(port);
+          log_port = PW'(port);
           log_addr = in.ebuf_log_addr[port];
           log_syndrome = in.ebuf_log_syndrome[port];
           log_table = in.ebuf_log_table[port];
@@ -632,7 +648,7 @@ package lpps_csr_tb_pkg;
           log_valid = 1;
           log_kind = in.eseq_uncorr[port] ? 2'd3 : 2'd2;
           log_egress = 1;
-          log_port = 4'(port);
+          log_port = PW'(port);
           log_addr = in.eseq_log_addr[port];
           log_syndrome = in.eseq_log_syndrome[port];
           log_table = TABLE_PACKET_LINK;
@@ -670,7 +686,7 @@ package lpps_csr_tb_pkg;
     // Events at the end of the cycle, after the access. stat_pkts and
     // stat_bytes are the flow counters the resequencers present this cycle.
     function void events(csr_cycle in, bit [31:0] stat_pkts[], bit [47:0] stat_bytes[]);
-      bit [3:0] drained_now;
+      bit [NK-1:0] drained_now;
 
       // Packet event counters
       for (int port = 0; port < num_ports; port++) begin
@@ -716,9 +732,9 @@ package lpps_csr_tb_pkg;
       // it reads drained. A down clears the enable until the lanes have been
       // seen down and all up again.
       if (die_build) begin
-        bit [3:0] ready = in.plane_avail & ~in.plane_down & ~waiting;
-        bit [3:0] enable_now = (has_drain ? plane_enable : 4'hF) & ready;
-        bit [3:0] rise = enable_now & ~effective_enable;
+        bit [NK-1:0] ready = in.plane_avail & ~in.plane_down & ~waiting;
+        bit [NK-1:0] enable_now = (has_drain ? plane_enable : '1) & ready;
+        bit [NK-1:0] rise = enable_now & ~effective_enable;
         if (link_staged[1] != null) apply_link_events(link_staged[1]);
         link_staged[1] = link_staged[0];
         in.fatal_down = (in.plane_down & in_use) != 0;
@@ -728,7 +744,7 @@ package lpps_csr_tb_pkg;
         waiting = in.plane_down | (waiting & in.plane_avail);
         effective_enable = enable_now;
         avail_before = in.plane_avail;
-        for (int plane = 0; plane < 4; plane++) lane_up_before[plane] = in.lane_up[plane];
+        for (int plane = 0; plane < NK; plane++) lane_up_before[plane] = in.lane_up[plane];
       end
       drained = drained_now;
 
@@ -736,7 +752,7 @@ package lpps_csr_tb_pkg;
       // the write and their counters come back one cycle later
       if (has_flowstats) begin
         if (fetch_stage[1]) begin
-          int output_index = int'(flow_sel[7:4]);
+          int output_index = int'(flow_sel[2*PW-1:PW]);
           flow_pkts  = (output_index < num_ports) ? stat_pkts[output_index] : 0;
           flow_bytes = (output_index < num_ports) ? stat_bytes[output_index] : 0;
         end

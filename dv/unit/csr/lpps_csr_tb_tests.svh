@@ -7,8 +7,8 @@ task automatic test_reset_values();
   expect_read(ID, 32'h4C50_5053, "ID");
   expect_read(BUILD, build, "BUILD");
   expect_read(LIMITS, limits, "LIMITS");
-  expect_read(PLANE_EN, 32'h0000_000F, "PLANE_EN");
-  expect_read(PLANE_STATUS, 32'h0000_00F0, "PLANE_STATUS");
+  expect_read(PLANE_EN, (NK > 4) ? 32'h0000_00FF : 32'h0000_000F, "PLANE_EN");
+  expect_read(PLANE_STATUS, (NK > 4) ? 32'h0000_FF00 : 32'h0000_00F0, "PLANE_STATUS");
   for (int c = 0; c < 4; c++) begin
     expect_read(CLASS_CFG + 12'(4 * c), {4'd0, 12'(2 * LMAX), 16'h0008}, "CLASS_CFG");
     expect_read(ISCH_WEIGHT + 12'(4 * c), 32'(LMAX), "ISCH_WEIGHT");
@@ -163,8 +163,9 @@ task automatic test_errors();
       12'h07C,
       12'h088,
       12'h0FC,
-      12'h280,
-      12'h2FC,
+      (PW > 4) ? 12'h100 : 12'h280,
+      (PW > 4) ? 12'h1FC : 12'h2FC,
+      (PW > 4) ? 12'h800 : 12'h5FC,
       12'h314,
       12'h3FC,
       12'h500,
@@ -189,11 +190,11 @@ task automatic test_errors();
     outside.push_back(12'h502);
     outside.push_back(12'h600);
   end
-  if (NP < 16) begin
+  if (NP < (1 << PW)) begin
     outside.push_back(DROP_COUNT + 12'(16 * NP));
     outside.push_back(MALFORMED_COUNT + 12'(4 * NP));
     outside.push_back(LENERR_COUNT + 12'(4 * NP));
-    outside.push_back(12'h1FC);
+    outside.push_back(DROP_COUNT + 12'((64 << PW) - 4));
   end
   if (!HAS_FLOWSTATS) begin
     outside.push_back(FLOW_SEL);
@@ -568,7 +569,7 @@ endtask
 // ERRLOG0 as the register table lays it out
 function automatic bit [31:0] errlog0_value(bit [1:0] kind, bit egress, int port,
                                             bit [11:0] address);
-  return {4'd0, address, 4'd0, 4'(port), 3'd0, egress, 1'b0, kind, 1'b1};
+  return {4'd0, address, 3'd0, 5'(port), 3'd0, egress, 1'b0, kind, 1'b1};
 endfunction
 
 function automatic apb_op all_ecc_events();
@@ -940,31 +941,32 @@ task automatic test_drain();
   bit error;
   int waited;
   int port;
+  bit [31:0] all = 32'((1 << NK) - 1);
   event_percent = 0;
   gap_max = 0;
   if (!HAS_DRAIN) begin
     busy_percent = 0;
     expect_write_error(PLANE_EN, 32'h0, 4'hF, 1, "PLANE_EN in a build without drain");
     repeat (10) step();
-    expect_read(PLANE_STATUS, 32'hF0, "PLANE_STATUS in a build without drain");
+    expect_read(PLANE_STATUS, all << NK, "PLANE_STATUS in a build without drain");
     return;
   end
 
   // With every plane idle, plane 0 reads drained in the fifth cycle after
   // the access that disables it
   apb_write(INT_ENABLE, 32'h20, 4'h1, error);
-  apb_write(PLANE_EN, 32'hE, 4'h1, error);
+  apb_write(PLANE_EN, all & ~32'h1, 4'h1, error);
   wait_irq(20, waited);
   if (waited != 5)
     fail($sformatf("plane 0 drained %0d cycles after the write, expected 5", waited));
-  expect_read(PLANE_STATUS, 32'hE1, "PLANE_STATUS with plane 0 drained");
+  expect_read(PLANE_STATUS, ((all & ~32'h1) << NK) | 32'h1, "PLANE_STATUS with plane 0 drained");
 
   // Each busy flag holds plane 1 off, and it reads drained from the second
   // cycle after the flag falls
   for (int source = 0; source < 4; source++) begin
     int hold = (source == 3) ? 2 : $urandom_range(3, 12);
     port = $urandom_range(NP - 1);
-    apb_write(PLANE_EN, 32'hF, 4'h1, error);
+    apb_write(PLANE_EN, all, 4'h1, error);
     apb_write(INT_STATUS, 32'h20, 4'h1, error);
     case (source)
       0: hold_disp_busy[port][1] = 1;
@@ -972,7 +974,7 @@ task automatic test_drain();
       2: hold_reasm_busy[port][1] = 1;
       default: hold_not_empty[1] = 1;
     endcase
-    apb_write(PLANE_EN, 32'hD, 4'h1, error);
+    apb_write(PLANE_EN, all & ~32'h2, 4'h1, error);
     repeat (hold) step();
     if (irq !== 1'b0) fail($sformatf("plane 1 drained with busy source %0d held", source));
     hold_disp_busy[port][1]  = 0;
@@ -987,25 +989,25 @@ task automatic test_drain();
            "plane 1 drained %0d cycles after busy source %0d fell after %0d", waited, source, hold
            ));
     end
-    expect_read(PLANE_STATUS, 32'hD2, "PLANE_STATUS with plane 1 drained");
+    expect_read(PLANE_STATUS, ((all & ~32'h2) << NK) | 32'h2, "PLANE_STATUS with plane 1 drained");
   end
 
   // Enabling a plane clears its drained bit in the same cycle
-  apb_write(PLANE_EN, 32'hF, 4'h1, error);
+  apb_write(PLANE_EN, all, 4'h1, error);
   step();
-  if (dut.drained !== 4'h0) fail("drained bit still set as the plane is enabled");
-  expect_read(PLANE_STATUS, 32'hF0, "PLANE_STATUS with every plane enabled");
+  if (dut.drained !== '0) fail("drained bit still set as the plane is enabled");
+  expect_read(PLANE_STATUS, all << NK, "PLANE_STATUS with every plane enabled");
 
   // A drained plane that turns busy again drops the bit and sets DRAINED
   // again once idle
-  apb_write(PLANE_EN, 32'h7, 4'h1, error);
+  apb_write(PLANE_EN, all & ~32'h8, 4'h1, error);
   wait_irq(20, waited);
   apb_write(INT_STATUS, 32'h20, 4'h1, error);
   port = $urandom_range(NP - 1);
   hold_reasm_busy[port][3] = 1;
   step();
   step();
-  expect_read(PLANE_STATUS, 32'h70, "PLANE_STATUS with plane 3 busy again");
+  expect_read(PLANE_STATUS, (all & ~32'h8) << NK, "PLANE_STATUS with plane 3 busy again");
   hold_reasm_busy[port][3] = 0;
   wait_irq(5, waited);
   if (waited != 2) fail($sformatf("plane 3 drained again %0d cycles after it went idle", waited));
@@ -1036,8 +1038,8 @@ task automatic test_flow_stats();
   if (!HAS_FLOWSTATS) return;
 
   repeat (60) begin
-    int input_index = $urandom_range(15);
-    int output_index = $urandom_range(15);
+    int input_index = $urandom_range((1 << PW) - 1);
+    int output_index = $urandom_range((1 << PW) - 1);
     int c = $urandom_range(3);
     bit [31:0] expected_pkts;
     bit [47:0] expected_bytes;
@@ -1051,7 +1053,7 @@ task automatic test_flow_stats();
     // The snapshot holds the counters the resequencers show for the new
     // select, which are those of the cycle after the write
     if ($urandom_range(1)) begin
-      apb_write(FLOW_SEL, {22'd0, 2'(c), 4'(output_index), 4'(input_index)}, 4'hF, error);
+      apb_write(FLOW_SEL, 32'({2'(c), PW'(output_index), PW'(input_index)}), 4'hF, error);
       step();
       expected_pkts  = (output_index < NP) ? stat_pkts_next[output_index] : 0;
       expected_bytes = (output_index < NP) ? stat_bytes_next[output_index] : 0;
@@ -1061,7 +1063,7 @@ task automatic test_flow_stats();
       expect_read(FLOW_PKTS, expected_pkts, "FLOW_PKTS");
       expect_read(FLOW_BYTES_LO, expected_bytes[31:0], "FLOW_BYTES_LO");
       expect_read(FLOW_BYTES_HI, {16'd0, expected_bytes[47:32]}, "FLOW_BYTES_HI");
-      expect_read(FLOW_SEL, {22'd0, 2'(c), 4'(output_index), 4'(input_index)}, "FLOW_SEL");
+      expect_read(FLOW_SEL, 32'({2'(c), PW'(output_index), PW'(input_index)}), "FLOW_SEL");
     end else begin
       // BUSY is seen right behind the write and falls within 8 cycles
       write_op = no_events();
@@ -1092,19 +1094,19 @@ endtask
 task automatic test_mcast_groups();
   bit [31:0] data;
   bit error;
-  bit [15:0] all_ports = 16'((32'd1 << NP) - 1);
+  bit [31:0] all_ports = 32'((64'd1 << NP) - 1);
   event_percent = 0;
   if (!HAS_MCAST) return;
 
   // Bits past the last port are not kept
   expect_write_error(MCAST_GROUP + 12'h14, 32'hFFFF_FFFF, 4'hF, 0, "MCAST_GROUP[5] all ones");
-  expect_read(MCAST_GROUP + 12'h14, {16'd0, all_ports}, "MCAST_GROUP[5]");
+  expect_read(MCAST_GROUP + 12'h14, all_ports, "MCAST_GROUP[5]");
 
   // Byte lanes
   apb_write(MCAST_GROUP + 12'h14, 32'h0000_0000, 4'h2, error);
-  expect_read(MCAST_GROUP + 12'h14, {24'd0, all_ports[7:0]}, "MCAST_GROUP[5] high lane cleared");
+  expect_read(MCAST_GROUP + 12'h14, all_ports & ~32'h0000_FF00, "MCAST_GROUP[5] lane 1 cleared");
   apb_write(MCAST_GROUP + 12'h14, 32'h0000_0000, 4'hC, error);
-  expect_read(MCAST_GROUP + 12'h14, {24'd0, all_ports[7:0]}, "MCAST_GROUP[5] upper lanes");
+  expect_read(MCAST_GROUP + 12'h14, all_ports & 32'h0000_00FF, "MCAST_GROUP[5] upper lanes");
 
   // Every group, then random writes and reads
   for (int g = 0; g < NG; g++) begin

@@ -28,6 +28,7 @@ module tb_lpps_ing;
 
   localparam int NUM_PORTS = `LPPS_NUM_PORTS;
   localparam int NUM_CLASSES = `LPPS_NUM_CLASSES;
+  localparam int PORT_W = `LPPS_PORT_W;
   localparam int IBUF_CELLS = `LPPS_IBUF_CELLS;
   localparam int LMAX = `LPPS_LMAX;
   localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
@@ -55,7 +56,7 @@ module tb_lpps_ing;
   logic [                   511:0] m_cell_data;
   logic                            m_cell_first;
   logic                            m_cell_last;
-  logic [                     3:0] m_cell_dest;
+  logic [              PORT_W-1:0] m_cell_dest;
   logic [                     1:0] m_cell_class;
   logic [                     7:0] m_cell_len;
   logic [                     5:0] m_cell_bcnt;
@@ -64,7 +65,7 @@ module tb_lpps_ing;
   logic [           NUM_PORTS-1:0] m_cell_dests;
   logic                            s_buf_ready;
   logic                            s_leave_valid;
-  logic [                     3:0] s_leave_dest;
+  logic [              PORT_W-1:0] s_leave_dest;
   logic [                     1:0] s_leave_class;
   logic                            s_free_valid;
   logic [         NUM_CLASSES-1:0] cfg_lossless;
@@ -623,7 +624,7 @@ module tb_lpps_ing;
         1: len = $urandom_range(LMAX + 1, 255);
         2: user[`LPPS_TUI_MCAST] = 1'b1;
         default: begin
-          if (NUM_PORTS < 16) dest = $urandom_range(NUM_PORTS, 15);
+          if (NUM_PORTS < (1 << PORT_W)) dest = $urandom_range(NUM_PORTS, (1 << PORT_W) - 1);
           else user[`LPPS_TUI_MCAST] = 1'b1;
         end
       endcase
@@ -641,7 +642,7 @@ module tb_lpps_ing;
         user[`LPPS_TUI_GROUP] = 6'($urandom_range(7));
       end
     end
-    user[`LPPS_TUI_DEST]  = 4'(dest);
+    user[`LPPS_TUI_DEST]  = PORT_W'(dest);
     user[`LPPS_TUI_CLASS] = 2'(class_id);
     user[`LPPS_TUI_LEN]   = 8'(len);
     case ($urandom_range(
@@ -701,7 +702,7 @@ module tb_lpps_ing;
             s_leave_valid = 1'b1;
             s_free_valid  = (copy.packet.copies_left[copy.next_cell] == 0);
             if (!s_free_valid) split_frees++;
-            s_leave_dest  = 4'(q / NUM_CLASSES);
+            s_leave_dest  = PORT_W'(q / NUM_CLASSES);
             s_leave_class = 2'(q % NUM_CLASSES);
             leavable[q]--;
             copy.next_cell++;
@@ -840,7 +841,8 @@ module tb_lpps_ing;
 
     // Nothing is taken until the input buffer is ready
     s_axis_tvalid = 1'b1;
-    s_axis_tuser = 24'h000040;
+    s_axis_tuser = '0;
+    s_axis_tuser[`LPPS_TUI_LEN] = 8'd1;
     s_axis_tkeep = '1;
     s_axis_tlast = 1'b1;
     repeat (10) @(posedge clk);
