@@ -1,6 +1,21 @@
-/* Lifford-PPS register map */
+/* Lifford-PPS register map. Define LPPS_32 for the 32-port family. */
 #ifndef LPPS_REGS_H
 #define LPPS_REGS_H
+
+/* Fields that hold a port or a plane are wider in the 32-port family */
+#ifdef LPPS_32
+#define LPPS_PORT_BITS                5u
+#define LPPS_MAX_PORTS                32u
+#define LPPS_NUM_PLANES               8u
+#define LPPS_DROP_COUNT_BASE          0x600u
+#else
+#define LPPS_PORT_BITS                4u
+#define LPPS_MAX_PORTS                16u
+#define LPPS_NUM_PLANES               4u
+#define LPPS_DROP_COUNT_BASE          0x100u
+#endif
+#define LPPS_PORT_FIELD_MASK          ((1u << LPPS_PORT_BITS) - 1u)
+#define LPPS_PLANE_FIELD_MASK         ((1u << LPPS_NUM_PLANES) - 1u)
 
 /* Addresses, byte offsets from the block base */
 #define LPPS_REG_ID                   0x000u
@@ -19,9 +34,9 @@
 #define LPPS_REG_ERRLOG0              0x080u
 #define LPPS_REG_ERRLOG1              0x084u
 #define LPPS_REG_POOL_CAP(c)          (0x090u + 4u * (unsigned)(c))
-#define LPPS_REG_DROP_COUNT(i, c)     (0x100u + 4u * (4u * (unsigned)(i) + (unsigned)(c)))
+#define LPPS_REG_DROP_COUNT(i, c)     (LPPS_DROP_COUNT_BASE + 4u * (4u * (unsigned)(i) + (unsigned)(c)))
 #define LPPS_REG_MALFORMED_COUNT(i)   (0x200u + 4u * (unsigned)(i))
-#define LPPS_REG_LENERR_COUNT(i)      (0x240u + 4u * (unsigned)(i))
+#define LPPS_REG_LENERR_COUNT(i)      (0x200u + (4u << LPPS_PORT_BITS) + 4u * (unsigned)(i))
 #define LPPS_REG_FLOW_SEL             0x300u
 #define LPPS_REG_FLOW_STATUS          0x304u
 #define LPPS_REG_FLOW_PKTS            0x308u
@@ -37,9 +52,7 @@
 #define LPPS_REG_REPLAY_COUNT(p)      (0x540u + 4u * (unsigned)(p))
 #define LPPS_REG_DOWN_COUNT(p)        (0x550u + 4u * (unsigned)(p))
 
-/* Array sizes of the full build */
-#define LPPS_MAX_PORTS                16u
-#define LPPS_NUM_PLANES               4u
+/* Array sizes of the full build of the family */
 #define LPPS_NUM_CLASSES              4u
 #define LPPS_NUM_GROUPS               64u
 
@@ -74,14 +87,14 @@
 
 /* PLANE_EN */
 #define LPPS_PLANE_EN_SHIFT           0u
-#define LPPS_PLANE_EN_MASK            0x0000000Fu
+#define LPPS_PLANE_EN_MASK            LPPS_PLANE_FIELD_MASK
 
 /* PLANE_STATUS. On the port die the enabled bits show the effective
  * enables: PLANE_EN with every lane pair of the plane up. */
 #define LPPS_PLANE_STATUS_DRAINED_SHIFT 0u
-#define LPPS_PLANE_STATUS_DRAINED_MASK  0x0000000Fu
-#define LPPS_PLANE_STATUS_ENABLED_SHIFT 4u
-#define LPPS_PLANE_STATUS_ENABLED_MASK  0x000000F0u
+#define LPPS_PLANE_STATUS_DRAINED_MASK  LPPS_PLANE_FIELD_MASK
+#define LPPS_PLANE_STATUS_ENABLED_SHIFT LPPS_NUM_PLANES
+#define LPPS_PLANE_STATUS_ENABLED_MASK  (LPPS_PLANE_FIELD_MASK << LPPS_NUM_PLANES)
 
 /* CLASS_CFG */
 #define LPPS_CLASS_CFG_LOSSLESS_SHIFT 0u
@@ -131,7 +144,7 @@
 #define LPPS_ERRLOG0_EGRESS_SHIFT     4u
 #define LPPS_ERRLOG0_EGRESS_MASK      0x00000010u
 #define LPPS_ERRLOG0_PORT_SHIFT       8u
-#define LPPS_ERRLOG0_PORT_MASK        0x00000F00u
+#define LPPS_ERRLOG0_PORT_MASK        (LPPS_PORT_FIELD_MASK << 8u)
 #define LPPS_ERRLOG0_ADDRESS_SHIFT    16u
 #define LPPS_ERRLOG0_ADDRESS_MASK     0x0FFF0000u
 
@@ -156,11 +169,11 @@
 
 /* FLOW_SEL */
 #define LPPS_FLOW_SEL_INPUT_SHIFT     0u
-#define LPPS_FLOW_SEL_INPUT_MASK      0x0000000Fu
-#define LPPS_FLOW_SEL_OUTPUT_SHIFT    4u
-#define LPPS_FLOW_SEL_OUTPUT_MASK     0x000000F0u
-#define LPPS_FLOW_SEL_CLASS_SHIFT     8u
-#define LPPS_FLOW_SEL_CLASS_MASK      0x00000300u
+#define LPPS_FLOW_SEL_INPUT_MASK      LPPS_PORT_FIELD_MASK
+#define LPPS_FLOW_SEL_OUTPUT_SHIFT    LPPS_PORT_BITS
+#define LPPS_FLOW_SEL_OUTPUT_MASK     (LPPS_PORT_FIELD_MASK << LPPS_PORT_BITS)
+#define LPPS_FLOW_SEL_CLASS_SHIFT     (2u * LPPS_PORT_BITS)
+#define LPPS_FLOW_SEL_CLASS_MASK      (3u << (2u * LPPS_PORT_BITS))
 
 /* FLOW_STATUS */
 #define LPPS_FLOW_STATUS_BUSY_SHIFT   0u
@@ -172,7 +185,11 @@
 
 /* MCAST_GROUP, destination bitmap */
 #define LPPS_MCAST_GROUP_SHIFT        0u
+#ifdef LPPS_32
+#define LPPS_MCAST_GROUP_MASK         0xFFFFFFFFu
+#else
 #define LPPS_MCAST_GROUP_MASK         0x0000FFFFu
+#endif
 
 /* Port die only: LANE_UP and LANE_DOWN, bit i for lane pair (p, i) */
 #define LPPS_LANE_SHIFT               0u
