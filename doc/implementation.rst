@@ -301,7 +301,7 @@ We kept the setup-phase decode and took the arithmetic and the wide selects off 
 
 * Each class keeps the room that the other three minimums leave it (``EBUF_CELLS`` less their sum) in a register. An accepted ``POOL_MIN`` write moves the room of every other class by the change of the written minimum, in the cycle of the write, so the setup phase of an access that follows it at once sees the new room. A ``POOL_MIN`` write is then refused by three compares of the written value, against ``LMAX``, the class's cap and its room. The class of the access is also kept one-hot from the setup phase, so the room update needs no class decode.
 * The byte strobes choose between compares of the written and the kept byte lanes, instead of merging the written value ahead of the compares. A weight is refused when the written lanes and the kept lanes are both zero.
-* The address is decoded page by page (``paddr[11:8]``), and each register select looks at its page and at most six further address bits. The write data and strobes are registered in the setup phase with the decode, so every register is written from registers in the access phase.
+* The address is decoded page by page (``paddr[11:8]``), and each register select looks at its page and at most six further address bits. In the 32-port family ``DROP_COUNT`` spans two pages, so its select looks at ``paddr[11:9]`` and its entry at seven bits. The write data and strobes are registered in the setup phase with the decode, so every register is written from registers in the access phase.
 
 The directed part of the pool test of the register block (``csr_pools``) now runs its writes back to back, so that each check meets the write just before it. With a room that follows the minimums one cycle late, the test fails on the raise of ``POOL_MIN[2]`` into the room that ``POOL_MIN[1]`` has just given up (tried on ``dc9a068``, where the room was summed from the minimums of the next cycle).
 
@@ -340,6 +340,67 @@ The directed part of the pool test of the register block (``csr_pools``) now run
      - +63
 
 On ``dc9a068`` the strobes still merged the written value in front of the compares of all four classes, and before buffering one strobe drove 113 gates through two inverters. The lane compares of ``1cecdeb`` took that path to +312 ps.
+
+Latency by unit
+---------------
+
+The 16-port and 32-port builds share their RTL, so a cycle that a unit spends for timing costs the same in both, and the 32-port build is the one that binds. An unloaded single cell waits up to seven cycles for its plane slot there instead of three, and crosses the plane in eight beats instead of four. We allocate the cycles per unit against the 32-port build, so the sum stays within the 48 cycles of the requirement in that build and at or under 40 in the 16-port build.
+
+The allocation below follows the current pipeline of each unit (the latency budget of ``doc/architecture.rst``). Both builds add their slot wait and their beats to the same stages, and no unit takes a stage more in the 32-port build.
+
+.. list-table:: Unloaded single-cell latency by unit, first beat accepted to first beat valid
+   :header-rows: 1
+
+   * - Unit
+     - Steps
+     - 16-port build
+     - 32-port build
+   * - ``lpps_ing``
+     - ingress register, header decode, admission
+     - 3
+     - 3
+   * - ``lpps_ibuf``
+     - SECDED encode and cell write
+     - 2
+     - 2
+   * - ``lpps_ibuf``, ``lpps_disp``
+     - offer register, dispatch and sequence stamp, result registered at the input buffer
+     - 4
+     - 4
+   * - ``lpps_ibuf``
+     - flow list append and request issue
+     - 2
+     - 2
+   * - ``lpps_ecred``
+     - request, grant, grant strobe at the input
+     - 3
+     - 3
+   * - ``lpps_isch``
+     - eligibility, wait for the plane slot, decision
+     - 5 (slot wait up to 3)
+     - 9 (slot wait up to 7)
+   * - ``lpps_ibuf``
+     - cell store read with SECDED, plane input register
+     - 3
+     - 3
+   * - ``lpps_plane``
+     - crosspoint write, output pick, the cell's beats, column multiplexer
+     - 7 (four beats)
+     - 11 (eight beats)
+   * - ``lpps_reasm``
+     - gearbox, SECDED encode, egress write, context update
+     - 3
+     - 3
+   * - ``lpps_reseq``
+     - done register, readiness, class pick, egress read with SECDED, read data and output registers
+     - 7
+     - 7
+   * - Total
+     -
+     - 39
+     - 47
+
+The 32-port build has one cycle left within its 48, and that cycle is the whole spare of both builds. A unit that needs another register for timing must therefore find the cycle elsewhere in the table first, even when the 16-port build alone would have room for it. ``top_latency`` measured 30.1 cycles mean and 32 at most in the 16-port build (README, on ``e109d28``), so the table is a bound and not an estimate of the measured figure. Adding the eight cycles of the slot and the beats to that maximum gives about 40 for the 32-port build. The latency test of the 32-port build has not been run yet.
 
 Results by unit
 ---------------

@@ -42,6 +42,8 @@ Build parameters
 
 The layout build is selected with the ``LPPS_LAYOUT`` define (``rtl/lpps_layout.f``). Three defines remove features: ``LPPS_NO_MCAST`` (multicast), ``LPPS_NO_DRAIN`` (plane drain, all planes then stay enabled) and ``LPPS_NO_FLOWSTATS`` (per-flow counters). The ``BUILD`` register tells software which build it talks to.
 
+The ``LPPS_32`` define selects the 32-port family, which has eight planes and fields one bit wider wherever they hold a port. Everything on this page applies to it at its own sizes, and `32-port build`_ lists what differs.
+
 Ports
 -----
 
@@ -543,6 +545,119 @@ Cycle figures for the tests
      - one beat, one cell and one copy per cycle per port
    * - Back-to-back single-cell packets of one flow
      - leave on consecutive cycles with ``m_axis_tready`` high
+
+32-port build
+-------------
+
+The 32-port family is selected with the ``LPPS_32`` define. ``rtl/lpps_32.f`` is its full build and ``rtl/lpps_32_layout.f`` its 4-port layout build, and ``rtl/lpps_32_nomcast.f``, ``rtl/lpps_32_nodrain.f`` and ``rtl/lpps_32_noflowstats.f`` remove one feature each as in the 16-port family. Cells are still 512 bits and every port still takes one cell per cycle, but the core spreads them over eight planes, each with 64-bit plane ports, so a cell takes eight beats on a plane port and a slot is eight cycles. The ports of ``lpps_top`` keep their widths. Only the fields that hold a port, a plane or a plane map change, and they are listed below.
+
+.. list-table:: Build parameters of the 32-port family
+   :header-rows: 1
+
+   * - Parameter
+     - Full build
+     - Layout build
+   * - ``NUM_PORTS``
+     - 32
+     - 4
+   * - ``NUM_PLANES``
+     - 8
+     - 8
+   * - ``NUM_CLASSES``
+     - 4
+     - 4
+   * - ``IBUF_CELLS``, ``EBUF_CELLS``
+     - 2,048
+     - 256
+   * - ``LMAX``
+     - 144
+     - 48
+   * - Flows (input, output, class)
+     - 4,096
+     - 64
+
+A port number takes five bits in both builds of the family, so in its layout build a unicast dest from 4 to 31 is malformed (4 to 15 in the 16-port layout build).
+
+.. list-table:: Ingress TUSER, first beat, by family
+   :header-rows: 1
+
+   * - Field
+     - 16-port family
+     - 32-port family
+   * - dest
+     - [3:0]
+     - [4:0]
+   * - class
+     - [5:4]
+     - [6:5]
+   * - length
+     - [13:6]
+     - [14:7]
+   * - mcast
+     - [14]
+     - [15]
+   * - group
+     - [20:15]
+     - [21:16]
+   * - reserved
+     - [23:21]
+     - [23:22]
+
+.. list-table:: Egress TUSER, every beat, by family
+   :header-rows: 1
+
+   * - Field
+     - 16-port family
+     - 32-port family
+   * - src
+     - [3:0]
+     - [4:0]
+   * - class
+     - [5:4]
+     - [6:5]
+   * - error
+     - [6]
+     - [7]
+   * - reserved
+     - [7]
+     - none
+
+Registers. The map keeps its addresses except for the counters indexed by input. ``DROP_COUNT`` needs 512 bytes at 32 inputs, so it moves to ``0x600``, and ``0x100`` to ``0x1FF`` are outside the map in this family. ``LENERR_COUNT`` follows 32 ``MALFORMED_COUNT`` words, at ``0x280``. Both layout builds keep the addresses of their family, with the entries above ``NUM_PORTS`` outside the map. ``sw/lpps_regs.h`` serves both families and takes the same ``LPPS_32`` define.
+
+.. list-table:: Registers that differ between the families
+   :header-rows: 1
+
+   * - Register
+     - 16-port family
+     - 32-port family
+   * - ``BUILD``
+     - ports 16 (4 in the layout build), planes 4
+     - ports 32 (4 in the layout build), planes 8
+   * - ``PLANE_EN``
+     - [3:0] plane enables, reset 0xF
+     - [7:0] plane enables, reset 0xFF
+   * - ``PLANE_STATUS``
+     - [3:0] drained, [7:4] enabled, reset 0xF0
+     - [7:0] drained, [15:8] enabled, reset 0xFF00
+   * - ``ERRLOG0``
+     - [11:8] port
+     - [12:8] port
+   * - ``DROP_COUNT[i][c]``
+     - 0x100 + 4(4i + c)
+     - 0x600 + 4(4i + c)
+   * - ``LENERR_COUNT[i]``
+     - 0x240 + 4i
+     - 0x280 + 4i
+   * - ``FLOW_SEL``
+     - [3:0] input, [7:4] output, [9:8] class
+     - [4:0] input, [9:5] output, [11:10] class
+   * - ``MCAST_GROUP[g]``
+     - [15:0] destination bitmap
+     - [31:0] destination bitmap
+
+Plane dispatch keeps eight offsets per (output, class), one for each plane. The observation points keep their names, with ``pin_hdr`` 41 bits wide and ``pin_data`` 64 bits wide per index, carrying bytes ``8b`` to ``8b+7`` of the cell on beat ``b`` (``b`` from 0 to 7).
+
+Note that one class of ``LMAX``-cell copies needs about eight times ``LMAX`` egress cells to keep eight planes busy (1,152 cells in the full build). The reset cap of 1,616 cells covers that, and in the layout build of this family the reset cap of 112 cells does not, as in the 16-port layout build.
 
 Die build and the die-to-die link
 ---------------------------------

@@ -6,7 +6,7 @@ This page fixes the signals between the units inside ``lpps_top`` and their timi
 Slot phase
 ----------
 
-``slot_phase`` is a free-running two-bit count from ``lpps_slot_phase``. It is 0 in the first cycle after reset and rises by one every cycle. Plane ``p`` is served at each input in a fixed phase, so the four planes use the input buffer's read port in turn and each plane port carries one cell per four-cycle slot. The count is kept in many copies to keep its wires short: one in every input and output slice of ``lpps_top``, and one in every input row and output column of each plane. The copies leave reset in the same cycle, so they always agree.
+``slot_phase`` is a free-running count of ``LPPS_PHASE_W`` bits from ``lpps_slot_phase``, two in the 16-port family and three in the 32-port family. It is 0 in the first cycle after reset and rises by one every cycle. Plane ``p`` is served at each input in a fixed phase, so the planes use the input buffer's read port in turn and each plane port carries one cell per slot of ``NUM_PLANES`` cycles (four, or eight in the 32-port family). The count is kept in many copies to keep its wires short: one in every input and output slice of ``lpps_top``, and one in every input row and output column of each plane. The copies leave reset in the same cycle, so they always agree.
 
 .. list-table:: Slot schedule of plane ``p``, for a decision in cycle ``t0``
    :header-rows: 1
@@ -36,7 +36,7 @@ Slot phase
      - ``p``
      - next decision that can use the returned credit
 
-Phases are taken modulo 4.
+The table is for the 16-port family, with phases taken modulo 4. In the 32-port family phases are taken modulo 8 and a cell has eight beats on the plane input.
 
 Ingress to input buffer
 -----------------------
@@ -75,7 +75,7 @@ The bank is there for timing. The cell write of the same cycle must go to the ot
 Plane ports
 -----------
 
-A plane port carries a cell in four consecutive beats of 128 bits, bytes ``16b`` to ``16b + 15`` on beat ``b``. ``valid`` is high on all four beats and ``sop`` on beat 0, where ``hdr`` holds the cell header:
+A plane port carries a cell in ``LPPS_BEATS_PER_CELL`` consecutive beats of ``LPPS_BEAT_W`` bits. In the 16-port family that is four beats of 128 bits, bytes ``16b`` to ``16b + 15`` on beat ``b``, and in the 32-port family eight beats of 64 bits, bytes ``8b`` to ``8b + 7``. ``valid`` is high on every beat of the cell and ``sop`` on beat 0, where ``hdr`` holds the cell header. The table gives the 16-port layout. In the 32-port family dest ([4:0]) and src ([9:5]) are one bit wider, and every field from class on sits two bits higher, 41 bits in all (``rtl/lpps_defs.vh``):
 
 .. list-table:: Cell header
    :header-rows: 1
