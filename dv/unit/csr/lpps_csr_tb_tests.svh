@@ -194,7 +194,7 @@ task automatic test_errors();
     outside.push_back(DROP_COUNT + 12'(16 * NP));
     outside.push_back(MALFORMED_COUNT + 12'(4 * NP));
     outside.push_back(LENERR_COUNT + 12'(4 * NP));
-    outside.push_back(DROP_COUNT + 12'((64 << PW) - 4));
+    outside.push_back(DROP_COUNT + 12'((16 << PW) - 4));
   end
   if (!HAS_FLOWSTATS) begin
     outside.push_back(FLOW_SEL);
