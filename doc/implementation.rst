@@ -10,6 +10,34 @@ Elaboration checks
 
 We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a copy of the tree, and the check stopped on every one except the open macro pin.
 
+``make lint`` and ``make elab`` also read the five builds of the 32-port family (``rtl/lpps_32.f``, ``rtl/lpps_32_layout.f`` and the three reduced lists). Four of them are at full size, and they cost far more than the 16-port builds. The table gives what was measured with GNU time, one build at a time, on the shared machine, on the RTL of ``a123cc0`` (the Verilator run on ``b58aad0``, whose register block did not yet take 32 ports).
+
+.. list-table:: Cost of the 32-port builds in the elaboration checks
+   :header-rows: 1
+
+   * - Check and build
+     - Wall time
+     - Peak memory
+     - Result
+   * - Verilator ``--lint-only -Wall``, ``rtl/lpps_32.f``
+     - 3 min 3 s (105 s user), then killed
+     - 13.4 GB when killed
+     - no verdict, exit 137
+   * - slang, ``rtl/lpps_32.f``
+     - 4.8 s
+     - 1.4 GB
+     - clean
+   * - ``make elab``, ``rtl/lpps_32_layout.f`` alone
+     - 1.1 s
+     - 0.1 GB
+     - 36 problems, all in ``lpps_reasm_gearbox`` and ``lpps_reseq_out``
+   * - ``make elab``, ``rtl/lpps_32.f`` alone
+     - 11 s
+     - 1.2 GB
+     - 288 problems, all in ``lpps_reasm_gearbox`` and ``lpps_reseq_out``
+
+The Verilator lint of a full-size 32-port build did not finish in the memory the machine had free, so ``make lint`` with the four full-size 32-port builds in ``BUILDS`` cannot run two or four jobs at a time on a 24 GB machine. The Verilator lint of ``rtl/lpps_32_layout.f`` takes 24 s and leaves five warnings, again all in ``lpps_reasm_gearbox`` and ``lpps_reseq_out``.
+
 How synthesis is run
 --------------------
 
@@ -400,7 +428,7 @@ The allocation below follows the current pipeline of each unit (the latency budg
      - 39
      - 47
 
-The 32-port build has one cycle left within its 48, and that cycle is the whole spare of both builds. A unit that needs another register for timing must therefore find the cycle elsewhere in the table first, even when the 16-port build alone would have room for it. ``top_latency`` measured 30.1 cycles mean and 32 at most in the 16-port build (README, on ``e109d28``), so the table is a bound and not an estimate of the measured figure. Adding the eight cycles of the slot and the beats to that maximum gives about 40 for the 32-port build. The latency test of the 32-port build has not been run yet.
+The 32-port build has one cycle left within its 48, and that cycle is the whole spare of both builds. A unit that needs another register for timing must therefore find the cycle elsewhere in the table first, even when the 16-port build alone would have room for it. ``top_latency`` measured 30.1 cycles mean and 32 at most in the 16-port build (``make test``, on ``e109d28``), so the table is a bound and not an estimate of the measured figure. Adding the eight cycles of the slot and the beats to that maximum gives about 40 for the 32-port build. The latency test of the 32-port build has not been run yet.
 
 Results by unit
 ---------------
