@@ -44,7 +44,8 @@ UNIT_TESTS = [
      "csr_die_reset,csr_die_random_links"),
     ("lpps_lane_group", "plane_die_smoke,plane_die_down,die_smoke"),
     ("lpps_port_die", "die_smoke,die_dl2_one_error,die_plane_fatal,die_dl5_held_plane"),
-    ("lpps_csr", "csr_random,csr_errors,csr_same_cycle,csr_w1c,csr_rc,csr_ecc_counters,csr_error_log,csr_drain,csr_flow_stats"),
+    ("lpps_csr", "csr_random,csr_errors,csr_same_cycle,csr_w1c,csr_rc,csr_ecc_counters,csr_error_log,csr_drain,csr_flow_stats,"
+     "csr_random_32,csr_errors_32,csr_random_32_full,csr_error_log_32_full,csr_flow_stats_32_full"),
     ("lpps_fifo", "lib_fifo"),
     ("lpps_rr_arb", "lib_rr_arb"),
     ("lpps_secded", "lib_secded"),
