@@ -23,7 +23,8 @@ all: lint test elab
 # The link endpoints are linted as tops of their own.
 LINK_BUILD  := rtl/lpps_link.f
 LINK_TOPS   := lpps_link_tx lpps_link_rx
-# Two lint jobs at a time, because a full-size build takes about 3 GB in Verilator
+# Two lint jobs at a time, because a full-size 16-port build takes about 3 GB in Verilator.
+# A full-size 32-port build takes far more (doc/implementation.rst, Elaboration checks).
 LINT_PARALLEL ?= 2
 LINT_JOBS   := $(foreach f,$(BUILDS),$(f):lpps_top) $(foreach t,$(LINK_TOPS),$(LINK_BUILD):$(t)) $(DIE_BUILDS)
 

@@ -310,7 +310,7 @@ The protocol between the two units and across the lanes is specified under "Die 
 Port side of the two builds
 ---------------------------
 
-``lpps_port_side`` holds everything of ``lpps_top`` but the planes: the sixteen input and output slices, the grant regrouping and ``lpps_csr``. ``lpps_top`` is ``lpps_port_side`` and four ``lpps_plane`` instances, and ``lpps_port_die`` is ``lpps_port_side`` and the lane pairs with the glue of the die build. Both tops use the one module, so the port-side wiring exists once. It takes the parameters of ``lpps_top`` and ``DIE_BUILD`` (0 in ``lpps_top``, 1 in ``lpps_port_die``), and all ports of ``lpps_top`` with the plane side below. Plane signals are indexed ``p x NUM_PORTS + i`` as inside ``lpps_top``, and the take counts of crosspoint ``(i, j)`` of plane ``p`` sit at ``[((p x NUM_PORTS + i) x NUM_PORTS + j) x 4 +: 4]``.
+``lpps_port_side`` holds everything of ``lpps_top`` but the planes: the ``NUM_PORTS`` input and output slices, the grant regrouping and ``lpps_csr``. ``lpps_top`` is ``lpps_port_side`` and ``NUM_PLANES`` ``lpps_plane`` instances, and ``lpps_port_die`` is ``lpps_port_side`` and the lane pairs with the glue of the die build. Both tops use the one module, so the port-side wiring exists once. It takes the parameters of ``lpps_top`` and ``DIE_BUILD`` (0 in ``lpps_top``, 1 in ``lpps_port_die``), and all ports of ``lpps_top`` with the plane side below. Plane signals are indexed ``p x NUM_PORTS + i`` as inside ``lpps_top``, and the take counts of crosspoint ``(i, j)`` of plane ``p`` sit at ``[((p x NUM_PORTS + i) x NUM_PORTS + j) x 4 +: 4]``.
 
 .. list-table:: ``lpps_port_side``, plane side
    :header-rows: 1
