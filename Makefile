@@ -82,13 +82,17 @@ model:
 	@$(MAKE) -C model
 
 # Synthesis, not in CI. UNITS names modules to build alone at the build's sizes.
-.PHONY: synth synth-layout synth-link synth-die
+.PHONY: synth synth-layout synth-32 synth-link synth-die
 
 synth:
 	@$(SYNTH_RUN) rtl/lpps.f $(UNITS)
 
 synth-layout:
 	@$(SYNTH_RUN) rtl/lpps_layout.f $(UNITS)
+
+# The 32-port family at full size, unit by unit with UNITS
+synth-32:
+	@$(SYNTH_RUN) rtl/lpps_32.f $(UNITS)
 
 # The link endpoints of the die build, each alone under the unit boundary budgets
 synth-link:

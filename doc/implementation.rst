@@ -430,6 +430,32 @@ The allocation below follows the current pipeline of each unit (the latency budg
 
 The 32-port build has one cycle left within its 48, and that cycle is the whole spare of both builds. A unit that needs another register for timing must therefore find the cycle elsewhere in the table first, even when the 16-port build alone would have room for it. ``top_latency`` measured 30.1 cycles mean and 32 at most in the 16-port build (``make test``, on ``e109d28``), so the table is a bound and not an estimate of the measured figure. Adding the eight cycles of the slot and the beats to that maximum gives about 40 for the 32-port build. The latency test of the 32-port build has not been run yet.
 
+32-port units alone
+-------------------
+
+``make synth-32 UNITS="lpps_ing lpps_csr"`` synthesizes the two units of the 32-port family that were changed for it, each alone at full size (32 ports, 128 admission queues, 4,096 flows behind the indirect port). It was run on ``a123cc0``, in 85 s of wall time and at most 0.4 GB.
+
+.. list-table:: Ingress and register block at 32 ports
+   :header-rows: 1
+
+   * - Unit
+     - Cells (registers)
+     - Area (um2)
+     - Estimate (ps)
+     - Worst before buffering (ps)
+   * - ``lpps_ing``
+     - 43,717 (6,322)
+     - 6,049
+     - +39 (``u_pause.reserve_reg`` into ``u_pause.pause_reg``)
+     - -96.7 (``u_hdr.hdr_class_reg`` into ``u_admit.slack_reg``), 1,628 ends failing
+   * - ``lpps_csr``
+     - 50,396 (9,065)
+     - 6,750
+     - +20 (``s_ibuf_ecc_log_valid`` into ``u_errlog.error_syndrome_reg``)
+     - +49.4 (``s_eseq_ecc_corr`` into ``u_errlog.corr_events_reg``)
+
+The ingress meets the clock by the estimate, but before buffering three groups of its paths miss, all into the admission counters of 128 queues: the header into the descriptor slack (-96.7 ps), the free count into the pause level (-79.2 ps) and a leave from the input buffer into the slack (-53.4 ps). The same paths had +16 to +69 ps at 16 ports (table above, on ``fdd102c``). The lossy fit now ANDs 32 destination compares before the admission decision that selects every counter update, and that decision fans out to twice as many queues. Layout of these units at 32 ports has not been run.
+
 Results by unit
 ---------------
 
