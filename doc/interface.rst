@@ -622,7 +622,7 @@ A port number takes five bits in both builds of the family, so in its layout bui
      - [7]
      - none
 
-Registers. The map keeps its addresses except for the counters indexed by input. ``DROP_COUNT`` needs 512 bytes at 32 inputs, so it moves to ``0x600``, and ``0x100`` to ``0x1FF`` are outside the map in this family. ``LENERR_COUNT`` follows 32 ``MALFORMED_COUNT`` words, at ``0x280``. Both layout builds keep the addresses of their family, with the entries above ``NUM_PORTS`` outside the map. ``sw/lpps_regs.h`` serves both families and takes the same ``LPPS_32`` define.
+Registers. The map keeps its addresses except for the counters indexed by input. ``DROP_COUNT`` needs 512 bytes at 32 inputs, so it moves to ``0x600``, and ``0x100`` to ``0x1FF`` are outside the map in this family. ``LENERR_COUNT`` follows 32 ``MALFORMED_COUNT`` words, at ``0x280``. Both layout builds keep the addresses of their family, and the entries of inputs from ``NUM_PORTS`` on are outside the map. ``sw/lpps_regs.h`` serves both families and takes the same ``LPPS_32`` define.
 
 .. list-table:: Registers that differ between the families
    :header-rows: 1
