@@ -30,11 +30,11 @@ We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a
    * - ``make elab``, ``rtl/lpps_32_layout.f`` alone
      - 1.1 s
      - 0.1 GB
-     - 36 problems, all in ``lpps_reasm_gearbox`` and ``lpps_reseq_out``
+     - 36 undriven or multiply driven nets, all in ``lpps_reasm_gearbox`` and ``lpps_reseq_out``
    * - ``make elab``, ``rtl/lpps_32.f`` alone
      - 11 s
      - 1.2 GB
-     - 288 problems, all in ``lpps_reasm_gearbox`` and ``lpps_reseq_out``
+     - 288 undriven or multiply driven nets, all in ``lpps_reasm_gearbox`` and ``lpps_reseq_out``
 
 The Verilator lint of a full-size 32-port build did not finish in the memory the machine had free, so ``make lint`` with the four full-size 32-port builds in ``BUILDS`` cannot run two or four jobs at a time on a 24 GB machine. The Verilator lint of ``rtl/lpps_32_layout.f`` takes 24 s and leaves five warnings, again all in ``lpps_reasm_gearbox`` and ``lpps_reseq_out``.
 
