@@ -10,7 +10,7 @@ Elaboration checks
 
 We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a copy of the tree, and the check stopped on every one except the open macro pin.
 
-``make lint`` and ``make elab`` also read the five builds of the 32-port family (``rtl/lpps_32.f``, ``rtl/lpps_32_layout.f`` and the three reduced lists). Four of them are at full size, and they cost far more than the 16-port builds. The table gives what was measured with GNU time, one build at a time, on the shared machine, on the RTL of ``a123cc0`` (the Verilator run on ``b58aad0``, whose register block did not yet take 32 ports).
+``make lint`` and ``make elab`` also read the five builds of the 32-port family (``rtl/lpps_32.f``, ``rtl/lpps_32_layout.f`` and the three reduced lists). Four of them are at full size, and they cost far more than the 16-port builds. The table gives what was measured with GNU time, one build at a time, on the shared machine, on the RTL of ``a123cc0``. The first Verilator run read ``b58aad0``, whose register block did not yet take 32 ports.
 
 .. list-table:: Cost of the 32-port builds in the elaboration checks
    :header-rows: 1
@@ -19,10 +19,14 @@ We planted one of each refused case in ``lpps_disp`` and in ``lpps_ram_sp`` on a
      - Wall time
      - Peak memory
      - Result
-   * - Verilator ``--lint-only -Wall``, ``rtl/lpps_32.f``
+   * - Verilator ``--lint-only -Wall``, ``rtl/lpps_32.f``, on ``b58aad0``
      - 3 min 3 s (105 s user), then killed
      - 13.4 GB when killed
      - no verdict, exit 137
+   * - Verilator ``--lint-only -Wall``, ``rtl/lpps_32.f``, under a 16 GB limit
+     - 5 min 10 s (283 s user), then aborted
+     - 16.0 GB at the limit
+     - no verdict, after the first warning of ``lpps_reasm_gearbox``
    * - slang, ``rtl/lpps_32.f``
      - 4.8 s
      - 1.4 GB
