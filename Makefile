@@ -5,7 +5,9 @@
 include tools/tools.mk
 include dv/top/perf.mk
 
-BUILDS      := rtl/lpps.f rtl/lpps_layout.f rtl/lpps_nomcast.f rtl/lpps_nodrain.f rtl/lpps_noflowstats.f
+BUILDS      := rtl/lpps.f rtl/lpps_layout.f rtl/lpps_nomcast.f rtl/lpps_nodrain.f rtl/lpps_noflowstats.f \
+               rtl/lpps_32.f rtl/lpps_32_layout.f rtl/lpps_32_nomcast.f rtl/lpps_32_nodrain.f \
+               rtl/lpps_32_noflowstats.f
 # Builds of the die tops, each as file list:top
 DIE_BUILDS  := rtl/lpps_plane_die.f:lpps_plane_die rtl/lpps_port_die.f:lpps_port_die rtl/lpps_port_die_layout.f:lpps_port_die
 LINT_WAIVE  := rtl/lint_waivers.vlt
@@ -21,7 +23,8 @@ all: lint test elab
 # The link endpoints are linted as tops of their own.
 LINK_BUILD  := rtl/lpps_link.f
 LINK_TOPS   := lpps_link_tx lpps_link_rx
-# Two lint jobs at a time, because a full-size build takes about 3 GB in Verilator
+# Two lint jobs at a time, because a full-size 16-port build takes about 3 GB in Verilator.
+# A full-size 32-port build takes far more (doc/implementation.rst, Elaboration checks).
 LINT_PARALLEL ?= 2
 LINT_JOBS   := $(foreach f,$(BUILDS),$(f):lpps_top) $(foreach t,$(LINK_TOPS),$(LINK_BUILD):$(t)) $(DIE_BUILDS)
 
@@ -79,13 +82,17 @@ model:
 	@$(MAKE) -C model
 
 # Synthesis, not in CI. UNITS names modules to build alone at the build's sizes.
-.PHONY: synth synth-layout synth-link synth-die
+.PHONY: synth synth-layout synth-32 synth-link synth-die
 
 synth:
 	@$(SYNTH_RUN) rtl/lpps.f $(UNITS)
 
 synth-layout:
 	@$(SYNTH_RUN) rtl/lpps_layout.f $(UNITS)
+
+# The 32-port family at full size, unit by unit with UNITS
+synth-32:
+	@$(SYNTH_RUN) rtl/lpps_32.f $(UNITS)
 
 # The link endpoints of the die build, each alone under the unit boundary budgets
 synth-link:
