@@ -57,8 +57,6 @@ module lpps_csr_link #(
   localparam LANES = NK * NP;
   localparam PLANE_EVENT_W = $clog2(NP + 1);
   localparam COUNTER_W = 32;
-  localparam LOW_W = PLANE_EVENT_W + 1;
-  localparam HIGH_W = COUNTER_W - LOW_W;
 
   // Counter kinds
   localparam KIND_CRC = 0;
@@ -237,9 +235,7 @@ module lpps_csr_link #(
     end
   endgenerate
 
-  // Event counters, one per plane and kind. The events of a cycle go into the
-  // low bits and carry into an incrementer above them, as in the core's memory
-  // error counters.
+  // Event counters, one per plane and kind
   wire [NK*KINDS*COUNTER_W-1:0] count;
   wire [          NK*KINDS-1:0] count_select;
 
@@ -253,30 +249,20 @@ module lpps_csr_link #(
       assign count_select[p*KINDS+KIND_DOWN]   = s_down_select[p];
 
       for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_kind
-        reg  [    COUNTER_W-1:0] count_reg;
-        wire [PLANE_EVENT_W-1:0] events;
-        wire [          LOW_W:0] low_sum;
-        wire [    COUNTER_W-1:0] count_next;
-        wire                     clear;
+        wire clear;
 
-        assign events = plane_events_reg[(p*KINDS+kind)*PLANE_EVENT_W+:PLANE_EVENT_W];
         assign clear = s_clear_counter && count_select[p*KINDS+kind];
-        assign low_sum = {1'b0, count_reg[LOW_W-1:0]} + {{(LOW_W + 1 - PLANE_EVENT_W) {1'b0}}, events};
-        assign count_next = (low_sum[LOW_W] && (&count_reg[COUNTER_W-1:LOW_W])) ?
-            {COUNTER_W{1'b1}} : {count_reg[COUNTER_W-1:LOW_W] +
-            {{(HIGH_W - 1) {1'b0}}, low_sum[LOW_W]}, low_sum[LOW_W-1:0]};
 
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            count_reg <= {COUNTER_W{1'b0}};
-          end else if (clear) begin
-            count_reg <= {{(COUNTER_W - PLANE_EVENT_W) {1'b0}}, events};
-          end else begin
-            count_reg <= count_next;
-          end
-        end
-
-        assign count[(p*KINDS+kind)*COUNTER_W+:COUNTER_W] = count_reg;
+        lpps_sat_counter #(
+            .WIDTH  (COUNTER_W),
+            .EVENT_W(PLANE_EVENT_W)
+        ) u_counter (
+            .clk     (clk),
+            .rst_n   (rst_n),
+            .s_events(plane_events_reg[(p*KINDS+kind)*PLANE_EVENT_W+:PLANE_EVENT_W]),
+            .s_clear (clear),
+            .m_count (count[(p*KINDS+kind)*COUNTER_W+:COUNTER_W])
+        );
       end
     end
   endgenerate

@@ -54,7 +54,6 @@ module lpps_plane_csr #(
   localparam LANE_COUNTERS = 4 * NP;
   localparam COUNTERS = LANE_COUNTERS + 6;
   localparam COUNTER_W = 32;
-  localparam [COUNTER_W-1:0] COUNTER_MAX = {COUNTER_W{1'b1}};
 
   // Registers
   localparam [11:0] ADDR_ID = 12'h000;
@@ -94,8 +93,6 @@ module lpps_plane_csr #(
   localparam [KIND_W-1:0] KIND_INT_ENABLE = 3'd4;
   localparam [KIND_W-1:0] KIND_COUNTER = 3'd5;
 
-  localparam INDEX_W = $clog2(COUNTERS);
-
   // Handshake: ready from the second cycle after reset
   reg  ready_reg;
   wire ready;
@@ -112,18 +109,20 @@ module lpps_plane_csr #(
   assign ready = ready_reg && rst_n;
 
   // Setup phase decode
-  reg                in_map;
-  reg                writable;
-  reg  [ KIND_W-1:0] kind;
-  reg  [INDEX_W-1:0] counter_index;
-  reg  [       31:0] const_value;
-  wire [        9:0] word;
-  wire               lane_block;
-  wire [        1:0] lane_kind;
-  wire [        5:0] lane_index;
+  reg                    in_map;
+  reg                    writable;
+  reg     [  KIND_W-1:0] kind;
+  reg     [COUNTERS-1:0] counter_select;
+  reg     [        31:0] const_value;
+  integer                select;
+  integer                lane_number;
+  wire    [         9:0] word;
+  wire                   lane_block;
+  wire    [         1:0] lane_kind;
+  wire    [         5:0] lane_index;
 
   // Protection attributes are ignored, every register is open to every access
-  wire               unused_pprot;
+  wire                   unused_pprot;
 
   assign unused_pprot = ^s_apb_pprot;
 
@@ -133,22 +132,29 @@ module lpps_plane_csr #(
   assign lane_index   = {2'b00, s_apb_paddr[5:2]};
 
   always @(*) begin
-    in_map        = 1'b0;
-    writable      = 1'b0;
-    kind          = KIND_CONST;
-    counter_index = {INDEX_W{1'b0}};
-    const_value   = 32'd0;
+    in_map         = 1'b0;
+    writable       = 1'b0;
+    kind           = KIND_CONST;
+    counter_select = {COUNTERS{1'b0}};
+    const_value    = 32'd0;
     if (s_apb_paddr[1:0] == 2'b00) begin
       if (lane_block) begin
-        in_map        = (lane_index < LANES);
-        writable      = 1'b1;
-        kind          = KIND_COUNTER;
-        counter_index = lane_kind * NP[INDEX_W-1:0] + {{(INDEX_W - 4) {1'b0}}, lane_index[3:0]};
+        in_map   = (lane_index < LANES);
+        writable = 1'b1;
+        kind     = KIND_COUNTER;
+        for (select = 0; select < 4; select = select + 1) begin
+          for (lane_number = 0; lane_number < NP; lane_number = lane_number + 1) begin
+            counter_select[select*NP+lane_number] = (lane_kind == select[1:0]) &&
+                (lane_index == lane_number[5:0]);
+          end
+        end
       end else if (s_apb_paddr[11:5] == ADDR_ECC_BASE[11:5] && s_apb_paddr[4:2] < 3'd6) begin
-        in_map        = 1'b1;
-        writable      = 1'b1;
-        kind          = KIND_COUNTER;
-        counter_index = LANE_COUNTERS[INDEX_W-1:0] + {{(INDEX_W - 3) {1'b0}}, s_apb_paddr[4:2]};
+        in_map   = 1'b1;
+        writable = 1'b1;
+        kind     = KIND_COUNTER;
+        for (select = 0; select < 6; select = select + 1) begin
+          counter_select[LANE_COUNTERS+select] = (s_apb_paddr[4:2] == select[2:0]);
+        end
       end else begin
         case (word)
           ADDR_ID[11:2]: begin
@@ -191,17 +197,17 @@ module lpps_plane_csr #(
   end
 
   // Decode held for the access phase
-  wire               decode_load;
-  reg                pending_reg;
-  reg                read_reg;
-  reg                error_reg;
-  reg                write_ok_reg;
-  reg  [ KIND_W-1:0] kind_reg;
-  reg  [INDEX_W-1:0] index_reg;
-  reg                lane_up_read_reg;
-  reg  [       31:0] const_reg;
-  reg  [       31:0] data_reg;
-  reg  [        3:0] strobe_reg;
+  wire                decode_load;
+  reg                 pending_reg;
+  reg                 read_reg;
+  reg                 error_reg;
+  reg                 write_ok_reg;
+  reg  [  KIND_W-1:0] kind_reg;
+  reg  [COUNTERS-1:0] select_reg;
+  reg                 lane_up_read_reg;
+  reg  [        31:0] const_reg;
+  reg  [        31:0] data_reg;
+  reg  [         3:0] strobe_reg;
 
   assign decode_load = s_apb_psel && (!s_apb_penable || !ready);
 
@@ -224,7 +230,7 @@ module lpps_plane_csr #(
   always @(posedge clk) begin
     if (decode_load) begin
       kind_reg    <= kind;
-      index_reg   <= counter_index;
+      select_reg  <= counter_select;
       lane_up_read_reg <= (word == ADDR_LANE_UP[11:2]);
       const_reg   <= const_value;
       data_reg    <= s_apb_pwdata;
@@ -317,37 +323,22 @@ module lpps_plane_csr #(
   assign increment[(LANE_COUNTERS+4)*EVENT_W+:EVENT_W] = ones(s_replay_ecc_uncorr);
   assign increment[(LANE_COUNTERS+5)*EVENT_W+:EVENT_W] = ones(s_replay_ecc_fatal);
 
-  // Counters, saturating. A clearing write keeps the events of its cycle.
+  // Counters
   wire [COUNTERS*COUNTER_W-1:0] counter_value;
-  wire                          counter_write;
-
-  assign counter_write = write_enable && (kind_reg == KIND_COUNTER);
 
   genvar counter;
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
-      reg  [COUNTER_W-1:0] count_reg;
-      wire [  COUNTER_W:0] sum;
-      wire [COUNTER_W-1:0] events;
-      wire                 clear;
-
-      // A clearing write loads the events of its cycle beside the adder, so
-      // the index compare stays off the carry chain
-      assign clear  = counter_write && (index_reg == counter);
-      assign events = {{(COUNTER_W - EVENT_W) {1'b0}}, increment[counter*EVENT_W+:EVENT_W]};
-      assign sum    = {1'b0, count_reg} + {1'b0, events};
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          count_reg <= {COUNTER_W{1'b0}};
-        end else if (clear) begin
-          count_reg <= events;
-        end else begin
-          count_reg <= sum[COUNTER_W] ? COUNTER_MAX : sum[COUNTER_W-1:0];
-        end
-      end
-
-      assign counter_value[counter*COUNTER_W+:COUNTER_W] = count_reg;
+      lpps_sat_counter #(
+          .WIDTH  (COUNTER_W),
+          .EVENT_W(EVENT_W)
+      ) u_counter (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .s_events(increment[counter*EVENT_W+:EVENT_W]),
+          .s_clear (write_enable && select_reg[counter]),
+          .m_count (counter_value[counter*COUNTER_W+:COUNTER_W])
+      );
     end
   endgenerate
 
@@ -384,40 +375,45 @@ module lpps_plane_csr #(
 
   assign irq = irq_reg;
 
-  // Read data, from a table padded to a power of two so that no index
-  // passes its end
-  localparam TABLE_ENTRIES = 1 << INDEX_W;
-
-  wire [TABLE_ENTRIES*COUNTER_W-1:0] counter_table;
-  reg  [                       31:0] read_data;
-
-  assign counter_table = {{((TABLE_ENTRIES - COUNTERS) * COUNTER_W) {1'b0}}, counter_value};
+  // Read data. The counters go through an AND-OR over the registered one-hot
+  // select, because a decode of the counter index there missed 600 MHz.
+  reg     [31:0] counter_read;
+  reg     [31:0] register_read;
+  integer        index;
 
   always @(*) begin
-    read_data = 32'd0;
+    counter_read = 32'd0;
+    for (index = 0; index < COUNTERS; index = index + 1) begin
+      counter_read = counter_read |
+          (counter_value[index*COUNTER_W+:COUNTER_W] & {COUNTER_W{select_reg[index]}});
+    end
+  end
+
+  always @(*) begin
+    register_read = 32'd0;
     case (kind_reg)
-      KIND_CONST: read_data = const_reg;
+      KIND_CONST: register_read = const_reg;
       KIND_STATUS: begin
         if (lane_up_read_reg) begin
-          read_data[NP-1:0] = lane_up_reg;
-          read_data[16+:NP] = tx_up_reg;
+          register_read[NP-1:0] = lane_up_reg;
+          register_read[16+:NP] = tx_up_reg;
         end else begin
-          read_data[2:0] = {all_up, flushing_reg, empty_reg};
+          register_read[2:0] = {all_up, flushing_reg, empty_reg};
         end
       end
       KIND_LANE_DOWN: begin
-        read_data[NP-1:0] = lane_down_reg;
-        read_data[16+:NP] = limit_reg;
+        register_read[NP-1:0] = lane_down_reg;
+        register_read[16+:NP] = limit_reg;
       end
-      KIND_INT_STATUS: read_data[INT_W-1:0] = int_status_reg;
-      KIND_INT_ENABLE: read_data[INT_W-1:0] = int_enable_reg;
-      KIND_COUNTER: read_data = counter_table[index_reg*COUNTER_W+:COUNTER_W];
-      default: read_data = 32'd0;
+      KIND_INT_STATUS: register_read[INT_W-1:0] = int_status_reg;
+      KIND_INT_ENABLE: register_read[INT_W-1:0] = int_enable_reg;
+      default: register_read = 32'd0;
     endcase
   end
 
-  assign s_apb_prdata  = (complete && read_reg && !error_reg) ? read_data : 32'd0;
-  assign s_apb_pready  = ready;
+  assign s_apb_prdata  = (complete && read_reg && !error_reg) ?
+      (counter_read | register_read) : 32'd0;
+  assign s_apb_pready = ready;
   assign s_apb_pslverr = complete && error_reg;
 
 endmodule

@@ -9,6 +9,7 @@ rtl/lib/lpps_rr_arb.v
 rtl/lib/lpps_rr_pick.v
 rtl/lib/lpps_fifo.v
 rtl/lib/lpps_errlog_select.v
+rtl/lib/lpps_sat_counter.v
 rtl/lpps_ing_hdr.v
 rtl/lpps_ing_admit.v
 rtl/lpps_ing_pause.v

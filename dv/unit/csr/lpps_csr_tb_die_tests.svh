@@ -361,9 +361,9 @@ task automatic test_die_counters();
 
   // Saturation and the carry out of the low bits, from loaded counters
 `ifdef LPPS_CSR_TB_DIE_BUILD
-  dut.g_link.u_link.g_plane[0].g_kind[LINK_CRC].count_reg = 32'hFFFF_FFF8;
-  dut.g_link.u_link.g_plane[1].g_kind[LINK_NAK].count_reg = 32'h0000_003E;
-  dut.g_link.u_link.g_plane[NK-1].g_kind[LINK_REPLAY].count_reg = 32'h7FFF_FFFF;
+  dut.g_link.u_link.g_plane[0].g_kind[LINK_CRC].u_counter.count_reg = 32'hFFFF_FFF8;
+  dut.g_link.u_link.g_plane[1].g_kind[LINK_NAK].u_counter.count_reg = 32'h0000_003E;
+  dut.g_link.u_link.g_plane[NK-1].g_kind[LINK_REPLAY].u_counter.count_reg = 32'h7FFF_FFFF;
 `endif
   model.link_count[0][LINK_CRC] = 32'hFFFF_FFF8;
   model.link_count[1][LINK_NAK] = 32'h0000_003E;
@@ -438,7 +438,7 @@ task automatic test_die_ecc();
   expect_read(ECC_CORR_COUNT, 32'h1, "ECC_CORR_COUNT cleared in the cycle of a replay error");
 `ifdef LPPS_CSR_TB_DIE_BUILD
   $assertoff(0, dut.u_csr_chk.a_ecc_counters);
-  dut.u_counters.ecc_corr_count_reg = 32'hFFFF_FFD0;
+  dut.u_counters.u_ecc_corr.count_reg = 32'hFFFF_FFD0;
 `endif
   model.ecc_corr_count = 32'hFFFF_FFD0;
   step();

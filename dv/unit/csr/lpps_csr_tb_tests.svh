@@ -330,11 +330,11 @@ task automatic test_same_cycle();
 
   // Saturation, from counters loaded close to the top
   $assertoff(0, dut.u_csr_chk.a_counters);
-  dut.u_counters.g_port[0].g_drop[1].count_reg = 32'hFFFF_FFFE;
-  dut.u_counters.g_port[NP-1].malformed_reg = 32'hFFFF_FFFE;
-  dut.u_counters.g_port[NP-1].lenerr_reg = 32'hFFFF_FFFF;
-  dut.u_counters.g_port[0].g_drop[2].count_reg = 32'h0000_FFFF;
-  dut.u_counters.g_port[0].malformed_reg = 32'h0001_FFFF;
+  dut.u_counters.g_port[0].g_drop[1].u_counter.count_reg = 32'hFFFF_FFFE;
+  dut.u_counters.g_port[NP-1].u_malformed.count_reg = 32'hFFFF_FFFE;
+  dut.u_counters.g_port[NP-1].u_lenerr.count_reg = 32'hFFFF_FFFF;
+  dut.u_counters.g_port[0].g_drop[2].u_counter.count_reg = 32'h0000_FFFF;
+  dut.u_counters.g_port[0].u_malformed.count_reg = 32'h0001_FFFF;
   model.drop_count[0][2] = 32'h0000_FFFF;
   model.malformed_count[0] = 32'h0001_FFFF;
   model.drop_count[0][1] = 32'hFFFF_FFFE;
@@ -651,8 +651,8 @@ task automatic test_ecc_counters();
 
   // Saturation, from counts loaded close to the top
   $assertoff(0, dut.u_csr_chk.a_ecc_counters);
-  dut.u_counters.ecc_corr_count_reg = 32'hFFFF_FFF0;
-  dut.u_counters.ecc_uncorr_count_reg = 32'hFFFF_FFFE;
+  dut.u_counters.u_ecc_corr.count_reg = 32'hFFFF_FFF0;
+  dut.u_counters.u_ecc_uncorr.count_reg = 32'hFFFF_FFFE;
   model.ecc_corr_count = 32'hFFFF_FFF0;
   model.ecc_uncorr_count = 32'hFFFF_FFFE;
   step();

@@ -9,6 +9,7 @@ rtl/lib/lpps_rr_arb.v
 rtl/lib/lpps_rr_pick.v
 rtl/lib/lpps_fifo.v
 rtl/lib/lpps_crc32c.v
+rtl/lib/lpps_sat_counter.v
 -f rtl/lpps_macros.f
 dv/sva/lpps_ram_chk.sv
 dv/sva/lpps_fifo_chk.sv

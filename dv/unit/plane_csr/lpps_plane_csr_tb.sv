@@ -364,7 +364,7 @@ module lpps_plane_csr_tb;
   task automatic test_saturate();
     event_percent = 100;
     step();
-    dut.g_counter[0].count_reg = 32'hFFFFFFF0;
+    dut.g_counter[0].u_counter.count_reg = 32'hFFFFFFF0;
     counter[0] = 32'hFFFFFFF0;
     repeat (40) step();
     transfer(1'b0, REG_LANE_BASE, 0, 0);

@@ -1,0 +1,1 @@
+dv/unit/lib/tb_lpps_sat_counter.sv
