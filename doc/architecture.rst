@@ -74,7 +74,7 @@ Units
      - one
      - wiring only
 
-The leaf modules in ``rtl/lib`` are shared by every unit: the RAM wrappers (single-port and 1R1W), the SECDED encoder and decoder, the SECDED side table that the input and output buffers use for their links, rings and counts, a round-robin arbiter, a round-robin search without a pointer of its own, a FIFO, the memory error log of a buffer and the slot phase counter. The FIFO can keep its head entry in a register of its own (``HEAD_REG``), so that its outputs come straight from flops. In that form it writes the entry at the write pointer and loads the head register whenever they are free, and a push only moves the pointers, which suits a push that is decided late in the cycle. The ingress uses it for its cell FIFO. The error log (``lpps_errlog_select``) picks one of the side tables of a buffer, ranks it against the cell store, uncorrectable before corrected and a table before a cell, and holds the strobes and the logged event in registers. The input and output buffers share it. A RAM wrapper maps an array of more than 4,096 bits onto the ASAP7 SRAM macros and keeps smaller arrays in flops. Both wrappers pick their macro with the same cost rule, which is kept in ``lpps_macro_select.vh``. The 1R1W wrapper chooses only between the 32x46 and 64x64 register files, because the router cannot reach the pins of the 128x64 one (see the layout section of ``doc/implementation.rst``). Every input, plane and output slice has its own slot phase register, and synthesis is told to keep the copies apart so that each one only drives its own slice.
+The leaf modules in ``rtl/lib`` are shared by every unit: the RAM wrappers (single-port and 1R1W), the SECDED encoder and decoder, the SECDED side table that the input and output buffers use for their links, rings and counts, a round-robin arbiter, a round-robin search without a pointer of its own, a FIFO, the memory error log of a buffer, the slot phase counter and the saturating event counter of the register blocks. The FIFO can keep its head entry in a register of its own (``HEAD_REG``), so that its outputs come straight from flops. In that form it writes the entry at the write pointer and loads the head register whenever they are free, and a push only moves the pointers, which suits a push that is decided late in the cycle. The ingress uses it for its cell FIFO. The error log (``lpps_errlog_select``) picks one of the side tables of a buffer, ranks it against the cell store, uncorrectable before corrected and a table before a cell, and holds the strobes and the logged event in registers. The input and output buffers share it. The event counter (``lpps_sat_counter``) adds several events a cycle and stops at all ones, and a clearing write leaves the events of its own cycle counted. A RAM wrapper maps an array of more than 4,096 bits onto the ASAP7 SRAM macros and keeps smaller arrays in flops. Both wrappers pick their macro with the same cost rule, which is kept in ``lpps_macro_select.vh``. The 1R1W wrapper chooses only between the 32x46 and 64x64 register files, because the router cannot reach the pins of the 128x64 one (see the layout section of ``doc/implementation.rst``). Every input, plane and output slice has its own slot phase register, and synthesis is told to keep the copies apart so that each one only drives its own slice.
 
 ::
 

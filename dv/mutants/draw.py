@@ -35,6 +35,8 @@ UNIT_TESTS = [
     ("lpps_ibuf", "ibuf_random,ibuf_busy,ibuf_bank_full,ibuf_voq_same_cycle,ibuf_grant_same_cycle,ibuf_ecc"),
     ("lpps_isch", "isch_random_1,isch_onecell,isch_credit,isch_dwrr,isch_uniform"),
     ("lpps_ecred", "ecred_random_1,ecred_hold,ecred_shrink,ecred_poolmove,ecred_shares,ecred_fit_presented"),
+    ("lpps_plane_csr", "plane_csr_random,plane_csr_saturate,plane_csr_reset_values,plane_csr_reset_traffic,"
+     "plane_csr_lanes_up"),
     ("lpps_plane", "plane_random,plane_pair,plane_column,plane_full_load"),
     ("lpps_osch", "plane_random,plane_pair,plane_column,plane_full_load"),
     ("lpps_xpoint", "plane_random,plane_pair,plane_column,plane_full_load"),
@@ -46,6 +48,7 @@ UNIT_TESTS = [
     ("lpps_port_die", "die_smoke,die_dl2_one_error,die_plane_fatal,die_dl5_held_plane"),
     ("lpps_csr", "csr_random,csr_errors,csr_same_cycle,csr_w1c,csr_rc,csr_ecc_counters,csr_error_log,csr_drain,csr_flow_stats"),
     ("lpps_fifo", "lib_fifo"),
+    ("lpps_sat_counter", "lib_sat_counter"),
     ("lpps_rr_arb", "lib_rr_arb"),
     ("lpps_secded", "lib_secded"),
     ("lpps_ram", "lib_ram"),

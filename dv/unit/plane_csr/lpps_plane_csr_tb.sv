@@ -34,6 +34,7 @@ module lpps_plane_csr_tb;
   logic          pready;
   logic          pslverr;
   logic [NP-1:0] lane_up;
+  bit            lanes_held = 1'b0;
   logic [NP-1:0] tx_phy_up;
   logic [NP-1:0] lane_down;
   logic [NP-1:0] tx_limit;
@@ -42,7 +43,7 @@ module lpps_plane_csr_tb;
   logic [NP-1:0] replay;
   logic          plane_empty;
   logic          flushing;
-  logic [NP-1:0] ecc_events   [6];
+  logic [NP-1:0] ecc_events        [6];
   logic          irq;
 
   always #5 clk = !clk;
@@ -288,8 +289,10 @@ module lpps_plane_csr_tb;
     lane_down = random_events(event_percent / 4);
     tx_limit  = random_events(event_percent / 4);
     foreach (ecc_events[kind]) ecc_events[kind] = random_events(event_percent / 2);
-    if ($urandom_range(99) < 10) lane_up = random_events(90);
-    if ($urandom_range(99) < 5) lane_up = '1;
+    if (!lanes_held) begin
+      if ($urandom_range(99) < 10) lane_up = random_events(90);
+      if ($urandom_range(99) < 5) lane_up = '1;
+    end
     if ($urandom_range(99) < 10) tx_phy_up = random_events(90);
     plane_empty = $urandom_range(1);
     flushing = $urandom_range(1);
@@ -372,6 +375,34 @@ module lpps_plane_csr_tb;
     random_accesses(100);
   endtask
 
+  // LANES_UP is set on the rise of all lanes up only. A clear must hold while
+  // the lanes stay up, and a single cycle with every lane up must set it.
+  task automatic test_lanes_up();
+    event_percent = 0;
+    lanes_held = 1'b1;
+    transfer(1'b1, REG_INT_ENABLE, 32'h1F, 4'hF);
+    repeat (30) begin
+      lane_up = '1;
+      if ($urandom_range(1) == 0) begin
+        step();
+        lane_up = '0;
+        repeat (2) step();
+        transfer(1'b0, REG_INT_STATUS, 0, 0);
+        transfer(1'b1, REG_INT_STATUS, 32'h1F, 4'hF);
+      end else begin
+        repeat ($urandom_range(1, 4)) step();
+        transfer(1'b1, REG_INT_STATUS, 32'h1F, 4'hF);
+        repeat ($urandom_range(0, 3)) step();
+        transfer(1'b0, REG_INT_STATUS, 0, 0);
+        lane_up = random_events(50) & ~(NP'(1) << $urandom_range(NP - 1));
+        repeat ($urandom_range(1, 3)) step();
+      end
+    end
+    lanes_held = 1'b0;
+    event_percent = 20;
+    random_accesses(200);
+  endtask
+
   // Resets in the middle of traffic and of transfers, and an access whose
   // setup phase is the first cycle after reset
   task automatic test_reset_traffic();
@@ -412,6 +443,7 @@ module lpps_plane_csr_tb;
       "random": random_accesses(3000);
       "saturate": test_saturate();
       "reset_traffic": test_reset_traffic();
+      "lanes_up": test_lanes_up();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (4) step();

@@ -45,6 +45,7 @@ Since release 1.1 the paths that the last whole-core runs named were changed in 
 | `make synth`, full build in one run, repeated units and the planes kept apart | `4cc86c6` | estimate misses by 30 ps (54 ps on `d4a2cdb`), listed: the latest paths are unit outputs straight from a register and one inverter; 11,449,389 cells, 30 minutes on the shared machine, 9.2 GB |
 | `make synth-die DIE=lpps_plane_die`, plane die at full size, the plane and the link endpoints kept apart, lanes timed as core ports | `d0916e8` | estimate misses by 28 ps, listed: the latest path runs in the plane die register block from the counter index through the clear compare and the 32-bit add into its 70 event counters (-247.5 ps before buffering); the kept link endpoints' `m_lane_state` and `m_live_valid` miss by 7.7 and 5.9 ps; 494,830 cells, 258,705 um2, 1 minute 36 seconds, 0.93 GB |
 | `make synth-die DIE=lpps_plane_die` | `f0a80c8` | meets by the estimate with 4 ps to spare, after a clearing write of the register block loads its cycle's events beside the adder instead of clearing in front of it; latest path from the register block's counter index to `s_apb_prdata`; 496,330 cells; before buffering the counters still miss by 167.9 ps and the link transmitter's frame phase into its send number by 166.3 ps, which the estimate closes |
+| `make synth-die DIE=lpps_plane_die` | `d65cb7a` | meets by the estimate with 6 ps to spare, after the register block's counters moved into the shared leaf and its read select became a registered one-hot; latest path inside the plane; the register block's own worst path is a counter's carry at -66.3 ps before buffering, and its read data reaches `s_apb_prdata` with +465.4 ps; 496,243 cells, 0.84 GB |
 | `make synth-die DIE=lpps_port_die`, port die at full size, the seven repeated port-side units and the link endpoints kept apart, lanes timed as core ports | `e450c64` | estimate misses by 41 ps, listed: the latest paths are unit outputs straight from a register and one inverter, as in the full build (`m_disp_len` of `lpps_ibuf`, -41 ps; `m_grant_input` of `lpps_ecred`, -29 ps), and the settings register `headroom_reg` into the 16 ingress slices (-26 ps); no path of the link endpoints' logic, the lane glue or the link registers misses; 8,471,167 cells, 3,986,801 um2, 17 minutes on the shared machine, 6.6 GB |
 | `make synth-layout` | `9bc382f`, `4cc86c6` | meets by the estimate with 40 ps to spare on both, whose layout-build RTL is the same (53 ps short on `d4a2cdb`, 19 ps on `fdd102c`); 1,018,430 cells; latest path from the ingress pause reserve into the pause register of one slice; before buffering the worst paths are inside the input buffer (VOQ link table into the credit flags, -257 ps), the resequencer's class deficit (-200 ps) and the egress credit store (-171 ps); 10 minutes and 3.3 GB on `4cc86c6` |
 | `make synth UNITS="lpps_isch lpps_disp lpps_ecred lpps_reasm lpps_reseq"`, units alone at full size | `31a45d1` | all five meet by the estimate (+1, +5, +5, +8 and +8 ps); `m_rd_next_bank` leaves registers |
@@ -59,7 +60,7 @@ Since release 1.1 the paths that the last whole-core runs named were changed in 
 make lint test elab coverage formal mutants netlist-test
 ```
 
-This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). It also lints the two link endpoints of the die build, `lpps_link_tx` and `lpps_link_rx`, as tops of their own from `rtl/lpps_link.f`, the plane die `lpps_plane_die` from `rtl/lpps_plane_die.f`, and the port die `lpps_port_die` at full size and at the 4-port size from `rtl/lpps_port_die.f` and `rtl/lpps_port_die_layout.f`, and `make elab` reads them in the same way. `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, one test per core with one simulator thread each (`SIM_THREADS` and `JOBS` change both), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level and the die build in the 4-port layout size), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 58 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-link` (the link endpoints alone), `make synth-die` (the two die tops at full size), `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run. `make lint` runs Verilator `-Wall` and slang on the full build (`rtl/lpps.f`), the 4-port layout build (`rtl/lpps_layout.f`) and the three reduced builds (`rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`). It also lints the two link endpoints of the die build, `lpps_link_tx` and `lpps_link_rx`, as tops of their own from `rtl/lpps_link.f`, the plane die `lpps_plane_die` from `rtl/lpps_plane_die.f`, and the port die `lpps_port_die` at full size and at the 4-port size from `rtl/lpps_port_die.f` and `rtl/lpps_port_die_layout.f`, and `make elab` reads them in the same way. `make test` runs every test of `dv/tests.list` in the simulator, longest first by the last times in `dv/test_times.txt`, one test per core with one simulator thread each (`SIM_THREADS` and `JOBS` change both), prints each test's wall and CPU time and ends with a `passed, failed` count. `make elab` reads the whole design in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list` (the top level and the die build in the 4-port layout size), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 70 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-link` (the link endpoints alone), `make synth-die` (the two die tops at full size), `make pnr` (the layout, see `doc/implementation.rst`) and `make perf` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
 ### CI cost
 
@@ -172,7 +173,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
 | Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). Every unit of the layout build passes `make pnr`. See `doc/implementation.rst`. |
-| The port die misses 600 MHz by the synthesis estimate by 41 ps | `make synth-die` on `e450c64`. The plane die missed by 28 ps on `d0916e8` in its register block and meets with 4 ps to spare on `f0a80c8` after the counter clear moved beside the adder. The port die's latest paths are of the kinds that the full build has (unit outputs that leave a register through one inverter, a settings register that drives every ingress slice). On the plane die the latest path lies in `lpps_plane_csr`, whose 70 counters at 16 lanes put the compare of the clearing write's counter index in front of each 32-bit saturating add (-247.5 ps before buffering, +136.0 ps when laid out alone with four lanes). Applying the clear behind the adder would take the compare off the carry chain. Two outputs of the kept link endpoints that leave a register through one gate miss by 7.7 and 5.9 ps, as the full build's unit outputs do. See `doc/implementation.rst`, Die tops. |
+| The port die misses 600 MHz by the synthesis estimate by 41 ps | `make synth-die` on `e450c64`. The plane die missed by 28 ps on `d0916e8` in its register block and meets with 4 ps to spare on `f0a80c8` after the counter clear moved beside the adder, and with 6 ps on `d65cb7a` after its read select became a registered one-hot. The port die's latest paths are of the kinds that the full build has (unit outputs that leave a register through one inverter, a settings register that drives every ingress slice). On the plane die the latest path lies in `lpps_plane_csr`, whose 70 counters at 16 lanes put the compare of the clearing write's counter index in front of each 32-bit saturating add (-247.5 ps before buffering, +136.0 ps when laid out alone with four lanes). Applying the clear behind the adder would take the compare off the carry chain. Two outputs of the kept link endpoints that leave a register through one gate miss by 7.7 and 5.9 ps, as the full build's unit outputs do. See `doc/implementation.rst`, Die tops. |
 | `lpps_reasm` and `lpps_ibuf` pass `make pnr` with under a picosecond of setup slack at WC (+0.4 ps on `4cc86c6`, +0.6 ps on `3a2e7bb`) | In both the latest path is an output straight from a register (`m_rd_data` of the output buffer, the plane and free outputs of the input buffer). The port clock takes its early latency from the earliest clock arrival at BC and its late one from the latest at WC, so it spans about 150 ps (138 to 288 ps in the output buffer, 161 to 309 ps in the input buffer), while each tree's own spread is 43.2 ps at WC and 27.8 ps at BC in the output buffer and 39.3 and 30.9 ps in the input buffer. Hold at BC then needs buffers on these outputs, which take most of the output budget at WC. Both pass with 0 DRC and are proved equal to their RTL, but a small change of either unit can tip it. Smaller and larger clock tree clusters and buffer runs only made the input buffer's tree deeper (`doc/implementation.rst`, Layout). |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
