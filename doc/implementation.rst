@@ -848,6 +848,8 @@ The latest paths of the estimate are unit outputs that leave a register through 
 
 Every other pair of units meets before buffering on ``4cc86c6``. The register block into the ingress is new in this list. The ingress now scales the reserve and headroom settings as they arrive, and in the full build the register block is mapped with the top and its settings registers drive all 16 slices with no buffer tree before buffering. The planes meet inside (+127 ps), from the input buffers (+219 ps) and into the output buffers (+764 ps).
 
+To take that fan-out off the settings registers, every ingress slice now registers ``CLASS_CFG`` (lossless flag, alpha code and headroom) on entry, in ``lossless_setting_reg``, ``alpha_setting_reg`` and ``headroom_setting_reg``, which are marked to be kept like ``scale_reg`` so that synthesis does not join the 16 copies. The register block's net then drives only these flops, and the adders of the reserve and the pause levels start from a register of their own slice. The alpha code is copied with the other two fields because all three come from one register, so a write that changes several fields reaches the ingress in one cycle. Class settings now apply one cycle later, to first beats accepted from ``t + 2`` (``doc/interface.rst``, Admission). The copies load in reset as well, so they hold the reset values after the two reset cycles that the interface requires. The full build has not been synthesized with this change, so its effect on the 20 to 26 ps misses is not measured.
+
 Not run
 -------
 

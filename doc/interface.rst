@@ -187,7 +187,7 @@ Pause. For a lossless class ``c`` the pause threshold is ``P_c = alpha_c * max(0
 
 The ``2 * LMAX`` cells are left to the lossy classes of the input. A lossless class whose output is paused cannot drain, and with a large alpha it would otherwise hold nearly all of ``F_lossy`` at its pause level. The lossy traffic of the same input to other outputs then has no room for a long packet being stored while the one before it still waits to leave. For example, take the full build with class ``c`` the only lossless class, ``alpha_c`` = 8 and ``HEADROOM_c`` = 288, so ``R`` = 432. When only ``LMAX``-cell packets of class ``c`` arrive, for one output, the class pauses once it holds 1,152 cells instead of 1,440, and ``F_lossy`` keeps 464 cells instead of 176.
 
-Timing of the counters. A packet whose first beat is accepted in cycle ``t`` is decided against counters that include the reservations and releases of every earlier packet of the input, and every cell whose beat 0 was on its plane input (see `Observation points`_) in cycle ``t`` or earlier. A waiting lossless packet is decided again in every later cycle by the same rule, and ``s_axis_tready`` rises in the cycle after the first cycle whose counters fit. ``s_pause`` in cycle ``t + 2`` is computed from the same counters that a first beat accepted in cycle ``t`` is decided against. Class settings written in an access that completes in cycle ``t`` apply to first beats accepted from cycle ``t + 1``. A packet that has started waiting stays lossless even if its class is made lossy meanwhile. Only admitted packets are checked for length errors, so a dropped or malformed packet never counts as one.
+Timing of the counters. A packet whose first beat is accepted in cycle ``t`` is decided against counters that include the reservations and releases of every earlier packet of the input, and every cell whose beat 0 was on its plane input (see `Observation points`_) in cycle ``t`` or earlier. A waiting lossless packet is decided again in every later cycle by the same rule, and ``s_axis_tready`` rises in the cycle after the first cycle whose counters fit. ``s_pause`` in cycle ``t + 2`` is computed from the same counters that a first beat accepted in cycle ``t`` is decided against. Class settings written in an access that completes in cycle ``t`` apply to first beats accepted from cycle ``t + 2``, and the reserve and the pause thresholds change in step with them. A packet that has started waiting stays lossless even if its class is made lossy meanwhile. Only admitted packets are checked for length errors, so a dropped or malformed packet never counts as one.
 
 Plane dispatch
 --------------
@@ -410,7 +410,7 @@ A build with fewer ports keeps one ``MCAST_GROUP`` bit per port (bits 3:0 in the
 
 Access kinds: RO is read only, RW read and write, W1C clears the bits written as 1, and RC is read only with any write clearing the whole register.
 
-When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, ``POOL_MIN`` and ``POOL_CAP`` as given under `Egress space and credits`_, and ``ISCH_WEIGHT`` and ``RESEQ_WEIGHT``, which the input and egress schedulers use from cycle ``t + 2``. A write that is refused changes nothing.
+When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, ``POOL_MIN`` and ``POOL_CAP`` as given under `Egress space and credits`_, ``ISCH_WEIGHT`` and ``RESEQ_WEIGHT``, which the input and egress schedulers use from cycle ``t + 2``, and ``CLASS_CFG``, which the ingress uses from cycle ``t + 2`` as given under `Admission`_. A write that is refused changes nothing.
 
 Pool writes are checked against the register values, one register per write, so software raises a cap before the minimum under it, and lowers one class's minimum before raising another's.
 

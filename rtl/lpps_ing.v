@@ -94,7 +94,15 @@ module lpps_ing #(
 
   integer                               class_index;
 
-  // Settings as seen by the decision, one cycle after the register bus. They
+  // Class settings of this input. The register block's settings drive all
+  // inputs, so each input takes its own registered copy first and we keep the
+  // copies apart in synthesis. A class setting reaches the decision two
+  // cycles after the register bus.
+  (* keep *)reg     [            NUM_CLASSES-1:0] lossless_setting_reg;
+  (* keep *)reg     [    NUM_CLASSES*ALPHA_W-1:0] alpha_setting_reg;
+  (* keep *)reg     [      NUM_CLASSES*CNT_W-1:0] headroom_setting_reg;
+
+  // Settings as seen by the decision, one cycle after the copies. They
   // are kept per input, so synthesis does not join them across inputs. Alpha
   // is kept as a one-hot code.
   (* keep *)reg     [            NUM_CLASSES-1:0] lossless_reg;
@@ -177,16 +185,16 @@ module lpps_ing #(
   always @(*) begin
     headroom_sum = {WIDE_W{1'b0}};
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
-      if (cfg_lossless[class_index]) begin
+      if (lossless_setting_reg[class_index]) begin
         headroom_sum = headroom_sum +
-            {{(WIDE_W - CNT_W) {1'b0}}, cfg_headroom[class_index*CNT_W+:CNT_W]};
+            {{(WIDE_W - CNT_W) {1'b0}}, headroom_setting_reg[class_index*CNT_W+:CNT_W]};
       end
     end
-    reserve_next = headroom_sum + ((|cfg_lossless) ? LMAX_WIDE : {WIDE_W{1'b0}});
-    pause_reserve_next = headroom_sum + ((|cfg_lossless) ? LMAX_WIDE + LOSSY_FLOOR : LOSSY_FLOOR);
+    reserve_next = headroom_sum + ((|lossless_setting_reg) ? LMAX_WIDE : {WIDE_W{1'b0}});
+    pause_reserve_next = headroom_sum + ((|lossless_setting_reg) ? LMAX_WIDE + LOSSY_FLOOR : LOSSY_FLOOR);
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
       scale_next[class_index*ALPHA_CODES+:ALPHA_CODES] =
-          one_hot(cfg_alpha[class_index*ALPHA_W+:ALPHA_W]);
+          one_hot(alpha_setting_reg[class_index*ALPHA_W+:ALPHA_W]);
     end
   end
 
@@ -197,6 +205,14 @@ module lpps_ing #(
     end
   endfunction
 
+  // The copies load in reset too, because reset lasts at least two cycles and
+  // they then hold the register block's reset values from its first cycle on
+  always @(posedge clk) begin
+    lossless_setting_reg <= cfg_lossless;
+    alpha_setting_reg    <= cfg_alpha;
+    headroom_setting_reg <= cfg_headroom;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       lossless_reg  <= {NUM_CLASSES{1'b0}};
@@ -204,7 +220,7 @@ module lpps_ing #(
       reserve_reg   <= {WIDE_W{1'b0}};
       buf_ready_reg <= 1'b0;
     end else begin
-      lossless_reg  <= cfg_lossless;
+      lossless_reg  <= lossless_setting_reg;
       scale_reg     <= scale_next;
       reserve_reg   <= reserve_next;
       buf_ready_reg <= s_buf_ready;
@@ -303,7 +319,7 @@ module lpps_ing #(
       .scale             (scale_reg),
       .hdr_scale         (hdr_scale_reg),
       .scale_next        (scale_next),
-      .headroom_next     (cfg_headroom),
+      .headroom_next     (headroom_setting_reg),
       .pause_reserve_next(pause_reserve_next),
       .free_lossy        (free_lossy),
       .free_count        (free_count),

@@ -136,83 +136,95 @@ module tb_lpps_ing;
   } cell_t;
 
   // Traffic settings of the current phase
-  int                        gap_percent;
-  int                        one_cell_percent;
-  int                        max_len_percent;
-  int                        short_percent;
-  int                        long_percent;
-  int                        malformed_percent;
-  int                        stall_percent;
-  int                        drain_percent;
-  int                        class_mask;
-  int                        mcast_percent;
-  int                        len_limit;
-  int                        group_churn;
-  bit                        running;
-  bit                        churn;
-  bit                        draining;
-  bit                        sender_done;
+  int                                gap_percent;
+  int                                one_cell_percent;
+  int                                max_len_percent;
+  int                                short_percent;
+  int                                long_percent;
+  int                                malformed_percent;
+  int                                stall_percent;
+  int                                drain_percent;
+  int                                class_mask;
+  int                                mcast_percent;
+  int                                len_limit;
+  int                                group_churn;
+  bit                                running;
+  bit                                churn;
+  bit                                draining;
+  bit                                sender_done;
 
   // Model
-  int                        cycle;
-  int                        errors;
-  int                        free_cells;
-  int                        queue_cells         [NUM_QUEUES];
-  int                        leavable            [NUM_QUEUES];
-  ing_copy                   copies_waiting      [NUM_QUEUES] [$];
-  int                        copy_bound          [NUM_QUEUES];
-  int                        copy_total;
-  cell_t                     expected_cells      [         $];
-  int                        drop_due            [int];
-  bit                        malformed_due       [int];
-  bit                        lenerr_due          [int];
-  logic    [NUM_CLASSES-1:0] pause_due           [int];
-  logic    [NUM_CLASSES-1:0] pause_model;
+  int                                cycle;
+  int                                errors;
+  int                                free_cells;
+  int                                queue_cells         [NUM_QUEUES];
+  int                                leavable            [NUM_QUEUES];
+  ing_copy                           copies_waiting      [NUM_QUEUES] [$];
+  int                                copy_bound          [NUM_QUEUES];
+  int                                copy_total;
+  cell_t                             expected_cells      [         $];
+  int                                drop_due            [int];
+  bit                                malformed_due       [int];
+  bit                                lenerr_due          [int];
+  logic    [        NUM_CLASSES-1:0] pause_due           [int];
+  logic    [        NUM_CLASSES-1:0] pause_model;
 
   // Packet as it arrives
-  bit                        rx_open;
-  bit                        rx_store;
-  bit                        rx_pending;
-  int                        rx_dest;
-  int                        rx_class;
-  int                        rx_len;
-  int                        rx_count;
-  bit                        rx_mcast;
-  int                        rx_group;
-  int                        rx_dests;
-  bit                        rx_active;
-  logic    [          511:0] rx_first_data;
-  int                        rx_first_bcnt;
-  bit                        rx_first_last;
-  bit                        hold_expected;
-  int                        last_stall_cycle;
-  int                        buf_ready_cycle;
+  bit                                rx_open;
+  bit                                rx_store;
+  bit                                rx_pending;
+  int                                rx_dest;
+  int                                rx_class;
+  int                                rx_len;
+  int                                rx_count;
+  bit                                rx_mcast;
+  int                                rx_group;
+  int                                rx_dests;
+  bit                                rx_active;
+  logic    [                  511:0] rx_first_data;
+  int                                rx_first_bcnt;
+  bit                                rx_first_last;
+  bit                                hold_expected;
+  int                                last_stall_cycle;
+  int                                buf_ready_cycle;
 
   // Coverage
-  int                        packets;
-  int                        admitted;
-  int                        drops;
-  int                        malformed_seen;
-  int                        short_seen;
-  int                        long_seen;
-  int                        short_first;
-  int                        long_first;
-  int                        flips_while_waiting;
-  int                        waits;
-  int                        wait_cycles;
-  int                        pause_rises;
-  int                        pause_falls;
-  int                        room_stalls;
-  int                        one_cell_runs;
-  int                        line_rate_checks;
-  int                        multicast_admitted;
-  int                        multicast_drops;
-  int                        multicast_empty;
-  int                        descriptor_waits;
-  int                        descriptor_drops;
-  int                        bound_trims;
-  int                        group_rewrites;
-  int                        split_frees;
+  int                                packets;
+  int                                admitted;
+  int                                drops;
+  int                                malformed_seen;
+  int                                short_seen;
+  int                                long_seen;
+  int                                short_first;
+  int                                long_first;
+  int                                flips_while_waiting;
+  int                                waits;
+  int                                wait_cycles;
+  int                                pause_rises;
+  int                                pause_falls;
+  int                                room_stalls;
+  int                                one_cell_runs;
+  int                                line_rate_checks;
+  int                                multicast_admitted;
+  int                                multicast_drops;
+  int                                multicast_empty;
+  int                                descriptor_waits;
+  int                                descriptor_drops;
+  int                                bound_trims;
+  int                                group_rewrites;
+  int                                split_frees;
+
+  // The ingress takes its class settings through a register of its own, so
+  // the model uses them one cycle late
+  logic    [        NUM_CLASSES-1:0] lossless_seen;
+  logic    [NUM_CLASSES*ALPHA_W-1:0] alpha_seen;
+  logic    [  NUM_CLASSES*CNT_W-1:0] headroom_seen;
+
+  always @(posedge clk) begin
+    lossless_seen <= cfg_lossless;
+    alpha_seen    <= cfg_alpha;
+    headroom_seen <= cfg_headroom;
+  end
 
   function automatic void fail(input string text);
     errors++;
@@ -220,11 +232,11 @@ module tb_lpps_ing;
   endfunction
 
   function automatic int alpha_of(int class_id);
-    return int'(cfg_alpha[class_id*ALPHA_W+:ALPHA_W]);
+    return int'(alpha_seen[class_id*ALPHA_W+:ALPHA_W]);
   endfunction
 
   function automatic int headroom_of(int class_id);
-    return int'(cfg_headroom[class_id*CNT_W+:CNT_W]);
+    return int'(headroom_seen[class_id*CNT_W+:CNT_W]);
   endfunction
 
   // alpha_c times x, truncated
@@ -237,10 +249,10 @@ module tb_lpps_ing;
   function automatic int free_lossy();
     int reserve;
     reserve = 0;
-    if (cfg_lossless != 0) begin
+    if (lossless_seen != 0) begin
       reserve = LMAX;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (cfg_lossless[c]) reserve += headroom_of(c);
+        if (lossless_seen[c]) reserve += headroom_of(c);
       end
     end
     return (free_cells > reserve) ? free_cells - reserve : 0;
@@ -361,7 +373,7 @@ module tb_lpps_ing;
         if (queue_cells[queue_of(dest, c)] > level) above = 1'b1;
         if (queue_cells[queue_of(dest, c)] > level / 2) calm = 1'b0;
       end
-      next[c] = cfg_lossless[c] && (above || (current[c] && !calm));
+      next[c] = lossless_seen[c] && (above || (current[c] && !calm));
     end
     return next;
   endfunction
@@ -549,7 +561,7 @@ module tb_lpps_ing;
             malformed_seen++;
             if (rx_mcast && HAS_MCAST && rx_dests == 0) multicast_empty++;
             malformed_due[cycle+2] = 1'b1;
-          end else if (cfg_lossless[rx_class]) begin
+          end else if (lossless_seen[rx_class]) begin
             rx_pending = 1'b1;
             if (rx_len <= free_cells && descriptors_fit()) begin
               admit_pending(cycle);
