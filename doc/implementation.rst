@@ -1237,7 +1237,7 @@ The counters were changed the first way on ``f0a80c8``: a clearing write now loa
 
 All the saturating counters of the register blocks now share one leaf, ``lpps_sat_counter`` in ``rtl/lib``. It adds the events of a cycle into the low bits (``LOW_W``, one bit wider than the event count unless the user sets it), and the carry out of them picks either the upper bits or their increment, which is computed from ``count_reg`` alone. Saturation needs only that carry and the upper bits all ones. A clearing write loads the cycle's events beside the adder as on ``f0a80c8``. The packet counters of the core set ``LOW_W`` to 16, which is the two-half form they had before. On the plane die the full 32-bit adder of each counter became this split form, and the block now decodes the address of a counter into a one-hot select in the setup phase and registers it (``select_reg``, 70 bits). The clear of a counter is that bit with the write enable, and the read data of the counters is an AND-OR over the select, so the index decode in front of ``s_apb_prdata`` is gone and every access still takes two cycles.
 
-``make synth-die DIE=lpps_plane_die`` on ``d65cb7a`` meets by the estimate with 6 ps to spare, with 496,243 cells and 258,593 um2, in 37 s of CPU time and 0.84 GB. The latest path now lies in the plane (``read_done_reg`` of a crosspoint RAM into the read data register of an output scheduler). Before buffering the register block's worst path is inside a counter (``count_reg[0]`` into ``count_reg[30]``, -66.3 ps, against -167.9 ps on ``f0a80c8``), a transmitter's memory error strobe into the plane's correction counter misses by 37.2 ps, and the register block reaches ``s_apb_prdata`` with +465.4 ps (+436.3 ps by the estimate, from ``select_reg``). The estimate's section of the die top still lists the receiver's ``m_far_ack`` into the transmitter's ``s_far_ack`` at -6.5 ps, of the kind described in the next paragraph.
+``make synth-die DIE=lpps_plane_die`` on ``d65cb7a`` meets by the estimate with 6 ps to spare, with 496,243 cells and 258,593 um2, in 37 s of CPU time and 0.84 GB. The latest path now lies in the plane (``read_done_reg`` of a crosspoint RAM into the read data register of an output scheduler). Before buffering the register block's worst path is inside a counter (``count_reg[0]`` into ``count_reg[30]``, -66.3 ps, against -167.9 ps on ``f0a80c8``), a transmitter's memory error strobe into the replay buffer correction counter (``g_counter[67]``) misses by 37.2 ps, and the register block reaches ``s_apb_prdata`` with +465.4 ps (+436.3 ps by the estimate, from ``select_reg``). The estimate's section of the die top still lists the receiver's ``m_far_ack`` into the transmitter's ``s_far_ack`` at -6.5 ps, of the kind described in the next paragraph.
 
 Two smaller misses of the estimate lie at the ports of the kept link endpoints. The receiver's ``m_lane_state`` into the transmitter's ``s_lane_state`` of the same lane misses by 7.7 ps, and the receiver's ``m_live_valid`` by 5.9 ps. ``m_lane_state`` is ``state_reg`` of the receiver with a buffer at the die top, and ``m_live_valid`` is ``far_valid_reg`` through one inverter, so they are of the kind that sets the full build's estimate (unit outputs that the estimate needs 110 to 175 ps after the clock edge, see Full build). Alone both endpoints meet (see Link endpoints). A register cannot shorten these outputs. The transmitter could take ``s_lane_state`` into a register on entry, but that delays its reaction to the lane state by a cycle and would have to be checked against the link models first, so we propose no change until the way the estimate times kept units is understood. Before buffering the transmitter's own paths miss by up to 124.7 ps (``phase_reg`` into ``send_seq_reg``) and the plane's by 140.8 ps (``ram_index_reg`` into the read data register of an output scheduler), and the estimate closes both. The lanes meet as core ports: before buffering ``s_rx_side`` into the receiver has +27.2 ps, ``s_tx_phy_up`` into the transmitter -10.7 ps (+20.9 ps by the estimate) and the transmitter into ``m_tx_valid`` +1,019.1 ps.
 
