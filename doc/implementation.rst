@@ -967,6 +967,8 @@ The latest paths of the estimate are unit outputs that leave a register through 
 
 Every other pair of units meets before buffering on ``4cc86c6``. The register block into the ingress is new in this list. The ingress now scales the reserve and headroom settings as they arrive, and in the full build the register block is mapped with the top and its settings registers drive all 16 slices with no buffer tree before buffering. The planes meet inside (+127 ps), from the input buffers (+219 ps) and into the output buffers (+764 ps).
 
+To take that fan-out off the settings registers, every ingress slice now registers ``CLASS_CFG`` (lossless flag, alpha code and headroom) on entry, in ``lossless_setting_reg``, ``alpha_setting_reg`` and ``headroom_setting_reg``, which are marked to be kept like ``scale_reg`` so that synthesis does not join the 16 copies. The register block's net then drives only these flops, and the adders of the reserve and the pause levels start from a register of their own slice. The alpha code is copied with the other two fields because all three come from one register, so a write that changes several fields reaches the ingress in one cycle. Class settings now apply one cycle later, to first beats accepted from ``t + 2`` (``doc/interface.rst``, Admission). The copies load in reset as well, so they hold the reset values after the two reset cycles that the interface requires. The full build has not been synthesized with this change, so its effect on the 20 to 26 ps misses is not measured.
+
 Not run
 -------
 
@@ -1351,6 +1353,10 @@ The plane die row was run with the variables that ``make synth-die`` passes befo
 The plane die misses by 28 ps by the estimate. Its latest path is new to this build, because it lies in the plane die's register block, which the die top maps with its own logic. It runs from ``u_csr.index_reg`` into ``u_csr.g_counter[59].count_reg``. With 16 lanes the block has 70 saturating event counters of 32 bits (four per lane and six for the plane), and a clearing write selects its counter by comparing ``index_reg`` with the counter's number. That compare, with ``index_reg`` fanned out to all 70 counters, decides ``base`` in front of the adder, so the decode, the 32-bit carry chain and the saturation select on the carry-out all lie on one path. Before buffering it misses by 247.5 ps, and 2,060 of the block's 2,306 endpoints miss. The plane's correction flag into the same counters (-105.5 ps) and ``index_reg`` into ``s_apb_prdata`` (-49.6 ps) follow. Laid out alone with four lanes the block met with +136.0 ps, where it has 22 counters. The fix belongs in the RTL. The clear can be applied behind the adder (``count_reg`` takes the increment alone on a clearing write, which is what the sum gives now), so that the compare runs beside the carry chain and only drives the last select. A one-hot clear select registered in the setup phase of the write would serve as well. The link counters of the port die's register block are built the first way (below).
 
 The counters were changed the first way on ``f0a80c8``: a clearing write now loads the events of its cycle, and the adder always adds to ``count_reg``. ``make synth-die DIE=lpps_plane_die`` on that commit meets by the estimate with 4 ps to spare, with 496,330 cells and 258,500 um2. Its latest path runs from ``u_csr.index_reg`` to ``s_apb_prdata``. Before buffering the counters still miss by 167.9 ps (a counter's own carry chain and saturation) and the link transmitter's ``phase_reg`` into ``send_seq_reg`` by 166.3 ps, and the estimate closes both. The two endpoint outputs below met in this run.
+
+All the saturating counters of the register blocks now share one leaf, ``lpps_sat_counter`` in ``rtl/lib``. It adds the events of a cycle into the low bits (``LOW_W``, one bit wider than the event count unless the user sets it), and the carry out of them picks either the upper bits or their increment, which is computed from ``count_reg`` alone. Saturation needs only that carry and the upper bits all ones. A clearing write loads the cycle's events beside the adder as on ``f0a80c8``. The packet counters of the core set ``LOW_W`` to 16, which is the two-half form they had before. On the plane die the full 32-bit adder of each counter became this split form, and the block now decodes the address of a counter into a one-hot select in the setup phase and registers it (``select_reg``, 70 bits). The clear of a counter is that bit with the write enable, and the read data of the counters is an AND-OR over the select, so the index decode in front of ``s_apb_prdata`` is gone and every access still takes two cycles.
+
+``make synth-die DIE=lpps_plane_die`` on ``d65cb7a`` meets by the estimate with 6 ps to spare, with 496,243 cells and 258,593 um2, in 37 s of CPU time and 0.84 GB. The latest path now lies in the plane (``read_done_reg`` of a crosspoint RAM into the read data register of an output scheduler). Before buffering the register block's worst path is inside a counter (``count_reg[0]`` into ``count_reg[30]``, -66.3 ps, against -167.9 ps on ``f0a80c8``), a transmitter's memory error strobe into the replay buffer correction counter (``g_counter[67]``) misses by 37.2 ps, and the register block reaches ``s_apb_prdata`` with +465.4 ps (+436.3 ps by the estimate, from ``select_reg``). The estimate's section of the die top still lists the receiver's ``m_far_ack`` into the transmitter's ``s_far_ack`` at -6.5 ps, of the kind described in the next paragraph.
 
 Two smaller misses of the estimate lie at the ports of the kept link endpoints. The receiver's ``m_lane_state`` into the transmitter's ``s_lane_state`` of the same lane misses by 7.7 ps, and the receiver's ``m_live_valid`` by 5.9 ps. ``m_lane_state`` is ``state_reg`` of the receiver with a buffer at the die top, and ``m_live_valid`` is ``far_valid_reg`` through one inverter, so they are of the kind that sets the full build's estimate (unit outputs that the estimate needs 110 to 175 ps after the clock edge, see Full build). Alone both endpoints meet (see Link endpoints). A register cannot shorten these outputs. The transmitter could take ``s_lane_state`` into a register on entry, but that delays its reaction to the lane state by a cycle and would have to be checked against the link models first, so we propose no change until the way the estimate times kept units is understood. Before buffering the transmitter's own paths miss by up to 124.7 ps (``phase_reg`` into ``send_seq_reg``) and the plane's by 140.8 ps (``ram_index_reg`` into the read data register of an output scheduler), and the estimate closes both. The lanes meet as core ports: before buffering ``s_rx_side`` into the receiver has +27.2 ps, ``s_tx_phy_up`` into the transmitter -10.7 ps (+20.9 ps by the estimate) and the transmitter into ``m_tx_valid`` +1,019.1 ps.
 
