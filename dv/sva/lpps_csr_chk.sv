@@ -332,76 +332,76 @@ module lpps_csr_chk #(
   ))
   else $error("lpps_csr: configuration changed without a write");
 
-  a_enable_is_plane_en :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      DIE_BUILD == 0 |-> cfg_plane_enable == plane_enable)
-  else $error("lpps_csr: plane enables differ from PLANE_EN outside the die build");
-
-  // Port die: the effective enable needs PLANE_EN and every lane of the plane
-  // up, and stays clear after a down until the lanes were seen down
-  logic [NUM_PLANES-1:0] waiting;
-  logic [NUM_PLANES-1:0] in_use;
-  logic [NUM_PLANES-1:0] enable_before;
-  logic [NUM_PLANES-1:0] fatal_due     [3];
-  logic                  link_down_due [3];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      waiting <= '0;
-      in_use <= '0;
-      enable_before <= '0;
-      fatal_due <= '{default: '0};
-      link_down_due <= '{default: 1'b0};
-    end else begin
-      waiting <= s_plane_down | (waiting & s_plane_avail);
-      in_use <= (cfg_plane_enable & ~enable_before) | (in_use & ~drained);
-      enable_before <= cfg_plane_enable;
-      fatal_due[0] <= s_plane_down & ((cfg_plane_enable & ~enable_before) | (in_use & ~drained));
-      fatal_due[1] <= fatal_due[0];
-      fatal_due[2] <= fatal_due[1];
-      link_down_due[0] <= |s_link_down;
-      link_down_due[1] <= link_down_due[0];
-      link_down_due[2] <= link_down_due[1];
-    end
-  end
-
   a_enable_within_plane_en :
   assert property (@(posedge clk) disable iff (!rst_n) (cfg_plane_enable & ~plane_enable) == '0)
   else $error("lpps_csr: plane enabled against PLANE_EN (%b, %b)", cfg_plane_enable, plane_enable);
 
-  a_enable_needs_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      DIE_BUILD != 0 && armed |-> (cfg_plane_enable & ~$past(
-      s_plane_avail & ~s_plane_down
-  )) == '0)
-  else $error("lpps_csr: plane enabled without its lanes up");
+  // Checks of one build sit in a generate branch of their own. Gated by a
+  // DIE_BUILD term in the antecedent instead, they could never match in the
+  // other build, which slang reports.
+  if (DIE_BUILD == 0) begin : g_top_build
+    a_enable_is_plane_en :
+    assert property (@(posedge clk) disable iff (!rst_n) cfg_plane_enable == plane_enable)
+    else $error("lpps_csr: plane enables differ from PLANE_EN outside the die build");
 
-  a_enable_after_down :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      DIE_BUILD != 0 && armed |-> (cfg_plane_enable & $past(
-      waiting
-  )) == '0)
-  else $error("lpps_csr: plane enabled again before its lanes went down and up");
+    a_link_bits_top :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int_status_reg[7:6] == 2'b00 && int_enable_reg[7:6] == 2'b00)
+    else $error("lpps_csr: link interrupt bits set outside the die build");
 
-  a_enable_clear_from_reset :
-  assert property (@(posedge clk) rst_n && !rst_n_before && DIE_BUILD != 0 |->
-      cfg_plane_enable == '0)
-  else $error("lpps_csr: plane enabled in the first cycle after reset");
+  end else begin : g_die_build
+    // The effective enable needs PLANE_EN and every lane of the plane up, and
+    // stays clear after a down until the lanes were seen down
+    logic [NUM_PLANES-1:0] waiting;
+    logic [NUM_PLANES-1:0] in_use;
+    logic [NUM_PLANES-1:0] enable_before;
+    logic [NUM_PLANES-1:0] fatal_due     [3];
+    logic                  link_down_due [3];
 
-  a_fatal_on_down_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      DIE_BUILD != 0 && fatal_due[2] != '0 |-> int_status_reg[4])
-  else $error("lpps_csr: down of a plane in use did not set FATAL");
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting <= '0;
+        in_use <= '0;
+        enable_before <= '0;
+        fatal_due <= '{default: '0};
+        link_down_due <= '{default: 1'b0};
+      end else begin
+        waiting <= s_plane_down | (waiting & s_plane_avail);
+        in_use <= (cfg_plane_enable & ~enable_before) | (in_use & ~drained);
+        enable_before <= cfg_plane_enable;
+        fatal_due[0] <= s_plane_down & ((cfg_plane_enable & ~enable_before) | (in_use & ~drained));
+        fatal_due[1] <= fatal_due[0];
+        fatal_due[2] <= fatal_due[1];
+        link_down_due[0] <= |s_link_down;
+        link_down_due[1] <= link_down_due[0];
+        link_down_due[2] <= link_down_due[1];
+      end
+    end
 
-  a_link_down_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      DIE_BUILD != 0 && link_down_due[2] |-> int_status_reg[6])
-  else $error("lpps_csr: lane down did not set LINK_DOWN");
+    a_enable_needs_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n) armed |-> (cfg_plane_enable & ~$past(
+        s_plane_avail & ~s_plane_down
+    )) == '0)
+    else $error("lpps_csr: plane enabled without its lanes up");
 
-  a_link_bits_top :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      DIE_BUILD == 0 |-> int_status_reg[7:6] == 2'b00 && int_enable_reg[7:6] == 2'b00)
-  else $error("lpps_csr: link interrupt bits set outside the die build");
+    a_enable_after_down :
+    assert property (@(posedge clk) disable iff (!rst_n) armed |-> (cfg_plane_enable & $past(
+        waiting
+    )) == '0)
+    else $error("lpps_csr: plane enabled again before its lanes went down and up");
+
+    a_enable_clear_from_reset :
+    assert property (@(posedge clk) rst_n && !rst_n_before |-> cfg_plane_enable == '0)
+    else $error("lpps_csr: plane enabled in the first cycle after reset");
+
+    a_fatal_on_down_in_use :
+    assert property (@(posedge clk) disable iff (!rst_n) fatal_due[2] != '0 |-> int_status_reg[4])
+    else $error("lpps_csr: down of a plane in use did not set FATAL");
+
+    a_link_down_status :
+    assert property (@(posedge clk) disable iff (!rst_n) link_down_due[2] |-> int_status_reg[6])
+    else $error("lpps_csr: lane down did not set LINK_DOWN");
+  end
 
 endmodule
 
