@@ -47,6 +47,31 @@ lint:
 	done; \
 	exit $$status
 
+# Bound checkers with each build they bind into, slang warnings failing. A
+# job is its sources, comma-separated, and its top. A .f is read as a list.
+SVA_LINT_JOBS := rtl/lpps.f,dv/sva/lpps_sva.f:lpps_top \
+  rtl/lpps_layout.f,dv/sva/lpps_sva.f:lpps_top \
+  rtl/lpps_port_die.f,dv/sva/lpps_sva.f,dv/sva/lpps_link_chk.sv,dv/sva/lpps_port_die_sva.f:lpps_port_die \
+  rtl/lpps_plane_die.f,dv/sva/lpps_link_sva.f:lpps_plane_die
+
+lint: lint-sva
+
+.PHONY: lint-sva
+
+lint-sva:
+	@command -v slang >/dev/null || { echo "lint: missing tool slang"; exit 1; }; \
+	mkdir -p build/lint; status=0; \
+	for job in $(SVA_LINT_JOBS); do \
+	  srcs=$${job%%:*}; top=$${job##*:}; args=; \
+	  for f in $$(echo $$srcs | tr , ' '); do \
+	    case $$f in *.f) args="$$args -f $$f" ;; *) args="$$args $$f" ;; esac; \
+	  done; \
+	  log=build/lint/sva-$$top-$$(basename $${srcs%%,*} .f).log; \
+	  if slang --top $$top -q -Werror $$args >$$log 2>&1; then echo "lint: checkers of $${srcs%%,*} $$top clean"; \
+	  else echo "lint: checkers of $${srcs%%,*} $$top FAILED"; cat $$log; status=1; fi; \
+	done; \
+	exit $$status
+
 # The per-landing tier of dv/tests.list; regress runs every test of the list
 .PHONY: regress
 
