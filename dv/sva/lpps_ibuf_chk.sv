@@ -93,10 +93,14 @@ module lpps_ibuf_chk #(
   logic [IBUF_CELLS-1:0] desc_live;
   int                    bank_stored      [2];
   int                    voq_count        [NUM_VOQS];
+  logic [NUM_VOQS*CNT_W-1:0] voq_expected;
+  logic [NUM_VOQS-1:0]   voq_queued;
   int                    outstanding      [NUM_FLOWS];
   logic [NUM_VOQS-1:0]   ready_before;
   int                    plane_beat       [NUM_PLANES];
   int                    plane_gap        [NUM_PLANES];
+  logic [NUM_PLANES-1:0] plane_idle;
+  logic [NUM_PLANES-1:0] plane_spaced;
   logic [1:0]            offer_valid;
   logic [IBUF_AW-1:0]    offer_tag        [2];
   logic [PORT_W-1:0]     offer_dest       [2];
@@ -108,6 +112,47 @@ module lpps_ibuf_chk #(
     return (plane * NUM_PORTS + int'(s_sched_dest[plane*PORT_W+:PORT_W])) * NUM_CLASSES +
         int'(s_sched_class[plane*CLASS_W+:CLASS_W]);
   endfunction
+
+  function automatic int append_voq();
+    return (int'(append_plane) * NUM_PORTS + int'(append_dest)) * NUM_CLASSES + int'(append_class);
+  endfunction
+
+  // Net change of one VOQ over every event of this cycle. A VOQ with two
+  // events gets the same update twice, which is harmless.
+  function automatic int voq_delta(int voq);
+    int delta = 0;
+    if (append_valid && append_voq() == voq) delta += int'(append_len);
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      if (s_sched_valid[p] && sched_voq(p) == voq) delta--;
+    end
+    return delta;
+  endfunction
+
+  function automatic int flow_delta(int flow);
+    int delta = 0;
+    if (s_grant[flow]) delta--;
+    if (m_req_valid && int'(m_req_dest) * NUM_CLASSES + int'(m_req_class) == flow) delta++;
+    return delta;
+  endfunction
+
+  // A count outside the width of m_voq_cells could never match it
+  task automatic update_voq(int voq);
+    int count = voq_count[voq] + voq_delta(voq);
+    a_voq_count_range :
+    assert (count >= 0 && count < (1 << CNT_W))
+    else $error("lpps_ibuf: VOQ %0d would hold %0d cells", voq, count);
+    voq_count[voq] <= count;
+    voq_expected[voq*CNT_W+:CNT_W] <= CNT_W'(count);
+    voq_queued[voq] <= count != 0;
+  endtask
+
+  task automatic update_flow(int flow);
+    int count = outstanding[flow] + flow_delta(flow);
+    a_outstanding :
+    assert (count >= 0 && count <= REQ_DEPTH)
+    else $error("lpps_ibuf: flow %0d has %0d requests outstanding", flow, count);
+    outstanding[flow] <= count;
+  endtask
 
   // Handshakes
   a_cell_inputs_known :
@@ -213,41 +258,43 @@ module lpps_ibuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> read_bank == read_cell[0])
   else $error("lpps_ibuf: read of cell %0d steered as bank %0b", read_cell, read_bank);
 
-  // Plane ports: four beats per cell, sop on the first, one cell per slot
+  // Plane ports: four beats per cell, sop on the first, one cell per slot.
+  // The single-cycle checks take all planes in one assertion each.
+  function automatic logic [NUM_PLANES-1:0] decided_unready();
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      decided_unready[p] = s_sched_valid[p] && !ready_before[sched_voq(p)];
+    end
+  endfunction
+
+  a_sop_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_plane_valid & plane_idle & ~m_plane_sop) == '0)
+  else $error("lpps_ibuf: planes %b beat without sop", m_plane_valid & plane_idle & ~m_plane_sop);
+
+  a_sop_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_plane_sop & ~(m_plane_valid & plane_idle)) == '0)
+  else $error("lpps_ibuf: planes %b sop inside a cell", m_plane_sop & ~(m_plane_valid & plane_idle));
+
+  a_slot_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) (s_sched_valid & ~plane_spaced) == '0)
+  else $error("lpps_ibuf: planes %b decisions under %0d cycles apart", s_sched_valid & ~plane_spaced, BEATS);
+
+  a_decision_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_sched_valid & (s_sched_bank ^ {NUM_PLANES{read_cell[0]}})) == '0)
+  else $error("lpps_ibuf: planes %b decision names bank %b, the head cell %0d is in the other",
+              s_sched_valid, s_sched_bank, read_cell);
+
+  a_decision_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_sched_valid != '0 |-> decided_unready() == '0)
+  else $error("lpps_ibuf: planes %b decision for a VOQ that was not ready", decided_unready());
+
   genvar plane;
   generate
     for (plane = 0; plane < NUM_PLANES; plane++) begin : g_plane
-      a_sop_starts :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          m_plane_valid[plane] && plane_beat[plane] == 0 |-> m_plane_sop[plane])
-      else $error("lpps_ibuf: plane %0d beat without sop", plane);
-
-      a_sop_first :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          m_plane_sop[plane] |-> m_plane_valid[plane] && plane_beat[plane] == 0)
-      else $error("lpps_ibuf: plane %0d sop inside a cell", plane);
-
       a_four_beats :
       assert property (@(posedge clk) disable iff (!rst_n)
           m_plane_sop[plane] |=> m_plane_valid[plane] ##1 m_plane_valid[plane] ##1 m_plane_valid[plane])
       else $error("lpps_ibuf: plane %0d cell shorter than four beats", plane);
-
-      a_slot_spacing :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          s_sched_valid[plane] |-> plane_gap[plane] >= BEATS)
-      else $error("lpps_ibuf: plane %0d decisions %0d cycles apart", plane, plane_gap[plane]);
-
-      a_decision_bank :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          s_sched_valid[plane] |-> s_sched_bank[plane] == read_cell[0])
-      else $error("lpps_ibuf: plane %0d decision names bank %0b, the head cell %0d is in the other",
-                  plane, s_sched_bank[plane], read_cell);
-
-      a_decision_ready :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          s_sched_valid[plane] |-> ready_before[sched_voq(plane)])
-      else $error("lpps_ibuf: plane %0d decision for VOQ %0d, which was not ready", plane,
-                  sched_voq(plane));
     end
   endgenerate
 
@@ -258,19 +305,19 @@ module lpps_ibuf_chk #(
       desc_live    <= '0;
       bank_stored  <= '{default: 0};
       voq_count    <= '{default: 0};
+      voq_expected <= '0;
+      voq_queued   <= '0;
       outstanding  <= '{default: 0};
       ready_before <= '0;
       plane_beat   <= '{default: 0};
       plane_gap    <= '{default: BEATS};
+      plane_idle   <= '1;
+      plane_spaced <= '1;
       offer_valid  <= '0;
       since_reset  <= 0;
       packet_cells <= 0;
     end else begin
-      automatic logic [IBUF_CELLS-1:0] cells_next = cell_live;
-      automatic logic [IBUF_CELLS-1:0] descs_next = desc_live;
       automatic int stored_next[2] = bank_stored;
-      automatic int counts_next[NUM_VOQS] = voq_count;
-      automatic int outstanding_next[NUM_FLOWS] = outstanding;
 
       since_reset <= (since_reset < 16) ? since_reset + 1 : since_reset;
       ready_before <= m_voq_ready;
@@ -295,17 +342,16 @@ module lpps_ibuf_chk #(
         a_free_live :
         assert (cell_live[free_cell])
         else $error("lpps_ibuf: cell %0d freed while free", free_cell);
-        cells_next[free_cell] = 1'b0;
+        cell_live[free_cell] <= 1'b0;
         stored_next[free_cell[0]]--;
       end
       if (store_accept) begin
         a_alloc_free :
         assert (!cell_live[store_cell])
         else $error("lpps_ibuf: cell %0d allocated twice", store_cell);
-        cells_next[store_cell] = 1'b1;
+        cell_live[store_cell] <= 1'b1;
         stored_next[store_cell[0]]++;
       end
-      cell_live   <= cells_next;
       bank_stored <= stored_next;
 
       // A descriptor is live from its dispatch until its last cell left
@@ -313,15 +359,14 @@ module lpps_ibuf_chk #(
         a_desc_free_live :
         assert (desc_live[desc_free])
         else $error("lpps_ibuf: descriptor %0d freed while free", desc_free);
-        descs_next[desc_free] = 1'b0;
+        desc_live[desc_free] <= 1'b0;
       end
       if (m_disp_valid && m_disp_ready) begin
         a_desc_once :
         assert (!desc_live[m_disp_tag])
         else $error("lpps_ibuf: descriptor %0d dispatched while in use", m_disp_tag);
-        descs_next[m_disp_tag] = 1'b1;
+        desc_live[m_disp_tag] <= 1'b1;
       end
-      desc_live <= descs_next;
 
       // The dispatch result is two cycles after the handshake, with the same copy
       offer_valid    <= {offer_valid[0], m_disp_valid && m_disp_ready};
@@ -337,49 +382,53 @@ module lpps_ibuf_chk #(
                                  s_disp_class == offer_class[1])))
       else $error("lpps_ibuf: dispatch result does not match the copy dispatched two cycles before");
 
-      // VOQ cell counts follow appends and decisions
-      for (int voq = 0; voq < NUM_VOQS; voq++) begin
-        a_voq_count :
-        assert (32'(m_voq_cells[voq*CNT_W+:CNT_W]) == voq_count[voq])
-        else $error("lpps_ibuf: VOQ %0d shows %0d cells, %0d queued", voq,
-                    m_voq_cells[voq*CNT_W+:CNT_W], voq_count[voq]);
-        a_ready_queued :
-        assert (!m_voq_ready[voq] || voq_count[voq] != 0)
-        else $error("lpps_ibuf: VOQ %0d ready with no cell queued", voq);
+      // VOQ cell counts follow appends and decisions. The expected counts
+      // are kept packed like m_voq_cells, so a cycle costs one compare and
+      // only the VOQs with an event are touched.
+      if (m_voq_cells != voq_expected) begin
+        for (int voq = 0; voq < NUM_VOQS; voq++) begin
+          a_voq_count :
+          assert (m_voq_cells[voq*CNT_W+:CNT_W] == voq_expected[voq*CNT_W+:CNT_W])
+          else $error("lpps_ibuf: VOQ %0d shows %0d cells, %0d queued", voq,
+                      m_voq_cells[voq*CNT_W+:CNT_W], voq_count[voq]);
+        end
+      end
+      if ((m_voq_ready & ~voq_queued) != '0) begin
+        for (int voq = 0; voq < NUM_VOQS; voq++) begin
+          a_ready_queued :
+          assert (!m_voq_ready[voq] || voq_queued[voq])
+          else $error("lpps_ibuf: VOQ %0d ready with no cell queued", voq);
+        end
       end
       if (append_valid) begin
-        counts_next[(int'(append_plane) * NUM_PORTS + int'(append_dest)) * NUM_CLASSES +
-            int'(append_class)] += int'(append_len);
+        update_voq(append_voq());
       end
       for (int p = 0; p < NUM_PLANES; p++) begin
         if (s_sched_valid[p]) begin
-          counts_next[sched_voq(p)]--;
+          update_voq(sched_voq(p));
         end
       end
-      voq_count <= counts_next;
 
       // Outstanding credit requests per flow
-      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-        if (s_grant[flow]) begin
-          outstanding_next[flow]--;
+      if (s_grant != '0) begin
+        for (int flow = 0; flow < NUM_FLOWS; flow += 1) begin
+          if (s_grant[flow]) begin
+            update_flow(flow);
+          end
         end
       end
       if (m_req_valid) begin
-        outstanding_next[int'(m_req_dest) * NUM_CLASSES + int'(m_req_class)]++;
+        update_flow(int'(m_req_dest) * NUM_CLASSES + int'(m_req_class));
       end
-      for (int flow = 0; flow < NUM_FLOWS; flow++) begin
-        a_outstanding :
-        assert (outstanding_next[flow] >= 0 && outstanding_next[flow] <= REQ_DEPTH)
-        else $error("lpps_ibuf: flow %0d has %0d requests outstanding", flow, outstanding_next[flow]);
-      end
-      outstanding <= outstanding_next;
 
       // Beat position and decision spacing per plane
       for (int p = 0; p < NUM_PLANES; p++) begin
         if (m_plane_valid[p]) begin
           plane_beat[p] <= (plane_beat[p] + 1) % BEATS;
+          plane_idle[p] <= (plane_beat[p] + 1) % BEATS == 0;
         end
         plane_gap[p] <= s_sched_valid[p] ? 1 : ((plane_gap[p] < BEATS) ? plane_gap[p] + 1 : plane_gap[p]);
+        plane_spaced[p] <= !s_sched_valid[p] && plane_gap[p] >= BEATS - 1;
       end
     end
   end

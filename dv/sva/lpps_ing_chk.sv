@@ -80,12 +80,60 @@ module lpps_ing_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_axis_tvalid))
   else $error("lpps_ing: s_axis_tvalid is X");
 
+  // Stalled beats are copied only in a stall and compared against the bus,
+  // because a $stable on these 600-bit words keeps a copy of them every cycle
+  localparam int AXIS_BEAT_W = $bits({s_axis_tdata, s_axis_tkeep, s_axis_tlast, s_axis_tuser});
+  localparam int CELL_BEAT_W = $bits(
+      {
+        m_cell_data,
+        m_cell_first,
+        m_cell_last,
+        m_cell_dest,
+        m_cell_class,
+        m_cell_len,
+        m_cell_bcnt,
+        m_cell_err
+      }
+  );
+
+  logic [AXIS_BEAT_W-1:0] axis_beat_held;
+  logic [CELL_BEAT_W-1:0] cell_beat_held;
+  logic                   axis_beat_kept;
+  logic                   cell_beat_kept;
+
+  always_ff @(posedge clk) begin
+    if (s_axis_tvalid && !s_axis_tready) begin
+      axis_beat_held <= {s_axis_tdata, s_axis_tkeep, s_axis_tlast, s_axis_tuser};
+    end
+    if (m_cell_valid && !m_cell_ready) begin
+      cell_beat_held <= {
+        m_cell_data,
+        m_cell_first,
+        m_cell_last,
+        m_cell_dest,
+        m_cell_class,
+        m_cell_len,
+        m_cell_bcnt,
+        m_cell_err
+      };
+    end
+  end
+
+  assign axis_beat_kept = {s_axis_tdata, s_axis_tkeep, s_axis_tlast, s_axis_tuser} === axis_beat_held;
+  assign cell_beat_kept = {
+    m_cell_data,
+    m_cell_first,
+    m_cell_last,
+    m_cell_dest,
+    m_cell_class,
+    m_cell_len,
+    m_cell_bcnt,
+    m_cell_err
+  } === cell_beat_held;
+
   a_tvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid &&
-          $stable(
-      {s_axis_tdata, s_axis_tkeep, s_axis_tlast, s_axis_tuser}
-  ))
+      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && axis_beat_kept)
   else $error("lpps_ing: sender changed a beat that was not accepted");
 
   a_pause_low_in_reset :
@@ -103,10 +151,7 @@ module lpps_ing_chk #(
 
   a_cell_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cell_valid && !m_cell_ready |=> m_cell_valid && $stable(
-      {m_cell_data, m_cell_first,
-          m_cell_last, m_cell_dest, m_cell_class, m_cell_len, m_cell_bcnt, m_cell_err}
-  ))
+      m_cell_valid && !m_cell_ready |=> m_cell_valid && cell_beat_kept)
   else $error("lpps_ing: a cell changed while it waited for the input buffer");
 
   a_cell_dest_range :

@@ -40,19 +40,23 @@ module lpps_plane_chk #(
   typedef logic [`LPPS_HDR_W-1:0] hdr_t;
 
   // Shadow state built from the ports
-  int    input_target [   NP];
-  int    input_left   [   NP];
-  int    output_source[   NP];
-  int    output_left  [   NP];
-  int    take_source  [   NP] [$];
-  int    outstanding  [PAIRS];
-  int    returning    [PAIRS];
-  beat_t shadow_data  [PAIRS] [$];
-  hdr_t  shadow_hdr   [PAIRS] [$];
-  int    shadow_beats;
-  logic  data_error;
-  logic  hdr_error;
-  int    error_pair;
+  int                        input_target [   NP];
+  int                        input_left   [   NP];
+  int                        output_source[   NP];
+  int                        output_left  [   NP];
+  int                        take_source  [   NP] [$];
+  int                        outstanding  [PAIRS];
+  int                        returning    [PAIRS];
+  logic  [           NP-1:0] input_open;
+  logic  [           NP-1:0] output_open;
+  logic  [        PAIRS-1:0] pair_dirty;
+  logic  [CELLS_W*PAIRS-1:0] cells_seen;
+  beat_t                     shadow_data  [PAIRS] [$];
+  hdr_t                      shadow_hdr   [PAIRS] [$];
+  int                        shadow_beats;
+  logic                      data_error;
+  logic                      hdr_error;
+  int                        error_pair;
 
   function automatic int pair_cells(int pair);
     return int'(xpoint_cells[CELLS_W*pair+:CELLS_W]);
@@ -72,15 +76,101 @@ module lpps_plane_chk #(
     return column;
   endfunction
 
+  // Outputs with a credit returned in this cycle, and with more than one
+  function automatic logic [NP-1:0] credited(logic [PAIRS-1:0] credit);
+    for (int port = 0; port < NP; port++) credited[port] = column_credit(credit, port) != '0;
+  endfunction
+
+  function automatic logic [NP-1:0] credited_twice(logic [PAIRS-1:0] credit);
+    for (int port = 0; port < NP; port++)
+    credited_twice[port] = !$onehot0(column_credit(credit, port));
+  endfunction
+
+  // Inputs whose beat 0 names an output outside the plane
+  function automatic logic [NP-1:0] dest_outside(logic [NP*`LPPS_HDR_W-1:0] headers);
+    for (int port = 0; port < NP; port++) dest_outside[port] = header_dest(headers, port) >= NP;
+  endfunction
+
+  function automatic logic arrives(int pair);
+    return s_valid[pair/NP] && s_sop[pair/NP] && header_dest(s_hdr, pair / NP) == pair % NP;
+  endfunction
+
+  // Both counts of a pair move by every event of the cycle at once. A pair
+  // with several events gets the same update each time.
+  task automatic update_pair(int pair);
+    automatic int source = pair / NP;
+    automatic int target = pair % NP;
+    outstanding[pair] <= outstanding[pair] + int'(arrives(pair)) - int'(m_credit[pair]);
+    returning[pair] <= returning[pair] + int'(column_take[target*NP+source]) - int'(m_credit[pair]);
+    pair_dirty[pair] <= 1'b1;
+  endtask
+
   always_ff @(posedge clk) begin
     data_error <= 1'b0;
     hdr_error  <= 1'b0;
+    cells_seen <= xpoint_cells;
+    pair_dirty <= '0;
+
+    // Per-pair invariants, on the pairs whose counts or cells moved at the
+    // last edge. Reset and flush mark every pair.
+    if (rst_n && (pair_dirty != '0 || xpoint_cells !== cells_seen)) begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        if (pair_dirty[pair] ||
+            xpoint_cells[CELLS_W*pair+:CELLS_W] !== cells_seen[CELLS_W*pair+:CELLS_W]) begin
+          a_occupancy :
+          assert (pair_cells(pair) <= XP_CELLS)
+          else
+            $error(
+                "lpps_plane: crosspoint %0d holds %0d cells, above %0d",
+                pair,
+                pair_cells(
+                    pair
+                ),
+                XP_CELLS
+            );
+          a_credit_conservation :
+          assert (outstanding[pair] <= XP_CELLS && outstanding[pair] == pair_cells(
+              pair
+          ) + returning[pair])
+          else
+            $error(
+                "lpps_plane: crosspoint %0d credits not conserved (%0d out, %0d held, %0d back)",
+                pair,
+                outstanding[pair],
+                pair_cells(
+                    pair
+                ),
+                returning[pair]
+            );
+        end
+      end
+    end
+
+    if (rst_n && (s_valid & s_sop) != '0) begin
+      for (int port = 0; port < NP; port++) begin
+        if (s_valid[port] && s_sop[port] && header_dest(s_hdr, port) < NP) begin
+          a_write_not_full :
+          assert (pair_cells(port * NP + header_dest(s_hdr, port)) < XP_CELLS)
+          else
+            $error(
+                "lpps_plane: cell written into full crosspoint %0d",
+                port * NP + header_dest(
+                    s_hdr, port
+                )
+            );
+        end
+      end
+    end
+
     if (!rst_n || s_flush) begin
+      pair_dirty <= '1;
       for (int port = 0; port < NP; port++) begin
         input_target[port]  <= 0;
         input_left[port]    <= 0;
+        input_open[port]    <= 1'b0;
         output_source[port] <= 0;
         output_left[port]   <= 0;
+        output_open[port]   <= 1'b0;
         take_source[port].delete();
       end
       for (int pair = 0; pair < PAIRS; pair++) begin
@@ -101,11 +191,14 @@ module lpps_plane_chk #(
             target = header_dest(s_hdr, port);
             input_target[port] <= target;
             input_left[port]   <= 3;
+            input_open[port]   <= 1'b1;
             if (target < NP) begin
               shadow_hdr[port*NP+target].push_back(s_hdr[port*`LPPS_HDR_W+:`LPPS_HDR_W]);
+              update_pair(port * NP + target);
             end
           end else begin
             input_left[port] <= input_left[port] - 1;
+            input_open[port] <= input_left[port] > 1;
           end
           if (target < NP) begin
             shadow_data[port*NP+target].push_back(s_data[port*`LPPS_BEAT_W+:`LPPS_BEAT_W]);
@@ -115,19 +208,11 @@ module lpps_plane_chk #(
       end
 
       // Credits seen at the plane
-      for (int source = 0; source < NP; source++) begin
-        for (int target = 0; target < NP; target++) begin
-          automatic int pair = source * NP + target;
-          automatic int delta = 0;
-          if (s_valid[source] && s_sop[source] && header_dest(s_hdr, source) == target) begin
-            delta++;
+      if (m_credit != '0 || column_take != '0) begin
+        for (int pair = 0; pair < PAIRS; pair++) begin
+          if (m_credit[pair] || column_take[(pair%NP)*NP+pair/NP]) begin
+            update_pair(pair);
           end
-          if (m_credit[pair]) begin
-            delta--;
-          end
-          outstanding[pair] <= outstanding[pair] + delta;
-          returning[pair] <= returning[pair] + int'(column_take[target*NP+source]) -
-              int'(m_credit[pair]);
         end
       end
 
@@ -145,8 +230,10 @@ module lpps_plane_chk #(
             source = (take_source[port].size() > 0) ? take_source[port].pop_front() : -1;
             output_source[port] <= source;
             output_left[port]   <= 3;
+            output_open[port]   <= 1'b1;
           end else begin
             output_left[port] <= output_left[port] - 1;
+            output_open[port] <= output_left[port] > 1;
           end
           if (source >= 0) begin
             automatic int pair = source * NP + port;
@@ -179,9 +266,11 @@ module lpps_plane_chk #(
             end
           end
         end
-        for (int input_port = 0; input_port < NP; input_port++) begin
-          if (column_take[port*NP+input_port]) begin
-            take_source[port].push_back(input_port);
+        if (column_take[port*NP+:NP] != '0) begin
+          for (int input_port = 0; input_port < NP; input_port++) begin
+            if (column_take[port*NP+input_port]) begin
+              take_source[port].push_back(input_port);
+            end
           end
         end
       end
@@ -189,39 +278,6 @@ module lpps_plane_chk #(
       shadow_beats <= beats;
     end
   end
-
-  // Per-pair invariants, reduced to one bit each
-  logic [PAIRS-1:0] occupancy_ok;
-  logic [PAIRS-1:0] write_ok;
-  logic [PAIRS-1:0] conservation_ok;
-
-  always_comb begin
-    for (int pair = 0; pair < PAIRS; pair++) begin
-      automatic int source = pair / NP;
-      automatic int target = pair % NP;
-      automatic
-      logic
-      arrive = s_valid[source] && s_sop[source] && header_dest(
-          s_hdr, source
-      ) == target;
-      occupancy_ok[pair] = pair_cells(pair) <= XP_CELLS;
-      write_ok[pair] = !arrive || pair_cells(pair) < XP_CELLS;
-      conservation_ok[pair] = outstanding[pair] <= XP_CELLS &&
-          outstanding[pair] == pair_cells(pair) + returning[pair];
-    end
-  end
-
-  a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) &occupancy_ok)
-  else $error("lpps_plane: crosspoint occupancy above %0d cells (%b)", XP_CELLS, ~occupancy_ok);
-
-  a_write_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) &write_ok)
-  else $error("lpps_plane: cell written into a full crosspoint (%b)", ~write_ok);
-
-  a_credit_conservation :
-  assert property (@(posedge clk) disable iff (!rst_n) &conservation_ok)
-  else $error("lpps_plane: crosspoint credits not conserved (%b)", ~conservation_ok);
 
   a_cell_data :
   assert property (@(posedge clk) disable iff (!rst_n) !data_error)
@@ -231,12 +287,17 @@ module lpps_plane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !hdr_error)
   else $error("lpps_plane: header out of order or corrupted, crosspoint %0d", error_pair);
 
-  for (genvar port = 0; port < NP; port++) begin : g_ecc
-    a_late_beat_fatal :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        m_ecc_uncorr[port] && !m_sop[port] |-> m_ecc_fatal[port] && m_valid[port])
-    else $error("lpps_plane: output %0d double-bit error after beat 0 not fatal", port);
-  end
+  // Port checks over all ports at once, each a single assertion on a
+  // vector, so a wide plane does not start one thread per port. Only the
+  // checks that span cycles stay per port.
+  a_late_beat_fatal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_ecc_uncorr & ~m_sop & ~(m_ecc_fatal & m_valid)) == '0)
+  else
+    $error(
+        "lpps_plane: outputs %b double-bit error after beat 0 not fatal",
+        m_ecc_uncorr & ~m_sop & ~(m_ecc_fatal & m_valid)
+    );
 
   // A deep plane counts a beat that is entering as held
   a_empty :
@@ -245,23 +306,55 @@ module lpps_plane_chk #(
   else $error("lpps_plane: m_empty %b with %0d beats held", m_empty, shadow_beats);
 
   // Port framing
+  a_input_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_valid, s_sop}))
+  else $error("lpps_plane: input valid %b or sop %b is X", s_valid, s_sop);
+
+  a_input_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_valid & s_sop) != '0 |-> slot_phase == WRITE_FIRST)
+  else $error("lpps_plane: inputs %b beat 0 in phase %0d", s_valid & s_sop, slot_phase);
+
+  a_input_dest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_valid & s_sop) != '0 |-> (s_valid & s_sop & dest_outside(
+      s_hdr
+  )) == '0)
+  else
+    $error(
+        "lpps_plane: inputs %b have a cell for an output outside the plane",
+        s_valid & s_sop & dest_outside(
+            s_hdr
+        )
+    );
+
+  a_input_framed :
+  assert property (@(posedge clk) disable iff (!rst_n || s_flush)
+      (s_valid & ~s_sop & ~input_open) == '0)
+  else $error("lpps_plane: inputs %b beat outside a cell", s_valid & ~s_sop & ~input_open);
+
+  a_output_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_valid & m_sop) != '0 |-> slot_phase == OUTPUT_FIRST)
+  else $error("lpps_plane: outputs %b beat 0 in phase %0d", m_valid & m_sop, slot_phase);
+
+  a_output_framed :
+  assert property (@(posedge clk) disable iff (!rst_n || s_flush)
+      (m_valid & ~m_sop & ~output_open) == '0)
+  else $error("lpps_plane: outputs %b beat outside a cell", m_valid & ~m_sop & ~output_open);
+
+  a_credit_with_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) credited_twice(m_credit) == '0)
+  else $error("lpps_plane: outputs %b returned two credits at once", credited_twice(m_credit));
+
+  a_credit_at_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) credited(m_credit) == (m_valid & m_sop))
+  else
+    $error(
+        "lpps_plane: outputs %b credit not beside beat 0", credited(m_credit) ^ (m_valid & m_sop)
+    );
+
   for (genvar port = 0; port < NP; port++) begin : g_port
-    a_input_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_valid[port], s_sop[port]}))
-    else $error("lpps_plane: input %0d valid or sop is X", port);
-
-    a_input_phase :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        s_valid[port] && s_sop[port] |-> slot_phase == WRITE_FIRST)
-    else $error("lpps_plane: input %0d beat 0 in phase %0d", port, slot_phase);
-
-    a_input_dest :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        s_valid[port] && s_sop[port] |-> header_dest(
-        s_hdr, port
-    ) < NP)
-    else $error("lpps_plane: input %0d cell for output %0d", port, header_dest(s_hdr, port));
-
     // A receive lane of the die build that goes down cuts the cell it is
     // releasing; the die then flushes the plane within two slots
     a_input_group :
@@ -270,35 +363,10 @@ module lpps_plane_chk #(
         (##[0:7] s_flush))
     else $error("lpps_plane: input %0d cell shorter than four beats", port);
 
-    a_input_framed :
-    assert property (@(posedge clk) disable iff (!rst_n || s_flush)
-        s_valid[port] && !s_sop[port] |-> input_left[port] > 0)
-    else $error("lpps_plane: input %0d beat outside a cell", port);
-
-    a_output_phase :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        m_valid[port] && m_sop[port] |-> slot_phase == OUTPUT_FIRST)
-    else $error("lpps_plane: output %0d beat 0 in phase %0d", port, slot_phase);
-
     a_output_group :
     assert property (@(posedge clk) disable iff (!rst_n || s_flush)
         m_valid[port] && m_sop[port] |=> (m_valid[port] && !m_sop[port]) [* 3])
     else $error("lpps_plane: output %0d cell shorter than four beats", port);
-
-    a_output_framed :
-    assert property (@(posedge clk) disable iff (!rst_n || s_flush)
-        m_valid[port] && !m_sop[port] |-> output_left[port] > 0)
-    else $error("lpps_plane: output %0d beat outside a cell", port);
-
-    a_credit_with_cell :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(column_credit(m_credit, port)))
-    else $error("lpps_plane: output %0d returned two credits at once", port);
-
-    a_credit_at_sop :
-    assert property (@(posedge clk) disable iff (!rst_n) (column_credit(
-        m_credit, port
-    ) != '0) == (m_valid[port] && m_sop[port]))
-    else $error("lpps_plane: output %0d credit not beside beat 0", port);
   end
 
 endmodule

@@ -49,12 +49,24 @@ module lpps_reseq_chk #(
   localparam int SEQ_MOD = 1 << `LPPS_SEQ_W;
 
   // AXI4-Stream master
+  // A stalled beat is copied only in a stall and compared against the bus,
+  // because a $stable on the 600-bit beat keeps a copy of it every cycle
+  localparam int AXIS_BEAT_W = $bits({m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser});
+
+  logic [AXIS_BEAT_W-1:0] axis_beat_held;
+  logic                   axis_beat_kept;
+
+  always_ff @(posedge clk) begin
+    if (m_axis_tvalid && !m_axis_tready) begin
+      axis_beat_held <= {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser};
+    end
+  end
+
+  assign axis_beat_kept = {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser} === axis_beat_held;
+
   a_axis_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid &&
-      $stable(
-      {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser}
-  ))
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && axis_beat_kept)
   else $error("lpps_reseq: beat changed or withdrawn before it was taken");
 
   a_axis_known :
