@@ -404,6 +404,76 @@ The run is kept short in these ways:
 * A mutant row ends at its first kill, so its later tests are not run. A kill needs the testbench's own verdict and an exit of 0 or 1 from the simulator. A build error, a crash or a wall-clock time-out is no kill.
 * Top-level tests whose feature does not depend on the port count run in the 4-port layout build where a full-size test of the same feature stays in the list, and tests that ran past the length their figure needs run shorter. Both are listed below.
 
+Bound checker cost
+~~~~~~~~~~~~~~~~~~
+
+We profiled the checkers by running ``top_random_layout`` with one checker file of ``dv/sva/lpps_sva.f`` bound at a time, beside a run without checkers. Every run here is pinned to one core with ``taskset``. The simulator starts helper threads that burn CPU time on idle cores, so an unpinned run on a quiet machine reported about three times its wall time in CPU time, and the runner's CPU figures move with the load far more than the work does. Alone, the plane checker cost 1.7 s over the run without checkers, and every other file between 0 and 0.5 s, which is inside the spread of about 0.4 s between two runs of the same build. The cost is therefore spread over all the checkers and grows with the port count where a check loops over VOQs or crosspoints.
+
+On ``0c65394`` the checkers do the same checks with less work per cycle:
+
+* The plane checker updates the credit counts of a crosspoint only in a cycle with an arrival, a credit or a take for it, and checks occupancy and credit conservation only on crosspoints whose counts or cells moved at the last edge. Reset and flush mark every crosspoint, so each is checked once from its reset state. The single-cycle port checks are one assertion on a vector each, instead of one per port. Only the two cell-length checks, which span cycles, stay per port.
+* The input buffer checker keeps the expected VOQ counts packed like ``m_voq_cells`` and compares them in one step, and updates only the VOQs and flows with an event in the cycle. Its per-plane checks are vectors too, and it no longer copies its cell and descriptor maps (2,048 bits each in the full build) every cycle.
+* The ingress and resequencer checkers copy a stalled beat only in a stall, where ``$stable`` kept a 600-bit copy of the bus every cycle.
+* The CSR checker builds its die-only state and assertions in the die build alone (see the deliberate test bugs below).
+
+The plane checks that moved into its clocked block (``a_occupancy``, ``a_credit_conservation`` and ``a_write_not_full``) read their signals before the edge, as the assertions sampled them, and skip the cycles in which ``rst_n`` is low before the edge. They therefore run in the last cycle before a reset and not in the last reset cycle, which is one cycle off ``disable iff`` at either end of a reset.
+
+.. list-table:: CPU time of one test pinned to one core (s)
+   :header-rows: 1
+
+   * - Test
+     - With checkers on ``b58aad0``
+     - With checkers on ``0c65394``
+     - Without checkers
+   * - ``top_random_layout`` (4 ports, 29,040 cycles), four runs each
+     - 10.9 to 13.0
+     - 11.4 to 14.0
+     - 6.9 to 8.2
+   * - ``top_random_2`` (full build, 25,542 cycles)
+     - 94.9 and 104.8
+     - 79.8 and 78.4 beside those, 90.9 alone
+     - 36.6
+
+In the full build the checkers now cost 42 to 54 s of this run against 58 to 68 s before, about a quarter less, and each pair run side by side gave 15% to 25% less CPU time in all. In the 4-port build the change is smaller than the spread between runs. The plane checker alone went from 1.2 s to 0.7 s over the run without checkers there (four runs each), and the other changed checkers loop over far fewer entries at four ports. The checkers still take about half of the full-build run and a third to 40% of the 4-port run, and most of what is left is spread over the many small assertions of every unit. Taking ``disable iff`` out of every assertion, tried on a copy only, saved about 1 s of the 4-port run.
+
+``make lint`` also runs slang over the checkers, with the full and layout builds and both die tops, and fails on any slang warning. It found CSR checker assertions whose sequence could never match, because a build term was their antecedent. In the die build these were the two checks of the full build alone (``a_enable_is_plane_en`` and ``a_link_bits_top``, behind ``DIE_BUILD == 0``), and in the full build the four checks of the die build alone. Each group now sits in a generate branch of its own build, where it checks without that term.
+
+We checked that every changed checker still fires by planting one fault in a copy of ``rtl/`` (``dv/sva/plant.sh``, which copies ``rtl/`` to ``build/planted/NAME`` and replaces one line) and running one 4-port test on it.
+
+.. list-table:: Deliberate test bugs of the changed checkers
+   :header-rows: 1
+
+   * - Checker
+     - Planted fault
+     - Test
+     - First message of the checkers
+   * - ``lpps_csr_chk``, ``a_enable_is_plane_en``
+     - ``lpps_csr.v``: outside the die build, plane 0 left out of the effective enables
+     - ``top_random_layout``
+     - ``lpps_csr: plane enables differ from PLANE_EN outside the die build``
+   * - ``lpps_csr_chk``, ``a_link_bits_top``
+     - ``lpps_csr_errlog.v``: the LINK_DOWN bit set in the interrupt status on every update
+     - ``top_random_layout``
+     - ``lpps_csr: link interrupt bits set outside the die build``
+   * - ``lpps_ibuf_chk``, ``a_voq_count``
+     - ``lpps_ibuf_voq.v``: the low bit of VOQ 1's count inverted on ``m_voq_cells``
+     - ``top_random_layout``
+     - ``lpps_ibuf: VOQ 1 shows 1 cells, 0 queued``
+   * - ``lpps_plane_chk``, ``a_credit_conservation``
+     - ``lpps_xpoint.v``: a crosspoint that holds two cells reports one
+     - ``top_random_layout``
+     - ``lpps_plane: crosspoint 10 credits not conserved (2 out, 1 held, 0 back)``
+   * - ``lpps_ing_chk``, ``a_cell_held``
+     - ``lpps_ing.v``: ``m_cell_err`` inverted while ``m_cell_ready`` is low
+     - ``ing_random_layout``
+     - ``lpps_ing: a cell changed while it waited for the input buffer``
+   * - ``lpps_reseq_chk``, ``a_axis_hold``
+     - ``lpps_reseq_out.v``: bit 0 of ``m_axis_tdata`` inverted while ``m_axis_tready`` is low
+     - ``top_random_layout``
+     - ``lpps_reseq: beat changed or withdrawn before it was taken``
+
+The ingress fault needs a stalled cell stream, which the top-level tests never produce, so it runs in the ingress unit test of the 4-port build, which stalls ``m_cell_ready`` at random. In the resequencer case the testbench's own hold check at ``m_axis`` reports in the same cycle.
+
 Tests moved to the layout build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -630,6 +700,8 @@ On ``a962800``, the first merge of the endpoints, the testbench failed four test
 The testbench keeps its own count of the frame each receiver is collecting, from the lane rules: flits counted from the first one with ``valid`` high and the PHY up, a gap restarting the count, and, while the lane is not up, one flit skipped after two frames in a row with a bad CRC, as the architecture's frame-boundary hunt does. A receiver whose lane was not up in the cycle before has flushed its alignment FIFO, so between cells its ``m_empty`` must be high exactly when that count has no part of a cell frame. Before this check, ``m_empty`` was checked only on up lanes, and two faults of the mutant table that hold it low for one cycle on a lane that is not up went unseen (M45 and M48 below).
 
 Sixteen mutants of the link endpoints were drawn for these tests with ``dv/mutants/draw.py`` (M42 to M58, M56 left out because it does not build), with ``link_pair_ecc`` named beside them because this testbench cannot reach the replay buffer. Fourteen are killed by the link tests and two (M42 and M55) are proved equivalent with ``dv/mutants/equiv.sh``. M45 keeps a leaving cell in the alignment FIFO's count on a flush only in the cycle it pops, so after the cell is out the count stands at 1 for a cycle, and ``link_force_down_last_cell`` sees ``m_empty`` low there in each of its six downs during the cell. M48 sets the receiver's cell flag after a skipped flit of the hunt, and ``link_replay_limit``, whose lane hunts while every frame is hit, sees ``m_empty`` low with no cell frame collected. M42 resets ``poison_reg`` to 1, which flit 0 of every frame overwrites before flit 3 reads it, and M55 widens a zero field in the CRC expression of flit 3, whose extra bits fall above the 40-bit output register. ``dv/mutants/README.rst`` describes their proof.
+
+The testbench binds the link checkers of ``dv/sva/lpps_link_chk.sv`` and the RAM checker (``dv/unit/link/tb.f`` reads ``dv/sva/lpps_link_sva.f``). With them all 38 link tests pass on ``2ca2514``, so no checker fires on the endpoints in any of these cases. The link rows of ``make mutants UNITS=lpps_link`` with the checkers bound gave 14 killed and 2 proved equivalent, as before. In three of the killed rows a checker fired as well: ``a_outstanding_bound`` in M52 (255 frames outstanding, reported before the testbench's own checks), ``a_whole_frames`` in M46 and the receiver's ``a_cell_beats`` in M54.
 
 The testbench leaves some things out. It cannot reach the replay buffer's memory, so it checks only that no ECC error is reported; ``link_pair_ecc`` injects one. It has one lane pair per die, so ``s_force_down`` stands in for another lane of the plane going down. It checks ``m_room`` only against the lane state and through full-rate traffic, not against the count of decided cells, and the take counts are random values, not counts of a plane. The dies, their registers and the schedulers around the endpoints are not part of it.
 
