@@ -434,7 +434,7 @@ The plane checks that moved into its clocked block (``a_occupancy``, ``a_credit_
      - 79.8 and 78.4 beside those, 90.9 alone
      - 36.6
 
-In the full build the checkers now cost 42 to 54 s of this run against 58 to 68 s before, about a quarter less, and each pair run side by side gave 15% to 25% less CPU time in all. In the 4-port build the change is smaller than the spread between runs. The plane checker alone went from 1.2 s to 0.7 s over the run without checkers there (four runs each), and the other changed checkers loop over far fewer entries at four ports. The checkers still take about half of the full-build run and a third to 40% of the 4-port run, and most of what is left is spread over the many small assertions of every unit. Taking ``disable iff`` out of every assertion, tried on a copy only, saved about 1 s of the 4-port run.
+In the full build the checkers now cost 42 to 54 s of this run against 58 to 68 s before, about a quarter less, and each pair run side by side gave 15% to 25% less CPU time in all. In the 4-port build the change is smaller than the spread between runs. The plane checker alone went from 1.2 s to 0.7 s over the run without checkers there (four runs each), and the other changed checkers loop over far fewer entries at four ports. The checkers still take about half of the full-build run and a third to 40% of the 4-port run, and most of what is left is spread over the many small assertions of every unit. Taking ``disable iff`` out of every assertion, tried on a copy only, saved about 1 s of the 4-port run, although 764 assertions then fired in reset, so the reset terms are not where the rest of the cost lies.
 
 ``make lint`` also runs slang over the checkers, with the full and layout builds and both die tops, and fails on any slang warning. It found CSR checker assertions whose sequence could never match, because a build term was their antecedent. In the die build these were the two checks of the full build alone (``a_enable_is_plane_en`` and ``a_link_bits_top``, behind ``DIE_BUILD == 0``), and in the full build the four checks of the die build alone. Each group now sits in a generate branch of its own build, where it checks without that term.
 
