@@ -26,7 +26,13 @@ LINK_TOPS   := lpps_link_tx lpps_link_rx
 # Two lint jobs at a time, because a full-size 16-port build takes about 3 GB in Verilator.
 # A full-size 32-port build takes far more (doc/implementation.rst, Elaboration checks).
 LINT_PARALLEL ?= 2
-LINT_JOBS   := $(foreach f,$(BUILDS),$(f):lpps_top) $(foreach t,$(LINK_TOPS),$(LINK_BUILD):$(t)) $(DIE_BUILDS)
+# Verilator takes more memory on a full-size 32-port build than the machine
+# has (doc/implementation.rst, Elaboration checks), so make lint reads those
+# builds in slang alone and make lint-32-full runs Verilator on them one at a
+# time, outside CI.
+BUILDS_32_FULL := rtl/lpps_32.f rtl/lpps_32_nomcast.f rtl/lpps_32_nodrain.f rtl/lpps_32_noflowstats.f
+LINT_JOBS   := $(foreach f,$(filter-out $(BUILDS_32_FULL),$(BUILDS)),$(f):lpps_top) \
+               $(foreach t,$(LINK_TOPS),$(LINK_BUILD):$(t)) $(DIE_BUILDS)
 
 # Every RTL and testbench source must be as Verible formats it
 FORMAT_FILES = $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v rtl/lib/macros/*.v dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh dv/*/*/*.v)
@@ -47,6 +53,23 @@ lint:
 	  f=$${job%%:*}; top=$${job##*:}; name=$$(basename $$f .f)-$$top; \
 	  if [ "$$(cat build/lint/$$name.status 2>/dev/null)" = clean ]; then echo "lint: $$name clean"; \
 	  else echo "lint: $$name FAILED"; cat build/lint/$$name.log; status=1; fi; \
+	done; \
+	for f in $(BUILDS_32_FULL); do \
+	  name=$$(basename $$f .f)-lpps_top; \
+	  if slang --top lpps_top -q -f $$f >build/lint/$$name.log 2>&1; then echo "lint: $$name clean in slang"; \
+	  else echo "lint: $$name FAILED in slang"; cat build/lint/$$name.log; status=1; fi; \
+	done; \
+	exit $$status
+
+.PHONY: lint-32-full
+
+lint-32-full:
+	@mkdir -p build/lint; status=0; \
+	for f in $(BUILDS_32_FULL); do \
+	  name=$$(basename $$f .f)-lpps_top; \
+	  if verilator --lint-only -Wall --top-module lpps_top $(LINT_WAIVE) -f $$f >build/lint/$$name-verilator.log 2>&1; \
+	  then echo "lint: $$name clean in Verilator"; \
+	  else echo "lint: $$name FAILED in Verilator"; tail -20 build/lint/$$name-verilator.log; status=1; fi; \
 	done; \
 	exit $$status
 
