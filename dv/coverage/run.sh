@@ -12,15 +12,16 @@ for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "coverage: missing tool $tool"; exit 1; }
 done
 
-# A line of the coverage list is either a test name of dv/tests.list or a
-# test line of its own in the same format
+# Every name of the coverage list must be a per-landing test of dv/tests.list,
+# so that coverage measures what CI runs on each landing
 selected=$outdir/selected.txt
 grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name rest; do
   if [ -n "$rest" ]; then
-    echo "$name $rest"
-  else
-    grep -E "^\S+\s+$name\s" dv/tests.list | cut -d' ' -f2- | grep . || { echo "coverage: $name is not in dv/tests.list" >&2; exit 1; }
+    echo "coverage: $list gives $name a test line of its own; name a landing test of dv/tests.list" >&2
+    exit 1
   fi
+  grep -E "^landing\s+$name\s" dv/tests.list | cut -d' ' -f2- | grep . \
+    || { echo "coverage: $name is not a landing test of dv/tests.list" >&2; exit 1; }
 done >"$selected" || exit 1
 
 build_key() {
@@ -31,8 +32,15 @@ export -f build_key
 # Modules are kept apart (-fno-inline) so that a unit repeated per port is
 # compiled once, and wires are not substituted into their readers (-fno-gate),
 # which otherwise copies every SECDED syndrome tree into each corrected bit.
-# Short unroll limits keep the testbench's per-bit loops as loops. With these
-# the top-level C++ shrinks from 124 MB to about 44 MB.
+# Short unroll limits keep the testbench's per-bit loops as loops.
+# The C++ is split into files and functions of bounded size. Without the split
+# the die-level build was compiled as one 97 MB file, which took about 20
+# CPU minutes in the compiler alone.
+split=${COVERAGE_SPLIT:-20000}
+split_cfuncs=${COVERAGE_SPLIT_CFUNCS:-2000}
+opt=${COVERAGE_OPT:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0}
+export split split_cfuncs opt
+
 build_one() {
   local top=$1 lists=$2
   local key dir args=() start
@@ -40,16 +48,18 @@ build_one() {
   dir=build/coverage/obj/$key
   IFS=',' read -r -a flist <<<"$lists"
   for f in "${flist[@]}"; do args+=(-f "$f"); done
-  start=$(date +%s)
   build_threads=1
   [[ $lists == *dv/top/* ]] && build_threads=2
-  if verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
+  if /usr/bin/time -f '%e %U %S' -o "build/coverage/logs/build_$key.time" \
+    verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
       -Wno-fatal -Wno-lint -Wno-style --x-assign fast --x-initial unique \
       -fno-inline -fno-gate --unroll-count 4 --unroll-stmts 64 \
+      --output-split "$split" --output-split-cfuncs "$split_cfuncs" \
       --top-module "$top" dv/coverage/coverage.vlt "${args[@]}" dv/coverage/lpps_cover_points.sv \
-      -Mdir "$dir" -o sim --build-jobs "$build_threads" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+      -Mdir "$dir" -o sim --build-jobs "$build_threads" -MAKEFLAGS "$opt" \
       >"build/coverage/logs/build_$key.log" 2>&1; then
-    echo "built $key in $(($(date +%s) - start)) s"
+    awk -v k="$key" '{ printf "built %s in %.0f s, %.1f CPU minutes\n", k, $1, ($2 + $3) / 60 }' \
+      "build/coverage/logs/build_$key.time"
   else
     echo "BUILD FAILED $key (log: build/coverage/logs/build_$key.log)"
   fi
