@@ -1,7 +1,7 @@
 Lifford-PPS verification
 ========================
 
-The core is verified in simulation against a transaction-level reference model (``dv/top``), with unit testbenches for the hardest units (``dv/unit``) and bound checkers that carry the invariants of every unit (``dv/sva``). ``make test`` runs all of them in the simulator. On top of that, ``make formal`` proves the three properties that random simulation is least likely to break on its own: the dispatcher bound, the resequencer order and the crosspoint credit loop. Each proved property is also a concurrent assertion in a bound checker, so the same rule is checked at full size in every simulation that instantiates the unit.
+The core is verified in simulation against a transaction-level reference model (``dv/top``), with unit testbenches for the hardest units (``dv/unit``) and bound checkers that carry the invariants of every unit (``dv/sva``). ``make test`` runs the per-landing tier of them in the simulator and ``make regress`` all of them (CI run, Test tiers). On top of that, ``make formal`` proves the three properties that random simulation is least likely to break on its own: the dispatcher bound, the resequencer order and the crosspoint credit loop. Each proved property is also a concurrent assertion in a bound checker, so the same rule is checked at full size in every simulation that instantiates the unit.
 
 Formal proofs
 -------------
@@ -220,18 +220,21 @@ Verilator inlines every module by default, which for the top level gave 124 MB o
 * ``-fno-gate`` stops Verilator from copying a wire's expression into each reader. Without it every SECDED syndrome tree is copied into each of the 512 corrected data bits.
 * ``--unroll-count 4 --unroll-stmts 64`` keeps the per-bit loops of the testbench's memory taps as loops.
 
-Verilator warns that ``-fno-gate`` may cause ordering problems. The top-level, dispatcher, input buffer, egress and library tests listed below pass with it. ``--x-assign fast`` replaces the random values for X assignments, and ``--x-initial unique`` stays, so that ``+verilator+rand+reset+2`` can start registers at random values. The C++ is compiled with ``-O1`` for the model and ``-O0`` for the rest.
+Verilator warns that ``-fno-gate`` may cause ordering problems. The top-level, dispatcher, input buffer, egress and library tests listed below pass with it. ``--x-assign fast`` replaces the random values for X assignments, and ``--x-initial unique`` stays, so that ``+verilator+rand+reset+2`` can start registers at random values. The C++ is compiled with ``-O1`` for the model and ``-O0`` for the rest (``COVERAGE_OPT``).
+
+Verilator's makefile compiles every C++ file of a build as one translation unit unless the output is split or the build has several jobs. For the die-level testbench that was one 97 MB unit, about 20 CPU minutes in the compiler. ``dv/coverage/run.sh`` therefore splits the output into files of at most 20,000 statements and functions of at most 2,000 (``--output-split`` and ``--output-split-cfuncs``, or ``COVERAGE_SPLIT`` and ``COVERAGE_SPLIT_CFUNCS``), which also lets the compiler work on each file alone. The figures are under CI cost.
 
 The short unroll limits leave the loops over flows and ports rolled, and Verilator 5.052 gets one kind of non-blocking assignment wrong in a rolled loop. When the loop assigns single bits of a vector with non-blocking assignments, and another process also assigns that vector with a non-blocking assignment, only the bit of the last iteration is written. A testbench built for coverage should therefore build such a vector with blocking assignments and drive it in one assignment. The input buffer testbench does this for its 64 grant inputs, which its initial block also clears. Driven bit by bit, only flow 63 was granted in Verilator, and ``ibuf_random``, ``ibuf_busy`` and ``ibuf_ecc`` stalled at their watchdog while they passed in the simulator.
 
 Tests under coverage
 ~~~~~~~~~~~~~~~~~~~~
 
-The top-level tests run in the 4-port layout build (``rtl/lpps_layout.f``). Its front end takes about a minute, while the full build's front end ran past seven minutes before we stopped it. Each test has the seed of its full-build line in ``dv/tests.list``, or of the layout line where there is one. These top-level tests are not in the list:
+Every entry of ``dv/coverage/tests.list`` names a per-landing test of ``dv/tests.list``, and ``dv/coverage/run.sh`` stops on any other entry, so coverage measures what CI runs on every landing. The top-level tests run in the 4-port layout build (``rtl/lpps_layout.f``). Its front end takes about a minute, while the full build's front end ran past seven minutes before we stopped it. The layout lines of ``dv/tests.list`` that the coverage list names have the seeds of their full-build lines. These top-level tests are not in the list:
 
 * ``top_ecc_fatal``, ``top_starvation`` and ``top_admission`` expect the full build's sizes, so they fail in the layout build (no macro holds the ingress cell links, a class 2 packet is dropped, and the other outputs run below 99%). ``top_interrupts_layout`` raises FATAL from the ingress VOQ links instead.
 * ``top_random_init`` fails at once, because ``+verilator+rand+reset+2`` starts the checkers and the testbench at random values too, while the simulator starts only the core's registers at random.
 * ``top_drain_stability``, ``top_drain_uniform``, ``top_drain_bursty`` and the performance runs measure throughput over tens of thousands of cycles, which coverage does not need. The drain and return of a plane are reached by ``top_plane_drain`` and ``top_drain_mid_cell``.
+* ``top_reset_layout`` and ``top_max_mix_layout`` were in the list while it could hold test lines of its own. Both fail in the simulator (``dv/known_failures.list``), so they are regression-tier lines and have left the list. The whole list has not been run since, so whether a line or cover point depended on them is not known.
 
 The register block testbench (``dv/unit/csr``) is not used either. It drives everything from tasks of its module, which Verilator inlines at every call, giving one 32 MB C++ function. Verilator refuses ``no_inline`` for tasks. The register block is measured through the top-level tests instead.
 
@@ -245,7 +248,7 @@ The die build adds one build of the die-level testbench (``dv/die``) in the 4-po
 
 ``die_registers`` counted two downs on the port die for one PHY down of lane 1 of plane 3, where the test expects one, in a Verilator build of the testbench before its PHY models had random generators of their own. Built from the current testbench it passes in Verilator too.
 
-The die-level build is the costliest of the list (see Results). Verilator writes it as one 97 MB C++ file group, because ``dv/coverage/run.sh`` builds it with one job.
+The die-level build is the costliest of the list (see Results and CI cost).
 
 Exclusions
 ~~~~~~~~~~
@@ -388,11 +391,913 @@ The rows of the link registers are killed by the register block's die tests (``c
 CI run
 ------
 
-``.ci/run`` runs ``make test`` in front and the other checks beside it at a lower priority, so the checks take the cores that the tests leave idle. CI must end within 120 minutes on a machine with two cores. We aim at 90 minutes of wall time there (``taskset -c 0,1``, so that ``nproc`` gives 2), and at 30 minutes of wall time and 150 minutes of CPU time on eight cores. Two cores give at most 180 CPU minutes in 90 minutes, less the tail in which the last long test runs alone, so the CPU time is the figure that decides both.
+``.ci/run`` runs ``make test`` in front and the other checks beside it at a lower priority, so the checks take the cores that the tests leave idle. On a fresh clone with an empty HOME, the whole run must end within 30 minutes of wall time and 150 CPU minutes on an 8-core machine, and within 100 minutes of wall time when pinned to two cores (``taskset -c 0,1``). Machines of one kind differ by a factor of 1.5 to 2, and the 32-port build will add tests, so we aim the whole per-landing run at about 100 CPU minutes. Two cores give at most 200 CPU minutes in 100 minutes, less the tail in which the last long test runs alone, so the CPU time is the figure that decides both limits.
 
-What each part costs, and the CI runs that all this starts from, are in the README (CI cost, and the known issues).
+The last whole run, ``.ci/run`` on a fresh clone of ``674348c`` with an empty HOME on an 8-core machine, passed in 83 minutes 40 seconds of wall time and 423.1 minutes of CPU time. Every test was per-landing then. Its last test ended after 45 minutes, coverage after 61 and the mutants after 64, and the netlist test, lint, elab and formal then ran one after another to the end, because they were queued behind coverage and the mutants in one ``make -k``. ``.ci/run`` therefore starts them in a second ``make -k`` when the tests end, with four lint builds at a time (``LINT_PARALLEL``), since the memory that the tests held is free by then. The two-core run was not made.
 
-The last whole run, ``.ci/run`` on a fresh clone of ``674348c`` with an empty HOME on an 8-core machine, passed in 83 minutes 40 seconds of wall time and 423.1 minutes of CPU time. Its last test ended after 45 minutes, coverage after 61 and the mutants after 64, and the netlist test, lint, elab and formal then ran one after another to the end, because they were queued behind coverage and the mutants in one ``make -k``. ``.ci/run`` therefore starts them in a second ``make -k`` when the tests end, with four lint builds at a time (``LINT_PARALLEL``), since the memory that the tests held is free by then. The two-core run was not made, because at this CPU time it cannot end within 90 minutes.
+Test tiers
+~~~~~~~~~~
+
+Every line of ``dv/tests.list`` begins with its tier, ``landing`` or ``regress``. ``make test`` runs the per-landing tier, which CI runs on every landing, and ``make regress`` runs both tiers, each test at the size and length of its line. Both end with a ``N passed, N failed`` line, and a line without a tier fails the run. ``TESTS`` picks tests by name within the tier.
+
+The per-landing tier holds at least one test of every feature, use case, corner case, reset case and design review finding (``doc/design_review.rst``), at some build size. A full-size top-level test is in the regression tier only where a test in the 4-port layout build, or a shorter run, keeps its feature in the per-landing tier, and the table below names that test for each one. No test left the list or lost a check.
+
+These top-level tests stay at 16 ports in the per-landing tier:
+
+* ``top_random_2`` (random traffic with errors and backpressure), ``top_random_init`` (random start state) and ``die_random_full`` (the die build with frame errors),
+* ``top_isolation``, because use case 3 names its 20,000 cycles of pause and a run of 8,000 cycles fails (``top_isolation_short``),
+* ``top_pause_headroom`` and ``top_reset``, which fail in the layout build,
+* ``top_link_cells``, which names output 5,
+* ``top_latency``, ``top_smoke`` and ``top_registers``, which take seconds.
+
+The three reduced builds run at the layout size (``rtl/lpps_layout_nomcast.f``, ``rtl/lpps_layout_nodrain.f`` and ``rtl/lpps_layout_noflowstats.f``), each with a random test and the register test. ``make lint`` still lints them at full size.
+
+We ran every new per-landing line in the simulator before giving it its tier. Each one passed, and its figures show that its check is reached at four ports. For example ``top_xoff_window_layout`` still lets seven packets start after the rise of ``m_xoff``, and ``top_mcast_rewrite_layout`` rewrites its group 51 times while one of its packets arrives. Seven new lines failed. They stay in the list, in the regression tier, and each is in ``dv/known_failures.list`` with the figures that failed:
+
+* ``top_max_mix_layout`` sends from input 4, which the layout build does not have.
+* ``top_isolation_layout``, ``top_plane_balance_layout``, ``top_perf_bursty_layout`` and ``top_pause_headroom_layout`` miss throughput figures that assume the full build's buffers. The layout build's limit for one class of ``LMAX`` copies is in ``doc/interface.rst``.
+* ``top_reset_layout`` fails with ``the packet offered in the first cycle after reset was not taken normally`` (seed 4), as it did when it was first tried. This has not been looked into, and it may be a fault of the layout build rather than of the test.
+* ``top_isolation_short`` is use case 3 with 8,000 cycles of pause.
+
+The tier of each test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Tier
+     - Build
+     - Cycles, load
+     - Covers
+     - Per-landing test of the feature
+   * - ``top_perf_bursty``
+     - regress
+     - ``lpps.f``
+     - 80000, load 0.95
+     - use case 1, bursty mix at 95%
+     - ``top_perf_uniform_layout``
+   * - ``top_perf_unbalanced``
+     - regress
+     - ``lpps.f``
+     - 40000, load 0.9
+     - use case 2, unbalanced w = 0.5 at 90%
+     - ``top_perf_unbalanced_layout``
+   * - ``top_perf_uniform``
+     - regress
+     - ``lpps.f``
+     - 20000, load 0.95
+     - use case 1, uniform single cells at 95%
+     - ``top_perf_uniform_layout``
+   * - ``top_perf_diagonal``
+     - regress
+     - ``lpps.f``
+     - 20000, load 0.9
+     - use case 2, diagonal at 90%
+     - ``top_perf_diagonal_layout``
+   * - ``top_perf_logdiag``
+     - regress
+     - ``lpps.f``
+     - 20000, load 0.9
+     - use case 2, log-diagonal at 90%
+     - ``top_perf_logdiag_layout``
+   * - ``top_smoke``
+     - landing
+     - ``lpps.f``
+     - 
+     - one single-cell packet from input 0 to output 1
+     - 
+   * - ``top_lengths``
+     - regress
+     - ``lpps.f``
+     - 
+     - every length from 1 to LMAX with every last-beat byte count
+     - ``top_lengths_layout``
+   * - ``top_random_1_layout``
+     - regress
+     - ``lpps_layout.f``
+     - 20000, load 0.5
+     - random traffic with multicast, length errors, malformed headers and backpressure
+     - ``top_random_layout``
+   * - ``top_random_2``
+     - landing
+     - ``lpps.f``
+     - 20000, load 0.6
+     - random traffic with multicast, length errors, malformed headers and backpressure
+     - 
+   * - ``top_random_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 20000, load 0.6
+     - random traffic with multicast, length errors, malformed headers and backpressure
+     - 
+   * - ``top_reset``
+     - landing
+     - ``lpps.f``
+     - 
+     - reset under traffic, APB read and ingress beat in the first cycle after it (DR-11)
+     - 
+   * - ``top_random_init``
+     - landing
+     - ``lpps.f``
+     - 5000, load 0.5
+     - random traffic from a random start state
+     - 
+   * - ``top_back_to_back``
+     - regress
+     - ``lpps.f``
+     - 
+     - back-to-back single cells of one flow, then a full-rate permutation
+     - ``top_back_to_back_layout``
+   * - ``top_max_mix``
+     - regress
+     - ``lpps.f``
+     - 
+     - offset written to LMAX and an LMAX copy taking it to 0 (DR-6)
+     - ``disp_directed``
+   * - ``top_seq_wrap``
+     - regress
+     - ``lpps.f``
+     - 
+     - sequence number wrap at dispatcher and egress
+     - ``top_seq_wrap_layout``
+   * - ``top_latency``
+     - landing
+     - ``lpps.f``
+     - 
+     - unloaded latency against 48 cycles (use case 5)
+     - 
+   * - ``top_errors``
+     - regress
+     - ``lpps.f``
+     - 
+     - short, long and malformed packets, counters and irq
+     - ``top_errors_layout``, ``top_random_2``
+   * - ``top_admission``
+     - regress
+     - ``lpps.f``
+     - 20000, load 0.5
+     - per-(output, class) dynamic thresholds and lossy drop (DR-3)
+     - ``top_isolation``, ``ing_random``, ``top_random_2``
+   * - ``top_pause_headroom``
+     - landing
+     - ``lpps.f``
+     - 5000
+     - pause headroom of a lossless class (R2-2)
+     - 
+   * - ``top_pool_move``
+     - regress
+     - ``lpps.f``
+     - 
+     - egress cap and minimum moves under a stopped output (R2-1)
+     - ``top_pool_move_layout``, ``ecred_poolmove``
+   * - ``top_plane_balance``
+     - regress
+     - ``lpps.f``
+     - 6000
+     - LMAX packets from every input to one output (R2-3, R3-1)
+     - ``ecred_balance``, ``ecred_balance_layout``
+   * - ``top_class_shares``
+     - regress
+     - ``lpps.f``
+     - 10000
+     - egress class shares 3:1 from separate inputs (R2-4)
+     - ``top_class_shares_layout``, ``ecred_shares``
+   * - ``top_isolation``
+     - landing
+     - ``lpps.f``
+     - 20000
+     - class isolation under pause for 20,000 cycles (use case 3, DR-3, DR-12, R3-5)
+     - 
+   * - ``top_registers``
+     - landing
+     - ``lpps.f``
+     - 
+     - reset values, strobes, refused writes, address map, flow statistics
+     - 
+   * - ``top_plane_drain``
+     - regress
+     - ``lpps.f``
+     - load 0.7
+     - plane 2 drained and enabled again under load (use case 4, DR-9)
+     - ``top_plane_drain_layout``
+   * - ``top_multicast_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - multicast groups of one, two, four and every output
+     - 
+   * - ``top_random_nomcast``
+     - regress
+     - ``lpps_nomcast.f``
+     - 10000, load 0.5
+     - random traffic with multicast, length errors, malformed headers and backpressure
+     - ``top_random_nomcast_layout``
+   * - ``top_registers_nomcast``
+     - regress
+     - ``lpps_nomcast.f``
+     - 
+     - reset values, strobes, refused writes, address map, flow statistics
+     - ``top_registers_nomcast_layout``
+   * - ``top_random_nodrain``
+     - regress
+     - ``lpps_nodrain.f``
+     - 10000, load 0.5
+     - random traffic with multicast, length errors, malformed headers and backpressure
+     - ``top_random_nodrain_layout``
+   * - ``top_registers_nodrain``
+     - regress
+     - ``lpps_nodrain.f``
+     - 
+     - reset values, strobes, refused writes, address map, flow statistics
+     - ``top_registers_nodrain_layout``
+   * - ``top_random_noflowstats``
+     - regress
+     - ``lpps_noflowstats.f``
+     - 10000, load 0.5
+     - random traffic with multicast, length errors, malformed headers and backpressure
+     - ``top_random_noflowstats_layout``
+   * - ``top_registers_noflowstats``
+     - regress
+     - ``lpps_noflowstats.f``
+     - 
+     - reset values, strobes, refused writes, address map, flow statistics
+     - ``top_registers_noflowstats_layout``
+   * - ``top_ecc_corrected``
+     - regress
+     - ``lpps.f``
+     - load 0.5
+     - single-bit errors in every macro of the build (DR-7)
+     - ``top_ecc_corrected_layout``, ``ibuf_ecc``, ``egress_ecc_tables``
+   * - ``top_ecc_corrected_layout``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.5
+     - single-bit errors in every macro of the build (DR-7)
+     - 
+   * - ``top_ecc_uncorrectable``
+     - regress
+     - ``lpps.f``
+     - load 0.5
+     - double-bit errors in first and later cells (DR-7)
+     - ``top_ecc_uncorrectable_layout``
+   * - ``top_ecc_uncorrectable_layout``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.5
+     - double-bit errors in first and later cells (DR-7)
+     - 
+   * - ``top_ecc_fatal``
+     - regress
+     - ``lpps.f``
+     - load 0.8
+     - double-bit errors in the input cell and VOQ links, FATAL and reset (DR-7)
+     - ``top_interrupts_layout``, ``ibuf_ecc``
+   * - ``top_ecc_packet_links``
+     - regress
+     - ``lpps.f``
+     - load 0.8
+     - single and double errors in the resequencer packet links (DR-7)
+     - ``top_ecc_packet_links_layout``
+   * - ``top_drain_stability``
+     - regress
+     - ``lpps.f``
+     - 8000, load 0.7
+     - throughput and VOQ windows on three planes after a drain (use case 4)
+     - ``die_drain``, ``top_drain_mid_cell_layout``
+   * - ``top_drain_uniform``
+     - regress
+     - ``lpps.f``
+     - 20000, load 0.7
+     - plane 2 drained and returned, uniform lengths (use case 4)
+     - ``die_drain``
+   * - ``top_drain_bursty``
+     - regress
+     - ``lpps.f``
+     - 20000, load 0.7
+     - plane 2 drained and returned, bursty lengths (use case 4)
+     - ``die_drain``
+   * - ``top_flow_stats``
+     - regress
+     - ``lpps.f``
+     - 6000, load 0.5
+     - flow counters in traffic and after it
+     - ``top_flow_stats_layout``
+   * - ``top_flow_stats_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 10000, load 0.6
+     - flow counters in traffic and after it
+     - 
+   * - ``top_mcast_rewrite``
+     - regress
+     - ``lpps.f``
+     - 
+     - multicast group rewritten while its packets arrive (DR-5)
+     - ``top_mcast_rewrite_layout``, ``ing_random``
+   * - ``top_reset_flow_stats``
+     - regress
+     - ``lpps.f``
+     - load 0.5
+     - flow counter read in the first cycle after a reset (DR-11)
+     - ``top_reset_flow_stats_layout``
+   * - ``top_reset_apb``
+     - regress
+     - ``lpps.f``
+     - load 0.5
+     - APB accesses in reset and in the first cycle after it
+     - ``top_reset_apb_layout``
+   * - ``top_starvation``
+     - regress
+     - ``lpps.f``
+     - 
+     - a class at its minimum granted while another holds its cap (R3-2)
+     - ``ecred_starve``, ``ecred_starve_layout``
+   * - ``top_min_raise``
+     - regress
+     - ``lpps.f``
+     - 
+     - POOL_MIN raise around a grant, and two raises (R3-3)
+     - ``top_min_raise_layout``, ``ecred_raise_*``
+   * - ``top_min_raise_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - POOL_MIN raise around a grant, and two raises (R3-3)
+     - 
+   * - ``top_ecc_packet_links_layout``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.5
+     - single and double errors in the resequencer packet links (DR-7)
+     - 
+   * - ``top_reset_apb_layout``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.5
+     - APB accesses in reset and in the first cycle after it
+     - 
+   * - ``top_ecc_egress_fatal``
+     - regress
+     - ``lpps.f``
+     - load 0.5
+     - double errors in the output buffer tables and packet links, each with a reset
+     - ``top_ecc_egress_fatal_layout``, ``egress_link_double``, ``egress_table_double_*``
+   * - ``top_ecc_egress_fatal_layout``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.5
+     - double errors in the output buffer tables and packet links, each with a reset
+     - 
+   * - ``top_pool_full``
+     - regress
+     - ``lpps.f``
+     - 
+     - cells in use fill EBUF_CELLS and no further grant
+     - ``top_pool_full_layout``
+   * - ``top_pool_full_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - cells in use fill EBUF_CELLS and no further grant
+     - 
+   * - ``top_drain_mid_cell``
+     - regress
+     - ``lpps.f``
+     - load 0.7
+     - plane disabled on beats 1 to 3 of a cell (DR-9)
+     - ``top_drain_mid_cell_layout``
+   * - ``top_interrupts``
+     - regress
+     - ``lpps.f``
+     - load 0.5
+     - each INT_STATUS bit, its enable and W1C, FATAL and reset
+     - ``top_interrupts_layout``
+   * - ``top_interrupts_layout``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.5
+     - each INT_STATUS bit, its enable and W1C, FATAL and reset
+     - 
+   * - ``top_registers_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - reset values, strobes, refused writes, address map, flow statistics
+     - 
+   * - ``top_drain_mid_cell_layout``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.7
+     - plane disabled on beats 1 to 3 of a cell (DR-9)
+     - 
+   * - ``top_xoff_window``
+     - regress
+     - ``lpps.f``
+     - 
+     - packets started after m_xoff rises held to seven (R4-2)
+     - ``top_xoff_window_layout``
+   * - ``top_reset_reads``
+     - regress
+     - ``lpps.f``
+     - 
+     - two- and three-cycle resets while every output reads (R4-3)
+     - ``top_reset_reads_layout``
+   * - ``top_link_cells``
+     - landing
+     - ``lpps.f``
+     - load 0.15
+     - failed and stale cell links at output 5 (R4-1)
+     - 
+   * - ``die_smoke``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - one packet through the dies
+     - 
+   * - ``die_random``
+     - regress
+     - ``lpps_layout.f``
+     - 10000, load 0.6
+     - random traffic across the dies
+     - ``die_frame_errors``, ``die_random_full``
+   * - ``die_frame_errors``
+     - landing
+     - ``lpps_layout.f``
+     - 10000, load 0.9
+     - load at 90% with frame errors on every lane
+     - 
+   * - ``die_random_full``
+     - landing
+     - ``lpps.f``
+     - 3000, load 0.5
+     - random traffic with frame errors at 16 ports
+     - 
+   * - ``die_mcast``
+     - regress
+     - ``lpps_layout.f``
+     - 
+     - multicast across the dies
+     - ``top_multicast_layout``, ``die_random_full``
+   * - ``die_ecc``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - single-bit memory errors on the die build
+     - 
+   * - ``die_registers``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - registers of both dies, PHY down on a drained plane
+     - 
+   * - ``die_reset_traffic``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - reset under traffic on the die build
+     - 
+   * - ``die_drain``
+     - landing
+     - ``lpps_layout.f``
+     - 20000, load 0.7
+     - plane 2 drained and returned across the dies (use case 4)
+     - 
+   * - ``die_perf_uniform``
+     - regress
+     - ``lpps.f``
+     - 20000, load 0.95
+     - use case 1 across the dies, uniform
+     - ``top_perf_uniform_layout``, ``die_frame_errors``
+   * - ``die_perf_bursty``
+     - regress
+     - ``lpps.f``
+     - 40000, load 0.95
+     - use case 1 across the dies, bursty
+     - ``top_perf_uniform_layout``, ``die_frame_errors``
+   * - ``die_plane_port``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - planes and ports of the die build
+     - 
+   * - ``die_dl1_power_on``
+     - landing
+     - ``lpps_layout.f``
+     - 3000, load 0.5
+     - every die from reset together (DL-1)
+     - 
+   * - ``die_dl1_stagger``
+     - landing
+     - ``lpps_layout.f``
+     - 3000, load 0.5
+     - plane dies released at staggered times (DL-1)
+     - 
+   * - ``die_dl2_one_error``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - one CRC error, NAK and replay each way (DL-2)
+     - 
+   * - ``die_dl3_port_reset``
+     - landing
+     - ``lpps_layout.f``
+     - 3000
+     - port die reset alone in traffic (DL-3)
+     - 
+   * - ``die_dl4_drain_reset``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.7
+     - drained plane die reset alone (DL-4)
+     - 
+   * - ``die_dl5_held_plane``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.5
+     - plane die held in reset, late re-enable (DL-5)
+     - 
+   * - ``die_plane_fatal``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - plane die reset in use, FATAL, both dies reset
+     - 
+   * - ``die_latency``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - latency across the dies
+     - 
+   * - ``die_latency_short``
+     - regress
+     - ``lpps_layout.f``
+     - 
+     - latency across the dies at a channel latency of 1
+     - ``die_latency``, ``die_dl4_drain_reset``
+   * - ``top_smoke_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - one single-cell packet from input 0 to output 1
+     - 
+   * - ``top_lengths_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - every length from 1 to LMAX with every last-beat byte count
+     - 
+   * - ``top_reset_layout``
+     - regress
+     - ``lpps_layout.f``
+     - 
+     - reset under traffic, APB read and ingress beat in the first cycle after it (DR-11)
+     - ``top_reset``
+   * - ``top_back_to_back_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - back-to-back single cells of one flow, then a full-rate permutation
+     - 
+   * - ``top_max_mix_layout``
+     - regress
+     - ``lpps_layout.f``
+     - 
+     - offset written to LMAX and an LMAX copy taking it to 0 (DR-6)
+     - ``disp_directed``
+   * - ``top_seq_wrap_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - sequence number wrap at dispatcher and egress
+     - 
+   * - ``top_errors_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - short, long and malformed packets, counters and irq
+     - 
+   * - ``top_pause_headroom_layout``
+     - regress
+     - ``lpps_layout.f``
+     - 5000
+     - pause headroom of a lossless class (R2-2)
+     - ``top_pause_headroom``
+   * - ``top_pool_move_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - egress cap and minimum moves under a stopped output (R2-1)
+     - 
+   * - ``top_plane_balance_layout``
+     - regress
+     - ``lpps_layout.f``
+     - 6000
+     - LMAX packets from every input to one output (R2-3, R3-1)
+     - ``ecred_balance``, ``ecred_balance_layout``
+   * - ``top_class_shares_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 10000
+     - egress class shares 3:1 from separate inputs (R2-4)
+     - 
+   * - ``top_isolation_layout``
+     - regress
+     - ``lpps_layout.f``
+     - 20000
+     - class isolation under pause for 20,000 cycles (use case 3, DR-3, DR-12, R3-5)
+     - ``top_isolation``
+   * - ``top_plane_drain_layout``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.7
+     - plane 2 drained and enabled again under load (use case 4, DR-9)
+     - 
+   * - ``top_mcast_rewrite_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - multicast group rewritten while its packets arrive (DR-5)
+     - 
+   * - ``top_reset_flow_stats_layout``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.5
+     - flow counter read in the first cycle after a reset (DR-11)
+     - 
+   * - ``top_xoff_window_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - packets started after m_xoff rises held to seven (R4-2)
+     - 
+   * - ``top_reset_reads_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 
+     - two- and three-cycle resets while every output reads (R4-3)
+     - 
+   * - ``top_perf_bursty_layout``
+     - regress
+     - ``lpps_layout.f``
+     - 20000, load 0.95
+     - use case 1, bursty mix at 95%
+     - ``top_perf_uniform_layout``
+   * - ``top_perf_unbalanced_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 20000, load 0.9
+     - use case 2, unbalanced w = 0.5 at 90%
+     - 
+   * - ``top_perf_uniform_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 10000, load 0.95
+     - use case 1, uniform single cells at 95%
+     - 
+   * - ``top_perf_diagonal_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 10000, load 0.9
+     - use case 2, diagonal at 90%
+     - 
+   * - ``top_perf_logdiag_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 10000, load 0.9
+     - use case 2, log-diagonal at 90%
+     - 
+   * - ``top_random_nomcast_layout``
+     - landing
+     - ``lpps_layout_nomcast.f``
+     - 10000, load 0.5
+     - random traffic with multicast, length errors, malformed headers and backpressure
+     - 
+   * - ``top_registers_nomcast_layout``
+     - landing
+     - ``lpps_layout_nomcast.f``
+     - 
+     - reset values, strobes, refused writes, address map, flow statistics
+     - 
+   * - ``top_random_nodrain_layout``
+     - landing
+     - ``lpps_layout_nodrain.f``
+     - 10000, load 0.5
+     - random traffic with multicast, length errors, malformed headers and backpressure
+     - 
+   * - ``top_registers_nodrain_layout``
+     - landing
+     - ``lpps_layout_nodrain.f``
+     - 
+     - reset values, strobes, refused writes, address map, flow statistics
+     - 
+   * - ``top_random_noflowstats_layout``
+     - landing
+     - ``lpps_layout_noflowstats.f``
+     - 10000, load 0.5
+     - random traffic with multicast, length errors, malformed headers and backpressure
+     - 
+   * - ``top_registers_noflowstats_layout``
+     - landing
+     - ``lpps_layout_noflowstats.f``
+     - 
+     - reset values, strobes, refused writes, address map, flow statistics
+     - 
+   * - ``top_isolation_short``
+     - regress
+     - ``lpps.f``
+     - 8000
+     - class isolation under pause for 20,000 cycles (use case 3, DR-3, DR-12, R3-5)
+     - ``top_isolation``
+   * - ``lib_*`` (6 tests)
+     - landing
+     - testbench only
+     - 
+     - library leaves: SECDED, FIFO, round-robin arbiter and picker, RAM wrapper, CRC-32C
+     - 
+   * - ``link_pair_*`` (6 tests)
+     - landing
+     - testbench only
+     - 
+     - lane pair of link endpoints over a channel model with latency, bit errors, resets and a replay-buffer error
+     - 
+   * - ``disp_*`` (7 tests)
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - dispatcher offsets, stale bits and multicast against the dispatch rule (DR-6, DR-10)
+     - 
+   * - ``ing_random``, ``ing_random_layout``, ``ing_random_no_mcast``
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - ingress admission, pause and multicast group read against a cycle model (DR-5)
+     - 
+   * - ``isch_*`` (11 tests)
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - input scheduler quota dual-pointer round robin, credits and class DWRR (DR-2)
+     - 
+   * - ``isch_live_*`` (5 tests)
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - input scheduler with live take counts of the die build
+     - 
+   * - ``ecred_*`` (29 tests)
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - egress credit pools, grants, shrink, pool move and minimum raises (DR-4, R2-1, R3-2, R3-3)
+     - 
+   * - ``plane_*`` (22 tests)
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - plane crosspoints and output scheduler, deep RAM crosspoints with flush and ECC
+     - 
+   * - ``plane_csr_*`` (5 tests)
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - plane die register block
+     - 
+   * - ``plane_die_*`` (4 tests)
+     - landing
+     - ``lpps_layout.f``; ``lpps_plane_die.f``
+     - 
+     - plane die top, flush on a lane down (DL-3)
+     - 
+   * - ``csr_*`` (34 tests)
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - register block: reset values, access rules, W1C, counters, error log, interrupts, pools
+     - 
+   * - ``egress_*`` (27 tests)
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - output buffer and resequencer: order, back-to-back reads, XOFF, DWRR, ECC and table errors
+     - 
+   * - ``egress_dwrr_long``
+     - regress
+     - ``lpps.f``
+     - 
+     - output buffer and resequencer: order, back-to-back reads, XOFF, DWRR, ECC and table errors
+     - ``egress_dwrr``, ``egress_dwrr_layout``
+   * - ``ibuf_*`` (19 tests)
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - input buffer: VOQs, banks, grants, multicast read counts, ECC (DR-1, DR-5, DR-7)
+     - 
+   * - ``ibuf_ecc_no_mcast``
+     - regress
+     - ``lpps.f``
+     - 
+     - input buffer: VOQs, banks, grants, multicast read counts, ECC (DR-1, DR-5, DR-7)
+     - ``ibuf_ecc``, ``ibuf_random_no_mcast``
+   * - ``link_*`` (32 tests)
+     - landing
+     - ``lpps_link.f``; testbench only
+     - 
+     - link endpoint pair: bring-up, replay, NAK, resets, empty bits (DL-1 to DL-5)
+     - 
+   * - ``csr_die_*`` (28 tests)
+     - landing
+     - ``lpps.f``; ``lpps_layout.f``
+     - 
+     - register block of the port die: link registers, effective enable, fatal
+     - 
+
+CI cost
+~~~~~~~
+
+The table gives the CPU time of each part of a per-landing CI run, from the runs named. Figures marked as estimates were not measured as a whole. CPU times of the same work vary with the machine and its load (``top_plane_balance`` took 358.9 s at a load average near 50 and 93.0 s at about 25), so each row names its basis. The test times of ``dv/test_times.txt`` come from the CI run on ``674348c``. The 29 new lines were first run on this branch on a shared machine at a load average of 12 to 50, where three tests of that CI run (``top_random_2``, ``top_random_layout`` and ``top_interrupts_layout``) took 0.36 to 0.37 of their CI-run CPU time, so their times are scaled by 2.75 to the CI-run basis in this table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Work
+     - CPU minutes
+     - How measured
+     - Commit
+   * - ``make test``, top-level tests at 16 ports
+     - 9 tests in the full build
+     - 27.8
+     - sum of ``dv/test_times.txt``
+     - ``674348c``
+   * - ``make test``, top-level tests at 4 ports
+     - 35 tests in the layout build and the three reduced builds at the layout size
+     - 23.0
+     - ``dv/test_times.txt``, 22 new lines scaled as above
+     - ``674348c``, ``ce29744``
+   * - ``make test``, die-level tests
+     - 16 tests, ``die_random_full`` at 16 ports and the others at 4
+     - 26.0
+     - ``dv/test_times.txt``
+     - ``674348c``
+   * - ``make test``, unit and library tests
+     - 238 tests
+     - 12.6
+     - ``dv/test_times.txt``
+     - ``674348c``
+   * - ``make test``, compiles
+     - 64 builds, each compiled once by its first test
+     - in the test times
+     - the first test of a build includes its compile. ``top_smoke`` at 16 ports took 29.8 s from an empty cache and 25.5 s from the cached build, and ``top_smoke_layout`` 3.1 s and 1.5 s, so a compile costs seconds
+     - ``674348c``, ``ce29744``
+   * - ``make test`` in all
+     - 298 per-landing tests
+     - 89.4
+     - the four rows above. At the load of the runs on this branch the same tests would take about 33
+     - 
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on 10 builds
+     - about 20, estimate
+     - ``/usr/bin/time`` of the ``make lint`` commands: ``rtl/lpps.f`` 227.6 s (Verilator 225.5 s, slang 2.1 s, 3.2 GB), ``rtl/lpps_layout.f`` 17.5 s. The three other full-size core builds and the full-size port die are counted as ``rtl/lpps.f``, the other five as ``rtl/lpps_layout.f``
+     - ``ce29744``
+   * - ``make elab``
+     - synthesis front end on 10 builds
+     - 0.3
+     - ``/usr/bin/time make elab``, 18.7 s
+     - ``ce29744``
+   * - ``make formal``
+     - six proofs, two at a time
+     - 0.5
+     - ``/usr/bin/time make formal``, 32.8 s, 6 passed
+     - ``ce29744``
+   * - ``make coverage``, die-level build
+     - Verilator build of ``lpps_die_tb`` at 4 ports, split output
+     - 19.1
+     - ``/usr/bin/time`` of the Verilator command of ``dv/coverage/run.sh`` (38.8 s) and of its C++ compile with one job (1,107.7 s, of which 209.9 s system time), ``OPT_FAST=-O1``
+     - ``ce29744``
+   * - ``make coverage``, die-level tests
+     - ``die_dl2_one_error``, ``die_plane_fatal``, ``die_dl4_drain_reset``, ``die_registers``
+     - about 10, estimate
+     - the four took 10 min 19 s of CPU time on ``967d386`` from a build at the same optimization levels. ``die_registers`` took 54.1 s on the split build of ``ce29744`` and passed
+     - ``967d386``, ``ce29744``
+   * - ``make coverage``, the rest
+     - Verilator builds of the top level at 4 ports and 16 unit and library testbenches, then 54 tests
+     - about 35, estimate
+     - the run on ``a8f5c41`` took 1,200 s of wall time with two build jobs and two test jobs, which bounds it at 40 CPU minutes. It has not been measured in CPU time
+     - ``a8f5c41``
+   * - ``make mutants``
+     - 58 rows, each a compile of its unit's testbench on a copy of ``rtl/`` and its tests until the first kill, and three equivalence proofs
+     - about 16, estimate
+     - ``/usr/bin/time make mutants`` of 8 rows (``lpps_disp``, ``lpps_ibuf_write``, ``lpps_link_rx_align`` and ``lpps_reseq_lists``) took 134.8 s, one equivalence proof included, 16.8 s a row, times 58
+     - ``ce29744``
+   * - ``make netlist-test``
+     - synthesis of the layout build with two threads, then ``smoke`` on the netlist
+     - about 5, estimate
+     - 2 min 27 s of wall time on ``f7ebb46`` (Netlist simulation), nearly all of it synthesis with two threads. Not measured in CPU time
+     - ``f7ebb46``
+
+Added up, a per-landing run comes to about 195 CPU minutes: 89 of tests on the CI-run basis, about 64 of coverage, about 20 of lint, about 16 of mutants and about 6 for the netlist test, elab and formal. That is above the 150-minute limit and about twice the 100 we aim at, so the tiers alone do not bring the run within its targets. Coverage runs 58 per-landing tests again in Verilator, after building 18 testbenches, and lint spends nearly all of its time on the four full-size core builds and the full-size port die. The whole ``.ci/run`` has not been run with the tiers, and neither has the two-core run. The regression tier holds 55 tests and 229.9 CPU minutes on the same basis (``make regress``, not in CI).
+
+The coverage builds compile the model with ``-O1`` and the rest with ``-O0`` (``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0``). With one job, the split output saves little CPU time on the die-level build against the 20 CPU minutes of the single unit, because every file reads the same headers again (210 s of system time), but it lets ``dv/coverage/run.sh`` compile the top-level and die-level builds with two jobs each.
 
 Nearly all of the CPU time goes into the top-level tests of the full build, and a simulated cycle costs about the same whatever the traffic. In the layout build a 6,000-cycle ``perf`` run of uniform single cells (8,318 and 8,341 cycles with its drain) took 41.2 s of CPU time at 10% load and 47.3 s at 90%. A test therefore costs its cycles times the cycle cost of its build, and many tests spend half their cycles or more on the drain at the end, in which the scoreboard waits for every admitted copy. At one simulator thread and a load average of 25 to 35 on the shared machine, a full-build cycle took 9 to 11 ms (``top_plane_balance`` at 20,000 cycles ran 39,321 cycles in 393.7 s, ``top_random_1`` 23,875 cycles in 267.0 s) and a layout-build cycle about 4 ms. The bound checkers of ``dv/sva`` take about 40% of a cycle. In four later runs of the same 4-port test at 90% load, taken in turn, it took 54.5 and 54.3 s of CPU time with them and 32.1 and 33.4 s without them. CPU times on the shared machine vary by up to a factor of four for the same run with the load of the other jobs (``top_plane_balance`` at 6,000 cycles took 358.9 s at a load average near 50 and 93.0 s at about 25), so the cycle counts below are the steadier measure.
 
@@ -402,27 +1307,27 @@ The run is kept short in these ways:
 * The tests of one build share one compile. The runner starts the shortest test of a build first and holds the others back until it has finished, because a test that starts during the compile would compile again.
 * The memory taps of the top-level testbench wake only while a test watches their macro. The full build has 3,104 macro instances (counted in the simulator's signal profile of ``smoke``), and every one of them used to copy its pins at every falling clock edge of every test, although only the memory error tests ever read them.
 * A mutant row ends at its first kill, so its later tests are not run. A kill needs the testbench's own verdict and an exit of 0 or 1 from the simulator. A build error, a crash or a wall-clock time-out is no kill.
-* Top-level tests whose feature does not depend on the port count run in the 4-port layout build where a full-size test of the same feature stays in the list, and tests that ran past the length their figure needs run shorter. Both are listed below.
+* The per-landing tier runs a feature in the 4-port layout build or at a shorter length where the feature allows it (Test tiers). Tests that ran past the length their figure needs run shorter in both tiers, as listed below.
 
 Tests moved to the layout build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-No test left the list. These two run in the layout build (``rtl/lpps_layout.f``) instead of the full build, with their seeds and settings unchanged. Both pass there, and their checks fire at four ports, since neither names a port above 3.
+Before the list had tiers, these two moved from the full build to the layout build (``rtl/lpps_layout.f``), with their seeds and settings unchanged. Both pass there, and their checks fire at four ports, since neither names a port above 3.
 
 .. list-table::
    :header-rows: 1
 
    * - Test, before and now
      - Cycles and CPU time (full build, then layout build)
-     - Full-size tests of the same feature that stay in CI
+     - Full-size tests of the same feature
    * - ``top_random_1`` is now ``top_random_1_layout``
      - 23,875 cycles in 267.0 s, then 25,977 cycles in 100.8 s (at a load average near 50)
-     - ``top_random_2`` (random traffic with multicast, length errors and malformed headers) and the random tests of the three reduced builds
+     - ``top_random_2`` (random traffic with multicast, length errors and malformed headers)
    * - ``top_multicast`` is now ``top_multicast_layout``
      - 10,062 cycles in 104.7 s, then 1,964 cycles in 11.8 s
      - ``top_mcast_rewrite`` and ``top_random_2``, whose multicast groups reach all 16 outputs
 
-At four ports the multicast test's group of four outputs (``0x3C``) becomes a group of two, and the group of every output has four members. ``top_reset`` was tried in the layout build too and failed there (``the packet offered in the first cycle after reset was not taken normally``, seed 4), so it stays at full size, where it passes. We have not looked into that failure. ``top_errors`` would also move, but it takes only 17 s in the full build, so it stays.
+At four ports the multicast test's group of four outputs (``0x3C``) becomes a group of two, and the group of every output has four members. ``top_reset`` fails in the layout build (``top_reset_layout``, under Test tiers), so it stays at full size, where it passes.
 
 Shorter runs
 ~~~~~~~~~~~~

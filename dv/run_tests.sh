@@ -116,7 +116,7 @@ while read -r verdict name wall cpu; do
     echo "PASS  $name ($wall s wall, $cpu s CPU)"
   elif grep -qE "^$name(\s|$)" "$known" 2>/dev/null; then
     xfail=$((xfail + 1))
-    echo "KNOWN $name ($wall s wall, $cpu s CPU, failing, listed in README known issues)"
+    echo "KNOWN $name ($wall s wall, $cpu s CPU, failing, listed in $known)"
   else
     fail=$((fail + 1))
     echo "FAIL  $name ($wall s wall, $cpu s CPU, log: $outdir/$name.log)"

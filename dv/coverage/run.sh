@@ -49,7 +49,7 @@ build_one() {
   IFS=',' read -r -a flist <<<"$lists"
   for f in "${flist[@]}"; do args+=(-f "$f"); done
   build_threads=1
-  [[ $lists == *dv/top/* ]] && build_threads=2
+  [[ $lists == *dv/top/* || $lists == *dv/die/* ]] && build_threads=2
   if /usr/bin/time -f '%e %U %S' -o "build/coverage/logs/build_$key.time" \
     verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
       -Wno-fatal -Wno-lint -Wno-style --x-assign fast --x-initial unique \
@@ -66,9 +66,9 @@ build_one() {
 }
 export -f build_one
 
-# The top-level builds take longest, so they start first and compile with two
-# jobs each
-awk '{ print $2, $4 }' "$selected" | sort -u | awk '{ print ($2 ~ /dv\/top\//) ? 0 : 1, $0 }' \
+# The top-level and die-level builds take longest, so they start first and
+# compile with two jobs each
+awk '{ print $2, $4 }' "$selected" | sort -u | awk '{ print ($2 ~ /dv\/(top|die)\//) ? 0 : 1, $0 }' \
   | sort -k1,1n -k2 | cut -d' ' -f2- \
   | xargs -P "$build_jobs" -L 1 bash -c 'build_one "$0" "$1"' >"$outdir/builds.txt"
 cat "$outdir/builds.txt"
@@ -111,7 +111,7 @@ while read -r verdict name seconds; do
     pass=$((pass + 1))
     echo "PASS  $name (${seconds} s)"
   elif grep -qE "^$name(\s|$)" dv/known_failures.list; then
-    echo "KNOWN $name (failing, listed in README known issues)"
+    echo "KNOWN $name (failing, listed in dv/known_failures.list)"
   else
     fail=$((fail + 1))
     echo "FAIL  $name (log: $outdir/logs/$name.log)"
