@@ -878,7 +878,7 @@ The tier of each test:
      - landing
      - ``lpps_layout.f``
      - 
-     - planes and ports of the die build
+     - one plane port at full rate across a link at latency 8 (DR-2)
      - 
    * - ``die_dl1_power_on``
      - landing
@@ -1132,7 +1132,7 @@ The tier of each test:
      - 
      - ingress admission, pause and multicast group read against a cycle model (DR-5)
      - 
-   * - ``isch_*`` (11 tests)
+   * - ``isch_*`` (11 tests, not ``isch_live_*``)
      - landing
      - ``lpps.f``; ``lpps_layout.f``
      - 
@@ -1150,7 +1150,7 @@ The tier of each test:
      - 
      - egress credit pools, grants, shrink, pool move and minimum raises (DR-4, R2-1, R3-2, R3-3)
      - 
-   * - ``plane_*`` (22 tests)
+   * - ``plane_*`` (22 tests, not ``plane_csr_*`` and ``plane_die_*``)
      - landing
      - ``lpps.f``; ``lpps_layout.f``
      - 
@@ -1168,7 +1168,7 @@ The tier of each test:
      - 
      - plane die top, flush on a lane down (DL-3)
      - 
-   * - ``csr_*`` (34 tests)
+   * - ``csr_*`` (34 tests, not ``csr_die_*``)
      - landing
      - ``lpps.f``; ``lpps_layout.f``
      - 
@@ -1184,7 +1184,7 @@ The tier of each test:
      - regress
      - ``lpps.f``
      - 
-     - output buffer and resequencer: order, back-to-back reads, XOFF, DWRR, ECC and table errors
+     - egress DWRR shares over a 300,000-cycle window
      - ``egress_dwrr``, ``egress_dwrr_layout``
    * - ``ibuf_*`` (19 tests)
      - landing
@@ -1196,13 +1196,13 @@ The tier of each test:
      - regress
      - ``lpps.f``
      - 
-     - input buffer: VOQs, banks, grants, multicast read counts, ECC (DR-1, DR-5, DR-7)
+     - input buffer side-table ECC in the build without multicast
      - ``ibuf_ecc``, ``ibuf_random_no_mcast``
-   * - ``link_*`` (32 tests)
+   * - ``link_*`` (32 tests, not ``link_pair_*``)
      - landing
      - ``lpps_link.f``; testbench only
      - 
-     - link endpoint pair: bring-up, replay, NAK, resets, empty bits (DL-1 to DL-5)
+     - link endpoints: bring-up, replay, NAK, resets, live fields and empty bits (DL-1 to DL-4)
      - 
    * - ``csr_die_*`` (28 tests)
      - landing

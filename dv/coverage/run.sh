@@ -49,7 +49,7 @@ build_one() {
   IFS=',' read -r -a flist <<<"$lists"
   for f in "${flist[@]}"; do args+=(-f "$f"); done
   build_threads=1
-  [[ $lists == *dv/top/* || $lists == *dv/die/* ]] && build_threads=2
+  [[ $lists == *dv/top/* || $lists == *dv/die/* ]] && build_threads=${TOP_BUILD_JOBS:-2}
   if /usr/bin/time -f '%e %U %S' -o "build/coverage/logs/build_$key.time" \
     verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
       -Wno-fatal -Wno-lint -Wno-style --x-assign fast --x-initial unique \
