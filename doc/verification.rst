@@ -1276,13 +1276,18 @@ The table gives the CPU time of each part of a per-landing CI run, from the runs
      - ``ce29744``
    * - ``make coverage``, die-level tests
      - ``die_dl2_one_error``, ``die_plane_fatal``, ``die_dl4_drain_reset``, ``die_registers``
-     - about 10, estimate
-     - the four took 10 min 19 s of CPU time on ``967d386`` from a build at the same optimization levels. ``die_registers`` took 54.1 s on the split build of ``ce29744`` and passed
+     - about 4.4, estimate
+     - ``die_registers`` took 54.1 s and 45.9 s on the split build and passed. On ``967d386`` the four took 10 min 19 s, with ``die_registers`` at 121 s of wall time, and they are scaled by that test
      - ``967d386``, ``ce29744``
-   * - ``make coverage``, the rest
-     - Verilator builds of the top level at 4 ports and 16 unit and library testbenches, then 54 tests
-     - about 35, estimate
-     - the run on ``a8f5c41`` took 1,200 s of wall time with two build jobs and two test jobs, which bounds it at 40 CPU minutes. It has not been measured in CPU time
+   * - ``make coverage``, top level
+     - Verilator build of ``lpps_tb`` at 4 ports, split output, and the 20 top-level tests of the list
+     - 9.0
+     - ``/usr/bin/time`` of ``dv/coverage/run.sh`` with those 20 tests, one job (541.6 s, of which the build 309.6 s). All 20 passed, and every cover point of the core was hit but ``c_ebuf_first_cell_uncorr``, which the egress tests hit
+     - ``64047fe``
+   * - ``make coverage``, unit and library testbenches
+     - 16 Verilator builds and 34 tests
+     - about 15, estimate
+     - from the wall times of the run on ``a8f5c41`` (egress build 285 s, input buffer build 248 s, ``ibuf_ecc`` 230 s). Not measured in CPU time
      - ``a8f5c41``
    * - ``make mutants``
      - 58 rows, each a compile of its unit's testbench on a copy of ``rtl/`` and its tests until the first kill, and three equivalence proofs
@@ -1295,9 +1300,24 @@ The table gives the CPU time of each part of a per-landing CI run, from the runs
      - 2 min 27 s of wall time on ``f7ebb46`` (Netlist simulation), nearly all of it synthesis with two threads. Not measured in CPU time
      - ``f7ebb46``
 
-Added up, a per-landing run comes to about 195 CPU minutes: 89 of tests on the CI-run basis, about 64 of coverage, about 20 of lint, about 16 of mutants and about 6 for the netlist test, elab and formal. That is above the 150-minute limit and about twice the 100 we aim at, so the tiers alone do not bring the run within its targets. Coverage runs 58 per-landing tests again in Verilator, after building 18 testbenches, and lint spends nearly all of its time on the four full-size core builds and the full-size port die. The whole ``.ci/run`` has not been run with the tiers, and neither has the two-core run. The regression tier holds 55 tests and 229.9 CPU minutes on the same basis (``make regress``, not in CI).
+Added up, a per-landing run comes to about 180 CPU minutes: 89 of tests on the CI-run basis, about 48 of coverage, about 20 of lint, about 16 of mutants and about 6 for the netlist test, elab and formal. That is above the 150-minute limit and about twice the 100 we aim at, so the tiers alone do not bring the run within its targets. Coverage runs 58 per-landing tests again in Verilator, after building 18 testbenches, with the die-level build as its largest part, and lint spends nearly all of its time on the four full-size core builds and the full-size port die. The whole ``.ci/run`` has not been run with the tiers, and neither has the two-core run. The regression tier holds 55 tests and 229.9 CPU minutes on the same basis (``make regress``, not in CI).
 
-The coverage builds compile the model with ``-O1`` and the rest with ``-O0`` (``OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0``). With one job, the split output saves little CPU time on the die-level build against the 20 CPU minutes of the single unit, because every file reads the same headers again (210 s of system time), but it lets ``dv/coverage/run.sh`` compile the top-level and die-level builds with two jobs each.
+The optimization levels of the coverage builds were chosen on the split die-level build, by its compile with one job and the run of ``die_registers`` on it (seed 7, 5,338 cycles, both runs passed):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``OPT_FAST``, ``OPT_SLOW``, ``OPT_GLOBAL``
+     - C++ compile, CPU s
+     - ``die_registers``, CPU s
+   * - ``-O1``, ``-O0``, ``-O0``
+     - 1,107.7
+     - 54.1 and 45.9
+   * - ``-O0``, ``-O0``, ``-O0``
+     - 690.1
+     - 154.2
+
+The model at ``-O0`` saves 7 CPU minutes of compile but runs about three times slower. The four die-level tests of the list take about 4.4 CPU minutes at ``-O1`` and would take about 13.6 at ``-O0``, more than the compile saves, so the builds keep ``-O1`` for the model and ``-O0`` for the rest. With one job the split output is no cheaper than the single unit of 20 CPU minutes, because each of the 882 files reads the same headers again (210 s of system time), but it lets ``dv/coverage/run.sh`` compile the top-level and die-level builds with two jobs each (``TOP_BUILD_JOBS``).
 
 Nearly all of the CPU time goes into the top-level tests of the full build, and a simulated cycle costs about the same whatever the traffic. In the layout build a 6,000-cycle ``perf`` run of uniform single cells (8,318 and 8,341 cycles with its drain) took 41.2 s of CPU time at 10% load and 47.3 s at 90%. A test therefore costs its cycles times the cycle cost of its build, and many tests spend half their cycles or more on the drain at the end, in which the scoreboard waits for every admitted copy. At one simulator thread and a load average of 25 to 35 on the shared machine, a full-build cycle took 9 to 11 ms (``top_plane_balance`` at 20,000 cycles ran 39,321 cycles in 393.7 s, ``top_random_1`` 23,875 cycles in 267.0 s) and a layout-build cycle about 4 ms. The bound checkers of ``dv/sva`` take about 40% of a cycle. In four later runs of the same 4-port test at 90% load, taken in turn, it took 54.5 and 54.3 s of CPU time with them and 32.1 and 33.4 s without them. CPU times on the shared machine vary by up to a factor of four for the same run with the load of the other jobs (``top_plane_balance`` at 6,000 cycles took 358.9 s at a load average near 50 and 93.0 s at about 25), so the cycle counts below are the steadier measure.
 
