@@ -33,9 +33,9 @@ export -f build_key
 # compiled once, and wires are not substituted into their readers (-fno-gate),
 # which otherwise copies every SECDED syndrome tree into each corrected bit.
 # Short unroll limits keep the testbench's per-bit loops as loops.
-# The C++ is split into files and functions of bounded size. Without the split
-# the die-level build was compiled as one 97 MB file, which took about 20
-# CPU minutes in the compiler alone.
+# Split output, because otherwise Verilator's makefile compiles a build as one
+# translation unit (97 MB for the die-level testbench) that only one compiler
+# job can work on.
 split=${COVERAGE_SPLIT:-20000}
 split_cfuncs=${COVERAGE_SPLIT_CFUNCS:-2000}
 opt=${COVERAGE_OPT:-OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0}
@@ -43,7 +43,7 @@ export split split_cfuncs opt
 
 build_one() {
   local top=$1 lists=$2
-  local key dir args=() start
+  local key dir args=()
   key=$(build_key "$top" "$lists")
   dir=build/coverage/obj/$key
   IFS=',' read -r -a flist <<<"$lists"
