@@ -222,7 +222,7 @@ Verilator inlines every module by default, which for the top level gave 124 MB o
 
 Verilator warns that ``-fno-gate`` may cause ordering problems. The top-level, dispatcher, input buffer, egress and library tests listed below pass with it. ``--x-assign fast`` replaces the random values for X assignments, and ``--x-initial unique`` stays, so that ``+verilator+rand+reset+2`` can start registers at random values. The C++ is compiled with ``-O1`` for the model and ``-O0`` for the rest (``COVERAGE_OPT``).
 
-Verilator's makefile compiles every C++ file of a build as one translation unit unless the output is split or the build has several jobs. For the die-level testbench that was one 97 MB unit, about 20 CPU minutes in the compiler. ``dv/coverage/run.sh`` therefore splits the output into files of at most 20,000 statements and functions of at most 2,000 (``--output-split`` and ``--output-split-cfuncs``, or ``COVERAGE_SPLIT`` and ``COVERAGE_SPLIT_CFUNCS``), which also lets the compiler work on each file alone. The figures are under CI cost.
+Without split options, Verilator's makefile compiled the die-level testbench with one job as a single 97 MB translation unit, about 20 CPU minutes in the compiler. ``dv/coverage/run.sh`` therefore splits the output into files of at most 20,000 statements and functions of at most 2,000 (``--output-split`` and ``--output-split-cfuncs``, or ``COVERAGE_SPLIT`` and ``COVERAGE_SPLIT_CFUNCS``), which also lets the compiler work on each file alone. The figures are under CI cost.
 
 The short unroll limits leave the loops over flows and ports rolled, and Verilator 5.052 gets one kind of non-blocking assignment wrong in a rolled loop. When the loop assigns single bits of a vector with non-blocking assignments, and another process also assigns that vector with a non-blocking assignment, only the bit of the last iteration is written. A testbench built for coverage should therefore build such a vector with blocking assignments and drive it in one assignment. The input buffer testbench does this for its 64 grant inputs, which its initial block also clears. Driven bit by bit, only flow 63 was granted in Verilator, and ``ibuf_random``, ``ibuf_busy`` and ``ibuf_ecc`` stalled at their watchdog while they passed in the simulator.
 
@@ -1296,11 +1296,11 @@ The table gives the CPU time of each part of a per-landing CI run, from the runs
      - ``ce29744``
    * - ``make netlist-test``
      - synthesis of the layout build with two threads, then ``smoke`` on the netlist
-     - about 5, estimate
-     - 2 min 27 s of wall time on ``f7ebb46`` (Netlist simulation), nearly all of it synthesis with two threads. Not measured in CPU time
-     - ``f7ebb46``
+     - 2.1
+     - ``/usr/bin/time make netlist-test``, 128.1 s (67 s of wall time, synthesis 61 s of it), passed
+     - ``41612bc``
 
-Added up, a per-landing run comes to about 180 CPU minutes: 89 of tests on the CI-run basis, about 48 of coverage, about 20 of lint, about 16 of mutants and about 6 for the netlist test, elab and formal. That is above the 150-minute limit and about twice the 100 we aim at, so the tiers alone do not bring the run within its targets. Coverage runs 58 per-landing tests again in Verilator, after building 18 testbenches, with the die-level build as its largest part, and lint spends nearly all of its time on the four full-size core builds and the full-size port die. The whole ``.ci/run`` has not been run with the tiers, and neither has the two-core run. The regression tier holds 55 tests and 229.9 CPU minutes on the same basis (``make regress``, not in CI).
+Added up, a per-landing run comes to about 176 CPU minutes: 89 of tests on the CI-run basis, about 48 of coverage, about 20 of lint, about 16 of mutants and 3 for the netlist test, elab and formal. That is above the 150-minute limit and about twice the 100 we aim at, so the tiers alone do not bring the run within its targets. Coverage runs 58 per-landing tests again in Verilator, after building 18 testbenches, with the die-level build as its largest part, and lint spends nearly all of its time on the four full-size core builds and the full-size port die. The whole ``.ci/run`` has not been run with the tiers, and neither has the two-core run. The regression tier holds 55 tests and 229.9 CPU minutes on the same basis (``make regress``, not in CI).
 
 The optimization levels of the coverage builds were chosen on the split die-level build, by its compile with one job and the run of ``die_registers`` on it (seed 7, 5,338 cycles, both runs passed):
 
