@@ -1214,7 +1214,7 @@ The tier of each test:
 CI cost
 ~~~~~~~
 
-The table gives the CPU time of each part of a per-landing CI run, from the runs named. Figures marked as estimates were not measured as a whole. CPU times of the same work vary with the machine and its load (``top_plane_balance`` took 358.9 s at a load average near 50 and 93.0 s at about 25), so each row names its basis. The test times of ``dv/test_times.txt`` come from the CI run on ``674348c``. The 29 new lines were first run on this branch on a shared machine at a load average of 12 to 50, where three tests of that CI run (``top_random_2``, ``top_random_layout`` and ``top_interrupts_layout``) took 0.36 to 0.37 of their CI-run CPU time, so their times are scaled by 2.75 to the CI-run basis in this table.
+The table gives the CPU time of each part of a per-landing CI run, from the runs named. Figures marked as estimates were not measured as a whole. CPU times of the same work vary with the machine and its load, as described below the table, so each row names its basis. The test times of ``dv/test_times.txt`` come from the CI run on ``674348c``. The 29 new lines were first run on this branch on a shared machine at a load average of 12 to 50, where three tests of that CI run (``top_random_2``, ``top_random_layout`` and ``top_interrupts_layout``) took 0.36 to 0.37 of their CI-run CPU time, so their times are scaled by 2.75 to the CI-run basis in this table.
 
 .. list-table::
    :header-rows: 1
@@ -1292,7 +1292,7 @@ The table gives the CPU time of each part of a per-landing CI run, from the runs
    * - ``make mutants``
      - 58 rows, each a compile of its unit's testbench on a copy of ``rtl/`` and its tests until the first kill, and three equivalence proofs
      - about 16, estimate
-     - ``/usr/bin/time make mutants`` of 8 rows (``lpps_disp``, ``lpps_ibuf_write``, ``lpps_link_rx_align`` and ``lpps_reseq_lists``) took 134.8 s, one equivalence proof included, 16.8 s a row, times 58
+     - ``/usr/bin/time make mutants`` of 8 rows (``lpps_disp``, ``lpps_ibuf_write``, ``lpps_link_rx_align`` and ``lpps_reseq_lists``) took 134.8 s, one equivalence proof included, 16.8 s a row, times 58. Six rows were killed and M41 proved equivalent, but M16 was reported stale (its text is now on line 185 of ``rtl/lpps_disp.v``, not 186), so that run failed
      - ``ce29744``
    * - ``make netlist-test``
      - synthesis of the layout build with two threads, then ``smoke`` on the netlist
@@ -1319,7 +1319,7 @@ The optimization levels of the coverage builds were chosen on the split die-leve
 
 The model at ``-O0`` saves 7 CPU minutes of compile but runs about three times slower. The four die-level tests of the list take about 4.4 CPU minutes at ``-O1`` and would take about 13.6 at ``-O0``, more than the compile saves, so the builds keep ``-O1`` for the model and ``-O0`` for the rest. With one job the split output is no cheaper than the single unit of 20 CPU minutes, because each of the 882 files reads the same headers again (210 s of system time), but it lets ``dv/coverage/run.sh`` compile the top-level and die-level builds with two jobs each (``TOP_BUILD_JOBS``).
 
-Nearly all of the CPU time goes into the top-level tests of the full build, and a simulated cycle costs about the same whatever the traffic. In the layout build a 6,000-cycle ``perf`` run of uniform single cells (8,318 and 8,341 cycles with its drain) took 41.2 s of CPU time at 10% load and 47.3 s at 90%. A test therefore costs its cycles times the cycle cost of its build, and many tests spend half their cycles or more on the drain at the end, in which the scoreboard waits for every admitted copy. At one simulator thread and a load average of 25 to 35 on the shared machine, a full-build cycle took 9 to 11 ms (``top_plane_balance`` at 20,000 cycles ran 39,321 cycles in 393.7 s, ``top_random_1`` 23,875 cycles in 267.0 s) and a layout-build cycle about 4 ms. The bound checkers of ``dv/sva`` take about 40% of a cycle. In four later runs of the same 4-port test at 90% load, taken in turn, it took 54.5 and 54.3 s of CPU time with them and 32.1 and 33.4 s without them. CPU times on the shared machine vary by up to a factor of four for the same run with the load of the other jobs (``top_plane_balance`` at 6,000 cycles took 358.9 s at a load average near 50 and 93.0 s at about 25), so the cycle counts below are the steadier measure.
+Nearly all of the CPU time of ``make regress`` goes into the top-level tests of the full build, and a simulated cycle costs about the same whatever the traffic. In the layout build a 6,000-cycle ``perf`` run of uniform single cells (8,318 and 8,341 cycles with its drain) took 41.2 s of CPU time at 10% load and 47.3 s at 90%. A test therefore costs its cycles times the cycle cost of its build, and many tests spend half their cycles or more on the drain at the end, in which the scoreboard waits for every admitted copy. At one simulator thread and a load average of 25 to 35 on the shared machine, a full-build cycle took 9 to 11 ms (``top_plane_balance`` at 20,000 cycles ran 39,321 cycles in 393.7 s, ``top_random_1`` 23,875 cycles in 267.0 s) and a layout-build cycle about 4 ms. The bound checkers of ``dv/sva`` take about 40% of a cycle. In four later runs of the same 4-port test at 90% load, taken in turn, it took 54.5 and 54.3 s of CPU time with them and 32.1 and 33.4 s without them. CPU times on the shared machine vary by up to a factor of four for the same run with the load of the other jobs (``top_plane_balance`` at 6,000 cycles took 358.9 s at a load average near 50 and 93.0 s at about 25), so the cycle counts below are the steadier measure.
 
 The run is kept short in these ways:
 
