@@ -402,7 +402,7 @@ Every line of ``dv/tests.list`` begins with its tier, ``landing`` or ``regress``
 
 The per-landing tier holds at least one test of every feature, use case, corner case, reset case and design review finding (``doc/design_review.rst``), at some build size. A full-size top-level test is in the regression tier only where a test in the 4-port layout build, or a shorter run, keeps its feature in the per-landing tier, and the table below names that test for each one. No test left the list or lost a check.
 
-These top-level tests stay at 16 ports in the per-landing tier:
+These tests stay at 16 ports in the per-landing tier:
 
 * ``top_random_2`` (random traffic with errors and backpressure), ``top_random_init`` (random start state) and ``die_random_full`` (the die build with frame errors),
 * ``top_isolation``, because use case 3 names its 20,000 cycles of pause and a run of 8,000 cycles fails (``top_isolation_short``),
@@ -412,12 +412,14 @@ These top-level tests stay at 16 ports in the per-landing tier:
 
 The three reduced builds run at the layout size (``rtl/lpps_layout_nomcast.f``, ``rtl/lpps_layout_nodrain.f`` and ``rtl/lpps_layout_noflowstats.f``), each with a random test and the register test. ``make lint`` still lints them at full size.
 
-We ran every new per-landing line in the simulator before giving it its tier. Each one passed, and its figures show that its check is reached at four ports. For example ``top_xoff_window_layout`` still lets seven packets start after the rise of ``m_xoff``, and ``top_mcast_rewrite_layout`` rewrites its group 51 times while one of its packets arrives. Seven new lines failed. They stay in the list, in the regression tier, and each is in ``dv/known_failures.list`` with the figures that failed:
+We ran every new line in the simulator before giving it its tier. The 22 that passed are per-landing, and their figures show that their checks are reached at four ports. For example ``top_xoff_window_layout`` still lets seven packets start after the rise of ``m_xoff``, and ``top_mcast_rewrite_layout`` rewrites its group 51 times while one of its packets arrives. Seven new lines failed. They stay in the list, in the regression tier, and each is in ``dv/known_failures.list`` with the figures that failed:
 
 * ``top_max_mix_layout`` sends from input 4, which the layout build does not have.
 * ``top_isolation_layout``, ``top_plane_balance_layout``, ``top_perf_bursty_layout`` and ``top_pause_headroom_layout`` miss throughput figures that assume the full build's buffers. The layout build's limit for one class of ``LMAX`` copies is in ``doc/interface.rst``.
 * ``top_reset_layout`` fails with ``the packet offered in the first cycle after reset was not taken normally`` (seed 4), as it did when it was first tried. This has not been looked into, and it may be a fault of the layout build rather than of the test.
 * ``top_isolation_short`` is use case 3 with 8,000 cycles of pause.
+
+Where the layout build cannot run a full-size check, its per-landing keeper is a unit test or a part of the feature. ``top_plane_balance`` is kept by ``ecred_balance``, ``top_starvation`` by ``ecred_starve`` and ``top_max_mix`` by ``disp_directed``, each at unit level. The bursty mix of use case 1 runs only in ``top_perf_bursty``, while the per-landing tier runs the uniform part (``top_perf_uniform_layout``). The double-bit error in the input buffer's cell links runs only in ``top_ecc_fatal``, because those links are flops in the layout build, and the per-landing tier raises ``FATAL`` from the input buffer's VOQ links (``top_interrupts_layout``).
 
 The tier of each test:
 
