@@ -234,7 +234,7 @@ Every entry of ``dv/coverage/tests.list`` names a per-landing test of ``dv/tests
 * ``top_ecc_fatal``, ``top_starvation`` and ``top_admission`` expect the full build's sizes, so they fail in the layout build (no macro holds the ingress cell links, a class 2 packet is dropped, and the other outputs run below 99%). ``top_interrupts_layout`` raises FATAL from the ingress VOQ links instead.
 * ``top_random_init`` fails at once, because ``+verilator+rand+reset+2`` starts the checkers and the testbench at random values too, while the simulator starts only the core's registers at random.
 * ``top_drain_stability``, ``top_drain_uniform``, ``top_drain_bursty`` and the performance runs measure throughput over tens of thousands of cycles, which coverage does not need. The drain and return of a plane are reached by ``top_plane_drain`` and ``top_drain_mid_cell``.
-* ``top_reset_layout`` and ``top_max_mix_layout`` were in the list while it could hold test lines of its own. Both fail in the simulator (``dv/known_failures.list``), so they are regression-tier lines and have left the list. The whole list has not been run since, so whether a line or cover point depended on them is not known.
+* ``top_reset_layout`` and ``top_max_mix_layout`` were in the list while it could hold test lines of its own. Both fail in the simulator (``dv/known_failures.list``), so they are regression-tier lines and have left the list. The list without them still hits every cover point (Results).
 
 The register block testbench (``dv/unit/csr``) is not used either. It drives everything from tasks of its module, which Verilator inlines at every call, giving one 32 MB C++ function. Verilator refuses ``no_inline`` for tasks. The register block is measured through the top-level tests instead.
 
@@ -275,6 +275,24 @@ Testbench code, checkers and cover points are not counted (``dv/coverage/coverag
 
 Results
 ~~~~~~~
+
+The list as it stands, every entry a per-landing test, was run on ``5a914bd`` with ``BUILD_JOBS=2 JOBS=2 TOP_BUILD_JOBS=1 bash dv/coverage/run.sh`` on the shared machine. All 54 tests of the core, unit and library builds passed. The compiler of the die-level build was killed while the machine's memory was exhausted by other jobs, so the four die-level tests were run on the split die-level build of CI cost, made with the same options from the same sources, and merged with the rest by the commands of ``dv/coverage/run.sh``. All four passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - lines of ``rtl/``
+     - 2,665 of 2,698, 98.8%
+   * - branches of ``rtl/``
+     - 3,116 of 3,164, 98.5%
+   * - cover points
+     - 41 of 41 hit
+   * - lowest unit
+     - library (``rtl/lib``), 173 of 190 lines and 206 of 224 branches
+
+The runs below are older.
 
 We ran ``make coverage`` (``BUILD_JOBS=2 JOBS=2``) with the list above on ``a8f5c41`` on the shared build machine at a load average of 24 to 30. All 35 tests passed. The run took 1,200 s. The top-level build took 534 s of it, the egress unit build 285 s and the input buffer unit build 248 s, ``ibuf_ecc`` ran for 230 s, and the top-level tests ran from 4 s to 127 s each. With two build jobs the input buffer build lengthens the build phase, because the unit builds then take longer in all than the top-level build. The list without ``ibuf_ecc`` had taken 712 s at a load average of 6 to 16, and a run with all three input buffer tests took 1,465 s at a load average of 4 to 18. In CI ``JOBS`` defaults to half the cores.
 
@@ -1278,9 +1296,9 @@ The table gives the CPU time of each part of a per-landing CI run, from the runs
      - ``ce29744``
    * - ``make coverage``, die-level tests
      - ``die_dl2_one_error``, ``die_plane_fatal``, ``die_dl4_drain_reset``, ``die_registers``
-     - about 4.4, estimate
-     - ``die_registers`` took 54.1 s and 45.9 s on the split build and passed. On ``967d386`` the four took 10 min 19 s, with ``die_registers`` at 121 s of wall time, and they are scaled by that test
-     - ``967d386``, ``ce29744``
+     - 3.8
+     - ``/usr/bin/time`` of each on the split build above, 229.5 s in all, all four passed
+     - ``5a914bd``
    * - ``make coverage``, top level
      - Verilator build of ``lpps_tb`` at 4 ports, split output, and the 20 top-level tests of the list
      - 9.0
@@ -1288,9 +1306,9 @@ The table gives the CPU time of each part of a per-landing CI run, from the runs
      - ``64047fe``
    * - ``make coverage``, unit and library testbenches
      - 16 Verilator builds and 34 tests
-     - about 15, estimate
-     - from the wall times of the run on ``a8f5c41`` (egress build 285 s, input buffer build 248 s, ``ibuf_ecc`` 230 s). Not measured in CPU time
-     - ``a8f5c41``
+     - 19.0
+     - ``/usr/bin/time`` of ``dv/coverage/run.sh`` on the whole list (1,773.5 s, two jobs), less the die-level build that failed in it (402.3 s) and the 20 top-level tests of the row above (232 s). The top-level build was reused from that row. The 16 builds took 18.3 of the 19.0 minutes
+     - ``5a914bd``
    * - ``make mutants``
      - 58 rows, each a compile of its unit's testbench on a copy of ``rtl/`` and its tests until the first kill, and three equivalence proofs
      - about 16, estimate
@@ -1302,7 +1320,7 @@ The table gives the CPU time of each part of a per-landing CI run, from the runs
      - ``/usr/bin/time make netlist-test``, 128.1 s (67 s of wall time, synthesis 61 s of it), passed
      - ``41612bc``
 
-Added up, a per-landing run comes to about 176 CPU minutes: 89 of tests on the CI-run basis, about 48 of coverage, about 20 of lint, about 16 of mutants and 3 for the netlist test, elab and formal. That is above the 150-minute limit and about twice the 100 we aim at, so the tiers alone do not bring the run within its targets. Coverage runs 58 per-landing tests again in Verilator, after building 18 testbenches, with the die-level build as its largest part, and lint spends nearly all of its time on the four full-size core builds and the full-size port die. The whole ``.ci/run`` has not been run with the tiers, and neither has the two-core run. The regression tier holds 55 tests and 229.9 CPU minutes on the same basis (``make regress``, not in CI).
+Added up, a per-landing run comes to about 179 CPU minutes: 89 of tests on the CI-run basis, 51 of coverage, about 20 of lint, about 16 of mutants and 3 for the netlist test, elab and formal. That is above the 150-minute limit and about twice the 100 we aim at, so the tiers alone do not bring the run within its targets. Coverage runs 58 per-landing tests again in Verilator, after building 18 testbenches, with the die-level build as its largest part, and lint spends nearly all of its time on the four full-size core builds and the full-size port die. The whole ``.ci/run`` has not been run with the tiers, and neither has the two-core run. The regression tier holds 55 tests and 229.9 CPU minutes on the same basis (``make regress``, not in CI).
 
 The optimization levels of the coverage builds were chosen on the split die-level build, by its compile with one job and the run of ``die_registers`` on it (seed 7, 5,338 cycles, both runs passed):
 
@@ -1319,7 +1337,7 @@ The optimization levels of the coverage builds were chosen on the split die-leve
      - 690.1
      - 154.2
 
-The model at ``-O0`` saves 7 CPU minutes of compile but runs about three times slower. The four die-level tests of the list take about 4.4 CPU minutes at ``-O1`` and would take about 13.6 at ``-O0``, more than the compile saves, so the builds keep ``-O1`` for the model and ``-O0`` for the rest. With one job the split output is no cheaper than the single unit of 20 CPU minutes, because each of the 882 files reads the same headers again (210 s of system time), but it lets ``dv/coverage/run.sh`` compile the top-level and die-level builds with two jobs each (``TOP_BUILD_JOBS``).
+The model at ``-O0`` saves 7 CPU minutes of compile but runs about three times slower. The four die-level tests of the list took 3.8 CPU minutes at ``-O1`` and would take about 11.7 at ``-O0``, more than the compile saves, so the builds keep ``-O1`` for the model and ``-O0`` for the rest. With one job the split output is no cheaper than the single unit of 20 CPU minutes, because each of the 882 files reads the same headers again (210 s of system time), but it lets ``dv/coverage/run.sh`` compile the top-level and die-level builds with two jobs each (``TOP_BUILD_JOBS``).
 
 Nearly all of the CPU time of ``make regress`` goes into the top-level tests of the full build, and a simulated cycle costs about the same whatever the traffic. In the layout build a 6,000-cycle ``perf`` run of uniform single cells (8,318 and 8,341 cycles with its drain) took 41.2 s of CPU time at 10% load and 47.3 s at 90%. A test therefore costs its cycles times the cycle cost of its build, and many tests spend half their cycles or more on the drain at the end, in which the scoreboard waits for every admitted copy. At one simulator thread and a load average of 25 to 35 on the shared machine, a full-build cycle took 9 to 11 ms (``top_plane_balance`` at 20,000 cycles ran 39,321 cycles in 393.7 s, ``top_random_1`` 23,875 cycles in 267.0 s) and a layout-build cycle about 4 ms. The bound checkers of ``dv/sva`` take about 40% of a cycle. In four later runs of the same 4-port test at 90% load, taken in turn, it took 54.5 and 54.3 s of CPU time with them and 32.1 and 33.4 s without them. CPU times on the shared machine vary by up to a factor of four for the same run with the load of the other jobs (``top_plane_balance`` at 6,000 cycles took 358.9 s at a load average near 50 and 93.0 s at about 25), so the cycle counts below are the steadier measure.
 
