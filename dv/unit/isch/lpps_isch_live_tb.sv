@@ -248,8 +248,12 @@ module lpps_isch_live_tb;
     // Arrivals, at most one cell per plane and slot
     if (cycle < run_cycles) begin
       for (int plane = 0; plane < NUM_PLANES; plane++) begin
+        // Draw the VOQ before the increment. Verilator evaluates the index of a ++ twice, so
+        // a draw inside it read one VOQ and wrote another.
         if (phase == phase_of(plane, 1) && $urandom_range(99) < arrival_percent) begin
-          queued[plane][$urandom_range(NUM_PORTS-1)][$urandom_range(NUM_CLASSES-1)]++;
+          int port = $urandom_range(NUM_PORTS - 1);
+          int class_index = $urandom_range(NUM_CLASSES - 1);
+          queued[plane][port][class_index]++;
           arrived++;
         end
       end
