@@ -14,6 +14,11 @@ class lpps_plane_host;
   int out_of_reset;
   string failures[$];
 
+  // Holds the queue until the edge that ends the die's reset, so that the next access has its
+  // setup phase in the first cycle after reset
+  bit start_on_release;
+  longint release_edge;
+
   function new(int plane);
     this.plane = plane;
     phase = APB_IDLE;
@@ -36,7 +41,9 @@ class lpps_plane_host;
   endfunction
 
   // Signals sampled at the edge belong to the cycle that just ended
-  function void step(logic rst_n, logic [31:0] prdata, logic pready, logic pslverr);
+  function void step(logic rst_n, logic rst_n_next, logic [31:0] prdata, logic pready,
+                     logic pslverr);
+    bit may_start;
     cycle++;
 
     // PREADY low in reset and in the first cycle after it, high otherwise
@@ -64,9 +71,12 @@ class lpps_plane_host;
     end else if (phase == APB_SETUP) begin
       phase = APB_ACCESS;
     end
-    if (phase == APB_IDLE && queue.size() > 0) begin
+    may_start = !start_on_release || (rst_n !== 1'b1 && rst_n_next === 1'b1);
+    if (phase == APB_IDLE && queue.size() > 0 && may_start) begin
       active = queue.pop_front();
       phase  = APB_SETUP;
+      if (start_on_release) release_edge = cycle;
+      start_on_release = 0;
     end
     psel = (phase != APB_IDLE);
     penable = (phase == APB_ACCESS);

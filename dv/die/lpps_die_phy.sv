@@ -1,4 +1,4 @@
-// PHY model of one lane in one direction: fixed latency, bit flips and its up status
+// PHY model of one lane in one direction: fixed latency, bit flips, lost frames and its up status
 module lpps_die_phy #(
     parameter int BEAT_W  = 128,
     parameter int SIDE_W  = 40,
@@ -21,7 +21,11 @@ module lpps_die_phy #(
     input var bit up,
     input var real frame_error_rate,
     input var int hit_requests,
+    input var int burst_length,
+    input var int drop_requests,
+    input var int drop_from,
     output int hits_done,
+    output int drops_done,
     output longint frames,
     output longint cell_frames,
     output longint flipped_frames
@@ -37,6 +41,8 @@ module lpps_die_phy #(
   int flip_flit;
   int flip_bit;
   bit hit_this_frame;
+  bit drop_this_frame;
+  int burst_left;
 
   // A generator of its own per model, so that no two lanes hit the same frames
   int unsigned state;
@@ -53,6 +59,9 @@ module lpps_die_phy #(
     valid_line = '0;
     foreach (flit_line[k]) flit_line[k] = '0;
     hits_done = 0;
+    drops_done = 0;
+    burst_left = 0;
+    drop_this_frame = 0;
     frames = 0;
     cell_frames = 0;
     flipped_frames = 0;
@@ -73,25 +82,39 @@ module lpps_die_phy #(
   always @(posedge rx_clk) begin
     logic [FLIT_W-1:0] flit_in;
     bit valid_in;
-    valid_in = (tx_valid === 1'b1) && up;
-    flit_in  = {tx_side, tx_data};
+    bit valid_out;
+    valid_in  = (tx_valid === 1'b1) && up;
+    valid_out = valid_in;
+    flit_in   = {tx_side, tx_data};
     if (!valid_in) begin
       run = 0;
     end else begin
       if (!run) flit = 0;
       run = 1;
 
-      // Each frame is hit with the given rate, or when a test asks for the next cell frame
+      // Each frame is hit with the given rate, or when a test asks for the next cell frame, and
+      // then the frames after it while a burst lasts. A test can also have the next cell frame
+      // lost from a given flit on.
       if (flit == 0) begin
         frames++;
         flip_flit = -1;
         hit_this_frame = 0;
+        drop_this_frame = 0;
         if (tx_side[1:0] == 2'd1) cell_frames++;
-        if (tx_side[1:0] == 2'd1 && hits_done < hit_requests) begin
+        if (tx_side[1:0] == 2'd1 && drops_done < drop_requests) begin
+          drops_done++;
+          drop_this_frame = 1;
+        end else if (burst_left > 0) begin
+          burst_left--;
+          hit_this_frame = 1;
+          flip_flit = draw() % 4;
+          flip_bit = draw() % FLIT_W;
+        end else if (tx_side[1:0] == 2'd1 && hits_done < hit_requests) begin
           hits_done++;
           hit_this_frame = 1;
           flip_flit = 0;
           flip_bit = draw() % BEAT_W;
+          burst_left = burst_length - 1;
         end else if (frame_error_rate > 0.0 && real'(draw()) / 4294967296.0 < frame_error_rate) begin
           hit_this_frame = 1;
           flip_flit = draw() % 4;
@@ -109,10 +132,11 @@ module lpps_die_phy #(
           );
       end
       if (flit == flip_flit) flit_in[flip_bit] = ~flit_in[flip_bit];
+      if (drop_this_frame && flit >= drop_from) valid_out = 0;
       flit = (flit + 1) % 4;
     end
 
-    valid_line[0] <= valid_in;
+    valid_line[0] <= valid_out;
     flit_line[0]  <= flit_in;
     for (int k = 1; k < LAT_MAX; k++) begin
       valid_line[k] <= valid_line[k-1];

@@ -73,6 +73,10 @@ module lpps_die_tb;
   real phy_error_rate[2][LANES];
   int phy_hit_requests[2][LANES];
   int phy_hits_done[2][LANES];
+  int phy_burst_length[2][LANES];
+  int phy_drop_requests[2][LANES];
+  int phy_drop_from[2][LANES];
+  int phy_drops_done[2][LANES];
   longint phy_frames[2][LANES];
   longint phy_cell_frames[2][LANES];
   longint phy_flipped[2][LANES];
@@ -186,7 +190,11 @@ lpps_port_die dut (
           .up              (phy_up[TO_PLANE][L]),
           .frame_error_rate(phy_error_rate[TO_PLANE][L]),
           .hit_requests    (phy_hit_requests[TO_PLANE][L]),
+          .burst_length    (phy_burst_length[TO_PLANE][L]),
+          .drop_requests   (phy_drop_requests[TO_PLANE][L]),
+          .drop_from       (phy_drop_from[TO_PLANE][L]),
           .hits_done       (phy_hits_done[TO_PLANE][L]),
+          .drops_done      (phy_drops_done[TO_PLANE][L]),
           .frames          (phy_frames[TO_PLANE][L]),
           .cell_frames     (phy_cell_frames[TO_PLANE][L]),
           .flipped_frames  (phy_flipped[TO_PLANE][L])
@@ -212,7 +220,11 @@ lpps_port_die dut (
           .up              (phy_up[TO_PORT][L]),
           .frame_error_rate(phy_error_rate[TO_PORT][L]),
           .hit_requests    (phy_hit_requests[TO_PORT][L]),
+          .burst_length    (phy_burst_length[TO_PORT][L]),
+          .drop_requests   (phy_drop_requests[TO_PORT][L]),
+          .drop_from       (phy_drop_from[TO_PORT][L]),
           .hits_done       (phy_hits_done[TO_PORT][L]),
+          .drops_done      (phy_drops_done[TO_PORT][L]),
           .frames          (phy_frames[TO_PORT][L]),
           .cell_frames     (phy_cell_frames[TO_PORT][L]),
           .flipped_frames  (phy_flipped[TO_PORT][L])
@@ -227,8 +239,11 @@ lpps_port_die dut (
     end
 
     always @(posedge plane_clk[p]) begin
-      plane_rst_n[p] <= !(plane_hold[p] || (plane_follow_port && rst_n !== 1'b1));
-      plane_host[p].step(plane_rst_n[p], plane_prdata[p], plane_pready[p], plane_pslverr[p]);
+      logic rst_next;
+      rst_next = !(plane_hold[p] || (plane_follow_port && rst_n !== 1'b1));
+      plane_rst_n[p] <= rst_next;
+      plane_host[p].step(plane_rst_n[p], rst_next, plane_prdata[p], plane_pready[p],
+                         plane_pslverr[p]);
       plane_psel[p] <= plane_host[p].psel;
       plane_penable[p] <= plane_host[p].penable;
       plane_pwrite[p] <= plane_host[p].pwrite;

@@ -232,6 +232,170 @@ task automatic test_die_one_error();
   clear_link_counters();
 endtask
 
+// Counts of one event on one lane, as a range per kind: the receiving die counts CRC errors
+// and NAKs on the lane and the transmitting die its replays. Every other counter stays 0, and
+// neither die reports a down.
+typedef struct {
+  longint crc_min;
+  longint crc_max;
+  longint nak_min;
+  longint nak_max;
+  longint replay_min;
+  longint replay_max;
+} link_counts_t;
+
+task automatic expect_link_counts(int direction, int lane, link_counts_t want, string what);
+  logic [31:0] data;
+  bit slverr;
+  int p, i;
+  p = lane / NUM_PORTS;
+  i = lane % NUM_PORTS;
+  read_link_counters();
+  for (int k = 0; k < 4; k++) begin
+    for (int q = 0; q < NUM_PLANES; q++) begin
+      longint low, high, seen;
+      bit receiving;
+
+      // Plane die lane
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        low = 0;
+        high = 0;
+        receiving = (direction == TO_PLANE);
+        if (q == p && j == i) begin
+          if (receiving && k == LINK_CRC) {low, high} = {want.crc_min, want.crc_max};
+          if (receiving && k == LINK_NAK) {low, high} = {want.nak_min, want.nak_max};
+          if (!receiving && k == LINK_REPLAY) {low, high} = {want.replay_min, want.replay_max};
+        end
+        seen = plane_link[k][q][j];
+        if (seen < low || seen > high)
+          env.fail($sformatf(
+                   "plane die %0d: %s[%0d] %0d after %s on %s, expected %0d to %0d",
+                   q,
+                   LINK_NAMES[k],
+                   j,
+                   seen,
+                   what,
+                   lane_name(
+                       direction, lane
+                   ),
+                   low,
+                   high
+                   ));
+      end
+
+      // Port die plane
+      low = 0;
+      high = 0;
+      receiving = (direction == TO_PORT);
+      if (q == p) begin
+        if (receiving && k == LINK_CRC) {low, high} = {want.crc_min, want.crc_max};
+        if (receiving && k == LINK_NAK) {low, high} = {want.nak_min, want.nak_max};
+        if (!receiving && k == LINK_REPLAY) {low, high} = {want.replay_min, want.replay_max};
+      end
+      seen = port_link[k][q];
+      if (seen < low || seen > high)
+        env.fail($sformatf(
+                 "port die: %s[%0d] %0d after %s on %s, expected %0d to %0d",
+                 LINK_NAMES[k],
+                 q,
+                 seen,
+                 what,
+                 lane_name(
+                     direction, lane
+                 ),
+                 low,
+                 high
+                 ));
+    end
+  end
+  $display("figure: %s on %s (latency %0d): CRC errors %0d, NAKs %0d, replays %0d", what,
+           lane_name(direction, lane), phy_latency[direction][lane],
+           (direction == TO_PLANE) ? plane_link[LINK_CRC][p][i] : port_link[LINK_CRC][p],
+           (direction == TO_PLANE) ? plane_link[LINK_NAK][p][i] : port_link[LINK_NAK][p],
+           (direction == TO_PLANE) ? port_link[LINK_REPLAY][p] : plane_link[LINK_REPLAY][p][i]);
+
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[6] !== 1'b0 || data[4] !== 1'b0)
+    env.fail($sformatf(
+             "port die: INT_STATUS %h after %s, expected no LINK_DOWN or FATAL", data, what));
+  for (int q = 0; q < NUM_PLANES; q++) begin
+    plane_read(q, PD_INT_STATUS, data, slverr);
+    if (data[0] !== 1'b0 || data[4] !== 1'b0)
+      env.fail($sformatf("plane die %0d: INT_STATUS %h after %s", q, data, what));
+  end
+endtask
+
+task automatic wait_phy(int direction, int lane, ref int done, input int requested, string what);
+  longint start;
+  start = env.cycle;
+  while (done < requested && env.cycle - start < 20000) @(ticked);
+  if (done < requested)
+    env.fail($sformatf("%s: %s carried no cell frame", what, lane_name(direction, lane)));
+endtask
+
+// One cell frame lost on a lane from flit `from` on. A frame lost whole leaves a gap that the
+// receiver cannot see, so the replay comes from the next cell frame's NAK or from the timer,
+// and both can happen for one loss. A frame cut short is not good, which is a NAK at once.
+task automatic lose_frame(int direction, int lane, int from);
+  link_counts_t want;
+  string what;
+  what = (from == 0) ? "a cell frame lost" : $sformatf("a cell frame cut after flit %0d", from - 1);
+  clear_link_counters();
+  phy_drop_from[direction][lane] = from;
+  phy_drop_requests[direction][lane]++;
+  wait_phy(direction, lane, phy_drops_done[direction][lane], phy_drop_requests[direction][lane],
+           what);
+  wait_cycles(400);
+  if (from == 0) want = '{0, 0, 0, 1, 1, 2};
+  else want = '{0, 1, 1, 1, 1, 1};
+  expect_link_counts(direction, lane, want, what);
+endtask
+
+task automatic test_die_frame_drops();
+  foreach (env.source[s]) start_traffic(s, 0.3, LEN_MIX);
+  wait_cycles(500);
+  lose_frame(TO_PLANE, 2 * NUM_PORTS + 1, 0);
+  lose_frame(TO_PORT, 1 * NUM_PORTS + NUM_PORTS - 1, 0);
+  lose_frame(TO_PLANE, 3 * NUM_PORTS, 2);
+  lose_frame(TO_PORT, 0, 2);
+  lose_frame(TO_PLANE, NUM_PORTS + 2 % NUM_PORTS, 1);
+  lose_frame(TO_PORT, 3 * NUM_PORTS + 1, 3);
+  clear_link_counters();
+endtask
+
+// A burst of hit frames on one lane from a cell frame on. Every frame of it is a CRC error of
+// its own, the episode costs one NAK, and a replay that falls into the burst is covered by the
+// timer, within the replay limit.
+task automatic frame_burst(int direction, int lane, int length);
+  link_counts_t want;
+  string what;
+  longint hit;
+  what = $sformatf("a burst of %0d hit frames", length);
+  clear_link_counters();
+  phy_burst_length[direction][lane] = length;
+  phy_hit_requests[direction][lane]++;
+  wait_phy(direction, lane, phy_hits_done[direction][lane], phy_hit_requests[direction][lane],
+           what);
+  wait_cycles(4 * length + 600);
+  hit = flips_since_clear(direction, lane);
+  if (hit != length) env.fail($sformatf("%s: the PHY model hit %0d frames", what, hit));
+  want = '{hit, hit, 1, 1, 1, 3};
+  expect_link_counts(direction, lane, want, what);
+  phy_burst_length[direction][lane] = 1;
+endtask
+
+task automatic test_die_frame_burst();
+  int length;
+  if (!$value$plusargs("BURST=%d", length)) length = 6;
+  foreach (env.source[s]) start_traffic(s, 0.5, LEN_MIX);
+  wait_cycles(500);
+  frame_burst(TO_PLANE, 1 * NUM_PORTS + 1, length);
+  frame_burst(TO_PORT, 2 * NUM_PORTS, length);
+  frame_burst(TO_PLANE, 3 * NUM_PORTS + NUM_PORTS - 1, length);
+  frame_burst(TO_PORT, NUM_PORTS - 1, length);
+  clear_link_counters();
+endtask
+
 // The port die reset alone in traffic; the plane dies flush and the lanes come back (DL-3)
 task automatic test_die_port_reset();
   longint start;
@@ -580,20 +744,211 @@ task automatic test_die_load();
   void'(voq_growing(windows));
 endtask
 
+// Build without drain: traffic offered from the first cycle after reset while plane die 2 is
+// held in reset, then the port die reset alone in traffic (DL-5)
+task automatic test_die_ingress_hold();
+  if (HAS_DRAIN) begin
+    env.fail("die_ingress_hold needs a build without drain");
+    return;
+  end
+  foreach (env.source[s]) begin
+    uniform_classes(s);
+    start_traffic(s, run_load, LEN_MIX);
+  end
+  while (env.cycle < 3000) begin
+    if (env.plane_enable[2] !== 1'b0)
+      env.fail("plane 2 in use on the port die while its die is held in reset");
+    @(ticked);
+  end
+  if (!ingress_holding || hold_offered == 0)
+    env.fail("the ingress hold was not seen with a beat offered and plane die 2 in reset");
+  plane_hold[2] = 0;
+  wait_planes('1, 5000, "plane die 2 released");
+  wait_cycles(2000);
+  if (tready_all_up < 0) env.fail("s_axis_tready never high on every input after bring-up");
+
+  plane_follow_port = 0;
+  clear_enable_history();
+  env.request_reset(6);
+  while (env.rst_now) @(ticked);
+  while (!env.rst_now) @(ticked);
+  wait_planes('1, 5000, "return after the port die reset");
+  if (hold_ended < env.t_release) env.fail("no ingress hold was seen after the port die reset");
+  foreach (enable_rises[p])
+    if (enable_rises[p] != 1 || enable_falls[p] != 0)
+      env.fail($sformatf(
+               "plane %0d: effective enable rose %0d and fell %0d times after the reset",
+               p,
+               enable_rises[p],
+               enable_falls[p]
+               ));
+  wait_cycles(run_cycles);
+  die_downs_allowed = 1;
+endtask
+
+// Reset values read from the port die while its lanes are still in their quiet time. CRC
+// errors are left out on both dies, because a receiver that is not up counts the frames it
+// takes out of step while it hunts for the frame boundary.
+task automatic port_reset_values(string when);
+  apb_expect(ADDR_INT_STATUS, 0, when);
+  apb_expect(ADDR_PLANE_STATUS, 0, when);
+  for (int p = 0; p < NUM_PLANES; p++) apb_expect(ADDR_LANE_UP + 4 * p, 0, when);
+  apb_expect(ADDR_INT_ENABLE, 'h7B, when);
+  for (int p = 0; p < NUM_PLANES; p++) apb_expect(ADDR_DOWN_COUNT + 4 * p, 0, when);
+endtask
+
+task automatic plane_reset_values(int p, string when);
+  plane_expect(p, PD_INT_STATUS, 0, $sformatf("INT_STATUS %s", when));
+  plane_expect(p, PD_LANE_UP, 0, $sformatf("LANE_UP %s", when));
+  plane_expect(p, PD_LANE_DOWN, 0, $sformatf("LANE_DOWN %s", when));
+  plane_expect(p, PD_INT_ENABLE, PD_INT_ENABLE_RESET, $sformatf("INT_ENABLE %s", when));
+  plane_expect(p, PD_XP_ECC_CORR, 0, $sformatf("XP_ECC_CORR_COUNT %s", when));
+  plane_expect(p, PD_REPLAY_ECC_FATAL, 0, $sformatf("REPLAY_ECC_FATAL_COUNT %s", when));
+  plane_expect(p, PD_NAK_COUNT, 0, $sformatf("NAK_COUNT[0] %s", when));
+  plane_expect(p, PD_REPLAY_COUNT, 0, $sformatf("REPLAY_COUNT[0] %s", when));
+  plane_expect(p, PD_DOWN_COUNT, 0, $sformatf("DOWN_COUNT[0] %s", when));
+  if (plane_irq[p] !== 1'b0) env.fail($sformatf("plane die %0d: irq high %s", p, when));
+endtask
+
+// A read set up in the first cycle after a plane die's reset completes in the second
+function automatic lpps_apb_request plane_read_on_release(int p);
+  plane_host[p].start_on_release = 1;
+  return plane_host[p].start(0, PD_ID);
+endfunction
+
+task automatic check_plane_release_read(int p, lpps_apb_request request);
+  while (!request.done) @(ticked);
+  if (request.t_done != plane_host[p].release_edge + 2 || request.rdata !== PD_ID_VALUE ||
+      request.slverr)
+    env.fail($sformatf(
+             "plane die %0d: read of ID set up in the first cycle after reset ended %0d cycles after it with %h, pslverr %0d",
+             p,
+             request.t_done - plane_host[p].release_edge - 1,
+             request.rdata,
+             request.slverr
+             ));
+  plane_reset_values(p, "after its reset");
+endtask
+
+int checks_open;
+
+// Port die reset in traffic, with a read of ID set up in the first cycle after it, and the
+// plane dies reset with it when they follow the port die
+task automatic reset_with_reads(string when);
+  lpps_apb_request first;
+  lpps_apb_request plane_first[NUM_PLANES];
+  env.request_reset(6);
+  env.hold_apb_in_reset = 1;
+  first = env.apb_start(0, ADDR_ID);
+  if (plane_follow_port) foreach (plane_host[p]) plane_first[p] = plane_read_on_release(p);
+  while (!first.done) @(ticked);
+  env.hold_apb_in_reset = 0;
+  if (first.t_done != env.t_release + 1 || first.rdata !== 32'h4C50_5053)
+    env.fail($sformatf(
+             "port die: read of ID ended in cycle %0d with %h, reset ended in cycle %0d",
+             first.t_done,
+             first.rdata,
+             env.t_release
+             ));
+
+  // Every die is read at once, so that each read of LANE_UP falls in the quiet time
+  checks_open = 1;
+  fork
+    begin
+      port_reset_values(when);
+      checks_open--;
+    end
+  join_none
+  if (plane_follow_port) begin
+    foreach (plane_host[p]) begin
+      automatic int plane = p;
+      checks_open++;
+      fork
+        begin
+          check_plane_release_read(plane, plane_first[plane]);
+          checks_open--;
+        end
+      join_none
+    end
+  end
+  while (checks_open > 0) @(ticked);
+endtask
+
+task automatic test_die_reset_port_apb();
+  random_setup(0.5, 0);
+  wait_cycles(2000 + $urandom_range(300));
+  plane_follow_port = 0;
+  clear_enable_history();
+  reset_with_reads("after the port die's reset");
+  wait_planes('1, 5000, "return after the port die reset");
+  wait_cycles(run_cycles);
+  die_downs_allowed = 1;
+endtask
+
+task automatic test_die_reset_both_apb();
+  random_setup(0.5, 0);
+  wait_cycles(2000 + $urandom_range(300));
+  clear_enable_history();
+  reset_with_reads("after the reset of both dies");
+  wait_planes('1, 5000, "bring-up after the reset of both dies");
+  foreach (enable_rises[p])
+    if (enable_rises[p] != 1 || enable_falls[p] != 0)
+      env.fail($sformatf(
+               "plane %0d: effective enable rose %0d and fell %0d times after the reset",
+               p,
+               enable_rises[p],
+               enable_falls[p]
+               ));
+  clear_link_counters();
+  wait_cycles(run_cycles);
+endtask
+
+// Plane die 1 reset alone while the other planes carry traffic
+task automatic test_die_reset_plane_apb();
+  lpps_apb_request first;
+  logic [31:0] data;
+  longint drained_at;
+  foreach (env.source[s]) begin
+    uniform_classes(s);
+    start_traffic(s, run_load, LEN_MIX);
+  end
+  wait_cycles(2000);
+  drain_plane(1, drained_at);
+  clear_enable_history();
+  first = plane_read_on_release(1);
+  reset_plane_die(1, 10);
+  check_plane_release_read(1, first);
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[4] !== 1'b0)
+    env.fail($sformatf("port die: FATAL after the reset of drained plane die 1 (%h)", data));
+  apb_write(ADDR_PLANE_EN, 'hF);
+  wait_planes('1, 5000, "plane 1 back after its die reset");
+  wait_cycles(3000);
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[4] !== 1'b0) env.fail($sformatf("port die: FATAL after plane 1 returned (%h)", data));
+  die_downs_allowed = 1;
+endtask
+
 task automatic die_test(string name, output bit known);
   known = 1;
   case (name)
-    "die_bringup":     test_die_bringup();
-    "die_one_error":   test_die_one_error();
-    "die_port_reset":  test_die_port_reset();
-    "die_drain_reset": test_die_drain_reset();
-    "die_held_plane":  test_die_held_plane();
-    "die_plane_fatal": test_die_plane_fatal();
-    "die_registers":   test_die_registers();
-    "die_plane_port":  test_die_plane_port();
-    "die_latency":     test_die_latency();
-    "die_load":        test_die_load();
-    default:           known = 0;
+    "die_bringup":         test_die_bringup();
+    "die_one_error":       test_die_one_error();
+    "die_port_reset":      test_die_port_reset();
+    "die_drain_reset":     test_die_drain_reset();
+    "die_held_plane":      test_die_held_plane();
+    "die_plane_fatal":     test_die_plane_fatal();
+    "die_registers":       test_die_registers();
+    "die_plane_port":      test_die_plane_port();
+    "die_latency":         test_die_latency();
+    "die_load":            test_die_load();
+    "die_ingress_hold":    test_die_ingress_hold();
+    "die_reset_port_apb":  test_die_reset_port_apb();
+    "die_reset_plane_apb": test_die_reset_plane_apb();
+    "die_reset_both_apb":  test_die_reset_both_apb();
+    "die_frame_drops":     test_die_frame_drops();
+    "die_frame_burst":     test_die_frame_burst();
+    default:               known = 0;
   endcase
 endtask
 
