@@ -347,6 +347,7 @@ lpps_port_die dut (
   `include "lpps_tb_tests_cover.svh"
   `include "lpps_tb_tests_egress.svh"
   `include "lpps_die_tests.svh"
+  `include "lpps_die_tests_ecc.svh"
 
   `undef LPPS_TB_CORE
 

@@ -325,11 +325,17 @@ task automatic expect_link_counts(int direction, int lane, link_counts_t want, s
   end
 endtask
 
-task automatic wait_phy(int direction, int lane, ref int done, input int requested, string what);
+function automatic bit phy_pending(int direction, int lane, bit drops);
+  if (drops) return phy_drops_done[direction][lane] < phy_drop_requests[direction][lane];
+  return phy_hits_done[direction][lane] < phy_hit_requests[direction][lane];
+endfunction
+
+// Waits until the PHY model of a lane has taken every requested drop, or every requested hit
+task automatic wait_phy(int direction, int lane, bit drops, string what);
   longint start;
   start = env.cycle;
-  while (done < requested && env.cycle - start < 20000) @(ticked);
-  if (done < requested)
+  while (phy_pending(direction, lane, drops) && env.cycle - start < 20000) @(ticked);
+  if (phy_pending(direction, lane, drops))
     env.fail($sformatf("%s: %s carried no cell frame", what, lane_name(direction, lane)));
 endtask
 
@@ -343,8 +349,7 @@ task automatic lose_frame(int direction, int lane, int from);
   clear_link_counters();
   phy_drop_from[direction][lane] = from;
   phy_drop_requests[direction][lane]++;
-  wait_phy(direction, lane, phy_drops_done[direction][lane], phy_drop_requests[direction][lane],
-           what);
+  wait_phy(direction, lane, 1, what);
   wait_cycles(400);
   if (from == 0) want = '{0, 0, 0, 1, 1, 2};
   else want = '{0, 1, 1, 1, 1, 1};
@@ -374,8 +379,7 @@ task automatic frame_burst(int direction, int lane, int length);
   clear_link_counters();
   phy_burst_length[direction][lane] = length;
   phy_hit_requests[direction][lane]++;
-  wait_phy(direction, lane, phy_hits_done[direction][lane], phy_hit_requests[direction][lane],
-           what);
+  wait_phy(direction, lane, 0, what);
   wait_cycles(4 * length + 600);
   hit = flips_since_clear(direction, lane);
   if (hit != length) env.fail($sformatf("%s: the PHY model hit %0d frames", what, hit));
@@ -948,7 +952,7 @@ task automatic die_test(string name, output bit known);
     "die_reset_both_apb":  test_die_reset_both_apb();
     "die_frame_drops":     test_die_frame_drops();
     "die_frame_burst":     test_die_frame_burst();
-    default:               known = 0;
+    default:               die_ecc_test(name, known);
   endcase
 endtask
 

@@ -1,0 +1,307 @@
+// Memory errors of the die build: deep crosspoints and replay buffers
+
+localparam int PD_XP_ECC_UNCORR = 'h044;
+localparam int PD_XP_ECC_FATAL = 'h048;
+localparam int PD_REPLAY_ECC_CORR = 'h04C;
+localparam int PD_REPLAY_ECC_UNCORR = 'h050;
+
+// Both memories keep a beat of 128 bits in each word, with its low 64 bits in the first
+// register file column. The cell is found by its beat 0 (packet id and cell index in the low
+// words), and a later beat by its pattern, which the next writes of that cell carry.
+class lpps_beat_shot extends lpps_flip_shot;
+  lpps_packet_catalog catalog;
+  int beat;
+  int port;
+  bit by_dest;
+  lpps_packet packet;
+  int cell_index;
+  cell_t pattern;
+  bit found;
+
+  function new(logic [255:0] mask, lpps_packet_catalog catalog, int beat, int port, bit by_dest);
+    super.new(mask);
+    this.catalog = catalog;
+    this.beat = beat;
+    this.port = port;
+    this.by_dest = by_dest;
+  endfunction
+
+  function bit accept(lpps_macro_tap macro, logic [255:0] data);
+    if (!found) begin
+      lpps_packet candidate;
+      int id, index;
+      id = data[31:0];
+      index = data[63:32];
+      if (!catalog.by_id.exists(id)) return 0;
+      candidate = catalog.by_id[id];
+      if (candidate.mcast || candidate.ecc_errored) return 0;
+      if ((by_dest ? candidate.dest : candidate.src) != port) return 0;
+      if (index >= candidate.beats || index >= candidate.declared_len) return 0;
+      pattern = cell_pattern(id, index);
+      if (data[63:0] !== pattern[63:0]) return 0;
+      packet = candidate;
+      cell_index = index;
+      found = 1;
+      if (beat > 0) return 0;
+    end else if (data[63:0] !== pattern[128*beat+:64]) begin
+      return 0;
+    end
+
+    // A double-bit error leaves the beat as it was read and marks the packet
+    if ($countones(mask) > 1) begin
+      packet.ecc_errored = 1;
+      packet.corrupt[cell_index] = cell_t'(mask) << (128 * beat);
+    end
+    return 1;
+  endfunction
+endclass
+
+// First column macros of a memory, by parts of their instance paths
+function automatic void find_die_macros(ref lpps_macro_tap found[$], input string scope,
+                                        string part, string outside = "");
+  found.delete();
+  foreach (macro_taps[k]) begin
+    string path;
+    path = macro_taps[k].path;
+    if (lpps_macro_tap::has(
+            path, scope
+        ) && lpps_macro_tap::has(
+            path, part
+        ) && lpps_macro_tap::has(
+            path, "g_col[0]"
+        ) && (outside == "" || !lpps_macro_tap::has(
+            path, outside
+        )))
+      found.push_back(macro_taps[k]);
+  end
+endfunction
+
+// Arms the shot in every macro of the group and waits until the flipped word has been read.
+// The words of both memories are written again before they are read again, so nothing is
+// left to heal afterwards.
+task automatic die_flip(lpps_macro_tap group[$], lpps_beat_shot shot, string what,
+                        output lpps_macro_tap taken);
+  longint start;
+  taken = null;
+  if (group.size() == 0) begin
+    env.fail($sformatf("%s: no macro found", what));
+    return;
+  end
+  foreach (group[k]) begin
+    group[k].forget();
+    group[k].shot  = shot;
+    group[k].watch = 1;
+  end
+  start = env.cycle;
+  while (!shot.taken && env.cycle - start < 20000) @(ticked);
+  foreach (group[k]) begin
+    group[k].shot = null;
+    if (group[k] != shot.macro) group[k].watch = 0;
+  end
+  if (!shot.taken) begin
+    env.fail($sformatf("%s: no matching cell was written in %0d macros", what, group.size()));
+    return;
+  end
+  taken = shot.macro;
+  start = env.cycle;
+  while (taken.hits.size() == 0 && env.cycle - start < 20000) @(ticked);
+  if (taken.hits.size() == 0) begin
+    env.fail($sformatf("%s: the flipped word was never read", what));
+    taken = null;
+    return;
+  end
+  $display("figure: %s: cell %0d of %s, written in cycle %0d, read in cycle %0d", what,
+           shot.cell_index, shot.packet.describe(), shot.cycle, taken.hits[0].cycle);
+endtask
+
+task automatic clear_ecc_state();
+  bit slverr;
+  apb_write(ADDR_INT_STATUS, 32'h1C);
+  apb_write(ADDR_ECC_CORR, 0);
+  apb_write(ADDR_ECC_UNCORR, 0);
+  apb_write(ADDR_ERRLOG0, 0);
+  for (int p = 0; p < NUM_PLANES; p++) begin
+    plane_write(p, PD_INT_STATUS, 'h1F, slverr);
+    for (int a = PD_XP_ECC_CORR; a <= PD_REPLAY_ECC_FATAL; a += 4) plane_write(p, a, 0, slverr);
+  end
+  wait_cycles(3);
+endtask
+
+// Error counters and status of both dies. Every read of the flipped word counts once, on the
+// die that holds it.
+task automatic expect_ecc_registers(int die, int counter, longint reads, int status_bit,
+                                    string what);
+  logic [31:0] data;
+  logic [31:0] want_status;
+  bit slverr;
+  for (int p = 0; p < NUM_PLANES; p++) begin
+    for (int a = PD_XP_ECC_CORR; a <= PD_REPLAY_ECC_FATAL; a += 4) begin
+      longint want;
+      want = (p == die && a == counter) ? reads : 0;
+      plane_read(p, a, data, slverr);
+      if (data != want)
+        env.fail(
+            $sformatf(
+            "plane die %0d: counter %03h reads %0d after %s, expected %0d", p, a, data, what, want
+            ));
+    end
+    plane_read(p, PD_INT_STATUS, data, slverr);
+    want_status = (p == die) ? (1 << status_bit) : 0;
+    if ((data & 'h1C) != want_status)
+      env.fail($sformatf(
+               "plane die %0d: INT_STATUS %h after %s, expected ECC and FATAL bits %h",
+               p,
+               data,
+               what,
+               want_status
+               ));
+    if (plane_irq[p] !== ((want_status & PD_INT_ENABLE_RESET) != 0))
+      env.fail($sformatf("plane die %0d: irq %b after %s", p, plane_irq[p], what));
+  end
+
+  apb_expect(ADDR_ECC_CORR, (die < 0 && counter == ADDR_ECC_CORR) ? reads : 0, $sformatf(
+             "ECC_CORR_COUNT after %s", what));
+  apb_expect(ADDR_ECC_UNCORR, (die < 0 && counter == ADDR_ECC_UNCORR) ? reads : 0, $sformatf(
+             "ECC_UNCORR_COUNT after %s", what));
+  apb_expect(ADDR_ERRLOG0, 0, $sformatf("ERRLOG0 after %s", what));
+  apb_read(ADDR_INT_STATUS, data);
+  want_status = (die < 0) ? (1 << status_bit) : 0;
+  if ((data & 'h1C) != want_status)
+    env.fail(
+        $sformatf(
+        "port die: INT_STATUS %h after %s, expected ECC and FATAL bits %h", data, what, want_status
+        ));
+endtask
+
+// One or two flipped bits in one beat of a cell held in a crosspoint of plane die p. A single
+// bit is corrected. Two bits leave the beat as read and error the packet, in any beat, and
+// nothing is fatal.
+task automatic crosspoint_error(int p, int beat, int bits);
+  lpps_macro_tap group[$];
+  lpps_macro_tap taken;
+  lpps_beat_shot shot;
+  int dest;
+  string what;
+  dest = $urandom_range(NUM_PORTS - 1);
+  what = $sformatf(
+      "%s error in beat %0d of a crosspoint of plane die %0d to output %0d",
+      (bits == 1) ? "a single-bit" : "a double-bit",
+      beat,
+      p,
+      dest
+  );
+  clear_ecc_state();
+  shot = new(bit_mask($urandom_range(62, 32), bits), catalog, beat, dest, 1);
+  find_die_macros(group, $sformatf("lpps_die_tb.g_plane[%0d].u_die.", p), $sformatf(
+                  ".g_out[%0d].u_xpoint.", dest));
+  die_flip(group, shot, what, taken);
+  if (taken == null) return;
+  wait_cycles(ERRLOG_WAIT);
+  expect_ecc_registers(p, (bits == 1) ? PD_XP_ECC_CORR : PD_XP_ECC_UNCORR, taken.hits.size(),
+                       (bits == 1) ? 2 : 3, what);
+  taken.forget();
+  clear_ecc_state();
+endtask
+
+function automatic void unicast_traffic(real load);
+  foreach (env.source[s]) begin
+    uniform_classes(s);
+    env.source[s].mcast_prob = 0.0;
+    start_traffic(s, load, LEN_MIX);
+  end
+endfunction
+
+task automatic test_die_xp_single();
+  unicast_traffic(run_load);
+  wait_cycles(500);
+  crosspoint_error(1, 0, 1);
+  crosspoint_error(3, 2, 1);
+  crosspoint_error(0, 3, 1);
+endtask
+
+task automatic test_die_xp_double();
+  unicast_traffic(run_load);
+  wait_cycles(500);
+  crosspoint_error(2, 0, 2);
+  crosspoint_error(0, 0, 2);
+endtask
+
+task automatic test_die_xp_double_later();
+  unicast_traffic(run_load);
+  wait_cycles(500);
+  crosspoint_error(0, 3, 2);
+  crosspoint_error(1, 1, 2);
+endtask
+
+// Two flipped bits in one beat of a cell in a replay buffer, on a transmit lane of the port die
+// or of plane die p. In beat 0 the frame leaves with the error flag. In a later beat the frame
+// leaves with a bad CRC, the far die counts it and sends a NAK, and the replay carries the flag.
+task automatic replay_error(int p, int beat);
+  lpps_macro_tap group [$];
+  lpps_macro_tap taken;
+  lpps_beat_shot shot;
+  link_counts_t  want;
+  int port, plane, lane, direction;
+  string what;
+  port = $urandom_range(NUM_PORTS - 1);
+  what = $sformatf(
+      "a double-bit error in beat %0d of a replay buffer of %s",
+      beat,
+      (p < 0) ? "the port die" : $sformatf(
+          "plane die %0d", p
+      )
+  );
+  clear_ecc_state();
+  clear_link_counters();
+  shot = new(bit_mask($urandom_range(62, 32), 2), catalog, beat, port, p >= 0);
+  if (p < 0) find_die_macros(group, "lpps_die_tb.dut.", "u_store.", "u_port_side.");
+  else find_die_macros(group, $sformatf("lpps_die_tb.g_plane[%0d].u_die.", p), "u_store.");
+  die_flip(group, shot, what, taken);
+  if (taken == null) return;
+  wait_cycles(400);
+
+  // The lane of the cell: input to its plane from the port die, plane to output otherwise
+  if (p < 0) begin
+    lpps_copy copy;
+    copy = copy_of(shot.packet, shot.packet.dest);
+    plane = (copy == null) ? 0 : copy.plane;
+    direction = TO_PLANE;
+  end else begin
+    plane = p;
+    direction = TO_PORT;
+  end
+  lane = plane * NUM_PORTS + port;
+  if (beat == 0) want = '{0, 0, 0, 0, 0, 0};
+  else want = '{1, 1, 1, 1, 1, 1};
+  expect_link_counts(direction, lane, want, what);
+  if (p < 0) expect_ecc_registers(-1, ADDR_ECC_UNCORR, taken.hits.size(), 3, what);
+  else expect_ecc_registers(p, PD_REPLAY_ECC_UNCORR, taken.hits.size(), 3, what);
+  taken.forget();
+  clear_ecc_state();
+  clear_link_counters();
+endtask
+
+// Beat 0 on the port die and on plane die 1, or a later beat on the die picked by +DIE (-1 for
+// the port die), one error per run because a failure there can take a plane down
+task automatic test_die_replay_body();
+  int die;
+  unicast_traffic(run_load);
+  wait_cycles(500);
+  if ($value$plusargs("DIE=%d", die)) begin
+    replay_error(die, (die < 0) ? 2 : 3);
+  end else begin
+    replay_error(-1, 0);
+    replay_error(1, 0);
+  end
+endtask
+
+task automatic die_ecc_test(string name, output bit known);
+  known = 1;
+  case (name)
+    "die_xp_single":       test_die_xp_single();
+    "die_xp_double":       test_die_xp_double();
+    "die_xp_double_later": test_die_xp_double_later();
+    "die_replay_body":     test_die_replay_body();
+    default:               known = 0;
+  endcase
+endtask
