@@ -212,12 +212,12 @@ The plan for the die build (the port die, one fabric die per plane and the CRC-a
      - major
      - One corrupted frame at a latency of 8. The receiver sends a NAK in every frame until the replay arrives and the transmitter rewinds on each, so one bit error costs about seven replays.
      - One NAK per error episode. The replay timer covers a lost NAK or a replay that was itself hit.
-     - ``make model`` (``link_msgs_dl2``); ``link_dl2_one_error``, ``link_single_error``, ``link_dl2_lost_nak``, ``link_lost_nak``; the checker's one-NAK-per-episode assertion; at die level ``die_dl2_one_error`` (one cell frame hit at a time, twice in each direction, at latency 8, each giving exactly one CRC error, one NAK and one replay in the registers of the two dies and no other count)
+     - ``make model`` (``link_msgs_dl2``); ``link_dl2_one_error``, ``link_single_error``, ``link_dl2_lost_nak``, ``link_lost_nak``; the checker's one-NAK-per-episode assertion; at die level ``die_dl2_one_error`` (one cell frame hit at a time, twice in each direction, at latency 8, each giving exactly one CRC error, one NAK and one replay in the registers of the two dies and no other count), ``die_frame_burst`` (six frames hit in a row, one NAK for the episode and no down) and ``die_frame_drops`` (cell frames lost whole or cut short, replayed without a down)
    * - DL-3
      - critical
      - The port die is reset alone in traffic. The plane dies only discard their replay buffers, so a crosspoint still holds cells when the lanes come up with counts at zero. Those cells enter egress space that no grant reserved, and the take count against a send count of 0 closes that crosspoint for good.
      - A lane down takes every lane of its plane down. A plane die whose lanes go down flushes its whole plane before it starts its inits (``s_hold``). A port-die reset resets every plane die's session, and a plane die alone may be reset only when drained and disabled.
-     - ``make model`` (``link_msgs_dl3``); ``link_dl3_hold``, ``link_quiet_reset``, ``link_plane_seen_reset``; ``plane_die_down`` (the plane die flushes on a lane down before its inits); at die level ``die_dl3_port_reset`` (the port die reset alone in traffic, traffic checked from the first cycle after reset, every plane back once)
+     - ``make model`` (``link_msgs_dl3``); ``link_dl3_hold``, ``link_quiet_reset``, ``link_plane_seen_reset``; ``plane_die_down`` (the plane die flushes on a lane down before its inits); at die level ``die_dl3_port_reset`` (the port die reset alone in traffic, traffic checked from the first cycle after reset, every plane back once) and ``die_reset_port_apb`` (the same with a register read in the first cycle after the reset)
    * - DL-4
      - critical
      - Plane 2 is disabled. The last cell reaches the plane die on a lane of latency 1, while the plane empty bit arrives from lane 0 at latency 8, sampled before the cell arrived. Drained rises while the cell sits in a crosspoint, and a reset of the drained plane die loses it with no fatal status.
@@ -227,4 +227,4 @@ The plan for the die build (the port die, one fabric die per plane and the CRC-a
      - critical
      - The port die raises ``s_axis_tready`` while plane die 2 is still in reset, or software enables a drained plane before its lanes are back. The scheduler sends a cell into a lane that is down, the transmitter drops it, and the flow's resequencer waits for ever.
      - A lane that is not up has no room. A plane's effective enable is clear from reset and after any down until all its lanes are up. Without the drain option the ingress holds ``s_axis_tready`` low until every lane is up.
-     - The no-room rule: the checker's room assertion and the room check of the link testbench. At die level ``die_dl5_held_plane`` (traffic from the first cycle after reset with plane die 2 held in reset for 3,000 cycles, plane 2 never in use meanwhile, then a re-enable written after the port die saw the lanes of a reset plane die go down and before they are back). The ingress hold of a build without drain has no die-level test
+     - The no-room rule: the checker's room assertion and the room check of the link testbench. At die level ``die_dl5_held_plane`` (traffic from the first cycle after reset with plane die 2 held in reset for 3,000 cycles, plane 2 never in use meanwhile, then a re-enable written after the port die saw the lanes of a reset plane die go down and before they are back), and ``die_dl5_ingress_hold`` on a port die built without drain (``s_axis_tready`` low in every cycle before every plane is in use, from the first cycle after power-on with plane die 2 held in reset and after a reset of the port die alone in traffic)

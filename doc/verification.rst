@@ -636,7 +636,7 @@ The testbench leaves some things out. It cannot reach the replay buffer's memory
 Die-level testbench
 -------------------
 
-``dv/die`` runs the die build from port to port. ``lpps_die_tb`` holds the port die ``lpps_port_die`` (instance ``dut``), four ``lpps_plane_die`` instances and a PHY model (``lpps_die_phy``) on every lane in each direction, so a 4-port build has 32 PHY models and the full build 128. It shares the reference model, the scoreboard, the sources, the sinks and the tests of ``dv/top``: the file list ``dv/die/tb.f`` compiles ``lpps_tb_pkg`` with ``LPPS_TB_DIE`` defined, and ``lpps_die_tb`` includes the same test files as ``lpps_tb`` and its own ``lpps_die_tests.svh``. Any top-level test therefore runs on the die build with ``+TEST=name``, and checks there what it checks on ``lpps_top``.
+``dv/die`` runs the die build from port to port. ``lpps_die_tb`` holds the port die ``lpps_port_die`` (instance ``dut``), four ``lpps_plane_die`` instances and a PHY model (``lpps_die_phy``) on every lane in each direction, so a 4-port build has 32 PHY models and the full build 128. It shares the reference model, the scoreboard, the sources, the sinks and the tests of ``dv/top``: the file list ``dv/die/tb.f`` compiles ``lpps_tb_pkg`` with ``LPPS_TB_DIE`` defined, and ``lpps_die_tb`` includes the same test files as ``lpps_tb`` and its own ``lpps_die_tests.svh`` and ``lpps_die_tests_ecc.svh``. Any top-level test therefore runs on the die build with ``+TEST=name``, and checks there what it checks on ``lpps_top``.
 
 The environment reads the port die as it reads ``lpps_top``: the ports and the observation points of ``doc/interface.rst`` (dispatch handshake and result, plane inputs), which sit in the port side of the port die. The die build adds one observation point, the effective plane enable of the port die (``cfg_plane_enable`` of ``lpps_csr``). The model takes its plane enables from it rather than from ``PLANE_EN`` writes. A change seen in cycle ``t`` holds for dispatches from ``t + 1``, which is the timing of a ``PLANE_EN`` write in ``lpps_top``, and every rise is a re-enable, so the plane rejoins each group at its largest offset. Everything else the model predicts is unchanged: admission, the plane and sequence number of every copy, the headers on the plane inputs, and delivery exactly once and in flow order with the data intact or marked. The CRC is the link's own business, so the testbench does not check frames. It checks what the link must deliver, and the link registers of both dies against the PHY models.
 
@@ -645,7 +645,7 @@ Each die has its own clock of the same period. The plane dies run 0.13, 0.50, 0.
 PHY model
 ~~~~~~~~~
 
-A PHY model takes the flits of its transmitter at each edge of the receiving die's clock and delivers them after the lane's channel latency of 1 to 8 cycles of that clock. ``+LAT=n`` sets every lane to ``n``. Without it the latencies are spread over 1 to 8 so that the lanes of a plane differ (lane ``l`` of direction ``d`` gets ``(5l + 3d) mod 8 + 1``), and ``+LAT_PATTERN=slow0`` sets lane 0 of every plane to 8 and the others to 1. The model counts flits from the first valid flit of a run, so it knows where each frame starts. It hits a frame with a set probability (``+FER``, for every lane), flipping one random bit of data or side in one of its four flits, and a test can ask it to hit the next cell frame of a lane in flit 0. It never touches ``valid``. Its up control is given to the transmitting and the receiving die, each in its own clock, and while it is low no flit passes.
+A PHY model takes the flits of its transmitter at each edge of the receiving die's clock and delivers them after the lane's channel latency of 1 to 8 cycles of that clock. ``+LAT=n`` sets every lane to ``n``. Without it the latencies are spread over 1 to 8 so that the lanes of a plane differ (lane ``l`` of direction ``d`` gets ``(5l + 3d) mod 8 + 1``), and ``+LAT_PATTERN=slow0`` sets lane 0 of every plane to 8 and the others to 1. The model counts flits from the first valid flit of a run, so it knows where each frame starts. It hits a frame with a set probability (``+FER``, for every lane), flipping one random bit of data or side in one of its four flits, and a test can ask it to hit the next cell frame of a lane in flit 0, alone or as the first of a burst of frames in a row. A test can also have it lose the next cell frame of a lane from a chosen flit on, so the frame is lost whole or cut short. Otherwise it never touches ``valid``. Its up control is given to the transmitting and the receiving die, each in its own clock, and while it is low no flit passes.
 
 Checks of the die build
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -659,7 +659,11 @@ Every die test first waits until all four planes are in use on the port die, rea
 
 The PHY models stop hitting frames 300 cycles before these reads, and pause while the counters are cleared, so every hit frame has been counted by the time its count is compared.
 
-The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset and in the first cycle after it, high otherwise.
+The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset and in the first cycle after it, high otherwise. A host can hold its next access until its die leaves reset, so that the setup phase falls in the first cycle after reset and the access must complete in the second.
+
+In a build without drain the testbench also checks the ingress hold from the first cycle after every reset of the port die. The effective enables rise two cycles after the last lane pair is up, so ``s_axis_tready`` of cycle ``c`` must be low on every input while any effective enable is low in cycle ``c + 2``. This replaces the rise of ``s_axis_tready`` within 16 cycles of reset, which does not hold in that build.
+
+Memory errors are flipped through the taps of ``dv/top`` in the register file models of the plane dies' deep crosspoints and of the replay buffers of both dies. Both keep a beat in each word, with its low 64 bits in the first column. A flip is placed in beat 0 of a unicast cell, found by its packet id and cell index, or in a later beat of that cell, found by its pattern. Every read of the flipped word counts once in the counters of the die that holds it (``XP_ECC_*`` or ``REPLAY_ECC_*`` of a plane die, ``ECC_CORR_COUNT`` and ``ECC_UNCORR_COUNT`` of the port die), and the other counters and dies must stay at 0. Two flipped bits mark the packet errored and change the expected data of that beat, because the cell is passed on as read. The replay buffer headers are kept in flops behind the RAM wrapper, so ``dv/die/lpps_die_ram_tap.sv`` is bound into every ``lpps_ram_1r1w`` and flips two bits of the wrapper's write data for one write into a header table (16 words under a replay buffer). The word is stored with the bits flipped, as if they had flipped in the array, and the tap counts its reads until it is written again. That error is fatal, so the test turns the traffic checks and the port die's assertions off from the flip until both dies are reset.
 
 .. list-table:: Die-level tests (4-port layout build unless named)
    :header-rows: 1
@@ -690,6 +694,22 @@ The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset an
      - DL-4: plane 2 drained with lane 0 of every plane at latency 8 and the others at 1, then its plane die reset alone; no fatal status, the plane returns after ``PLANE_EN`` is set, nothing lost
    * - ``die_dl5_held_plane``
      - DL-5: traffic from the first cycle after reset while plane die 2 is held in reset for 3,000 cycles, with plane 2 never in use meanwhile; then plane 1 drained, its die reset, and ``PLANE_EN`` written after the port die saw its lanes down; the plane must not be in use within the quiet time
+   * - ``die_dl5_ingress_hold``
+     - DL-5 on a port die built without drain (``rtl/lpps_port_die_nodrain_layout.f``): traffic from the first cycle after power-on with plane die 2 held in reset for 3,000 cycles, then the port die reset alone in traffic. ``s_axis_tready`` must stay low by the rule above after each reset, and every plane comes back once
+   * - ``die_reset_port_apb``, ``die_reset_plane_apb``, ``die_reset_both_apb``
+     - a read of ``ID`` set up in the first cycle after the reset of the port die alone, of drained plane die 1 alone, and of every die at once, in traffic. Each read completes in the second cycle, and the reset values of the reset dies are read while their lanes are in the quiet time (``CRC_ERR_COUNT`` is left out, because a receiver that hunts for the frame boundary counts bad frames)
+   * - ``die_frame_drops``
+     - at latency 8, two cell frames lost whole and four cut short after flit 0, 1 or 2, in both directions. A lost frame gives no CRC error, at most one NAK and one or two replays, because the next cell frame's NAK and the replay timer can both start one. A cut frame gives one NAK and one replay and at most one CRC error. No down and no other count on either die
+   * - ``die_frame_burst``
+     - six frames hit in a row from a cell frame, twice in each direction: one CRC error per hit frame, one NAK, one to three replays and no down
+   * - ``die_xp_ecc_single``
+     - one flipped bit in beat 0, 2 and 3 of cells in crosspoints of plane dies 1, 3 and 0: corrected, counted in ``XP_ECC_CORR_COUNT`` and ``INT_STATUS.ECC_CORR`` of that plane die only
+   * - ``die_xp_ecc_double``, ``die_xp_ecc_double_later``
+     - two flipped bits in beat 0 of cells in crosspoints of plane dies 2 and 0, and in beats 3 and 1 of cells in plane dies 0 and 1: the packet leaves errored with the beat as read, counted in ``XP_ECC_UNCORR_COUNT`` with ``ECC_UNCORR`` and ``irq`` on that plane die, and nothing is fatal
+   * - ``die_replay_ecc_body``, ``die_replay_ecc_later``, ``die_replay_ecc_later_plane``
+     - two flipped bits in a replay buffer: beat 0 of a cell on the port die and on plane die 1, beat 2 on the port die and beat 3 on plane die 3. The packet leaves errored, the error counts on its own die (``ECC_UNCORR_COUNT`` and ``INT_STATUS.ECC_UNCORR`` of the port die, not in ``ERRLOG0``, or ``REPLAY_ECC_UNCORR_COUNT`` of the plane die) and a later beat costs exactly one CRC error and one NAK on the far die and one replay
+   * - ``die_replay_ecc_header``, ``die_replay_ecc_header_plane``
+     - two flipped bits in a replay buffer header of the port die and of plane die 2: ``FATAL`` without ``ECC_UNCORR`` on the die that holds it, every read counted (``ECC_UNCORR_COUNT`` or ``REPLAY_ECC_FATAL_COUNT``), the lane down at the replay limit with ``LINK_DOWN`` and ``FATAL`` on the port die, then both dies reset and traffic checked again
    * - ``die_plane_fatal``
      - plane die 1 reset alone while its plane is in use: ``FATAL``, ``LINK_DOWN``, ``LANE_DOWN`` and ``irq`` on the port die, then both dies reset and traffic checked again
    * - ``die_latency``, ``die_latency_short``
@@ -754,4 +774,4 @@ The first runs found three faults of the testbench, not of the design, which are
 
 In ``die_registers`` a PHY down on one lane of a drained plane was first required to count exactly one own down on the port die, since the four lanes of the plane have distinct latencies. One run counted two lanes (1 and 2). The plane die's lanes may start their inits at different frame boundaries, so two inits can arrive in one cycle, and the test now only requires ``DOWN_COUNT`` to match ``LANE_DOWN``. Whether the forced down of the other lanes may land a cycle after the first own down is open.
 
-The testbench leaves some things out. The PHY model never drops frames or cuts a frame short except when its up control falls, it keeps its latency for the whole test, and it does not hit the frames of a lane in bursts (``dv/unit/link`` does all three). No die-level test runs a build without drain, so the ingress hold of DL-5 is not covered at die level. The replay buffers' ECC and the plane dies' crosspoint ECC are not injected at die level.
+The testbench leaves some things out. The PHY model keeps its latency for the whole test, and no test flips a crosspoint header at die level (``plane_deep_ecc_double`` does in the plane testbench).

@@ -295,6 +295,146 @@ task automatic test_die_replay_body();
   end
 endtask
 
+// Two flipped bits in the header table of a replay buffer, on the port die (p < 0) or on plane
+// die p. The frame of that entry leaves with a bad CRC at every transmission, the lane goes down
+// at the replay limit, and the die sets FATAL rather than ECC_UNCORR. The core must be reset
+// after that, so the traffic checks and the port die's assertions are off until the reset.
+task automatic replay_header_error(int p);
+  lpps_die_ram_pkg::lpps_ram_tap group[$];
+  lpps_die_ram_pkg::lpps_ram_tap taken;
+  logic [31:0] data;
+  bit slverr;
+  longint start, written;
+  int plane;
+  string what, scope;
+  what = $sformatf(
+      "a double-bit error in a replay buffer header of %s",
+      (p < 0) ? "the port die" : $sformatf(
+          "plane die %0d", p
+      )
+  );
+  scope = (p < 0) ? "lpps_die_tb.dut." : $sformatf("lpps_die_tb.g_plane[%0d].u_die.", p);
+  clear_ecc_state();
+  clear_link_counters();
+  foreach (lpps_die_ram_pkg::ram_taps[k]) begin
+    lpps_die_ram_pkg::lpps_ram_tap tap;
+    tap = lpps_die_ram_pkg::ram_taps[k];
+    if (lpps_macro_tap::has(
+            tap.path, scope
+        ) && lpps_macro_tap::has(
+            tap.path, "u_store."
+        ) && tap.depth == `LPPS_LINK_DEPTH)
+      group.push_back(tap);
+  end
+  if (group.size() == 0) begin
+    env.fail($sformatf("%s: no header table found", what));
+    return;
+  end
+  foreach (group[k]) begin
+    group[k].forget();
+    group[k].mask  = bit_mask(5, 2);
+    group[k].armed = 1;
+    group[k].watch = 1;
+  end
+  start = env.cycle;
+  taken = null;
+  while (taken == null && env.cycle - start < 20000) begin
+    @(ticked);
+    foreach (group[k]) if (group[k].taken) taken = group[k];
+  end
+  foreach (group[k]) if (group[k] != taken) group[k].forget();
+  if (taken == null || !lpps_macro_tap::has(taken.path, "g_plane[")) begin
+    env.fail($sformatf("%s: no header written in %0d tables", what, group.size()));
+    return;
+  end
+  plane   = lpps_macro_tap::index_after(taken.path, "g_plane[");
+  written = env.cycle;
+
+  $assertoff(0, dut);
+  env.muted = 1;
+
+  // The counts are read once the lane is down, when its replay buffer is empty and the word is
+  // no longer read
+  start = env.cycle;
+  data = 0;
+  while (data[6] !== 1'b1 && env.cycle - start < 3000) apb_read(ADDR_INT_STATUS, data);
+  wait_cycles(ERRLOG_WAIT);
+  taken.counting = 0;
+  $display("figure: %s: word %0d of a table of plane %0d written in cycle %0d, read %0d times",
+           what, taken.word, plane, written, taken.reads);
+  if (taken.reads == 0) test_fail($sformatf("%s: the flipped header was never read", what));
+
+  // Status and counts of the die that holds the table
+  apb_read(ADDR_INT_STATUS, data);
+  if (data[4] !== 1'b1 || data[6] !== 1'b1 || (p < 0 && data[3] !== 1'b0))
+    test_fail($sformatf(
+              "%s: port die INT_STATUS %h, expected FATAL and LINK_DOWN%s",
+              what,
+              data,
+              (p < 0) ? " without ECC_UNCORR" : ""
+              ));
+  if (irq !== 1'b1) test_fail($sformatf("%s: port die irq low", what));
+  apb_read(ADDR_ECC_UNCORR, data);
+  if (data != ((p < 0) ? taken.reads : 0))
+    test_fail($sformatf("%s: port die ECC_UNCORR_COUNT %0d", what, data));
+  read_link_counters();
+  if (p < 0 && port_link[LINK_REPLAY][plane] < `LPPS_LINK_REPLAY_LIMIT)
+    test_fail($sformatf(
+              "%s: port die REPLAY_COUNT[%0d] %0d, below the limit of %0d",
+              what,
+              plane,
+              port_link[LINK_REPLAY][plane],
+              `LPPS_LINK_REPLAY_LIMIT
+              ));
+  for (int q = 0; q < NUM_PLANES; q++) begin
+    for (int a = PD_XP_ECC_CORR; a <= PD_REPLAY_ECC_FATAL; a += 4) begin
+      longint want;
+      want = (q == p && a == PD_REPLAY_ECC_FATAL) ? taken.reads : 0;
+      plane_read(q, a, data, slverr);
+      if (data != want)
+        test_fail($sformatf(
+                  "%s: plane die %0d counter %03h reads %0d, expected %0d", what, q, a, data, want
+                  ));
+    end
+  end
+  if (p >= 0) begin
+    plane_read(p, PD_INT_STATUS, data, slverr);
+    if (data[4] !== 1'b1 || data[3] !== 1'b0)
+      test_fail($sformatf(
+                "%s: plane die INT_STATUS %h, expected FATAL without ECC_UNCORR", what, data));
+    plane_read(p, PD_LANE_DOWN, data, slverr);
+    if (data[31:16] == 0)
+      test_fail($sformatf(
+                "%s: plane die LANE_DOWN %h without a lane at the replay limit", what, data));
+  end
+  taken.forget();
+
+  // Both dies reset, then traffic is checked again from the first cycle
+  plane_follow_port = 1;
+  env.request_reset(6);
+  while (env.rst_now) @(ticked);
+  while (!env.rst_now) @(ticked);
+  env.muted = 0;
+  $asserton(0, dut);
+  $display("figure: %0d traffic checks muted between the error and the reset", env.muted_count);
+  env.muted_count = 0;
+  wait_cycles(2);
+  apb_expect(ADDR_INT_STATUS, 0, "after the reset that follows FATAL");
+  wait_planes('1, 5000, "bring-up after the reset that follows FATAL");
+  clear_link_counters();
+  unicast_traffic(run_load);
+  wait_cycles(1500);
+endtask
+
+// On the die picked by +DIE, -1 for the port die
+task automatic test_die_replay_header();
+  int die;
+  if (!$value$plusargs("DIE=%d", die)) die = -1;
+  unicast_traffic(run_load);
+  wait_cycles(500);
+  replay_header_error(die);
+endtask
+
 task automatic die_ecc_test(string name, output bit known);
   known = 1;
   case (name)
@@ -302,6 +442,7 @@ task automatic die_ecc_test(string name, output bit known);
     "die_xp_double":       test_die_xp_double();
     "die_xp_double_later": test_die_xp_double_later();
     "die_replay_body":     test_die_replay_body();
+    "die_replay_header":   test_die_replay_header();
     default:               known = 0;
   endcase
 endtask

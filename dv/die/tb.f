@@ -4,4 +4,5 @@
 dv/top/lpps_tb_pkg.sv
 dv/top/lpps_tb_taps.sv
 dv/die/lpps_die_phy.sv
+dv/die/lpps_die_ram_tap.sv
 dv/die/lpps_die_tb.sv
