@@ -770,6 +770,48 @@ One ``make test TESTS=die_`` run on ``8fdd9bc``, two tests at a time at one simu
 
 The 21 die-level tests took 1,535 s of test wall time and 3,026 s of CPU time in that run, of which the two use case 1 runs at full size took 937 s and 1,347 s.
 
+The tests added since were run with ``make test`` on ``dbd748e``, together with the other die-level tests except ``die_perf_*``, two at a time at one simulator thread each, at a load average of 8 to 42. Every test that ran before passed again. The five failures are listed in ``dv/known_failures.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Wall s
+     - CPU s
+   * - ``die_dl5_ingress_hold``
+     - passed: every plane in use 3,078 cycles after power-on, with a beat offered in 3,077 of them and ``s_axis_tready`` low throughout, and 97 cycles after the port die reset alone; ``s_axis_tready`` rose on every input one cycle after the last enable
+     - 50
+     - 43
+   * - ``die_reset_port_apb``, ``die_reset_plane_apb``, ``die_reset_both_apb``
+     - passed
+     - 34, 27, 19
+     - 28, 27, 26
+   * - ``die_frame_drops``
+     - passed: a lost frame gave one NAK or none and one replay, and every cut frame one NAK, one replay and no CRC error
+     - 36
+     - 28
+   * - ``die_frame_burst``
+     - passed: six CRC errors and one NAK for each burst, with one or two replays
+     - 18
+     - 23
+   * - ``die_xp_ecc_single``, ``die_xp_ecc_double``, ``die_replay_ecc_body``
+     - passed
+     - 31, 28, 22
+     - 24, 20, 22
+   * - ``die_xp_ecc_double_later``
+     - fails: the plane die counts a double-bit error in beat 1 or 3 in ``XP_ECC_FATAL_COUNT`` and sets ``FATAL`` (``INT_STATUS`` 0x18), and the packet leaves without its error flag
+     - 20
+     - 15
+   * - ``die_replay_ecc_later``, ``die_replay_ecc_later_plane``
+     - fail: after a double-bit error in beat 2 (port die) or beat 3 (plane die 3), every replay of the entry leaves with a bad CRC again. The far die counts 5 CRC errors and 1 NAK, the near die 4 replays, and the lane goes down at the replay limit with ``FATAL`` on the port die
+     - 25, 24
+     - 18, 19
+   * - ``die_replay_ecc_header``, ``die_replay_ecc_header_plane``
+     - fail on the counts: 5 reads of the flipped header give ``ECC_UNCORR_COUNT`` 20 on the port die and ``REPLAY_ECC_FATAL_COUNT`` 10 on plane die 2. In the plane die case, plane die 2 then reports an alignment FIFO overflow and unknown crosspoint RAM enables, and the port die's resequencer output FIFO at output 1 pops empty, all before the reset that follows ``FATAL``
+     - 48, 42
+     - 30, 30
+
 The first runs found three faults of the testbench, not of the design, which are worth knowing when reading the link counters. RC registers are cleared by a write, not a read. Counters read while frames are still being hit race with the hits, so the errors stop before the final reads and pause while the counters are cleared. And a single flow on one plane does not fill its plane port when its class is lossy at alpha 1 and its source runs dry: the VOQ empties, and the port carried 878 cells in 1,000 slots, the same in ``lpps_tb``, so the test keeps the VOQ backlogged and fails if it empties.
 
 In ``die_registers`` a PHY down on one lane of a drained plane was first required to count exactly one own down on the port die, since the four lanes of the plane have distinct latencies. One run counted two lanes (1 and 2). The plane die's lanes may start their inits at different frame boundaries, so two inits can arrive in one cycle, and the test now only requires ``DOWN_COUNT`` to match ``LANE_DOWN``. Whether the forced down of the other lanes may land a cycle after the first own down is open.
