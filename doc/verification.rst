@@ -661,7 +661,7 @@ The PHY models stop hitting frames 300 cycles before these reads, and pause whil
 
 The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset and in the first cycle after it, high otherwise. A host can hold its next access until its die leaves reset, so that the setup phase falls in the first cycle after reset and the access must complete in the second.
 
-In a build without drain the testbench also checks the ingress hold from the first cycle after every reset of the port die. The effective enables rise two cycles after the last lane pair is up, so ``s_axis_tready`` of cycle ``c`` must be low on every input while any effective enable is low in cycle ``c + 2``. This replaces the rise of ``s_axis_tready`` within 16 cycles of reset, which does not hold in that build.
+In a build without drain the testbench also checks the ingress hold from the first cycle after every reset of the port die. The effective enables rise two cycles after the last lane pair is up, so ``s_axis_tready`` of cycle ``c`` must be low on every input while any effective enable is low in cycle ``c + 2``. This replaces the rise of ``s_axis_tready`` within 16 cycles of reset, which does not hold in that build. With the check forced on by hand in the drain build (``die_dl5_held_plane``), it failed from cycle 9, where ``s_axis_tready`` was high with every enable still low.
 
 Memory errors are flipped through the taps of ``dv/top`` in the register file models of the plane dies' deep crosspoints and of the replay buffers of both dies. Both keep a beat in each word, with its low 64 bits in the first column. A flip is placed in beat 0 of a unicast cell, found by its packet id and cell index, or in a later beat of that cell, found by its pattern. Every read of the flipped word counts once in the counters of the die that holds it (``XP_ECC_*`` or ``REPLAY_ECC_*`` of a plane die, ``ECC_CORR_COUNT`` and ``ECC_UNCORR_COUNT`` of the port die), and the other counters and dies must stay at 0. Two flipped bits mark the packet errored and change the expected data of that beat, because the cell is passed on as read. The replay buffer headers are kept in flops behind the RAM wrapper, so ``dv/die/lpps_die_ram_tap.sv`` is bound into every ``lpps_ram_1r1w`` and flips two bits of the wrapper's write data for one write into a header table (16 words under a replay buffer). The word is stored with the bits flipped, as if they had flipped in the array, and the tap counts its reads until it is written again. That error is fatal, so the test turns the traffic checks and the port die's assertions off from the flip until both dies are reset.
 

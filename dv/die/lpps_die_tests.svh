@@ -314,6 +314,7 @@ task automatic expect_link_counts(int direction, int lane, link_counts_t want, s
            (direction == TO_PLANE) ? plane_link[LINK_NAK][p][i] : port_link[LINK_NAK][p],
            (direction == TO_PLANE) ? port_link[LINK_REPLAY][p] : plane_link[LINK_REPLAY][p][i]);
 
+  apb_expect(ADDR_ERRLOG0, 0, $sformatf("ERRLOG0 after %s", what));
   apb_read(ADDR_INT_STATUS, data);
   if (data[6] !== 1'b0 || data[4] !== 1'b0)
     env.fail($sformatf(
