@@ -239,11 +239,9 @@ lpps_port_die dut (
     end
 
     always @(posedge plane_clk[p]) begin
-      logic rst_next;
-      rst_next = !(plane_hold[p] || (plane_follow_port && rst_n !== 1'b1));
-      plane_rst_n[p] <= rst_next;
-      plane_host[p].step(plane_rst_n[p], rst_next, plane_prdata[p], plane_pready[p],
-                         plane_pslverr[p]);
+      plane_rst_n[p] <= !(plane_hold[p] || (plane_follow_port && rst_n !== 1'b1));
+      plane_host[p].step(plane_rst_n[p], !(plane_hold[p] || (plane_follow_port && rst_n !== 1'b1)),
+                         plane_prdata[p], plane_pready[p], plane_pslverr[p]);
       plane_psel[p] <= plane_host[p].psel;
       plane_penable[p] <= plane_host[p].penable;
       plane_pwrite[p] <= plane_host[p].pwrite;
