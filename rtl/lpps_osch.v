@@ -1,7 +1,7 @@
 // Output scheduler of one plane output
 //
 // Picks one crosspoint of its column per slot by a single round-robin pointer
-// that moves one past the input served, and streams that cell's four beats
+// that moves one past the input served, and streams that cell's beats
 // through the column mux into the output register. We arbitrate one cycle
 // early, in the last read phase of the slot, and count a beat 0 arriving in
 // that cycle as held. The grant is then already a flop when the first beat is
@@ -47,8 +47,9 @@ module lpps_osch #(
 );
 
   localparam IW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam integer FIRST_PHASE_INT = PLANE_INDEX % 4;
-  localparam integer LAST_PHASE_INT = (PLANE_INDEX + 3) % 4;
+  localparam integer BEATS = `LPPS_BEATS_PER_CELL;
+  localparam integer FIRST_PHASE_INT = (PLANE_INDEX + 4) % BEATS;
+  localparam integer LAST_PHASE_INT = (PLANE_INDEX + 3) % BEATS;
   localparam [`LPPS_PHASE_W-1:0] FIRST_PHASE = FIRST_PHASE_INT[`LPPS_PHASE_W-1:0];
   localparam [`LPPS_PHASE_W-1:0] LAST_PHASE = LAST_PHASE_INT[`LPPS_PHASE_W-1:0];
 

@@ -1,8 +1,8 @@
 // Buffered-crosspoint switching plane
 //
 // A NUM_PORTS x NUM_PORTS crossbar with an XP_CELLS buffer at every
-// crosspoint. Each input writes a cell's four beats into the crosspoint named
-// by the header on beat 0, and each output scheduler reads one cell per slot
+// crosspoint. Each input writes a cell's beats into the crosspoint named by
+// the header on beat 0, and each output scheduler reads one cell per slot
 // from its column, one beat behind the writer. In the single-die build a
 // crosspoint credit goes back to the input the cycle after its cell is taken.
 // The die build uses deep crosspoints in RAM with SECDED words, counts the
@@ -41,8 +41,12 @@ module lpps_plane #(
 
   localparam NP = NUM_PORTS;
   localparam PHASE_W = `LPPS_PHASE_W;
-  localparam integer WRITE_FIRST_INT = (PLANE_INDEX + 3) % 4;
-  localparam integer READ_FIRST_INT = PLANE_INDEX % 4;
+  localparam integer BEATS = `LPPS_BEATS_PER_CELL;
+
+  // Beat 0 comes in three cycles after the input scheduler's phase and is
+  // read in the next cycle
+  localparam integer WRITE_FIRST_INT = (PLANE_INDEX + 3) % BEATS;
+  localparam integer READ_FIRST_INT = (PLANE_INDEX + 4) % BEATS;
   localparam [`LPPS_PHASE_W-1:0] WRITE_FIRST_PHASE = WRITE_FIRST_INT[`LPPS_PHASE_W-1:0];
   localparam [`LPPS_PHASE_W-1:0] READ_FIRST_PHASE = READ_FIRST_INT[`LPPS_PHASE_W-1:0];
   localparam DEEP = (XP_CELLS > 2);
@@ -115,7 +119,7 @@ module lpps_plane #(
         assign row_dest[j] = (row_port == j);
       end
 
-      // Beats 1 to 3 follow the destination of beat 0
+      // Later beats follow the destination of beat 0
       always @(posedge clk) begin
         if (!rst_n || s_flush) begin
           target_reg <= {NP{1'b0}};
@@ -127,7 +131,7 @@ module lpps_plane #(
       assign xpoint_write[i*NP+:NP]  = {NP{s_valid[i]}} & (s_sop[i] ? row_dest : target_reg);
       assign xpoint_arrive[i*NP+:NP] = {NP{s_valid[i] && s_sop[i]}} & row_dest;
 
-      // Check bits are made once per row for its sixteen crosspoints
+      // Check bits are made once per row for all its crosspoints
       if (DEEP) begin : g_encode
         lpps_secded_enc #(
             .DATA_W(`LPPS_BEAT_W),

@@ -1,11 +1,12 @@
 // Plane gearboxes and write stage of one output buffer
 `include "lpps_defs.vh"
 
-// Each plane port feeds a gearbox that collects the four beats of a cell.
-// Plane p finishes a cell in the cycle with slot_phase == p, and we pick that
-// cell from its gearbox as beat 3 arrives and register it for the write in
-// the next cycle. So the cell store sees at most one write per cycle, and the
-// phase select and plane mux stay out of the path into the SECDED encoder.
+// Each plane port feeds a gearbox that collects the beats of a cell. The
+// planes end their cells in different slot phases, plane p in phase
+// p + TAIL_LAG, and we pick that cell from its gearbox as its last beat
+// arrives and register it for the write in the next cycle. So the cell store
+// sees at most one write per cycle, and the phase select and plane mux stay
+// out of the path into the SECDED encoder.
 module lpps_reasm_gearbox #(
     parameter NUM_PORTS  = `LPPS_NUM_PORTS,
     parameter NUM_PLANES = `LPPS_NUM_PLANES,
@@ -39,8 +40,18 @@ module lpps_reasm_gearbox #(
   localparam HDR_W = `LPPS_HDR_W;
   localparam PLANE_W = `LPPS_PLANE_W;
   localparam SRC_W = $clog2(NUM_PORTS);
+  localparam BEATS = `LPPS_BEATS_PER_CELL;
+  localparam COUNT_W = `LPPS_PHASE_W;
+  localparam integer LAST_BEAT_INT = BEATS - 1;
+  localparam [COUNT_W-1:0] LAST_BEAT = LAST_BEAT_INT[COUNT_W-1:0];
+
+  // Plane p sends beat 0 five cycles after phase p, so its last beat comes
+  // in phase p + 4 modulo the slot (phase p with four beats)
+  localparam integer TAIL_LAG_INT = (5 + BEATS - 1) % BEATS;
+  localparam [COUNT_W-1:0] TAIL_LAG = TAIL_LAG_INT[COUNT_W-1:0];
 
   genvar p;
+  genvar b;
 
   // Gearboxes, flattened by plane
   wire [NUM_PLANES*HEAD_BEATS_W-1:0] gear_cell;
@@ -50,43 +61,46 @@ module lpps_reasm_gearbox #(
 
   generate
     for (p = 0; p < NUM_PLANES; p = p + 1) begin : g_gearbox
-      reg  [             1:0] beat_reg;
+      reg  [     COUNT_W-1:0] beat_reg;
       reg  [HEAD_BEATS_W-1:0] cell_reg;
       reg  [       HDR_W-1:0] hdr_reg;
       reg                     complete_reg;
-      wire [             1:0] slot;
+      wire [     COUNT_W-1:0] slot;
       wire [      BEAT_W-1:0] beat;
       wire [`LPPS_PORT_W-1:0] src;
       localparam [PLANE_W-1:0] PLANE = p;
 
-      assign slot         = s_sop[p] ? 2'd0 : beat_reg;
+      assign slot         = s_sop[p] ? {COUNT_W{1'b0}} : beat_reg;
       assign beat         = s_data[p*BEAT_W+:BEAT_W];
-      assign gear_tail[p] = s_valid[p] && (slot == 2'd3);
+      assign gear_tail[p] = s_valid[p] && (slot == LAST_BEAT);
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          beat_reg     <= 2'd0;
+          beat_reg     <= {COUNT_W{1'b0}};
           complete_reg <= 1'b0;
         end else begin
           complete_reg <= gear_tail[p];
           if (s_valid[p]) begin
-            beat_reg <= slot + 2'd1;
+            beat_reg <= slot + 1'b1;
           end
         end
       end
 
-      // Beats are placed by the beat count alone. A cell is always four
-      // beats in a row, so the count is 0 whenever s_sop is high, and s_sop
-      // stays off the enables of the 384 data flops.
-      always @(posedge clk) begin
-        if (s_valid[p]) begin
-          case (beat_reg)
-            2'd0: cell_reg[0*BEAT_W+:BEAT_W] <= beat;
-            2'd1: cell_reg[1*BEAT_W+:BEAT_W] <= beat;
-            2'd2: cell_reg[2*BEAT_W+:BEAT_W] <= beat;
-            default: ;
-          endcase
+      // Beats are placed by the beat count alone. A cell is always one beat
+      // per cycle with no gap, so the count is 0 whenever s_sop is high, and
+      // s_sop stays off the enables of the data flops. The last beat goes
+      // straight to the write register.
+      for (b = 0; b < BEATS - 1; b = b + 1) begin : g_beat
+        localparam [COUNT_W-1:0] BEAT_INDEX = b;
+
+        always @(posedge clk) begin
+          if (s_valid[p] && (beat_reg == BEAT_INDEX)) begin
+            cell_reg[b*BEAT_W+:BEAT_W] <= beat;
+          end
         end
+      end
+
+      always @(posedge clk) begin
         if (s_valid[p] && s_sop[p]) begin
           hdr_reg <= s_hdr[p*HDR_W+:HDR_W];
         end
@@ -94,7 +108,7 @@ module lpps_reasm_gearbox #(
 
       assign gear_cell[p*HEAD_BEATS_W+:HEAD_BEATS_W] = cell_reg;
       assign gear_hdr[p*HDR_W+:HDR_W] = hdr_reg;
-      assign m_busy[p] = (beat_reg != 2'd0) || complete_reg;
+      assign m_busy[p] = (beat_reg != {COUNT_W{1'b0}}) || complete_reg;
 
       assign src = hdr_reg[`LPPS_HDR_SRC];
       assign gear_context[p*CONTEXT_AW+:CONTEXT_AW] = {
@@ -108,10 +122,10 @@ module lpps_reasm_gearbox #(
     end
   endgenerate
 
-  // Plane on beat 3 now
+  // Plane on its last beat now
   wire [PLANE_W-1:0] tail_plane;
 
-  assign tail_plane     = slot_phase;
+  assign tail_plane     = slot_phase - TAIL_LAG;
   assign m_tail_valid   = gear_tail[tail_plane];
   assign m_tail_context = gear_context[tail_plane*CONTEXT_AW+:CONTEXT_AW];
 

@@ -53,6 +53,7 @@ module lpps_reseq_out #(
   localparam CELL_W = `LPPS_CELL_W;
   localparam KEEP_W = `LPPS_KEEP_W;
   localparam TUSER_W = `LPPS_TUSER_OUT_W;
+  localparam ERR_BIT = `LPPS_TUO_ERR;
 
   localparam PICK_DEPTH = 2;
   localparam PICK_W = EBUF_AW + LEN_W + BCNT_W + 1 + PORT_W + CLASS_W + PLANE_W;
@@ -245,7 +246,13 @@ module lpps_reseq_out #(
   assign beat_user[`LPPS_TUO_SRC] = meta_src;
   assign beat_user[`LPPS_TUO_CLASS] = meta_class;
   assign beat_user[`LPPS_TUO_ERR] = beat_err;
-  assign beat_user[TUSER_W-1] = 1'b0;
+
+  // The 16-port layout leaves the top bit spare
+  generate
+    if (ERR_BIT < TUSER_W - 1) begin : g_spare
+      assign beat_user[TUSER_W-1:ERR_BIT+1] = {(TUSER_W - 1 - ERR_BIT) {1'b0}};
+    end
+  endgenerate
 
   assign out_entry = {beat_user, beat_last, beat_keep, s_rd_data};
 

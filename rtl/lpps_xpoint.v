@@ -80,7 +80,10 @@ module lpps_xpoint #(
         end
       end
 
-      // Storage
+      // With eight beats a cell's beat 0 can land in a half in the cycle its
+      // last beat is read. That is safe word by word only, so the header is
+      // taken by the output scheduler with beat 0 and nothing per half is
+      // kept beyond it.
       always @(posedge clk) begin
         if (s_valid) begin
           word_reg[{write_half_reg, s_beat}] <= s_data;

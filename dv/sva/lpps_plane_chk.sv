@@ -29,12 +29,14 @@ module lpps_plane_chk #(
 
   localparam int NP = NUM_PORTS;
   localparam int PAIRS = NP * NP;
-  localparam logic [`LPPS_PHASE_W-1:0] WRITE_FIRST = `LPPS_PHASE_W'((PLANE_INDEX + 3) % 4);
+  localparam int BEATS = `LPPS_BEATS_PER_CELL;
+  localparam int LATER_BEATS = BEATS - 1;
+  localparam logic [`LPPS_PHASE_W-1:0] WRITE_FIRST = `LPPS_PHASE_W'((PLANE_INDEX + 3) % BEATS);
   localparam bit DEEP = XP_CELLS > 2;
 
   // Beat 0 leaves one cycle after its take, or two from a deep crosspoint
   localparam logic [`LPPS_PHASE_W-1:0] OUTPUT_FIRST =
-      `LPPS_PHASE_W'((PLANE_INDEX + (DEEP ? 2 : 1)) % 4);
+      `LPPS_PHASE_W'((PLANE_INDEX + 4 + (DEEP ? 2 : 1)) % BEATS);
 
   typedef logic [`LPPS_BEAT_W-1:0] beat_t;
   typedef logic [`LPPS_HDR_W-1:0] hdr_t;
@@ -100,7 +102,7 @@ module lpps_plane_chk #(
           if (s_sop[port]) begin
             target = header_dest(s_hdr, port);
             input_target[port] <= target;
-            input_left[port]   <= 3;
+            input_left[port]   <= LATER_BEATS;
             if (target < NP) begin
               shadow_hdr[port*NP+target].push_back(s_hdr[port*`LPPS_HDR_W+:`LPPS_HDR_W]);
             end
@@ -144,7 +146,7 @@ module lpps_plane_chk #(
           if (m_sop[port]) begin
             source = (take_source[port].size() > 0) ? take_source[port].pop_front() : -1;
             output_source[port] <= source;
-            output_left[port]   <= 3;
+            output_left[port]   <= LATER_BEATS;
           end else begin
             output_left[port] <= output_left[port] - 1;
           end
@@ -266,9 +268,9 @@ module lpps_plane_chk #(
     // releasing; the die then flushes the plane within two slots
     a_input_group :
     assert property (@(posedge clk) disable iff (!rst_n || s_flush)
-        s_valid[port] && s_sop[port] |=> ((s_valid[port] && !s_sop[port]) [* 3]) or
+        s_valid[port] && s_sop[port] |=> ((s_valid[port] && !s_sop[port]) [* LATER_BEATS]) or
         (##[0:7] s_flush))
-    else $error("lpps_plane: input %0d cell shorter than four beats", port);
+    else $error("lpps_plane: input %0d cell shorter than %0d beats", port, BEATS);
 
     a_input_framed :
     assert property (@(posedge clk) disable iff (!rst_n || s_flush)
@@ -282,8 +284,8 @@ module lpps_plane_chk #(
 
     a_output_group :
     assert property (@(posedge clk) disable iff (!rst_n || s_flush)
-        m_valid[port] && m_sop[port] |=> (m_valid[port] && !m_sop[port]) [* 3])
-    else $error("lpps_plane: output %0d cell shorter than four beats", port);
+        m_valid[port] && m_sop[port] |=> (m_valid[port] && !m_sop[port]) [* LATER_BEATS])
+    else $error("lpps_plane: output %0d cell shorter than %0d beats", port, BEATS);
 
     a_output_framed :
     assert property (@(posedge clk) disable iff (!rst_n || s_flush)

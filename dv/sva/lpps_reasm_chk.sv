@@ -42,6 +42,11 @@ module lpps_reasm_chk #(
     input logic [       `LPPS_ERR_SYN_W-1:0] m_ecc_log_syndrome
 );
 
+  // Plane p starts a cell in phase p + 5 and ends it in phase p + 4
+  localparam int BEATS = `LPPS_BEATS_PER_CELL;
+  localparam int LATER_BEATS = BEATS - 1;
+  localparam logic [`LPPS_PHASE_W-1:0] TAIL_LAG = `LPPS_PHASE_W'(4 % BEATS);
+
   // Plane ports
   for (genvar p = 0; p < NUM_PLANES; p++) begin : g_plane
     logic [`LPPS_HDR_W-1:0] hdr;
@@ -50,13 +55,13 @@ module lpps_reasm_chk #(
 
     a_sop_phase :
     assert property (@(posedge clk) disable iff (!rst_n)
-        s_valid[p] && s_sop[p] |-> slot_phase == `LPPS_PHASE_W'(p + 1))
+        s_valid[p] && s_sop[p] |-> slot_phase == `LPPS_PHASE_W'(p + 5))
     else $error("lpps_reasm: plane %0d cell started in phase %0d", p, slot_phase);
 
     a_four_beats :
     assert property (@(posedge clk) disable iff (!rst_n)
-        s_valid[p] && s_sop[p] |=> (s_valid[p] && !s_sop[p]) [* 3])
-    else $error("lpps_reasm: plane %0d cell is not four consecutive beats", p);
+        s_valid[p] && s_sop[p] |=> (s_valid[p] && !s_sop[p]) [* LATER_BEATS])
+    else $error("lpps_reasm: plane %0d cell is not %0d consecutive beats", p, BEATS);
 
     a_header_known :
     assert property (@(posedge clk) disable iff (!rst_n) s_valid[p] && s_sop[p] |-> !$isunknown(
@@ -73,14 +78,14 @@ module lpps_reasm_chk #(
   // One write per cycle, in its plane's phase
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (gear_tail & ~(NUM_PLANES'(1) << slot_phase)) == '0)
+      (gear_tail & ~(NUM_PLANES'(1) << `LPPS_PHASE_W'(slot_phase - TAIL_LAG))) == '0)
   else $error("lpps_reasm: cell completed outside its write phase (%b)", gear_tail);
 
-  // The write strobe is registered from the plane on beat 3, so it must fall
-  // in the phase after that plane's
+  // The write strobe is registered from the plane on its last beat, so it
+  // must fall in the phase after that plane's
   a_write_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid |-> write_plane == `LPPS_PLANE_W'(slot_phase - 1'b1))
+      write_valid |-> write_plane == `LPPS_PLANE_W'(slot_phase - 1'b1 - TAIL_LAG))
   else $error("lpps_reasm: write of plane %0d in phase %0d", write_plane, slot_phase);
 
   a_free_cell :
