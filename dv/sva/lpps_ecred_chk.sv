@@ -1,4 +1,5 @@
 // Checker for lpps_ecred
+`include "lpps_defs.vh"
 
 // Shadow request queues per (class, input) are filled from s_req_* and
 // emptied by the grant strobes, so they give the length of every grant. The
@@ -254,7 +255,9 @@ bind lpps_ecred lpps_ecred_chk #(
     .NUM_PLANES (NUM_PLANES),
     .NUM_CLASSES(NUM_CLASSES),
     .EBUF_CELLS (EBUF_CELLS),
-    .LMAX       (LMAX)
+    .LMAX       (LMAX),
+    .PLANE_W    (`LPPS_PLANE_W),
+    .PORT_W     (`LPPS_PORT_W)
 ) u_ecred_chk (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -258,7 +258,7 @@ module lpps_ecred_tb;
   localparam int PLANE_W = `LPPS_PLANE_W;
   localparam int PORT_W = `LPPS_PORT_W;
   localparam int FIFO_DEPTH = `LPPS_REQ_FIFO_DEPTH;
-  localparam int PLANE_PERIOD = 4;
+  localparam int PLANE_PERIOD = `LPPS_BEATS_PER_CELL;
   localparam int MAX_CYCLES = 300000;
 
   logic                            clk;
@@ -596,8 +596,12 @@ module lpps_ecred_tb;
   endtask
 
   // Scenarios
-  localparam int ROUND_CYCLES = 2000;
   localparam int HOLD_WINDOW = 200;
+
+  // An LMAX packet comes back from its plane in LMAX slots, so the rounds
+  // and the packet rates of the long-run tests stretch with the slot
+  localparam int ROUND_CYCLES = 2000 * PLANE_PERIOD / 4;
+  localparam int PACKET_SPAN = 2 * PLANE_PERIOD * LMAX;
   int input_split;
   int max_len;
 
@@ -1205,7 +1209,7 @@ module lpps_ecred_tb;
         end
       end
       "hold": begin
-        longint expected = run_cycles / (8 * LMAX);
+        longint expected = run_cycles / PACKET_SPAN;
         $display("hold: input 0 granted %0d LMAX packets, inputs 1 and up %0d single cells",
                  grant_count[0][0], cells_granted[0] - grant_count[0][0] * LMAX);
         if (grant_count[0][0] < expected) begin
@@ -1238,7 +1242,7 @@ module lpps_ecred_tb;
         end
       end
       "starve": begin
-        longint expected = (run_cycles - measure_start) / (8 * LMAX);
+        longint expected = (run_cycles - measure_start) / PACKET_SPAN;
         $display(
             "starve: class 2 granted %0d LMAX packets, %0d of them with the store fully claimed, class 0 %0d cells, class 1 holds %0d",
             measured_grants[2], full_grants, measured_cells[0], in_use[1]);

@@ -23,8 +23,13 @@ module lpps_plane_tb;
 
   // A deep plane checks each beat on its way out, one cycle later
   localparam int EXTRA_DELAY = DEEP ? 1 : 0;
-  localparam int DECIDE_PHASE = PLANE_INDEX % 4;
-  localparam int ENTER_PHASE = (PLANE_INDEX + 3) % 4;
+  localparam int BEATS = `LPPS_BEATS_PER_CELL;
+
+  // The input schedulers decide in phase p, beat 0 enters in p + 3 and the
+  // output schedulers pick in p + 4, which is phase p again with four beats
+  localparam int DECIDE_PHASE = PLANE_INDEX % BEATS;
+  localparam int ENTER_PHASE = (PLANE_INDEX + 3) % BEATS;
+  localparam int PICK_PHASE = (PLANE_INDEX + 4) % BEATS;
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic                       clk = 1'b0;
@@ -112,10 +117,32 @@ module lpps_plane_tb;
   bit         flushing;
   int         ecc_seen    [ 3];
 
+  // Crosspoint fill levels seen, and cell writes into the half whose last
+  // beat is read in the same cycle
+  int         level_seen  [int];
+  int         half_reuse;
+
   // Traffic settings
   real        load        [NP];
   int         dest_weight [NP]  [NP];
   int         cells_left  [NP];
+
+  if (XP_CELLS == 2) begin : g_reuse
+    for (genvar source = 0; source < NP; source++) begin : g_source
+      for (genvar target = 0; target < NP; target++) begin : g_target
+        always @(posedge clk) begin
+          if (rst_n && dut.g_in[source].g_out[target].u_xpoint.s_valid &&
+              dut.g_in[source].g_out[target].u_xpoint.s_sop &&
+              dut.g_in[source].g_out[target].u_xpoint.read_enable &&
+              dut.g_in[source].g_out[target].u_xpoint.read_beat == BEATS - 1 &&
+              dut.g_in[source].g_out[target].u_xpoint.g_flops.write_half_reg ==
+              dut.g_in[source].g_out[target].u_xpoint.g_flops.read_half_reg) begin
+            half_reuse++;
+          end
+        end
+      end
+    end
+  end
 
   task automatic fail(string message);
     errors++;
@@ -246,6 +273,10 @@ module lpps_plane_tb;
                ));
         end
       end
+    end
+
+    for (int pair = 0; pair < NP * NP; pair++) begin
+      level_seen[model.cells(pair/NP, pair%NP)]++;
     end
 
     // A deep plane also counts a beat entering it
@@ -404,11 +435,13 @@ module lpps_plane_tb;
       return;
     end
     check_outputs();
-    if (slot_phase == DECIDE_PHASE) begin
+    if (slot_phase == PICK_PHASE) begin
       // The schedulers decided on the room driven a cycle ago
       bit applied[] = new[NP];
       foreach (applied[target]) applied[target] = s_out_room[target];
       model.decide(applied);
+    end
+    if (slot_phase == DECIDE_PHASE) begin
       if (make_traffic) generate_traffic();
       for (int source = 0; source < NP; source++) begin
         if (launch[source] == null && !flushing) isch_decide(source);
@@ -477,7 +510,7 @@ module lpps_plane_tb;
   // One cell per slot leaves every output that has a cell waiting
   task automatic check_no_gap(int target, int first, int last);
     for (int index = first + 1; index <= last && index < sop_cycles[target].size(); index++) begin
-      if (sop_cycles[target][index] - sop_cycles[target][index-1] != 4) begin
+      if (sop_cycles[target][index] - sop_cycles[target][index-1] != BEATS) begin
         fail($sformatf(
              "output %0d idle between cells %0d and %0d (cycles %0d and %0d)",
              target,
@@ -590,6 +623,41 @@ module lpps_plane_tb;
       if (m_take !== '0) fail("take counts not cleared by a flush");
     end
     run_until_done(1);
+  endtask
+
+  // Lane room toggles under full load, so every crosspoint runs through all
+  // its fill levels. The checker holds the bound in every cycle.
+  task automatic test_occupancy();
+    test_room();
+    for (int level = 0; level <= XP_CELLS; level++) begin
+      if (!level_seen.exists(level))
+        fail($sformatf("occupancy: no crosspoint held %0d cells", level));
+    end
+    foreach (level_seen[level]) begin
+      $display("occupancy: %0d cells in %0d crosspoint cycles", level, level_seen[level]);
+    end
+  endtask
+
+  // Two cells wait in one crosspoint while its output has no room. When the
+  // room returns, the credit of the first cell brings a third cell whose
+  // beat 0 lands in the first cell's half as its last beat is read.
+  task automatic test_half_reuse();
+    int source = $urandom_range(NP - 1);
+    int target = $urandom_range(NP - 1);
+    int count = 24;
+    $display("half_reuse: input %0d to output %0d, %0d cells", source, target, count);
+    fill_voq(source, target, count);
+    repeat (6) begin
+      room[target] = 1'b0;
+      repeat ($urandom_range(3, 6) * BEATS) step(0);
+      if (model.cells(source, target) != XP_CELLS) fail("half_reuse: crosspoint not full");
+      room[target] = 1'b1;
+      repeat ($urandom_range(1, 3) * BEATS) step(0);
+    end
+    run_until_done(0);
+    if (sop_cycles[target].size() != count) fail("half_reuse: cells missing");
+    if (half_reuse == 0) fail("half_reuse: no cell written into a half being read");
+    $display("half_reuse: %0d cells written into a half on its last read", half_reuse);
   endtask
 
 `ifdef LPPS_TB_DEEP
@@ -742,6 +810,8 @@ module lpps_plane_tb;
       "deep_fill": test_deep_fill();
       "room": test_room();
       "flush": test_flush();
+      "occupancy": test_occupancy();
+      "half_reuse": test_half_reuse();
 `ifdef LPPS_TB_DEEP
 "ecc_single": test_ecc(0);
       "ecc_double": test_ecc(1);

@@ -64,6 +64,7 @@ module tb_lpps_egress;
 
   localparam int NP = `LPPS_NUM_PORTS;
   localparam int NK = `LPPS_NUM_PLANES;
+  localparam int BEATS = `LPPS_BEATS_PER_CELL;
   localparam int NC = `LPPS_NUM_CLASSES;
   localparam int NF = NP * NC;
   localparam int EBUF = `LPPS_EBUF_CELLS;
@@ -87,7 +88,7 @@ module tb_lpps_egress;
   // and five single cells in the output FIFO or on their way to it.
   localparam int XOFF_SLACK = 7;
 
-  // Unloaded cycles from beat 3 of a single-cell packet to its first beat out
+  // Unloaded cycles from the last beat of a single-cell packet to its first beat out
   localparam int LATENCY_LIMIT = 9;
 
   // Settings
@@ -372,19 +373,29 @@ module tb_lpps_egress;
   endtask
 
   // Generation: one process per class, reserving pool space in sequence order
-  task automatic generate_class(int cls);
+  task automatic queue_packet(int src, int cls, int len, int plane);
     egress_packet pkt;
+    int flow;
+    pkt = new(next_id, src, cls, len, $urandom_range(63), err_rate);
+    next_id++;
+    while (pool_used[cls] + len > pool_cells) @(negedge clk);
+    pool_used[cls] += len;
+    flow = flow_of(src, cls);
+    pkt.plane = plane;
+    pkt.seq = next_seq[flow];
+    next_seq[flow] = (next_seq[flow] + 1) % 4096;
+    expected[flow].push_back(pkt);
+    plane_queue[plane][flow].push_back(pkt);
+    generated[cls]++;
+    generated_cells[cls][plane] += len;
+  endtask
+
+  task automatic generate_class(int cls);
     int src;
-    int len;
     int flow;
     int plane;
     while (generating && (generated[cls] < packets_per_class)) begin
-      src = $urandom_range(srcs_used - 1);
-      len = $urandom_range(len_max, 1);
-      pkt = new(next_id, src, cls, len, $urandom_range(63), err_rate);
-      next_id++;
-      while (pool_used[cls] + len > pool_cells) @(negedge clk);
-      pool_used[cls] += len;
+      src  = $urandom_range(srcs_used - 1);
       flow = flow_of(src, cls);
       if (plane_policy_rr != 0) begin
         plane            = next_plane[flow];
@@ -392,19 +403,44 @@ module tb_lpps_egress;
       end else begin
         plane = $urandom_range(planes_used - 1);
       end
-      pkt.plane = plane;
-      pkt.seq = next_seq[flow];
-      next_seq[flow] = (next_seq[flow] + 1) % 4096;
-      expected[flow].push_back(pkt);
-      plane_queue[plane][flow].push_back(pkt);
-      generated[cls]++;
-      generated_cells[cls][plane] += len;
+      queue_packet(src, cls, $urandom_range(len_max, 1), plane);
       @(negedge clk);
     end
   endtask
 
+  // Rounds of three packets of flow (0, cls) on an idle flow: E on plane
+  // late_plane, then E + 1 of one cell and E + 2 on plane early_plane. E + 1
+  // waits in its list for E, and E + 2 completes on the same plane at some
+  // distance, so over the rounds its append meets the pop of E + 1, the last
+  // entry of that list, in one cycle.
+  int wb1_hits;
+
+  task automatic generate_wb1(int cls);
+    int late_plane;
+    int early_plane;
+    int flow;
+    flow = flow_of(0, cls);
+    while (generated[cls] < packets_per_class) begin
+      while (expected[flow].size() != 0) @(negedge clk);
+      late_plane  = $urandom_range(planes_used - 1);
+      early_plane = (late_plane + $urandom_range(planes_used - 1, 1)) % planes_used;
+      queue_packet(0, cls, $urandom_range(len_max, 2), late_plane);
+      queue_packet(0, cls, 1, early_plane);
+      queue_packet(0, cls, $urandom_range(len_max, 1), early_plane);
+      @(negedge clk);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && u_reseq.u_lists.s_done_valid &&
+        u_reseq.u_lists.pop_hot[u_reseq.u_lists.done_context] &&
+        !u_reseq.u_lists.ctx_more[u_reseq.u_lists.done_context]) begin
+      wb1_hits++;
+    end
+  end
+
   // Memory errors are put into the code word of a cell in its write cycle,
-  // the cycle after its beat 3. The write cycles of the planes never overlap,
+  // the cycle after its last beat. The write cycles of the planes never overlap,
   // so one request at a time is pending.
   int                        inject_kind;
   longint                    inject_cycle;
@@ -780,7 +816,7 @@ module tb_lpps_egress;
     );
   end
 
-  // One plane port: a cell in four beats, beat 0 in phase p + 1
+  // One plane port: beat 0 of a cell in phase p + 5, the others behind it
   task automatic drive_plane(int p);
     egress_packet pkt;
     int           beat;
@@ -797,7 +833,7 @@ module tb_lpps_egress;
       if (beat != 0) begin
         plane_valid[p] = 1'b1;
         plane_data[p]  = pkt.data[index][beat*BEAT_W+:BEAT_W];
-        if (beat == 3) begin
+        if (beat == BEATS - 1) begin
           if (index == pkt.len - 1) begin
             pkt.last_beat_cycle = int'(cycle);
             packets_sent++;
@@ -809,8 +845,8 @@ module tb_lpps_egress;
             inject_index = index;
           end
         end
-        beat = (beat + 1) % 4;
-      end else if (rst_n && (slot_phase == 2'((p + 1) % 4)) && ($urandom_range(
+        beat = (beat + 1) % BEATS;
+      end else if (rst_n && (slot_phase == `LPPS_PHASE_W'((p + 5) % BEATS)) && ($urandom_range(
               99
           ) >= idle_pct)) begin
         candidates.delete();
@@ -925,7 +961,7 @@ module tb_lpps_egress;
            cut || (last && current.errored())
            ));
     end
-    if (m_axis_tuser[`LPPS_TUSER_OUT_W-1] !== 1'b0) begin
+    if ((`LPPS_TUO_ERR < `LPPS_TUSER_OUT_W - 1) && (m_axis_tuser[`LPPS_TUSER_OUT_W-1] !== 1'b0)) begin
       fail($sformatf("packet %0d: reserved TUSER bit set", current.id));
     end
     if (measuring) window_cells[cls]++;
@@ -1007,7 +1043,7 @@ module tb_lpps_egress;
   end
 
   // Gearbox busy flags: high while a plane holds beats of an unfinished
-  // cell, and in the cycle after beat 3, when the cell is written
+  // cell, and in the cycle after the last beat, when the cell is written
   int gear_beats  [NK];
   bit gear_written[NK];
 
@@ -1117,7 +1153,7 @@ module tb_lpps_egress;
     expected[flow].push_back(pkt);
     plane_queue[0][flow].push_back(pkt);
     while (!pkt.delivered) @(negedge clk);
-    $display("unloaded latency: beat 3 in cycle %0d, first beat out in cycle %0d",
+    $display("unloaded latency: last beat in cycle %0d, first beat out in cycle %0d",
              pkt.last_beat_cycle, pkt.first_out_cycle);
     if (pkt.first_out_cycle - pkt.last_beat_cycle > LATENCY_LIMIT) begin
       fail($sformatf(
@@ -1379,7 +1415,8 @@ module tb_lpps_egress;
     for (int c = 0; c < classes_used; c++) begin
       automatic int cls = c;
       fork
-        generate_class(cls);
+        if (test_name == "wb1") generate_wb1(cls);
+        else generate_class(cls);
       join_none
     end
     if (test_name == "xoff") begin
@@ -1508,6 +1545,10 @@ module tb_lpps_egress;
     if ((err_rate != 0) && (errored_seen == 0)) fail("no errored packet was delivered");
     if ((ecc_rate != 0) && (ecc_double_done == 0)) fail("no double-bit error was delivered");
     if ((test_name == "xoff") && (xoff_episodes == 0)) fail("no XOFF episode ran");
+    if (test_name == "wb1") begin
+      $display("%0d appends met the pop of their list's last entry", wb1_hits);
+      if (wb1_hits == 0) fail("no append met the pop of its list's last entry");
+    end
     if ((stall_cycles != 0) && (read_yields == 0)) fail("no read ever yielded to a write");
   endtask
 
