@@ -13,6 +13,13 @@ depth=20
 if [ -f "$root/dv/mutants/equiv/$unit.engine" ]; then
   read -r depth engine <"$root/dv/mutants/equiv/$unit.engine"
 fi
+# Build defines of the proof, when the unit names them
+define_opts=""
+if [ -f "$root/dv/mutants/equiv/$unit.defines" ]; then
+  for define in $(cat "$root/dv/mutants/equiv/$unit.defines"); do
+    define_opts="$define_opts -D $define"
+  done
+fi
 # Submodules of the unit, one RTL path a line, when it has any
 deps=()
 if [ -f "$root/dv/mutants/equiv/$unit.deps" ]; then
@@ -32,6 +39,9 @@ mkdir -p "$dir"
 cp "$root/$path" "$dir/mutant.v"
 python3 "$root/dv/mutants/apply.py" "$dir/mutant.v" "$line" "$old" "$new" || exit 1
 sed -i "s/^module $unit\b/module ${unit}_mutant/" "$dir/mutant.v"
+# A part select with a signal index leaves x bits beyond the vector, which
+# the prover refuses. They are freed in both copies, which can only make a
+# proof harder.
 cat >"$dir/equiv.sby" <<SBY
 [options]
 mode prove
@@ -41,11 +51,13 @@ depth $depth
 $engine
 
 [script]
-read_slang -I . --top ${unit}_miter$dep_names $(basename "$path") mutant.v $(basename "$miter")
+read_slang -I .$define_opts --top ${unit}_miter$dep_names $(basename "$path") mutant.v $(basename "$miter")
 prep -top ${unit}_miter
 flatten
 memory_map
 opt -fast
+techmap t:\$shiftx
+setundef -anyseq
 
 [files]
 $root/rtl/lpps_defs.vh$dep_files
