@@ -103,7 +103,7 @@ A plane port carries a cell in four consecutive beats of 128 bits, bytes ``16b``
 
 On plane ``p`` beat 0 enters in cycles with ``slot_phase == p + 3`` and leaves on the outputs in cycles with ``slot_phase == p + 1``. ``m_credit`` bit ``input*NUM_PORTS + output`` of the plane is strobed two cycles after the beat 0 of the cell entered, when the output scheduler picks the cell. Each input scheduler starts with two credits per output on its plane. ``m_empty`` is high when the plane holds no cell and no beat is on its outputs. It is an OR over every crosspoint of the plane and is not registered, so it is a late boundary: the register block takes it into ``drained_reg`` through a few gates, in the same cycle as the busy flags of the input side (see Unit boundaries in ``doc/architecture.rst``).
 
-In the 32-port build a cell takes eight beats of 64 bits and phases are taken modulo 8. The steps keep their distance in cycles from the decision, so on plane ``p`` beat 0 still enters in phase ``p + 3``, the output scheduler picks in ``p + 3`` and reads beat 0 in ``p + 4``, and beat 0 leaves on the outputs in phase ``p + 5``. The credit is strobed beside it, and the next decision of the input scheduler in phase ``p`` can use it. The last beat of a cell on plane ``p`` reaches the output buffer in phase ``p + 4``, so the eight gearboxes still finish in eight different phases. Because the credit comes back three cycles into an eight-cycle read, the next cell can be written into a freed half of a crosspoint in the cycle its last beat is read. That is safe word by word, and the header is taken with beat 0.
+In the 32-port build a cell takes eight beats of 64 bits and phases are taken modulo 8. The steps keep their distance in cycles from the decision, so on plane ``p`` beat 0 still enters in phase ``p + 3``, the output scheduler picks in ``p + 3`` and reads beat 0 in ``p + 4``, and beat 0 leaves on the outputs in phase ``p + 5``. The credit is strobed beside it, and the next decision of the input scheduler in phase ``p`` can use it. The last beat of a cell on plane ``p`` reaches the output buffer in phase ``p + 4``, so the eight gearboxes still finish in eight different phases. Because the credit comes back one cycle into the eight-cycle read, a cell decided in the next phase ``p`` can enter the freed half of a crosspoint in the cycle its last beat is read. That is safe word by word, and the header is taken with beat 0.
 
 The die build uses the plane with ``XP_CELLS`` = 11 and the ports below, which the single-die build ties off (``s_flush`` low, ``s_out_room`` high) or leaves open. With deep crosspoints beat 0 leaves in cycles with ``slot_phase == p + 2``, and ``m_credit`` is strobed beside it. ``m_empty`` also counts a beat on ``s_valid``.
 
