@@ -380,8 +380,8 @@ Mutants
    * - the 12 rows of the port die's lanes, the lane group, the link registers and the live take counts, M59 to M70
      - 12 killed
      - ``make mutants UNITS=lpps_csr_link`` and ``make mutants UNITS="lpps_isch|lpps_lane_group|lpps_port_die_plane"`` on ``ec4e3b3``
-   * - the 8 rows of the 32-port build, M71 to M78, with the rows of ``lpps_reseq*``, ``lpps_osch`` and ``lpps_ecred``
-     - M71 to M76 killed; M77 and M78 not killed and not proved, their proofs unfinished after 600 s (listed in ``dv/mutants/equivalent.txt`` with the reason they are equal); M04, M09, M19, M22, M38 and M39 killed, M33 waived
+   * - the 8 rows of the 32-port build, M97 to M104, with the rows of ``lpps_reseq*``, ``lpps_osch`` and ``lpps_ecred``
+     - M97 to M102 killed; M103 and M104 not killed and not proved, their proofs unfinished after 600 s (listed in ``dv/mutants/equivalent.txt`` with the reason they are equal); M04, M09, M19, M22, M38 and M39 killed, M33 waived
      - ``make mutants UNITS='lpps_reasm|lpps_reseq|lpps_osch|lpps_ecred' JOBS=2`` on the tree of ``48eb861``, M09 again with ``UNITS=lpps_osch`` after it was re-pointed to its moved line
 
 The whole table has not been run in one ``make mutants`` since the link rows joined it. The link rows and their tests are described under Endpoint testbench below.
