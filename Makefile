@@ -9,7 +9,8 @@ BUILDS      := rtl/lpps.f rtl/lpps_layout.f rtl/lpps_nomcast.f rtl/lpps_nodrain.
                rtl/lpps_32.f rtl/lpps_32_layout.f rtl/lpps_32_nomcast.f rtl/lpps_32_nodrain.f \
                rtl/lpps_32_noflowstats.f
 # Builds of the die tops, each as file list:top
-DIE_BUILDS  := rtl/lpps_plane_die.f:lpps_plane_die rtl/lpps_port_die.f:lpps_port_die rtl/lpps_port_die_layout.f:lpps_port_die
+DIE_BUILDS  := rtl/lpps_plane_die.f:lpps_plane_die rtl/lpps_port_die.f:lpps_port_die rtl/lpps_port_die_layout.f:lpps_port_die \
+               rtl/lpps_port_die_nodrain_layout.f:lpps_port_die
 LINT_WAIVE  := rtl/lint_waivers.vlt
 TESTS       ?= .
 FORMAL      ?= .
