@@ -245,12 +245,13 @@ task automatic clear_link_counters();
   end
   foreach (port_link[k, p]) port_link[k][p] = 0;
   foreach (plane_link[k, p, i]) plane_link[k][p][i] = 0;
-  foreach (phy_flipped[d, l]) flipped_at_clear[d][l] = phy_flipped[d][l];
+  foreach (phy_flipped[d, l]) flipped_at_clear[d][l] = phy_flipped[d][l] + poisoned_frames[d][l];
   foreach (phy_error_rate[d, l]) phy_error_rate[d][l] = rate[d][l];
 endtask
 
 function automatic longint flips_since_clear(int direction, int lane);
-  return phy_flipped[direction][lane] - flipped_at_clear[direction][lane];
+  return phy_flipped[direction][lane] + poisoned_frames[direction][lane] -
+      flipped_at_clear[direction][lane];
 endfunction
 
 // Every lane pair up on both dies

@@ -81,6 +81,9 @@ module lpps_die_tb;
   longint phy_cell_frames[2][LANES];
   longint phy_flipped[2][LANES];
 
+  // Frames sent with a poisoned CRC for a late crosspoint error, by lane
+  longint poisoned_frames[2][LANES];
+
   // Resets of the plane dies: with the port die, or held by a test
   bit plane_follow_port = 1;
   bit plane_hold[NUM_PLANES];

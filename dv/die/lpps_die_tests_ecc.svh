@@ -196,6 +196,11 @@ task automatic crosspoint_error(int p, int beat, int bits);
                   ".g_out[%0d].u_xpoint.", dest));
   die_flip(group, shot, what, taken);
   if (taken == null) return;
+
+  // A double-bit error after beat 0 comes too late for the header's error
+  // flag, so the plane die's transmitter poisons the frame's CRC and the
+  // replay carries the flag: one bad frame on the lane toward the port die
+  if (bits == 2 && beat > 0) poisoned_frames[TO_PORT][p*NUM_PORTS+dest] += taken.hits.size();
   wait_cycles(ERRLOG_WAIT);
   expect_ecc_registers(p, (bits == 1) ? PD_XP_ECC_CORR : PD_XP_ECC_UNCORR, taken.hits.size(),
                        (bits == 1) ? 2 : 3, what);
