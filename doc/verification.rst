@@ -430,7 +430,7 @@ Mutants
      - 13 killed, 1 proved equivalent (M41)
      - ``make mutants UNITS="lpps_disp|lpps_isch"`` and ``make mutants UNITS=lpps_ibuf`` on ``b4c1652``
    * - the 8 rows of the 32-port build, M97 to M104, with the rows of ``lpps_reseq*``, ``lpps_osch`` and ``lpps_ecred``
-     - M97 to M102 killed; M103 and M104 not killed and not proved, their proofs unfinished after 600 s (listed in ``dv/mutants/equivalent.txt`` with the reason they are equal); M04, M09, M19, M22, M38 and M39 killed, M33 waived
+     - M97 to M102 killed; M103 and M104 survive, and their miter proofs did not finish in 600 s, so both are now proved by the structural method of ``dv/mutants/equiv.sh`` (``struct`` in the unit's ``.method`` file: each copy flattened, registers matched by name, every matched signal proved equal by SAT and induction), in 96 s for M104 and less for M103; the same run fails on M102, a real fault, as it must; M04, M09, M19, M22, M38 and M39 killed, M33 waived
      - ``make mutants UNITS='lpps_reasm|lpps_reseq|lpps_osch|lpps_ecred' JOBS=2`` on the tree of ``48eb861``, M09 again with ``UNITS=lpps_osch`` after it was re-pointed to its moved line
 
 The whole table has not been run in one ``make mutants`` since the link rows joined it. The formatting of the sources moved the lines of M16 and M20 down by one, so both rows were left stale until their line numbers were corrected. Their faults are unchanged. The link rows and their tests are described under Endpoint testbench below.
