@@ -20,6 +20,8 @@ lefdir=$platform/lef
 threads=${SYNTH_THREADS:-2}
 apart=${SYNTH_APART:-}
 boxes=${SYNTH_BLACKBOX:-}
+through=${SYNTH_THROUGH:-}
+through_paths=${SYNTH_THROUGH_PATHS:-8}
 sdc=syn/lpps.sdc
 build=${SYNTH_BUILD:-build/synth/$(basename "$list" .f)}
 
@@ -218,8 +220,13 @@ report_cell_usage > $dir/cells.txt
 report_checks -path_count 50 > $dir/paths.txt
 report_checks -from [all_inputs -no_clocks] -path_count 100000000 -format end > $dir/from_ports.txt
 report_checks -from [all_registers -clock_pins] -path_count 100000000 -format end > $dir/from_registers.txt
-write_netlist $dir/$top.v
 EOF
+
+  # Whole paths through chosen pins, such as the ports of one kept unit
+  if [ -n "$through" ]; then
+    echo "report_checks -through {$through} -path_count $through_paths > $dir/through.txt" >>"$dir/synth.tcl"
+  fi
+  echo "write_netlist $dir/$top.v" >>"$dir/synth.tcl"
 
   echo "synthesis: $top of $list, log in $dir/synth.log"
   gatesyn "$dir/synth.tcl" >"$dir/synth.log" 2>&1 || {
