@@ -222,6 +222,11 @@ report_checks -from [all_inputs -no_clocks] -path_count 100000000 -format end > 
 report_checks -from [all_registers -clock_pins] -path_count 100000000 -format end > $dir/from_registers.txt
 EOF
 
+  # Port times that the run gave each kept unit, as shares of the period
+  if [ -n "$apart" ]; then
+    echo "report_borders > $dir/borders.txt" >>"$dir/synth.tcl"
+  fi
+
   # Whole paths through chosen pins, such as the ports of one kept unit
   if [ -n "$through" ]; then
     echo "report_checks -through {$through} -path_count $through_paths > $dir/through.txt" >>"$dir/synth.tcl"
