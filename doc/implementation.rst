@@ -884,7 +884,7 @@ Full build on ``4cc86c6``
 
 ``SYNTH_THREADS=3 make synth`` on ``4cc86c6`` has every timing change of this version. It ran alone with the layout runs finished, on the shared machine at a load average of about 30, and its memory was sampled every 10 s with the run to be stopped below 2 GB available, which did not happen. The estimate misses by 30 ps, against 54 ps on ``d4a2cdb``. The estimate lists 16 variants of the input buffer, 4 of the input scheduler and 4 of the plane, one for each set of parameters, so those units were mapped once per variant rather than once.
 
-The latest paths of the estimate are unit outputs that leave a register through one inverter: ``m_disp_dest`` (-30 ps) and the error log outputs ``m_ecc_log_*`` (-24 to -29 ps) of the input buffer, its ``m_voq_ready`` (-28 ps) and ``m_grant_input`` of the egress credit unit (-27 ps). In this run the estimate needs these outputs 94 to 122 ps after the clock edge, where the register alone takes 90 to 119 ps, Alone at full size on ``4cc86c6`` (``make synth UNITS="lpps_ecred lpps_ibuf"``, 1 min 11 s, 0.85 GB) both units meet by the estimate, the egress credit unit with 5 ps and the input buffer with 6 ps to spare, their outputs are needed 351 to 367 ps after the edge, and before buffering the outputs meet with 150 ps and 200 ps. The estimate gives both runs the same clock tree (182 ps and 250 ps), so the 250 ps by which the full build moves the outputs earlier do not come from the tree. We have not traced how the estimate sets those times in the kept units of the full build. A register in the RTL cannot shorten a path that is already one register and one inverter, so no RTL change was tried for them. At the top the settings register ``u_csr.u_regs.lossless_reg``, which drives all 16 ingress slices, misses by 20 ps into ``cfg_lossless``, and ``rst_n`` into the resequencers by 19 ps.
+The latest paths of the estimate are unit outputs that leave a register through one inverter: ``m_disp_dest`` (-30 ps) and the error log outputs ``m_ecc_log_*`` (-24 to -29 ps) of the input buffer, its ``m_voq_ready`` (-28 ps) and ``m_grant_input`` of the egress credit unit (-27 ps). In this run the estimate needs these outputs 94 to 122 ps after the clock edge, where the register alone takes 90 to 119 ps, Alone at full size on ``4cc86c6`` (``make synth UNITS="lpps_ecred lpps_ibuf"``, 1 min 11 s, 0.85 GB) both units meet by the estimate, the egress credit unit with 5 ps and the input buffer with 6 ps to spare, their outputs are needed 351 to 367 ps after the edge, and before buffering the outputs meet with 150 ps and 200 ps. The estimate gives both runs the same clock tree (182 ps and 250 ps), so the 250 ps by which the full build moves the outputs earlier do not come from the tree. How the run sets those times is traced in Unit boundaries in a whole-core run below. A register in the RTL cannot shorten a path that is already one register and one inverter, so no RTL change was tried for them. At the top the settings register ``u_csr.u_regs.lossless_reg``, which drives all 16 ingress slices, misses by 20 ps into ``cfg_lossless``, and ``rst_n`` into the resequencers by 19 ps.
 
 .. list-table:: Worst paths before buffering by pair of units, ``make synth`` on ``d4a2cdb`` and ``4cc86c6``
    :header-rows: 1
@@ -966,6 +966,64 @@ The latest paths of the estimate are unit outputs that leave a register through 
      - ``upd_len_reg`` into ``back_offset_reg``
 
 Every other pair of units meets before buffering on ``4cc86c6``. The register block into the ingress is new in this list. The ingress now scales the reserve and headroom settings as they arrive, and in the full build the register block is mapped with the top and its settings registers drive all 16 slices with no buffer tree before buffering. The planes meet inside (+127 ps), from the input buffers (+219 ps) and into the output buffers (+764 ps).
+
+Unit boundaries in a whole-core run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The budgets of ``syn/lpps.sdc`` are port delays, so they bind only at the ports of the module being synthesized. When a unit is synthesized alone those are its own ports. When the whole core is synthesized with the repeated units kept apart, the ports of a kept unit are pins inside the top, and no constraint reaches them. Synthesis then splits every path between two kept units by itself, from the depth of logic that it finds on each side, and maps each kept unit once for the tightest split over all its places. The synthesis script writes the split that each kept unit was given to ``borders.txt`` and the whole paths through chosen unit pins to ``through.txt`` (``tools/README.rst``).
+
+An output that leaves a register through one inverter has a depth of one, while the receiving unit has 10 to 15 cells behind the input, so the split leaves the sender about a fifteenth of the period. In a run of the unit alone the same output has 400 ps. This is where the whole-core misses at ``m_disp_dest``, ``m_disp_len``, ``m_voq_ready`` and ``m_ecc_log_*`` of ``lpps_ibuf`` and ``m_grant_input`` of ``lpps_ecred`` come from.
+
+We measured it on the 4-port layout build on ``82a437e``, synthesized with the repeated units kept apart as ``make synth`` keeps them (``SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout``, 2 min 1 s, 1.26 GB), and against its units alone (``make synth-layout UNITS="lpps_ibuf lpps_disp lpps_ecred"``, 19 s, 0.42 GB). The kept-apart run shows the same outputs as the full build at the latest end of the estimate, ``m_disp_dest`` of the input buffer needed at 109.3 ps (-20.5 ps) and ``m_grant_input`` at 95.1 ps (-20.2 ps), while alone the outputs of both units are needed 354 to 367 ps after the edge.
+
+.. list-table:: Time to the boundary, layout build on ``82a437e`` (ps after the clock edge)
+   :header-rows: 1
+
+   * - Boundary
+     - Kept apart in the core, from ``borders.txt``
+     - Unit alone, from ``syn/lpps.sdc``
+   * - ``m_disp_dest`` of ``lpps_ibuf`` into ``s_req_dest`` of ``lpps_disp``
+     - 108 to 136
+     - 400
+   * - ``m_disp_len`` into ``s_req_len``
+     - 125
+     - 400
+   * - ``m_voq_ready`` of ``lpps_ibuf``
+     - 125 to 126
+     - 400
+   * - ``m_grant_input`` of ``lpps_ecred``
+     - 128
+     - 400
+   * - ``s_req_ready`` of ``lpps_disp`` into ``m_disp_ready``
+     - 433
+     - 400
+
+The next table splits one path across the boundary, from ``u_write.disp_dests_reg[2]`` of ``g_in[0].u_ibuf`` through ``m_disp_dests`` into ``upd_offset_reg[3]`` of ``g_in[0].u_disp``, timed before buffering. The run of the dispatcher alone names the worst input path into each register only, so its row is the worst path from any input into ``upd_offset_reg[3]``, which bounds the path from ``s_req_dests``.
+
+.. list-table:: One path from the input buffer into the dispatcher, layout build on ``82a437e``, before buffering (ps)
+   :header-rows: 1
+
+   * - Part
+     - Kept apart in the core
+     - Unit alone
+   * - Sender, register and inverter to the port
+     - 107.0 (86.1 and 20.9)
+     - 112.4 (85.3 and 27.2, ``m_disp_len[1]``)
+   * - Top-level net
+     - no cell, its 2.8 fF are in the inverter above
+     - none
+   * - Receiver, port to register
+     - 1,304.8 (15 cells)
+     - 1,049.7 at most
+   * - Slack
+     - +194.3 for the whole path
+     - +287.6 to the sender port, +157.0 from the receiver port
+
+The top-level net takes no time of its own. It is a wire from the inverter of the input buffer to the first gate of the dispatcher in the same slice, and its load is part of the inverter delay. The sender is the same in both runs. The difference lies in the receiver, which in the core is given its inputs at 108 to 136 ps instead of 400 ps. It is therefore mapped for about 1,480 ps of input logic rather than 1,217 ps, and it spends about 255 ps of the difference on area (3,300 cells and 470.7 um2 in the core, 3,340 cells and 474.6 um2 alone). The input buffer is left to meet 108 to 136 ps with a register and an inverter of 107 to 130 ps, and that is the miss of the estimate. The whole path still meets by 194 ps before buffering, so the misses at these unit outputs are misses against the split that synthesis chose, not against a real path.
+
+So the receiving unit is mapped differently in context, and the top-level nets are not the cause. A wire allowance in ``syn/lpps.sdc`` would not move these figures, because the constraints do not reach the pins of kept units. The fix is to sign off bottom-up, with each distinct unit (per set of parameters) synthesized alone against the budgets of ``syn/lpps.sdc``, those netlists read into the top, and the whole core timed with them.
+
+Note that this kept-apart layout build misses by 105 ps by the estimate on a path inside ``lpps_ing`` (``u_pause.reserve_reg`` into ``u_pause.pause_reg`` of ``g_in[2]``), which the flat run of the same build meets. We have not traced that path.
 
 Not run
 -------
@@ -1313,7 +1371,7 @@ Both endpoints pass on the current RTL (``b1b6867``). The first layout of each e
 Die tops
 --------
 
-``make synth-die`` synthesizes the two die tops at full size, ``lpps_plane_die`` from ``rtl/lpps_plane_die.f`` and then ``lpps_port_die`` from ``rtl/lpps_port_die.f``, each in a run of its own. ``DIE`` picks one of them (``make synth-die DIE=lpps_port_die``). The rules are those of the full build. The units that a die repeats are mapped once and kept apart with their ports: the plane and the two link endpoints on the plane die, and the seven repeated units of the port side and the two link endpoints on the port die. The lanes of a die go to its PHY, which registers both directions, so ``syn/lpps.sdc`` names them as core ports (``s_rx_phy_up``, ``s_rx_valid``, ``s_rx_data``, ``s_rx_side``, ``s_tx_phy_up``, ``m_tx_valid``, ``m_tx_data`` and ``m_tx_side``). They get the 500 ps outside the core of the other core ports, and the ports of the units inside keep the unit boundary budgets. No budget value was changed. Note that ``lpps_plane_csr`` and ``lpps_port_die_plane`` also carry ``s_tx_phy_up``, so built alone they now time it as a core port too (100 ps less inside than before).
+``make synth-die`` synthesizes the two die tops at full size, ``lpps_plane_die`` from ``rtl/lpps_plane_die.f`` and then ``lpps_port_die`` from ``rtl/lpps_port_die.f``, each in a run of its own. ``DIE`` picks one of them (``make synth-die DIE=lpps_port_die``). The rules are those of the full build. The units that a die repeats are mapped once and kept apart with their ports: the plane and the two link endpoints on the plane die, and the seven repeated units of the port side and the two link endpoints on the port die. The lanes of a die go to its PHY, which registers both directions, so ``syn/lpps.sdc`` names them as core ports (``s_rx_phy_up``, ``s_rx_valid``, ``s_rx_data``, ``s_rx_side``, ``s_tx_phy_up``, ``m_tx_valid``, ``m_tx_data`` and ``m_tx_side``). They get the 500 ps outside the core of the other core ports. The ports of the kept units inside are split by synthesis as in the full build (see Unit boundaries in a whole-core run), and keep the unit boundary budgets only in runs of a unit alone. No budget value was changed. Note that ``lpps_plane_csr`` and ``lpps_port_die_plane`` also carry ``s_tx_phy_up``, so built alone they now time it as a core port too (100 ps less inside than before).
 
 .. list-table:: ``make synth-die``, slow corner, 1,667 ps, ``SYNTH_THREADS=3``
    :header-rows: 1
