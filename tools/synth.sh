@@ -91,14 +91,19 @@ tcl_list() {
   printf ' }'
 }
 
+# summarize TOP DIR [timed]
 summarize() {
   local top=$1
   local dir=$2
 
   echo
   echo "== $top ($list)"
-  grep -h '^Note: \[FLOW-04[026]\]' "$dir/synth.log" | sed 's/^Note: \[[A-Z0-9-]*\] /estimate: /; s/; report_estimate.*//'
-  awk '/^cells |^registers |^area /' "$dir/results.txt"
+  if [ "${3:-}" = timed ]; then
+    echo "timed from the netlists of its units alone, ideal clock, before buffering"
+  else
+    grep -h '^Note: \[FLOW-04[026]\]' "$dir/synth.log" | sed 's/^Note: \[[A-Z0-9-]*\] /estimate: /; s/; report_estimate.*//'
+    awk '/^cells |^registers |^area /' "$dir/results.txt"
+  fi
 
   # Endpoints are grouped by the unit their path starts in and the unit it
   # ends in. A unit is the first instance below the top, with generate
@@ -187,27 +192,28 @@ summarize() {
   echo "netlist and reports: $dir"
 }
 
-for top in "${tops[@]}"; do
-  dir=$build/$top
-  mkdir -p "$dir"
-
-  {
-    echo "read_liberty -dont_use {$dont_use} $(tcl_list "${cell_libs[@]}")"
-    if [ ${#macros[@]} -gt 0 ]; then
-      echo "read_liberty $(tcl_list "${macro_libs[@]}")"
-    fi
-    echo "read_lef $(tcl_list "${cell_lefs[@]}" "${macro_lefs[@]}")"
-  } >"$dir/synth.tcl"
-
-  # Registers keep their polarity so that the netlist can be proved against
-  # the RTL. Buffer trees to register and macro data pins are built here
-  # rather than left to layout, because the path reports below would else be
-  # ruled by the unbuffered write buses of the RAM macros.
-  if [ -n "$apart" ]; then
-    echo "set_keep_hierarchy -ports {$apart}" >>"$dir/synth.tcl"
+library_lines() {
+  echo "read_liberty -dont_use {$dont_use} $(tcl_list "${cell_libs[@]}")"
+  if [ ${#macros[@]} -gt 0 ]; then
+    echo "read_liberty $(tcl_list "${macro_libs[@]}")"
   fi
-  cat >>"$dir/synth.tcl" <<EOF
-read_rtl -top $top $(for d in "${includes[@]}"; do printf -- '-include {%s} ' "$d"; done)$(for m in $boxes; do printf -- '-blackbox %s ' "$m"; done)$(for d in "${defines[@]}"; do printf -- '-define {%s} ' "$d"; done)$(tcl_list "${sources[@]}")
+  echo "read_lef $(tcl_list "${cell_lefs[@]}" "${macro_lefs[@]}")"
+}
+
+# read_rtl of the file list: TOP [OPTION...]
+rtl_line() {
+  local top=$1
+  shift
+  echo "read_rtl -top $top $* $(for d in "${includes[@]}"; do printf -- '-include {%s} ' "$d"; done)$(for m in $boxes; do printf -- '-blackbox %s ' "$m"; done)$(for d in "${defines[@]}"; do printf -- '-define {%s} ' "$d"; done)$(tcl_list "${sources[@]}")"
+}
+
+# Registers keep their polarity so that the netlist can be proved against
+# the RTL. Buffer trees to register and macro data pins are built here
+# rather than left to layout, because the path reports below would else be
+# ruled by the unbuffered write buses of the RAM macros.
+map_lines() {
+  local dir=$1
+  cat <<EOF
 set_thread_count $threads
 set_reset_inputs rst_n
 set_design_rules -same_polarity
@@ -217,26 +223,132 @@ synthesize
 report_results > $dir/results.txt
 report_estimate -path_count 4 > $dir/estimate.txt
 report_cell_usage > $dir/cells.txt
+EOF
+}
+
+check_lines() {
+  local dir=$1
+  cat <<EOF
 report_checks -path_count 50 > $dir/paths.txt
 report_checks -from [all_inputs -no_clocks] -path_count 100000000 -format end > $dir/from_ports.txt
 report_checks -from [all_registers -clock_pins] -path_count 100000000 -format end > $dir/from_registers.txt
 EOF
 
-  # Port times that the run gave each kept unit, as shares of the period
-  if [ -n "$apart" ]; then
-    echo "report_borders > $dir/borders.txt" >>"$dir/synth.tcl"
-  fi
-
   # Whole paths through chosen pins, such as the ports of one kept unit
   if [ -n "$through" ]; then
-    echo "report_checks -through {$through} -path_count $through_paths > $dir/through.txt" >>"$dir/synth.tcl"
+    echo "report_checks -through {$through} -path_count $through_paths > $dir/through.txt"
   fi
-  echo "write_netlist $dir/$top.v" >>"$dir/synth.tcl"
+}
 
-  echo "synthesis: $top of $list, log in $dir/synth.log"
-  gatesyn "$dir/synth.tcl" >"$dir/synth.log" 2>&1 || {
-    tail -20 "$dir/synth.log" >&2
+run_gatesyn() {
+  gatesyn "$1" >"$2" 2>&1 || {
+    tail -20 "$2" >&2
     exit 1
   }
+}
+
+# Bottom-up: each kept unit is mapped alone for every set of parameters
+# with which the top places it, against the unit budgets of the SDC, and the
+# whole core is then timed from those netlists and a top mapped around boxes.
+bottom_up() {
+  local top=$1
+  local dir=$2
+  local name module values parameters pair netlists unit_dir
+  local -a variants
+
+  {
+    library_lines
+    rtl_line "$top" -boxes_by_parameters $(for m in $apart; do printf -- '-blackbox %s ' "$m"; done)
+    map_lines "$dir"
+    echo "write_netlist $dir/$top.v"
+  } >"$dir/synth.tcl"
+  echo "synthesis: $top of $list around boxes, log in $dir/synth.log"
+  run_gatesyn "$dir/synth.tcl" "$dir/synth.log"
+
+  # The notes of the run list only the first boxes, so the names and
+  # parameters of all of them are taken from the box list of a reference.
+  gatesyn ref --top "$top" --boxes-by-parameters \
+    $(for m in $apart "${macros[@]}" $boxes; do printf -- '--blackbox %s ' "$m"; done) \
+    $(for d in "${includes[@]}"; do printf -- '-I%s ' "$d"; done)$(for d in "${defines[@]}"; do printf -- '-D%s ' "$d"; done) \
+    "${sources[@]}" -o "$dir/boxes_ref.v" >"$dir/boxes_ref.log" 2>&1 || {
+    tail -20 "$dir/boxes_ref.log" >&2
+    exit 1
+  }
+  mapfile -t variants < <(sed -n 's/^\/\/ \([^ :]*\): \([^ ]*\) #(\(.*\))$/\1 \2 \3/p' "$dir/boxes_ref.v.boxes" | sort -u)
+  if [ ${#variants[@]} -eq 0 ]; then
+    echo "no kept unit of $apart found in $top" >&2
+    exit 1
+  fi
+
+  netlists=()
+  for line in "${variants[@]}"; do
+    read -r name module values <<<"$line"
+    parameters=""
+    for pair in $(echo "$values" | sed -e "s/\.\([A-Za-z_0-9]*\)(32'sh\([0-9a-fA-F]*\))/\1=\2/g" -e 's/,/ /g'); do
+      case $pair in
+        *=*[!0-9a-fA-F]* | .*)
+          echo "unknown parameter value in: $line" >&2
+          exit 1
+          ;;
+      esac
+      parameters+="-parameter {${pair%%=*}=$((16#${pair#*=}))} "
+    done
+
+    unit_dir=$dir/units/$name
+    mkdir -p "$unit_dir"
+    {
+      library_lines
+      rtl_line "$module" "$parameters"
+      map_lines "$unit_dir"
+      check_lines "$unit_dir"
+      echo "write_netlist $unit_dir/$name.v"
+    } >"$unit_dir/synth.tcl"
+    echo "synthesis: $name ($module) alone, log in $unit_dir/synth.log"
+    run_gatesyn "$unit_dir/synth.tcl" "$unit_dir/synth.log"
+    sed -i "s/^module $module(/module $name(/" "$unit_dir/$name.v"
+    summarize "$name" "$unit_dir" >"$unit_dir/summary.txt"
+    grep -h '^estimate: .*clock' "$unit_dir/summary.txt" | sed "s/^/$name: /"
+    netlists+=("$unit_dir/$name.v")
+  done
+
+  {
+    library_lines
+    echo "read_verilog -top $top $(tcl_list "$dir/$top.v" "${netlists[@]}")"
+    echo "link_design -as_written $top"
+    echo "read_sdc $sdc"
+    check_lines "$dir"
+  } >"$dir/timing.tcl"
+  echo "timing: $top from the unit netlists, log in $dir/timing.log"
+  run_gatesyn "$dir/timing.tcl" "$dir/timing.log"
+}
+
+for top in "${tops[@]}"; do
+  dir=$build/$top
+  mkdir -p "$dir"
+
+  if [ "${SYNTH_BOTTOM_UP:-0}" = 1 ] && [ -n "$apart" ]; then
+    bottom_up "$top" "$dir"
+    summarize "$top" "$dir" timed | tee "$dir/summary.txt"
+    continue
+  fi
+
+  {
+    library_lines
+    if [ -n "$apart" ]; then
+      echo "set_keep_hierarchy -ports {$apart}"
+    fi
+    rtl_line "$top"
+    map_lines "$dir"
+    check_lines "$dir"
+
+    # Port times that the run gave each kept unit, as shares of the period
+    if [ -n "$apart" ]; then
+      echo "report_borders > $dir/borders.txt"
+    fi
+    echo "write_netlist $dir/$top.v"
+  } >"$dir/synth.tcl"
+
+  echo "synthesis: $top of $list, log in $dir/synth.log"
+  run_gatesyn "$dir/synth.tcl" "$dir/synth.log"
   summarize "$top" "$dir" | tee "$dir/summary.txt"
 done
