@@ -974,33 +974,66 @@ The budgets of ``syn/lpps.sdc`` are port delays, so they bind only at the ports 
 
 An output that leaves a register through one inverter has a depth of one, while the receiving unit has 10 to 15 cells behind the input, so the split leaves the sender about a fifteenth of the period. In a run of the unit alone the same output has 400 ps. This is where the whole-core misses at ``m_disp_dest``, ``m_disp_len``, ``m_voq_ready`` and ``m_ecc_log_*`` of ``lpps_ibuf`` and ``m_grant_input`` of ``lpps_ecred`` come from.
 
-We measured it on the 4-port layout build on ``82a437e``, synthesized with the repeated units kept apart as ``make synth`` keeps them (``SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout``, 2 min 1 s, 1.26 GB), and against its units alone (``make synth-layout UNITS="lpps_ibuf lpps_disp lpps_ecred"``, 19 s, 0.42 GB). The kept-apart run shows the same outputs as the full build at the latest end of the estimate, ``m_disp_dest`` of the input buffer needed at 109.3 ps (-20.5 ps) and ``m_grant_input`` at 95.1 ps (-20.2 ps), while alone the outputs of both units are needed 354 to 367 ps after the edge.
+The runs behind this section are listed below. Each core is compared with its units alone at the same sizes.
 
-.. list-table:: Time to the boundary, layout build on ``82a437e`` (ps after the clock edge)
+.. list-table:: Runs for the boundary study, RTL and constraints of ``82a437e``
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Time and memory
+   * - ``SYNTH_THREADS=3 make synth-die DIE=lpps_port_die``, with ``SYNTH_THROUGH`` on the grant and dispatch ports of port 0
+     - 8,469,594 cells, estimate misses by 42 ps, latest path ``u_write.disp_len_reg[3]`` to ``m_disp_len[3]`` of the input buffer
+     - 11 min 26 s, 7.4 GB
+   * - ``make synth UNITS="lpps_ibuf lpps_disp lpps_ecred"`` (full size, in two runs)
+     - all three meet by the estimate (+6, +5 and +5 ps)
+     - 1 min 34 s and 0.68 GB for the first two
+   * - ``SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout``, the layout build kept apart as ``make synth`` keeps its units
+     - 1,049,373 cells, estimate misses by 105 ps
+     - 2 min 1 s, 1.26 GB
+   * - ``make synth-layout UNITS="lpps_ibuf lpps_disp lpps_ecred"``
+     - all three meet by the estimate (+4, +46 and +8 ps)
+     - 19 s, 0.42 GB
+
+The full build (``make synth``) was not run, because the shared machine did not have its 10 GB free. The port die keeps the same units apart and shows the same paths. Its script stopped with an error after it had written its summary and every report, because the script file was changed while the run was going, so that run ended with exit status 2.
+
+Both kept-apart runs give the input buffer about 110 to 125 ps for these outputs and the dispatcher its inputs at the same times, where the budget is 400 ps. The estimate of the port die needs ``m_disp_len`` at 124.9 ps (-42.1 ps), ``m_disp_dest`` at 109.4 ps (-23.8 ps) and ``m_grant_input`` at 94.6 ps (-29.0 ps), and in the layout build ``m_disp_dest`` at 109.3 ps and ``m_grant_input`` at 95.1 ps. Alone, the outputs of both units are needed 354 to 367 ps after the edge.
+
+.. list-table:: Time to the boundary from ``borders.txt`` (ps after the clock edge)
    :header-rows: 1
 
    * - Boundary
-     - Kept apart in the core, from ``borders.txt``
-     - Unit alone, from ``syn/lpps.sdc``
+     - Port die, kept apart
+     - Layout build, kept apart
+     - Unit alone, ``syn/lpps.sdc``
    * - ``m_disp_dest`` of ``lpps_ibuf`` into ``s_req_dest`` of ``lpps_disp``
+     - 108
      - 108 to 136
      - 400
    * - ``m_disp_len`` into ``s_req_len``
      - 125
+     - 125
      - 400
    * - ``m_voq_ready`` of ``lpps_ibuf``
+     - 121
      - 125 to 126
      - 400
+   * - ``m_ecc_log_kind`` of ``lpps_ibuf``
+     - 111
+     - 111 to 206
+     - 400
    * - ``m_grant_input`` of ``lpps_ecred``
+     - 142
      - 128
      - 400
-   * - ``s_req_ready`` of ``lpps_disp`` into ``m_disp_ready``
-     - 433
+   * - ``s_grant`` of ``lpps_ibuf``, behind the grant crossbar
+     - 349
+     - 346
      - 400
 
-The next table splits one path across the boundary, from ``u_write.disp_dests_reg[2]`` of ``g_in[0].u_ibuf`` through ``m_disp_dests`` into ``upd_offset_reg[3]`` of ``g_in[0].u_disp``, timed before buffering. The run of the dispatcher alone names the worst input path into each register only, so its row is the worst path from any input into ``upd_offset_reg[3]``, which bounds the path from ``s_req_dests``.
+The next two tables split a path across each kind of boundary, timed before buffering. From the input buffer into the dispatcher the two units are joined by a bare wire. The run of the dispatcher alone names only the worst input path into each register, so its row is the worst path from any input into ``upd_offset_reg[3]``, which bounds the path from ``s_req_dests``.
 
-.. list-table:: One path from the input buffer into the dispatcher, layout build on ``82a437e``, before buffering (ps)
+.. list-table:: From ``u_write.disp_dests_reg[2]`` of ``g_in[0].u_ibuf`` through ``m_disp_dests`` into ``upd_offset_reg[3]`` of ``g_in[0].u_disp``, layout build (ps)
    :header-rows: 1
 
    * - Part
@@ -1019,11 +1052,69 @@ The next table splits one path across the boundary, from ``u_write.disp_dests_re
      - +194.3 for the whole path
      - +287.6 to the sender port, +157.0 from the receiver port
 
-The top-level net takes no time of its own. It is a wire from the inverter of the input buffer to the first gate of the dispatcher in the same slice, and its load is part of the inverter delay. The sender is the same in both runs. The difference lies in the receiver, which in the core is given its inputs at 108 to 136 ps instead of 400 ps. It is therefore mapped for about 1,480 ps of input logic rather than 1,217 ps, and it spends about 255 ps of the difference on area (3,300 cells and 470.7 um2 in the core, 3,340 cells and 474.6 um2 alone). The input buffer is left to meet 108 to 136 ps with a register and an inverter of 107 to 130 ps, and that is the miss of the estimate. The whole path still meets by 194 ps before buffering, so the misses at these unit outputs are misses against the split that synthesis chose, not against a real path.
+The grant from the egress credit unit passes the grant crossbar of ``lpps_port_side`` (the compare of ``grant_input`` with the input number) before it reaches the input buffer as ``s_grant``. That logic belongs to the top, and neither budget has room for it.
 
-So the receiving unit is mapped differently in context, and the top-level nets are not the cause. A wire allowance in ``syn/lpps.sdc`` would not move these figures, because the constraints do not reach the pins of kept units. The fix is to sign off bottom-up, with each distinct unit (per set of parameters) synthesized alone against the budgets of ``syn/lpps.sdc``, those netlists read into the top, and the whole core timed with them.
+.. list-table:: From ``grant_input_reg[2]`` of ``g_out[0].u_ecred`` through the grant crossbar into ``u_voq.g_voq[1].credited_reg`` of ``g_in[4].u_ibuf``, port die at full size (ps)
+   :header-rows: 1
 
-Note that this kept-apart layout build misses by 105 ps by the estimate on a path inside ``lpps_ing`` (``u_pause.reserve_reg`` into ``u_pause.pause_reg`` of ``g_in[2]``), which the flat run of the same build meets. We have not traced that path.
+   * - Part
+     - Kept apart in the core
+     - Unit alone
+   * - Sender, register, inverter and buffer to the port
+     - 180.7 (81.3, 41.7 and 57.8)
+     - 163.6 (88.8, 39.8 and 35.0, ``m_grant_input[4]``)
+   * - Top-level logic, the grant crossbar
+     - 133.0 (three cells)
+     - none
+   * - Receiver, ``s_grant`` to the register
+     - 1,091.4 (22 cells)
+     - 1,216.6 (-10.5 ps against the budget, port 0)
+   * - Slack
+     - +201.0 for the whole path
+     - +236.4 to the sender port
+
+Between the input buffer and the dispatcher the top-level net takes no time of its own. It is a wire from the inverter of the input buffer to the first gate of the dispatcher in the same slice, and its load is part of the inverter delay. The sender is the same in both runs. The difference lies in the receiver, which in the core gets its inputs at 108 to 136 ps instead of 400 ps. It is therefore mapped for about 1,480 ps of input logic rather than 1,217 ps, and it spends about 255 ps of the difference on area (3,300 cells and 470.7 um2 in the core, 3,340 cells and 474.6 um2 alone). The input buffer is left to meet 108 to 136 ps with a register and an inverter of 107 to 167 ps, and that is the miss of the estimate. The whole path still meets by 194 ps before buffering in the layout build, and in the port die the worst path from the input buffer into the dispatcher of port 0 meets by 137 ps (``u_write.disp_mcast_reg`` into ``upd_offset_reg[12]``).
+
+So the receiving unit is mapped differently in context, and the top-level nets are not the cause. The misses at these unit outputs are misses against the split that synthesis chose, not against a real path. A wire allowance in ``syn/lpps.sdc`` would not move them, because the constraints do not reach the pins of kept units. The fix is to sign off bottom-up (next section).
+
+The grant path is the one boundary here with logic of the top between the two units. In the port die that logic takes 133 ps, and the path meets only because synthesis split it differently from the budgets. Under the budgets alone, the 400 ps of the egress credit unit and the 1,217 ps of the input buffer leave nothing for the crossbar, and before buffering the input buffer alone already misses at ``s_grant`` by up to 47.2 ps, although it meets by the estimate. The receiving side that would need a register, or a budget of its own in ``syn/lpps.sdc``, is therefore ``s_grant`` of ``lpps_ibuf``. No RTL or constraint was changed for it.
+
+Note that the kept-apart layout build misses by 105 ps by the estimate on a path inside ``lpps_ing`` (``u_pause.reserve_reg`` into ``u_pause.pause_reg`` of ``g_in[2]``), which the flat run of the same build meets. We have not traced that path.
+
+Bottom-up sign-off
+~~~~~~~~~~~~~~~~~~
+
+``SYNTH_BOTTOM_UP=1`` with ``make synth``, ``make synth-die`` or ``make synth-layout`` (and the ``SYNTH_APART`` list of that build) signs the core off from its units. The top is first mapped with every kept unit as a black box, one box for each set of parameters with which the top places it. Each box is then synthesized alone with those parameters against the unit budgets of ``syn/lpps.sdc``, in ``units/<unit>__<hash>/`` below the folder of the top. Last, the top netlist and all unit netlists are read as they were written and the whole core is timed with the same SDC. That timing has no estimate of layout, so it gives the slack before buffering of the paths between units, while each unit keeps the estimate of its own run.
+
+The first run of it is on the layout build (``SYNTH_THREADS=1 SYNTH_BOTTOM_UP=1 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout``, with the script of ``e56c995``), in 2 min 9 s and 1.43 GB. It mapped 26 boxes (four each of the ingress, the input buffer, the input scheduler, the plane, the output buffer and the resequencer, one dispatcher and one egress credit unit), and every one of them meets by its estimate, with 1 ps to spare at least.
+
+.. list-table:: Worst path before buffering between units, bottom-up layout build (ps)
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack
+     - Worst path
+   * - ``u_csr``
+     - ``g_in.u_ing``
+     - -225.4
+     - ``u_regs.lossless_reg`` into ``u_pause.reserve_reg``
+   * - ``g_in.u_slot_phase``
+     - ``g_in.g_sched.u_isch``
+     - +6.2
+     - ``phase_reg`` into ``remaining_reg``
+   * - ``u_csr``
+     - core outputs
+     - +25.0
+     - ``class_reg`` into ``s_apb_prdata``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.u_ibuf``
+     - +62.2
+     - ``sched_dest_reg`` into the link table read register
+
+Every other pair meets by 87 ps or more. The one miss is the register block, which is part of the top in this flow, into the pause terms of every ingress slice, as in the full build. Paths from ``rst_n`` show up to -3,490 ps in this timing, because the reset net of the top has no buffer tree before layout, so they are left out of the table. The table was taken from ``from_registers.txt`` by the instance at each end, because ``summary.txt`` groups every unit of the port side under ``u_port_side`` in this build.
+
+The full build and the port die have not been signed off this way yet. The full build would synthesize about 40 boxes one after another, and the timing of its 11 million cells has not been tried on this machine. So no run shows that the whole core meets 600 MHz.
 
 Not run
 -------
