@@ -970,9 +970,9 @@ Every other pair of units meets before buffering on ``4cc86c6``. The register bl
 Unit boundaries in a whole-core run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The budgets of ``syn/lpps.sdc`` are port delays, so they bind only at the ports of the module being synthesized. When a unit is synthesized alone those are its own ports. When the whole core is synthesized with the repeated units kept apart, the ports of a kept unit are pins inside the top, and no constraint reaches them. Synthesis then splits every path between two kept units by itself, from the depth of logic that it finds on each side, and maps each kept unit once for the tightest split over all its places. The synthesis script writes the split that each kept unit was given to ``borders.txt`` and the whole paths through chosen unit pins to ``through.txt`` (``tools/README.rst``).
+The budgets of ``syn/lpps.sdc`` are port delays, so they bind only at the ports of the module being synthesized. When a unit is synthesized alone those are its own ports. When the whole core is synthesized with the repeated units kept apart, the ports of a kept unit are pins inside the top, and no constraint reaches them. Synthesis then splits every path between two kept units by itself, in these runs in proportion to the depth of logic on each side, and maps each kept unit once for the tightest split over all its places. The synthesis script writes the split that each kept unit was given to ``borders.txt`` and the whole paths through chosen unit pins to ``through.txt`` (``tools/README.rst``).
 
-An output that leaves a register through one inverter has a depth of one, while the receiving unit has 10 to 15 cells behind the input, so the split leaves the sender about a fifteenth of the period. In a run of the unit alone the same output has 400 ps. This is where the whole-core misses at ``m_disp_dest``, ``m_disp_len``, ``m_voq_ready`` and ``m_ecc_log_*`` of ``lpps_ibuf`` and ``m_grant_input`` of ``lpps_ecred`` come from.
+An output that leaves a register through one inverter has a depth of one, while the receiving unit has 10 to 20 cells behind the input, so the split leaves the sender about a fifteenth of the period. In a run of the unit alone the same output has 400 ps. This is where the whole-core misses at ``m_disp_dest``, ``m_disp_len``, ``m_voq_ready`` and ``m_ecc_log_*`` of ``lpps_ibuf`` and ``m_grant_input`` of ``lpps_ecred`` come from.
 
 The runs behind this section are listed below. Each core is compared with its units alone at the same sizes.
 
@@ -1114,7 +1114,7 @@ The first run of it is on the layout build (``SYNTH_THREADS=1 SYNTH_BOTTOM_UP=1 
 
 Every other pair meets by 87 ps or more. The one miss is the register block, which is part of the top in this flow, into the pause terms of every ingress slice, as in the full build. Paths from ``rst_n`` show up to -3,490 ps in this timing, because the reset net of the top has no buffer tree before layout, so they are left out of the table. The table was taken from ``from_registers.txt`` by the instance at each end, because ``summary.txt`` groups every unit of the port side under ``u_port_side`` in this build.
 
-The full build and the port die have not been signed off this way yet. The full build would synthesize about 40 boxes one after another, and the timing of its 11 million cells has not been tried on this machine. So no run shows that the whole core meets 600 MHz.
+The full build and the port die have not been signed off this way yet. The port die has 78 boxes and the full build about 80, which are synthesized one after another, and the timing of a whole core of 8 to 11 million cells from them has not been tried yet. So no run shows that the whole core meets 600 MHz.
 
 Not run
 -------
