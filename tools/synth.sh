@@ -253,7 +253,7 @@ run_gatesyn() {
 bottom_up() {
   local top=$1
   local dir=$2
-  local name module values parameters pair netlists unit_dir
+  local name module values parameters pair base value netlists unit_dir
   local -a variants
 
   {
@@ -284,17 +284,26 @@ bottom_up() {
   for line in "${variants[@]}"; do
     read -r name module values <<<"$line"
     parameters=""
-    for pair in $(echo "$values" | sed -e "s/\.\([A-Za-z_0-9]*\)(32'sh\([0-9a-fA-F]*\))/\1=\2/g" -e 's/,/ /g'); do
-      case $pair in
-        *=*[!0-9a-fA-F]* | .*)
+    for pair in $(echo "$values" | sed -e "s/\.\([A-Za-z_0-9]*\)([0-9]*'s\{0,1\}\([bdh]\)\([0-9a-fA-F_]*\))/\1=\2\3/g" -e 's/,/ /g'); do
+      case ${pair#*=} in
+        b*) base=2 ;;
+        d*) base=10 ;;
+        h*) base=16 ;;
+        *)
           echo "unknown parameter value in: $line" >&2
           exit 1
           ;;
       esac
-      parameters+="-parameter {${pair%%=*}=$((16#${pair#*=}))} "
+      value=${pair#*=}
+      parameters+="-parameter {${pair%%=*}=$((base#${value:1}))} "
     done
 
     unit_dir=$dir/units/$name
+    netlists+=("$unit_dir/$name.v")
+    if [ "${SYNTH_REUSE_UNITS:-0}" = 1 ] && [ -s "$unit_dir/$name.v" ] && [ -s "$unit_dir/summary.txt" ]; then
+      echo "reused: $name from $unit_dir"
+      continue
+    fi
     mkdir -p "$unit_dir"
     {
       library_lines
@@ -308,7 +317,6 @@ bottom_up() {
     sed -i "s/^module $module(/module $name(/" "$unit_dir/$name.v"
     summarize "$name" "$unit_dir" >"$unit_dir/summary.txt"
     grep -h '^estimate: .*clock' "$unit_dir/summary.txt" | sed "s/^/$name: /"
-    netlists+=("$unit_dir/$name.v")
   done
 
   {
