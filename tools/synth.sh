@@ -295,7 +295,7 @@ bottom_up() {
           ;;
       esac
       value=${pair#*=}
-      parameters+="-parameter {${pair%%=*}=$((base#${value:1}))} "
+      parameters+="-parameter {${pair%%=*}=$((${base}#${value:1}))} "
     done
 
     unit_dir=$dir/units/$name
