@@ -1114,7 +1114,48 @@ The first run of it is on the layout build (``SYNTH_THREADS=1 SYNTH_BOTTOM_UP=1 
 
 Every other pair meets by 87 ps or more. The one miss is the register block, which is part of the top in this flow, into the pause terms of every ingress slice, as in the full build. Paths from ``rst_n`` show up to -3,490 ps in this timing, because the reset net of the top has no buffer tree before layout, so they are left out of the table. The table was taken from ``from_registers.txt`` by the instance at each end, because ``summary.txt`` groups every unit of the port side under ``u_port_side`` in this build.
 
-The full build and the port die have not been signed off this way yet. The port die has 78 boxes and the full build about 80, which are synthesized one after another, and the timing of a whole core of 8 to 11 million cells from them has not been tried yet. So no run shows that the whole core meets 600 MHz.
+The port die was signed off the same way (``SYNTH_THREADS=3 SYNTH_BOTTOM_UP=1 make synth-die DIE=lpps_port_die`` with the script of ``c720b6f``). Its first try stopped at the link receiver, whose parameter ``RELEASE_PHASE`` is a binary number that the script did not yet read, and the rerun reused the 38 unit netlists that were finished (``SYNTH_REUSE_UNITS=1``). The rerun took 6 min 52 s, 579 s of CPU time and 9.1 GB at its peak. All 78 boxes meet by their own estimates (16 each of the ingress, the input buffer, the output buffer and the resequencer, four input schedulers, four of each link endpoint, one dispatcher and one egress credit unit).
+
+.. list-table:: Worst path before buffering between units, port die, kept apart (``make synth-die``) and bottom-up (ps)
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Kept apart
+     - Bottom-up
+     - Worst bottom-up path
+   * - ``u_csr``
+     - ``g_in.u_ing``
+     - -274.1
+     - -1,955.2
+     - ``u_regs.lossless_reg`` into ``u_pause.reserve_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_out.u_ecred``
+     - not named
+     - -579.3
+     - ``u_request.req_plane_reg`` into a request FIFO entry
+   * - ``u_csr``
+     - ``g_out.u_ecred``
+     - not named
+     - -490.0
+     - ``u_regs.pool_min_reg`` into ``u_store.headroom_reg``
+   * - ``u_csr``
+     - core outputs
+     - +43.2
+     - -236.1
+     - ``u_regs.headroom_reg`` into ``s_apb_prdata``
+   * - ``g_out.u_ecred``
+     - ``g_in.u_ibuf``
+     - +96.6
+     - +31.4
+     - ``grant_valid_reg`` through the grant crossbar into ``credited_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_disp``
+     - +135.4
+     - +42.5
+     - ``u_write.disp_class_reg`` into ``upd_offset_reg``
+
+Each report names the worst path of every endpoint only, so a pair that is not named had no endpoint whose worst path ran on it. Both boundaries that set the estimate of the kept-apart runs, the dispatch outputs and the grant, meet bottom-up. The new misses all lie on nets that one register drives into many units: the settings of the register block into all 16 ingress slices and all 16 egress credit units, and the request of each input buffer into all 16 egress credit units. Bottom-up, such a net has no buffer tree, because the top is mapped around boxes whose pins carry no load and each unit alone leaves the buffers at its inputs to layout. In the kept-apart runs synthesis builds those trees over the whole core. So the bottom-up timing is pessimistic on every net that fans out across units, and it is no sign-off for them until such nets get buffers (in the top, or from the input loads of the unit netlists). The full build, which adds the planes to the port side, has not been signed off this way. No run shows that the whole core meets 600 MHz.
 
 Not run
 -------
