@@ -74,7 +74,7 @@ The constraints are in ``syn/lpps.sdc``. The clock has 50 ps of setup uncertaint
      - 400
      - 1,217
 
-Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 400 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary (``doc/architecture.rst``, Unit boundaries). The hold budget of every port is 50 ps outside the block.
+Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 400 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. This holds where two units are joined by wires alone. The grant crossbar of the port side, which lies between the egress credit units and the input buffers, has no budget of its own (see Unit boundaries in a whole-core run). Note also that the budgets bind only in runs of a unit alone, because in a whole-core run the ports of a kept unit are inner pins that the constraints do not reach. ``SYNTH_BOTTOM_UP=1`` therefore maps every kept unit alone under its budgets and times the whole core from those netlists (see Bottom-up sign-off). Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary (``doc/architecture.rst``, Unit boundaries). The hold budget of every port is 50 ps outside the block.
 
 Before ``726bb8a`` the output side had 300 ps and the input side 1,317 ps. Layout showed that 300 ps leave too little for the spread of the clock tree in the larger units (see Layout below), so ``726bb8a`` moved 100 ps to the output side. The runs of units alone in this section were made with 300 ps, before that change, so their input paths had 100 ps more than they have now and their outputs 100 ps less.
 
@@ -884,7 +884,7 @@ Full build on ``4cc86c6``
 
 ``SYNTH_THREADS=3 make synth`` on ``4cc86c6`` has every timing change of this version. It ran alone with the layout runs finished, on the shared machine at a load average of about 30, and its memory was sampled every 10 s with the run to be stopped below 2 GB available, which did not happen. The estimate misses by 30 ps, against 54 ps on ``d4a2cdb``. The estimate lists 16 variants of the input buffer, 4 of the input scheduler and 4 of the plane, one for each set of parameters, so those units were mapped once per variant rather than once.
 
-The latest paths of the estimate are unit outputs that leave a register through one inverter: ``m_disp_dest`` (-30 ps) and the error log outputs ``m_ecc_log_*`` (-24 to -29 ps) of the input buffer, its ``m_voq_ready`` (-28 ps) and ``m_grant_input`` of the egress credit unit (-27 ps). In this run the estimate needs these outputs 94 to 122 ps after the clock edge, where the register alone takes 90 to 119 ps, Alone at full size on ``4cc86c6`` (``make synth UNITS="lpps_ecred lpps_ibuf"``, 1 min 11 s, 0.85 GB) both units meet by the estimate, the egress credit unit with 5 ps and the input buffer with 6 ps to spare, their outputs are needed 351 to 367 ps after the edge, and before buffering the outputs meet with 150 ps and 200 ps. The estimate gives both runs the same clock tree (182 ps and 250 ps), so the 250 ps by which the full build moves the outputs earlier do not come from the tree. We have not traced how the estimate sets those times in the kept units of the full build. A register in the RTL cannot shorten a path that is already one register and one inverter, so no RTL change was tried for them. At the top the settings register ``u_csr.u_regs.lossless_reg``, which drives all 16 ingress slices, misses by 20 ps into ``cfg_lossless``, and ``rst_n`` into the resequencers by 19 ps.
+The latest paths of the estimate are unit outputs that leave a register through one inverter: ``m_disp_dest`` (-30 ps) and the error log outputs ``m_ecc_log_*`` (-24 to -29 ps) of the input buffer, its ``m_voq_ready`` (-28 ps) and ``m_grant_input`` of the egress credit unit (-27 ps). In this run the estimate needs these outputs 94 to 122 ps after the clock edge, where the register alone takes 90 to 119 ps, Alone at full size on ``4cc86c6`` (``make synth UNITS="lpps_ecred lpps_ibuf"``, 1 min 11 s, 0.85 GB) both units meet by the estimate, the egress credit unit with 5 ps and the input buffer with 6 ps to spare, their outputs are needed 351 to 367 ps after the edge, and before buffering the outputs meet with 150 ps and 200 ps. The estimate gives both runs the same clock tree (182 ps and 250 ps), so the 250 ps by which the full build moves the outputs earlier do not come from the tree. How the run sets those times is traced in Unit boundaries in a whole-core run below. A register in the RTL cannot shorten a path that is already one register and one inverter, so no RTL change was tried for them. At the top the settings register ``u_csr.u_regs.lossless_reg``, which drives all 16 ingress slices, misses by 20 ps into ``cfg_lossless``, and ``rst_n`` into the resequencers by 19 ps.
 
 .. list-table:: Worst paths before buffering by pair of units, ``make synth`` on ``d4a2cdb`` and ``4cc86c6``
    :header-rows: 1
@@ -1055,6 +1055,195 @@ Every crosspoint keeps its two cells in flops, because the output scheduler read
      - flops
 
 Across the core that is about 9.1 million flops in the eight planes and about 1.7 million in the 32 resequencers' lists, against 1.1 million and 0.2 million in the 16-port build. No synthesis run of the 32-port build has been made for these units yet.
+Unit boundaries in a whole-core run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The budgets of ``syn/lpps.sdc`` are port delays, so they bind only at the ports of the module being synthesized. When a unit is synthesized alone those are its own ports. When the whole core is synthesized with the repeated units kept apart, the ports of a kept unit are pins inside the top, and no constraint reaches them. Synthesis then splits every path between two kept units by itself, in these runs in proportion to the depth of logic on each side, and maps each kept unit once for the tightest split over all its places. The synthesis script writes the split that each kept unit was given to ``borders.txt`` and the whole paths through chosen unit pins to ``through.txt`` (``tools/README.rst``).
+
+An output that leaves a register through one inverter has a depth of one, while the receiving unit has 10 to 20 cells behind the input, so the split leaves the sender about a fifteenth of the period. In a run of the unit alone the same output has 400 ps. This is where the whole-core misses at ``m_disp_dest``, ``m_disp_len``, ``m_voq_ready`` and ``m_ecc_log_*`` of ``lpps_ibuf`` and ``m_grant_input`` of ``lpps_ecred`` come from.
+
+The runs behind this section are listed below. Each core is compared with its units alone at the same sizes.
+
+.. list-table:: Runs for the boundary study, RTL and constraints of ``82a437e``
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Time and memory
+   * - ``SYNTH_THREADS=3 make synth-die DIE=lpps_port_die``, with ``SYNTH_THROUGH`` on the grant and dispatch ports of port 0
+     - 8,469,594 cells, estimate misses by 42 ps, latest path ``u_write.disp_len_reg[3]`` to ``m_disp_len[3]`` of the input buffer
+     - 11 min 26 s, 7.4 GB
+   * - ``make synth UNITS="lpps_ibuf lpps_disp lpps_ecred"`` (full size, in two runs)
+     - all three meet by the estimate (+6, +5 and +5 ps)
+     - 1 min 34 s and 0.68 GB for the first two
+   * - ``SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout``, the layout build kept apart as ``make synth`` keeps its units
+     - 1,049,373 cells, estimate misses by 105 ps
+     - 2 min 1 s, 1.26 GB
+   * - ``make synth-layout UNITS="lpps_ibuf lpps_disp lpps_ecred"``
+     - all three meet by the estimate (+4, +46 and +8 ps)
+     - 19 s, 0.42 GB
+
+The full build (``make synth``) was not run, because the shared machine did not have its 10 GB free. The port die keeps the same units apart and shows the same paths. Its script stopped with an error after it had written its summary and every report, because the script file was changed while the run was going, so that run ended with exit status 2.
+
+Both kept-apart runs give the input buffer about 110 to 125 ps for these outputs and the dispatcher its inputs at the same times, where the budget is 400 ps. The estimate of the port die needs ``m_disp_len`` at 124.9 ps (-42.1 ps), ``m_disp_dest`` at 109.4 ps (-23.8 ps) and ``m_grant_input`` at 94.6 ps (-29.0 ps), and in the layout build ``m_disp_dest`` at 109.3 ps and ``m_grant_input`` at 95.1 ps. Alone, the outputs of both units are needed 354 to 367 ps after the edge.
+
+.. list-table:: Time to the boundary from ``borders.txt`` (ps after the clock edge)
+   :header-rows: 1
+
+   * - Boundary
+     - Port die, kept apart
+     - Layout build, kept apart
+     - Unit alone, ``syn/lpps.sdc``
+   * - ``m_disp_dest`` of ``lpps_ibuf`` into ``s_req_dest`` of ``lpps_disp``
+     - 108
+     - 108 to 136
+     - 400
+   * - ``m_disp_len`` into ``s_req_len``
+     - 125
+     - 125
+     - 400
+   * - ``m_voq_ready`` of ``lpps_ibuf``
+     - 121
+     - 125 to 126
+     - 400
+   * - ``m_ecc_log_kind`` of ``lpps_ibuf``
+     - 111
+     - 111 to 206
+     - 400
+   * - ``m_grant_input`` of ``lpps_ecred``
+     - 142
+     - 128
+     - 400
+   * - ``s_grant`` of ``lpps_ibuf``, behind the grant crossbar
+     - 349
+     - 346
+     - 400
+
+The next two tables split a path across each kind of boundary, timed before buffering. From the input buffer into the dispatcher the two units are joined by a bare wire. The run of the dispatcher alone names only the worst input path into each register, so its row is the worst path from any input into ``upd_offset_reg[3]``, which bounds the path from ``s_req_dests``.
+
+.. list-table:: From ``u_write.disp_dests_reg[2]`` of ``g_in[0].u_ibuf`` through ``m_disp_dests`` into ``upd_offset_reg[3]`` of ``g_in[0].u_disp``, layout build (ps)
+   :header-rows: 1
+
+   * - Part
+     - Kept apart in the core
+     - Unit alone
+   * - Sender, register and inverter to the port
+     - 107.0 (86.1 and 20.9)
+     - 112.4 (85.3 and 27.2, ``m_disp_len[1]``)
+   * - Top-level net
+     - no cell, its 2.8 fF are in the inverter above
+     - none
+   * - Receiver, port to register
+     - 1,304.8 (15 cells)
+     - 1,049.7 at most
+   * - Slack
+     - +194.3 for the whole path
+     - +287.6 to the sender port, +157.0 from the receiver port
+
+The grant from the egress credit unit passes the grant crossbar of ``lpps_port_side`` (the compare of ``grant_input`` with the input number) before it reaches the input buffer as ``s_grant``. That logic belongs to the top, and neither budget has room for it.
+
+.. list-table:: From ``grant_input_reg[2]`` of ``g_out[0].u_ecred`` through the grant crossbar into ``u_voq.g_voq[1].credited_reg`` of ``g_in[4].u_ibuf``, port die at full size (ps)
+   :header-rows: 1
+
+   * - Part
+     - Kept apart in the core
+     - Unit alone
+   * - Sender, register, inverter and buffer to the port
+     - 180.7 (81.3, 41.7 and 57.8)
+     - 163.6 (88.8, 39.8 and 35.0, ``m_grant_input[4]``)
+   * - Top-level logic, the grant crossbar
+     - 133.0 (three cells)
+     - none
+   * - Receiver, ``s_grant`` to the register
+     - 1,091.4 (22 cells)
+     - 1,216.6 (-10.5 ps against the budget, port 0)
+   * - Slack
+     - +201.0 for the whole path
+     - +236.4 to the sender port
+
+Between the input buffer and the dispatcher the top-level net takes no time of its own. It is a wire from the inverter of the input buffer to the first gate of the dispatcher in the same slice, and its load is part of the inverter delay. The sender is the same in both runs. The difference lies in the receiver, which in the core gets its inputs at 108 to 136 ps instead of 400 ps. It is therefore mapped for about 1,480 ps of input logic rather than 1,217 ps, and it spends about 255 ps of the difference on area (3,300 cells and 470.7 um2 in the core, 3,340 cells and 474.6 um2 alone). The input buffer is left to meet 108 to 136 ps with a register and an inverter of 107 to 167 ps, and that is the miss of the estimate. The whole path still meets by 194 ps before buffering in the layout build, and in the port die the worst path from the input buffer into the dispatcher of port 0 meets by 137 ps (``u_write.disp_mcast_reg`` into ``upd_offset_reg[12]``).
+
+So the receiving unit is mapped differently in context, and the top-level nets are not the cause. The misses at these unit outputs are misses against the split that synthesis chose, not against a real path. A wire allowance in ``syn/lpps.sdc`` would not move them, because the constraints do not reach the pins of kept units. The fix is to sign off bottom-up (next section).
+
+The grant path is the one boundary here with logic of the top between the two units. In the port die that logic takes 133 ps, and the path meets only because synthesis split it differently from the budgets. Under the budgets alone, the 400 ps of the egress credit unit and the 1,217 ps of the input buffer leave nothing for the crossbar, and before buffering the input buffer alone already misses at ``s_grant`` by up to 47.2 ps, although it meets by the estimate. The receiving side that would need a register, or a budget of its own in ``syn/lpps.sdc``, is therefore ``s_grant`` of ``lpps_ibuf``. No RTL or constraint was changed for it.
+
+Note that the kept-apart layout build misses by 105 ps by the estimate on a path inside ``lpps_ing`` (``u_pause.reserve_reg`` into ``u_pause.pause_reg`` of ``g_in[2]``), which the flat run of the same build meets. We have not traced that path.
+
+Bottom-up sign-off
+~~~~~~~~~~~~~~~~~~
+
+``SYNTH_BOTTOM_UP=1`` with ``make synth``, ``make synth-die`` or ``make synth-layout`` (and the ``SYNTH_APART`` list of that build) signs the core off from its units. The top is first mapped with every kept unit as a black box, one box for each set of parameters with which the top places it. Each box is then synthesized alone with those parameters against the unit budgets of ``syn/lpps.sdc``, in ``units/<unit>__<hash>/`` below the folder of the top. Last, the top netlist and all unit netlists are read as they were written and the whole core is timed with the same SDC. That timing has no estimate of layout, so it gives the slack before buffering of the paths between units, while each unit keeps the estimate of its own run.
+
+The first run of it is on the layout build (``SYNTH_THREADS=1 SYNTH_BOTTOM_UP=1 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout``, with the script of ``e56c995``), in 2 min 9 s and 1.43 GB. It mapped 26 boxes (four each of the ingress, the input buffer, the input scheduler, the plane, the output buffer and the resequencer, one dispatcher and one egress credit unit), and every one of them meets by its estimate, with 1 ps to spare at least.
+
+.. list-table:: Worst path before buffering between units, bottom-up layout build (ps)
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack
+     - Worst path
+   * - ``u_csr``
+     - ``g_in.u_ing``
+     - -225.4
+     - ``u_regs.lossless_reg`` into ``u_pause.reserve_reg``
+   * - ``g_in.u_slot_phase``
+     - ``g_in.g_sched.u_isch``
+     - +6.2
+     - ``phase_reg`` into ``remaining_reg``
+   * - ``u_csr``
+     - core outputs
+     - +25.0
+     - ``class_reg`` into ``s_apb_prdata``
+   * - ``g_in.g_sched.u_isch``
+     - ``g_in.u_ibuf``
+     - +62.2
+     - ``sched_dest_reg`` into the link table read register
+
+Every other pair meets by 87 ps or more. The one miss is the register block, which is part of the top in this flow, into the pause terms of every ingress slice, as in the full build. Paths from ``rst_n`` show up to -3,490 ps in this timing, because the reset net of the top has no buffer tree before layout, so they are left out of the table. The table was taken from ``from_registers.txt`` by the instance at each end, because ``summary.txt`` groups every unit of the port side under ``u_port_side`` in this build.
+
+The port die was signed off the same way (``SYNTH_THREADS=3 SYNTH_BOTTOM_UP=1 make synth-die DIE=lpps_port_die`` with the script of ``c720b6f``). Its first try stopped at the link receiver, whose parameter ``RELEASE_PHASE`` is a binary number that the script did not yet read, and the rerun reused the 38 unit netlists that were finished (``SYNTH_REUSE_UNITS=1``). The rerun took 6 min 52 s, 579 s of CPU time and 9.1 GB at its peak. All 78 boxes meet by their own estimates (16 each of the ingress, the input buffer, the output buffer and the resequencer, four input schedulers, four of each link endpoint, one dispatcher and one egress credit unit).
+
+.. list-table:: Worst path before buffering between units, port die, kept apart (``make synth-die``) and bottom-up (ps)
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Kept apart
+     - Bottom-up
+     - Worst bottom-up path
+   * - ``u_csr``
+     - ``g_in.u_ing``
+     - -274.1
+     - -1,955.2
+     - ``u_regs.lossless_reg`` into ``u_pause.reserve_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_out.u_ecred``
+     - not named
+     - -579.3
+     - ``u_request.req_plane_reg`` into a request FIFO entry
+   * - ``u_csr``
+     - ``g_out.u_ecred``
+     - not named
+     - -490.0
+     - ``u_regs.pool_min_reg`` into ``u_store.headroom_reg``
+   * - ``u_csr``
+     - core outputs
+     - +43.2
+     - -236.1
+     - ``u_regs.headroom_reg`` into ``s_apb_prdata``
+   * - ``g_out.u_ecred``
+     - ``g_in.u_ibuf``
+     - +96.6
+     - +31.4
+     - ``grant_valid_reg`` through the grant crossbar into ``credited_reg``
+   * - ``g_in.u_ibuf``
+     - ``g_in.u_disp``
+     - +135.4
+     - +42.5
+     - ``u_write.disp_class_reg`` into ``upd_offset_reg``
+
+Each report names the worst path of every endpoint only, so a pair that is not named had no endpoint whose worst path ran on it. Both boundaries that set the estimate of the kept-apart runs, the dispatch outputs and the grant, meet bottom-up. The new misses all lie on nets that one register drives into many units: the settings of the register block into all 16 ingress slices and all 16 egress credit units, and the request of each input buffer into all 16 egress credit units. Bottom-up, such a net has no buffer tree, because the top is mapped around boxes whose pins carry no load and each unit alone leaves the buffers at its inputs to layout. In the kept-apart runs synthesis builds those trees over the whole core. So the bottom-up timing is pessimistic on every net that fans out across units, and it is no sign-off for them until such nets get buffers (in the top, or from the input loads of the unit netlists). The full build, which adds the planes to the port side, has not been signed off this way. No run shows that the whole core meets 600 MHz.
 
 Not run
 -------
@@ -1402,7 +1591,7 @@ Both endpoints pass on the current RTL (``b1b6867``). The first layout of each e
 Die tops
 --------
 
-``make synth-die`` synthesizes the two die tops at full size, ``lpps_plane_die`` from ``rtl/lpps_plane_die.f`` and then ``lpps_port_die`` from ``rtl/lpps_port_die.f``, each in a run of its own. ``DIE`` picks one of them (``make synth-die DIE=lpps_port_die``). The rules are those of the full build. The units that a die repeats are mapped once and kept apart with their ports: the plane and the two link endpoints on the plane die, and the seven repeated units of the port side and the two link endpoints on the port die. The lanes of a die go to its PHY, which registers both directions, so ``syn/lpps.sdc`` names them as core ports (``s_rx_phy_up``, ``s_rx_valid``, ``s_rx_data``, ``s_rx_side``, ``s_tx_phy_up``, ``m_tx_valid``, ``m_tx_data`` and ``m_tx_side``). They get the 500 ps outside the core of the other core ports, and the ports of the units inside keep the unit boundary budgets. No budget value was changed. Note that ``lpps_plane_csr`` and ``lpps_port_die_plane`` also carry ``s_tx_phy_up``, so built alone they now time it as a core port too (100 ps less inside than before).
+``make synth-die`` synthesizes the two die tops at full size, ``lpps_plane_die`` from ``rtl/lpps_plane_die.f`` and then ``lpps_port_die`` from ``rtl/lpps_port_die.f``, each in a run of its own. ``DIE`` picks one of them (``make synth-die DIE=lpps_port_die``). The rules are those of the full build. The units that a die repeats are mapped once and kept apart with their ports: the plane and the two link endpoints on the plane die, and the seven repeated units of the port side and the two link endpoints on the port die. The lanes of a die go to its PHY, which registers both directions, so ``syn/lpps.sdc`` names them as core ports (``s_rx_phy_up``, ``s_rx_valid``, ``s_rx_data``, ``s_rx_side``, ``s_tx_phy_up``, ``m_tx_valid``, ``m_tx_data`` and ``m_tx_side``). They get the 500 ps outside the core of the other core ports. The ports of the kept units inside are split by synthesis as in the full build (see Unit boundaries in a whole-core run), and keep the unit boundary budgets only in runs of a unit alone. No budget value was changed. Note that ``lpps_plane_csr`` and ``lpps_port_die_plane`` also carry ``s_tx_phy_up``, so built alone they now time it as a core port too (100 ps less inside than before).
 
 .. list-table:: ``make synth-die``, slow corner, 1,667 ps, ``SYNTH_THREADS=3``
    :header-rows: 1
