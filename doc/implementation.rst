@@ -968,94 +968,7 @@ The latest paths of the estimate are unit outputs that leave a register through 
 Every other pair of units meets before buffering on ``4cc86c6``. The register block into the ingress is new in this list. The ingress now scales the reserve and headroom settings as they arrive, and in the full build the register block is mapped with the top and its settings registers drive all 16 slices with no buffer tree before buffering. The planes meet inside (+127 ps), from the input buffers (+219 ps) and into the output buffers (+764 ps).
 
 To take that fan-out off the settings registers, every ingress slice now registers ``CLASS_CFG`` (lossless flag, alpha code and headroom) on entry, in ``lossless_setting_reg``, ``alpha_setting_reg`` and ``headroom_setting_reg``, which are marked to be kept like ``scale_reg`` so that synthesis does not join the 16 copies. The register block's net then drives only these flops, and the adders of the reserve and the pause levels start from a register of their own slice. The alpha code is copied with the other two fields because all three come from one register, so a write that changes several fields reaches the ingress in one cycle. Class settings now apply one cycle later, to first beats accepted from ``t + 2`` (``doc/interface.rst``, Admission). The copies load in reset as well, so they hold the reset values after the two reset cycles that the interface requires. The full build has not been synthesized with this change, so its effect on the 20 to 26 ps misses is not measured.
-Tables of the 32-port build
----------------------------
 
-The sizes below follow from the parameters of the 32-port build (32 ports, eight planes, 2,048-cell egress buffers, 1,024 contexts per output) and the RAM wrappers, which keep a table of up to 4,096 bits in flops and put a larger one in macros, with SECDED check bits where the wrapper adds them. They are counted from the RTL, not read from a synthesis run.
-
-Plane and output side
-~~~~~~~~~~~~~~~~~~~~~
-
-Every crosspoint keeps its two cells in flops, because the output scheduler reads a word in the cycle it picks the cell and the next cell can land in a half in the cycle its last word is read. The crosspoints are therefore the largest flop count of the build, eight times that of the 16-port build. The completed-packet lists of the resequencer stay in flops as well, because a pop can come in any cycle and an append that meets the pop of the last entry must become the head at once. The assembly fields of the output buffer are read and written only in their plane's phase, eight cycles apart, so they sit in register files.
-
-.. list-table:: Tables of one plane
-   :header-rows: 1
-
-   * - Table
-     - Size
-     - Bits
-     - Place
-   * - Crosspoint words, headers, fill count and half pointers
-     - 1,024 crosspoints x (16 x 64 + 2 x 41 + 4)
-     - 1,136,640
-     - flops
-   * - Output scheduler state (pointer mask, selected input, credits, output register)
-     - 32 x 209
-     - 6,688
-     - flops
-
-.. list-table:: Tables of one output
-   :header-rows: 1
-
-   * - Unit
-     - Table
-     - Words x bits
-     - Place
-   * - ``lpps_ecred``
-     - request FIFOs, one per (class, input)
-     - 128 x 4 x 11
-     - flops
-   * - ``lpps_reasm``
-     - cell store, two banks
-     - 2 x 1,024 x 523
-     - single-port SRAM macros
-   * - ``lpps_reasm``
-     - free rings, one per bank
-     - 2 x 1,024 x 15 (10 and check bits)
-     - register files
-   * - ``lpps_reasm``
-     - assembly context: first and last cell, error
-     - 1,024 x 29 (23 and check bits)
-     - register file, read in the plane's phase
-   * - ``lpps_reasm``
-     - cell before the last, per context
-     - 1,024 x 11
-     - register file, read in the plane's phase
-   * - ``lpps_reasm``
-     - cell links
-     - 2,048 x 16 (11 and check bits)
-     - register files
-   * - ``lpps_reasm``
-     - banks one and two links ahead, last-cell flags
-     - 3 x 2,048 x 1
-     - flops
-   * - ``lpps_reasm``
-     - gearboxes
-     - 8 x (7 x 64 + 41 + 4)
-     - flops
-   * - ``lpps_reseq``
-     - completed-packet lists: head descriptor, tail, valid, pending and more flags
-     - 1,024 x 52
-     - flops
-   * - ``lpps_reseq``
-     - packet links
-     - 2,048 x 45 (38 and check bits)
-     - register files
-   * - ``lpps_reseq``
-     - flow state: expected sequence number, ready flag, ready plane
-     - 128 x 16
-     - flops
-   * - ``lpps_reseq``
-     - flow counters (not in the build without flow statistics)
-     - 128 x 80
-     - flops
-   * - ``lpps_reseq``
-     - output FIFO
-     - 5 x 585
-     - flops
-
-Across the core that is about 9.1 million flops in the eight planes and about 1.7 million in the 32 resequencers' lists, against 1.1 million and 0.2 million in the 16-port build. No synthesis run of the 32-port build has been made for these units yet.
-Unit boundaries in a whole-core run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The budgets of ``syn/lpps.sdc`` are port delays, so they bind only at the ports of the module being synthesized. When a unit is synthesized alone those are its own ports. When the whole core is synthesized with the repeated units kept apart, the ports of a kept unit are pins inside the top, and no constraint reaches them. Synthesis then splits every path between two kept units by itself, in these runs in proportion to the depth of logic on each side, and maps each kept unit once for the tightest split over all its places. The synthesis script writes the split that each kept unit was given to ``borders.txt`` and the whole paths through chosen unit pins to ``through.txt`` (``tools/README.rst``).
@@ -1244,6 +1157,96 @@ The port die was signed off the same way (``SYNTH_THREADS=3 SYNTH_BOTTOM_UP=1 ma
      - ``u_write.disp_class_reg`` into ``upd_offset_reg``
 
 Each report names the worst path of every endpoint only, so a pair that is not named had no endpoint whose worst path ran on it. Both boundaries that set the estimate of the kept-apart runs, the dispatch outputs and the grant, meet bottom-up. The new misses all lie on nets that one register drives into many units: the settings of the register block into all 16 ingress slices and all 16 egress credit units, and the request of each input buffer into all 16 egress credit units. Bottom-up, such a net has no buffer tree, because the top is mapped around boxes whose pins carry no load and each unit alone leaves the buffers at its inputs to layout. In the kept-apart runs synthesis builds those trees over the whole core. So the bottom-up timing is pessimistic on every net that fans out across units, and it is no sign-off for them until such nets get buffers (in the top, or from the input loads of the unit netlists). The full build, which adds the planes to the port side, has not been signed off this way. No run shows that the whole core meets 600 MHz.
+
+
+Tables of the 32-port build
+---------------------------
+
+The sizes below follow from the parameters of the 32-port build (32 ports, eight planes, 2,048-cell egress buffers, 1,024 contexts per output) and the RAM wrappers, which keep a table of up to 4,096 bits in flops and put a larger one in macros, with SECDED check bits where the wrapper adds them. They are counted from the RTL, not read from a synthesis run.
+
+Plane and output side
+~~~~~~~~~~~~~~~~~~~~~
+
+Every crosspoint keeps its two cells in flops, because the output scheduler reads a word in the cycle it picks the cell and the next cell can land in a half in the cycle its last word is read. The crosspoints are therefore the largest flop count of the build, eight times that of the 16-port build. The completed-packet lists of the resequencer stay in flops as well, because a pop can come in any cycle and an append that meets the pop of the last entry must become the head at once. The assembly fields of the output buffer are read and written only in their plane's phase, eight cycles apart, so they sit in register files.
+
+.. list-table:: Tables of one plane
+   :header-rows: 1
+
+   * - Table
+     - Size
+     - Bits
+     - Place
+   * - Crosspoint words, headers, fill count and half pointers
+     - 1,024 crosspoints x (16 x 64 + 2 x 41 + 4)
+     - 1,136,640
+     - flops
+   * - Output scheduler state (pointer mask, selected input, credits, output register)
+     - 32 x 209
+     - 6,688
+     - flops
+
+.. list-table:: Tables of one output
+   :header-rows: 1
+
+   * - Unit
+     - Table
+     - Words x bits
+     - Place
+   * - ``lpps_ecred``
+     - request FIFOs, one per (class, input)
+     - 128 x 4 x 11
+     - flops
+   * - ``lpps_reasm``
+     - cell store, two banks
+     - 2 x 1,024 x 523
+     - single-port SRAM macros
+   * - ``lpps_reasm``
+     - free rings, one per bank
+     - 2 x 1,024 x 15 (10 and check bits)
+     - register files
+   * - ``lpps_reasm``
+     - assembly context: first and last cell, error
+     - 1,024 x 29 (23 and check bits)
+     - register file, read in the plane's phase
+   * - ``lpps_reasm``
+     - cell before the last, per context
+     - 1,024 x 11
+     - register file, read in the plane's phase
+   * - ``lpps_reasm``
+     - cell links
+     - 2,048 x 16 (11 and check bits)
+     - register files
+   * - ``lpps_reasm``
+     - banks one and two links ahead, last-cell flags
+     - 3 x 2,048 x 1
+     - flops
+   * - ``lpps_reasm``
+     - gearboxes
+     - 8 x (7 x 64 + 41 + 4)
+     - flops
+   * - ``lpps_reseq``
+     - completed-packet lists: head descriptor, tail, valid, pending and more flags
+     - 1,024 x 52
+     - flops
+   * - ``lpps_reseq``
+     - packet links
+     - 2,048 x 45 (38 and check bits)
+     - register files
+   * - ``lpps_reseq``
+     - flow state: expected sequence number, ready flag, ready plane
+     - 128 x 16
+     - flops
+   * - ``lpps_reseq``
+     - flow counters (not in the build without flow statistics)
+     - 128 x 80
+     - flops
+   * - ``lpps_reseq``
+     - output FIFO
+     - 5 x 585
+     - flops
+
+Across the core that is about 9.1 million flops in the eight planes and about 1.7 million in the 32 resequencers' lists, against 1.1 million and 0.2 million in the 16-port build. No synthesis run of the 32-port build has been made for these units yet.
+Unit boundaries in a whole-core run
 
 Not run
 -------
