@@ -969,6 +969,7 @@ Every other pair of units meets before buffering on ``4cc86c6``. The register bl
 
 To take that fan-out off the settings registers, every ingress slice now registers ``CLASS_CFG`` (lossless flag, alpha code and headroom) on entry, in ``lossless_setting_reg``, ``alpha_setting_reg`` and ``headroom_setting_reg``, which are marked to be kept like ``scale_reg`` so that synthesis does not join the 16 copies. The register block's net then drives only these flops, and the adders of the reserve and the pause levels start from a register of their own slice. The alpha code is copied with the other two fields because all three come from one register, so a write that changes several fields reaches the ingress in one cycle. Class settings now apply one cycle later, to first beats accepted from ``t + 2`` (``doc/interface.rst``, Admission). The copies load in reset as well, so they hold the reset values after the two reset cycles that the interface requires. The full build has not been synthesized with this change, so its effect on the 20 to 26 ps misses is not measured.
 
+Unit boundaries in a whole-core run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The budgets of ``syn/lpps.sdc`` are port delays, so they bind only at the ports of the module being synthesized. When a unit is synthesized alone those are its own ports. When the whole core is synthesized with the repeated units kept apart, the ports of a kept unit are pins inside the top, and no constraint reaches them. Synthesis then splits every path between two kept units by itself, in these runs in proportion to the depth of logic on each side, and maps each kept unit once for the tightest split over all its places. The synthesis script writes the split that each kept unit was given to ``borders.txt`` and the whole paths through chosen unit pins to ``through.txt`` (``tools/README.rst``).
@@ -1246,7 +1247,6 @@ Every crosspoint keeps its two cells in flops, because the output scheduler read
      - flops
 
 Across the core that is about 9.1 million flops in the eight planes and about 1.7 million in the 32 resequencers' lists, against 1.1 million and 0.2 million in the 16-port build. No synthesis run of the 32-port build has been made for these units yet.
-Unit boundaries in a whole-core run
 
 Not run
 -------
