@@ -250,9 +250,7 @@ The unit tests in the list are the ones that add to the top-level tests: the lib
 
 Eleven quick tests of the link endpoints from ``dv/unit/link`` are in the list, all from one build. Their header generator once filled the 39-bit header with two 32-bit part-select writes. Verilator 5.052 kept the bits of the second write above bit 38, and the encoder of the replay buffer then stored a check word that did not match the header, which showed up as a correction or a fatal report after the first cell. The header is now assigned whole and truncated, as the language requires either way.
 
-The die build adds one build of the die-level testbench (``dv/die``) in the 4-port layout build and one of the input scheduler's live testbench. The register block testbench cannot be used for the link registers, for the reason above, and no unit testbench holds ``lpps_port_die_plane``, so the port die's lanes, its lane groups and ``lpps_csr_link`` are measured only through four die tests: ``die_dl2_one_error`` (a CRC error, NAK and replay in each direction), ``die_plane_fatal`` (a plane die reset in use, then both dies reset), ``die_dl4_drain_reset`` (a drain, the plane die reset alone and the plane enabled again) and ``die_registers`` (the registers of both dies and a PHY down on a drained plane). The last one also brings ``lpps_plane_die`` and the plane die's register block to full coverage, which they were not before. ``isch_live_room`` adds the room rule of the live take counts. Some die build tests fail in Verilator while they pass in the simulator, so they are left out and their coverage is not counted:
-
-* ``isch_live_random`` and ``isch_live_down`` end with cells left in the testbench's VOQs after the drain (147 and -2), and both pass in the simulator. The testbench sets single bits of ``voq_ready`` and ``voq_cells`` with non-blocking assignments in a rolled loop, the Verilator case described under Builds, which we take to be the cause without having confirmed it. The live lines of ``lpps_isch`` are reached without these two tests.
+The die build adds one build of the die-level testbench (``dv/die``) in the 4-port layout build and one of the input scheduler's live testbench. The register block testbench cannot be used for the link registers, for the reason above, and no unit testbench holds ``lpps_port_die_plane``, so the port die's lanes, its lane groups and ``lpps_csr_link`` are measured only through four die tests: ``die_dl2_one_error`` (a CRC error, NAK and replay in each direction), ``die_plane_fatal`` (a plane die reset in use, then both dies reset), ``die_dl4_drain_reset`` (a drain, the plane die reset alone and the plane enabled again) and ``die_registers`` (the registers of both dies and a PHY down on a drained plane). The last one also brings ``lpps_plane_die`` and the plane die's register block to full coverage, which they were not before. ``isch_live_room`` adds the room rule of the live take counts. ``isch_live_random`` and ``isch_live_down`` once ended with cells left in the testbench's VOQs under Verilator (147 and -2) while they passed in the simulator. The cause was the testbench: an increment of ``queued[plane][$urandom_range(...)][$urandom_range(...)]`` drew its random indices twice under Verilator, once for the read and once for the write, so cells moved between VOQs. The indices are now drawn before the increment, both tests pass in both simulators, and both are in the list.
 
 ``die_registers`` counted two downs on the port die for one PHY down of lane 1 of plane 3, where the test expects one, in a Verilator build of the testbench before its PHY models had random generators of their own. Built from the current testbench it passes in Verilator too.
 
