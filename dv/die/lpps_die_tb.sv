@@ -268,6 +268,8 @@ lpps_port_die dut (
     end
   end
 
+  lpps_tb_idle u_idle ();
+
   // Observation points inside the port die
 `ifndef LPPS_DIE_TB_CORE
   `define LPPS_DIE_TB_CORE dut.u_port_side

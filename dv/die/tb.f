@@ -5,3 +5,4 @@ dv/top/lpps_tb_pkg.sv
 dv/top/lpps_tb_taps.sv
 dv/die/lpps_die_phy.sv
 dv/die/lpps_die_tb.sv
+dv/top/lpps_tb_idle.sv

@@ -127,6 +127,8 @@ module lpps_tb;
   `define LPPS_TB_CORE(name) dut.u_port_side.name
 `endif
 
+  lpps_tb_idle u_idle ();
+
   lpps_env env;
   event ticked;
 

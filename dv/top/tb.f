@@ -2,3 +2,4 @@
 dv/top/lpps_tb_pkg.sv
 dv/top/lpps_tb_taps.sv
 dv/top/lpps_tb.sv
+dv/top/lpps_tb_idle.sv
