@@ -5,6 +5,8 @@ PERF_RUNS     ?= perf:uniform:0.95 perf:bursty:0.95 perf:unbalanced:0.90 perf:di
                  perf:logdiag:0.90 drain_return:uniform:0.70 drain_return:bursty:0.70
 PERF_DIE_RUNS ?= perf:uniform:0.95 perf:bursty:0.95
 PERF_CYCLES   ?= 200000
+PERF_SEED     ?= 1
+PERF_ARGS     ?=
 
 # Use cases 1 and 2 at 32 ports, apart from make perf because each run holds about 9 GB
 PERF_32_RUNS  ?= perf:uniform:0.95 perf:bursty:0.95 perf:unbalanced:0.90 perf:diagonal:0.90 \
@@ -22,13 +24,13 @@ perf:
 	@mkdir -p $(PERF_DIR)
 	@for run in $(PERF_RUNS); do \
 	  test=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; load=$${rest##*:}; \
-	  $(SIM_RUN) $(PERF_DIR)/$${test}_$${model}_$${load}.log lpps_tb 1 $(PERF_TOP_FILES) \
-	    +TEST=$$test +MODEL=$$model +LOAD=$$load +W=0.5 +CYCLES=$(PERF_CYCLES) & \
+	  $(SIM_RUN) $(PERF_DIR)/$${test}_$${model}_$${load}.log lpps_tb $(PERF_SEED) $(PERF_TOP_FILES) \
+	    +TEST=$$test +MODEL=$$model +LOAD=$$load +W=0.5 +CYCLES=$(PERF_CYCLES) $(PERF_ARGS) & \
 	done; \
 	for run in $(PERF_DIE_RUNS); do \
 	  test=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; load=$${rest##*:}; \
-	  $(SIM_RUN) $(PERF_DIR)/die_$${test}_$${model}_$${load}.log lpps_die_tb 1 $(PERF_DIE_FILES) \
-	    +TEST=$$test +MODEL=$$model +LOAD=$$load +LAT=8 +CYCLES=$(PERF_CYCLES) & \
+	  $(SIM_RUN) $(PERF_DIR)/die_$${test}_$${model}_$${load}.log lpps_die_tb $(PERF_SEED) $(PERF_DIE_FILES) \
+	    +TEST=$$test +MODEL=$$model +LOAD=$$load +LAT=8 +CYCLES=$(PERF_CYCLES) $(PERF_ARGS) & \
 	done; wait
 	@status=0; \
 	for name in $(foreach run,$(PERF_RUNS),$(subst :,_,$(run))) \
