@@ -783,3 +783,64 @@ The first runs found three faults of the testbench, not of the design, which are
 In ``die_registers`` a PHY down on one lane of a drained plane was first required to count exactly one own down on the port die, since the four lanes of the plane have distinct latencies. One run counted two lanes (1 and 2). The plane die's lanes may start their inits at different frame boundaries, so two inits can arrive in one cycle, and the test now only requires ``DOWN_COUNT`` to match ``LANE_DOWN``. Whether the forced down of the other lanes may land a cycle after the first own down is open.
 
 The testbench leaves some things out. The PHY model never drops frames or cuts a frame short except when its up control falls, it keeps its latency for the whole test, and it does not hit the frames of a lane in bursts (``dv/unit/link`` does all three). No die-level test runs a build without drain, so the ingress hold of DL-5 is not covered at die level. The replay buffers' ECC and the plane dies' crosspoint ECC are not injected at die level.
+
+Use case 1 across the dies
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``die_perf_uniform`` and ``die_perf_bursty`` deliver everything but fail the stability rule, while ``top_perf_uniform`` passes it. We checked whether the link layer costs the input schedulers slots that the single die does not lose. With ``+IDLE_REPORT`` either testbench prints, per plane, the slots in which an input scheduler had at least one VOQ with cells, how many of them ended in a decision, and why the others did not. The monitor (``dv/top/lpps_tb_idle.sv``, in both file lists) reads each ``lpps_isch`` by path in its sample cycle and counts over the whole run, drain included. It only prints and judges nothing. ``PERF_SEED`` and ``PERF_ARGS`` of ``make perf`` pass the seed and the plusarg.
+
+.. list-table:: Reasons for a slot without a decision, first that applies
+   :header-rows: 1
+
+   * - Reason
+     - Condition in the sample cycle
+   * - lane down
+     - ``s_lane_up`` low
+   * - no lane room
+     - ``s_lane_room`` low, so the replay buffer holds more than ``LINK_DEPTH`` - 2 frames
+   * - take in flight
+     - every output with cells is out of credit by the scheduler's take count, but at least one has room by the plane die's own take count of that cycle, so its credit is still on the link (this also covers a session whose first take count has not arrived)
+   * - crosspoint full
+     - every output with cells is out of credit by both counts (on the single die, every such output has no credit)
+
+The runs below are uniform single cells at 95% load on 16 ports for 20,000 cycles, with every lane at latency 8 in the die build. The seed 10 runs are those of ``die_perf_uniform``, and seed 31 is that of ``top_perf_uniform``. Every run delivered 1.0000 of offered after warm-up. The die run at seed 10 repeats the figures of ``dv/known_failures.list`` exactly, and the top run at seed 31 gave the same figures with the monitor and without it, so the monitor does not move the stimulus.
+
+.. list-table:: Idle slots and VOQ means on ``64c2781`` and ``4d149e5`` (RTL of ``b8e918c``)
+   :header-rows: 1
+
+   * - Run
+     - Means over [0, 2.5k] to [0, 20k], cells
+     - Segment means, cells
+     - Rule
+     - Slots with cells, all planes
+     - Idle slots
+   * - die build, seed 10
+     - 30.40, 30.58, 31.28, 31.53
+     - 30.77, 31.97, 31.77
+     - unstable
+     - 334,395
+     - 0
+   * - single die, seed 10
+     - 32.21, 32.20, 32.54, 32.65
+     - 32.20, 32.87, 32.76
+     - stable
+     - 334,375
+     - 6, crosspoint full
+   * - die build, seed 31
+     - 31.11, 31.65, 31.70, 31.49
+     - 32.18, 31.76, 31.28
+     - stable
+     - 334,515
+     - 0
+   * - single die, seed 31
+     - 32.02, 31.91, 32.10, 31.74
+     - 31.80, 32.28, 31.38
+     - stable
+     - 334,493
+     - 19, crosspoint full
+
+The link layer loses no slot. In both die runs every one of the scheduler's sample cycles with a VOQ holding cells ended in a decision, with no lane down, no missing lane room and no take count still in flight. The single die loses a handful of slots to its 2-cell crosspoints, which the 11-cell crosspoints of the plane dies never fill at this load. So we made no change to the RTL.
+
+The verdict follows the seed, not the build. At seed 31 the die build is stable by the rule, and at seed 10 the single die passes only because its second window is 0.01 cells below its first, although its means rise by 0.44 cells over the run. The 1,000-cycle means of ``+VOQ_PROFILE=1000`` move between 30.1 and 32.9 cells in the die run at seed 31 and between 29.5 and 33.8 in the single-die run at seed 31, so a rise of about one cell across the cumulative windows is within the noise of one 20,000-cycle run. The windows also start with the traffic, and the VOQs fill during the first thousand cycles (28.2 cells in the die run's first profile interval with traffic), which pulls the first window down. At the same seed the die build holds slightly fewer cells per input in its VOQs than the single die (31.53 against 32.65 over the whole run at seed 10, 31.49 against 31.74 at seed 31), because the deeper crosspoints hold more cells outside them. The longer latency under load (93 against 61 cycles mean) is spent in the link and the crosspoints.
+
+The die run at seed 31 was made with ``make perf PERF_DIR=build/idle31 PERF_RUNS= PERF_DIE_RUNS="perf:uniform:0.95" PERF_CYCLES=20000 PERF_SEED=31 PERF_ARGS="+IDLE_REPORT +VOQ_PROFILE=1000"``. The other three ran the same testbench command one at a time, as ``dv/tests.list`` gives it for ``die_perf_uniform`` and ``top_perf_uniform`` with the seed shown and ``+IDLE_REPORT`` added (``+VOQ_PROFILE=1000`` too for the single die at seed 31). The bursty runs were not measured with the monitor.
