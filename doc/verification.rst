@@ -841,6 +841,6 @@ The runs below are uniform single cells at 95% load on 16 ports for 20,000 cycle
 
 The link layer loses no slot. In both die runs every one of the scheduler's sample cycles with a VOQ holding cells ended in a decision, with no lane down, no missing lane room and no take count still in flight. The single die loses a handful of slots to its 2-cell crosspoints, which the 11-cell crosspoints of the plane dies never fill at this load. So we made no change to the RTL.
 
-The verdict follows the seed, not the build. At seed 31 the die build is stable by the rule, and at seed 10 the single die passes only because its second window is 0.01 cells below its first, although its means rise by 0.44 cells over the run. The 1,000-cycle means of ``+VOQ_PROFILE=1000`` move between 30.1 and 32.9 cells in the die run at seed 31 and between 29.5 and 33.8 in the single-die run at seed 31, so a rise of about one cell across the cumulative windows is within the noise of one 20,000-cycle run. The windows also start with the traffic, and the VOQs fill during the first thousand cycles (28.2 cells in the die run's first profile interval with traffic), which pulls the first window down. At the same seed the die build holds slightly fewer cells per input in its VOQs than the single die (31.53 against 32.65 over the whole run at seed 10, 31.49 against 31.74 at seed 31), because the deeper crosspoints hold more cells outside them. The longer latency under load (93 against 61 cycles mean) is spent in the link and the crosspoints.
+The verdict follows the seed, not the build. At seed 31 the die build is stable by the rule, and at seed 10 the single die passes only because its second window is 0.01 cells below its first, although its means rise by 0.44 cells over the run. The 1,000-cycle means of ``+VOQ_PROFILE=1000`` move between 30.1 and 32.9 cells in the die run at seed 31 once the VOQs have filled and between 29.5 and 33.8 in the single-die run at seed 31, so a rise of about one cell across the cumulative windows is within the noise of one 20,000-cycle run. The windows also start with the traffic, and the VOQs fill during the first thousand cycles (28.2 cells in the die run's first profile interval with traffic), which pulls the first window down. At the same seed the die build holds slightly fewer cells per input in its VOQs than the single die (31.53 against 32.65 over the whole run at seed 10, 31.49 against 31.74 at seed 31), which fits the deeper crosspoints taking more of the backlog, though we did not count crosspoint occupancy. Its mean latency under load is 93.3 and 93.0 cycles, against 62.4 and 61.4 on the single die.
 
 The die run at seed 31 was made with ``make perf PERF_DIR=build/idle31 PERF_RUNS= PERF_DIE_RUNS="perf:uniform:0.95" PERF_CYCLES=20000 PERF_SEED=31 PERF_ARGS="+IDLE_REPORT +VOQ_PROFILE=1000"``. The other three ran the same testbench command one at a time, as ``dv/tests.list`` gives it for ``die_perf_uniform`` and ``top_perf_uniform`` with the seed shown and ``+IDLE_REPORT`` added (``+VOQ_PROFILE=1000`` too for the single die at seed 31). The bursty runs were not measured with the monitor.
