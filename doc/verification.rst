@@ -843,4 +843,36 @@ The link layer loses no slot. In both die runs every one of the scheduler's samp
 
 The verdict follows the seed, not the build. At seed 31 the die build is stable by the rule, and at seed 10 the single die passes only because its second window is 0.01 cells below its first, although its means rise by 0.44 cells over the run. The 1,000-cycle means of ``+VOQ_PROFILE=1000`` move between 30.1 and 32.9 cells in the die run at seed 31 once the VOQs have filled and between 29.5 and 33.8 in the single-die run at seed 31, so a rise of about one cell across the cumulative windows is within the noise of one 20,000-cycle run. The windows also start with the traffic, and the VOQs fill during the first thousand cycles (28.2 cells in the die run's first profile interval with traffic), which pulls the first window down. At the same seed the die build holds slightly fewer cells per input in its VOQs than the single die (31.53 against 32.65 over the whole run at seed 10, 31.49 against 31.74 at seed 31), which fits the deeper crosspoints taking more of the backlog, though we did not count crosspoint occupancy. Its mean latency under load is 93.3 and 93.0 cycles, against 62.4 and 61.4 on the single die.
 
-The die run at seed 31 was made with ``make perf PERF_DIR=build/idle31 PERF_RUNS= PERF_DIE_RUNS="perf:uniform:0.95" PERF_CYCLES=20000 PERF_SEED=31 PERF_ARGS="+IDLE_REPORT +VOQ_PROFILE=1000"``. The other three ran the same testbench command one at a time, as ``dv/tests.list`` gives it for ``die_perf_uniform`` and ``top_perf_uniform`` with the seed shown and ``+IDLE_REPORT`` added (``+VOQ_PROFILE=1000`` too for the single die at seed 31). The bursty runs were not measured with the monitor.
+The die run at seed 31 was made with ``make perf PERF_DIR=build/idle31 PERF_RUNS= PERF_DIE_RUNS="perf:uniform:0.95" PERF_CYCLES=20000 PERF_SEED=31 PERF_ARGS="+IDLE_REPORT +VOQ_PROFILE=1000"``. The other three ran the same testbench command one at a time, as ``dv/tests.list`` gives it for ``die_perf_uniform`` and ``top_perf_uniform`` with the seed shown and ``+IDLE_REPORT`` added (``+VOQ_PROFILE=1000`` too for the single die at seed 31). The bursty runs are below.
+
+The bursty mix shows the same picture with idle slots in both builds. Both runs below are 40,000 cycles at 95% load with seed 11, the seed of ``die_perf_bursty``, made with ``make perf PERF_DIR=build/idle_bursty PERF_RUNS="perf:bursty:0.95" PERF_DIE_RUNS="perf:bursty:0.95" PERF_CYCLES=40000 PERF_SEED=11 PERF_ARGS="+IDLE_REPORT +VOQ_PROFILE=5000"`` on ``90dfc3a``. The die run again repeats the figures of ``dv/known_failures.list``.
+
+.. list-table:: Bursty mix at 95%, 40,000 cycles, seed 11
+   :header-rows: 1
+
+   * - Run
+     - Delivered/offered
+     - Means over [0, 5k] to [0, 40k], cells
+     - Rule
+     - Slots with cells
+     - Decisions
+     - Take in flight
+     - Crosspoint full
+   * - die build
+     - 1.0000
+     - 169.05, 190.66, 200.84, 214.99
+     - unstable
+     - 661,986
+     - 638,805
+     - 15,675 (2.4%)
+     - 7,506 (1.1%)
+   * - single die
+     - 0.9999
+     - 234.28, 273.70, 302.11, 324.51
+     - unstable
+     - 677,609
+     - 638,769
+     - none
+     - 38,840 (5.7%)
+
+The single die is unstable by the rule at this length as well, and holds about 110 cells more per input, which is why ``top_perf_bursty`` runs for 80,000 cycles. The die build loses fewer slots in all (3.5% of the slots with cells against 5.7%), because its crosspoints are deeper. Two thirds of its losses are take counts still on the link: the plane die has already taken a cell, but the count has not come back to the scheduler. That loop is set by the link, because a take count is sampled at a frame start and then crosses one frame and the channel latency. A shorter channel would shorten it and a larger ``XP_CELLS`` would cover more of it. The register of the take count on entry to ``lpps_isch`` is one cycle of the loop, and we kept it because the scheduler meets timing with only 1 ps to spare (``doc/implementation.rst``). No run lost a slot to lane room or a lane down.
