@@ -875,4 +875,4 @@ The bursty mix shows the same picture with idle slots in both builds. Both runs 
      - none
      - 38,840 (5.7%)
 
-The single die is unstable by the rule at this length as well, and holds about 110 cells more per input, which is why ``top_perf_bursty`` runs for 80,000 cycles. The die build loses fewer slots in all (3.5% of the slots with cells against 5.7%), because its crosspoints are deeper. Two thirds of its losses are take counts still on the link: the plane die has already taken a cell, but the count has not come back to the scheduler. That loop is set by the link, because a take count is sampled at a frame start and then crosses one frame and the channel latency. A shorter channel would shorten it and a larger ``XP_CELLS`` would cover more of it. The register of the take count on entry to ``lpps_isch`` is one cycle of the loop, and we kept it because the scheduler meets timing with only 1 ps to spare (``doc/implementation.rst``). No run lost a slot to lane room or a lane down.
+The single die is unstable by the rule at this length as well, and holds about 110 cells more per input, which is why ``top_perf_bursty`` runs for 80,000 cycles. The die build loses fewer slots in all (3.5% of the slots with cells against 5.7%), because its crosspoints are deeper. Two thirds of its losses are take counts still on the link: the plane die has already taken a cell, but the count has not come back to the scheduler. That loop is set by the link, because a take count is sampled at a frame start and then crosses one frame and the channel latency. A shorter channel would shorten it and a larger ``XP_CELLS`` would cover more of it. The register of the take count on entry to ``lpps_isch`` is one cycle of the loop, and we kept it because the scheduler meets timing with only 1 ps to spare (``doc/implementation.rst``). No use case run lost a slot to lane room or a lane down. The monitor does see such losses where the link causes them: with ``+IDLE_REPORT`` added, ``die_frame_errors`` (4-port build, frame error rate 10^-3) lost 7 slots of plane 3 to lane room during replays, and ``die_dl3_port_reset`` lost 769 slots to take counts in flight around the reset, both on ``f2f0353``.
