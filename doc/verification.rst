@@ -845,7 +845,7 @@ The verdict follows the seed, not the build. At seed 31 the die build is stable 
 
 The die run at seed 31 was made with ``make perf PERF_DIR=build/idle31 PERF_RUNS= PERF_DIE_RUNS="perf:uniform:0.95" PERF_CYCLES=20000 PERF_SEED=31 PERF_ARGS="+IDLE_REPORT +VOQ_PROFILE=1000"``. The other three ran the same testbench command one at a time, as ``dv/tests.list`` gives it for ``die_perf_uniform`` and ``top_perf_uniform`` with the seed shown and ``+IDLE_REPORT`` added (``+VOQ_PROFILE=1000`` too for the single die at seed 31). The bursty runs are below.
 
-The bursty mix shows the same picture with idle slots in both builds. Both runs below are 40,000 cycles at 95% load with seed 11, the seed of ``die_perf_bursty``, made with ``make perf PERF_DIR=build/idle_bursty PERF_RUNS="perf:bursty:0.95" PERF_DIE_RUNS="perf:bursty:0.95" PERF_CYCLES=40000 PERF_SEED=11 PERF_ARGS="+IDLE_REPORT +VOQ_PROFILE=5000"`` on ``90dfc3a``. The die run again repeats the figures of ``dv/known_failures.list``.
+Under the bursty mix both builds lose slots, and the single die loses more. Both runs below are 40,000 cycles at 95% load with seed 11, the seed of ``die_perf_bursty``, made with ``make perf PERF_DIR=build/idle_bursty PERF_RUNS="perf:bursty:0.95" PERF_DIE_RUNS="perf:bursty:0.95" PERF_CYCLES=40000 PERF_SEED=11 PERF_ARGS="+IDLE_REPORT +VOQ_PROFILE=5000"`` on ``90dfc3a``. The die run again repeats the figures of ``dv/known_failures.list``.
 
 .. list-table:: Bursty mix at 95%, 40,000 cycles, seed 11
    :header-rows: 1
@@ -875,4 +875,4 @@ The bursty mix shows the same picture with idle slots in both builds. Both runs 
      - none
      - 38,840 (5.7%)
 
-The single die is unstable by the rule at this length as well, and holds about 110 cells more per input, which is why ``top_perf_bursty`` runs for 80,000 cycles. The die build loses fewer slots in all (3.5% of the slots with cells against 5.7%), because its crosspoints are deeper. Two thirds of its losses are take counts still on the link: the plane die has already taken a cell, but the count has not come back to the scheduler. That loop is set by the link, because a take count is sampled at a frame start and then crosses one frame and the channel latency. A shorter channel would shorten it and a larger ``XP_CELLS`` would cover more of it. The register of the take count on entry to ``lpps_isch`` is one cycle of the loop, and we kept it because the scheduler meets timing with only 1 ps to spare (``doc/implementation.rst``). No use case run lost a slot to lane room or a lane down. The monitor does see such losses where the link causes them: with ``+IDLE_REPORT`` added, ``die_frame_errors`` (4-port build, frame error rate 10^-3) lost 7 slots of plane 3 to lane room during replays, and ``die_dl3_port_reset`` lost 769 slots to take counts in flight around the reset, both on ``f2f0353``.
+The single die is unstable by the rule at this length as well, and holds about 110 cells more per input, which is why ``top_perf_bursty`` runs for 80,000 cycles. The die build loses fewer slots in all (3.5% of the slots with cells against 5.7%), which fits its deeper crosspoints. Two thirds of its losses are take counts still on the link: the plane die has already taken a cell, but the count has not come back to the scheduler. That loop is set by the link, because a take count is sampled at a frame start and then crosses one frame and the channel latency. A shorter channel would shorten it and a larger ``XP_CELLS`` would cover more of it. The register of the take count on entry to ``lpps_isch`` is one cycle of the loop, and we kept it because the scheduler meets timing with only 1 ps to spare (``doc/implementation.rst``). No use case run lost a slot to lane room or a lane down. The monitor does see such losses where the link causes them: with ``+IDLE_REPORT`` added, ``die_frame_errors`` (4-port build, frame error rate 10^-3) lost 7 slots of plane 3 to lane room, and ``die_dl3_port_reset`` lost 769 slots to take counts in flight, both on ``f2f0353``.
