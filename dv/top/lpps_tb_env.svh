@@ -16,9 +16,16 @@ localparam int ADDR_ECC_UNCORR = 'h074;
 localparam int ADDR_ERRLOG0 = 'h080;
 localparam int ADDR_ERRLOG1 = 'h084;
 localparam int ADDR_POOL_CAP = 'h090;
-localparam int ADDR_DROP_COUNT = 'h100;
 localparam int ADDR_MALFORMED_COUNT = 'h200;
+
+// Counters by input, moved in the 32-port family to make room for 32 inputs
+`ifdef LPPS_32
+localparam int ADDR_DROP_COUNT = 'h600;
+localparam int ADDR_LENERR_COUNT = 'h280;
+`else
+localparam int ADDR_DROP_COUNT = 'h100;
 localparam int ADDR_LENERR_COUNT = 'h240;
+`endif
 localparam int ADDR_FLOW_SEL = 'h300;
 localparam int ADDR_FLOW_STATUS = 'h304;
 localparam int ADDR_FLOW_PKTS = 'h308;
@@ -260,12 +267,6 @@ class lpps_env;
     return port << 8;
   endfunction
 
-  // The counter pages of doc/interface.rst hold 16 inputs. Past that they would overlap, and the
-  // specification gives no other place for them, so a larger build has no counter address.
-  function bit counters_mapped();
-    return NUM_PORTS <= 16;
-  endfunction
-
   // Register map: writable bits, or -1 for read-only, -2 outside the map
   function longint field_mask(int addr);
     if (addr[1:0] != 0) return -2;
@@ -337,7 +338,9 @@ class lpps_env;
 
   function bit is_counter(int addr);
     return addr == ADDR_ECC_CORR || addr == ADDR_ECC_UNCORR || addr == ADDR_ERRLOG0 ||
-        (addr >= ADDR_DROP_COUNT && addr < ADDR_LENERR_COUNT + 4 * NUM_PORTS);
+        (addr >= ADDR_DROP_COUNT && addr < ADDR_DROP_COUNT + 16 * NUM_PORTS) ||
+        (addr >= ADDR_MALFORMED_COUNT && addr < ADDR_MALFORMED_COUNT + 4 * NUM_PORTS) ||
+        (addr >= ADDR_LENERR_COUNT && addr < ADDR_LENERR_COUNT + 4 * NUM_PORTS);
   endfunction
 
   function void write_done(lpps_apb_request request);

@@ -99,10 +99,6 @@ endfunction
 
 // Counters against the model
 task automatic check_counters();
-  if (!env.counters_mapped()) begin
-    env.fail($sformatf("the counter registers of %0d inputs have no address to check", NUM_PORTS));
-    return;
-  end
   for (int i = 0; i < NUM_PORTS; i++) begin
     for (int c = 0; c < NUM_CLASSES; c++)
     apb_expect(ADDR_DROP_COUNT + 4 * (NUM_CLASSES * i + c), 32'(env.model[i].drops[c]), $sformatf(
@@ -429,10 +425,8 @@ task automatic test_errors();
 
   // Counters read, then cleared by a write
   check_counters();
-  if (env.counters_mapped()) begin
-    apb_write(ADDR_LENERR_COUNT + 4 * bad, 0);
-    apb_expect(ADDR_LENERR_COUNT + 4 * bad, 0, "after clearing");
-  end
+  apb_write(ADDR_LENERR_COUNT + 4 * bad, 0);
+  apb_expect(ADDR_LENERR_COUNT + 4 * bad, 0, "after clearing");
 endtask
 
 task automatic test_admission();
@@ -978,7 +972,11 @@ endtask
 task automatic test_registers();
   logic [31:0] data;
   int build;
+`ifdef LPPS_32
+  int outside[] = '{'h00C, 'h018, 'h0A0, 'h100, 'h1FC, 'h3FC, 'h500, 'hFFC};
+`else
   int outside[] = '{'h00C, 'h018, 'h0A0, 'h3FC, 'h500, 'hFFC};
+`endif
   build = NUM_PORTS | (NUM_PLANES << 8) | (NUM_CLASSES << 12) | (HAS_MCAST << 16) |
       (HAS_DRAIN << 17) | (HAS_FLOWSTATS << 18) | (DIE_BUILD << 19) | (1 << 24);
 
