@@ -31,7 +31,18 @@ module lpps_credit_loop_chk #(
   // scheduler: four cycles with the output free. Each cell of a crosspoint
   // can be passed over once by every other input after the cell ahead of it
   // was taken, so one round of one slot per other input for each cell.
-  localparam int RETURN_LIMIT = 4 + 4 * XP_CELLS * (NP - 1);
+  //
+  // In the 32-port family a slot is eight cycles and a credit can be used by
+  // the very next decision, so a cell can be decided while the cell ahead of
+  // it still waits out its round. That adds the slot of the cell ahead.
+`ifdef LPPS_32
+  localparam int SLOT_CYCLES = 8;
+  localparam int EXTRA_SLOTS = 1;
+`else
+  localparam int SLOT_CYCLES = 4;
+  localparam int EXTRA_SLOTS = 0;
+`endif
+  localparam int RETURN_LIMIT = 4 + SLOT_CYCLES * (XP_CELLS * (NP - 1) + EXTRA_SLOTS);
 
   function automatic int point_of(int plane, int source, int target);
     return (plane * NP + source) * NP + target;
@@ -163,10 +174,23 @@ bind lpps_top lpps_credit_loop_chk #(
     .pin_sop(pin_sop),
     .pin_hdr(pin_hdr),
     .xp_credit(xp_credit),
+`ifdef LPPS_32
+    .xpoint_cells({
+      g_plane[7].u_plane.xpoint_cells,
+      g_plane[6].u_plane.xpoint_cells,
+      g_plane[5].u_plane.xpoint_cells,
+      g_plane[4].u_plane.xpoint_cells,
+      g_plane[3].u_plane.xpoint_cells,
+      g_plane[2].u_plane.xpoint_cells,
+      g_plane[1].u_plane.xpoint_cells,
+      g_plane[0].u_plane.xpoint_cells
+    })
+`else
     .xpoint_cells({
       g_plane[3].u_plane.xpoint_cells,
       g_plane[2].u_plane.xpoint_cells,
       g_plane[1].u_plane.xpoint_cells,
       g_plane[0].u_plane.xpoint_cells
     })
+`endif
 );
