@@ -55,7 +55,10 @@ if grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -vqE '^(landing|regress)\s';
   echo "test: a line of $list has no tier"
   exit 1
 fi
+# EXCLUDE, a pattern of whole test names, leaves tests out of the run
+exclude=${EXCLUDE:-}
 grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -E "^($tiers)\s+\S*($pattern)\S*\s" \
+  | { if [ -n "$exclude" ]; then grep -vE "^\S+\s+($exclude)\s"; else cat; fi; } \
   | cut -d' ' -f2- >"$run/selected.txt"
 awk 'FILENAME == ARGV[1] { cpu[$1] = $3; next }
   {
