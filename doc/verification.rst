@@ -1351,6 +1351,8 @@ The table gives the CPU time of each part of a per-landing CI run, from the runs
 
 Added up, a per-landing run comes to about 179 CPU minutes: 89 of tests on the CI-run basis, 51 of coverage, about 20 of lint, about 16 of mutants and 3 for the netlist test, elab and formal. That is above the 150-minute limit and about twice the 100 we aim at, so the tiers alone do not bring the run within its targets. Coverage runs 58 per-landing tests again in Verilator, after building 18 testbenches, with the die-level build as its largest part, and lint spends nearly all of its time on the four full-size core builds and the full-size port die. The whole ``.ci/run`` has not been run with the tiers, and neither has the two-core run. The regression tier holds 55 tests and 229.9 CPU minutes on the same basis (``make regress``, not in CI).
 
+A whole ``.ci/run`` on a fresh clone of ``8caac27`` with an empty HOME on the 8-core machine measured these parts together: ``make test`` 400 passed with 15 listed failures run, in 24 minutes of wall time and 3,716 s (62 minutes) of CPU time by the runner's count, and coverage, beside the tests, ended after 51 minutes with its 18 builds at 42.4 CPU minutes (the die-level testbench 20.8 of them and 31 minutes of wall time), 58 tests passed, 99.0% of lines, 98.7% of branches and 41 of 41 cover points. The mutants, which start when coverage ends, failed on writes when the disk of the shared machine filled with the build folders of other work, and the run's closing CPU line was lost with it. ``make mutants`` on ``5346b4f``, beside a regression run, then passed all 90 rows in 7 minutes 41 seconds and 18.3 CPU minutes. So the CI run is set in length by the die-level coverage build and its tests, and by its parts (tests 62 CPU minutes, coverage builds 42.4, coverage tests up to 50 by their wall times, lint about 20, mutants 18.3, the rest about 3) it comes to about 180 CPU minutes, above the aim of 150 and far above the 30-minute aim of wall time. The 2-core run was not made.
+
 The optimization levels of the coverage builds were chosen on the split die-level build, by its compile with one job and the run of ``die_registers`` on it (seed 7, 5,338 cycles, both runs passed):
 
 .. list-table::

@@ -31,10 +31,15 @@ The specification is in `doc/`: `interface.rst` (ports, registers, behaviour see
 
 This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the RTL and exercised by a top-level test, every acceptance target is met or listed under known issues below, and no data corruption or hang is known. Since release 1.0 every boundary between units is a timing boundary, with port budgets that add up to one period at the two ends of each boundary (`doc/architecture.rst`, Unit boundaries).
 
-Since release 1.1 the paths that the last whole-core runs named were changed in the RTL (ingress pause level and admission queue, the input buffer's request pick and output registers, the egress credit plane flags, the input scheduler's pointers, the dispatcher's group table write, and the output buffer's read bank, which now leaves registers), every unit of the layout build passes `make pnr`, the egress read interface was reviewed (`doc/design_review.rst`), the ingress cell FIFO uses the shared FIFO with a head register, and the tests run at one simulator thread each. The die build is built: its link is specified and model-checked, the port die shares its port side with `lpps_top`, and the die-level testbench runs traffic from port to port across the link with bit errors, resets of each die and drains (see Die build below). The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core and of the port die, the stability rule for uniform traffic at 95% over 200,000 cycles and for use case 1 across the dies, stability on three planes under the long-packet mix, and CI's CPU and wall time. The checks behind the release:
+Since release 1.1 the paths that the last whole-core runs named were changed in the RTL (ingress pause level and admission queue, the input buffer's request pick and output registers, the egress credit plane flags, the input scheduler's pointers, the dispatcher's group table write, and the output buffer's read bank, which now leaves registers), every unit of the layout build passes `make pnr`, the egress read interface was reviewed (`doc/design_review.rst`), the ingress cell FIFO uses the shared FIFO with a head register, and the tests run at one simulator thread each. The die build is built: its link is specified and model-checked, the port die shares its port side with `lpps_top`, and the die-level testbench runs traffic from port to port across the link with bit errors, resets of each die and drains (see Die build below). The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core and of the port die, the stability rule for uniform traffic at 95% over 200,000 cycles and for use case 1 across the dies, stability on three planes under the long-packet mix, and CI's CPU and wall time.
+
+Since then the tests run in two tiers, a per-landing tier in CI and a regression run of every test outside it (`make test`, `make regress`). The 32-port, eight-plane family is built from the same RTL and its unit tests and the top-level tests of its layout build pass, while its full-size runs are still open (32-port build below). A double-bit error in a later beat of a deep crosspoint word now marks only its packet, through the link transmitter's replay buffer, and only a stored header error is fatal. The three saturating counter banks share one leaf, the plane die's register block reads through a registered select, every ingress slice registers its class settings, every source is formatted with Verible and checked by `make lint`, the bound checkers are read by slang with warnings as errors, and the die-level testbench tests the ingress hold without drain, APB access after each die's reset, PHY frame drops and memory errors of the link. A study of the whole-core timing found that a kept unit is mapped to synthesis's own split of each boundary rather than to the budgets, and a bottom-up sign-off mode was added to the synthesis flow. The checks behind the release:
 
 | Check | Commit | Result |
 |---|---|---|
+| `make regress` on a fresh clone, every test of both tiers but the fourteen full-size 32-port regression tests | `5346b4f` | REGRESS_RESULT |
+| `make mutants` on a fresh clone, 8 cores, beside the regression run | `5346b4f` | 90 rows: 81 killed, 7 proved equivalent (M41, M42, M55, M90, M95, M103, M104), 2 waived (M18, M33), none left; 7 minutes 41 seconds of wall time, 18.3 minutes of CPU time |
+| `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind, per-landing tier | `8caac27` | `make test` 400 passed, 0 failed, 15 listed known failures run, in 24 minutes of wall time and 3,716 s of CPU time by the runner's own count; lint clean on 17 jobs (Verible on 144 files, Verilator and slang on 13 builds, slang on the four full-size 32-port builds, the checkers in four builds); elab clean on every build; formal 7 of 7 proofs; `smoke` passed on the netlist; coverage 99.0% of lines (2,633 of 2,660), 98.7% of branches (3,084 of 3,125) and 41 of 41 cover points, ending 51 minutes after the start, its 18 Verilator builds taking 42.4 CPU minutes (the die-level testbench 20.8 of them and 31 minutes of wall time). The mutants had not started when the machine's disk filled with the build folders of other work, so that part failed on writes and the run's closing time line was lost; the mutants passed in the run above. No whole-run CPU figure exists for this commit |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `674348c` | passed in 83 minutes 40 seconds of wall time and 423.1 minutes of CPU time (399.7 user, 23.4 system, from the run's own line); `make test` 321 passed, 0 failed, with `top_drain_stability`, `die_perf_uniform` and `die_perf_bursty` run and listed, in 16,043 s of test wall time and 17,465 s of CPU time; coverage 98.8% of lines and 98.5% of branches with 41 of 41 cover points; 58 mutants (53 killed, 3 proved equivalent, 2 waived); lint clean on ten builds; elab clean; 6 proofs passed; `smoke` passed on the netlist. The commits after it change documents, the test times file and `.ci/run` (below) |
 | `.ci/run` on a fresh clone, 8 cores of the CI kind | `07fd72c` | 51 minutes 56 seconds of wall time and 365.7 minutes of CPU time (342.4 user, 23.2 system, from `time`); `make test` 206 passed, 0 failed and `top_drain_stability` run and listed; coverage, formal, mutants and the netlist test passed |
 | `.ci/run` (`make lint test elab coverage formal mutants netlist-test`) on a fresh clone, 8 cores | `14f4543` | 27 minutes 37 seconds of wall time and 199.6 minutes of CPU time (182.0 user, 17.6 system, from `time`; the run's own CPU line printed 0.0, a fault since fixed); lint clean on 5 builds; `make test` 205 passed and 1 failed, with `top_drain_stability` run and listed: `top_reset_flow_stats` failed on an output buffer checker that expected read data for a read cleared by a reset in traffic, fixed in the checker (`3f3706f`), after which the test passes; elab clean; coverage 99.0% of lines and 98.3% of branches with 33 of 33 cover points; 6 proofs passed; 30 mutants (27 killed, 1 proved equivalent, 2 waived); `smoke` passed on the netlist. The checker fix and the commits after it were not run through `.ci/run` in full before hand-over |
@@ -68,17 +73,7 @@ The tests run in two tiers, marked by the first word of each line of `dv/tests.l
 
 ### CI cost
 
-`doc/verification.rst` (CI run) gives the aims of CI and how the run is kept short, and the known issues below give the last whole run. The parts of the run cost as follows, in the runs named. Machines of one kind differ by a factor of 1.5 to 2 in these figures, and a loaded machine by more.
-
-| Part | Work | Cost and where it was measured |
-|---|---|---|
-| `make test`, top-level tests | 63 tests in six builds (43 in the full core, one of them started from a random state, 6 in its three reduced builds and 14 in the layout build), one compile per build | about 180 CPU minutes at one thread, the sum of the last time of each test in `dv/test_times.txt` (10 tests timed two at a time on `3b99089`, or on `4cc86c6` where it does not change the test, with `make test TESTS=...` or by `/usr/bin/time` of the same command, 8 in the CI run on `4cc86c6` that was stopped, the other 45 from their four-thread times on `14f4543` scaled by 1.31, the middle of the ratios between the two for 9 tests timed both ways). A simulated cycle costs about the same at any traffic, 9 to 11 ms in the full build and about 4 ms in the layout build at a load average of 25 to 35 (`doc/verification.rst`, CI run). |
-| `make test`, unit and die-level tests | 240 tests of the unit and library testbenches, and 21 die-level tests (`dv/die`) | 51 CPU minutes for the die-level tests (`die_perf_bursty` 784 s, `die_perf_uniform` 617 s and `die_random_full` 409 s at 16 ports, the 18 others at 4 ports) and about 10 for the unit tests, by the times of the CI run on `674348c` in `dv/test_times.txt` |
-| `make coverage` | Verilator builds of the top level and the die-level testbench (both at the 4-port size), the dispatcher, egress, input buffer, deep plane, plane die register block, live input scheduler, link endpoint and library testbenches, then 60 tests | in the CI run on `674348c`, at the lower priority beside the tests, the top-level build took 2,812 s and the die-level build 3,287 s of wall time, and coverage ended 61 minutes after the start of the run; its CPU time was not taken apart from the run's |
-| `make mutants` | 58 copies of `rtl/`, each compiled for its unit's testbench, the row's tests until the first kill, and three equivalence proofs | ended 64 minutes after the start of the CI run on `674348c`, beside the tests and coverage; not measured alone. Rows M06 and M25 took 83 s and 55 s of wall time at a load average of about 60, nearly all of it the compile of their copy |
-| `make netlist-test` | synthesis of the layout build with two threads, then `smoke` on the netlist | 2 to 6 minutes of wall time on the shared machine (`doc/verification.rst`, Netlist simulation), not measured in CPU time |
-| `make lint` | Verilator and slang on the five core builds (four of them at full size), the two link endpoints, the plane die and the port die in two sizes, two at a time (four at a time in `.ci/run`, after the tests) | 24.8 CPU minutes (1,462 s user and 23 s system), 22 minutes of wall time and 3.2 GB at most for the eight jobs of `4cc86c6`, all clean, on the shared machine at a load average of about 25 (the link endpoint and plane die jobs read the RTL of `f2813cd`, merged during the run). The four full-size builds take nearly all of it, with 12 minutes of wall time for the full build against 2 for the layout build. The port die jobs were added later and not timed |
-| `make elab`, `make formal` | synthesis front end on ten builds one after the other; six proofs two at a time | `make elab` 31.0 s of CPU time, 51 s of wall time and 0.37 GB at most on the eight builds of `4cc86c6`, before the two port die builds were added; `make formal` 71.4 s of CPU time and 85 s of wall time (both on `4cc86c6`, shared machine at a load average of about 30) |
+`doc/verification.rst` (CI run) gives the aims of CI, the table of what each part of a run costs, and how the run is kept short, and the checks table above gives the last runs. In the run on `8caac27` the per-landing tests took 62 CPU minutes and 24 minutes of wall time on 8 cores, and coverage, whose build of the die-level testbench takes about 21 CPU minutes and 31 minutes of wall time beside the tests, set the length of the run. Machines of one kind differ by a factor of 1.5 to 2 in these figures, and a loaded machine by more.
 
 ## Features
 
@@ -194,8 +189,8 @@ Each figure comes from the make target named with it. The stability test is the 
 | `lpps_reasm` and `lpps_ibuf` pass `make pnr` with under a picosecond of setup slack at WC (+0.4 ps on `4cc86c6`, +0.6 ps on `3a2e7bb`) | In both the latest path is an output straight from a register (`m_rd_data` of the output buffer, the plane and free outputs of the input buffer). The port clock takes its early latency from the earliest clock arrival at BC and its late one from the latest at WC, so it spans about 150 ps (138 to 288 ps in the output buffer, 161 to 309 ps in the input buffer), while each tree's own spread is 43.2 ps at WC and 27.8 ps at BC in the output buffer and 39.3 and 30.9 ps in the input buffer. Hold at BC then needs buffers on these outputs, which take most of the output budget at WC. Both pass with 0 DRC and are proved equal to their RTL, but a small change of either unit can tip it. Smaller and larger clock tree clusters and buffer runs only made the input buffer's tree deeper (`doc/implementation.rst`, Layout). |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
-| `make test` takes longer than the 10-minute aim | The top-level tests simulate all 16 ports with 512-bit datapaths, the bursty run is 80,000 cycles long, and the die-level tests add the link of 64 lane pairs. In the run of `.ci/run` on `674348c` on 8 cores, `make test` ran 324 tests in 16,043 s of test wall time and 17,465 s of CPU time, six at a time at one simulator thread each, and its part of the run took about 45 minutes. |
-| CI misses its aims of 150 CPU minutes and 30 minutes on 8 cores, and the 2-core run was not made | The aims are in `doc/verification.rst` (CI run). `.ci/run` on a fresh clone of `674348c` with an empty HOME passed on the 8-core machine used for this version in 83 minutes 40 seconds of wall time and 423.1 minutes of CPU time. `make test` took 291 of those CPU minutes (the sum of the per-test times in `dv/test_times.txt`), 51 of them the 21 die-level tests, and the coverage run's two largest builds, the top level and the die-level testbench, took 2,812 s and 3,287 s of wall time at the lower priority. Two cores give at most 240 CPU minutes in 120 minutes, so a 2-core run cannot meet 90 minutes at this CPU time, and it was not made. A simulated cycle of the full build costs 9 to 11 ms whatever the traffic, and many tests spend half their cycles on the final drain, which the scoreboard needs. The bound checkers of `dv/sva` take about 40% of each cycle, since a 4-port `perf` run took 54.3 and 54.5 s of CPU time with them and 32.1 and 33.4 s without them (`4cc86c6`). Two tests moved to the layout build and five run shorter or busier (`doc/verification.rst`, CI run), which saves about 15 CPU minutes. In that run the last test ended 45 minutes after the start, coverage and the mutants ended at 64 minutes, and only then did the netlist test, lint, elab and formal run, one after another, for the last 20 minutes. `.ci/run` now starts those four when the tests end, with four lint builds at a time, beside the rest of coverage and the mutants. That change was checked by running the four alone as the new `.ci/run` does (`LINT_PARALLEL=4 make -k lint elab formal netlist-test` on a fresh clone of `54f57c3`: all passed in 793 s of wall time and 33.6 minutes of CPU time on the otherwise idle machine), not by a whole run. |
+| `make test` takes longer than the 10-minute aim | The per-landing tier simulates the full 16-port core in its random, isolation, reset and link tests, and the two full-size 32-port top-level tests take about 9 GB and seven minutes each and run one at a time after the others. In the run on `8caac27` the tier took 24 minutes of wall time on 8 cores. |
+| CI misses its aim of 30 minutes on 8 cores, and neither the CPU figure nor the 2-core run was measured for the two tiers | The aims are in `doc/verification.rst` (CI run): 30 minutes of wall time and 150 CPU minutes on 8 cores, and 100 minutes pinned to 2 cores. The tests now run in two tiers and CI runs the per-landing one. In the run of `.ci/run` on `8caac27` (checks table) the tests took 24 minutes and 62 CPU minutes, and the run's length was set by coverage, which ended after 51 minutes because its build of the die-level testbench alone took 31 minutes of wall time (20.8 CPU minutes, one large model split into files but compiled with two jobs) and its die-level tests then ran for up to 10 minutes each under coverage. The mutants, which run after coverage, were lost to a full disk in that run, and so was its closing CPU line; by the parts measured (tests 62, coverage builds 42.4, coverage tests up to 50 by their wall times, lint about 20, mutants 18.3 in the run beside the regression, the rest about 3) the whole run comes to about 180 CPU minutes, above the aim. The 2-core run was not made. Running coverage and the mutants side by side, starting the die-level coverage build with more jobs, and shorter die tests in the coverage list are the next steps; none was tried in a whole run. The bound checkers were made cheaper on the full build (`top_random_2` from 94.9 and 104.8 s to 78.4 to 90.9 s of CPU time pinned to one core) but not measurably on the 4-port build (`doc/verification.rst`, Checker cost). |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 | The die build's closure is not complete | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, and now the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). Three of the memory error tests fail and are listed below. Not done: the 200,000-cycle use case 1 runs of `make perf` were started on `b8e918c` and had not ended at hand-over; `lpps_plane_csr` was not laid out again after its counter and read select changes; the port die units and the port die as a whole were not laid out; the full build and both die tops do not meet 600 MHz by a sign-off run (rows above). |
@@ -203,5 +198,11 @@ Each figure comes from the make target named with it. The stability test is the 
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `top_reset` stays at full size | Run on the 4-port layout build, its check that the packet offered in the first cycle after reset is taken normally fails because the testbench's source offers that packet three cycles after the release, not because of the design (the packet is admitted). The test was kept at full size, where it passes. |
 | `egress_dwrr_32_layout` fails | In the 4-port layout of the 32-port build the DWRR shares of the egress test drift past 5% (class 0 0.1171 against 0.1000, class 3 0.3609 against 0.4000) with packets of up to 16 cells. With packets of up to 4 cells the same seed keeps every share within 0.0008, and `egress_dwrr_32` at full size passes. A 16-cell packet spends 128 cycles on its plane and each class has a 64-cell pool, so the classes are probably not all backlogged, as the test assumes. That has not been shown. |
+| The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, and the nine top-level tests of the 32-port layout build, which pass (`make test`). Not done: the full-size top-level tests of the regression tier were not run, because a cycle of the 32-port build costs about 0.35 s of CPU time and each 20,000-cycle test would take about two hours and 9 GB (`dv/top/README.rst`); `make perf-32` was not run for the same reason (about 19 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units and was not measured at full size. |
+| Verilator cannot lint a full-size 32-port build on this machine | `verilator --lint-only` of `rtl/lpps_32.f` was killed at 13.4 GB after 3 minutes and stopped at a 16 GB limit after 5 minutes on a later tree, so `make lint` reads the four full-size 32-port builds in slang alone (clean) and `make lint-32-full` holds the Verilator run, outside CI, with no clean result yet. |
+| The credit loop checker's wait bound at eight planes is its own derivation | `lpps_credit_loop_chk` bounds how long a crosspoint's credit may take to come back. At eight beats a credit can be used by the next decision, so the bound gets one more slot (60 cycles in the 32-port layout build, 28 cycles unchanged in the 16-port build). Every late credit seen in the 32-port layout tests came back at exactly 60 cycles. The specification states no such bound. |
+| Six 4-port or shorter variants of 16-port tests, `top_reset_layout` and three die-level memory error tests fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length; `top_reset_layout` sees the packet offered in the first cycle after reset not taken normally (the row on `top_reset` above); `die_replay_ecc_later` counts the replay on the lane of another plane than the testbench expects; `die_replay_ecc_header` and `die_replay_ecc_header_plane` count a stored header error 20 and 10 times for five reads, where the specification does not say how often, and after the lane down the plane die's alignment FIFO overflows and unknown values reach its crosspoints. All keep their full-size or regression versions. |
+| Weaknesses found and left | The bursty mix of use case 1 runs only in the regression tier (`top_perf_bursty`); a double-bit error in the input buffer's cell links runs only in `top_ecc_fatal`, because the layout build keeps those links in flops; `top_plane_balance`, `top_starvation` and `top_max_mix` keep their features in the per-landing tier through unit tests only; the RAM checker's single-port assertion cannot fire on `lpps_ram_sp`, whose bind builds the read and write strobes from one enable; `ecred_rr` at 32 ports spreads grants per input by 11 to 15 on seeds 1 to 3 against its bound of 8, where the seed in the list passes; `ibuf_mcast` at full 32-port size reaches its watchdog with 2,046 of 3,000 packets, and passes with 1,000. |
+| Each unit's reset does not pass through a register of its own | Registering the reset per unit would put every unit a cycle behind the pin, so the outputs that must be low in reset and the APB ready would need gating unit by unit; it was not done. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
