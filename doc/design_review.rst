@@ -228,3 +228,43 @@ The plan for the die build (the port die, one fabric die per plane and the CRC-a
      - The port die raises ``s_axis_tready`` while plane die 2 is still in reset, or software enables a drained plane before its lanes are back. The scheduler sends a cell into a lane that is down, the transmitter drops it, and the flow's resequencer waits for ever.
      - A lane that is not up has no room. A plane's effective enable is clear from reset and after any down until all its lanes are up. Without the drain option the ingress holds ``s_axis_tready`` low until every lane is up.
      - The no-room rule: the checker's room assertion and the room check of the link testbench. At die level ``die_dl5_held_plane`` (traffic from the first cycle after reset with plane die 2 held in reset for 3,000 cycles, plane 2 never in use meanwhile, then a re-enable written after the port die saw the lanes of a reset plane die go down and before they are back), and ``die_dl5_ingress_hold`` on a port die built without drain (``s_axis_tready`` low in every cycle before every plane is in use, from the first cycle after power-on with plane die 2 held in reset and after a reset of the port die alone in traffic)
+
+The 32-port, eight-plane build
+==============================
+
+The plan for the 32-port family (32 ports over eight planes with 64-bit plane ports, from the same RTL as the 16-port build) was reviewed from the requirements and the plan before its RTL changed. The tables were sized at 32 ports, the slot and the credit loop recomputed at eight beats, and the latency budget recomputed with the eight-cycle slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - WB-1
+     - major
+     - A context holds completed packet P1 (sequence 17) while the next expected packet crosses another plane. The reassembly reads the context for P2 (sequence 25) from RAM and sees P1 as the tail; meanwhile P1 is released and popped, so the list is empty, and the write-back then links P2 behind P1 with no head. P2 is never reached and its flow stops.
+     - Only the assembly fields, which a plane touches in its own phase, may sit in RAM. The completed list's head, tail and empty state stay in flops, and an append that meets the pop of the last entry in the same cycle becomes the head.
+     - ``egress_wb1_32`` and ``egress_wb1_32_layout`` (each run fails if no append meets a last pop, and saw 8 to 10 such cycles), the resequencer's order checks in every egress test at eight planes, and the random top-level tests of the 32-port layout build
+   * - WB-2
+     - major
+     - The dispatcher's group state (128 groups of eight offsets, stale bits and a sequence number) passes 4,096 bits and would go behind a SECDED macro. Read, decode, update, encode and write take three stages, so a copy of group g two cycles after an earlier copy of g reads offsets from before that copy's write and picks the same plane twice. The 1,024 VOQ lengths take two read-modify-writes a cycle, which a 1R1W RAM cannot do.
+     - Both tables stay in flops, split per plane where that helps, with their sizes in ``doc/implementation.rst``.
+     - ``disp_directed_32`` and ``disp_random_32`` (copies of one group one and two cycles apart at eight planes), the dispatcher bound proof at eight planes and ``LMAX`` 7 (``make formal``, ``disp_lmax7_k8``), and the reference model's plane prediction in every top-level test of the 32-port family
+   * - WB-3
+     - minor
+     - Cell A in half 0 of a crosspoint is picked and read over eight cycles. Its credit returns, and beat 0 of cell C is written into half 0 in the cycle that A's last beat is read. The data is safe word by word, but a header or valid bit per half written with beat 0 would corrupt A's last beat, and an occupancy check that counts unread beats sees three cells.
+     - Safety is stated per word, the header is taken at the pick, and occupancy counts cells written and not yet picked.
+     - ``plane_half_reuse_32_layout`` (a cell lands in a half whose last beat is read in the same cycle), ``plane_occupancy_32_layout`` (every crosspoint at 0, 1 and 2 cells) and the plane checker's occupancy assertion in every test of the 32-port family
+   * - WB-4
+     - minor
+     - All offsets are 0, a 3-cell packet goes to plane 0, and then plane 0 is disabled. The smallest enabled offset is now 3, not 0. Renormalization by the sign alone still keeps every offset in [0, 144] and the identity, but an assertion, proof or model check written on a zero minimum fails.
+     - Assertions, proofs and the reference model state the bound and the identity only.
+     - ``disp_zero_plane`` (16-port build) and the dispatcher tests at eight planes, which disable the plane holding the zero offset and re-enable it at the group's largest offset; the reference model's own check of the bound and the identity after every dispatch
+   * - WB-5
+     - major
+     - The units share their RTL, so a cycle that the 16-port build spends for timing is spent in the 32-port build too, which waits up to seven cycles for its slot and crosses the plane in eight beats. If the 16-port build grew to 41 cycles, the 32-port build would measure about 52, above the 48 of use case 5.
+     - The latency cycles are allocated per unit with the 32-port build as the binding case (``doc/implementation.rst``), and the 16-port build stays at or under 40 cycles.
+     - ``top_latency`` (16-port build, 30.1 mean and 32 max) and ``top_latency_32_layout`` (32-port layout build, 34.3 mean and 40 max) in the per-landing tier; ``top_latency_32`` at full size in the regression tier, not yet run (README, known issues)

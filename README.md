@@ -106,6 +106,7 @@ Where it stands:
 - The unit testbenches of the dispatcher, input scheduler, input buffer, ingress, register block, plane, egress credit arbiter, reassembly and resequencer run at eight planes and 64-bit plane ports in the per-landing tier and pass, among them the ties over eight planes, copies of one group one and two cycles apart, the disable of the plane that holds the zero offset (WB-4), the eight-beat reuse of a freed crosspoint half (WB-3) and the same-cycle append and last pop of a completed list (WB-1) (`make test`).
 - The dispatcher bound proof runs at eight planes with `LMAX` 7 in `make formal`.
 - The top-level tests of the family are in both tiers, and the reference model predicts each copy's plane over eight planes. Most of them fail and are listed in `dv/known_failures.list`; see known issues.
+- An unloaded single-cell packet takes 34.3 cycles on average and 40 at most in the 32-port layout build, against 48 (`make test`, `top_latency_32_layout`); the full-size latency test is in the regression tier and was not run.
 - Synthesis of the ingress and the register block alone at 32 ports meets by the estimate (`make synth-32 UNITS="lpps_ing lpps_csr"`); the other units, the whole core and the layout were not run.
 
 ## Measured results
