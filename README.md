@@ -37,7 +37,7 @@ Since then the tests run in two tiers, a per-landing tier in CI and a regression
 
 | Check | Commit | Result |
 |---|---|---|
-| `make regress` on a fresh clone, every test of both tiers but the fourteen full-size 32-port regression tests | `5346b4f` | REGRESS_RESULT |
+| `make regress` on a fresh clone, every test of both tiers but the fourteen full-size 32-port regression tests | `5346b4f` | 456 passed, 0 failed, and the 14 listed known failures run, in 23 minutes 27 seconds of wall time and 146.9 minutes of CPU time (133.2 user, 13.6 system, from `time`), 8.4 GB at most for one test, five tests at a time beside the mutant run; among them `top_smoke_32` and `top_random_short_32` at full 32-port size passed (254.7 and 716.7 s of CPU time). The fourteen full-size 32-port regression tests were left out with `EXCLUDE`, because each would take about two hours of CPU time and 9 GB; they are not run |
 | `make mutants` on a fresh clone, 8 cores, beside the regression run | `5346b4f` | 90 rows: 81 killed, 7 proved equivalent (M41, M42, M55, M90, M95, M103, M104), 2 waived (M18, M33), none left; 7 minutes 41 seconds of wall time, 18.3 minutes of CPU time |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind, per-landing tier | `8caac27` | `make test` 400 passed, 0 failed, 15 listed known failures run, in 24 minutes of wall time and 3,716 s of CPU time by the runner's own count; lint clean on 17 jobs (Verible on 144 files, Verilator and slang on 13 builds, slang on the four full-size 32-port builds, the checkers in four builds); elab clean on every build; formal 7 of 7 proofs; `smoke` passed on the netlist; coverage 99.0% of lines (2,633 of 2,660), 98.7% of branches (3,084 of 3,125) and 41 of 41 cover points, ending 51 minutes after the start, its 18 Verilator builds taking 42.4 CPU minutes (the die-level testbench 20.8 of them and 31 minutes of wall time). The mutants had not started when the machine's disk filled with the build folders of other work, so that part failed on writes and the run's closing time line was lost; the mutants passed in the run above. No whole-run CPU figure exists for this commit |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `674348c` | passed in 83 minutes 40 seconds of wall time and 423.1 minutes of CPU time (399.7 user, 23.4 system, from the run's own line); `make test` 321 passed, 0 failed, with `top_drain_stability`, `die_perf_uniform` and `die_perf_bursty` run and listed, in 16,043 s of test wall time and 17,465 s of CPU time; coverage 98.8% of lines and 98.5% of branches with 41 of 41 cover points; 58 mutants (53 killed, 3 proved equivalent, 2 waived); lint clean on ten builds; elab clean; 6 proofs passed; `smoke` passed on the netlist. The commits after it change documents, the test times file and `.ci/run` (below) |
@@ -105,7 +105,7 @@ Where it stands:
 - Lint and elab are clean on all five 32-port builds, with Verilator on the layout build and slang alone on the four full-size builds (`make lint`, `make elab`).
 - The unit testbenches of the dispatcher, input scheduler, input buffer, ingress, register block, plane, egress credit arbiter, reassembly and resequencer run at eight planes and 64-bit plane ports in the per-landing tier and pass, among them the ties over eight planes, copies of one group one and two cycles apart, the disable of the plane that holds the zero offset (WB-4), the eight-beat reuse of a freed crosspoint half (WB-3) and the same-cycle append and last pop of a completed list (WB-1) (`make test`).
 - The dispatcher bound proof runs at eight planes with `LMAX` 7 in `make formal`.
-- The top-level tests of the family are in both tiers, and the reference model predicts each copy's plane over eight planes. Most of them fail and are listed in `dv/known_failures.list`; see known issues.
+- The top-level tests of the family are in both tiers, and the reference model predicts each copy's plane over eight planes. The nine per-landing tests of the 32-port layout build (smoke, random with errors and backpressure, multicast, drain and return of a plane, ECC single and double errors, reset in traffic with an access in the first cycle after reset, registers, latency) and the two at full size (`top_smoke_32`, `top_random_short_32`) pass (`make test`, `make regress` on `5346b4f`). The fourteen regression tests at full size have not been run (known issues).
 - An unloaded single-cell packet takes 34.3 cycles on average and 40 at most in the 32-port layout build, against 48 (`make test`, `top_latency_32_layout`); the full-size latency test is in the regression tier and was not run.
 - Synthesis of the ingress and the register block alone at 32 ports meets by the estimate (`make synth-32 UNITS="lpps_ing lpps_csr"`); the other units, the whole core and the layout were not run.
 
@@ -199,7 +199,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `top_reset` stays at full size | Run on the 4-port layout build, its check that the packet offered in the first cycle after reset is taken normally fails because the testbench's source offers that packet three cycles after the release, not because of the design (the packet is admitted). The test was kept at full size, where it passes. |
 | `egress_dwrr_32_layout` fails | In the 4-port layout of the 32-port build the DWRR shares of the egress test drift past 5% (class 0 0.1171 against 0.1000, class 3 0.3609 against 0.4000) with packets of up to 16 cells. With packets of up to 4 cells the same seed keeps every share within 0.0008, and `egress_dwrr_32` at full size passes. A 16-cell packet spends 128 cycles on its plane and each class has a 64-cell pool, so the classes are probably not all backlogged, as the test assumes. That has not been shown. |
-| The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, and the nine top-level tests of the 32-port layout build, which pass (`make test`). Not done: the full-size top-level tests of the regression tier were not run, because a cycle of the 32-port build costs about 0.35 s of CPU time and each 20,000-cycle test would take about two hours and 9 GB (`dv/top/README.rst`); `make perf-32` was not run for the same reason (about 19 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units and was not measured at full size. |
+| The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, the nine top-level tests of the 32-port layout build and the smoke and short random tests at full size, which pass (`make test`). Not done: the full-size top-level tests of the regression tier were not run, because a cycle of the 32-port build costs about 0.35 s of CPU time and each 20,000-cycle test would take about two hours and 9 GB (`dv/top/README.rst`); `make perf-32` was not run for the same reason (about 19 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units and was not measured at full size. |
 | Verilator cannot lint a full-size 32-port build on this machine | `verilator --lint-only` of `rtl/lpps_32.f` was killed at 13.4 GB after 3 minutes and stopped at a 16 GB limit after 5 minutes on a later tree, so `make lint` reads the four full-size 32-port builds in slang alone (clean) and `make lint-32-full` holds the Verilator run, outside CI, with no clean result yet. |
 | The credit loop checker's wait bound at eight planes is its own derivation | `lpps_credit_loop_chk` bounds how long a crosspoint's credit may take to come back. At eight beats a credit can be used by the next decision, so the bound gets one more slot (60 cycles in the 32-port layout build, 28 cycles unchanged in the 16-port build). Every late credit seen in the 32-port layout tests came back at exactly 60 cycles. The specification states no such bound. |
 | Six 4-port or shorter variants of 16-port tests, `top_reset_layout` and three die-level memory error tests fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length; `top_reset_layout` sees the packet offered in the first cycle after reset not taken normally (the row on `top_reset` above); `die_replay_ecc_later` counts the replay on the lane of another plane than the testbench expects; `die_replay_ecc_header` and `die_replay_ecc_header_plane` count a stored header error 20 and 10 times for five reads, where the specification does not say how often, and after the lane down the plane die's alignment FIFO overflows and unknown values reach its crosspoints. All keep their full-size or regression versions. |
