@@ -151,6 +151,8 @@ Each figure comes from the make target named with it. The stability test is the 
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,449,389 cells, 4,394,249 um2, 30 minutes 31 seconds on the shared machine, 9.2 GB: estimate misses by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest); before buffering the worst path between units is -157 ps (register block settings into the pause terms of `lpps_ing`); on `d4a2cdb` the estimate missed by 54 ps | `make synth` on `4cc86c6`, see `doc/implementation.rst` |
 | Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | every unit passes: eight on `4cc86c6`, the least setup slack +0.4 ps in `lpps_reasm` and the least hold slack +8.6 ps in the same unit; `lpps_csr` with the port die registers on `561ebf1`; `lpps_ibuf`, whose sources have not changed since, on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal) | `make pnr UNITS=...` on `4cc86c6` and `561ebf1`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table with the clock spread in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
+| Die build, double-bit error in a later beat of a deep crosspoint word, and in a replay buffer entry | only the hit packet errored, nothing fatal; one poisoned frame, one CRC error, one NAK and one replay on its lane; only a stored header error fatal | passed in `die_xp_ecc_double_later`, `die_xp_ecc_double`, `die_xp_ecc_single`, `die_replay_ecc_body` and `die_replay_ecc_later_plane` at die level and in `plane_die_ecc_double`, `link_late_error`, `link_stored_error` and `link_stored_header`; three die-level cases fail and are listed | `make test`, `make regress` on `5346b4f` |
+| Die build without drain, ingress hold until every lane is up, and APB access in the first cycle after each die's reset | `s_axis_tready` low before every plane is in use; the access completes with the reset values | passed (`die_dl5_ingress_hold`, `die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`) | `make test` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
 | Double-bit error in the cell link of a packet's first cell, a middle cell and its last cell, full build | the first two cut the packet at that cell with the error flag and stop the output; the link of a last cell is never written for its packet and is not checked | passed: both cuts as specified; the stale link of the last cell was read and nothing was reported, the packet left unchanged and the output went on, on `5c073c3` | `make test` (`top_link_cells`) |
