@@ -102,8 +102,10 @@ export -f run_one
 # A top-level test of a full-size 32-port build takes about 9 GB, so these
 # run after the others, HEAVY_JOBS at a time (one unless set), while the
 # checks that CI runs beside the tests take the cores that are left.
-awk '$4 == "lpps_tb" && $6 ~ /(^|,)rtl\/lpps_32(_no[a-z]+)?\.f(,|$)/' "$run/queue.txt" >"$run/heavy.txt"
-awk '!($4 == "lpps_tb" && $6 ~ /(^|,)rtl\/lpps_32(_no[a-z]+)?\.f(,|$)/)' "$run/queue.txt" >"$run/light.txt"
+awk -v heavy="$run/heavy.txt" -v light="$run/light.txt" '
+  { print >(($4 == "lpps_tb" && $6 ~ /(^|,)rtl\/lpps_32(_no[a-z]+)?\.f(,|$)/) ? heavy : light) }
+' "$run/queue.txt"
+touch "$run/heavy.txt" "$run/light.txt"
 {
   xargs -r -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' "$sim_run" "$run" <"$run/light.txt"
   xargs -r -P "${HEAVY_JOBS:-1}" -L 1 bash -c 'run_one "$0" "$@"' "$sim_run" "$run" <"$run/heavy.txt"
