@@ -39,6 +39,33 @@ mkdir -p "$dir"
 cp "$root/$path" "$dir/mutant.v"
 python3 "$root/dv/mutants/apply.py" "$dir/mutant.v" "$line" "$old" "$new" || exit 1
 sed -i "s/^module $unit\b/module ${unit}_mutant/" "$dir/mutant.v"
+# A unit whose mutants change only a combinational term can name the method
+# struct: the mutated copy is then proved equal to the design gate by gate,
+# state matched to state, which holds under any input and needs no miter.
+if [ "$(cat "$root/dv/mutants/equiv/$unit.method" 2>/dev/null)" = struct ]; then
+  dep_paths=""
+  for dep in "${deps[@]}"; do dep_paths="$dep_paths $root/$dep"; done
+  # Reads one copy flat and stashes it under NAME: NAME TOP FILE
+  stash_copy() {
+    echo "read_slang -I $root/rtl -I $root/rtl/lib$define_opts --top $2 $dep_paths $3
+      prep -top $2
+      flatten
+      async2sync
+      rename $2 $1
+      design -stash $1"
+  }
+  cd "$dir" && timeout "${EQUIV_TIMEOUT:-600}" yosys -p "
+    $(stash_copy design_copy "$unit" "$root/$path")
+    $(stash_copy mutant_copy "${unit}_mutant" mutant.v)
+    design -copy-from design_copy -as design_copy design_copy
+    design -copy-from mutant_copy -as mutant_copy mutant_copy
+    equiv_make design_copy mutant_copy equiv
+    hierarchy -top equiv
+    equiv_simple -undef
+    equiv_induct -undef
+    equiv_status -assert" >equiv.log 2>&1 && grep -q "are proven and 0 are unproven" equiv.log
+  exit
+fi
 # A part select with a signal index leaves x bits beyond the vector, which
 # the prover refuses. They are freed in both copies, which can only make a
 # proof harder.
@@ -65,33 +92,4 @@ $root/$path
 $dir/mutant.v
 $miter
 SBY
-# A unit whose mutants change only a combinational term can name the method
-# struct: the mutated copy is then proved equal to the design gate by gate,
-# state matched to state, which holds under any input and needs no miter.
-if [ "$(cat "$root/dv/mutants/equiv/$unit.method" 2>/dev/null)" = struct ]; then
-  dep_paths=""
-  for dep in "${deps[@]}"; do dep_paths="$dep_paths $root/$dep"; done
-  read_cmd="read_slang -I $root/rtl -I $root/rtl/lib$define_opts"
-  cd "$dir" && timeout "${EQUIV_TIMEOUT:-600}" yosys -p "
-    $read_cmd --top $unit $dep_paths $root/$path
-    prep -top $unit
-    flatten
-    async2sync
-    rename $unit design_copy
-    design -stash design_copy
-    $read_cmd --top ${unit}_mutant $dep_paths mutant.v
-    prep -top ${unit}_mutant
-    flatten
-    async2sync
-    rename ${unit}_mutant mutant_copy
-    design -stash mutant_copy
-    design -copy-from design_copy -as design_copy design_copy
-    design -copy-from mutant_copy -as mutant_copy mutant_copy
-    equiv_make design_copy mutant_copy equiv
-    hierarchy -top equiv
-    equiv_simple -undef
-    equiv_induct -undef
-    equiv_status -assert" >equiv.log 2>&1 && grep -q "are proven and 0 are unproven" equiv.log
-  exit
-fi
 cd "$dir" && timeout "${EQUIV_TIMEOUT:-600}" sby -f equiv.sby >sby.log 2>&1 && grep -q "DONE (PASS" sby.log
