@@ -1,3 +1,4 @@
++incdir+dv/unit/lib
 +incdir+rtl
 +incdir+rtl/lib
 rtl/lib/lpps_ram_sp.v

@@ -174,20 +174,5 @@ module tb_lpps_sat_counter;
       .errors(errors[3])
   );
 
-  initial begin
-    wait (&done);
-    if (errors.sum() == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors.sum());
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (MAX_CYCLES) @(posedge clk);
-    $display("TEST FAILED: watchdog after %0d cycles", MAX_CYCLES);
-    $fatal(1, "watchdog");
-  end
-
+  `include "lpps_lib_tb_verdict.svh"
 endmodule
