@@ -60,18 +60,26 @@ build_one() {
       >"build/coverage/logs/build_$key.log" 2>&1; then
     awk -v k="$key" '{ printf "built %s in %.0f s, %.1f CPU minutes\n", k, $1, ($2 + $3) / 60 }' \
       "build/coverage/logs/build_$key.time"
+    touch "$dir/.built"
   else
     echo "BUILD FAILED $key (log: build/coverage/logs/build_$key.log)"
+    touch "$dir/.failed"
   fi
 }
 export -f build_one
 
 # The top-level and die-level builds take longest, so they start first and
-# compile with two jobs each
+# compile with two jobs each. The tests of a build start as soon as it is
+# built, while the other builds go on.
+order=$outdir/build_order.txt
 awk '{ print $2, $4 }' "$selected" | sort -u | awk '{ print ($2 ~ /dv\/(top|die)\//) ? 0 : 1, $0 }' \
-  | sort -k1,1n -k2 | cut -d' ' -f2- \
-  | xargs -P "$build_jobs" -L 1 bash -c 'build_one "$0" "$1"' >"$outdir/builds.txt"
-cat "$outdir/builds.txt"
+  | sort -k1,1n -k2 | cut -d' ' -f2- >"$order"
+while read -r top lists; do
+  rm -f "build/coverage/obj/$(build_key "$top" "$lists")"/.{built,failed}
+done <"$order"
+xargs -P "$build_jobs" -L 1 bash -c 'build_one "$0" "$1"' <"$order" >"$outdir/builds.txt" &
+builder=$!
+export builder
 
 # Runs. The simulator's random start state maps to Verilator's random reset.
 # A failing test's data is dropped, known failures included, so that nothing
@@ -87,8 +95,13 @@ run_one() {
       *) args+=("$a") ;;
     esac
   done
+  # Wait for the build, and give up if the builds ended without it
+  until [ -e "build/coverage/obj/$key/.built" ] || [ -e "build/coverage/obj/$key/.failed" ]; do
+    kill -0 "$builder" 2>/dev/null || [ -e "build/coverage/obj/$key/.built" ] || break
+    sleep 5
+  done
   start=$(date +%s)
-  if [ -x "build/coverage/obj/$key/sim" ] \
+  if [ -e "build/coverage/obj/$key/.built" ] && [ -x "build/coverage/obj/$key/sim" ] \
       && timeout "${TEST_TIMEOUT:-1200}" "build/coverage/obj/$key/sim" "+verilator+seed+$seed" \
         "+verilator+coverage+file+build/coverage/data/$name.dat" "${args[@]}" >"$log" 2>&1 \
       && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
@@ -100,9 +113,14 @@ run_one() {
 }
 export -f run_one
 
-# Top-level tests first, for the same reason
-awk '{ print ($4 ~ /dv\/top\//) ? 0 : 1, $0 }' "$selected" | sort -s -k1,1n | cut -d' ' -f2- \
+# Tests in the order in which their builds are expected to finish: the
+# top-level build first, then the unit builds in their queue order, and the
+# die-level build, the longest, last
+awk 'NR == FNR { rank[$1 " " $2] = ($2 ~ /dv\/die\//) ? 1000 : NR; next }
+     { print rank[$2 " " $4], $0 }' "$order" "$selected" | sort -s -k1,1n | cut -d' ' -f2- \
   | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$@"' | sort -k2 >"$outdir/results.txt"
+wait "$builder"
+cat "$outdir/builds.txt"
 
 pass=0
 fail=0
