@@ -8,14 +8,18 @@ work=$root/build/pnr
 dir=$work/$unit/equiv
 routed=$work/results/asap7/lpps_layout/$unit/6_final.v
 cores=${NUM_CORES:-2}
-libs=$(make --no-print-directory -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/flow/config.mk" DESIGN_NAME="$unit" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+config() {
+  make --no-print-directory -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/flow/config.mk" LAYOUT_UNIT="$unit" "print-$1" | sed -n "s/^$1: //p"
+}
+libs=$(config WC_LIB_FILES)
+top=$(config DESIGN_NAME)
 
 rm -rf "$dir"
 mkdir -p "$dir/in"
 echo "no answer" >"$work/$unit/equiv.result"
 
 # Reference from the same sources and defines as the layout
-make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/flow/config.mk" DESIGN_NAME="$unit" \
+make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/flow/config.mk" LAYOUT_UNIT="$unit" \
   NUM_CORES="$cores" YOSYS_EXE="$(command -v gatesyn)" RUN_YOSYS_ARGS="--orfs -ref $dir/in/ref.v" run-yosys
 
 # eqcheck refuses links and inputs in its own folder
@@ -26,8 +30,8 @@ cp -r "$work/$unit/stages" "$dir/in/stages"
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$unit'"
-  echo "verilog_design2_top: '$unit'"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
   printf "liberty_files: ["
   printf "'%s', " $libs | sed 's/, $//'
   echo "]"

@@ -26,7 +26,7 @@ LAYOUT_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFI
 
 export PNR_SYNTH = $(LAYOUT_MAKE) PNR_TOOL=laypnr YOSYS_EXE=$(shell command -v gatesyn) \
   SYNTH_GATESYN_TCL=$(CURDIR)/tools/layout_synth.tcl \
-  'SYNTH_GATESYN_STAGES=$$(WORK_HOME)/$$(DESIGN_NAME)/stages' \
-  'RUN_YOSYS_ARGS=--orfs -o $$(WORK_HOME)/$$(DESIGN_NAME)/netlist.v' run-yosys
+  'SYNTH_GATESYN_STAGES=$$(WORK_HOME)/$$(LAYOUT_UNIT)/stages' \
+  'RUN_YOSYS_ARGS=--orfs -o $$(WORK_HOME)/$$(LAYOUT_UNIT)/netlist.v' run-yosys
 export PNR_FLOW  = $(LAYOUT_MAKE) OPENROAD_EXE=$(shell command -v laypnr) POST_FLOORPLAN_TCL=$(CURDIR)/tools/layout_clocks.tcl
 export PNR_EQUIV = tools/equiv.sh
