@@ -2,10 +2,13 @@
 
 LPPS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+include $(LPPS_ROOT)/flow/units.mk
+
+export LAYOUT_UNIT     ?= lpps_isch
 export PLATFORM         = asap7
-export DESIGN_NAME     ?= lpps_isch
+export DESIGN_NAME      = $(or $(UNIT_TOP_$(LAYOUT_UNIT)),$(LAYOUT_UNIT))
 export DESIGN_NICKNAME  = lpps_layout
-export FLOW_VARIANT     = $(DESIGN_NAME)
+export FLOW_VARIANT     = $(LAYOUT_UNIT)
 export WORK_HOME       ?= $(LPPS_ROOT)/build/pnr
 
 # Sources
@@ -13,20 +16,32 @@ export WORK_HOME       ?= $(LPPS_ROOT)/build/pnr
 # Liberty and LEF views listed below.
 LPPS_MACROS := $(shell sed -n 's/^\(rtl\/.*\)/\1/p' $(LPPS_ROOT)/rtl/lpps_macros.f)
 LPPS_SOURCES := $(filter-out $(LPPS_MACROS) -f%,$(shell cat $(LPPS_ROOT)/rtl/lpps_src.f $(LPPS_ROOT)/rtl/lpps_die.f | grep -v '^-f'))
+LPPS_DEFINES := LPPS_LAYOUT
 
 # The link endpoints of the die build come from their own file list
 ifneq ($(filter lpps_link_tx lpps_link_rx,$(DESIGN_NAME)),)
 LPPS_SOURCES := $(filter-out $(LPPS_MACROS),$(shell grep '^rtl/' $(LPPS_ROOT)/rtl/lpps_link.f))
 endif
 
+# A unit with a file list of its own takes its sources and defines from it
+ifneq ($(UNIT_LIST_$(LAYOUT_UNIT)),)
+LPPS_LIST    := $(shell cd $(LPPS_ROOT) && python3 flow/filelist.py $(UNIT_LIST_$(LAYOUT_UNIT)))
+LPPS_SOURCES := $(filter-out $(LPPS_MACROS) +define+%,$(LPPS_LIST))
+LPPS_DEFINES := $(patsubst +define+%,%,$(filter +define+%,$(LPPS_LIST)))
+endif
+
 export VERILOG_FILES        = $(addprefix $(LPPS_ROOT)/,$(LPPS_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(LPPS_ROOT)/rtl $(LPPS_ROOT)/rtl/lib
-export VERILOG_DEFINES      = -D LPPS_LAYOUT
+export VERILOG_DEFINES      = $(addprefix -D ,$(LPPS_DEFINES))
 export SDC_FILE             = $(LPPS_ROOT)/syn/lpps.sdc
+
+ifneq ($(UNIT_PARAMS_$(LAYOUT_UNIT)),)
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(LAYOUT_UNIT))
+endif
 
 # The plane of the die build: make pnr UNITS=lpps_plane PLANE_XP_CELLS=11
 ifneq ($(PLANE_XP_CELLS),)
-ifeq ($(DESIGN_NAME),lpps_plane)
+ifeq ($(LAYOUT_UNIT),lpps_plane)
 export VERILOG_TOP_PARAMS = XP_CELLS $(PLANE_XP_CELLS)
 endif
 endif
@@ -48,7 +63,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # The slot phase counter is too small for the power grid's straps at any
 # utilization, so it gets a fixed core.
-ifeq ($(DESIGN_NAME),lpps_slot_phase)
+ifeq ($(LAYOUT_UNIT),lpps_slot_phase)
 export DIE_AREA  = 0 0 20 20
 export CORE_AREA = 2 2 18 18
 else

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Layout of units of the 4-port build: flow/pnr.sh UNIT...
+# Layout of units of the 4-port builds: flow/pnr.sh UNIT...
 set -uo pipefail
 
 : "${PNR_SYNTH:?}" "${PNR_FLOW:?}" "${PNR_EQUIV:?}"
@@ -13,7 +13,7 @@ for unit in "$@"; do
   echo "layout: $unit, logs in $dir"
 
   # Synthesis
-  if ! eval "$PNR_SYNTH DESIGN_NAME=$unit" >"$dir/synth.log" 2>&1; then
+  if ! eval "$PNR_SYNTH LAYOUT_UNIT=$unit" >"$dir/synth.log" 2>&1; then
     echo "layout: $unit synthesis FAILED"
     tail -5 "$dir/synth.log"
     status=1
@@ -21,7 +21,7 @@ for unit in "$@"; do
   fi
 
   # Place and route
-  if ! eval "$PNR_FLOW DESIGN_NAME=$unit SYNTH_NETLIST_FILES=$dir/netlist.v finish" >"$dir/flow.log" 2>&1; then
+  if ! eval "$PNR_FLOW LAYOUT_UNIT=$unit SYNTH_NETLIST_FILES=$dir/netlist.v finish" >"$dir/flow.log" 2>&1; then
     echo "layout: $unit flow FAILED"
     grep -m 3 '^\[ERROR\|^Error' "$dir/flow.log"
     status=1

@@ -61,6 +61,19 @@ set unit_out_max [expr {$clock_period - $setup_uncertainty - $unit_out_logic}]
 set late_inputs {s_plane_empty}
 set late_outputs {m_empty}
 
+# Early boundaries
+# Ports where the driving unit sends a register straight out, so that the
+# receiving unit may spend the rest of unit_out_logic before its own outputs.
+# Each name is given at both of its ends.
+# A link receiver's lane state and down strobe leave their registers with no
+# logic. The lane group decodes them without a register into the lane up
+# flags and the forced down of the plane's lanes, which leave the group as
+# unit outputs, so the receiver must have them out by unit_early_out and the
+# group gets the rest of unit_out_logic.
+set unit_early_out 200
+set early_inputs {s_lane_state s_down}
+set early_outputs {m_lane_state m_down}
+
 # Defaults for unit ports
 set inputs [all_inputs -no_clocks]
 set_input_delay -max $unit_in_max -clock clk_ports $inputs
@@ -79,6 +92,20 @@ foreach name $late_outputs {
   set ports [get_ports -quiet $name]
   if {[llength $ports] > 0} {
     set_output_delay -max $unit_in_max -clock clk_ports $ports
+  }
+}
+
+# Early boundary ports
+foreach name $early_inputs {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] > 0} {
+    set_input_delay -max $unit_early_out -clock clk_ports $ports
+  }
+}
+foreach name $early_outputs {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] > 0} {
+    set_output_delay -max [expr {$clock_period - $setup_uncertainty - $unit_early_out}] -clock clk_ports $ports
   }
 }
 
