@@ -61,9 +61,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-# The slot phase counter is too small for the power grid's straps at any
-# utilization, so it gets a fixed core.
-ifeq ($(LAYOUT_UNIT),lpps_slot_phase)
+# The slot phase counter and the lane group are too small for the power
+# grid's straps at any utilization, so they get a fixed core.
+ifneq ($(filter lpps_slot_phase lpps_lane_group,$(LAYOUT_UNIT)),)
 export DIE_AREA  = 0 0 20 20
 export CORE_AREA = 2 2 18 18
 else
