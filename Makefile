@@ -159,10 +159,11 @@ synth-die:
 netlist-test:
 	@$(NETLIST_TEST_RUN) $(NETLIST_ARGS)
 
-# Layout of the 4-port build one unit at a time, not in CI. UNITS picks units.
+# Layout of the 4-port build and the port die of that size, one unit at a
+# time, not in CI. UNITS picks units, flow/units.mk lists the port die's.
 .PHONY: pnr
 
-PNR_UNITS := lpps_slot_phase lpps_isch lpps_disp lpps_ing lpps_csr lpps_ecred lpps_reasm lpps_reseq lpps_plane lpps_ibuf lpps_plane_csr
+PNR_UNITS := lpps_slot_phase lpps_lane_group lpps_isch lpps_disp lpps_ing lpps_csr lpps_csr_port_die lpps_ecred lpps_reasm lpps_reseq lpps_port_die_plane lpps_plane lpps_ibuf lpps_plane_csr
 NUM_CORES ?= 2
 
 # PLANE_XP_CELLS=11 lays out lpps_plane with the crosspoints of the die build
