@@ -70,7 +70,7 @@ set late_outputs {m_empty}
 # flags and the forced down of the plane's lanes, which leave the group as
 # unit outputs, so the receiver must have them out by unit_early_out and the
 # group gets the rest of unit_out_logic.
-set unit_early_out 200
+set unit_early_out 240
 set early_inputs {s_lane_state s_down}
 set early_outputs {m_lane_state m_down}
 
