@@ -260,6 +260,12 @@ Every boundary between two units is a timing boundary, so a unit that meets the 
    * - late unit input (``late_inputs``)
      - 1,217
      - 400
+   * - early unit output (``early_outputs``)
+     - 1,377
+     - 240
+   * - early unit input (``early_inputs``)
+     - 240
+     - 1,377
    * - core input or output
      - 500
      - 1,117
@@ -296,6 +302,26 @@ One port is a late boundary, where the receiving unit registers the signal and t
      - ``lpps_plane``
      - ``drained_reg`` of ``lpps_csr_regs``, through the AND with the busy flags of the inputs
      - It is an OR over every crosspoint and output column of the plane. Registered in the plane, it would be a cycle older than the busy flags it is combined with, and we have not checked that the drain status would then still cover a copy as it passes from an input buffer into the plane.
+
+Two ports are early boundaries, where the driving unit sends a register out with no logic and the receiving unit passes the signal on, through a little logic, as one of its own outputs. The driving unit must have the signal out by 240 ps, and the receiving unit has the rest of the 400 ps of an output for its logic:
+
+.. list-table:: Early boundaries
+   :header-rows: 1
+
+   * - Port
+     - Driving unit
+     - Receiving unit and its outputs
+     - Reason
+   * - ``m_lane_state`` (``s_lane_state`` at the lane group)
+     - ``lpps_link_rx``, from ``state_reg``
+     - ``lpps_lane_group``, decoded into ``m_lane_up``
+     - The lane group decodes the state of every lane of a plane without a register, and the lane up flags leave it for the port side and the lane glue of the plane.
+   * - ``m_down`` (``s_down`` at the lane group)
+     - ``lpps_link_rx``, from ``down_reg``
+     - ``lpps_lane_group``, ORed into ``m_any_down``
+     - The forced down of a plane's lanes goes back to every receiver of the plane in the next cycle, so the OR of the down strobes has no register.
+
+Under the plain budgets these two paths through the lane group would have no time at all. The link transmitter also reads ``m_lane_state`` as ``s_lane_state``, and there the early input only leaves it more time.
 
 Inside the ingress and the input buffer a few loops are cut the same way, by values worked out a cycle ahead, and none of them moves a cycle at a port:
 

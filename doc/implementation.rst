@@ -74,7 +74,7 @@ The constraints are in ``syn/lpps.sdc``. The clock has 50 ps of setup uncertaint
      - 400
      - 1,217
 
-Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 400 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. This holds where two units are joined by wires alone. The grant crossbar of the port side, which lies between the egress credit units and the input buffers, has no budget of its own (see Unit boundaries in a whole-core run). Note also that the budgets bind only in runs of a unit alone, because in a whole-core run the ports of a kept unit are inner pins that the constraints do not reach. ``SYNTH_BOTTOM_UP=1`` therefore maps every kept unit alone under its budgets and times the whole core from those netlists (see Bottom-up sign-off). Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary (``doc/architecture.rst``, Unit boundaries). The hold budget of every port is 50 ps outside the block.
+Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 400 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. This holds where two units are joined by wires alone. The grant crossbar of the port side, which lies between the egress credit units and the input buffers, has no budget of its own (see Unit boundaries in a whole-core run). Note also that the budgets bind only in runs of a unit alone, because in a whole-core run the ports of a kept unit are inner pins that the constraints do not reach. ``SYNTH_BOTTOM_UP=1`` therefore maps every kept unit alone under its budgets and times the whole core from those netlists (see Bottom-up sign-off). Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary. Where a receiving unit passes a signal on through a little logic without a register, the port is an early boundary, and the driving unit must send it straight from a register within 240 ps. The lane state and down strobe of a link receiver are the two early boundaries (``doc/architecture.rst``, Unit boundaries). The hold budget of every port is 50 ps outside the block.
 
 Before ``726bb8a`` the output side had 300 ps and the input side 1,317 ps. Layout showed that 300 ps leave too little for the spread of the clock tree in the larger units (see Layout below), so ``726bb8a`` moved 100 ps to the output side. The runs of units alone in this section were made with 300 ps, before that change, so their input paths had 100 ps more than they have now and their outputs 100 ps less.
 
@@ -1497,13 +1497,13 @@ Plane die units
      - Equivalence
      - Commit
    * - ``lpps_plane_csr``
-     - 4,474
-     - 592.3
-     - +136.0
-     - +24.7
+     - 4,332
+     - 570.1
+     - +298.9
+     - +24.5
      - 0
      - proved
-     - ``8f798ca``
+     - ``bdc1468``
    * - ``lpps_plane``, ``PLANE_XP_CELLS=11``
      - 30,603
      - 15,019.5
@@ -1516,6 +1516,79 @@ Plane die units
 The deep plane's latest paths are those of the design: a plane input through the row's SECDED encoder into the write data of the register files, and a register file's read data through the column multiplexer and the check into the output register, with 82.5 ps and 83.1 ps of slack by the synthesis estimate before placement. Its area is the 48 macros (with the halo) and about 4,000 registers, where the single-die plane of the layout build has 73,569 cells and 10,463.9 um2 in flops.
 
 The first layout of ``lpps_plane_csr`` missed setup by 259.5 ps, on a path from the late input ``s_plane_empty`` through the read multiplexer to ``s_apb_prdata``. The block now registers its status inputs before they are read, and passes.
+
+Its row comes from ``make pnr UNITS=lpps_plane_csr`` on ``bdc1468``, after its counters moved into the shared saturating counter leaf (``rtl/lib/lpps_sat_counter.v``), its read select became a registered one-hot and ``s_tx_phy_up`` became a core port. On ``8f798ca``, before these changes, it had 4,474 cells, 592.3 um2, +136.0 ps of setup and +24.7 ps of hold. Its latest path runs from the input ``s_replay`` through the carry chain of the counter it feeds (``g_counter[8]``).
+
+Port die units
+~~~~~~~~~~~~~~
+
+The port die of the 4-port size (``rtl/lpps_port_die_layout.f``) shares its port side with the layout build, so most of its units are already in the table above. Three are its own: the lanes of one plane with their glue (``lpps_port_die_plane``, which holds four link transmitters and four link receivers), the lane group inside it (``lpps_lane_group``), and the register block as the port die builds it, with the link registers (``lpps_csr`` with ``DIE_BUILD`` = 1). ``flow/units.mk`` gives each of them the port die's file list, from which the config takes sources and defines. The register block also gets its top module and parameter there, under the layout name ``lpps_csr_port_die``, so that its folders under ``build/pnr/`` stay apart from those of the core's ``lpps_csr``. A unit that is not listed takes the sources of the layout build as before. For example ``make pnr UNITS="lpps_lane_group lpps_csr_port_die"`` lays out two of them, one after the other.
+
+The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core ports, as in ``make synth-die``. The lane group passes two link receiver outputs on through a decode, so these are early boundaries in ``syn/lpps.sdc`` (``doc/architecture.rst``, Unit boundaries), and the link receiver was laid out again under them. Its lane state and down strobe now have to leave it by 240 ps. The lane group is as small as the slot phase counter and gets the same fixed core.
+
+.. list-table:: Port die units and the link receiver under the early boundaries
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup at WC (ps)
+     - Hold at BC (ps)
+     - Clock spread at WC (ps)
+     - Clock spread at BC (ps)
+     - Router DRC
+     - Equivalence
+     - Commit
+   * - ``lpps_lane_group``
+     - 43
+     - 7.2
+     - +42.4
+     - +32.1
+     - 3.9
+     - 1.6
+     - 0
+     - proved
+     - ``e05d5ea``
+   * - ``lpps_link_rx``
+     - 9,049
+     - 1,298.5
+     - +43.3
+     - +24.5
+     - 15.6
+     - 10.1
+     - 0
+     - proved
+     - ``e05d5ea``
+   * - ``lpps_csr_port_die``
+     - 15,482
+     - 1,952.5
+     - +125.0
+     - +20.9
+     - 16.0
+     - 10.1
+     - 0
+     - proved
+     - ``7e48a49``
+   * - ``lpps_port_die_plane``
+     - 78,074
+     - 13,400.4
+     - +27.8
+     - +19.8
+     - 25.3
+     - 18.1
+     - 0
+     - proved
+     - ``a2265e7``
+
+Each row comes from ``make pnr UNITS=<unit> NUM_CORES=2``, one unit at a time on the shared machine, in 2 to 9 minutes each. All four pass. The first run of the lane group stopped in global placement at 103% utilization, before it had the fixed core.
+
+The lane group's latest path is its decode, from ``s_down`` through the OR into ``m_any_down``, and it takes 109 ps with its two port buffers. With an early boundary at 200 ps the lane group had +81.9 ps and the link receiver only +11.2 ps, on ``m_lane_state`` from ``state_reg`` (``7e48a49`` and ``a2265e7``). At 240 ps the lane group has +42.4 ps and the link receiver +43.3 ps on the same output, with +50.2 ps on ``m_down``. On ``b1b6867``, under the plain output budget, the receiver had +65.1 ps of setup.
+
+The register block of the port die has 4,113 cells more than the core's (``lpps_csr``, 11,369 cells on ``561ebf1``), for the link registers of the die build. Its latest path is the setting ``pool_min_reg`` straight out to ``cfg_pool_min`` (+125.0 ps), and its inputs meet with at least 164 ps, the late ``s_plane_empty`` included.
+
+In the lane glue the latest path runs from the lane state of a receiver through its lane up decode and the flush of its alignment FIFO to ``m_pout_valid`` (+27.8 ps). After the clock tree it was 19.5 ps short on ``m_pout_valid`` from the alignment FIFO's release register, which synthesis shares among the four receivers because they release on the same phase. Repair after global routing closed it. The replay stores of the four transmitters hold twelve ``fakeregfile_64x64`` macros in all.
+
+The plane die's own units other than ``lpps_plane_csr``, the link transmitter under the early input ``s_lane_state`` (which only gives it more time) and the port die as a whole were not laid out.
 
 Link endpoints
 --------------

@@ -47,6 +47,7 @@ Since then the tests run in two tiers, a per-landing tier in CI and a regression
 | `make pnr UNITS=lpps_csr`, with the register block of the port die | `561ebf1` | passes: +137.4 ps setup at WC, +19.1 ps hold at BC, 0 DRC, proved equal |
 | `make pnr UNITS=lpps_ibuf` | `3a2e7bb` | passes: +0.6 ps setup at WC, +13.4 ps hold at BC, 0 DRC, proved equal; the clock tree spreads its arrivals over 39.3 ps at WC and 30.9 ps at BC. The input buffer's sources have not changed since |
 | `make pnr` of the link endpoints, the plane die register block and the plane with 11-cell crosspoints | `b1b6867`, `8f798ca`, `0444e5d` | all pass (table below) |
+| `make pnr UNITS=<unit> NUM_CORES=2`, one unit at a time: the plane die register block again, the port die's lane group, register block and lanes of one plane, and the link receiver under the early boundaries | `bdc1468`, `7e48a49`, `a2265e7`, `e05d5ea` | all five pass: every net routed, 0 DRC, no negative setup at WC or hold at BC, proved equal (table below); the least setup slack is +27.8 ps in `lpps_port_die_plane` |
 | `make synth`, full build in one run, repeated units and the planes kept apart | `4cc86c6` | estimate misses by 30 ps (54 ps on `d4a2cdb`), listed: the latest paths are unit outputs straight from a register and one inverter; 11,449,389 cells, 30 minutes on the shared machine, 9.2 GB |
 | `make synth-die DIE=lpps_plane_die`, plane die at full size, the plane and the link endpoints kept apart, lanes timed as core ports | `d0916e8` | estimate misses by 28 ps, listed: the latest path runs in the plane die register block from the counter index through the clear compare and the 32-bit add into its 70 event counters (-247.5 ps before buffering); the kept link endpoints' `m_lane_state` and `m_live_valid` miss by 7.7 and 5.9 ps; 494,830 cells, 258,705 um2, 1 minute 36 seconds, 0.93 GB |
 | `make synth-die DIE=lpps_plane_die` | `f0a80c8` | meets by the estimate with 4 ps to spare, after a clearing write of the register block loads its cycle's events beside the adder instead of clearing in front of it; latest path from the register block's counter index to `s_apb_prdata`; 496,330 cells; before buffering the counters still miss by 167.9 ps and the link transmitter's frame phase into its send number by 166.3 ps, which the estimate closes |
@@ -162,7 +163,7 @@ Each figure comes from the make target named with it. The stability test is the 
 
 ### Layout
 
-`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 1,000,000 cells. Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Every port of a unit that faces another unit is timed with the boundary budgets of `syn/lpps.sdc`, so the paths between units are covered at both ends. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. `doc/implementation.rst` has the details.
+`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 1,000,000 cells, together with the port die's own units at the same size (`rtl/lpps_port_die_layout.f`, listed in `flow/units.mk`). Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Every port of a unit that faces another unit is timed with the boundary budgets of `syn/lpps.sdc`, so the paths between units are covered at both ends. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. `doc/implementation.rst` has the details.
 
 | Unit | Cells | Area (um2) | Setup at WC (ps) | Hold at BC (ps) | Router DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|
@@ -176,9 +177,12 @@ Each figure comes from the make target named with it. The stability test is the 
 | `lpps_reasm` | 52,216 | 13,560.8 | +0.4 | +8.6 | 0 | proved | `4cc86c6` |
 | `lpps_plane` | 74,228 | 10,547.6 | +47.2 | +24.1 | 0 | proved | `4cc86c6` |
 | `lpps_ibuf` | 94,622 | 21,130.7 | +0.6 | +13.4 | 0 | proved | `3a2e7bb` |
-| `lpps_plane_csr` (plane die) | 4,474 | 592.3 | +136.0 | +24.7 | 0 | proved | `8f798ca` |
+| `lpps_plane_csr` (plane die) | 4,332 | 570.1 | +298.9 | +24.5 | 0 | proved | `bdc1468` |
 | `lpps_link_tx` (die build) | 9,270 | 2,013.8 | +39.7 | +19.6 | 0 | proved | `b1b6867` |
-| `lpps_link_rx` (die build) | 9,076 | 1,294.1 | +65.1 | +27.4 | 0 | proved | `b1b6867` |
+| `lpps_link_rx` (die build) | 9,049 | 1,298.5 | +43.3 | +24.5 | 0 | proved | `e05d5ea` |
+| `lpps_lane_group` (port die) | 43 | 7.2 | +42.4 | +32.1 | 0 | proved | `e05d5ea` |
+| `lpps_csr_port_die` (`lpps_csr` of the port die, `DIE_BUILD`=1) | 15,482 | 1,952.5 | +125.0 | +20.9 | 0 | proved | `7e48a49` |
+| `lpps_port_die_plane` (port die) | 78,074 | 13,400.4 | +27.8 | +19.8 | 0 | proved | `a2265e7` |
 | `lpps_plane` with 11-cell crosspoints (`make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`) | 30,603 | 15,019.5 | +16.7 | +15.8 | 0 | proved | `0444e5d` |
 
 ## Known issues
