@@ -1341,15 +1341,15 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - proved
      - ``4cc86c6``
    * - ``lpps_isch``
-     - 1,944
-     - 237.0
-     - 217.2
-     - 28.5
-     - 13.1
-     - 8.4
+     - 1,918
+     - 235.0
+     - 219.1
+     - 28.8
+     - 12.4
+     - 7.4
      - 0
      - proved
-     - ``4cc86c6``
+     - ``4254e82``
    * - ``lpps_disp``
      - 3,527
      - 503.0
@@ -1361,15 +1361,15 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - proved
      - ``4cc86c6``
    * - ``lpps_csr``
-     - 11,369
-     - 1,437.9
-     - 137.4
-     - 19.1
-     - 15.2
-     - 9.8
+     - 10,983
+     - 1,393.0
+     - 127.5
+     - 20.9
+     - 14.8
+     - 8.9
      - 0
      - proved
-     - ``561ebf1``
+     - ``4254e82``
    * - ``lpps_ing``
      - 19,082
      - 2,520.3
@@ -1431,7 +1431,9 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - proved
      - ``3a2e7bb``
 
-Eight rows come from ``make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`` on ``4cc86c6``, run one unit after another with ``NUM_CORES=3`` on the shared machine at a load average of 25 to 77. The nine took 37 minutes together, from 1 minute for the slot phase counter to 9 minutes for the output buffer. The slot phase counter, the register block and the resequencer have the RTL they had on ``726bb8a``, apart from definitions of the die build added to ``lpps_defs.vh`` and the head register option of the shared FIFO, which the resequencer does not use. They were laid out again to measure their clock spread, and each came out with the cells, area and slacks of ``726bb8a``. The register block then gained the link registers and effective plane enables of the port die, and its row comes from ``make pnr UNITS=lpps_csr`` on ``561ebf1``, which has that RTL. On ``4cc86c6`` it had 11,490 cells, 1,444.9 um2, +131.8 ps setup, +20.1 ps hold and a spread of 14.0 ps at WC and 9.6 ps at BC. The input buffer's sources have not changed since ``3a2e7bb``, so its row is kept.
+Seven rows come from ``make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`` on ``4cc86c6``, run one unit after another with ``NUM_CORES=3`` on the shared machine at a load average of 25 to 77. The nine took 37 minutes together, from 1 minute for the slot phase counter to 9 minutes for the output buffer. The slot phase counter, the register block and the resequencer have the RTL they had on ``726bb8a``, apart from definitions of the die build added to ``lpps_defs.vh`` and the head register option of the shared FIFO, which the resequencer does not use. They were laid out again to measure their clock spread, and each came out with the cells, area and slacks of ``726bb8a``. On ``4cc86c6`` the register block had 11,490 cells, 1,444.9 um2, +131.8 ps setup, +20.1 ps hold and a spread of 14.0 ps at WC and 9.6 ps at BC. It then gained the link registers and effective plane enables of the port die, and ``make pnr UNITS=lpps_csr`` on ``561ebf1`` gave 11,369 cells, 1,437.9 um2, +137.4 ps and +19.1 ps. The input buffer's sources have not changed since ``3a2e7bb``, so its row is kept.
+
+The rows of the input scheduler and the register block come from ``make pnr UNITS=<unit> NUM_CORES=2`` on ``4254e82``, because the sources of both have changed since their last layout, and the register block's counters now use the shared saturating counter leaf. On ``4cc86c6`` the input scheduler had 1,944 cells, 237.0 um2, +217.2 ps setup and +28.5 ps hold. The slot phase counter was also run on ``4254e82``, as a check of the changed flow, and gave the figures of its row.
 
 Every unit of the layout build passes. Two have less than a picosecond of setup slack at WC, and in both the latest path is an output straight from a register. In the output buffer it is ``m_rd_data`` from ``cell_data_reg`` (+0.4 ps). That register is clocked 279 ps into the tree at WC, while the port clock's early latency is the earliest arrival at BC (138 ps). The port clock's late latency is the latest arrival at WC (288 ps), so hold at BC needs buffers on the same outputs, and hold repair put six buffers behind the register, which take 155 ps of the output's 400 ps at WC. The output buffer has 52,216 cells against 45,605 on ``726bb8a``, and has gained the flop arrays that hold the bank of the next links since then. The plane has 25 ps less setup slack than on ``726bb8a`` (+47.2 ps, on ``m_data`` from the output scheduler's data register), after the crosspoint depth parameter and the take counts were added, and the dispatcher 36 ps less (+127.9 ps, ``enable_reg`` into ``s_req_ready``).
 
@@ -1526,7 +1528,7 @@ The port die of the 4-port size (``rtl/lpps_port_die_layout.f``) shares its port
 
 The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core ports, as in ``make synth-die``. The lane group passes two link receiver outputs on through a decode, so these are early boundaries in ``syn/lpps.sdc`` (``doc/architecture.rst``, Unit boundaries), and the link receiver was laid out again under them. Its lane state and down strobe now have to leave it by 240 ps. The lane group is as small as the slot phase counter and gets the same fixed core.
 
-.. list-table:: Port die units and the link receiver under the early boundaries
+.. list-table:: Port die units and the link endpoints under the early boundaries
    :header-rows: 1
 
    * - Unit
@@ -1559,6 +1561,16 @@ The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core p
      - 0
      - proved
      - ``e05d5ea``
+   * - ``lpps_link_tx``
+     - 9,458
+     - 2,023.6
+     - +66.6
+     - +18.3
+     - 15.7
+     - 10.3
+     - 0
+     - proved
+     - ``4254e82``
    * - ``lpps_csr_port_die``
      - 15,482
      - 1,952.5
@@ -1580,15 +1592,15 @@ The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core p
      - proved
      - ``a2265e7``
 
-Each row comes from ``make pnr UNITS=<unit> NUM_CORES=2``, one unit at a time on the shared machine, in 2 to 9 minutes each. All four pass. The first run of the lane group stopped in global placement at 103% utilization, before it had the fixed core.
+Each row comes from ``make pnr UNITS=<unit> NUM_CORES=2``, one unit at a time on the shared machine, in 2 to 9 minutes each. All five pass. The first run of the lane group stopped in global placement at 103% utilization, before it had the fixed core.
 
-The lane group's latest path is its decode, from ``s_down`` through the OR into ``m_any_down``, and it takes 109 ps with its two port buffers. With an early boundary at 200 ps the lane group had +81.9 ps and the link receiver only +11.2 ps, on ``m_lane_state`` from ``state_reg`` (``7e48a49`` and ``a2265e7``). At 240 ps the lane group has +42.4 ps and the link receiver +43.3 ps on the same output, with +50.2 ps on ``m_down``. On ``b1b6867``, under the plain output budget, the receiver had +65.1 ps of setup.
+The lane group's latest path is its decode, from ``s_down`` through the OR into ``m_any_down``, and it takes 109 ps with its two port buffers. With an early boundary at 200 ps the lane group had +81.9 ps and the link receiver only +11.2 ps, on ``m_lane_state`` from ``state_reg`` (``7e48a49`` and ``a2265e7``). At 240 ps the lane group has +42.4 ps and the link receiver +43.3 ps on the same output, with +50.2 ps on ``m_down``. On ``b1b6867``, under the plain output budget, the receiver had +65.1 ps of setup. The link transmitter reads the lane state as an early input, which only gives it more time, and it was laid out again on ``4254e82`` (+66.6 ps, against +39.7 ps on ``b1b6867``).
 
-The register block of the port die has 4,113 cells more than the core's (``lpps_csr``, 11,369 cells on ``561ebf1``), for the link registers of the die build. Its latest path is the setting ``pool_min_reg`` straight out to ``cfg_pool_min`` (+125.0 ps), and its inputs meet with at least 164 ps, the late ``s_plane_empty`` included.
+The register block of the port die has 4,499 cells more than the core's (``lpps_csr``, 10,983 cells on ``4254e82``), for the link registers of the die build. Its latest path is the setting ``pool_min_reg`` straight out to ``cfg_pool_min`` (+125.0 ps), and its inputs meet with at least 164 ps, the late ``s_plane_empty`` included.
 
 In the lane glue the latest path runs from the lane state of a receiver through its lane up decode and the flush of its alignment FIFO to ``m_pout_valid`` (+27.8 ps). After the clock tree it was 19.5 ps short on ``m_pout_valid`` from the alignment FIFO's release register, which synthesis shares among the four receivers because they release on the same phase. Repair after global routing closed it. The replay stores of the four transmitters hold twelve ``fakeregfile_64x64`` macros in all.
 
-The plane die's own units other than ``lpps_plane_csr``, the link transmitter under the early input ``s_lane_state`` (which only gives it more time) and the port die as a whole were not laid out.
+The plane die's own units other than ``lpps_plane_csr`` and the port die as a whole were not laid out. Of the core's units only the slot phase counter, the input scheduler and the register block were run again after the change of the flow.
 
 Link endpoints
 --------------

@@ -47,7 +47,7 @@ Since then the tests run in two tiers, a per-landing tier in CI and a regression
 | `make pnr UNITS=lpps_csr`, with the register block of the port die | `561ebf1` | passes: +137.4 ps setup at WC, +19.1 ps hold at BC, 0 DRC, proved equal |
 | `make pnr UNITS=lpps_ibuf` | `3a2e7bb` | passes: +0.6 ps setup at WC, +13.4 ps hold at BC, 0 DRC, proved equal; the clock tree spreads its arrivals over 39.3 ps at WC and 30.9 ps at BC. The input buffer's sources have not changed since |
 | `make pnr` of the link endpoints, the plane die register block and the plane with 11-cell crosspoints | `b1b6867`, `8f798ca`, `0444e5d` | all pass (table below) |
-| `make pnr UNITS=<unit> NUM_CORES=2`, one unit at a time: the plane die register block again, the port die's lane group, register block and lanes of one plane, and the link receiver under the early boundaries | `bdc1468`, `7e48a49`, `a2265e7`, `e05d5ea` | all five pass: every net routed, 0 DRC, no negative setup at WC or hold at BC, proved equal (table below); the least setup slack is +27.8 ps in `lpps_port_die_plane` |
+| `make pnr UNITS=<unit> NUM_CORES=2`, one unit at a time: the plane die register block again, the port die's lane group, register block and lanes of one plane, and both link endpoints under the early boundaries, and the slot phase counter, the input scheduler and the core's register block on the current RTL | `bdc1468`, `7e48a49`, `a2265e7`, `e05d5ea`, `4254e82` | all nine pass: every net routed, 0 DRC, no negative setup at WC or hold at BC, proved equal (table below); the least setup slack is +27.8 ps in `lpps_port_die_plane` |
 | `make synth`, full build in one run, repeated units and the planes kept apart | `4cc86c6` | estimate misses by 30 ps (54 ps on `d4a2cdb`), listed: the latest paths are unit outputs straight from a register and one inverter; 11,449,389 cells, 30 minutes on the shared machine, 9.2 GB |
 | `make synth-die DIE=lpps_plane_die`, plane die at full size, the plane and the link endpoints kept apart, lanes timed as core ports | `d0916e8` | estimate misses by 28 ps, listed: the latest path runs in the plane die register block from the counter index through the clear compare and the 32-bit add into its 70 event counters (-247.5 ps before buffering); the kept link endpoints' `m_lane_state` and `m_live_valid` miss by 7.7 and 5.9 ps; 494,830 cells, 258,705 um2, 1 minute 36 seconds, 0.93 GB |
 | `make synth-die DIE=lpps_plane_die` | `f0a80c8` | meets by the estimate with 4 ps to spare, after a clearing write of the register block loads its cycle's events beside the adder instead of clearing in front of it; latest path from the register block's counter index to `s_apb_prdata`; 496,330 cells; before buffering the counters still miss by 167.9 ps and the link transmitter's frame phase into its send number by 166.3 ps, which the estimate closes |
@@ -150,7 +150,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps. On `4cc86c6` `lpps_reasm` meets with 50 ps | `make synth UNITS=...` on `d4a2cdb`, `31a45d1` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,449,389 cells, 4,394,249 um2, 30 minutes 31 seconds on the shared machine, 9.2 GB: estimate misses by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest); before buffering the worst path between units is -157 ps (register block settings into the pause terms of `lpps_ing`); on `d4a2cdb` the estimate missed by 54 ps | `make synth` on `4cc86c6`, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | every unit passes: eight on `4cc86c6`, the least setup slack +0.4 ps in `lpps_reasm` and the least hold slack +8.6 ps in the same unit; `lpps_csr` with the port die registers on `561ebf1`; `lpps_ibuf`, whose sources have not changed since, on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal) | `make pnr UNITS=...` on `4cc86c6` and `561ebf1`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table with the clock spread in `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | every unit passes: seven on `4cc86c6`, the least setup slack +0.4 ps in `lpps_reasm` and the least hold slack +8.6 ps in the same unit; `lpps_isch` and `lpps_csr` on `4254e82`; `lpps_ibuf`, whose sources have not changed since, on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal); the port die's own units at the same size pass too (+27.8 ps setup at least) | `make pnr UNITS=...` on `4cc86c6` and `4254e82`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit tables with the clock spread in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Die build, double-bit error in a later beat of a deep crosspoint word, and in a replay buffer entry | only the hit packet errored, nothing fatal; one poisoned frame, one CRC error, one NAK and one replay on its lane; only a stored header error fatal | passed in `die_xp_ecc_double_later`, `die_xp_ecc_double`, `die_xp_ecc_single`, `die_replay_ecc_body` and `die_replay_ecc_later_plane` at die level and in `plane_die_ecc_double`, `link_late_error`, `link_stored_error` and `link_stored_header`; three die-level cases fail and are listed | `make test`, `make regress` on `5346b4f` |
 | Die build without drain, ingress hold until every lane is up, and APB access in the first cycle after each die's reset | `s_axis_tready` low before every plane is in use; the access completes with the reset values | passed (`die_dl5_ingress_hold`, `die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`) | `make test` |
@@ -168,9 +168,9 @@ Each figure comes from the make target named with it. The stability test is the 
 | Unit | Cells | Area (um2) | Setup at WC (ps) | Hold at BC (ps) | Router DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|
 | `lpps_slot_phase` | 13 | 4.7 | +261.9 | +32.3 | 0 | proved | `4cc86c6` |
-| `lpps_isch` | 1,944 | 237.0 | +217.2 | +28.5 | 0 | proved | `4cc86c6` |
+| `lpps_isch` | 1,918 | 235.0 | +219.1 | +28.8 | 0 | proved | `4254e82` |
 | `lpps_disp` | 3,527 | 503.0 | +127.9 | +31.1 | 0 | proved | `4cc86c6` |
-| `lpps_csr` | 11,369 | 1,437.9 | +137.4 | +19.1 | 0 | proved | `561ebf1` |
+| `lpps_csr` | 10,983 | 1,393.0 | +127.5 | +20.9 | 0 | proved | `4254e82` |
 | `lpps_ing` | 19,082 | 2,520.3 | +132.3 | +26.5 | 0 | proved | `4cc86c6` |
 | `lpps_ecred` | 10,551 | 1,369.4 | +124.1 | +31.6 | 0 | proved | `4cc86c6` |
 | `lpps_reseq` | 39,493 | 6,003.6 | +64.0 | +18.9 | 0 | proved | `4cc86c6` |
@@ -178,7 +178,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `lpps_plane` | 74,228 | 10,547.6 | +47.2 | +24.1 | 0 | proved | `4cc86c6` |
 | `lpps_ibuf` | 94,622 | 21,130.7 | +0.6 | +13.4 | 0 | proved | `3a2e7bb` |
 | `lpps_plane_csr` (plane die) | 4,332 | 570.1 | +298.9 | +24.5 | 0 | proved | `bdc1468` |
-| `lpps_link_tx` (die build) | 9,270 | 2,013.8 | +39.7 | +19.6 | 0 | proved | `b1b6867` |
+| `lpps_link_tx` (die build) | 9,458 | 2,023.6 | +66.6 | +18.3 | 0 | proved | `4254e82` |
 | `lpps_link_rx` (die build) | 9,049 | 1,298.5 | +43.3 | +24.5 | 0 | proved | `e05d5ea` |
 | `lpps_lane_group` (port die) | 43 | 7.2 | +42.4 | +32.1 | 0 | proved | `e05d5ea` |
 | `lpps_csr_port_die` (`lpps_csr` of the port die, `DIE_BUILD`=1) | 15,482 | 1,952.5 | +125.0 | +20.9 | 0 | proved | `7e48a49` |
