@@ -1287,7 +1287,7 @@ A few settings are not the flow's defaults:
 * Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. The early latency is the earliest arrival at any register of the unit and the late one the latest, so a port is timed against the neighbour register that is worst for it. The port clock has one latency for both corners, so its early latency is the earliest arrival at BC and its late one the latest at WC, and the spread it sees is the skew of the tree plus about half of the tree's whole delay. In the input buffer, the output buffer and the planes this came to about 130 ps, which is why an output gets 400 ps of the cycle (see ``doc/architecture.rst``, Unit boundaries). ``flow/report.tcl`` writes the spread of each corner's own tree, from the earliest to the latest arrival at a register, and the table below gives it beside the slacks.
 * The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
 * Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The SDC gives hold 10 ps of clock uncertainty, against 50 ps for setup.
-* ``lpps_slot_phase`` is too small for the power grid's straps, so it gets a fixed 16 um core.
+* ``lpps_slot_phase`` and ``lpps_lane_group`` are too small for the power grid's straps, so both get a fixed 16 um core.
 
 The clock tree is built with the router's defaults. We tried smaller and larger sink clusters with shorter and longer buffer runs on the input buffer (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_DISTANCE``). Both runs were stopped after the clock tree step, since both trees came out deeper than the default one, which widens the port clock:
 
