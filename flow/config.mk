@@ -1,4 +1,4 @@
-# Layout of one unit of the 4-port build (rtl/lpps_layout.f) on ASAP7
+# Layout of one unit of the 4-port build or of the port die at that size, on ASAP7
 
 LPPS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
