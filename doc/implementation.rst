@@ -74,7 +74,7 @@ The constraints are in ``syn/lpps.sdc``. The clock has 50 ps of setup uncertaint
      - 400
      - 1,217
 
-Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 400 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. This holds where two units are joined by wires alone. The grant crossbar of the port side, which lies between the egress credit units and the input buffers, has no budget of its own (see Unit boundaries in a whole-core run). Note also that the budgets bind only in runs of a unit alone, because in a whole-core run the ports of a kept unit are inner pins that the constraints do not reach. ``SYNTH_BOTTOM_UP=1`` therefore maps every kept unit alone under its budgets and times the whole core from those netlists (see Bottom-up sign-off). Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary (``doc/architecture.rst``, Unit boundaries). The hold budget of every port is 50 ps outside the block.
+Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 400 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. This holds where two units are joined by wires alone. The grant crossbar of the port side, which lies between the egress credit units and the input buffers, has no budget of its own (see Unit boundaries in a whole-core run). Note also that the budgets bind only in runs of a unit alone, because in a whole-core run the ports of a kept unit are inner pins that the constraints do not reach. ``SYNTH_BOTTOM_UP=1`` therefore maps every kept unit alone under its budgets and times the whole core from those netlists (see Bottom-up sign-off). Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary. Where a receiving unit passes a signal on through a little logic without a register, the port is an early boundary, and the driving unit must send it straight from a register within 240 ps. The lane state and down strobe of a link receiver are the two early boundaries (``doc/architecture.rst``, Unit boundaries). The hold budget of every port is 50 ps outside the block.
 
 Before ``726bb8a`` the output side had 300 ps and the input side 1,317 ps. Layout showed that 300 ps leave too little for the spread of the clock tree in the larger units (see Layout below), so ``726bb8a`` moved 100 ps to the output side. The runs of units alone in this section were made with 300 ps, before that change, so their input paths had 100 ps more than they have now and their outputs 100 ps less.
 
@@ -1287,7 +1287,7 @@ A few settings are not the flow's defaults:
 * Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. The early latency is the earliest arrival at any register of the unit and the late one the latest, so a port is timed against the neighbour register that is worst for it. The port clock has one latency for both corners, so its early latency is the earliest arrival at BC and its late one the latest at WC, and the spread it sees is the skew of the tree plus about half of the tree's whole delay. In the input buffer, the output buffer and the planes this came to about 130 ps, which is why an output gets 400 ps of the cycle (see ``doc/architecture.rst``, Unit boundaries). ``flow/report.tcl`` writes the spread of each corner's own tree, from the earliest to the latest arrival at a register, and the table below gives it beside the slacks.
 * The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
 * Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The SDC gives hold 10 ps of clock uncertainty, against 50 ps for setup.
-* ``lpps_slot_phase`` is too small for the power grid's straps, so it gets a fixed 16 um core.
+* ``lpps_slot_phase`` and ``lpps_lane_group`` are too small for the power grid's straps, so both get a fixed 16 um core.
 
 The clock tree is built with the router's defaults. We tried smaller and larger sink clusters with shorter and longer buffer runs on the input buffer (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_DISTANCE``). Both runs were stopped after the clock tree step, since both trees came out deeper than the default one, which widens the port clock:
 
@@ -1341,15 +1341,15 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - proved
      - ``4cc86c6``
    * - ``lpps_isch``
-     - 1,944
-     - 237.0
-     - 217.2
-     - 28.5
-     - 13.1
-     - 8.4
+     - 1,918
+     - 235.0
+     - 219.1
+     - 28.8
+     - 12.4
+     - 7.4
      - 0
      - proved
-     - ``4cc86c6``
+     - ``4254e82``
    * - ``lpps_disp``
      - 3,527
      - 503.0
@@ -1361,15 +1361,15 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - proved
      - ``4cc86c6``
    * - ``lpps_csr``
-     - 11,369
-     - 1,437.9
-     - 137.4
-     - 19.1
-     - 15.2
-     - 9.8
+     - 10,983
+     - 1,393.0
+     - 127.5
+     - 20.9
+     - 14.8
+     - 8.9
      - 0
      - proved
-     - ``561ebf1``
+     - ``4254e82``
    * - ``lpps_ing``
      - 19,082
      - 2,520.3
@@ -1431,7 +1431,9 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - proved
      - ``3a2e7bb``
 
-Eight rows come from ``make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`` on ``4cc86c6``, run one unit after another with ``NUM_CORES=3`` on the shared machine at a load average of 25 to 77. The nine took 37 minutes together, from 1 minute for the slot phase counter to 9 minutes for the output buffer. The slot phase counter, the register block and the resequencer have the RTL they had on ``726bb8a``, apart from definitions of the die build added to ``lpps_defs.vh`` and the head register option of the shared FIFO, which the resequencer does not use. They were laid out again to measure their clock spread, and each came out with the cells, area and slacks of ``726bb8a``. The register block then gained the link registers and effective plane enables of the port die, and its row comes from ``make pnr UNITS=lpps_csr`` on ``561ebf1``, which has that RTL. On ``4cc86c6`` it had 11,490 cells, 1,444.9 um2, +131.8 ps setup, +20.1 ps hold and a spread of 14.0 ps at WC and 9.6 ps at BC. The input buffer's sources have not changed since ``3a2e7bb``, so its row is kept.
+Seven rows come from ``make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`` on ``4cc86c6``, run one unit after another with ``NUM_CORES=3`` on the shared machine at a load average of 25 to 77. The nine took 37 minutes together, from 1 minute for the slot phase counter to 9 minutes for the output buffer. The slot phase counter, the register block and the resequencer have the RTL they had on ``726bb8a``, apart from definitions of the die build added to ``lpps_defs.vh`` and the head register option of the shared FIFO, which the resequencer does not use. They were laid out again to measure their clock spread, and each came out with the cells, area and slacks of ``726bb8a``. On ``4cc86c6`` the register block had 11,490 cells, 1,444.9 um2, +131.8 ps setup, +20.1 ps hold and a spread of 14.0 ps at WC and 9.6 ps at BC. It then gained the link registers and effective plane enables of the port die, and ``make pnr UNITS=lpps_csr`` on ``561ebf1`` gave 11,369 cells, 1,437.9 um2, +137.4 ps and +19.1 ps. The input buffer's sources have not changed since ``3a2e7bb``, so its row is kept.
+
+The rows of the input scheduler and the register block come from ``make pnr UNITS=<unit> NUM_CORES=2`` on ``4254e82``, because the sources of both have changed since their last layout, and the register block's counters now use the shared saturating counter leaf. On ``4cc86c6`` the input scheduler had 1,944 cells, 237.0 um2, +217.2 ps setup and +28.5 ps hold. The slot phase counter was also run on ``4254e82``, as a check of the changed flow, and gave the figures of its row.
 
 Every unit of the layout build passes. Two have less than a picosecond of setup slack at WC, and in both the latest path is an output straight from a register. In the output buffer it is ``m_rd_data`` from ``cell_data_reg`` (+0.4 ps). That register is clocked 279 ps into the tree at WC, while the port clock's early latency is the earliest arrival at BC (138 ps). The port clock's late latency is the latest arrival at WC (288 ps), so hold at BC needs buffers on the same outputs, and hold repair put six buffers behind the register, which take 155 ps of the output's 400 ps at WC. The output buffer has 52,216 cells against 45,605 on ``726bb8a``, and has gained the flop arrays that hold the bank of the next links since then. The plane has 25 ps less setup slack than on ``726bb8a`` (+47.2 ps, on ``m_data`` from the output scheduler's data register), after the crosspoint depth parameter and the take counts were added, and the dispatcher 36 ps less (+127.9 ps, ``enable_reg`` into ``s_req_ready``).
 
@@ -1497,13 +1499,13 @@ Plane die units
      - Equivalence
      - Commit
    * - ``lpps_plane_csr``
-     - 4,474
-     - 592.3
-     - +136.0
-     - +24.7
+     - 4,332
+     - 570.1
+     - +298.9
+     - +24.5
      - 0
      - proved
-     - ``8f798ca``
+     - ``bdc1468``
    * - ``lpps_plane``, ``PLANE_XP_CELLS=11``
      - 30,603
      - 15,019.5
@@ -1516,6 +1518,89 @@ Plane die units
 The deep plane's latest paths are those of the design: a plane input through the row's SECDED encoder into the write data of the register files, and a register file's read data through the column multiplexer and the check into the output register, with 82.5 ps and 83.1 ps of slack by the synthesis estimate before placement. Its area is the 48 macros (with the halo) and about 4,000 registers, where the single-die plane of the layout build has 73,569 cells and 10,463.9 um2 in flops.
 
 The first layout of ``lpps_plane_csr`` missed setup by 259.5 ps, on a path from the late input ``s_plane_empty`` through the read multiplexer to ``s_apb_prdata``. The block now registers its status inputs before they are read, and passes.
+
+Its row comes from ``make pnr UNITS=lpps_plane_csr`` on ``bdc1468``, after its counters moved into the shared saturating counter leaf (``rtl/lib/lpps_sat_counter.v``), its read select became a registered one-hot and ``s_tx_phy_up`` became a core port. On ``8f798ca``, before these changes, it had 4,474 cells, 592.3 um2, +136.0 ps of setup and +24.7 ps of hold. Its latest path runs from the input ``s_replay`` through the carry chain of the counter it feeds (``g_counter[8]``).
+
+Port die units
+~~~~~~~~~~~~~~
+
+The port die of the 4-port size (``rtl/lpps_port_die_layout.f``) shares its port side with the layout build, so most of its units are already in the table above. Three are its own: the lanes of one plane with their glue (``lpps_port_die_plane``, which holds four link transmitters and four link receivers), the lane group inside it (``lpps_lane_group``), and the register block as the port die builds it, with the link registers (``lpps_csr`` with ``DIE_BUILD`` = 1). ``flow/units.mk`` gives each of them the port die's file list, from which the config takes sources and defines. The register block also gets its top module and parameter there, under the layout name ``lpps_csr_port_die``, so that its folders under ``build/pnr/`` stay apart from those of the core's ``lpps_csr``. A unit that is not listed takes the sources of the layout build as before. For example ``make pnr UNITS="lpps_lane_group lpps_csr_port_die"`` lays out two of them, one after the other.
+
+The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core ports, as in ``make synth-die``. The lane group passes two link receiver outputs on through a decode, so these are early boundaries in ``syn/lpps.sdc`` (``doc/architecture.rst``, Unit boundaries), and the link receiver was laid out again under them. Its lane state and down strobe now have to leave it by 240 ps. The lane group is as small as the slot phase counter and gets the same fixed core.
+
+.. list-table:: Port die units and the link endpoints under the early boundaries
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup at WC (ps)
+     - Hold at BC (ps)
+     - Clock spread at WC (ps)
+     - Clock spread at BC (ps)
+     - Router DRC
+     - Equivalence
+     - Commit
+   * - ``lpps_lane_group``
+     - 43
+     - 7.2
+     - +42.4
+     - +32.1
+     - 3.9
+     - 1.6
+     - 0
+     - proved
+     - ``e05d5ea``
+   * - ``lpps_link_rx``
+     - 9,049
+     - 1,298.5
+     - +43.3
+     - +24.5
+     - 15.6
+     - 10.1
+     - 0
+     - proved
+     - ``e05d5ea``
+   * - ``lpps_link_tx``
+     - 9,458
+     - 2,023.6
+     - +66.6
+     - +18.3
+     - 15.7
+     - 10.3
+     - 0
+     - proved
+     - ``4254e82``
+   * - ``lpps_csr_port_die``
+     - 15,482
+     - 1,952.5
+     - +125.0
+     - +20.9
+     - 16.0
+     - 10.1
+     - 0
+     - proved
+     - ``7e48a49``
+   * - ``lpps_port_die_plane``
+     - 78,074
+     - 13,400.4
+     - +27.8
+     - +19.8
+     - 25.3
+     - 18.1
+     - 0
+     - proved
+     - ``a2265e7``
+
+Each row comes from ``make pnr UNITS=<unit> NUM_CORES=2``, one unit at a time on the shared machine, in 2 to 9 minutes each. All five pass. The first run of the lane group stopped in global placement at 103% utilization, before it had the fixed core.
+
+The lane group's latest path is its decode, from ``s_down`` through the OR into ``m_any_down``, and it takes 109 ps with its two port buffers. With an early boundary at 200 ps the lane group had +81.9 ps and the link receiver only +11.2 ps, on ``m_lane_state`` from ``state_reg`` (``7e48a49`` and ``a2265e7``). At 240 ps the lane group has +42.4 ps and the link receiver +43.3 ps on the same output, with +50.2 ps on ``m_down``. On ``b1b6867``, under the plain output budget, the receiver had +65.1 ps of setup. The link transmitter reads the lane state as an early input, which only gives it more time, and it was laid out again on ``4254e82`` (+66.6 ps, against +39.7 ps on ``b1b6867``).
+
+The register block of the port die has 4,499 cells more than the core's (``lpps_csr``, 10,983 cells on ``4254e82``), for the link registers of the die build. Its latest path is the setting ``pool_min_reg`` straight out to ``cfg_pool_min`` (+125.0 ps), and its inputs meet with at least 164 ps, the late ``s_plane_empty`` included.
+
+In the lane glue the latest path runs from the lane state of a receiver through its lane up decode and the flush of its alignment FIFO to ``m_pout_valid`` (+27.8 ps). After the clock tree it was 19.5 ps short on ``m_pout_valid`` from the alignment FIFO's release register, which synthesis shares among the four receivers because they release on the same phase. Repair after global routing closed it. The replay stores of the four transmitters hold twelve ``fakeregfile_64x64`` macros in all.
+
+The plane die's own units other than ``lpps_plane_csr`` and the port die as a whole were not laid out. Of the core's units only the slot phase counter, the input scheduler and the register block were run again after the change of the flow.
 
 Link endpoints
 --------------
