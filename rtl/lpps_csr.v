@@ -21,6 +21,7 @@ module lpps_csr #(
     input wire clk,
     input wire rst_n,
 
+    input  wire        s_apb_presetn,
     input  wire        s_apb_psel,
     input  wire        s_apb_penable,
     input  wire        s_apb_pwrite,
@@ -224,11 +225,15 @@ module lpps_csr #(
   localparam [31:0] LIMITS_VALUE = {LIMITS_LMAX, LIMITS_EBUF, LIMITS_IBUF};
 
   // Handshake: ready from the second cycle after reset
+  // The handshake registers take the APB reset, which is the core's pin,
+  // while the rest of the block takes its unit reset one cycle later. This
+  // keeps PREADY low from the first cycle with the pin low, and an access
+  // set up in the first cycle after reset still meets the reset values.
   reg  ready_reg;
   wire ready;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!s_apb_presetn) begin
       ready_reg <= 1'b0;
     end else begin
       ready_reg <= 1'b1;
@@ -236,7 +241,7 @@ module lpps_csr #(
   end
 
   // The first reset cycle still holds the ready of before, so we mask it
-  assign ready = ready_reg && rst_n;
+  assign ready = ready_reg && s_apb_presetn;
 
   // Address fields
   wire word_aligned;
@@ -379,7 +384,7 @@ module lpps_csr #(
   assign unused_entry_select = |{1'b0, entry_select_reg};
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!s_apb_presetn) begin
       pending_reg  <= 1'b0;
       select_reg   <= {SEL_W{1'b0}};
       read_reg     <= 1'b0;

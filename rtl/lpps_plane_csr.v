@@ -16,6 +16,7 @@ module lpps_plane_csr #(
     input wire clk,
     input wire rst_n,
 
+    input  wire        s_apb_presetn,
     input  wire        s_apb_psel,
     input  wire        s_apb_penable,
     input  wire        s_apb_pwrite,
@@ -94,11 +95,15 @@ module lpps_plane_csr #(
   localparam [KIND_W-1:0] KIND_COUNTER = 3'd5;
 
   // Handshake: ready from the second cycle after reset
+  // The handshake registers take the APB reset, which is the core's pin,
+  // while the rest of the block takes its unit reset one cycle later. This
+  // keeps PREADY low from the first cycle with the pin low, and an access
+  // set up in the first cycle after reset still meets the reset values.
   reg  ready_reg;
   wire ready;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!s_apb_presetn) begin
       ready_reg <= 1'b0;
     end else begin
       ready_reg <= 1'b1;
@@ -106,7 +111,7 @@ module lpps_plane_csr #(
   end
 
   // The first reset cycle still holds the ready of before, so we mask it
-  assign ready = ready_reg && rst_n;
+  assign ready = ready_reg && s_apb_presetn;
 
   // Setup phase decode
   reg                    in_map;
@@ -212,7 +217,7 @@ module lpps_plane_csr #(
   assign decode_load = s_apb_psel && (!s_apb_penable || !ready);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!s_apb_presetn) begin
       pending_reg  <= 1'b0;
       read_reg     <= 1'b0;
       error_reg    <= 1'b0;

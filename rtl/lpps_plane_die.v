@@ -116,12 +116,35 @@ module lpps_plane_die #(
   wire                             unused_plane_down;
   wire                             flush_done;
 
+  // Unit resets
+  wire                             phase_rst_n;
+  wire                             flush_rst_n;
+  wire                             group_rst_n;
+  wire                             plane_rst_n;
+  wire [                   NP-1:0] tx_rst_n;
+  wire [                   NP-1:0] rx_rst_n;
+  wire                             csr_rst_n;
+  wire [                   NP-1:0] tx_valid;
+  wire                             csr_irq;
+
   genvar i;
+
+  lpps_reset_reg u_phase_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(phase_rst_n)
+  );
 
   lpps_slot_phase u_slot_phase (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (phase_rst_n),
       .slot_phase(slot_phase)
+  );
+
+  lpps_reset_reg u_flush_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(flush_rst_n)
   );
 
   // A down of any lane starts the flush. The other lanes are taken down
@@ -129,7 +152,7 @@ module lpps_plane_die #(
   // beat on, so that no transmitter loses the end of a cell it has begun to
   // send, and no receiver cuts a cell that the plane would keep.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!flush_rst_n) begin
       flush_reg       <= 1'b0;
       hold_reg        <= 1'b0;
       flush_count_reg <= {FLUSH_W{1'b0}};
@@ -157,11 +180,17 @@ module lpps_plane_die #(
       !(|take_count);
 
   // Lane states of the plane
+  lpps_reset_reg u_group_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(group_rst_n)
+  );
+
   lpps_lane_group #(
       .LANES(NP)
   ) u_group (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (group_rst_n),
       .s_lane_state(lane_state),
       .s_down      (lane_down),
       .m_lane_up   (lane_up),
@@ -173,7 +202,7 @@ module lpps_plane_die #(
 
   // Plane empty bit of the frames, registered once
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!flush_rst_n) begin
       empty_reg <= 1'b0;
     end else begin
       empty_reg <= plane_empty && (&rx_empty) && (&tx_acked);
@@ -183,12 +212,18 @@ module lpps_plane_die #(
   // Receive lanes, one per input row
   generate
     for (i = 0; i < NP; i = i + 1) begin : g_rx
+      lpps_reset_reg u_rx_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(rx_rst_n[i])
+      );
+
       lpps_link_rx #(
           .RELEASE_PHASE(RELEASE_PHASE),
           .CARRY_LIVE   (0)
       ) u_rx (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (rx_rst_n[i]),
           .slot_phase  (slot_phase),
           .s_phy_up    (s_rx_phy_up[i]),
           .s_phy_valid (s_rx_valid[i]),
@@ -219,13 +254,19 @@ module lpps_plane_die #(
   endgenerate
 
   // Plane
+  lpps_reset_reg u_plane_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(plane_rst_n)
+  );
+
   lpps_plane #(
       .NUM_PORTS  (NP),
       .PLANE_INDEX(PLANE_INDEX),
       .XP_CELLS   (XP_CELLS)
   ) u_plane (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (plane_rst_n),
       .s_flush     (hold),
       .s_valid     (row_valid),
       .s_sop       (row_sop),
@@ -256,12 +297,18 @@ module lpps_plane_die #(
         assign live_take = take_count[i*ROW_TAKE_W+:TAKE_W];
       end
 
+      lpps_reset_reg u_tx_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(tx_rst_n[i])
+      );
+
       lpps_link_tx #(
           .FRAME_PHASE(FRAME_PHASE),
           .CARRY_LIVE (1)
       ) u_tx (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (tx_rst_n[i]),
           .s_valid     (column_valid[i]),
           .s_sop       (column_sop[i]),
           .s_data      (column_data[i*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
@@ -286,21 +333,34 @@ module lpps_plane_die #(
           .m_ecc_uncorr(replay_ecc_uncorr[i]),
           .m_ecc_fatal (replay_ecc_fatal[i]),
           .s_phy_up    (s_tx_phy_up[i]),
-          .m_phy_valid (m_tx_valid[i]),
+          .m_phy_valid (tx_valid[i]),
           .m_phy_data  (m_tx_data[i*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
           .m_phy_side  (m_tx_side[i*`LPPS_LINK_SIDE_W+:`LPPS_LINK_SIDE_W])
       );
     end
   endgenerate
 
+  // The units enter reset a cycle after the pin, so the lane valids and irq
+  // are masked with the pin itself to keep them low from the first reset
+  // cycle
+  assign m_tx_valid = tx_valid & {NP{rst_n}};
+  assign irq        = csr_irq && rst_n;
+
   // Registers
+  lpps_reset_reg u_csr_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(csr_rst_n)
+  );
+
   lpps_plane_csr #(
       .NUM_PORTS  (NP),
       .PLANE_INDEX(PLANE_INDEX),
       .XP_CELLS   (XP_CELLS)
   ) u_csr (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (csr_rst_n),
+      .s_apb_presetn      (rst_n),
       .s_apb_psel         (s_apb_psel),
       .s_apb_penable      (s_apb_penable),
       .s_apb_pwrite       (s_apb_pwrite),
@@ -326,7 +386,7 @@ module lpps_plane_die #(
       .s_replay_ecc_corr  (replay_ecc_corr),
       .s_replay_ecc_uncorr(replay_ecc_uncorr),
       .s_replay_ecc_fatal (replay_ecc_fatal),
-      .irq                (irq)
+      .irq                (csr_irq)
   );
 
 endmodule

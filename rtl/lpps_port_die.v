@@ -92,6 +92,8 @@ module lpps_port_die #(
   wire [             NK*NP-1:0] link_ecc_uncorr;
   wire [             NK*NP-1:0] link_ecc_fatal;
 
+  wire [             NK*NP-1:0] tx_valid;
+
   genvar k;
 
   // Slices and registers
@@ -155,6 +157,10 @@ module lpps_port_die #(
       .s_link_ecc_fatal (link_ecc_fatal)
   );
 
+  // The transmitters leave reset a cycle after the pin, so we mask their valid
+  // with the pin itself to keep every lane quiet from the first reset cycle
+  assign m_tx_valid = tx_valid & {(NK * NP) {rst_n}};
+
   // Lane pairs, one group per plane
   generate
     for (k = 0; k < NK; k = k + 1) begin : g_plane
@@ -186,7 +192,7 @@ module lpps_port_die #(
           .m_link_ecc_uncorr(link_ecc_uncorr[k*NP+:NP]),
           .m_link_ecc_fatal (link_ecc_fatal[k*NP+:NP]),
           .s_tx_phy_up      (s_tx_phy_up[k*NP+:NP]),
-          .m_tx_valid       (m_tx_valid[k*NP+:NP]),
+          .m_tx_valid       (tx_valid[k*NP+:NP]),
           .m_tx_data        (m_tx_data[k*NP*`LPPS_BEAT_W+:NP*`LPPS_BEAT_W]),
           .m_tx_side        (m_tx_side[k*NP*`LPPS_LINK_SIDE_W+:NP*`LPPS_LINK_SIDE_W]),
           .s_rx_phy_up      (s_rx_phy_up[k*NP+:NP]),

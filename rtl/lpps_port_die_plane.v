@@ -93,20 +93,39 @@ module lpps_port_die_plane #(
   reg  [           NP-1:0] lane_empty_reg;
   reg                      plane_empty_reg;
 
+  // Unit resets
+  wire                     phase_rst_n;
+  wire                     group_rst_n;
+  wire                     take_rst_n;
+  wire [           NP-1:0] tx_rst_n;
+  wire [           NP-1:0] rx_rst_n;
+
   genvar i;
+
+  lpps_reset_reg u_phase_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(phase_rst_n)
+  );
 
   lpps_slot_phase u_slot_phase (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (phase_rst_n),
       .slot_phase(slot_phase)
   );
 
   // Lane states of the plane
+  lpps_reset_reg u_group_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(group_rst_n)
+  );
+
   lpps_lane_group #(
       .LANES(NP)
   ) u_group (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (group_rst_n),
       .s_lane_state(lane_state),
       .s_down      (m_link_down),
       .m_lane_up   (m_lane_up),
@@ -118,12 +137,18 @@ module lpps_port_die_plane #(
 
   generate
     for (i = 0; i < NP; i = i + 1) begin : g_lane
+      lpps_reset_reg u_tx_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(tx_rst_n[i])
+      );
+
       lpps_link_tx #(
           .FRAME_PHASE(FRAME_PHASE),
           .CARRY_LIVE (0)
       ) u_tx (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (tx_rst_n[i]),
           .s_valid     (s_pin_valid[i]),
           .s_sop       (s_pin_sop[i]),
           .s_data      (s_pin_data[i*`LPPS_BEAT_W+:`LPPS_BEAT_W]),
@@ -153,12 +178,18 @@ module lpps_port_die_plane #(
           .m_phy_side  (m_tx_side[i*`LPPS_LINK_SIDE_W+:`LPPS_LINK_SIDE_W])
       );
 
+      lpps_reset_reg u_rx_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(rx_rst_n[i])
+      );
+
       lpps_link_rx #(
           .RELEASE_PHASE(RELEASE_PHASE),
           .CARRY_LIVE   (1)
       ) u_rx (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (rx_rst_n[i]),
           .slot_phase  (slot_phase),
           .s_phy_up    (s_rx_phy_up[i]),
           .s_phy_valid (s_rx_valid[i]),
@@ -192,8 +223,14 @@ module lpps_port_die_plane #(
   // live fields of its last good frame, which after a bring-up on an init
   // still belong to the last session, so a lane shows counts of 0 until its
   // first frame of the session.
+  lpps_reset_reg u_take_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(take_rst_n)
+  );
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!take_rst_n) begin
       live_seen_reg  <= {NP{1'b0}};
       lane_empty_reg <= {NP{1'b0}};
     end else begin
@@ -224,7 +261,7 @@ module lpps_port_die_plane #(
   // acknowledged, every receive lane empty with no beat on its way to a
   // gearbox, and the latest empty bit of every receive lane set
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!take_rst_n) begin
       plane_empty_reg <= 1'b0;
     end else begin
       plane_empty_reg <= (&tx_acked) && (&rx_empty) && !(|m_pout_valid) && (&lane_empty_reg);

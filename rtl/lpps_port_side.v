@@ -249,6 +249,11 @@ module lpps_port_side #(
   wire [                   NP-1:0] ing_tready;
   wire                             ingress_open;
 
+  // Unit outputs that the core ports mask with the pin
+  wire [                NP*NC-1:0] ing_pause;
+  wire [                   NP-1:0] eg_tvalid;
+  wire                             csr_irq;
+
   genvar i;
   genvar j;
   genvar k;
@@ -264,7 +269,15 @@ module lpps_port_side #(
   assign m_pin_hdr     = pin_hdr;
 
   assign ing_tvalid    = s_axis_tvalid & {NP{ingress_open}};
-  assign s_axis_tready = ing_tready & {NP{ingress_open}};
+
+  // Every unit leaves reset a cycle after the pin and also enters it a cycle
+  // late. The ports that must be low in every cycle with rst_n low are
+  // therefore masked with the pin itself. The first cycle after reset needs
+  // no mask, because the units still hold their reset there.
+  assign s_axis_tready = ing_tready & {NP{ingress_open & rst_n}};
+  assign s_pause       = ing_pause & {(NP * NC) {rst_n}};
+  assign m_axis_tvalid = eg_tvalid & {NP{rst_n}};
+  assign irq           = csr_irq && rst_n;
 
   // Grant crossbar
   generate
@@ -285,11 +298,27 @@ module lpps_port_side #(
   generate
     for (i = 0; i < NP; i = i + 1) begin : g_in
       wire [`LPPS_PHASE_W-1:0] slot_phase;
+      wire                     phase_rst_n;
+      wire                     ing_rst_n;
+      wire                     ibuf_rst_n;
+      wire                     disp_rst_n;
+
+      lpps_reset_reg u_phase_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(phase_rst_n)
+      );
 
       lpps_slot_phase u_slot_phase (
           .clk       (clk),
-          .rst_n     (rst_n),
+          .rst_n     (phase_rst_n),
           .slot_phase(slot_phase)
+      );
+
+      lpps_reset_reg u_ing_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(ing_rst_n)
       );
 
       lpps_ing #(
@@ -300,14 +329,14 @@ module lpps_port_side #(
           .PORT_INDEX (i)
       ) u_ing (
           .clk              (clk),
-          .rst_n            (rst_n),
+          .rst_n            (ing_rst_n),
           .s_axis_tvalid    (ing_tvalid[i]),
           .s_axis_tready    (ing_tready[i]),
           .s_axis_tdata     (s_axis_tdata[i*`LPPS_CELL_W+:`LPPS_CELL_W]),
           .s_axis_tkeep     (s_axis_tkeep[i*`LPPS_KEEP_W+:`LPPS_KEEP_W]),
           .s_axis_tlast     (s_axis_tlast[i]),
           .s_axis_tuser     (s_axis_tuser[i*`LPPS_TUSER_IN_W+:`LPPS_TUSER_IN_W]),
-          .s_pause          (s_pause[i*NC+:NC]),
+          .s_pause          (ing_pause[i*NC+:NC]),
           .m_cell_valid     (cell_valid[i]),
           .m_cell_ready     (cell_ready[i]),
           .m_cell_data      (cell_data[i*`LPPS_CELL_W+:`LPPS_CELL_W]),
@@ -335,6 +364,12 @@ module lpps_port_side #(
           .m_lenerr_valid   (ing_lenerr_valid[i])
       );
 
+      lpps_reset_reg u_ibuf_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(ibuf_rst_n)
+      );
+
       lpps_ibuf #(
           .NUM_PORTS  (NP),
           .NUM_PLANES (NK),
@@ -344,7 +379,7 @@ module lpps_port_side #(
           .PORT_INDEX (i)
       ) u_ibuf (
           .clk               (clk),
-          .rst_n             (rst_n),
+          .rst_n             (ibuf_rst_n),
           .s_cell_valid      (cell_valid[i]),
           .s_cell_ready      (cell_ready[i]),
           .s_cell_data       (cell_data[i*`LPPS_CELL_W+:`LPPS_CELL_W]),
@@ -403,6 +438,12 @@ module lpps_port_side #(
           .m_ecc_log_table   (ibuf_ecc_log_table[i*`LPPS_ERR_TABLE_W+:`LPPS_ERR_TABLE_W])
       );
 
+      lpps_reset_reg u_disp_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(disp_rst_n)
+      );
+
       lpps_disp #(
           .NUM_PORTS  (NP),
           .NUM_PLANES (NK),
@@ -411,7 +452,7 @@ module lpps_port_side #(
           .TAG_W      (IBUF_AW)
       ) u_disp (
           .clk             (clk),
-          .rst_n           (rst_n),
+          .rst_n           (disp_rst_n),
           .cfg_plane_enable(cfg_plane_enable),
           .s_req_valid     (disp_req_valid[i]),
           .s_req_ready     (disp_req_ready[i]),
@@ -431,6 +472,14 @@ module lpps_port_side #(
       );
 
       for (k = 0; k < NK; k = k + 1) begin : g_sched
+        wire isch_rst_n;
+
+        lpps_reset_reg u_isch_reset (
+            .clk       (clk),
+            .rst_n     (rst_n),
+            .unit_rst_n(isch_rst_n)
+        );
+
         lpps_isch #(
             .NUM_PORTS  (NP),
             .NUM_CLASSES(NC),
@@ -439,7 +488,7 @@ module lpps_port_side #(
             .LIVE_TAKE  (LIVE_TAKE)
         ) u_isch (
             .clk          (clk),
-            .rst_n        (rst_n),
+            .rst_n        (isch_rst_n),
             .slot_phase   (slot_phase),
             .cfg_weight   (cfg_isch_weight),
             .s_voq_ready  (voq_ready[(i*NK+k)*NP*NC+:NP*NC]),
@@ -470,10 +519,20 @@ module lpps_port_side #(
   generate
     for (j = 0; j < NP; j = j + 1) begin : g_out
       wire [`LPPS_PHASE_W-1:0] slot_phase;
+      wire                     phase_rst_n;
+      wire                     ecred_rst_n;
+      wire                     reasm_rst_n;
+      wire                     reseq_rst_n;
+
+      lpps_reset_reg u_phase_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(phase_rst_n)
+      );
 
       lpps_slot_phase u_slot_phase (
           .clk       (clk),
-          .rst_n     (rst_n),
+          .rst_n     (phase_rst_n),
           .slot_phase(slot_phase)
       );
 
@@ -495,6 +554,12 @@ module lpps_port_side #(
         assign eg_req_valid[i] = req_valid[i] && (req_dest[i*`LPPS_PORT_W+:`LPPS_PORT_W] == j);
       end
 
+      lpps_reset_reg u_ecred_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(ecred_rst_n)
+      );
+
       lpps_ecred #(
           .NUM_PORTS  (NP),
           .NUM_PLANES (NK),
@@ -503,7 +568,7 @@ module lpps_port_side #(
           .LMAX       (LMAX)
       ) u_ecred (
           .clk          (clk),
-          .rst_n        (rst_n),
+          .rst_n        (ecred_rst_n),
           .cfg_pool_min (cfg_pool_min),
           .cfg_pool_cap (cfg_pool_cap),
           .cfg_weight   (cfg_reseq_weight),
@@ -518,6 +583,12 @@ module lpps_port_side #(
           .s_ret_plane  (ret_plane[j*`LPPS_PLANE_W+:`LPPS_PLANE_W])
       );
 
+      lpps_reset_reg u_reasm_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(reasm_rst_n)
+      );
+
       lpps_reasm #(
           .NUM_PORTS  (NP),
           .NUM_PLANES (NK),
@@ -526,7 +597,7 @@ module lpps_port_side #(
           .PORT_INDEX (j)
       ) u_reasm (
           .clk               (clk),
-          .rst_n             (rst_n),
+          .rst_n             (reasm_rst_n),
           .slot_phase        (slot_phase),
           .s_valid           (eg_valid),
           .s_sop             (eg_sop),
@@ -561,6 +632,12 @@ module lpps_port_side #(
           .m_ecc_log_table   (ebuf_ecc_log_table[j*`LPPS_ERR_TABLE_W+:`LPPS_ERR_TABLE_W])
       );
 
+      lpps_reset_reg u_reseq_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(reseq_rst_n)
+      );
+
       lpps_reseq #(
           .NUM_PORTS  (NP),
           .NUM_PLANES (NK),
@@ -569,7 +646,7 @@ module lpps_port_side #(
           .PORT_INDEX (j)
       ) u_reseq (
           .clk               (clk),
-          .rst_n             (rst_n),
+          .rst_n             (reseq_rst_n),
           .cfg_weight        (cfg_reseq_weight),
           .s_done_valid      (done_valid[j]),
           .s_done_plane      (done_plane[j*`LPPS_PLANE_W+:`LPPS_PLANE_W]),
@@ -590,7 +667,7 @@ module lpps_port_side #(
           .s_rd_data_err     (rd_data_err[j]),
           .s_rd_link_err     (rd_link_err[j]),
           .s_stop            (ebuf_stop[j]),
-          .m_axis_tvalid     (m_axis_tvalid[j]),
+          .m_axis_tvalid     (eg_tvalid[j]),
           .m_axis_tready     (m_axis_tready[j]),
           .m_axis_tdata      (m_axis_tdata[j*`LPPS_CELL_W+:`LPPS_CELL_W]),
           .m_axis_tkeep      (m_axis_tkeep[j*`LPPS_KEEP_W+:`LPPS_KEEP_W]),
@@ -614,6 +691,14 @@ module lpps_port_side #(
   endgenerate
 
   // Registers
+  wire csr_rst_n;
+
+  lpps_reset_reg u_csr_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(csr_rst_n)
+  );
+
   lpps_csr #(
       .NUM_PORTS  (NP),
       .NUM_PLANES (NK),
@@ -624,7 +709,8 @@ module lpps_port_side #(
       .DIE_BUILD  (DIE_BUILD)
   ) u_csr (
       .clk                    (clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (csr_rst_n),
+      .s_apb_presetn          (rst_n),
       .s_apb_psel             (s_apb_psel),
       .s_apb_penable          (s_apb_penable),
       .s_apb_pwrite           (s_apb_pwrite),
@@ -685,7 +771,7 @@ module lpps_port_side #(
       .s_link_ecc_corr        (s_link_ecc_corr),
       .s_link_ecc_uncorr      (s_link_ecc_uncorr),
       .s_link_ecc_fatal       (s_link_ecc_fatal),
-      .irq                    (irq)
+      .irq                    (csr_irq)
   );
 
 endmodule

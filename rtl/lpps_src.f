@@ -1,5 +1,6 @@
 -f rtl/lpps_macros.f
 rtl/lib/lpps_slot_phase.v
+rtl/lib/lpps_reset_reg.v
 rtl/lib/lpps_ram_sp.v
 rtl/lib/lpps_ram_1r1w.v
 rtl/lib/lpps_secded_enc.v

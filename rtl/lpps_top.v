@@ -136,13 +136,21 @@ module lpps_top #(
       wire [NP*NP*`LPPS_XP_COUNT_W-1:0] unused_take;
       wire [                  3*NP-1:0] unused_ecc;
 
+      wire                              plane_rst_n;
+
+      lpps_reset_reg u_plane_reset (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .unit_rst_n(plane_rst_n)
+      );
+
       lpps_plane #(
           .NUM_PORTS  (NP),
           .PLANE_INDEX(k),
           .XP_CELLS   (`LPPS_XP_CELLS_SINGLE)
       ) u_plane (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (plane_rst_n),
           .s_flush     (1'b0),
           .s_valid     (pin_valid[k*NP+:NP]),
           .s_sop       (pin_sop[k*NP+:NP]),

@@ -19,17 +19,26 @@ set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_ports}]
 
 # Core ports
 # Every core port is registered on the far side, so a third of the cycle is
-# left outside the core. Reset is synchronous but not yet buffered, so it is
-# timed from a register outside the core with the same budget as the data
-# inputs. The same names mark the core ports of a unit built alone. The
+# left outside the core. Reset is synchronous and timed from a register
+# outside the core with the same budget as the data inputs. The same names
+# mark the core ports of a unit built alone, so a unit keeps that budget on
+# its rst_n although its reset register inside the core leaves it more. The
 # lanes of a die top go to the PHY, which registers them, so they are core
 # ports of the die.
+#
+# Inside the core rst_n reaches only the reset register of each unit, the
+# APB handshake registers (as s_apb_presetn) and the gates that hold
+# s_axis_tready, s_pause, m_axis_tvalid, irq and m_tx_valid low while it is
+# low. Those gates make a path from rst_n to an output, which is timed with
+# both port budgets and has 1667 - 50 - 500 - 500 = 617 ps for the buffer
+# tree of rst_n and one gate. It takes no exception, because the outputs
+# must fall in the same cycle as rst_n.
 set io_max 500
 set io_min 50
 set core_inputs {
   rst_n s_axis_tvalid s_axis_tdata s_axis_tkeep s_axis_tlast s_axis_tuser
   m_axis_tready m_xoff s_xoff
-  s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr s_apb_pwdata s_apb_pstrb s_apb_pprot
+  s_apb_presetn s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr s_apb_pwdata s_apb_pstrb s_apb_pprot
   s_rx_phy_up s_rx_valid s_rx_data s_rx_side s_tx_phy_up
 }
 set core_outputs {

@@ -9,6 +9,7 @@ module lpps_csr_chk #(
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
+    input logic                                  s_apb_presetn,
     input logic                                  s_apb_psel,
     input logic                                  s_apb_penable,
     input logic                                  s_apb_pwrite,
@@ -223,26 +224,30 @@ module lpps_csr_chk #(
   else $error("lpps_csr: flow fetch busy for more than 8 cycles");
 
   // APB response: ready from the second cycle after reset
+  // These follow the APB reset, which leads the unit reset by a cycle in the
+  // core.
+  logic presetn_before;
   logic rst_n_before;
 
+  always_ff @(posedge clk) presetn_before <= s_apb_presetn;
   always_ff @(posedge clk) rst_n_before <= rst_n;
 
   a_pready_reset :
-  assert property (@(posedge clk) !rst_n |-> s_apb_pready === 1'b0)
+  assert property (@(posedge clk) !s_apb_presetn |-> s_apb_pready === 1'b0)
   else $error("lpps_csr: pready high in reset");
 
   a_pready_after_reset :
-  assert property (@(posedge clk) rst_n && !rst_n_before |-> s_apb_pready === 1'b0)
+  assert property (@(posedge clk) s_apb_presetn && !presetn_before |-> s_apb_pready === 1'b0)
   else $error("lpps_csr: pready high in the first cycle after reset");
 
   a_pready :
-  assert property (@(posedge clk) rst_n && rst_n_before |-> s_apb_pready === 1'b1)
+  assert property (@(posedge clk) s_apb_presetn && presetn_before |-> s_apb_pready === 1'b1)
   else $error("lpps_csr: pready low out of reset");
 
   // The first reset cycle is left out: the response there is still that of
   // before the reset, and pready masks it
   a_reset_response :
-  assert property (@(posedge clk) !s_apb_pready && !(!rst_n && rst_n_before) |->
+  assert property (@(posedge clk) !s_apb_pready && !(!s_apb_presetn && presetn_before) |->
       s_apb_prdata == '0 && !s_apb_pslverr)
   else $error("lpps_csr: response without pready");
 
@@ -413,6 +418,7 @@ bind lpps_csr lpps_csr_chk #(
 ) u_csr_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .s_apb_presetn(s_apb_presetn),
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite(s_apb_pwrite),

@@ -52,3 +52,13 @@ bind lpps_rr_arb lpps_rr_arb_chk #(
     .grant_index(grant_index),
     .grant_valid(grant_valid)
 );
+
+// Every reset register starts asserted. The testbenches hold rst_n low from
+// time 0, so this stands for a reset cycle before the first clock edge.
+// Without it a random start state lets some units run once on that edge
+// before they are reset, and their checkers judge that garbage.
+module lpps_reset_reg_start;
+  initial lpps_reset_reg.rst_n_reg = 1'b0;
+endmodule
+
+bind lpps_reset_reg lpps_reset_reg_start u_start ();

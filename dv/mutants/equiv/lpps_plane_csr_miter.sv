@@ -46,6 +46,7 @@ module lpps_plane_csr_miter (
   ) u_design (
       .clk                (clk),
       .rst_n              (rst_n),
+      .s_apb_presetn      (rst_n),
       .s_apb_psel         (psel),
       .s_apb_penable      (penable),
       .s_apb_pwrite       (pwrite),
@@ -79,6 +80,7 @@ module lpps_plane_csr_miter (
   ) u_mutant (
       .clk                (clk),
       .rst_n              (rst_n),
+      .s_apb_presetn      (rst_n),
       .s_apb_psel         (psel),
       .s_apb_penable      (penable),
       .s_apb_pwrite       (pwrite),

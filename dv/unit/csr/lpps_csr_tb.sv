@@ -116,6 +116,7 @@ module lpps_csr_tb;
   ) dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .s_apb_presetn          (rst_n),
       .s_apb_psel             (s_apb_psel),
       .s_apb_penable          (s_apb_penable),
       .s_apb_pwrite           (s_apb_pwrite),

@@ -55,6 +55,7 @@ module lpps_plane_csr_tb;
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
+      .s_apb_presetn      (rst_n),
       .s_apb_psel         (psel),
       .s_apb_penable      (penable),
       .s_apb_pwrite       (pwrite),
