@@ -677,7 +677,7 @@ APB holds the address, direction and write data from the setup phase to the end 
 
 The pool check needs the sum of the other classes' minimums, and an adder behind the address and data inputs would not fit in the setup cycle. The block therefore keeps, for every class, the highest minimum it may take: the smaller of its cap and ``EBUF_CELLS`` less the other three minimums, computed from the registers alone. A write of ``POOL_MIN[c]`` then only compares the new value with the limit of class ``c`` and with ``LMAX``. For example, with the full build's reset values and ``POOL_CAP[1]`` raised to 2,048, class 1 may take up to 2,048 - 3 x 144 = 1,616.
 
-``s_apb_pready`` comes from a register that is low in reset and in the first cycle after it. The decode registers load again in every cycle an access phase waits, so an access that meets a reset is decoded and checked in the first cycle after the reset against the reset register file, and completes in the second. In the first cycle of a reset that register still holds its old value, so ``s_apb_pready`` and ``irq`` are masked with ``rst_n``. These are the only paths from an input to an output of the block.
+``s_apb_pready`` comes from a register that is low in reset and in the first cycle after it. The decode registers load again in every cycle an access phase waits, so an access that meets a reset is decoded and checked in the first cycle after the reset against the reset register file, and completes in the second. The ready, pending and decode registers take their reset from ``s_apb_presetn``, which the core ties to the pin ``rst_n``, while the rest of the block takes its own reset register like every other unit (see `Reset`_). The register file therefore still holds its reset values in the first cycle after reset and leaves reset in the second, so the access reads the reset values and a write takes effect. In the first cycle of a reset the ready register still holds its old value, so ``s_apb_pready`` is masked with ``s_apb_presetn`` and ``irq`` with the block's own reset. These are the only paths from an input to an output of the block.
 
 The memory error reports of all buffers are registered in ``lpps_csr_errlog`` before they are counted or logged, because they come from every corner of the die. To choose the error to log, each port first picks among its input buffer, its output buffer and its resequencer links in that order, and then the lowest port with an error wins.
 
@@ -685,6 +685,15 @@ Reset
 =====
 
 There is one clock and one synchronous active-low reset, and every unit resets all of its control state. RAM contents are not cleared. Every entry is written before it is used, and the valid state (free list counters, list heads, counts) lives in flops, so no RAM is walked after reset. The one word that is read without having been written is the cell link of a packet's last cell at the egress, which is read with the cell and is never used or checked. The free lists start as a never-used counter per bank plus a FIFO of returned cells, which lets ``m_buf_ready`` rise within the 16 cycles allowed for ``s_axis_tready``. The flow counters are flops and are cleared by reset. The port behaviour during and after reset is given in ``doc/interface.rst``.
+
+Every unit takes ``rst_n`` through a register of its own (``lpps_reset_reg``), which the module that instantiates the unit places beside it. The pin then drives one flop per unit instead of every flop of the core. All these registers sample the pin at the same edge, so every unit enters reset one cycle after ``rst_n`` falls and leaves it one cycle after ``rst_n`` rises, and the units keep their timing relative to each other (the slot phase copies still count in step, for example). A reset of two cycles on the pin is a reset of two cycles in every unit.
+
+The interface ties some ports to the pin itself, and there we make exceptions:
+
+* The outputs that must be low whenever ``rst_n`` is low are masked with ``rst_n`` at the top: ``s_axis_tready``, ``s_pause``, ``m_axis_tvalid`` and ``irq`` in ``lpps_port_side``, and ``valid`` of every transmit lane and the plane die's ``irq`` in the die tops. The units still run in the first cycle with ``rst_n`` low, which the mask covers. In the first cycle after reset the units are still in reset, which keeps these outputs low without a mask.
+* The APB handshake of ``lpps_csr`` and ``lpps_plane_csr`` takes ``s_apb_presetn``, tied to ``rst_n``, as described under the register block above, so ``s_apb_pready`` keeps its timing.
+
+A beat offered in the first cycle of reset is refused at the port. The ingress may still take it inside in that cycle, and it is cleared with everything else one cycle later. At power-up the reset registers hold any value until the first clock edge with ``rst_n`` low, so some units may run once from their power-up state before they are reset, which is harmless for the same reason.
 
 Die build and the link
 ======================

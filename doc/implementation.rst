@@ -84,6 +84,34 @@ Every run gives two slacks. The estimate is synthesis's own estimate of the layo
 
 One run is only a rough guide to a single path before buffering. Between two runs of the layout build, paths whose RTL did not change moved by up to 250 ps. The estimate moves far less.
 
+Reset distribution
+------------------
+
+Every unit instance takes ``rst_n`` through a register of its own (``rtl/lib/lpps_reset_reg.v``), placed in the module that instantiates the unit: ``lpps_port_side`` for the slices and the register block, ``lpps_top`` for the planes, ``lpps_port_die_plane`` for the lanes of the port die and ``lpps_plane_die`` for the plane die. The slot phase copies and the lane glue of both dies have registers of their own as well. The pin then drives 197 flops in the 16-port build (eight in each input slice, four in each output slice, one for the register block and one for each plane) instead of every register of the core, and each reset register has a whole cycle to reach its own unit. This is aimed at ``rst_n`` into the resequencers, which missed by 19 ps in the full build on ``4cc86c6`` and by 16 ps in the port die. The reset registers are marked to be kept, like the slot phase copies, so that synthesis does not merge them back into one register with the fan-out of the pin. No synthesis or layout run has been made with this change yet, so its effect on those paths is not measured.
+
+Because every unit now enters and leaves reset one cycle after the pin, the ports that the interface ties to the pin itself need exceptions:
+
+.. list-table:: Reset-timing exceptions
+   :header-rows: 1
+
+   * - Signal
+     - Where
+     - Reset taken from
+   * - ``s_axis_tready``, ``s_pause``, ``m_axis_tvalid``, ``irq``
+     - ``lpps_port_side``
+     - unit output ANDed with ``rst_n``
+   * - ``m_tx_valid``
+     - ``lpps_port_die``, ``lpps_plane_die``
+     - transmitter output ANDed with ``rst_n``
+   * - ``irq`` of the plane die
+     - ``lpps_plane_die``
+     - register block output ANDed with ``rst_n``
+   * - ready, pending and decode registers of the APB handshake
+     - ``lpps_csr``, ``lpps_plane_csr``
+     - ``s_apb_presetn``, tied to ``rst_n``
+
+The masks are needed in the first cycle with ``rst_n`` low, when the units still run. The handshake stays on the pin so that ``s_apb_pready`` is low from the first reset cycle and high from the second cycle after reset, while the register file behind it still holds its reset values in the first cycle after reset and leaves reset in the second. Each mask is a path from the ``rst_n`` input to an output. ``syn/lpps.sdc`` times it with both port budgets, which leaves 617 ps for the buffer tree of ``rst_n`` and one gate, and it has no exception, because these outputs must fall in the same cycle as the pin. Up to the clock tree step the reset input remains a false path (``flow/unplaced.tcl``), and that now covers the masks too.
+
 Layout build
 ------------
 

@@ -3,6 +3,27 @@ Unit interfaces
 
 This page fixes the signals between the units inside ``lpps_top`` and their timing. Port lists are in ``rtl/*.v`` and the field layouts in ``rtl/lpps_defs.vh``. All signals are synchronous to ``clk``. A strobe is high for one cycle per event.
 
+Reset
+-----
+
+Each unit takes ``rst_n`` from a reset register of its own, ``lpps_reset_reg``, which the module that instantiates the unit places beside it. A unit is thus in reset one cycle after the pin, and "after reset" on this page means after the unit's own reset. Every reset register samples the pin at the same edge, so all units leave reset in the same cycle. ``lpps_csr`` and ``lpps_plane_csr`` also take the pin itself on ``s_apb_presetn``, for their APB handshake alone.
+
+.. list-table:: ``lpps_reset_reg``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk``
+     - in
+     - core clock
+   * - ``rst_n``
+     - in
+     - the core's reset pin
+   * - ``unit_rst_n``
+     - out
+     - ``rst_n`` delayed by one register, to the unit's ``rst_n``
+
 Slot phase
 ----------
 

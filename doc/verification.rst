@@ -1707,7 +1707,7 @@ Every die test first waits until all four planes are in use on the port die, rea
 
 The PHY models stop hitting frames 300 cycles before these reads, and pause while the counters are cleared, so every hit frame has been counted by the time its count is compared.
 
-The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset and in the first cycle after it, high otherwise. A host can hold its next access until its die leaves reset, so that the setup phase falls in the first cycle after reset and the access must complete in the second.
+The plane dies' APB hosts check ``s_apb_pready`` in every cycle: low in reset and in the first cycle after it, high otherwise. The testbench also checks that every die keeps ``valid`` low on all its transmit lanes while its ``rst_n`` is low, and that a plane die keeps ``irq`` low then. A host can hold its next access until its die leaves reset, so that the setup phase falls in the first cycle after reset and the access must complete in the second.
 
 In a build without drain the testbench also checks the ingress hold from the first cycle after every reset of the port die. The effective enables rise two cycles after the last lane pair is up, so ``s_axis_tready`` of cycle ``c`` must be low on every input while any effective enable is low in cycle ``c + 2``. This replaces the rise of ``s_axis_tready`` within 16 cycles of reset, which does not hold in that build. With the check forced on by hand in the drain build (``die_dl5_held_plane``), it failed from cycle 9, where ``s_axis_tready`` was high with every enable still low.
 

@@ -241,6 +241,12 @@ lpps_port_die dut (
       forever #HALF_PERIOD plane_clk[p] = ~plane_clk[p];
     end
 
+    // A plane die in reset keeps its lanes quiet and irq low
+    always @(posedge plane_clk[p]) begin
+      if (plane_rst_n[p] === 1'b0 && (tx_valid !== '0 || plane_irq[p] !== 1'b0))
+        $error("plane die %0d: lane valid %b or irq %b in reset", p, tx_valid, plane_irq[p]);
+    end
+
     always @(posedge plane_clk[p]) begin
       plane_rst_n[p] <= !(plane_hold[p] || (plane_follow_port && rst_n !== 1'b1));
       plane_host[p].step(plane_rst_n[p], !(plane_hold[p] || (plane_follow_port && rst_n !== 1'b1)),
@@ -294,6 +300,12 @@ lpps_port_die dut (
   `define LPPS_DIE_TB_ENABLE dut.u_port_side.u_csr.cfg_plane_enable
 `endif
   `define LPPS_TB_CORE(name) `LPPS_DIE_TB_CORE.name
+
+  // The port die in reset keeps its lanes quiet
+  always @(posedge clk) begin
+    if (rst_n === 1'b0 && port_tx_valid !== '0)
+      $error("port die: lane valid %b in reset", port_tx_valid);
+  end
 
   // Sample at the edge, then drive the next cycle
   always @(posedge clk) begin

@@ -467,12 +467,14 @@ class lpps_env;
     while (board.errors.size() > 0) fail(board.errors.pop_front());
   endfunction
 
-  function void check_reset_outputs();
+  // PRDATA may still carry the response of the cycle before in the first reset
+  // cycle, so it is checked from the second
+  function void check_reset_outputs(bit check_response);
     if (s_tready !== '0) fail($sformatf("s_axis_tready %h during reset", s_tready));
     if (m_tvalid !== '0) fail($sformatf("m_axis_tvalid %h during reset", m_tvalid));
     if (s_pause !== '0) fail($sformatf("s_pause %h during reset", s_pause));
     if (irq !== 1'b0) fail("irq high during reset");
-    if (prdata !== '0) fail($sformatf("APB prdata %h during reset", prdata));
+    if (check_response && prdata !== '0) fail($sformatf("APB prdata %h during reset", prdata));
   endfunction
 
   // A change of the effective enable seen in this cycle holds for dispatches from the next
@@ -633,7 +635,7 @@ class lpps_env;
         restart();
       end
       reset_cycles++;
-      if (reset_cycles >= 2) check_reset_outputs();
+      check_reset_outputs(reset_cycles >= 2);
       rst_before = 0;
     end else if (started) begin
       if (!rst_before) begin
