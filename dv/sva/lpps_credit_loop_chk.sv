@@ -58,6 +58,13 @@ module lpps_credit_loop_chk #(
     return int'(hdr[`LPPS_HDR_DEST]);
   endfunction
 
+  // The units take their reset one register after rst_n, so the loop is
+  // followed from that copy. It starts low to stand for the reset before
+  // the first edge.
+  logic units_rst_n = 1'b0;
+
+  always @(posedge clk) units_rst_n <= rst_n;
+
   int                held         [POINTS];
   int                forward      [POINTS];
   int                age          [POINTS] [XP_CELLS];
@@ -66,7 +73,7 @@ module lpps_credit_loop_chk #(
   logic [POINTS-1:0] return_ok;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!units_rst_n) begin
       for (int point = 0; point < POINTS; point++) begin
         held[point]    <= XP_CELLS;
         forward[point] <= 0;
@@ -124,15 +131,15 @@ module lpps_credit_loop_chk #(
   end
 
   a_loop_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) &sum_ok)
+  assert property (@(posedge clk) disable iff (!units_rst_n) &sum_ok)
   else $error("lpps_top: crosspoint credits do not add up to %0d (%b)", XP_CELLS, ~sum_ok);
 
   a_loop_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) &occupancy_ok)
+  assert property (@(posedge clk) disable iff (!units_rst_n) &occupancy_ok)
   else $error("lpps_top: crosspoint holds more than %0d cells (%b)", XP_CELLS, ~occupancy_ok);
 
   a_loop_return :
-  assert property (@(posedge clk) disable iff (!rst_n) &return_ok)
+  assert property (@(posedge clk) disable iff (!units_rst_n) &return_ok)
   else $error("lpps_top: crosspoint credit back later than %0d cycles", RETURN_LIMIT);
 
   // A decision's cell reaches the plane two cycles after the decision leaves
@@ -143,7 +150,7 @@ module lpps_credit_loop_chk #(
       localparam int HDR_AT = (plane * NP + source) * `LPPS_HDR_W;
 
       a_forward_latency :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!units_rst_n)
           sched_valid[source*NK+plane] |-> ##2 pin_valid[plane*NP+source] &&
           pin_sop[plane*NP+source] &&
           pin_hdr[HDR_AT+:`LPPS_PORT_W] == $past(
