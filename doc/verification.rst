@@ -242,7 +242,7 @@ Every entry of ``dv/coverage/tests.list`` names a per-landing test of ``dv/tests
 * ``top_ecc_fatal``, ``top_starvation`` and ``top_admission`` expect the full build's sizes, so they fail in the layout build (no macro holds the ingress cell links, a class 2 packet is dropped, and the other outputs run below 99%). ``top_interrupts_layout`` raises FATAL from the ingress VOQ links instead.
 * ``top_random_init`` fails at once, because ``+verilator+rand+reset+2`` starts the checkers and the testbench at random values too, while the simulator starts only the core's registers at random.
 * ``top_drain_stability``, ``top_drain_uniform``, ``top_drain_bursty`` and the performance runs measure throughput over tens of thousands of cycles, which coverage does not need. The drain and return of a plane are reached by ``top_plane_drain`` and ``top_drain_mid_cell``.
-* ``top_reset_layout`` and ``top_max_mix_layout`` were in the list while it could hold test lines of its own. Both fail in the simulator (``dv/known_failures.list``), so they are regression-tier lines and have left the list. The list without them still hits every cover point (Results).
+* ``top_reset_layout`` and ``top_max_mix_layout`` were in the list while it could hold test lines of its own. Both failed in the simulator, so they are regression-tier lines and have left the list. ``top_max_mix_layout`` still fails (``dv/known_failures.list``), and ``top_reset_layout`` passes at some seeds only (Test tiers). The list without them still hits every cover point (Results).
 
 The register block testbench (``dv/unit/csr``) is not used either. It drives everything from tasks of its module, which Verilator inlines at every call, giving one 32 MB C++ function. Verilator refuses ``no_inline`` for tasks. The register block is measured through the top-level tests instead.
 
@@ -463,7 +463,7 @@ We ran every new line in the simulator before giving it its tier. The 22 that pa
 
 * ``top_max_mix_layout`` sends from input 4, which the layout build does not have.
 * ``top_isolation_layout``, ``top_plane_balance_layout``, ``top_perf_bursty_layout`` and ``top_pause_headroom_layout`` miss throughput figures that assume the full build's buffers. The layout build's limit for one class of ``LMAX`` copies is in ``doc/interface.rst``.
-* ``top_reset_layout`` fails with ``the packet offered in the first cycle after reset was not taken normally`` (seed 4), as it did when it was first tried. This has not been looked into, and it may be a fault of the layout build rather than of the test.
+* ``top_reset_layout`` failed with ``the packet offered in the first cycle after reset was not taken normally`` (seed 4), because the testbench's source offered that packet three cycles after the release. Since every unit takes its reset through a register of its own, the traffic before that reset runs one cycle later, and the test passes at seeds 1 to 5. The source's timing has not changed, so another seed can still meet it.
 * ``top_isolation_short`` is use case 3 with 8,000 cycles of pause.
 
 Where the layout build cannot run a full-size check, its per-landing keeper is a unit test or a part of the feature. ``top_plane_balance`` is kept by ``ecred_balance``, ``top_starvation`` by ``ecred_starve`` and ``top_max_mix`` by ``disp_directed``, each at unit level. The bursty mix of use case 1 runs only in ``top_perf_bursty``, while the per-landing tier runs the uniform part (``top_perf_uniform_layout``). The double-bit error in the input buffer's cell links runs only in ``top_ecc_fatal``, because those links are flops in the layout build, and the per-landing tier raises ``FATAL`` from the input buffer's VOQ links (``top_interrupts_layout``).
@@ -1468,7 +1468,7 @@ Before the list had tiers, these two moved from the full build to the layout bui
      - 10,062 cycles in 104.7 s, then 1,964 cycles in 11.8 s
      - ``top_mcast_rewrite`` and ``top_random_2``, whose multicast groups reach all 16 outputs
 
-At four ports the multicast test's group of four outputs (``0x3C``) becomes a group of two, and the group of every output has four members. ``top_reset`` fails in the layout build (``top_reset_layout``, under Test tiers), so it stays at full size, where it passes.
+At four ports the multicast test's group of four outputs (``0x3C``) becomes a group of two, and the group of every output has four members. ``top_reset`` stays at full size, because its layout version depends on the seed (``top_reset_layout``, under Test tiers).
 
 Shorter runs
 ~~~~~~~~~~~~

@@ -199,12 +199,12 @@ Each figure comes from the make target named with it. The stability test is the 
 | The die build's closure is not complete | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, and now the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). Three of the memory error tests fail and are listed below. Not done: the 200,000-cycle use case 1 runs of `make perf` were started on `b8e918c` and stopped after 1 hour 52 minutes without a result, after the disk of the machine had filled beside them; `lpps_plane_csr` was not laid out again after its counter and read select changes; the port die units and the port die as a whole were not laid out; the full build and both die tops do not meet 600 MHz by a sign-off run (rows above). |
 | Use case 1 at 95% across the dies is unstable by the rule | `die_perf_uniform` and `die_perf_bursty` deliver 1.0000 of offered load, and nothing is lost or reordered, but the mean VOQ occupancy grows in every window (uniform 30.40, 30.58, 31.28, 31.53 cells at seed 10). The idle-slot monitor (`+IDLE_REPORT`) finds no slot lost to the link under uniform traffic (0 of 334,395 at seed 10), the same die run at seed 31 is stable (31.11, 31.65, 31.70, 31.49), and the single die at seed 10 passes by 0.01 cells, so the verdict follows the seed and the 1,000-cycle means swing by about three cells. Under the bursty mix at 40,000 cycles the single die is unstable too (234.28 to 324.51 cells) and holds more cells than the die build, and 2.4% of the die build's slots wait for take counts crossing the link, a loop the link specification sets. No RTL change was made (`doc/verification.rst`, Use case 1 across the dies). |
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
-| `top_reset` stays at full size | Run on the 4-port layout build, its check that the packet offered in the first cycle after reset is taken normally fails because the testbench's source offers that packet three cycles after the release, not because of the design (the packet is admitted). The test was kept at full size, where it passes. |
+| `top_reset` stays at full size | Run on the 4-port layout build at seed 4, its check that the packet offered in the first cycle after reset is taken normally failed because the testbench's source offered that packet three cycles after the release, not because of the design (the packet is admitted). Since every unit takes its reset through a register, `top_reset_layout` passes at seeds 1 to 5, but the source's timing is unchanged and another seed can meet it. The test was kept at full size, where it passes. |
 | `egress_dwrr_32_layout` fails | In the 4-port layout of the 32-port build the DWRR shares of the egress test drift past 5% (class 0 0.1171 against 0.1000, class 3 0.3609 against 0.4000) with packets of up to 16 cells. With packets of up to 4 cells the same seed keeps every share within 0.0008, and `egress_dwrr_32` at full size passes. A 16-cell packet spends 128 cycles on its plane and each class has a 64-cell pool, so the classes are probably not all backlogged, as the test assumes. That has not been shown. |
 | The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, the nine top-level tests of the 32-port layout build and the smoke and short random tests at full size, which pass (`make test`). Not done: the full-size top-level tests of the regression tier were not run, because a cycle of the 32-port build costs about 0.35 s of CPU time and each 20,000-cycle test would take about two hours and 9 GB (`dv/top/README.rst`); `make perf-32` was not run for the same reason (about 19 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units and was not measured at full size. |
 | Verilator cannot lint a full-size 32-port build on this machine | `verilator --lint-only` of `rtl/lpps_32.f` was killed at 13.4 GB after 3 minutes and stopped at a 16 GB limit after 5 minutes on a later tree, so `make lint` reads the four full-size 32-port builds in slang alone (clean) and `make lint-32-full` holds the Verilator run, outside CI, with no clean result yet. |
 | The credit loop checker's wait bound at eight planes is its own derivation | `lpps_credit_loop_chk` bounds how long a crosspoint's credit may take to come back. At eight beats a credit can be used by the next decision, so the bound gets one more slot (60 cycles in the 32-port layout build, 28 cycles unchanged in the 16-port build). Every late credit seen in the 32-port layout tests came back at exactly 60 cycles. The specification states no such bound. |
-| Six 4-port or shorter variants of 16-port tests, `top_reset_layout` and three die-level memory error tests fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length; `top_reset_layout` sees the packet offered in the first cycle after reset not taken normally (the row on `top_reset` above); `die_replay_ecc_later` counts the replay on the lane of another plane than the testbench expects; `die_replay_ecc_header` and `die_replay_ecc_header_plane` count a stored header error 20 and 10 times for five reads, where the specification does not say how often, and after the lane down the plane die's alignment FIFO overflows and unknown values reach its crosspoints. All keep their full-size or regression versions. |
+| Six 4-port or shorter variants of 16-port tests and three die-level memory error tests fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length; `die_replay_ecc_later` counts the replay on the lane of another plane than the testbench expects; `die_replay_ecc_header` and `die_replay_ecc_header_plane` count a stored header error 20 and 10 times for five reads, where the specification does not say how often, and after the lane down the plane die's alignment FIFO overflows and unknown values reach its crosspoints. All keep their full-size or regression versions. |
 | Weaknesses found and left | The bursty mix of use case 1 runs only in the regression tier (`top_perf_bursty`); a double-bit error in the input buffer's cell links runs only in `top_ecc_fatal`, because the layout build keeps those links in flops; `top_plane_balance`, `top_starvation` and `top_max_mix` keep their features in the per-landing tier through unit tests only; the RAM checker's single-port assertion cannot fire on `lpps_ram_sp`, whose bind builds the read and write strobes from one enable; `ecred_rr` at 32 ports spreads grants per input by 11 to 15 on seeds 1 to 3 against its bound of 8, where the seed in the list passes; `ibuf_mcast` at full 32-port size reaches its watchdog with 2,046 of 3,000 packets, and passes with 1,000. |
 | Each unit's reset does not pass through a register of its own | Registering the reset per unit would put every unit a cycle behind the pin, so the outputs that must be low in reset and the APB ready would need gating unit by unit; it was not done. |
 
