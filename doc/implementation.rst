@@ -87,7 +87,28 @@ One run is only a rough guide to a single path before buffering. Between two run
 Reset distribution
 ------------------
 
-Every unit instance takes ``rst_n`` through a register of its own (``rtl/lib/lpps_reset_reg.v``), placed in the module that instantiates the unit: ``lpps_port_side`` for the slices and the register block, ``lpps_top`` for the planes, ``lpps_port_die_plane`` for the lanes of the port die and ``lpps_plane_die`` for the plane die. The slot phase copies and the lane glue of both dies have registers of their own as well. The pin then drives 197 flops in the 16-port build (eight in each input slice, four in each output slice, one for the register block and one for each plane) instead of every register of the core, and each reset register has a whole cycle to reach its own unit. This is aimed at ``rst_n`` into the resequencers, which missed by 19 ps in the full build on ``4cc86c6`` and by 16 ps in the port die. The reset registers are marked to be kept, like the slot phase copies, so that synthesis does not merge them back into one register with the fan-out of the pin. No synthesis or layout run has been made with this change yet, so its effect on those paths is not measured.
+Every unit instance takes ``rst_n`` through a register of its own (``rtl/lib/lpps_reset_reg.v``), placed in the module that instantiates the unit: ``lpps_port_side`` for the slices and the register block, ``lpps_top`` for the planes, ``lpps_port_die_plane`` for the lanes of the port die and ``lpps_plane_die`` for the plane die. The slot phase copies and the lane glue of both dies have registers of their own as well. The pin then drives 197 flops in the 16-port build (eight in each input slice, four in each output slice, one for the register block and one for each plane) instead of every register of the core, and each reset register has a whole cycle to reach its own unit. This is aimed at ``rst_n`` into the resequencers, which missed by 19 ps in the full build on ``4cc86c6`` and by 16 ps in the port die. The reset registers are marked to be kept, like the slot phase copies, so that synthesis does not merge them back into one register with the fan-out of the pin.
+
+``make synth-layout`` on ``5d81e8f`` gives the reset paths of the 4-port layout build below, before buffering with an ideal clock. The run took 245 s of CPU time, 4 min 23 s of wall time and 2.72 GB, and it gave 1,029,303 cells, 249,086 registers and 208,048 um2, with the clock met by 69 ps in the estimate. All 53 reset registers of that build are kept as separate flops. Its worst path before buffering is not a reset path (-328 ps in the input buffer's VOQ credits). The full build and layout have not been run with this change, so the 19 ps miss of the full build is not yet shown closed.
+
+.. list-table:: Reset paths of ``make synth-layout`` on ``5d81e8f``
+   :header-rows: 1
+
+   * - From
+     - To
+     - Worst slack (ps)
+   * - ``rst_n``
+     - reset registers
+     - 1,013.5
+   * - ``rst_n``
+     - APB handshake registers
+     - 395.0
+   * - ``rst_n``
+     - masked outputs (``s_axis_tready[0]``)
+     - 489.6
+   * - a reset register
+     - its unit (input scheduler of input 3, plane 3)
+     - 268.2
 
 Because every unit now enters and leaves reset one cycle after the pin, the ports that the interface ties to the pin itself need exceptions:
 
