@@ -1259,6 +1259,30 @@ The tier of each test:
      - 
      - register block of the port die: link registers, effective enable, fatal
      - 
+   * - ``top_reset_pins_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 8 resets, load 0.6
+     - every output pin of the Reset section from the first cycle with ``rst_n`` low, under traffic and register accesses, in resets of 2 to 20 cycles
+     - 
+   * - ``top_reset_pins_32_layout``
+     - landing
+     - ``lpps_32_layout.f``
+     - 8 resets, load 0.6
+     - every output pin of the Reset section from the first cycle with ``rst_n`` low, under traffic and register accesses, in resets of 2 to 20 cycles
+     - 
+   * - ``top_reset_apb_first_layout``
+     - landing
+     - ``lpps_layout.f``
+     - 75 resets, load 0.5
+     - APB reads and writes of every register set up from two cycles before a reset to the first cycle after it, against the table's reset values
+     - 
+   * - ``top_reset_apb_first_32_layout``
+     - landing
+     - ``lpps_32_layout.f``
+     - 75 resets, load 0.5
+     - APB reads and writes of every register set up from two cycles before a reset to the first cycle after it, against the table's reset values
+     - 
 
 CI cost
 ~~~~~~~

@@ -376,6 +376,11 @@ class lpps_env;
     entry.addr = request.addr;
     entry.value = value;
     entry.from = request.t_done + 1;
+
+    // The ingress takes class settings for the first beats of the second cycle after the
+    // write, and the pause levels follow in step.
+    if (request.addr >= ADDR_CLASS_CFG && request.addr < ADDR_CLASS_CFG + 16)
+      entry.from = request.t_done + 2;
     pending.push_back(entry);
     if (request.addr == ADDR_PLANE_EN && !DIE_BUILD)
       settings.set_planes(request.t_done + 2, value & PLANES_ALL);

@@ -1220,6 +1220,494 @@ task automatic test_reset_apb();
   wait_cycles(1500);
 endtask
 
+// Pins over a reset, cycle by cycle from the pin
+
+// The watch runs beside a test and judges every reset it sees against the Reset section of
+// the specification. It counts what each pin carried in the last cycle before a reset, so a
+// test can show that every check met a level it had to pull down. With pin_watch_apb set it
+// judges s_apb_pready alone.
+bit pin_watch;
+bit pin_watch_apb;
+int pin_reset_length;
+int pin_resets;
+int pin_high_before[string];
+longint pin_release = -1;
+logic [NUM_PORTS-1:0] pin_tready_risen;
+
+bit pin_low_before;
+int pin_low_cycles;
+logic [NUM_PORTS-1:0] pin_tready_last;
+logic [NUM_PORTS-1:0] pin_tvalid_last;
+logic [NUM_PORTS*NUM_CLASSES-1:0] pin_pause_last;
+logic pin_irq_last;
+apb_phase_e pin_phase_now;
+apb_phase_e pin_phase_next;
+
+function automatic void pin_count(string name, bit high);
+  if (!pin_high_before.exists(name)) pin_high_before[name] = 0;
+  if (high) pin_high_before[name]++;
+endfunction
+
+always @(ticked) begin
+  if (pin_watch) begin
+    pin_phase_now  = pin_phase_next;
+    pin_phase_next = env.apb_phase;
+
+    if (!env.rst_now) begin
+      if (!pin_low_before) begin
+        pin_resets++;
+        pin_low_cycles = 0;
+        pin_release = -1;
+        pin_count("s_axis_tready high in the cycle before", pin_tready_last != '0);
+        pin_count("m_axis_tvalid high in the cycle before", pin_tvalid_last != '0);
+        pin_count("irq high in the cycle before", pin_irq_last);
+        pin_count("s_pause high in the cycle before", pin_pause_last != '0);
+        pin_count("an APB access phase in the first cycle", pin_phase_now == APB_ACCESS);
+      end
+      pin_low_cycles++;
+
+      if (!pin_watch_apb) begin
+        if (env.s_tready !== '0)
+          env.fail($sformatf("s_axis_tready %b in cycle %0d of reset", env.s_tready, pin_low_cycles
+                   ));
+        if (env.m_tvalid !== '0)
+          env.fail($sformatf("m_axis_tvalid %b in cycle %0d of reset", env.m_tvalid, pin_low_cycles
+                   ));
+        if (env.irq !== 1'b0)
+          env.fail($sformatf("irq %b in cycle %0d of reset", env.irq, pin_low_cycles));
+        if (env.s_pause !== '0)
+          env.fail($sformatf("s_pause %h in cycle %0d of reset", env.s_pause, pin_low_cycles));
+      end
+      if (env.pready !== 1'b0)
+        env.fail($sformatf("s_apb_pready %b in cycle %0d of reset", env.pready, pin_low_cycles));
+    end else begin
+      if (pin_low_before) begin
+        pin_release = env.cycle;
+        pin_tready_risen = '0;
+        if (pin_reset_length > 0 && pin_low_cycles != pin_reset_length)
+          env.fail($sformatf(
+                   "rst_n was low for %0d cycles, the test asked for %0d",
+                   pin_low_cycles,
+                   pin_reset_length
+                   ));
+      end
+
+      // First cycle after reset
+      if (env.cycle == pin_release) begin
+        if (!pin_watch_apb && env.m_tvalid !== '0)
+          env.fail($sformatf("m_axis_tvalid %b in the first cycle after reset", env.m_tvalid));
+        if (!pin_watch_apb && env.irq !== 1'b0)
+          env.fail($sformatf("irq %b in the first cycle after reset", env.irq));
+        if (env.pready !== 1'b0)
+          env.fail($sformatf("s_apb_pready %b in the first cycle after reset", env.pready));
+      end else if (pin_release >= 0 && env.pready !== 1'b1) begin
+        env.fail($sformatf(
+                 "s_apb_pready %b in cycle %0d after reset", env.pready, env.cycle - pin_release + 1
+                 ));
+      end
+
+      // Ingress ready within 16 cycles of the first cycle with rst_n high
+      if (!pin_watch_apb && pin_release >= 0 && env.cycle <= pin_release + 16) begin
+        for (int i = 0; i < NUM_PORTS; i++)
+        if (env.s_tready[i] === 1'b1) pin_tready_risen[i] = 1'b1;
+        if (env.cycle == pin_release + 16 && pin_tready_risen != '1)
+          env.fail($sformatf(
+                   "s_axis_tready %b has not been high in the 17 cycles from the release",
+                   pin_tready_risen
+                   ));
+      end
+    end
+
+    pin_low_before  = !env.rst_now;
+    pin_tready_last = env.s_tready;
+    pin_tvalid_last = env.m_tvalid;
+    pin_pause_last  = env.s_pause;
+    pin_irq_last    = env.irq === 1'b1;
+  end
+end
+
+function automatic void pin_watch_start();
+  pin_watch  = 1;
+  pin_resets = 0;
+  pin_high_before.delete();
+  pin_low_before = !env.rst_now;
+  pin_phase_next = env.apb_phase;
+endfunction
+
+// Resets under traffic and register accesses, with the watch above on every one
+
+// Register accesses for the whole test, each read checked against the register mirror
+bit chatter_on;
+int chatter_reads;
+int chatter_writes;
+
+task automatic apb_chatter();
+  int readable[$];
+  readable.push_back(ADDR_ID);
+  readable.push_back(ADDR_PLANE_EN);
+  readable.push_back(ADDR_INT_ENABLE);
+  for (int c = 0; c < NUM_CLASSES; c++) begin
+    readable.push_back(ADDR_CLASS_CFG + 4 * c);
+    readable.push_back(ADDR_ISCH_WEIGHT + 4 * c);
+    readable.push_back(ADDR_RESEQ_WEIGHT + 4 * c);
+    readable.push_back(ADDR_POOL_MIN + 4 * c);
+    readable.push_back(ADDR_POOL_CAP + 4 * c);
+  end
+  if (HAS_FLOWSTATS) readable.push_back(ADDR_FLOW_SEL);
+  if (HAS_MCAST) for (int g = 0; g < 4; g++) readable.push_back(ADDR_MCAST_GROUP + 4 * g);
+
+  while (chatter_on) begin
+    lpps_apb_request request;
+    int addr;
+    if (chance(0.3)) begin
+      addr = (chance(0.5) ? ADDR_ISCH_WEIGHT : ADDR_RESEQ_WEIGHT) +
+          4 * $urandom_range(NUM_CLASSES - 1);
+      request = env.apb_start(1, addr, $urandom_range(2 * LMAX, 1));
+      while (!request.done) @(ticked);
+      chatter_writes++;
+    end else begin
+      logic [31:0] expected;
+      addr = readable[$urandom_range(readable.size()-1)];
+      request = env.apb_start(0, addr);
+      while (!request.done) @(ticked);
+      expected = (addr == ADDR_ID) ? 32'h4C50_5053 : env.mirror[addr];
+      if (request.rdata !== expected)
+        env.fail($sformatf(
+                 "read of %03h done in cycle %0d gave %h, expected %h",
+                 addr,
+                 request.t_done,
+                 request.rdata,
+                 expected
+                 ));
+      chatter_reads++;
+    end
+    wait_cycles($urandom_range(3));
+  end
+endtask
+
+// Class 1 lossless at alpha 1/16 pauses whenever it holds a cell, so s_pause is often high
+// when a reset comes. The reset clears the class, so it is set again after each one.
+task automatic test_reset_pins();
+  int lengths[$];
+  int resets;
+  if (!$value$plusargs("RESETS=%d", resets)) resets = 8;
+  lengths.push_back(2);
+  for (int k = 1; k < resets; k++) lengths.push_back($urandom_range(20, 2));
+
+  set_class(1, 1, 0);
+  random_setup(run_load, 1);
+  foreach (env.source[i]) env.source[i].malformed_prob = 0.05;
+  pin_watch_start();
+  chatter_on = 1;
+  fork
+    apb_chatter();
+  join_none
+
+  foreach (lengths[k]) begin
+    wait_cycles($urandom_range(1200, 400));
+
+    // Every other reset starts on the access phase of a register access
+    if (k % 2 == 1) while (env.apb_phase != APB_SETUP) @(ticked);
+    pin_reset_length = lengths[k];
+    env.request_reset(lengths[k]);
+    while (env.rst_now) @(ticked);
+    while (!env.rst_now) @(ticked);
+    set_class(1, 1, 0);
+    $display("figure: reset %0d of %0d cycles released in cycle %0d", k, lengths[k], env.t_release);
+  end
+  wait_cycles(1500);
+
+  chatter_on = 0;
+  wait_cycles(10);
+  pin_watch = 0;
+  foreach (pin_high_before[name]) begin
+    $display("figure: %0d of the %0d resets had %s", pin_high_before[name], pin_resets, name);
+    if (pin_high_before[name] == 0)
+      env.fail($sformatf("no reset had %s, so that check met nothing to pull down", name));
+  end
+  $display("figure: %0d register reads and %0d writes around the resets", chatter_reads,
+           chatter_writes);
+  if (pin_resets != lengths.size())
+    env.fail($sformatf("%0d resets seen, %0d made", pin_resets, lengths.size()));
+endtask
+
+// APB accesses placed on every cycle of a reset
+
+// Reset values as tabled in the interface specification
+function automatic logic [31:0] spec_reset_value(int addr);
+  int headroom;
+  headroom = (NUM_PORTS == 4) ? 96 : 288;
+  if (addr == ADDR_ID) return 32'h4C50_5053;
+  if (addr == ADDR_BUILD)
+    return {
+      8'd1,
+      4'd0,
+      1'(DIE_BUILD),
+      1'(HAS_FLOWSTATS),
+      1'(HAS_DRAIN),
+      1'(HAS_MCAST),
+      4'(NUM_CLASSES),
+      4'(NUM_PLANES),
+      8'(NUM_PORTS)
+    };
+  if (addr == ADDR_LIMITS) return {8'(LMAX), 12'(EBUF_CELLS / 8), 12'(IBUF_CELLS / 8)};
+  if (addr == ADDR_PLANE_EN) return PLANES_ALL;
+  if (addr == ADDR_PLANE_STATUS) return PLANES_ALL << NUM_PLANES;
+  if (addr >= ADDR_CLASS_CFG && addr < ADDR_CLASS_CFG + 16)
+    return {4'h0, 12'(headroom), 12'h0, 3'd4, 1'b0};
+  if (addr >= ADDR_ISCH_WEIGHT && addr < ADDR_RESEQ_WEIGHT + 16) return LMAX;
+  if (env.is_pool_min(addr)) return LMAX;
+  if (env.is_pool_cap(addr)) return EBUF_CELLS - 3 * LMAX;
+  if (addr == ADDR_INT_ENABLE) return 32'h3B;
+  return 0;
+endfunction
+
+// A value that the register takes and that differs from its reset value
+function automatic logic [31:0] spec_other_value(int addr);
+  int c;
+  c = (addr >> 2) & 3;
+  if (addr == ADDR_PLANE_EN) return PLANES_ALL & ~2;
+  if (addr >= ADDR_CLASS_CFG && addr < ADDR_CLASS_CFG + 16)
+    return {4'h0, 12'(LMAX + c), 12'h0, 3'd2, 1'b1};
+  if (addr >= ADDR_ISCH_WEIGHT && addr < ADDR_ISCH_WEIGHT + 16) return 5 + c;
+  if (addr >= ADDR_RESEQ_WEIGHT && addr < ADDR_RESEQ_WEIGHT + 16) return 9 + c;
+  if (env.is_pool_min(addr)) return LMAX + 1 + c;
+  if (env.is_pool_cap(addr)) return EBUF_CELLS - 3 * LMAX - 1 - c;
+  if (addr == ADDR_INT_ENABLE) return 32'h05;
+  if (addr == ADDR_FLOW_SEL) return env.flow_select(1 % NUM_PORTS, 2 % NUM_PORTS, 3);
+  return 32'(PORT_MASK >> (((addr - ADDR_MCAST_GROUP) / 4) % NUM_PORTS));
+endfunction
+
+// Placement of the setup phase, as cycles from the first cycle of reset
+typedef enum {
+  SETUP_TWO_BEFORE,
+  SETUP_ONE_BEFORE,
+  SETUP_FIRST_LOW,
+  SETUP_MIDDLE_LOW,
+  SETUP_LAST_LOW,
+  SETUP_FIRST_HIGH
+} setup_place_e;
+
+function automatic int setup_offset(setup_place_e place, int length);
+  case (place)
+    SETUP_TWO_BEFORE: return -2;
+    SETUP_ONE_BEFORE: return -1;
+    SETUP_FIRST_LOW:  return 0;
+    SETUP_MIDDLE_LOW: return (length > 2) ? $urandom_range(length - 2, 1) : 1;
+    SETUP_LAST_LOW:   return length - 1;
+    default:          return length;
+  endcase
+endfunction
+
+// Makes the register read something other than its reset value before the reset
+task automatic dirty_register(int addr);
+  if (env.field_mask(addr) >= 0 && !env.is_counter(addr) && addr != ADDR_INT_STATUS) begin
+    apb_write(addr, spec_other_value(addr));
+  end else if (addr == ADDR_PLANE_STATUS) begin
+    apb_write(ADDR_PLANE_EN, PLANES_ALL & ~2);
+    wait_cycles(8);
+  end else if (addr >= ADDR_FLOW_STATUS && addr <= ADDR_FLOW_BYTES_HI) begin
+    int src, dest, cls;
+    src  = 0;
+    dest = 0;
+    cls  = 0;
+    foreach (env.board.flow_packets[i, j, k])
+    if (env.board.flow_packets[i][j][k] > env.board.flow_packets[src][dest][cls]) begin
+      src  = i;
+      dest = j;
+      cls  = k;
+    end
+    apb_write(ADDR_FLOW_SEL, env.flow_select(src, dest, cls));
+    if (addr != ADDR_FLOW_STATUS) wait_cycles(10);
+  end else if (addr == ADDR_INT_STATUS ||
+               (addr >= ADDR_MALFORMED_COUNT && addr < ADDR_MALFORMED_COUNT + 4 * NUM_PORTS)) begin
+    lpps_packet packet;
+    int src;
+    src = (addr >= ADDR_MALFORMED_COUNT) ? (addr - ADDR_MALFORMED_COUNT) / 4 : 0;
+    packet = send(src, 0, 0, 0);
+    packet.beats = 1;
+    while (!packet.malformed && env.cycle - packet.t_arrival < 3000) @(ticked);
+    wait_cycles(10);
+  end else if (addr >= ADDR_LENERR_COUNT && addr < ADDR_LENERR_COUNT + 4 * NUM_PORTS) begin
+    lpps_packet packet;
+    packet = send((addr - ADDR_LENERR_COUNT) / 4, 1 % NUM_PORTS, 0, 4);
+    packet.beats = 2;
+    while (!packet.admitted && env.cycle - packet.t_arrival < 3000) @(ticked);
+    wait_cycles(10);
+  end
+endtask
+
+int access_over_reset_count[2][6];
+int access_dirty_reads;
+
+// One access with its setup phase placed against a reset of the given length
+task automatic access_over_reset(bit write, int addr, int length, setup_place_e place);
+  lpps_apb_request request;
+  logic [31:0] held, expected, data;
+  longint setup_at, first_low;
+  int offset;
+  string what;
+
+  if (!write) begin
+    dirty_register(addr);
+    apb_read(addr, held);
+    if (held !== spec_reset_value(addr)) access_dirty_reads++;
+  end
+  offset = setup_offset(place, length);
+  what = $sformatf(
+      "%s of %03h set up %0d cycles from the first of a %0d-cycle reset",
+      write ? "write" : "read",
+      addr,
+      offset,
+      length
+  );
+
+  // A request handed to the host after the edge of cycle t has its setup phase in t + 2,
+  // and a reset asked for then has its first low cycle in t + 2 as well.
+  first_low = env.cycle + 4;
+  setup_at = first_low + offset;
+  pin_reset_length = length;
+  forever begin
+    if (env.cycle == first_low - 2) env.request_reset(length);
+    if (env.cycle == setup_at - 2) begin
+      if (write) request = env.apb_start(1, addr, spec_other_value(addr));
+      else request = env.apb_start(0, addr);
+    end
+    if (env.cycle >= first_low - 2 && env.cycle >= setup_at - 2) break;
+    @(ticked);
+  end
+  while (!request.done) @(ticked);
+  while (env.rst_before == 0 || env.t_release < first_low) @(ticked);
+  access_over_reset_count[write][place]++;
+
+  // Timing of the completion
+  if (place == SETUP_TWO_BEFORE) begin
+    if (request.t_done != first_low - 1 || request.wait_states != 0)
+      env.fail($sformatf(
+               "%s: done in cycle %0d with %0d wait states, expected cycle %0d with none",
+               what,
+               request.t_done,
+               request.wait_states,
+               first_low - 1
+               ));
+  end else if (request.t_done != env.t_release + 1) begin
+    env.fail($sformatf(
+             "%s: done in cycle %0d, expected %0d, the second cycle with rst_n high",
+             what,
+             request.t_done,
+             env.t_release + 1
+             ));
+  end
+  if (place == SETUP_FIRST_HIGH && request.wait_states != 0)
+    env.fail($sformatf("%s: %0d wait states", what, request.wait_states));
+  if (env.t_release != first_low + length)
+    env.fail(
+        $sformatf(
+        "%s: reset released in cycle %0d, expected %0d", what, env.t_release, first_low + length));
+  if (request.slverr !== 1'b0) env.fail($sformatf("%s: pslverr %b", what, request.slverr));
+
+  // Value read, or the write read back
+  if (!write) begin
+    expected = spec_reset_value(addr);
+    if (place == SETUP_TWO_BEFORE) begin
+      if (env.field_mask(
+              addr
+          ) >= 0 && !env.is_counter(
+              addr
+          ) && addr != ADDR_INT_STATUS && request.rdata !== held)
+        env.fail($sformatf(
+                 "%s: read %h, expected %h from before the reset", what, request.rdata, held));
+    end else if (request.rdata !== expected) begin
+      env.fail($sformatf("%s: read %h, expected the reset value %h", what, request.rdata, expected
+               ));
+    end
+  end else begin
+    expected = (place == SETUP_TWO_BEFORE) ? spec_reset_value(addr) : spec_other_value(addr);
+    apb_read(addr, data);
+    if (data !== expected)
+      env.fail($sformatf("%s: read back %h, expected %h", what, data, expected));
+  end
+endtask
+
+task automatic test_reset_apb_first();
+  int readable[$];
+  int writable[$];
+  int place[2];
+  int accesses;
+
+  readable = '{
+      ADDR_ID,
+      ADDR_BUILD,
+      ADDR_LIMITS,
+      ADDR_PLANE_STATUS,
+      ADDR_INT_STATUS,
+      ADDR_ECC_CORR,
+      ADDR_ECC_UNCORR,
+      ADDR_ERRLOG0,
+      ADDR_ERRLOG1
+  };
+  writable = '{ADDR_PLANE_EN, ADDR_INT_ENABLE};
+  for (int c = 0; c < NUM_CLASSES; c++) begin
+    writable.push_back(ADDR_CLASS_CFG + 4 * c);
+    writable.push_back(ADDR_ISCH_WEIGHT + 4 * c);
+    writable.push_back(ADDR_RESEQ_WEIGHT + 4 * c);
+    writable.push_back(ADDR_POOL_MIN + 4 * c);
+    writable.push_back(ADDR_POOL_CAP + 4 * c);
+  end
+  for (int i = 0; i < NUM_PORTS; i++) begin
+    readable.push_back(ADDR_MALFORMED_COUNT + 4 * i);
+    readable.push_back(ADDR_LENERR_COUNT + 4 * i);
+  end
+  readable.push_back(ADDR_DROP_COUNT);
+  readable.push_back(ADDR_DROP_COUNT + 16 * NUM_PORTS - 4);
+  if (HAS_FLOWSTATS) begin
+    writable.push_back(ADDR_FLOW_SEL);
+    for (int addr = ADDR_FLOW_STATUS; addr <= ADDR_FLOW_BYTES_HI; addr += 4)
+    readable.push_back(addr);
+  end
+  if (HAS_MCAST) begin
+    writable.push_back(ADDR_MCAST_GROUP);
+    writable.push_back(ADDR_MCAST_GROUP + 4);
+    writable.push_back(ADDR_MCAST_GROUP + 4 * (NUM_GROUPS - 1));
+  end
+  foreach (writable[k]) readable.push_back(writable[k]);
+
+  random_setup(run_load, 0);
+  pin_watch_apb = 1;
+  pin_watch_start();
+  place = '{0, 0};
+  foreach (readable[k]) begin
+    wait_cycles($urandom_range(150, 30));
+    access_over_reset(0, readable[k], (accesses == 0) ? 2 : $urandom_range(20, 2),
+                      setup_place_e'(place[0] % 6));
+    place[0]++;
+    accesses++;
+  end
+  foreach (writable[k]) begin
+    wait_cycles($urandom_range(150, 30));
+    access_over_reset(1, writable[k], $urandom_range(20, 2), setup_place_e'(place[1] % 6));
+    place[1]++;
+    accesses++;
+  end
+  wait_cycles(500);
+  pin_watch = 0;
+
+  for (int write = 0; write < 2; write++)
+    for (int p = 0; p < 6; p++) begin
+      setup_place_e name;
+      name = setup_place_e'(p);
+      $display("figure: %0s set up at %s: %0d accesses", write ? "writes" : "reads", name.name(),
+               access_over_reset_count[write][p]);
+      if (access_over_reset_count[write][p] == 0)
+        env.fail($sformatf("no %0s set up at %s", write ? "write" : "read", name.name()));
+    end
+  $display("figure: %0d of %0d reads met a register that held another value before the reset",
+           access_dirty_reads, readable.size());
+  if (access_dirty_reads == 0) env.fail("no register read differed from its reset value");
+  $display("figure: %0d of the %0d resets had an APB access phase in the first cycle",
+           pin_high_before["an APB access phase in the first cycle"], pin_resets);
+endtask
+
 task automatic error_test(string name, output bit known);
   known = 1;
   case (name)
@@ -1234,6 +1722,8 @@ task automatic error_test(string name, output bit known);
     "mcast_rewrite":     test_mcast_rewrite();
     "reset_flow_stats":  test_reset_flow_stats();
     "reset_apb":         test_reset_apb();
+    "reset_pins":        test_reset_pins();
+    "reset_apb_first":   test_reset_apb_first();
     default:             known = 0;
   endcase
 endtask
