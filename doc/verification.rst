@@ -1283,6 +1283,12 @@ The tier of each test:
      - 75 resets, load 0.5
      - APB reads and writes of every register set up from two cycles before a reset to the first cycle after it, against the table's reset values
      - 
+   * - ``die_reset_valid``
+     - landing
+     - ``lpps_layout.f``
+     - load 0.5
+     - transmit ``valid`` of every lane low from the first cycle of a die's reset: port die alone three times, drained plane die 1 alone, both dies
+     - 
 
 CI cost
 ~~~~~~~
@@ -1768,6 +1774,8 @@ Memory errors are flipped through the taps of ``dv/top`` in the register file mo
      - DL-5: traffic from the first cycle after reset while plane die 2 is held in reset for 3,000 cycles, with plane 2 never in use meanwhile; then plane 1 drained, its die reset, and ``PLANE_EN`` written after the port die saw its lanes down; the plane must not be in use within the quiet time
    * - ``die_dl5_ingress_hold``
      - DL-5 on a port die built without drain (``rtl/lpps_port_die_nodrain_layout.f``): traffic from the first cycle after power-on with plane die 2 held in reset for 3,000 cycles, then the port die reset alone in traffic. ``s_axis_tready`` must stay low by the rule above after each reset, and every plane comes back once
+   * - ``die_reset_valid``
+     - the port die reset alone three times (the first for two cycles), drained plane die 1 reset alone and both dies reset together, in traffic, with the resets 2 to 20 cycles long. Every transmit lane of a die in reset keeps ``valid`` low from the first cycle with its ``rst_n`` low, each die sampled in its own clock, and every lane pair comes back after each reset
    * - ``die_reset_port_apb``, ``die_reset_plane_apb``, ``die_reset_both_apb``
      - a read of ``ID`` set up in the first cycle after the reset of the port die alone, of drained plane die 1 alone, and of every die at once, in traffic. Each read completes in the second cycle, and the reset values of the reset dies are read while their lanes are in the quiet time (``CRC_ERR_COUNT`` is left out, because a receiver that hunts for the frame boundary counts bad frames)
    * - ``die_frame_drops``

@@ -934,6 +934,120 @@ task automatic test_die_reset_plane_apb();
   die_downs_allowed = 1;
 endtask
 
+// Transmit lanes over a die reset
+
+// Every transmit lane of a die in reset keeps valid low from the first cycle of its reset.
+// The watch samples each die in its own clock and counts the lanes that were sending in the
+// cycle before, so a test can show that the check met lanes it had to stop.
+bit valid_watch;
+int valid_resets[NUM_PLANES+1];
+int valid_busy[NUM_PLANES+1];
+
+bit port_low_before;
+int port_low_cycles;
+logic [LANES-1:0] port_valid_last;
+
+always @(ticked) begin
+  if (valid_watch) begin
+    if (!env.rst_now) begin
+      if (!port_low_before) begin
+        port_low_cycles = 0;
+        valid_resets[NUM_PLANES]++;
+        if (port_valid_last != '0) valid_busy[NUM_PLANES]++;
+      end
+      port_low_cycles++;
+      if (port_tx_valid !== '0)
+        env.fail(
+            $sformatf(
+            "port die: transmit valid %h in cycle %0d of its reset", port_tx_valid, port_low_cycles
+            ));
+    end
+    port_low_before = !env.rst_now;
+    port_valid_last = port_tx_valid;
+  end
+end
+
+for (genvar p = 0; p < NUM_PLANES; p++) begin : g_valid_watch
+  bit low_before;
+  int low_cycles;
+  logic [NUM_PORTS-1:0] valid_last;
+
+  always @(posedge plane_clk[p]) begin
+    if (valid_watch) begin
+      if (plane_rst_n[p] !== 1'b1) begin
+        if (!low_before) begin
+          low_cycles = 0;
+          valid_resets[p]++;
+          if (valid_last != '0) valid_busy[p]++;
+        end
+        low_cycles++;
+        if (g_plane[p].tx_valid !== '0)
+          env.fail($sformatf(
+                   "plane die %0d: transmit valid %b in cycle %0d of its reset",
+                   p,
+                   g_plane[p].tx_valid,
+                   low_cycles
+                   ));
+      end
+      low_before = plane_rst_n[p] !== 1'b1;
+      valid_last = g_plane[p].tx_valid;
+    end
+  end
+end
+
+// Port die alone, plane die 1 alone after its drain, then both dies together
+task automatic test_die_reset_valid();
+  longint drained_at;
+  int length;
+  random_setup(run_load, 0);
+  valid_watch = 1;
+  port_low_before = !env.rst_now;
+  wait_cycles(1500 + $urandom_range(300));
+
+  plane_follow_port = 0;
+  for (int k = 0; k < 3; k++) begin
+    length = (k == 0) ? 2 : $urandom_range(20, 2);
+    clear_enable_history();
+    env.request_reset(length);
+    while (env.rst_now) @(ticked);
+    while (!env.rst_now) @(ticked);
+    $display("figure: port die reset of %0d cycles released in cycle %0d", length, env.t_release);
+    wait_planes('1, 5000, "return after the port die reset");
+    wait_cycles($urandom_range(800, 300));
+  end
+
+  drain_plane(1, drained_at);
+  clear_enable_history();
+  length = $urandom_range(20, 2);
+  reset_plane_die(1, length);
+  $display("figure: plane die 1 reset of %0d cycles released in cycle %0d", length, env.cycle);
+  apb_write(ADDR_PLANE_EN, PLANES_ALL);
+  wait_planes('1, 5000, "plane 1 back after its die reset");
+  wait_cycles($urandom_range(800, 300));
+
+  plane_follow_port = 1;
+  clear_enable_history();
+  length = $urandom_range(20, 2);
+  env.request_reset(length);
+  while (env.rst_now) @(ticked);
+  while (!env.rst_now) @(ticked);
+  $display("figure: reset of both dies of %0d cycles released in cycle %0d", length, env.t_release);
+  wait_planes('1, 5000, "bring-up after the reset of both dies");
+  wait_cycles(1000);
+  valid_watch = 0;
+
+  for (int die = 0; die <= NUM_PLANES; die++) begin
+    string name;
+    name = (die == NUM_PLANES) ? "port die" : $sformatf("plane die %0d", die);
+    $display("figure: %s: %0d resets, %0d with a lane sending in the cycle before", name,
+             valid_resets[die], valid_busy[die]);
+    if (valid_resets[die] == 0) env.fail($sformatf("%s was never reset", name));
+    else if (valid_busy[die] == 0)
+      env.fail($sformatf("%s: no lane was sending before a reset, so the check met none", name));
+  end
+  die_downs_allowed = 1;
+endtask
+
 task automatic die_test(string name, output bit known);
   known = 1;
   case (name)
@@ -951,6 +1065,7 @@ task automatic die_test(string name, output bit known);
     "die_reset_port_apb":  test_die_reset_port_apb();
     "die_reset_plane_apb": test_die_reset_plane_apb();
     "die_reset_both_apb":  test_die_reset_both_apb();
+    "die_reset_valid":     test_die_reset_valid();
     "die_frame_drops":     test_die_frame_drops();
     "die_frame_burst":     test_die_frame_burst();
     default:               die_ecc_test(name, known);

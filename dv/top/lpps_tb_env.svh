@@ -650,7 +650,9 @@ class lpps_env;
           fail("m_axis_tvalid or irq high in the first cycle after reset");
       end
       rst_before = 1;
-      if (t_release >= 0 && cycle == t_release + 16 && tready_seen != '1)
+      // The ready of the cycle 16 after the release still counts, so the check waits for the
+      // cycle after it.
+      if (t_release >= 0 && cycle == t_release + 17 && tready_seen != '1)
         fail($sformatf("s_axis_tready %b has not risen 16 cycles after reset", tready_seen));
 
       lenerr_before = length_error_total();

@@ -1233,6 +1233,8 @@ int pin_resets;
 int pin_high_before[string];
 longint pin_release = -1;
 logic [NUM_PORTS-1:0] pin_tready_risen;
+longint pin_tready_latest;
+longint pin_tready_worst;
 
 bit pin_low_before;
 int pin_low_cycles;
@@ -1284,6 +1286,7 @@ always @(ticked) begin
       if (pin_low_before) begin
         pin_release = env.cycle;
         pin_tready_risen = '0;
+        pin_tready_latest = -1;
         if (pin_reset_length > 0 && pin_low_cycles != pin_reset_length)
           env.fail($sformatf(
                    "rst_n was low for %0d cycles, the test asked for %0d",
@@ -1310,6 +1313,10 @@ always @(ticked) begin
       if (!pin_watch_apb && pin_release >= 0 && env.cycle <= pin_release + 16) begin
         for (int i = 0; i < NUM_PORTS; i++)
         if (env.s_tready[i] === 1'b1) pin_tready_risen[i] = 1'b1;
+        if (pin_tready_risen == '1 && pin_tready_latest < 0) begin
+          pin_tready_latest = env.cycle - pin_release;
+          if (pin_tready_latest > pin_tready_worst) pin_tready_worst = pin_tready_latest;
+        end
         if (env.cycle == pin_release + 16 && pin_tready_risen != '1)
           env.fail($sformatf(
                    "s_axis_tready %b has not been high in the 17 cycles from the release",
@@ -1330,8 +1337,9 @@ function automatic void pin_watch_start();
   pin_watch  = 1;
   pin_resets = 0;
   pin_high_before.delete();
-  pin_low_before = !env.rst_now;
-  pin_phase_next = env.apb_phase;
+  pin_tready_worst = -1;
+  pin_low_before   = !env.rst_now;
+  pin_phase_next   = env.apb_phase;
 endfunction
 
 // Resets under traffic and register accesses, with the watch above on every one
@@ -1427,6 +1435,9 @@ task automatic test_reset_pins();
   end
   $display("figure: %0d register reads and %0d writes around the resets", chatter_reads,
            chatter_writes);
+  $display(
+      "figure: s_axis_tready high on every port by the cycle %0d after the release, at the latest",
+      pin_tready_worst);
   if (pin_resets != lengths.size())
     env.fail($sformatf("%0d resets seen, %0d made", pin_resets, lengths.size()));
 endtask
