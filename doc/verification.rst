@@ -1271,6 +1271,12 @@ The tier of each test:
      - 8 resets, load 0.6
      - every output pin of the Reset section from the first cycle with ``rst_n`` low, under traffic and register accesses, in resets of 2 to 20 cycles
      - 
+   * - ``top_reset_apb_first``
+     - landing
+     - ``lpps.f``
+     - 99 resets, load 0.5
+     - APB reads and writes of every register set up from two cycles before a reset to the first cycle after it, against the table's reset values
+     - 
    * - ``top_reset_apb_first_layout``
      - landing
      - ``lpps_layout.f``
@@ -1289,6 +1295,81 @@ The tier of each test:
      - load 0.5
      - transmit ``valid`` of every lane low from the first cycle of a die's reset: port die alone three times, drained plane die 1 alone, both dies
      - 
+
+Reset tests
+~~~~~~~~~~~
+
+``top_reset_pins_*``, ``top_reset_apb_first_*`` and ``die_reset_valid`` judge every pin from the first cycle with ``rst_n`` low (``dv/top/README.rst``, Resets). We checked that each of their checks fires by running the 4-port tests on a copy of the testbench outside the repository. In the copy one pin, as the testbench samples it, was changed in a chosen cycle of every reset, or one expected value was changed. The core was not changed. Where the core already fails a check (``dv/known_failures.list``), that failure shows the check firing and no fault was needed.
+
+.. list-table:: Faults in a copy of the testbench
+   :header-rows: 1
+
+   * - Check
+     - Fault in the copy
+     - Test
+     - First message of the check
+   * - ``s_axis_tready`` low in reset
+     - ready keeps its value from before the reset in the first reset cycle
+     - ``top_reset_pins_layout``
+     - ``s_axis_tready 1111 in cycle 1 of reset``
+   * - ``s_pause`` low in reset
+     - the same for ``s_pause``
+     - ``top_reset_pins_layout``
+     - ``s_pause 2222 in cycle 1 of reset``
+   * - ``irq`` low in reset
+     - the same for ``irq``
+     - ``top_reset_pins_layout``
+     - ``irq 1 in cycle 1 of reset``
+   * - ``s_apb_pready`` low in reset
+     - the same for ``s_apb_pready``
+     - ``top_reset_pins_layout``
+     - ``s_apb_pready 1 in cycle 1 of reset``
+   * - ``m_axis_tvalid`` low in reset
+     - none, the core fails it
+     - ``top_reset_pins_layout``
+     - ``m_axis_tvalid 1101 in cycle 1 of reset``
+   * - ``m_axis_tvalid`` low in the first cycle after reset
+     - valid of output 0 high in that cycle
+     - ``top_reset_pins_layout``
+     - ``m_axis_tvalid 0001 in the first cycle after reset``
+   * - ``irq`` low in the first cycle after reset
+     - ``irq`` high in that cycle
+     - ``top_reset_pins_layout``
+     - ``irq 1 in the first cycle after reset``
+   * - ``s_apb_pready`` low in the first cycle after reset
+     - ``s_apb_pready`` high in that cycle
+     - ``top_reset_pins_layout``
+     - ``s_apb_pready 1 in the first cycle after reset``
+   * - ``s_apb_pready`` high from the second cycle
+     - ``s_apb_pready`` low in the second cycle
+     - ``top_reset_pins_layout``
+     - ``s_apb_pready 0 in cycle 2 after reset``
+   * - ``s_axis_tready`` within 16 cycles of the release
+     - ready of every input low for the 17 cycles from the release, with the core offered no beat meanwhile
+     - ``top_reset_pins_layout``
+     - ``s_axis_tready 0000 has not been high in the 17 cycles from the release``
+   * - the same, one input
+     - the same for input 0 alone
+     - ``top_reset_pins_layout``
+     - ``s_axis_tready 1110 has not been high in the 17 cycles from the release``
+   * - completion in the second cycle with ``rst_n`` high
+     - ``s_apb_pready`` high in the first reset cycle, from the second reset cycle on, or in the first cycle after reset (three runs)
+     - ``top_reset_apb_first_layout``
+     - ``read of 004 set up -1 cycles from the first of a 18-cycle reset: done in cycle 266, expected 285, the second cycle with rst_n high`` (267 and 284 in the other two runs)
+   * - read value after reset
+     - expected reset value with bit 0 inverted
+     - ``top_reset_apb_first_layout``
+     - ``read of 004 set up -1 cycles from the first of a 18-cycle reset: read 01074404, expected the reset value 01074405`` (40 of the 49 reads, all but those completed before the reset)
+   * - write taken after reset
+     - expected read-back value with bit 0 inverted
+     - ``top_reset_apb_first_layout``
+     - ``write of 010 set up -2 cycles from the first of a 4-cycle reset: read back 0000000f, expected 0000000e`` (all 26 writes)
+   * - transmit ``valid`` low in reset
+     - none in the first cycle, the core fails it. For the second cycle the check took the value of the first reset cycle
+     - ``die_reset_valid``
+     - ``port die: transmit valid 0000 in cycle 2 of its reset`` (the message prints the lanes as sampled)
+
+``reset_apb_first`` also runs at 16 ports (``top_reset_apb_first``). ``reset_pins`` runs at four ports only, because its 16-port run costs more than a per-landing test should. One run of it by hand on ``rtl/lpps.f`` (seed 160, load 0.5) failed on ``m_axis_tvalid`` in the first cycle of 7 of its 8 resets, as at four ports.
 
 CI cost
 ~~~~~~~

@@ -1591,14 +1591,15 @@ task automatic access_over_reset(bit write, int addr, int length, setup_place_e 
   while (env.rst_before == 0 || env.t_release < first_low) @(ticked);
   access_over_reset_count[write][place]++;
 
-  // Timing of the completion
+  // Timing of the completion. The host itself fails an access phase with s_apb_pready low
+  // outside reset and the first cycle after it, so a wait state in the second cycle is
+  // reported there and by the pin watch.
   if (place == SETUP_TWO_BEFORE) begin
-    if (request.t_done != first_low - 1 || request.wait_states != 0)
+    if (request.t_done != first_low - 1)
       env.fail($sformatf(
-               "%s: done in cycle %0d with %0d wait states, expected cycle %0d with none",
+               "%s: done in cycle %0d, expected %0d before the reset",
                what,
                request.t_done,
-               request.wait_states,
                first_low - 1
                ));
   end else if (request.t_done != env.t_release + 1) begin
@@ -1609,8 +1610,6 @@ task automatic access_over_reset(bit write, int addr, int length, setup_place_e 
              env.t_release + 1
              ));
   end
-  if (place == SETUP_FIRST_HIGH && request.wait_states != 0)
-    env.fail($sformatf("%s: %0d wait states", what, request.wait_states));
   if (env.t_release != first_low + length)
     env.fail(
         $sformatf(
