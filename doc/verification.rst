@@ -1272,11 +1272,11 @@ The tier of each test:
      - every output pin of the Reset section from the first cycle with ``rst_n`` low, under traffic and register accesses, in resets of 2 to 20 cycles
      - 
    * - ``top_reset_apb_first``
-     - landing
+     - regress
      - ``lpps.f``
      - 99 resets, load 0.5
      - APB reads and writes of every register set up from two cycles before a reset to the first cycle after it, against the table's reset values
-     - 
+     - ``top_reset_apb_first_layout``
    * - ``top_reset_apb_first_layout``
      - landing
      - ``lpps_layout.f``
@@ -1369,7 +1369,7 @@ Reset tests
      - ``die_reset_valid``
      - ``port die: transmit valid 0000 in cycle 2 of its reset`` (the message prints the lanes as sampled)
 
-``reset_apb_first`` also runs at 16 ports (``top_reset_apb_first``). ``reset_pins`` runs at four ports only, because its 16-port run costs more than a per-landing test should. One run of it by hand on ``rtl/lpps.f`` (seed 160, load 0.5) failed on ``m_axis_tvalid`` in the first cycle of 7 of its 8 resets, as at four ports.
+Both tests run in the per-landing tier at four ports only, because of the cost of the 16-port build. ``top_reset_apb_first`` took 133 s of CPU time with its build compiled already (``make test TESTS='\<top_reset_apb_first\>' JOBS=1``, while it was still a per-landing line), so it is in the regression tier, and ``reset_pins`` has no 16-port line. One run of ``reset_pins`` by hand on ``rtl/lpps.f`` (seed 160, load 0.5) failed on ``m_axis_tvalid`` in the first cycle of 7 of its 8 resets, as at four ports.
 
 CI cost
 ~~~~~~~
