@@ -376,6 +376,11 @@ class lpps_env;
     entry.addr = request.addr;
     entry.value = value;
     entry.from = request.t_done + 1;
+
+    // The ingress takes class settings for the first beats of the second cycle after the
+    // write, and the pause levels follow in step.
+    if (request.addr >= ADDR_CLASS_CFG && request.addr < ADDR_CLASS_CFG + 16)
+      entry.from = request.t_done + 2;
     pending.push_back(entry);
     if (request.addr == ADDR_PLANE_EN && !DIE_BUILD)
       settings.set_planes(request.t_done + 2, value & PLANES_ALL);
@@ -647,7 +652,9 @@ class lpps_env;
           fail("m_axis_tvalid or irq high in the first cycle after reset");
       end
       rst_before = 1;
-      if (t_release >= 0 && cycle == t_release + 16 && tready_seen != '1)
+      // The ready of the cycle 16 after the release still counts, so the check waits for the
+      // cycle after it.
+      if (t_release >= 0 && cycle == t_release + 17 && tready_seen != '1)
         fail($sformatf("s_axis_tready %b has not risen 16 cycles after reset", tready_seen));
 
       lenerr_before = length_error_total();
