@@ -32,6 +32,10 @@ package lpps_die_ram_pkg;
 
   lpps_ram_tap ram_taps[$];
 
+  // The first armed tap to see a write takes the flip, so that tables written in the same cycle
+  // as it keep their words
+  lpps_ram_tap flip_owner;
+
 endpackage
 
 // The wrappers keep their small tables in flops under names of their own, so the flip is made
@@ -64,7 +68,8 @@ module lpps_die_ram_tap #(
     forever begin
       wait (handle != null && handle.watch);
       @(negedge clk);
-      if (handle.armed && !handle.taken && wr_en === 1'b1) begin
+      if (handle.armed && !handle.taken && flip_owner == null && wr_en === 1'b1) begin
+        flip_owner = handle;
         flipped = wr_data ^ WIDTH'(handle.mask);
         handle.word = int'(wr_addr);
         handle.taken = 1;

@@ -263,18 +263,30 @@ task automatic replay_error(int p, int beat);
   else find_die_macros(group, $sformatf("lpps_die_tb.g_plane[%0d].u_die.", p), "u_store.");
   die_flip(group, shot, what, taken);
   if (taken == null) return;
-  wait_cycles(400);
 
-  // The lane of the cell: input to its plane from the port die, plane to output otherwise
+  // The lane of the cell: input to its plane from the port die, plane to output otherwise. On
+  // the port die the plane is that of the replay buffer that took the flip. The copy is looked
+  // up now, while the scoreboard still holds it, and its dispatch must agree.
   if (p < 0) begin
     lpps_copy copy;
-    copy = copy_of(shot.packet, shot.packet.dest);
-    plane = (copy == null) ? 0 : copy.plane;
+    if (!lpps_macro_tap::has(taken.path, "g_plane["))
+      env.fail($sformatf("%s: no plane in the path %s", what, taken.path));
+    plane = lpps_macro_tap::index_after(taken.path, "g_plane[");
+    copy  = copy_of(shot.packet, shot.packet.dest);
+    if (copy != null && copy.plane != plane)
+      env.fail($sformatf(
+               "%s: the flip was taken in the buffer of plane %0d, but %s was dispatched to plane %0d",
+               what,
+               plane,
+               copy.describe(),
+               copy.plane
+               ));
     direction = TO_PLANE;
   end else begin
     plane = p;
     direction = TO_PORT;
   end
+  wait_cycles(400);
   lane = plane * NUM_PORTS + port;
   if (beat == 0) want = '{0, 0, 0, 0, 0, 0};
   else want = '{1, 1, 1, 1, 1, 1};
@@ -335,6 +347,7 @@ task automatic replay_header_error(int p);
     env.fail($sformatf("%s: no header table found", what));
     return;
   end
+  lpps_die_ram_pkg::flip_owner = null;
   foreach (group[k]) begin
     group[k].forget();
     group[k].mask  = bit_mask(5, 2);
