@@ -236,7 +236,7 @@ module lpps_link_rx #(
       far_nak_reg   <= use_frame && frame_side[`LPPS_LF_NAK];
       rx_nak_reg    <= enter_nak;
       down_reg      <= lane_up && own_down;
-      crc_err_reg   <= frame_end && !crc_ok;
+      crc_err_reg   <= frame_end && !crc_ok && !quiet;
     end
   end
 

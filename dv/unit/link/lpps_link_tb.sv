@@ -267,6 +267,7 @@ module lpps_link_tb;
   int          good_frames[2];
   int          bad_frames[2];
   int          crc_errors[2];
+  int          quiet_crc_errors[2];
   int          replays[2];
   int          limits[2];
   int          naks_sent[2];
@@ -288,6 +289,12 @@ module lpps_link_tb;
   int          cell_arrival[2];
   bit          flit_since_reset[2];
   int          reset_release[2];
+
+  // Cycles in which a CRC strobe would come from a frame that ended in the
+  // receiver's quiet time: LINK_TIMER cycles from the down or from reset,
+  // strobed a cycle after the frame ends
+  int          quiet_first[2];
+  int          quiet_last[2] = '{-1, -1};
 
   // PHY status of lane d (from end d): the receiving end sees a rise first
   bit          lane_phy[2];
@@ -620,6 +627,15 @@ module lpps_link_tb;
   // Lane state, strobes and room
   function automatic void check_lane(int e);
     if (rx_m_crc_err[e] === 1'b1 && state_last[e] == `LPPS_LANE_UP) crc_errors[e]++;
+    if (lane_state[e] == `LPPS_LANE_DOWN && state_last[e] != `LPPS_LANE_DOWN) begin
+      quiet_first[e] = cycle + 1;
+      quiet_last[e]  = cycle + `LPPS_LINK_TIMER;
+    end
+    if (rx_m_crc_err[e] === 1'b1 && cycle >= quiet_first[e] && cycle <= quiet_last[e]) begin
+      quiet_crc_errors[e]++;
+      fail($sformatf("end %0d counted a CRC error in its quiet time (cycles %0d to %0d)", e,
+                     quiet_first[e], quiet_last[e]));
+    end
     if (tx_m_replay[e] === 1'b1) begin
       replays[e]++;
       last_replay_cycle[e] = cycle;
@@ -853,6 +869,8 @@ module lpps_link_tb;
       state_history[e][cycle%HISTORY] = `LPPS_LANE_DOWN;
       flit_since_reset[e] = 0;
       reset_release[e] = cycle;
+      quiet_first[e] = cycle + 2;
+      quiet_last[e] = cycle + 1 + `LPPS_LINK_TIMER;
       empty_last[e] = 1'b1;
       drive_phy(e);
       return;

@@ -98,7 +98,8 @@ module lpps_link_tb_model_rx #(
         end
       end
 
-      if (frame != null && !frame.crc_good()) m_crc_err <= 1'b1;
+      // Nothing is counted in the quiet time
+      if (frame != null && !frame.crc_good() && quiet == 0) m_crc_err <= 1'b1;
       if (frame != null && state != `LPPS_LANE_UP) begin
         if (frame.crc_good()) begin
           bad_run = 0;
