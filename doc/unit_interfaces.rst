@@ -365,8 +365,12 @@ Port side of the two builds
      - in
      - per plane and port: 1 each
      - replay buffer errors of the transmitters
+   * - ``m_plane_hold``
+     - out
+     - per plane: 1
+     - hold the plane's lane pairs down, set by a down of the plane in use and cleared only by reset (die build; 0 in ``lpps_top``)
 
-The effective enable, the fatal status of a down and the link registers sit in ``lpps_csr``, which gets ``DIE_BUILD`` and the ``s_plane_avail``, ``s_plane_down``, ``s_lane_up`` and ``s_link_*`` inputs above. Its ``cfg_plane_enable`` output is the effective enable. In a build without drain and with ``DIE_BUILD`` = 1, ``lpps_port_side`` holds ``s_axis_tready`` low, and keeps ``s_axis_tvalid`` from the ingress, until ``s_plane_avail`` is set for every plane.
+The effective enable, the fatal status of a down and the link registers sit in ``lpps_csr``, which gets ``DIE_BUILD`` and the ``s_plane_avail``, ``s_plane_down``, ``s_lane_up`` and ``s_link_*`` inputs above. Its ``cfg_plane_enable`` output is the effective enable, and its ``m_plane_hold`` goes to ``s_hold`` of every endpoint of the plane through ``lpps_port_die_plane``. In a build without drain and with ``DIE_BUILD`` = 1, ``lpps_port_side`` holds ``s_axis_tready`` low, and keeps ``s_axis_tvalid`` from the ingress, until ``s_plane_avail`` is set for every plane.
 
 ``lpps_isch`` gets the parameters ``XP_CELLS`` (``LPPS_XP_CELLS_SINGLE`` or ``LPPS_XP_CELLS_DIE``) and ``LIVE_TAKE`` (0 or 1) and three inputs, ``s_lane_up``, ``s_lane_room`` and ``s_take`` (4 bits per output). With ``LIVE_TAKE`` = 0 it counts credits from ``s_credit`` as before and ignores the three. With ``LIVE_TAKE`` = 1 it ignores ``s_credit``, counts the cells it sends to each output modulo 16 (cleared while ``s_lane_up`` is low), and an output has room when ``(sent - s_take) mod 16 < XP_CELLS``. ``s_lane_room`` is one more eligibility term over every output.
 

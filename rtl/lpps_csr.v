@@ -88,7 +88,9 @@ module lpps_csr #(
     input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_uncorr,
     input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_fatal,
 
-    output wire irq
+    output wire irq,
+
+    output wire [NUM_PLANES-1:0] m_plane_hold
 );
 
   localparam NP = NUM_PORTS;
@@ -540,7 +542,8 @@ module lpps_csr #(
           .m_ecc_uncorr_event (link_ecc_uncorr),
           .m_fatal_event      (link_fatal),
           .m_link_down_event  (link_down),
-          .m_links_up_event   (links_up)
+          .m_links_up_event   (links_up),
+          .m_plane_hold       (m_plane_hold)
       );
     end else begin : g_no_link
       wire unused_link;
@@ -554,6 +557,7 @@ module lpps_csr #(
       assign link_fatal = 1'b0;
       assign link_down = 1'b0;
       assign links_up = 1'b0;
+      assign m_plane_hold = {NK{1'b0}};
       assign unused_link        = |{s_plane_avail, s_plane_down, s_lane_up, s_link_down,
           s_link_crc_err, s_link_nak, s_link_replay, s_link_ecc_corr, s_link_ecc_uncorr,
           s_link_ecc_fatal, plane_enable_next, drained_next};

@@ -50,7 +50,9 @@ module lpps_csr_link #(
     output wire                  m_ecc_uncorr_event,
     output wire                  m_fatal_event,
     output wire                  m_link_down_event,
-    output wire                  m_links_up_event
+    output wire                  m_links_up_event,
+
+    output wire [NUM_PLANES-1:0] m_plane_hold
 );
   localparam NP = NUM_PORTS;
   localparam NK = NUM_PLANES;
@@ -285,5 +287,20 @@ module lpps_csr_link #(
   end
 
   assign m_link_value = link_value;
+
+  // A down of a plane in use may have cut copies, and once its lanes were up
+  // again the rest of such a copy would be chained to the cells that came
+  // before the down. We hold the plane's lanes down until reset instead.
+  reg [NK-1:0] hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= {NK{1'b0}};
+    end else begin
+      hold_reg <= hold_reg | fatal_down;
+    end
+  end
+
+  assign m_plane_hold = hold_reg;
 
 endmodule

@@ -82,6 +82,7 @@ module lpps_port_die #(
   wire [                NK-1:0] plane_avail;
   wire [                NK-1:0] plane_down;
   wire [                NK-1:0] plane_empty;
+  wire [                NK-1:0] plane_hold;
 
   // Link events
   wire [             NK*NP-1:0] link_down;
@@ -152,7 +153,8 @@ module lpps_port_die #(
       .s_link_replay    (link_replay),
       .s_link_ecc_corr  (link_ecc_corr),
       .s_link_ecc_uncorr(link_ecc_uncorr),
-      .s_link_ecc_fatal (link_ecc_fatal)
+      .s_link_ecc_fatal (link_ecc_fatal),
+      .m_plane_hold     (plane_hold)
   );
 
   // Lane pairs, one group per plane
@@ -192,7 +194,8 @@ module lpps_port_die #(
           .s_rx_phy_up      (s_rx_phy_up[k*NP+:NP]),
           .s_rx_valid       (s_rx_valid[k*NP+:NP]),
           .s_rx_data        (s_rx_data[k*NP*`LPPS_BEAT_W+:NP*`LPPS_BEAT_W]),
-          .s_rx_side        (s_rx_side[k*NP*`LPPS_LINK_SIDE_W+:NP*`LPPS_LINK_SIDE_W])
+          .s_rx_side        (s_rx_side[k*NP*`LPPS_LINK_SIDE_W+:NP*`LPPS_LINK_SIDE_W]),
+          .s_hold           (plane_hold[k])
       );
     end
   endgenerate

@@ -51,7 +51,9 @@ module lpps_port_die_plane #(
     input  wire [                  NUM_PORTS-1:0] s_rx_phy_up,
     input  wire [                  NUM_PORTS-1:0] s_rx_valid,
     input  wire [     NUM_PORTS*`LPPS_BEAT_W-1:0] s_rx_data,
-    input  wire [NUM_PORTS*`LPPS_LINK_SIDE_W-1:0] s_rx_side
+    input  wire [NUM_PORTS*`LPPS_LINK_SIDE_W-1:0] s_rx_side,
+
+    input wire s_hold
 );
 
   localparam NP = NUM_PORTS;
@@ -133,7 +135,7 @@ module lpps_port_die_plane #(
           .s_live_take ({TAKE_W{1'b0}}),
           .s_live_empty(1'b0),
           .s_lane_state(lane_state[i*STATE_W+:STATE_W]),
-          .s_hold      (1'b0),
+          .s_hold      (s_hold),
           .s_plane_seen(plane_seen),
           .s_rx_expect (rx_expect[i*SEQ_W+:SEQ_W]),
           .s_rx_nak    (rx_nak[i]),
@@ -179,7 +181,7 @@ module lpps_port_die_plane #(
           .m_far_nak   (far_nak[i]),
           .s_tx_limit  (tx_limit[i]),
           .s_force_down(any_down),
-          .s_hold      (1'b0),
+          .s_hold      (s_hold),
           .s_plane_seen(plane_seen),
           .m_down      (m_link_down[i]),
           .m_crc_err   (m_link_crc_err[i]),

@@ -77,7 +77,9 @@ module lpps_port_side #(
     input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_replay,
     input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_corr,
     input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_uncorr,
-    input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_fatal
+    input wire [NUM_PLANES*NUM_PORTS-1:0] s_link_ecc_fatal,
+
+    output wire [NUM_PLANES-1:0] m_plane_hold
 );
 
   localparam IBUF_AW = $clog2(IBUF_CELLS);
@@ -685,7 +687,8 @@ module lpps_port_side #(
       .s_link_ecc_corr        (s_link_ecc_corr),
       .s_link_ecc_uncorr      (s_link_ecc_uncorr),
       .s_link_ecc_fatal       (s_link_ecc_fatal),
-      .irq                    (irq)
+      .irq                    (irq),
+      .m_plane_hold           (m_plane_hold)
   );
 
 endmodule

@@ -65,6 +65,9 @@ module lpps_top #(
   wire [          NK*NP*NP-1:0] xp_credit;
   wire [                NK-1:0] plane_empty;
 
+  // Only the die build holds a plane
+  wire [                NK-1:0] unused_plane_hold;
+
   genvar k;
 
   // Slices and registers
@@ -125,7 +128,8 @@ module lpps_top #(
       .s_link_replay    ({(NK * NP) {1'b0}}),
       .s_link_ecc_corr  ({(NK * NP) {1'b0}}),
       .s_link_ecc_uncorr({(NK * NP) {1'b0}}),
-      .s_link_ecc_fatal ({(NK * NP) {1'b0}})
+      .s_link_ecc_fatal ({(NK * NP) {1'b0}}),
+      .m_plane_hold     (unused_plane_hold)
   );
 
   // Switching planes

@@ -548,6 +548,12 @@ task automatic test_die_plane_fatal();
   if (irq !== 1'b1) test_fail("irq low with FATAL");
   apb_read(ADDR_LANE_DOWN + 4, data);
   if (data == 0) test_fail("LANE_DOWN[1] empty after the plane die reset");
+  wait_cycles(4 * `LPPS_LINK_TIMER);
+  apb_read(ADDR_LANE_UP + 4, data);
+  if (data != 0)
+    test_fail($sformatf(
+              "LANE_UP[1] %h after the plane die reset in use, expected the plane held down", data
+              ));
 
   // Both dies reset, then traffic is checked again from the first cycle
   plane_follow_port = 1;

@@ -425,6 +425,13 @@ task automatic replay_header_error(int p);
       test_fail($sformatf(
                 "%s: plane die LANE_DOWN %h without a lane at the replay limit", what, data));
   end
+
+  // The plane went down in use, so the port die holds its lanes down until the reset, well past
+  // the quiet time and a bring-up
+  wait_cycles(4 * `LPPS_LINK_TIMER);
+  apb_read(ADDR_LANE_UP + 4 * plane, data);
+  if (data != 0)
+    test_fail($sformatf("%s: LANE_UP[%0d] %h, expected the plane held down", what, plane, data));
   taken.forget();
 
   // Both dies reset, then traffic is checked again from the first cycle
