@@ -762,7 +762,7 @@ Each die drives ``s_plane_seen`` of a plane's endpoints as the AND over the plan
 
 A frame is good when all four of its flits arrived with ``valid`` high, its CRC matches and its type is not 3. Fields that the table does not use are sent as 0 and ignored on receipt: an init carries only its type and seen bit, and an idle frame carries no frame number or header. A transmitter decides what a frame carries in the cycle it starts the frame and finishes every frame as it started it, whatever happens to the lane meanwhile.
 
-A lane pair that goes down, and every lane pair leaving reset, first spends a quiet time of ``LINK_TIMER`` = 64 cycles, counted by its receiver from the cycle of the down or the first cycle after reset, in which it sends inits with the seen bit clear and its receiver ignores every frame. The far end has received the first of these inits and reacted to it, and its frames sent before that have arrived, within 16 + 2 x ``LINK_LAT_MAX`` = 32 cycles. So every frame taken after the quiet time reflects the far end's state after it heard this down. Without the quiet time, a die reset just as the far end went up would take the far end's last init, with the seen bit set, as a reply to its own new inits, and then take the frames of the far end's earlier session as the start of a new one.
+A lane pair that goes down, and every lane pair leaving reset, first spends a quiet time of ``LINK_TIMER`` = 64 cycles, counted by its receiver from the cycle of the down or the first cycle after reset, in which it sends inits with the seen bit clear and its receiver ignores every frame. Ignored frames are not counted either, so a frame with a bad CRC that ends in the quiet time adds nothing to ``CRC_ERR_COUNT``. The far end has received the first of these inits and reacted to it, and its frames sent before that have arrived, within 16 + 2 x ``LINK_LAT_MAX`` = 32 cycles. So every frame taken after the quiet time reflects the far end's state after it heard this down. Without the quiet time, a die reset just as the far end went up would take the far end's last init, with the seen bit set, as a reply to its own new inits, and then take the frames of the far end's earlier session as the start of a new one.
 
 Because the channel keeps order, every init with the seen bit clear that a die sent in one bring-up reaches the far end before anything that can take the far end up. An up lane that receives an init with the seen bit clear therefore knows that the far end has gone down or was reset since this session began. A lane pair goes up only while its whole plane is seen on its die, because a far lane pair that is still up in an earlier session sends no init: the die cannot go up on one lane while the far die still has another lane of the plane, and the cells behind it, in the earlier session. Both ends start a session at frame number 0 with empty replay buffers, and the take counts of the row and the matching send counts are 0 at the start of every session.
 
@@ -772,11 +772,11 @@ A lane pair goes down, from any state, when one of these holds:
 * its transmitter reaches ``REPLAY_LIMIT``,
 * it is up and receives a good init with the seen bit clear,
 * another lane pair of the same plane on the same die goes down by a cause of its own (``s_force_down``),
-* its die holds the plane for a flush (``s_hold``, plane die only).
+* its die holds the plane (``s_hold``): the plane die for a flush, the port die after a down of a plane in use (`A plane on the port die`_).
 
 The first three are the lane's own causes, strobed on ``m_down`` when the lane was up. The fourth makes every lane pair of a plane go down together on a die, so the plane is one unit on both dies. A transmitter whose lane is not up holds no frame: its replay buffer is emptied in the cycle the lane leaves up, and a cell that reaches it while the lane is not up is dropped. A receiver whose lane is not up empties its alignment FIFO and drops the frame it is collecting.
 
-The plane die flushes its plane whenever its lanes go down. It raises ``s_hold`` on every link endpoint of the plane from the first cycle after the down in which the plane's outputs carry the last beat of a cell, at most four cycles after the down, until every crosspoint, output scheduler and alignment FIFO is empty and every take count is 0. While ``s_hold`` is high the receivers stay down and the transmitters send inits with the seen bit clear, so the port die goes down too but cannot come up before the flush is done. The port die holds nothing: its endpoints empty themselves when they go down, and its cells for the plane stay in the VOQs.
+The plane die flushes its plane whenever its lanes go down. It raises ``s_hold`` on every link endpoint of the plane from the first cycle after the down in which the plane's outputs carry the last beat of a cell, at most four cycles after the down, until every crosspoint, output scheduler and alignment FIFO is empty and every take count is 0. While ``s_hold`` is high the receivers stay down and the transmitters send inits with the seen bit clear, so the port die goes down too but cannot come up before the flush is done. The port die holds nothing for a flush: its endpoints empty themselves when they go down, and its cells for the plane stay in the VOQs.
 
 Frame numbers and acknowledgements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -822,7 +822,7 @@ The port die uses a plane only through its effective enable, which takes the pla
 
 Plane ``p`` is drained on the port die when the drain conditions of `Plane drain`_ hold for its input side, and also every transmit lane of ``p`` is fully acknowledged (``m_acked``), every receive lane of ``p`` is empty (``m_empty``) with no beat on its way to a gearbox, and the latest empty bit of each of the sixteen receive lanes of ``p`` is set.
 
-A plane is in use from a rise of its effective enable until ``PLANE_STATUS.DRAINED[p]`` next reads 1. When the lanes of a plane go down on the port die, the port die sets the down status of the lanes and the link interrupt cause. If the plane was in use at that moment, cells may have been lost, so the port die also sets ``INT_STATUS.FATAL`` and the core must be reset. A down during bring-up, or after a completed drain, is not fatal.
+A plane is in use from a rise of its effective enable until ``PLANE_STATUS.DRAINED[p]`` next reads 1. When the lanes of a plane go down on the port die, the port die sets the down status of the lanes and the link interrupt cause. If the plane was in use at that moment, cells may have been lost, so the port die also sets ``INT_STATUS.FATAL`` and the core must be reset. Until that reset the port die holds the plane's lane pairs down (``s_hold`` of its endpoints), so its receivers stay down and its transmitters send inits with the seen bit clear. Without the hold the lanes would come up again, the input side would send the rest of a copy that the down cut, and the output buffer would chain those cells to the ones that arrived before the down and read past the end of the shortened packet. A down during bring-up, or after a completed drain, is not fatal and holds nothing.
 
 Reset of the dies
 ~~~~~~~~~~~~~~~~~
@@ -854,7 +854,7 @@ The deep crosspoints of a plane die and the replay buffers of both dies keep SEC
    * - Double-bit error in a beat of a replay buffer entry
      - the entry is marked and the cell reaches the far die with its error flag, counted in ``REPLAY_ECC_UNCORR_COUNT`` or ``ECC_UNCORR_COUNT`` at every read of the word, ECC_UNCORR
    * - Double-bit error in the header of a replay buffer entry
-     - counted in ``REPLAY_ECC_FATAL_COUNT`` or ``ECC_UNCORR_COUNT``, FATAL, and every frame of the entry leaves with an inverted CRC, so the lane goes down by ``REPLAY_LIMIT``
+     - counted in ``REPLAY_ECC_FATAL_COUNT`` or ``ECC_UNCORR_COUNT`` once at every read of the header (one read for each transmission of the entry), FATAL, and every frame of the entry leaves with an inverted CRC, so the lane goes down by ``REPLAY_LIMIT``
 
 A marked entry is sent with the error flag by every frame that starts after the mark. The mark is set by a double-bit error read from the entry, or on the plane die by ``s_beat_err``, which the plane raises beside a beat 1 to 3 that it read with a double-bit error. A frame that is sending the entry when the mark is set, and whose header went out without the flag, leaves with bit 0 of its CRC inverted. The far end discards it, counts a CRC error and sends a NAK, and the replay carries the flag. A frame whose header carried the flag is never poisoned, so a stored beat that stays bad costs one replay at most.
 
