@@ -1669,6 +1669,8 @@ A channel model per direction sits between the ends. It delays the flits by 1 to
    * - ``link_quiet_reset``, ``link_plane_seen_reset``
      - the port end, or the plane end, reset in the cycle after the other end's lane came up, while its last inits are still on the lane
 
+In every endpoint test the testbench fails on a CRC error strobed for a frame that ended in the receiver's quiet time, from a down or from reset. ``link_seen``, ``link_quiet_reset`` and ``link_reset_alone`` failed on this check before the receiver stopped counting in that time, because a receiver that hunts for the frame boundary after reset or a down meets frames it cannot check.
+
 The link models name a directed test for each of their counterexamples (the table Link counterexamples in ``doc/architecture.rst``). At the endpoints they run as ``link_dl1_both_reset`` (both ends from reset at latency 8), ``link_dl2_one_error`` and ``link_dl2_lost_nak`` (one error and a lost NAK at latency 8), ``link_dl3_hold`` (resets alone with the plane end holding its lanes down for its flush), ``link_dl4_empty_per_lane`` (latencies 1 and 8 with errors, every empty bit delivered from its own frame), ``link_quiet_reset`` and ``link_plane_seen_reset``. With one lane pair on each die the testbench checks only each endpoint's part of these cases: the crosspoints, the per-lane empty bits of the port die and the other lanes of a plane belong to the dies.
 
 On ``a962800``, the first merge of the endpoints, the testbench failed four tests: a cell given in the last up cycle of a session left with stale beats 2 and 3 and a good CRC and was delivered so (``link_force_down``, ``link_phy_drop``, ``link_reset_alone``), the frame that took a seen lane up was acknowledged and its cell never released (``link_replay_limit``), and a cell leaving the alignment FIFO was cut after beat 0 when the lane went down (``link_reset_alone_phy``). ``070356f`` fixes all three, and every endpoint test passes from then on.
@@ -1745,7 +1747,7 @@ Memory errors are flipped through the taps of ``dv/top`` in the register file mo
    * - ``die_dl5_ingress_hold``
      - DL-5 on a port die built without drain (``rtl/lpps_port_die_nodrain_layout.f``): traffic from the first cycle after power-on with plane die 2 held in reset for 3,000 cycles, then the port die reset alone in traffic. ``s_axis_tready`` must stay low by the rule above after each reset, and every plane comes back once
    * - ``die_reset_port_apb``, ``die_reset_plane_apb``, ``die_reset_both_apb``
-     - a read of ``ID`` set up in the first cycle after the reset of the port die alone, of drained plane die 1 alone, and of every die at once, in traffic. Each read completes in the second cycle, and the reset values of the reset dies are read while their lanes are in the quiet time (``CRC_ERR_COUNT`` is left out, because a receiver that hunts for the frame boundary counts bad frames)
+     - a read of ``ID`` set up in the first cycle after the reset of the port die alone, of drained plane die 1 alone, and of every die at once, in traffic. Each read completes in the second cycle, and the reset values of the reset dies are read while their lanes are in the quiet time (``CRC_ERR_COUNT`` is left out, because a receiver that hunted for the frame boundary counted bad frames in the quiet time; it no longer does, but the test was not changed)
    * - ``die_frame_drops``
      - at latency 8, two cell frames lost whole and four cut short after flit 0, 1 or 2, in both directions. A lost frame gives no CRC error, at most one NAK and one or two replays, because the next cell frame's NAK and the replay timer can both start one. A cut frame gives one NAK and one replay and at most one CRC error. No down and no other count on either die
    * - ``die_frame_burst``
@@ -1757,9 +1759,9 @@ Memory errors are flipped through the taps of ``dv/top`` in the register file mo
    * - ``die_replay_ecc_body``, ``die_replay_ecc_later``, ``die_replay_ecc_later_plane``
      - two flipped bits in a replay buffer: beat 0 of a cell on the port die and on plane die 1, beat 2 on the port die and beat 3 on plane die 3. The packet leaves errored, the error counts on its own die (``ECC_UNCORR_COUNT`` and ``INT_STATUS.ECC_UNCORR`` of the port die, not in ``ERRLOG0``, or ``REPLAY_ECC_UNCORR_COUNT`` of the plane die) and a later beat costs exactly one CRC error and one NAK on the far die and one replay
    * - ``die_replay_ecc_header``, ``die_replay_ecc_header_plane``
-     - two flipped bits in a replay buffer header of the port die and of plane die 2: ``FATAL`` without ``ECC_UNCORR`` on the die that holds it, every read counted (``ECC_UNCORR_COUNT`` or ``REPLAY_ECC_FATAL_COUNT``), the lane down at the replay limit with ``LINK_DOWN`` and ``FATAL`` on the port die, then both dies reset and traffic checked again
+     - two flipped bits in one replay buffer header of the port die and of plane die 2: ``FATAL`` without ``ECC_UNCORR`` on the die that holds it, every read counted once (``ECC_UNCORR_COUNT`` or ``REPLAY_ECC_FATAL_COUNT``), the lane down at the replay limit with ``LINK_DOWN`` and ``FATAL`` on the port die, the plane's lanes still down on the port die 256 cycles later, then both dies reset and traffic checked again
    * - ``die_plane_fatal``
-     - plane die 1 reset alone while its plane is in use: ``FATAL``, ``LINK_DOWN``, ``LANE_DOWN`` and ``irq`` on the port die, then both dies reset and traffic checked again
+     - plane die 1 reset alone while its plane is in use: ``FATAL``, ``LINK_DOWN``, ``LANE_DOWN`` and ``irq`` on the port die, ``LANE_UP[1]`` still 0 256 cycles later, then both dies reset and traffic checked again
    * - ``die_latency``, ``die_latency_short``
      - unloaded latency of single-cell packets with every lane at latency 8 and at 1, against the single-die limit of 48 cycles plus the link budget of 2 x (L + 10) cycles of ``doc/architecture.rst``
 
@@ -1852,15 +1854,17 @@ The tests added since were run with ``make test`` on ``dbd748e``, together with 
      - 20
      - 15
    * - ``die_replay_ecc_later``, ``die_replay_ecc_later_plane``
-     - fail: after a double-bit error in beat 2 (port die) or beat 3 (plane die 3), every replay of the entry leaves with a bad CRC again. The far die counts 5 CRC errors and 1 NAK, the near die 4 replays, and the lane goes down at the replay limit with ``FATAL`` on the port die
-     - 25, 24
-     - 18, 19
+     - passed in ``make regress`` on ``d4508a4``, one test at a time: one CRC error, one NAK and one replay on the lane of the buffer that held the flip (plane 2 of the port die in ``die_replay_ecc_later``) and no down
+     - 30, 31
+     - 17, 20
    * - ``die_replay_ecc_header``, ``die_replay_ecc_header_plane``
-     - fail on the counts: 5 reads of the flipped header give ``ECC_UNCORR_COUNT`` 20 on the port die and ``REPLAY_ECC_FATAL_COUNT`` 10 on plane die 2. In the plane die case, plane die 2 then reports an alignment FIFO overflow and unknown crosspoint RAM enables, and the port die's resequencer output FIFO at output 1 pops empty, all before the reset that follows ``FATAL``
-     - 48, 42
-     - 30, 30
+     - passed in the same run: the flipped header was read 5 times and counted 5 times, and the plane's lanes were still down on the port die 256 cycles after the down
+     - 49, 56
+     - 29, 36
 
 The first runs found three faults of the testbench, not of the design, which are worth knowing when reading the link counters. RC registers are cleared by a write, not a read. Counters read while frames are still being hit race with the hits, so the errors stop before the final reads and pause while the counters are cleared. And a single flow on one plane does not fill its plane port when its class is lossy at alpha 1 and its source runs dry: the VOQ empties, and the port carried 878 cells in 1,000 slots, the same in ``lpps_tb``, so the test keeps the VOQ backlogged and fails if it empties.
+
+The replay buffer tests found two more faults of the testbench and one of the design. Every header table of the die was armed at once, and every table written in the same cycle as the first took the flip, so 20 and 10 counts for 5 reads were four and two flipped tables, not one error counted per flit. Now the first armed table to see a write takes the flip alone. ``die_replay_ecc_later`` looked the hit cell's plane up in the scoreboard 400 cycles after the flip, when the packet had left it, and fell back to plane 0. The plane now comes from the path of the buffer that took the flip and is checked against the copy's dispatch at the time of the flip. The design fault showed after the fatal down in ``die_replay_ecc_header_plane``. The lanes of plane 2 came up again, the input side sent the rest of a 46-cell copy that the down had cut, and the output buffer at output 1 chained those cells to the ones from before the down. The resequencer read past the end of the shortened packet into a link that was never written, and the unknown read enable reached the output FIFO. With two header tables hit at once it also reached plane die 2 through the port die's transmitters, as the alignment FIFO overflow and unknown crosspoint enables. The port die now holds such a plane down until the reset (``doc/interface.rst``, A plane on the port die).
 
 In ``die_registers`` a PHY down on one lane of a drained plane was first required to count exactly one own down on the port die, since the four lanes of the plane have distinct latencies. One run counted two lanes (1 and 2). The plane die's lanes may start their inits at different frame boundaries, so two inits can arrive in one cycle, and the test now only requires ``DOWN_COUNT`` to match ``LANE_DOWN``. Whether the forced down of the other lanes may land a cycle after the first own down is open.
 

@@ -151,7 +151,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,449,389 cells, 4,394,249 um2, 30 minutes 31 seconds on the shared machine, 9.2 GB: estimate misses by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest); before buffering the worst path between units is -157 ps (register block settings into the pause terms of `lpps_ing`); on `d4a2cdb` the estimate missed by 54 ps | `make synth` on `4cc86c6`, see `doc/implementation.rst` |
 | Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | every unit passes: eight on `4cc86c6`, the least setup slack +0.4 ps in `lpps_reasm` and the least hold slack +8.6 ps in the same unit; `lpps_csr` with the port die registers on `561ebf1`; `lpps_ibuf`, whose sources have not changed since, on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal) | `make pnr UNITS=...` on `4cc86c6` and `561ebf1`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit table with the clock spread in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
-| Die build, double-bit error in a later beat of a deep crosspoint word, and in a replay buffer entry | only the hit packet errored, nothing fatal; one poisoned frame, one CRC error, one NAK and one replay on its lane; only a stored header error fatal | passed in `die_xp_ecc_double_later`, `die_xp_ecc_double`, `die_xp_ecc_single`, `die_replay_ecc_body` and `die_replay_ecc_later_plane` at die level and in `plane_die_ecc_double`, `link_late_error`, `link_stored_error` and `link_stored_header`; three die-level cases fail and are listed | `make test`, `make regress` on `5346b4f` |
+| Die build, double-bit error in a later beat of a deep crosspoint word, and in a replay buffer entry | only the hit packet errored, nothing fatal; one poisoned frame, one CRC error, one NAK and one replay on its lane; only a stored header error fatal | passed in `die_xp_ecc_double_later`, `die_xp_ecc_double`, `die_xp_ecc_single`, `die_replay_ecc_body` and `die_replay_ecc_later_plane` at die level and in `plane_die_ecc_double`, `link_late_error`, `link_stored_error` and `link_stored_header`; `die_replay_ecc_later`, `die_replay_ecc_header` and `die_replay_ecc_header_plane` pass since `d4508a4`, with each read of a flipped header counted once and the plane's lanes held down on the port die until the reset | `make test`, `make regress` on `5346b4f`; the replay buffer tests with `make regress` on `d4508a4` |
 | Die build without drain, ingress hold until every lane is up, and APB access in the first cycle after each die's reset | `s_axis_tready` low before every plane is in use; the access completes with the reset values | passed (`die_dl5_ingress_hold`, `die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`) | `make test` |
 | Memory errors under traffic: single-bit flips in every cell store and macro side table, double-bit flips in a packet's cells and in the link tables | corrected and counted, only the hit packet errored, `FATAL` for a control table, the log names the table | passed in `top_ecc_corrected`, `top_ecc_uncorrectable`, `top_ecc_fatal`, `top_ecc_packet_links` and the layout versions of the first, second and fourth | `make test` |
 | Double-bit error in an output buffer's context, cell link or free-ring word under traffic | `FATAL`, that output stops with no wrong cell, at most nine packets begin after the read, a packet whose own link failed is cut with the error flag, other outputs keep delivering | passed in the full build; the layout build keeps these three tables in flops without check bits, so its version flips only the resequencer packet links | `make test` (`top_ecc_egress_fatal`, `top_ecc_egress_fatal_layout`) |
@@ -196,7 +196,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | CI misses its aim of 30 minutes on 8 cores, and neither the CPU figure nor the 2-core run was measured for the two tiers | The aims are in `doc/verification.rst` (CI run): 30 minutes of wall time and 150 CPU minutes on 8 cores, and 100 minutes pinned to 2 cores. The tests now run in two tiers and CI runs the per-landing one. In the run of `.ci/run` on `8caac27` (checks table) the tests took 24 minutes and 62 CPU minutes, and the run's length was set by coverage, which ended after 51 minutes because its build of the die-level testbench alone took 31 minutes of wall time (20.8 CPU minutes, one large model split into files but compiled with two jobs) and its die-level tests then ran for up to 10 minutes each under coverage. The mutants, which run after coverage, were lost to a full disk in that run, and so was its closing CPU line; by the parts measured (tests 62, coverage builds 42.4, coverage tests up to 50 by their wall times, lint about 20, mutants 18.3 in the run beside the regression, the rest about 3) the whole run comes to about 180 CPU minutes, above the aim. The 2-core run was not made. Running coverage and the mutants side by side, starting the die-level coverage build with more jobs, and shorter die tests in the coverage list are the next steps; none was tried in a whole run. The bound checkers were made cheaper on the full build (`top_random_2` from 94.9 and 104.8 s to 78.4 to 90.9 s of CPU time pinned to one core) but not measurably on the 4-port build (`doc/verification.rst`, Checker cost). |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
-| The die build's closure is not complete | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, and now the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). Three of the memory error tests fail and are listed below. Not done: the 200,000-cycle use case 1 runs of `make perf` were started on `b8e918c` and stopped after 1 hour 52 minutes without a result, after the disk of the machine had filled beside them; `lpps_plane_csr` was not laid out again after its counter and read select changes; the port die units and the port die as a whole were not laid out; the full build and both die tops do not meet 600 MHz by a sign-off run (rows above). |
+| The die build's closure is not complete | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, and now the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. Not done: the 200,000-cycle use case 1 runs of `make perf` were started on `b8e918c` and stopped after 1 hour 52 minutes without a result, after the disk of the machine had filled beside them; `lpps_plane_csr` was not laid out again after its counter and read select changes; the port die units and the port die as a whole were not laid out; the full build and both die tops do not meet 600 MHz by a sign-off run (rows above). |
 | Use case 1 at 95% across the dies is unstable by the rule | `die_perf_uniform` and `die_perf_bursty` deliver 1.0000 of offered load, and nothing is lost or reordered, but the mean VOQ occupancy grows in every window (uniform 30.40, 30.58, 31.28, 31.53 cells at seed 10). The idle-slot monitor (`+IDLE_REPORT`) finds no slot lost to the link under uniform traffic (0 of 334,395 at seed 10), the same die run at seed 31 is stable (31.11, 31.65, 31.70, 31.49), and the single die at seed 10 passes by 0.01 cells, so the verdict follows the seed and the 1,000-cycle means swing by about three cells. Under the bursty mix at 40,000 cycles the single die is unstable too (234.28 to 324.51 cells) and holds more cells than the die build, and 2.4% of the die build's slots wait for take counts crossing the link, a loop the link specification sets. No RTL change was made (`doc/verification.rst`, Use case 1 across the dies). |
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `top_reset` stays at full size | Run on the 4-port layout build, its check that the packet offered in the first cycle after reset is taken normally fails because the testbench's source offers that packet three cycles after the release, not because of the design (the packet is admitted). The test was kept at full size, where it passes. |
@@ -204,7 +204,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, the nine top-level tests of the 32-port layout build and the smoke and short random tests at full size, which pass (`make test`). Not done: the full-size top-level tests of the regression tier were not run, because a cycle of the 32-port build costs about 0.35 s of CPU time and each 20,000-cycle test would take about two hours and 9 GB (`dv/top/README.rst`); `make perf-32` was not run for the same reason (about 19 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units and was not measured at full size. |
 | Verilator cannot lint a full-size 32-port build on this machine | `verilator --lint-only` of `rtl/lpps_32.f` was killed at 13.4 GB after 3 minutes and stopped at a 16 GB limit after 5 minutes on a later tree, so `make lint` reads the four full-size 32-port builds in slang alone (clean) and `make lint-32-full` holds the Verilator run, outside CI, with no clean result yet. |
 | The credit loop checker's wait bound at eight planes is its own derivation | `lpps_credit_loop_chk` bounds how long a crosspoint's credit may take to come back. At eight beats a credit can be used by the next decision, so the bound gets one more slot (60 cycles in the 32-port layout build, 28 cycles unchanged in the 16-port build). Every late credit seen in the 32-port layout tests came back at exactly 60 cycles. The specification states no such bound. |
-| Six 4-port or shorter variants of 16-port tests, `top_reset_layout` and three die-level memory error tests fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length; `top_reset_layout` sees the packet offered in the first cycle after reset not taken normally (the row on `top_reset` above); `die_replay_ecc_later` counts the replay on the lane of another plane than the testbench expects; `die_replay_ecc_header` and `die_replay_ecc_header_plane` count a stored header error 20 and 10 times for five reads, where the specification does not say how often, and after the lane down the plane die's alignment FIFO overflows and unknown values reach its crosspoints. All keep their full-size or regression versions. |
+| Six 4-port or shorter variants of 16-port tests and `top_reset_layout` fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length; `top_reset_layout` sees the packet offered in the first cycle after reset not taken normally (the row on `top_reset` above). All keep their full-size or regression versions. |
 | Weaknesses found and left | The bursty mix of use case 1 runs only in the regression tier (`top_perf_bursty`); a double-bit error in the input buffer's cell links runs only in `top_ecc_fatal`, because the layout build keeps those links in flops; `top_plane_balance`, `top_starvation` and `top_max_mix` keep their features in the per-landing tier through unit tests only; the RAM checker's single-port assertion cannot fire on `lpps_ram_sp`, whose bind builds the read and write strobes from one enable; `ecred_rr` at 32 ports spreads grants per input by 11 to 15 on seeds 1 to 3 against its bound of 8, where the seed in the list passes; `ibuf_mcast` at full 32-port size reaches its watchdog with 2,046 of 3,000 packets, and passes with 1,000. |
 | Each unit's reset does not pass through a register of its own | Registering the reset per unit would put every unit a cycle behind the pin, so the outputs that must be low in reset and the APB ready would need gating unit by unit; it was not done. |
 
