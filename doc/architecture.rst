@@ -714,7 +714,7 @@ The seen bit alone is not enough after a reset, because the far end may be answe
 
 The model found a second case of the same kind, across lanes. The port die is reset while the plane die has lane 1 up and lane 0 still in its bring-up, with a cell from input 1 in crosspoint (1, 0). Lane 0 completes a new bring-up before the port die's first init on lane 1 has arrived, the plane die never goes down, and the old cell leaves through lane 0 into the new session. A lane pair therefore goes up only while every lane pair of its plane on its die has heard an init since the plane last went down. A far lane pair that is still up in an earlier session sends no init, so the die waits until the far die has taken that lane down too, and for the plane die that means after its flush.
 
-A plane is one unit, so every lane pair of a plane goes down together on a die, and the plane die empties the whole plane before its lanes can come up again. Otherwise a port die reset alone would meet crosspoints that still hold cells of the earlier session, with take counts that no longer match the new send counts. While the plane die flushes, its transmitters keep sending inits with the seen bit clear, which takes the port die's lanes down at once and keeps them from coming up until the flush is done. The port die has nothing to flush in the plane itself. Its link endpoints empty themselves, and a down while the plane was in use is fatal anyway.
+A plane is one unit, so every lane pair of a plane goes down together on a die, and the plane die empties the whole plane before its lanes can come up again. Otherwise a port die reset alone would meet crosspoints that still hold cells of the earlier session, with take counts that no longer match the new send counts. While the plane die flushes, its transmitters keep sending inits with the seen bit clear, which takes the port die's lanes down at once and keeps them from coming up until the flush is done. The port die has nothing to flush in the plane itself. Its link endpoints empty themselves, and a down while the plane was in use is fatal anyway. After such a fatal down the port die keeps the plane's lanes down until it is reset. If they came up again, the input side would go on sending the copies that the down cut, and an output buffer would chain their remaining cells to the cells from before the down, so the resequencer would read past the end of the shortened packet.
 
 The port die's effective enable keeps the dispatcher off a plane whose lanes are not all up, and lane room keeps the schedulers off a lane that is down, so no cell is ever handed to a transmitter that would drop it while the plane is in use.
 
