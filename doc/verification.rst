@@ -1299,7 +1299,7 @@ The tier of each test:
 Reset tests
 ~~~~~~~~~~~
 
-``top_reset_pins_*``, ``top_reset_apb_first_*`` and ``die_reset_valid`` judge every pin from the first cycle with ``rst_n`` low (``dv/top/README.rst``, Resets). We checked that each of their checks fires by running the 4-port tests on a copy of the testbench outside the repository. In the copy one pin, as the testbench samples it, was changed in a chosen cycle of every reset, or one expected value was changed. The core was not changed. Where the core already fails a check (``dv/known_failures.list``), that failure shows the check firing and no fault was needed.
+``top_reset_pins_*``, ``top_reset_apb_first_*`` and ``die_reset_valid`` judge every pin from the first cycle with ``rst_n`` low (``dv/top/README.rst``, Resets). We checked that each of their checks fires by running the 4-port tests on a copy of the testbench outside the repository. In the copy one pin, as the testbench samples it, was changed in a chosen cycle of every reset, or one expected value was changed. The core was not changed. For the two checks that the core failed before every unit took its reset through a register of its own (``m_axis_tvalid`` and the die's transmit ``valid`` in the first reset cycle), the fault is the pin's mask taken off in a copy of the RTL, and the tests failed on that copy with the messages given.
 
 .. list-table:: Faults in a copy of the testbench
    :header-rows: 1
@@ -1325,9 +1325,9 @@ Reset tests
      - ``top_reset_pins_layout``
      - ``s_apb_pready 1 in cycle 1 of reset``
    * - ``m_axis_tvalid`` low in reset
-     - none, the core fails it
+     - the mask by ``rst_n`` taken off ``m_axis_tvalid`` in a copy of ``rtl/lpps_port_side.v``
      - ``top_reset_pins_layout``
-     - ``m_axis_tvalid 1101 in cycle 1 of reset``
+     - ``m_axis_tvalid 0100 in cycle 1 of reset``
    * - ``m_axis_tvalid`` low in the first cycle after reset
      - valid of output 0 high in that cycle
      - ``top_reset_pins_layout``
@@ -1365,11 +1365,11 @@ Reset tests
      - ``top_reset_apb_first_layout``
      - ``write of 010 set up -2 cycles from the first of a 4-cycle reset: read back 0000000f, expected 0000000e`` (all 26 writes)
    * - transmit ``valid`` low in reset
-     - none in the first cycle, the core fails it. For the second cycle the check took the value of the first reset cycle
+     - the mask by ``rst_n`` taken off ``m_tx_valid`` in a copy of ``rtl/lpps_port_die.v`` for the first cycle. For the second cycle the check took the value of the first reset cycle
      - ``die_reset_valid``
-     - ``port die: transmit valid 0000 in cycle 2 of its reset`` (the message prints the lanes as sampled)
+     - ``port die: transmit valid ffff in cycle 1 of its reset`` and ``port die: transmit valid 0000 in cycle 2 of its reset`` (the message prints the lanes as sampled)
 
-Both tests run in the per-landing tier at four ports only, because of the cost of the 16-port build. ``top_reset_apb_first`` took 133 s of CPU time with its build compiled already (``make test TESTS='\<top_reset_apb_first\>' JOBS=1``, while it was still a per-landing line), so it is in the regression tier, and ``reset_pins`` has no 16-port line. One run of ``reset_pins`` by hand on ``rtl/lpps.f`` (seed 160, load 0.5) failed on ``m_axis_tvalid`` in the first cycle of 7 of its 8 resets, as at four ports.
+Both tests run in the per-landing tier at four ports only, because of the cost of the 16-port build. ``top_reset_apb_first`` took 133 s of CPU time with its build compiled already (``make test TESTS='\<top_reset_apb_first\>' JOBS=1``, while it was still a per-landing line), so it is in the regression tier, and ``reset_pins`` has no 16-port line. One run of ``reset_pins`` by hand on ``rtl/lpps.f`` (seed 160, load 0.5), before the outputs were masked by the pin, failed on ``m_axis_tvalid`` in the first cycle of 7 of its 8 resets, as at four ports then.
 
 CI cost
 ~~~~~~~
