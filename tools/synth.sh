@@ -91,29 +91,35 @@ tcl_list() {
   printf ' }'
 }
 
-# summarize TOP DIR [timed]
+# summarize TOP DIR [LOG]
 summarize() {
   local top=$1
   local dir=$2
+  local log=$dir/${3:-synth}.log
 
   echo
   echo "== $top ($list)"
-  if [ "${3:-}" = timed ]; then
-    echo "timed from the netlists of its units alone, ideal clock, before buffering"
-  else
-    grep -h '^Note: \[FLOW-04[026]\]' "$dir/synth.log" | sed 's/^Note: \[[A-Z0-9-]*\] /estimate: /; s/; report_estimate.*//'
-    awk '/^cells |^registers |^area /' "$dir/results.txt"
+  if [ "${3:-}" = buffer ]; then
+    echo "units as synthesized alone, buffer trees on the nets of the top"
   fi
+  grep -h '^Note: \[FLOW-04[026]\]' "$log" | sed 's/^Note: \[[A-Z0-9-]*\] /estimate: /; s/; report_estimate.*//'
+  awk '/^cells |^registers |^area |^cpu |^peak /' "$dir/results.txt"
 
   # Endpoints are grouped by the unit their path starts in and the unit it
   # ends in. A unit is the first instance below the top, with generate
-  # indices dropped. Kept modules are joined to their cells by a slash.
+  # indices dropped. Kept modules are joined to their cells by a slash, and
+  # such a cell belongs to the whole path of its kept instance.
   awk -v top="$top" '
     function unit(point, cell, count, parts, i, key) {
       cell = point
       sub(/\/[^\/]*$/, "", cell)
       if (cell == point && point !~ /\$/) {
         return "(port)"
+      }
+      if (cell ~ /\//) {
+        sub(/\/.*$/, "", cell)
+        gsub(/\[[^]]*\]/, "", cell)
+        return cell
       }
       gsub(/\//, ".", cell)
       count = split(cell, parts, ".")
@@ -173,7 +179,7 @@ summarize() {
         width = length(units[2]) > width ? length(units[2]) : width
       }
       print ""
-      print "Worst setup slack by unit (ps, ideal clock, before buffering)"
+      print "Worst setup slack by unit (ps, ideal clock, wires by fan-out)"
       column = "%-" width "s %-" width "s"
       printf column " %9s %9s %9s  %s\n", "start", "end", "slack", "ends", "failing", "worst path"
       for (pair in worst) {
@@ -248,8 +254,8 @@ run_gatesyn() {
 }
 
 # Bottom-up: each kept unit is mapped alone for every set of parameters
-# with which the top places it, against the unit budgets of the SDC, and the
-# whole core is then timed from those netlists and a top mapped around boxes.
+# with which the top places it, against the unit budgets of the SDC. The top
+# is mapped around boxes and then buffered and timed with those netlists.
 bottom_up() {
   local top=$1
   local dir=$2
@@ -319,15 +325,41 @@ bottom_up() {
     grep -h '^estimate: .*clock' "$unit_dir/summary.txt" | sed "s/^/$name: /"
   done
 
+  # Top-level buffering around fixed units
+  # The unit netlists are read back as sources, kept by their box names and
+  # their instances put under dont_touch, so no unit cell is mapped again or
+  # resized. Synthesis still adds buffers and inverters on nets inside units.
+  # SYNTH_KEEP_UNIT_NETS=1 also puts every net inside a unit under
+  # dont_touch, so that only nets of the top and their legs into the units
+  # are buffered, at about three times the run time.
+  local boxes_kept
+  boxes_kept=$(for line in "${variants[@]}"; do echo "${line%% *}"; done | tr '\n' ' ')
   {
     library_lines
-    echo "read_verilog -top $top $(tcl_list "$dir/$top.v" "${netlists[@]}")"
-    echo "link_design -as_written $top"
-    echo "read_sdc $sdc"
+    echo "read_rtl -top $top $(tcl_list "$dir/$top.v" "${netlists[@]}")"
+    echo "set_keep_hierarchy -ports {$boxes_kept}"
+    map_lines "$dir" | sed '/^synthesize$/,$d'
+    echo "foreach box {$boxes_kept} {"
+    echo "  set_dont_touch [get_cells -filter \"ref_name == \$box\" *]"
+    echo "}"
+    if [ "${SYNTH_KEEP_UNIT_NETS:-0}" = 1 ]; then
+      cat <<'EOF'
+set unit_nets {}
+foreach net [get_nets -hierarchical *] {
+  if {[string first / [get_full_name $net]] >= 0} {
+    lappend unit_nets $net
+  }
+}
+puts "nets kept inside units: [llength $unit_nets]"
+set_dont_touch $unit_nets
+EOF
+    fi
+    map_lines "$dir" | sed '1,/^read_sdc /d'
     check_lines "$dir"
-  } >"$dir/timing.tcl"
-  echo "timing: $top from the unit netlists, log in $dir/timing.log"
-  run_gatesyn "$dir/timing.tcl" "$dir/timing.log"
+    echo "write_netlist $dir/${top}_buffered.v"
+  } >"$dir/buffer.tcl"
+  echo "buffering: $top around the unit netlists, log in $dir/buffer.log"
+  run_gatesyn "$dir/buffer.tcl" "$dir/buffer.log"
 }
 
 for top in "${tops[@]}"; do
@@ -336,7 +368,7 @@ for top in "${tops[@]}"; do
 
   if [ "${SYNTH_BOTTOM_UP:-0}" = 1 ] && [ -n "$apart" ]; then
     bottom_up "$top" "$dir"
-    summarize "$top" "$dir" timed | tee "$dir/summary.txt"
+    summarize "$top" "$dir" buffer | tee "$dir/summary.txt"
     continue
   fi
 
