@@ -1086,7 +1086,9 @@ Note that the kept-apart layout build misses by 105 ps by the estimate on a path
 Bottom-up sign-off
 ~~~~~~~~~~~~~~~~~~
 
-``SYNTH_BOTTOM_UP=1`` with ``make synth``, ``make synth-die`` or ``make synth-layout`` (and the ``SYNTH_APART`` list of that build) signs the core off from its units. The top is first mapped with every kept unit as a black box, one box for each set of parameters with which the top places it. Each box is then synthesized alone with those parameters against the unit budgets of ``syn/lpps.sdc``, in ``units/<unit>__<hash>/`` below the folder of the top. Last, the top netlist and all unit netlists are read as they were written and the whole core is timed with the same SDC. That timing has no estimate of layout, so it gives the slack before buffering of the paths between units, while each unit keeps the estimate of its own run.
+``SYNTH_BOTTOM_UP=1`` with ``make synth``, ``make synth-die`` or ``make synth-layout`` (and the ``SYNTH_APART`` list of that build) signs the core off from its units. The top is first mapped with every kept unit as a black box, one box for each set of parameters with which the top places it. Each box is then synthesized alone with those parameters against the unit budgets of ``syn/lpps.sdc``, in ``units/<unit>__<hash>/`` below the folder of the top. Last, the top netlist and all unit netlists are read back, the unit netlists are held fixed, and synthesis builds buffer trees on the nets between them before it times the whole core with the same SDC (see Buffering the top below). Each unit keeps the estimate of its own run, and the whole core gets an estimate of its own.
+
+The runs in the next two tables were made before the top was buffered, when the last step only read the netlists as they were written and timed them. That timing had no estimate of layout and no buffer tree on any net of the top.
 
 The first run of it is on the layout build (``SYNTH_THREADS=1 SYNTH_BOTTOM_UP=1 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout``, with the script of ``e56c995``), in 2 min 9 s and 1.43 GB. It mapped 26 boxes (four each of the ingress, the input buffer, the input scheduler, the plane, the output buffer and the resequencer, one dispatcher and one egress credit unit), and every one of them meets by its estimate, with 1 ps to spare at least.
 
@@ -1157,8 +1159,58 @@ The port die was signed off the same way (``SYNTH_THREADS=3 SYNTH_BOTTOM_UP=1 ma
      - +42.5
      - ``u_write.disp_class_reg`` into ``upd_offset_reg``
 
-Each report names the worst path of every endpoint only, so a pair that is not named had no endpoint whose worst path ran on it. Both boundaries that set the estimate of the kept-apart runs, the dispatch outputs and the grant, meet bottom-up. The new misses all lie on nets that one register drives into many units: the settings of the register block into all 16 ingress slices and all 16 egress credit units, and the request of each input buffer into all 16 egress credit units. Bottom-up, such a net has no buffer tree, because the top is mapped around boxes whose pins carry no load and each unit alone leaves the buffers at its inputs to layout. In the kept-apart runs synthesis builds those trees over the whole core. So the bottom-up timing is pessimistic on every net that fans out across units, and it is no sign-off for them until such nets get buffers (in the top, or from the input loads of the unit netlists). The full build, which adds the planes to the port side, has not been signed off this way. No run shows that the whole core meets 600 MHz.
+Each report names the worst path of every endpoint only, so a pair that is not named had no endpoint whose worst path ran on it. Both boundaries that set the estimate of the kept-apart runs, the dispatch outputs and the grant, meet bottom-up. The misses of these runs all lie on nets that one register or port drives into many units: the settings of the register block into all 16 ingress slices and all 16 egress credit units, the request of each input buffer into all 16 egress credit units, and ``rst_n``. Such a net had no buffer tree, because the top is mapped around boxes whose pins carry no load and each unit alone leaves the buffers at its inputs to layout.
 
+Buffering the top
+^^^^^^^^^^^^^^^^^
+
+The last step now reads the top netlist and the unit netlists back as sources, keeps each box as a module of its own and puts every unit instance under ``dont_touch``. Synthesis then runs once more over the whole core with the settings and the SDC of the unit runs. It keeps every cell that a netlist places, so no cell of a unit or of the top is mapped again or resized, and what it adds are buffer and inverter trees. We could not keep those trees to the nets of the top alone. Synthesis also adds buffers and inverters on nets inside the units (1 to 314 cells per unit module on the layout build), and when every net inside a unit is put under ``dont_touch`` as well, its estimate misses by 573 ps, because the trees that each unit run left to layout can then not be built. That option is kept for a check of the boundaries (``tools/README.rst``), and the sign-off below uses the first form. The unit ports are inner pins in this run, so the unit budgets do not bind there, and the reports give the slack of every whole path from register to register.
+
+The layout build was run on ``385cc0a`` with ``SYNTH_THREADS=2 SYNTH_BOTTOM_UP=1 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout``, pinned to four cores beside other work, in 6 min 55 s of wall time, 243 s of CPU time and 2.14 GB at its peak. The buffering step alone took 101 s of CPU time and 2.09 GB. It mapped the same 26 boxes as the first run, and every one meets by its own estimate (the input schedulers by 1 to 42 ps, the input buffers by 4 ps, the egress credit unit by 8 ps, the resequencers by 11 ps, the dispatcher by 19 ps, the ingress slices by 40 ps, the output buffers by 52 ps and the planes by 3 to 201 ps).
+
+.. list-table:: Bottom-up layout build with the top buffered, ``make synth-layout`` on ``385cc0a``
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, registers, area
+     - 1,031,316 cells, 251,127 registers, 207,379.8 um2
+   * - Estimate of the whole core
+     - -17 ps, from ``grant_valid_reg[0]`` of ``g_out[3].u_ecred`` into the count of one of its request FIFOs
+   * - Worst path between two units
+     - +88.4 ps, ``sched_dest_reg`` of an input scheduler into the link table read register of its input buffer
+   * - Register block settings into the ingress slices
+     - +1,431.5 ps (-225.4 ps before the top was buffered)
+   * - Register block settings into the egress credit units
+     - +1,152.9 ps
+   * - Input buffer requests into the egress credit units
+     - +955.6 ps
+   * - Grant of the egress credit units into the input buffers
+     - +596.3 ps
+   * - ``rst_n`` into the units
+     - +216.1 ps at worst (dispatcher), against -3,486.8 ps before buffering on the same RTL
+   * - ``rst_n`` into the register block
+     - -280.9 ps, 158 endpoints
+   * - Worst paths inside a unit
+     - -230.9 ps (input buffer), -203.7 ps (egress credit unit), -193.6 ps (resequencer), -160.2 ps (ingress), -27.5 ps (output buffer)
+
+Every path between two units meets, and so does every path from ``rst_n`` into a unit. The settings, the requests and ``rst_n`` now get trees at the top, and they meet with hundreds of picoseconds to spare. The paths inside a unit are timed with the unit's own nets as its run wrote them, without the trees that it left to layout, so they show the misses before buffering that the unit run shows too. Each unit meets by its own estimate, which counts those trees.
+
+The one miss outside the units is ``rst_n`` into the register block, which is part of the top. The pin arrives at 500 ps as a core input, masks the APB ready (``ready = ready_reg && rst_n``), and the ready enters the access decode and the write enable of every register of the block. On the way the nets fan out to 48, 79, 62 and 42 pins with no tree, because synthesis leaves trees with time to spare to layout and counts them as built in its estimate. The estimate of the top does not list these paths, so we take them to meet after layout, but no run has shown it. We did not change this RTL, because the reset distribution is being reworked (see below).
+
+The estimate of the whole core misses by 17 ps on a path inside the egress credit unit, from its grant flag through the pending sums and the class grant into the pop of a request FIFO. The unit alone meets that path by 8 ps. The cells are the same in both runs, so the 25 ps come from the longer wires that the estimate gives a core of a million cells, which synthesis reports as within the 3% by which layouts part from its estimate. The path lies in the grant decision of the credit loop, so a register there costs a cycle of the loop, and we have not changed it. The estimate also lists, for the top, slacks at the pins of the kept units (-98.1 ps at ``cfg_weight`` of an input scheduler, -88.7 ps at ``rst_n`` of the units). They are times against synthesis's own split of each boundary, as in Unit boundaries in a whole-core run, and the whole paths through those pins meet by +649.3 ps and +216.1 ps.
+
+Reset timing as it is
+^^^^^^^^^^^^^^^^^^^^^
+
+Today ``rst_n`` reaches every register with a reset in the core, 31,963 endpoints in the layout build, so it is the widest net of the top. Once buffered it meets into every unit, with the dispatcher last at +216.1 ps. A reset register per unit will make the pin drive one register for each unit instance (45 in the layout build, with the register block) together with the APB handshake of the register block, and each unit will then take its reset from its own register with a full cycle, less that register's tree. The pin's own tree will be much smaller, and the 500 ps that a core input gives it will matter only for the handshake and for outputs that are gated with the pin. The path from ``rst_n`` into the access decode of the register block stays, because the ready must still fall with the pin.
+
+What was not run
+^^^^^^^^^^^^^^^^
+
+PORT_DIE_PLACEHOLDER
+
+The full build with the planes (``SYNTH_BOTTOM_UP=1 make synth``) was not run, because it needs about 9 GB and the shared machine had less free during this work. No run shows that the full build or the port die meets 600 MHz.
 
 Tables of the 32-port build
 ---------------------------
@@ -1638,6 +1690,8 @@ All the saturating counters of the register blocks now share one leaf, ``lpps_sa
 ``make synth-die DIE=lpps_plane_die`` on ``d65cb7a`` meets by the estimate with 6 ps to spare, with 496,243 cells and 258,593 um2, in 37 s of CPU time and 0.84 GB. The latest path now lies in the plane (``read_done_reg`` of a crosspoint RAM into the read data register of an output scheduler). Before buffering the register block's worst path is inside a counter (``count_reg[0]`` into ``count_reg[30]``, -66.3 ps, against -167.9 ps on ``f0a80c8``), a transmitter's memory error strobe into the replay buffer correction counter (``g_counter[67]``) misses by 37.2 ps, and the register block reaches ``s_apb_prdata`` with +465.4 ps (+436.3 ps by the estimate, from ``select_reg``). The estimate's section of the die top still lists the receiver's ``m_far_ack`` into the transmitter's ``s_far_ack`` at -6.5 ps, of the kind described in the next paragraph.
 
 Two smaller misses of the estimate lie at the ports of the kept link endpoints. The receiver's ``m_lane_state`` into the transmitter's ``s_lane_state`` of the same lane misses by 7.7 ps, and the receiver's ``m_live_valid`` by 5.9 ps. ``m_lane_state`` is ``state_reg`` of the receiver with a buffer at the die top, and ``m_live_valid`` is ``far_valid_reg`` through one inverter, so they are of the kind that sets the full build's estimate (unit outputs that the estimate needs 110 to 175 ps after the clock edge, see Full build). Alone both endpoints meet (see Link endpoints). A register cannot shorten these outputs. The transmitter could take ``s_lane_state`` into a register on entry, but that delays its reaction to the lane state by a cycle and would have to be checked against the link models first, so we propose no change until the way the estimate times kept units is understood. Before buffering the transmitter's own paths miss by up to 124.7 ps (``phase_reg`` into ``send_seq_reg``) and the plane's by 140.8 ps (``ram_index_reg`` into the read data register of an output scheduler), and the estimate closes both. The lanes meet as core ports: before buffering ``s_rx_side`` into the receiver has +27.2 ps, ``s_tx_phy_up`` into the transmitter -10.7 ps (+20.9 ps by the estimate) and the transmitter into ``m_tx_valid`` +1,019.1 ps.
+
+``SYNTH_THREADS=2 make synth-die DIE=lpps_plane_die`` on ``bdc1468``, pinned to four cores beside other work, meets by the estimate with 31 ps to spare, with 499,633 cells, 110,029 registers and 258,843.9 um2, in 3 min 0 s of wall time, 46 s of CPU time and 0.86 GB. The latest path lies in the plane (``ram_index_reg`` of an output scheduler into its ``hdr_reg``). Before buffering the worst paths are inside the plane (a crosspoint RAM's ``read_done_reg`` into the read data register of an output scheduler, -71.1 ps), from the plane's uncorrectable error flag into an event counter of the register block (-63.9 ps), inside the link transmitter (``wr_seq_reg`` into ``send_seq_reg``, -54.6 ps), from the receiver's aligner into an output scheduler (-43.4 ps) and from ``s_tx_phy_up`` into the transmitter (-0.7 ps). The estimate closes all of them. This run keeps the plane and the link endpoints apart and was not made bottom-up.
 
 ``SYNTH_THREADS=3 make synth-die DIE=lpps_port_die`` on ``e450c64`` (the RTL and constraints of ``d0916e8``) was started with 11.8 GB available on the shared machine, and its memory was sampled every 10 s with the run to be stopped below 2 GB available, which did not happen. It took 2,085 s of CPU time. The port die has more than 4 million cells, so its estimate covers the paths inside each kept unit and inside the top's own logic, and the paths between units are timed before buffering alone (see How synthesis is run).
 
