@@ -1164,7 +1164,7 @@ Each report names the worst path of every endpoint only, so a pair that is not n
 Buffering the top
 ^^^^^^^^^^^^^^^^^
 
-The last step now reads the top netlist and the unit netlists back as sources, keeps each box as a module of its own and puts every unit instance under ``dont_touch``. Synthesis then runs once more over the whole core with the settings and the SDC of the unit runs. It keeps every cell that a netlist places, so no cell of a unit or of the top is mapped again or resized, and what it adds are buffer and inverter trees. We could not keep those trees to the nets of the top alone. Synthesis also adds buffers and inverters on nets inside the units (1 to 314 cells per unit module on the layout build), and when every net inside a unit is put under ``dont_touch`` as well, its estimate misses by 573 ps, because the trees that each unit run left to layout can then not be built. That option is kept for a check of the boundaries (``tools/README.rst``), and the sign-off below uses the first form. Run by hand on the layout build's netlists of ``bdc1468``, which have the same RTL, it gave the same picture at the boundaries: the input scheduler into the input buffer +89.5 ps, ``rst_n`` into the units +218.1 ps at worst and ``rst_n`` into the register block -246.5 ps. The unit ports are inner pins in this run, so the unit budgets do not bind there, and the reports give the slack of every whole path from register to register.
+The last step now reads the top netlist and the unit netlists back as sources, keeps each box as a module of its own and puts every unit instance under ``dont_touch``. Synthesis then runs once more over the whole core with the settings and the SDC of the unit runs. It keeps every cell that a netlist places, so no cell of a unit or of the top is mapped again or resized, and what it adds are buffer and inverter trees. We could not keep those trees to the nets of the top alone. Synthesis also adds buffers and inverters on nets inside the units (1 to 314 cells per unit module on the layout build), and when every net inside a unit is put under ``dont_touch`` as well, its estimate misses by 573 ps, because the trees that each unit run left to layout can then not be built. That option is kept for a check of the boundaries (``tools/README.rst``), and the sign-off below uses the first form. On the same unit netlists (``SYNTH_KEEP_UNIT_NETS=1 SYNTH_REUSE_UNITS=1 SYNTH_BOTTOM_UP=1 make synth-layout`` on ``385cc0a``, one thread, 7 min 11 s and 3.4 GB) it gave the same picture at the boundaries: the input scheduler into the input buffer +89.5 ps, ``rst_n`` into the units +218.1 ps at worst and ``rst_n`` into the register block -246.5 ps. The unit ports are inner pins in this run, so the unit budgets do not bind there, and the reports give the slack of every whole path from register to register.
 
 The layout build was run on ``385cc0a`` with ``SYNTH_THREADS=2 SYNTH_BOTTOM_UP=1 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout``, pinned to four cores beside other work, in 6 min 55 s of wall time, 243 s of CPU time and 2.14 GB at its peak. The buffering step alone took 101 s of CPU time and 2.09 GB. It mapped the same 26 boxes as the first run, and every one meets by its own estimate (the input schedulers by 1 to 42 ps, the input buffers by 4 ps, the egress credit unit by 8 ps, the resequencers by 11 ps, the dispatcher by 19 ps, the ingress slices by 40 ps, the output buffers by 52 ps and the planes by 3 to 201 ps).
 
@@ -1203,7 +1203,7 @@ The estimate of the whole core misses by 17 ps on a path inside the egress credi
 Reset timing as it is
 ^^^^^^^^^^^^^^^^^^^^^
 
-Today ``rst_n`` reaches every register with a reset in the core, 31,963 endpoints in the layout build, so it is the widest net of the top. Once buffered it meets into every unit, with the dispatcher last at +216.1 ps. A reset register per unit will make the pin drive one register for each unit instance (53 in the layout build if the slot phase counters and the register block get one each) together with the APB handshake of the register block, and each unit will then take its reset from its own register with a full cycle, less that register's tree. The pin's own tree will be much smaller, and the 500 ps that a core input gives it will matter only for the handshake and for outputs that are gated with the pin. The path from ``rst_n`` into the access decode of the register block stays, because the ready must still fall with the pin.
+Today ``rst_n`` reaches every register with a reset in the core, and in the layout build 32,525 endpoints have their latest input path from it, so it is the widest net of the top. Once buffered it meets into every unit, with the dispatcher last at +216.1 ps. A reset register per unit will make the pin drive one register for each unit instance (53 in the layout build if the slot phase counters and the register block get one each) together with the APB handshake of the register block, and each unit will then take its reset from its own register with a full cycle, less that register's tree. The pin's own tree will be much smaller, and the 500 ps that a core input gives it will matter only for the handshake and for outputs that are gated with the pin. The path from ``rst_n`` into the access decode of the register block stays, because the ready must still fall with the pin.
 
 What was not run
 ^^^^^^^^^^^^^^^^
