@@ -1205,12 +1205,58 @@ Reset timing as it is
 
 Today ``rst_n`` reaches every register with a reset in the core, and in the layout build 32,525 endpoints have their latest input path from it, so it is the widest net of the top. Once buffered it meets into every unit, with the dispatcher last at +216.1 ps. A reset register per unit will make the pin drive one register for each unit instance (53 in the layout build if the slot phase counters and the register block get one each) together with the APB handshake of the register block, and each unit will then take its reset from its own register with a full cycle, less that register's tree. The pin's own tree will be much smaller, and the 500 ps that a core input gives it will matter only for the handshake and for outputs that are gated with the pin. The path from ``rst_n`` into the access decode of the register block stays, because the ready must still fall with the pin.
 
-What was not run
-^^^^^^^^^^^^^^^^
+Port die and full build
+^^^^^^^^^^^^^^^^^^^^^^^
 
-The port die was started bottom-up on ``385cc0a`` (``SYNTH_THREADS=2 SYNTH_BOTTOM_UP=1 make synth-die DIE=lpps_port_die``). Its first try was stopped by our memory watch when the shared machine had 1.1 GB left, while the top was being mapped around the boxes. The second try synthesizes its 78 units one after the other at about a minute each.
+The port die was run bottom-up on ``385cc0a`` (``SYNTH_THREADS=2 SYNTH_BOTTOM_UP=1 make synth-die DIE=lpps_port_die``), with a memory watch that stops the run when the shared machine runs short. Two tries were stopped that way while other work held the memory, and each rerun reused the unit netlists that were finished (``SYNTH_REUSE_UNITS=1``). All 78 units meet alone by their own estimates.
 
-The full build with the planes (``SYNTH_BOTTOM_UP=1 make synth``) was not run, because it needs about 9 GB and the shared machine had less free during this work. No run shows that the full build or the port die meets 600 MHz.
+.. list-table:: Units of the port die synthesized alone, ``make synth-die DIE=lpps_port_die`` bottom-up on ``385cc0a``
+   :header-rows: 1
+
+   * - Unit
+     - Boxes
+     - Cells of one box
+     - Estimate (ps)
+   * - ``lpps_ibuf``
+     - 16
+     - 206,714
+     - +6
+   * - ``lpps_ing``
+     - 16
+     - 28,479
+     - +26
+   * - ``lpps_reasm``
+     - 16
+     - 59,127
+     - +50
+   * - ``lpps_reseq``
+     - 16
+     - 103,166
+     - +8
+   * - ``lpps_isch``
+     - 4
+     - 3,783 to 3,857
+     - 0 to +14
+   * - ``lpps_link_rx``
+     - 4
+     - 8,211 to 8,387
+     - +30 to +51
+   * - ``lpps_link_tx``
+     - 4
+     - 7,915 to 8,068
+     - +28 to +53
+   * - ``lpps_disp``
+     - 1
+     - 12,248
+     - +5
+   * - ``lpps_ecred``
+     - 1
+     - 22,587
+     - +5
+
+The buffering step of the port die did not give a result. It built the trees over 8,257,295 cells, but its estimate covers only the paths inside each unit at this size, and it put the latest of them at -818 ps, from the input buffer's ``s_cell_data`` into its skid register, against the split of the boundary that it chose itself. It then ran out of memory under the 14 GiB address space limit that we set to protect the shared machine, before it wrote any report of the whole core (13.1 GB resident at its peak, 19 min 47 s and 1,514 s of CPU time for the last try with its 13 remaining units). So the paths between units of the port die, and its broadcast nets (the settings into 16 ingress slices and 16 egress credit units, the requests of each input buffer into 16 egress credit units, and ``rst_n``), have not been timed with trees. The layout build shows the same kinds of net meeting by hundreds of picoseconds with four slices, but no run has shown it with 16.
+
+The full build with the planes (``SYNTH_BOTTOM_UP=1 make synth``) was not run. It has about 11.4 million cells, so its buffering step would need more memory than that of the port die, which ran out at 14 GiB. No run shows that the full build or the port die meets 600 MHz.
 
 Tables of the 32-port build
 ---------------------------
