@@ -108,7 +108,7 @@ summarize() {
   # Endpoints are grouped by the unit their path starts in and the unit it
   # ends in. A unit is the first instance below the top, with generate
   # indices dropped. Kept modules are joined to their cells by a slash, and
-  # such a cell belongs to the whole path of its kept instance.
+  # a cell inside one belongs to the instance path before the slash.
   awk -v top="$top" '
     function unit(point, cell, count, parts, i, key) {
       cell = point
@@ -331,7 +331,7 @@ bottom_up() {
   # resized. Synthesis still adds buffers and inverters on nets inside units.
   # SYNTH_KEEP_UNIT_NETS=1 also puts every net inside a unit under
   # dont_touch, so that only nets of the top and their legs into the units
-  # are buffered, at about three times the run time.
+  # are buffered, at about twice the CPU time.
   local boxes_kept
   boxes_kept=$(for line in "${variants[@]}"; do echo "${line%% *}"; done | tr '\n' ' ')
   {
