@@ -194,7 +194,7 @@ Each figure comes from the make target named with it. The stability test is the 
 |---|---|
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
-| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). Every unit of the layout build passes `make pnr`. The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
+| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). Every unit of the layout build passes `make pnr`. The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -30 ps (`make synth` on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
 | The port die misses 600 MHz by the synthesis estimate by 41 ps | `make synth-die` on `e450c64`, and by 42 ps on `82a437e`, on the boundary split described in the row above. The plane die missed by 28 ps on `d0916e8` in its register block and meets with 4 ps to spare on `f0a80c8` after the counter clear moved beside the adder, and with 6 ps on `d65cb7a` after its read select became a registered one-hot. Bottom-up on `385cc0a` every unit of the port die meets alone, and its whole-die timing with buffered nets ran out of memory (row above). The port die's latest paths are of the kinds that the full build has (unit outputs that leave a register through one inverter, a settings register that drives every ingress slice). The plane die's register block now counts with the shared saturating counter leaf and reads through a registered one-hot select, and the plane die meets by 6 ps (by 31 ps on `bdc1468`); before buffering its worst path is a counter's own carry (-66.3 ps). Two outputs of the kept link endpoints that leave a register through one gate miss by 7.7 and 5.9 ps, as the full build's unit outputs do. See `doc/implementation.rst`, Die tops. |
 | `lpps_reasm` and `lpps_ibuf` pass `make pnr` with under a picosecond of setup slack at WC (+0.4 ps on `4cc86c6`, +0.6 ps on `3a2e7bb`) | In both the latest path is an output straight from a register (`m_rd_data` of the output buffer, the plane and free outputs of the input buffer). The port clock takes its early latency from the earliest clock arrival at BC and its late one from the latest at WC, so it spans about 150 ps (138 to 288 ps in the output buffer, 161 to 309 ps in the input buffer), while each tree's own spread is 43.2 ps at WC and 27.8 ps at BC in the output buffer and 39.3 and 30.9 ps in the input buffer. Hold at BC then needs buffers on these outputs, which take most of the output budget at WC. Both pass with 0 DRC and are proved equal to their RTL, but a small change of either unit can tip it. Smaller and larger clock tree clusters and buffer runs only made the input buffer's tree deeper (`doc/implementation.rst`, Layout). |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
@@ -213,6 +213,5 @@ Each figure comes from the make target named with it. The stability test is the 
 | The credit loop checker's wait bound at eight planes is its own derivation | `lpps_credit_loop_chk` bounds how long a crosspoint's credit may take to come back. At eight beats a credit can be used by the next decision, so the bound gets one more slot (60 cycles in the 32-port layout build, 28 cycles unchanged in the 16-port build). Every late credit seen in the 32-port layout tests came back at exactly 60 cycles. The specification states no such bound. |
 | Six 4-port or shorter variants of 16-port tests fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length. All keep their full-size or regression versions. |
 | Weaknesses found and left | The bursty mix of use case 1 runs only in the regression tier (`top_perf_bursty`); a double-bit error in the input buffer's cell links runs only in `top_ecc_fatal`, because the layout build keeps those links in flops; `top_plane_balance`, `top_starvation` and `top_max_mix` keep their features in the per-landing tier through unit tests only; the RAM checker's single-port assertion cannot fire on `lpps_ram_sp`, whose bind builds the read and write strobes from one enable; `ecred_rr` at 32 ports spreads grants per input by 11 to 15 on seeds 1 to 3 against its bound of 8, where the seed in the list passes; `ibuf_mcast` at full 32-port size reaches its watchdog with 2,046 of 3,000 packets, and passes with 1,000. |
-| Each unit's reset does not pass through a register of its own | Registering the reset per unit would put every unit a cycle behind the pin, so the outputs that must be low in reset and the APB ready would need gating unit by unit; it was not done. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
