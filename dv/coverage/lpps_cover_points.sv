@@ -711,3 +711,107 @@ bind lpps_csr_link lpps_csr_link_cover #(
     .plane_enable(enable_reg),
     .in_use      (in_use_reg)
 );
+
+// Dispatcher at eight planes: every plane ties for the lead in a group that
+// has dispatched before, and a disabled plane keeps the zero offset while
+// every enabled offset is above it
+module lpps_disp_planes_cover #(
+    parameter int NUM_PLANES = 8,
+    parameter int OFFSET_W   = 8
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           upd_valid,
+    input logic [         NUM_PLANES-1:0] upd_enable,
+    input logic [         NUM_PLANES-1:0] fresh,
+    input logic [NUM_PLANES*OFFSET_W-1:0] offsets,
+    input logic [                   11:0] upd_seq
+);
+
+  logic all_equal;
+  logic zero_disabled;
+  logic enabled_above_zero;
+
+  always_comb begin
+    all_equal          = 1'b1;
+    zero_disabled      = 1'b0;
+    enabled_above_zero = |upd_enable;
+    for (int plane = 0; plane < NUM_PLANES; plane++) begin
+      if (offsets[plane*OFFSET_W+:OFFSET_W] != offsets[0+:OFFSET_W]) all_equal = 1'b0;
+      if (!upd_enable[plane] && offsets[plane*OFFSET_W+:OFFSET_W] == '0) zero_disabled = 1'b1;
+      if (upd_enable[plane] && offsets[plane*OFFSET_W+:OFFSET_W] == '0) enabled_above_zero = 1'b0;
+    end
+  end
+
+  // Events of this cycle
+  logic disp_eight_plane_tie_event;
+  logic disp_zero_plane_disabled_event;
+
+  // A group's first copy is a tie straight from reset, so it does not count
+  assign disp_eight_plane_tie_event = rst_n && upd_valid && &fresh && all_equal && upd_seq != '0;
+  assign disp_zero_plane_disabled_event = rst_n && upd_valid && zero_disabled && enabled_above_zero;
+
+  covergroup cg_disp_planes with function sample (
+      bit disp_eight_plane_tie, bit disp_zero_plane_disabled
+  );
+    c_disp_eight_plane_tie: coverpoint disp_eight_plane_tie {bins hit = {1};}
+    c_disp_zero_plane_disabled: coverpoint disp_zero_plane_disabled {bins hit = {1};}
+  endgroup
+
+  cg_disp_planes points = new();
+
+  always @(posedge clk) begin
+    points.sample(disp_eight_plane_tie_event, disp_zero_plane_disabled_event);
+  end
+
+endmodule
+
+// Completed lists at eight planes: a packet appended to the context whose
+// last entry is popped in the same cycle (design review WB-1)
+module lpps_reseq_append_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic append,
+    input logic last_pop
+);
+
+  // Events of this cycle
+  logic reseq_append_meets_last_pop_event;
+
+  assign reseq_append_meets_last_pop_event = rst_n && append && last_pop;
+
+  covergroup cg_reseq_append with function sample (bit reseq_append_meets_last_pop);
+    c_reseq_append_meets_last_pop: coverpoint reseq_append_meets_last_pop {bins hit = {1};}
+  endgroup
+
+  cg_reseq_append points = new();
+
+  always @(posedge clk) begin
+    points.sample(reseq_append_meets_last_pop_event);
+  end
+
+endmodule
+
+// The three points above are bound in the eight-plane family only, where its
+// design review rows apply
+`ifdef LPPS_32
+bind lpps_disp lpps_disp_planes_cover #(
+    .NUM_PLANES(NUM_PLANES),
+    .OFFSET_W  (OFFSET_W)
+) u_disp_planes_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .upd_valid (upd_valid_reg),
+    .upd_enable(upd_enable_reg),
+    .fresh     (fresh),
+    .offsets   (upd_offset_reg),
+    .upd_seq   (upd_seq_reg)
+);
+
+bind lpps_reseq_lists lpps_reseq_append_cover u_append_cover (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .append  (s_done_valid),
+    .last_pop(pop_hot[done_context] && !ctx_more[done_context])
+);
+`endif

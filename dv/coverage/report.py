@@ -2,6 +2,7 @@
 """Sums verilator_coverage output for rtl/ and lists the cover points.
 
 Usage: report.py MERGED.info DATA_DIR EXCLUSIONS LIMIT_PERCENT SOURCES.f KNOWN.list
+                 [FAMILY_32.info [OTHERS.info]]
 """
 import collections
 import fnmatch
@@ -100,8 +101,49 @@ def unit_of(source):
     return {'xpoint': 'plane', 'osch': 'plane'}.get(unit, unit)
 
 
+def figure(lines, branches):
+    line_hit = sum(1 for count in lines.values() if count)
+    branch_hit = sum(1 for count in branches.values() if count)
+    return line_hit, len(lines), branch_hit, len(branches)
+
+
+# The 32-port family: every point of its builds, and the points that no other
+# build of the run has, which are the generate branches that only eight planes
+# or eight beats elaborate
+def family_report(family_path, others_path, rules, limit):
+    lines, branches = read_info(family_path, rules)
+    line_hit, line_total, branch_hit, branch_total = figure(lines, branches)
+    print(f'32-port family: lines {line_hit}/{line_total} {percent(line_hit, line_total):.1f}%, '
+          f'branches {branch_hit}/{branch_total} {percent(branch_hit, branch_total):.1f}%')
+    status = 0
+    if line_total == 0 or percent(line_hit, line_total) < limit or \
+            percent(branch_hit, branch_total) < limit:
+        print('32-port family: below the limit')
+        status = 1
+    if not others_path:
+        print('32-port only: not counted, the run has no other build')
+        return status
+
+    other_lines, other_branches = read_info(others_path, rules)
+    other_files = {source for source, _ in other_lines} | {key[0] for key in other_branches}
+    only_lines = {key: count for key, count in lines.items() if key not in other_lines}
+    only_branches = {key: count for key, count in branches.items() if key not in other_branches}
+    line_hit, line_total, branch_hit, branch_total = figure(only_lines, only_branches)
+    print(f'32-port only: lines {line_hit}/{line_total} {percent(line_hit, line_total):.1f}%, '
+          f'branches {branch_hit}/{branch_total} {percent(branch_hit, branch_total):.1f}%')
+    for source, line in sorted(only_lines):
+        note = '' if source in other_files else ', file not in the other builds'
+        print(f'  {source}:{line} {"hit" if only_lines[(source, line)] else "MISSED"}{note}')
+    if line_total and (percent(line_hit, line_total) < limit or
+                       (branch_total and percent(branch_hit, branch_total) < limit)):
+        print('32-port only: below the limit')
+        status = 1
+    return status
+
+
 def main():
     info, data_dir, exclusion_path, limit, sources, known_path = sys.argv[1:7]
+    family_paths = sys.argv[7:9]
     limit = float(limit)
     rules = read_exclusions(exclusion_path)
     lines, branches = read_info(info, rules)
@@ -183,6 +225,11 @@ def main():
     if missed:
         print(f'coverage: {missed} cover points missed')
         status = 1
+    if family_paths:
+        print()
+        if family_report(family_paths[0], family_paths[1] if len(family_paths) > 1 else None,
+                         rules, limit):
+            status = 1
     return status
 
 

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # Coverage run of dv/coverage/tests.list in Verilator
 set -u
-outdir=build/coverage
+outdir=${COVERAGE_DIR:-build/coverage}
+export outdir
 list=${COVERAGE_LIST:-dv/coverage/tests.list}
 jobs=${JOBS:-$(($(nproc) / 2))}
 build_jobs=${BUILD_JOBS:-$jobs}
 mkdir -p "$outdir/obj" "$outdir/data" "$outdir/logs"
-rm -f "$outdir"/data/*.dat "$outdir"/merged.* "$outdir/report.txt"
+rm -f "$outdir"/data/*.dat "$outdir"/merged.* "$outdir"/family_*.info "$outdir/report.txt"
 
 for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "coverage: missing tool $tool"; exit 1; }
@@ -45,23 +46,23 @@ build_one() {
   local top=$1 lists=$2
   local key dir args=()
   key=$(build_key "$top" "$lists")
-  dir=build/coverage/obj/$key
+  dir=$outdir/obj/$key
   IFS=',' read -r -a flist <<<"$lists"
   for f in "${flist[@]}"; do args+=(-f "$f"); done
   build_threads=1
   [[ $lists == *dv/top/* || $lists == *dv/die/* ]] && build_threads=${TOP_BUILD_JOBS:-2}
-  if /usr/bin/time -f '%e %U %S' -o "build/coverage/logs/build_$key.time" \
+  if /usr/bin/time -f '%e %U %S' -o "$outdir/logs/build_$key.time" \
     verilator --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
       -Wno-fatal -Wno-lint -Wno-style --x-assign fast --x-initial unique \
       -fno-inline -fno-gate --unroll-count 4 --unroll-stmts 64 \
       --output-split "$split" --output-split-cfuncs "$split_cfuncs" \
       --top-module "$top" dv/coverage/coverage.vlt "${args[@]}" dv/coverage/lpps_cover_points.sv \
       -Mdir "$dir" -o sim --build-jobs "$build_threads" -MAKEFLAGS "$opt" \
-      >"build/coverage/logs/build_$key.log" 2>&1; then
+      >"$outdir/logs/build_$key.log" 2>&1; then
     awk -v k="$key" '{ printf "built %s in %.0f s, %.1f CPU minutes\n", k, $1, ($2 + $3) / 60 }' \
-      "build/coverage/logs/build_$key.time"
+      "$outdir/logs/build_$key.time"
   else
-    echo "BUILD FAILED $key (log: build/coverage/logs/build_$key.log)"
+    echo "BUILD FAILED $key (log: $outdir/logs/build_$key.log)"
   fi
 }
 export -f build_one
@@ -79,7 +80,7 @@ cat "$outdir/builds.txt"
 run_one() {
   local name=$1 top=$2 seed=$3 lists=$4
   shift 4
-  local key log=build/coverage/logs/$name.log args=() start
+  local key log=$outdir/logs/$name.log args=() start
   key=$(build_key "$top" "$lists")
   for a in "$@"; do
     case "$a" in
@@ -88,15 +89,19 @@ run_one() {
     esac
   done
   start=$(date +%s)
-  if [ -x "build/coverage/obj/$key/sim" ] \
-      && timeout "${TEST_TIMEOUT:-1200}" "build/coverage/obj/$key/sim" "+verilator+seed+$seed" \
-        "+verilator+coverage+file+build/coverage/data/$name.dat" "${args[@]}" >"$log" 2>&1 \
+  rm -f "$outdir/logs/$name.time"
+  if [ -x "$outdir/obj/$key/sim" ] \
+      && /usr/bin/time -f '%U %S' -o "$outdir/logs/$name.time" \
+        timeout "${TEST_TIMEOUT:-1200}" "$outdir/obj/$key/sim" "+verilator+seed+$seed" \
+        "+verilator+coverage+file+$outdir/data/$name.dat" "${args[@]}" >"$log" 2>&1 \
       && grep -q "TEST PASSED" "$log" && ! grep -q "TEST FAILED" "$log"; then
-    echo "PASS $name $(($(date +%s) - start))"
+    verdict=PASS
   else
-    rm -f "build/coverage/data/$name.dat"
-    echo "FAIL $name $(($(date +%s) - start))"
+    rm -f "$outdir/data/$name.dat"
+    verdict=FAIL
   fi
+  cpu=$(awk 'NF == 2 && $1 ~ /^[0-9.]+$/ { printf "%.0f", $1 + $2 }' "$outdir/logs/$name.time" 2>/dev/null)
+  echo "$verdict $name $(($(date +%s) - start)) ${cpu:-?}"
 }
 export -f run_one
 
@@ -106,10 +111,10 @@ awk '{ print ($4 ~ /dv\/top\//) ? 0 : 1, $0 }' "$selected" | sort -s -k1,1n | cu
 
 pass=0
 fail=0
-while read -r verdict name seconds; do
+while read -r verdict name seconds cpu; do
   if [ "$verdict" = PASS ]; then
     pass=$((pass + 1))
-    echo "PASS  $name (${seconds} s)"
+    echo "PASS  $name (${seconds} s, ${cpu} CPU s)"
   elif grep -qE "^$name(\s|$)" dv/known_failures.list; then
     echo "KNOWN $name (failing, listed in dv/known_failures.list)"
   else
@@ -129,8 +134,31 @@ verilator_coverage --write "$outdir/merged.dat" "$outdir"/data/*.dat || exit 1
 verilator_coverage --write-info "$outdir/merged.info" "$outdir/merged.dat" || exit 1
 verilator_coverage --annotate "$outdir/annotated" --annotate-min 1 "$outdir/merged.dat" >/dev/null || exit 1
 
+# The 32-port family on its own, from the tests whose build reads one of its
+# file lists, and the rest for the points that only the family's builds have
+family_data=()
+other_data=()
+while read -r name _ _ lists _; do
+  [ -f "$outdir/data/$name.dat" ] || continue
+  if [[ ,$lists, == *,rtl/lpps_32* ]]; then
+    family_data+=("$outdir/data/$name.dat")
+  else
+    other_data+=("$outdir/data/$name.dat")
+  fi
+done <"$selected"
+family_info=()
+if [ ${#family_data[@]} -gt 0 ]; then
+  verilator_coverage --write-info "$outdir/family_32.info" "${family_data[@]}" || exit 1
+  family_info+=("$outdir/family_32.info")
+  if [ ${#other_data[@]} -gt 0 ]; then
+    verilator_coverage --write-info "$outdir/family_16.info" "${other_data[@]}" || exit 1
+    family_info+=("$outdir/family_16.info")
+  fi
+fi
+
 python3 dv/coverage/report.py "$outdir/merged.info" "$outdir/data" dv/coverage/exclusions.txt \
-  "${COVERAGE_LIMIT:-90}" rtl/lpps_src.f dv/known_failures.list | tee "$outdir/report.txt"
+  "${COVERAGE_LIMIT:-90}" rtl/lpps_src.f dv/known_failures.list "${family_info[@]}" \
+  | tee "$outdir/report.txt"
 status=${PIPESTATUS[0]}
 
 [ "$fail" -eq 0 ] && [ "$status" -eq 0 ]
