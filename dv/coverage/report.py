@@ -124,16 +124,25 @@ def family_report(family_path, others_path, rules, limit):
         print('32-port only: not counted, the run has no other build')
         return status
 
+    # A line counts as the family's own when no other build has any point on
+    # it. Comparing branch points one by one would not do, because Verilator
+    # gives one line branch points in one build and none in another.
     other_lines, other_branches = read_info(others_path, rules)
-    other_files = {source for source, _ in other_lines} | {key[0] for key in other_branches}
-    only_lines = {key: count for key, count in lines.items() if key not in other_lines}
-    only_branches = {key: count for key, count in branches.items() if key not in other_branches}
+    other_places = set(other_lines) | {key[:2] for key in other_branches}
+    other_files = {source for source, _ in other_places}
+    only_lines = {key: count for key, count in lines.items() if key not in other_places}
+    only_branches = {key: count for key, count in branches.items() if key[:2] not in other_places}
     line_hit, line_total, branch_hit, branch_total = figure(only_lines, only_branches)
+    if not line_total and not branch_total:
+        print('32-port only: none, another build of the run has points on every line')
+        return status
     print(f'32-port only: lines {line_hit}/{line_total} {percent(line_hit, line_total):.1f}%, '
           f'branches {branch_hit}/{branch_total} {percent(branch_hit, branch_total):.1f}%')
-    for source, line in sorted(only_lines):
+    for source, line in sorted(set(only_lines) | {key[:2] for key in only_branches}):
+        hit = only_lines.get((source, line), 1) and all(
+            count for key, count in only_branches.items() if key[:2] == (source, line))
         note = '' if source in other_files else ', file not in the other builds'
-        print(f'  {source}:{line} {"hit" if only_lines[(source, line)] else "MISSED"}{note}')
+        print(f'  {source}:{line} {"hit" if hit else "MISSED"}{note}')
     if line_total and (percent(line_hit, line_total) < limit or
                        (branch_total and percent(branch_hit, branch_total) < limit)):
         print('32-port only: below the limit')
