@@ -100,7 +100,8 @@ The run fails when any of these holds:
 * lines or branches of ``rtl/`` are below 90%,
 * an RTL file of ``rtl/lpps_src.f`` has no coverage data and is not excluded,
 * a cover point is missed and not listed in ``dv/known_failures.list``,
-* a build fails, or a test fails that is not in ``dv/known_failures.list``.
+* a build fails, or a test fails that is not in ``dv/known_failures.list``,
+* in a run with a build of the 32-port family, that family's own lines or branches are below 90%, or the points that only its builds have are (32-port family, below).
 
 A failing test's data file is deleted, known failures included, so nothing counts as covered by a run that did not pass.
 
@@ -108,6 +109,8 @@ Cover points
 ~~~~~~~~~~~~
 
 Each cover point is a coverpoint with one bin in a covergroup of a checker module that is bound into the unit. We use covergroups rather than cover properties because the error tests call ``$assertoff`` on the core just before the error they wait for, and that turns cover properties off too. So ``c_int_fatal`` was never hit as a cover property. The groups are sampled with arguments from an ``always`` block, because in Verilator 5.052 a covergroup with a clocking event reads the signals of the first instance of its module, so the dispatcher points of inputs 1 to 3 were lost. Verilator adds up the bins of every instance. ``get_coverage()`` returns 0 in Verilator, so the report reads the bins from the data files.
+
+The last three points are bound only when ``LPPS_32`` is defined, so they exist in the builds of the 32-port family alone. A run without such a build reports them as missed. The completed lists of design review row WB-1 are kept in the resequencer's ``lpps_reseq_lists``, which is where the append and the pop meet, so that is where its point is bound.
 
 .. list-table::
    :header-rows: 1
@@ -216,6 +219,18 @@ Each cover point is a coverpoint with one bin in a covergroup of a checker modul
      - ``lpps_csr_link``
      - a plane goes down while in use
      - ``die_plane_fatal``
+   * - ``c_disp_eight_plane_tie``
+     - ``lpps_disp``, 32-port family
+     - all eight planes fresh and at one offset when a copy of a group that has dispatched before is placed, so the lowest index must win
+     - ``disp_directed_32``, ``top_ecc_corrected_32_layout``, ``top_random_32_layout``
+   * - ``c_disp_zero_plane_disabled``
+     - ``lpps_disp``, 32-port family
+     - a copy is placed while a disabled plane holds the group's zero offset and every enabled plane is above 0 (WB-4)
+     - ``disp_zero_plane_32``, ``disp_directed_32``
+   * - ``c_reseq_append_meets_last_pop``
+     - ``lpps_reseq_lists``, 32-port family
+     - a completed packet is appended to the context whose last entry is popped in the same cycle, so it becomes the head (WB-1)
+     - ``egress_wb1_32_layout``, ``top_random_32_layout``
 
 The report names every test that hits each point, so this column can be checked against ``build/coverage/report.txt``.
 
@@ -255,6 +270,113 @@ The die build adds one build of the die-level testbench (``dv/die``) in the 4-po
 ``die_registers`` counted two downs on the port die for one PHY down of lane 1 of plane 3, where the test expects one, in a Verilator build of the testbench before its PHY models had random generators of their own. Built from the current testbench it passes in Verilator too.
 
 The die-level build is the costliest of the list (see Results and CI cost).
+
+32-port family
+~~~~~~~~~~~~~~
+
+The 32-port family has no RTL file of its own. Eight planes, eight beats and five-bit port fields change loop bounds, field widths and the generate branches that depend on them, so nearly all of its lines are lines of the 16-port build as well. We therefore measure it in its own builds and give it a figure of its own. No full-size 32-port build is in coverage. The family is measured in the top-level testbench of its 4-port layout build (``rtl/lpps_32_layout.f``) and in three unit testbenches at eight planes, with the nine per-landing tests at the end of ``dv/coverage/tests.list``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - Why it is in
+   * - ``lpps_tb``, ``rtl/lpps_32_layout.f``
+     - ``top_ecc_corrected_32_layout``, ``top_registers_32_layout``, ``top_ecc_uncorrectable_32_layout``, ``top_reset_32_layout``, ``top_random_32_layout``
+     - reaches every unit of the core, the register block included, whose own testbench does not build in Verilator. Together these five hit every line and branch that the nine top-level tests of the layout build hit.
+   * - ``tb_lpps_disp``, ``rtl/lpps_32.f``
+     - ``disp_directed_32``, ``disp_zero_plane_32``
+     - hits ``c_disp_eight_plane_tie`` and ``c_disp_zero_plane_disabled`` by design (the tie rounds and the WB-4 scenario), where the top-level tests hit them only by chance
+   * - ``tb_lpps_egress``, ``rtl/lpps_32_layout.f``
+     - ``egress_wb1_32_layout``
+     - hits ``c_reseq_append_meets_last_pop`` in every run, since the test fails when no append meets a last pop
+   * - ``tb_lpps_ing``, ``rtl/lpps_32_layout.f``
+     - ``ing_random_32``
+     - three branches of the ingress that no top-level test of the family reaches
+
+``dv/coverage/run.sh`` counts a test as one of the family when its build reads an ``rtl/lpps_32*.f`` list. It merges the data of those tests on their own into ``build/coverage/family_32.info`` and the data of every other test into ``family_16.info``, and the report adds two figures below the cover points:
+
+* ``32-port family`` is the lines and branches of ``rtl/`` over every point of the family's builds, counted from the family's tests alone.
+* ``32-port only`` is the lines on which the family's builds have points and no other build of the run has any, with their lines and branches, and each such line named as hit or missed. These are the lines that only eight planes or eight beats elaborate. The figure needs a 16-port build in the same run, and otherwise the report says that it was not counted.
+
+Both use the exclusions below. The second compares whole lines and not single branch points, because Verilator gives a line branch points in one build and only a line point in another. For example the ingress unit build at eight planes has 127 branch points on lines of the ingress and ``lpps_fifo.v`` that carry line points alone in the 16-port top-level build. Branch totals therefore hold only for the list they were measured on.
+
+The nine tests were run on ``e9612fd``, whose RTL is that of ``bdc1468``, with ``COVERAGE_LIST=FILE JOBS=1 BUILD_JOBS=2 TOP_BUILD_JOBS=1 taskset -c 4-7 bash dv/coverage/run.sh`` on the shared machine at a load average of 18 to 30. They ran within two runs of a wider list, which also held the other eight-plane unit tests, and the report was then made from the data files of the nine alone. All nine passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - lines of the 32-port family
+     - 2,021 of 2,037, 99.2%
+   * - branches of the 32-port family
+     - 1,792 of 1,821, 98.4%
+   * - eight-plane cover points
+     - 3 of 3 hit: ``c_disp_eight_plane_tie`` 9 times, ``c_disp_zero_plane_disabled`` 43 times, ``c_reseq_append_meets_last_pop`` 13 times
+   * - other cover points
+     - 29 of 41 hit. The twelve missed (the eight link points of the die build, ``c_reseq_seq_wrap``, ``c_ebuf_first_cell_uncorr``, ``c_errlog_table_uncorr`` and ``c_int_fatal``) are hit by the 16-port tests of the list
+   * - lines only the family's builds have
+     - none, counted against four 16-port builds of the list (below)
+
+Most of the 16 lines missed are error paths of the tables, and no per-landing test of the family puts errors into tables: the table error cases of ``rtl/lib/lpps_errlog_select.v`` (5 lines), the input buffer cell store's report of its side tables (6), the packet link cut of ``lpps_reasm.v`` (1) and the link table log of ``lpps_reseq_lists.v`` (2). The other two are the interrupt enable update of ``lpps_csr_errlog.v`` and one shift case of ``lpps_ing_pause.v``.
+
+For the last row the report was run on the nine tests together with ``top_smoke_layout``, ``disp_directed``, ``egress_order2`` and ``plane_deep_fill_layout``, whose builds hold every unit of the core in the 16-port family. Every line on which the family's builds have a point also has one in those builds. So the family elaborates no counted line of its own, and any generate branch that only eight planes select holds nothing that Verilator counts. Its own figure is therefore the one above. A whole ``make coverage`` would compare against every build of the list, and it was not run.
+
+The CPU times below are from the same runs, the builds with ``/usr/bin/time`` of the Verilator command (one compiler job each) and the tests from the run script's own count. On a machine this loaded a build's wall time was two to three times its CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Build, CPU s
+     - Tests, CPU s
+   * - ``lpps_tb``, ``rtl/lpps_32_layout.f``
+     - 423.2
+     - 126.9 (``top_random_32_layout`` 65.3, ``top_ecc_corrected_32_layout`` 32.6, ``top_reset_32_layout`` 15.5, ``top_ecc_uncorrectable_32_layout`` 9.6, ``top_registers_32_layout`` 3.9)
+   * - ``tb_lpps_disp``, ``rtl/lpps_32.f``
+     - 25.6
+     - 0.1
+   * - ``tb_lpps_egress``, ``rtl/lpps_32_layout.f``
+     - 42.1
+     - 1.7
+   * - ``tb_lpps_ing``, ``rtl/lpps_32_layout.f``
+     - 31.5
+     - 0.5
+   * - all four
+     - 522.4
+     - 129.3
+
+The family thus adds about 10.9 CPU minutes to ``make coverage``, four builds and nine tests, against the 42.4 CPU minutes of builds and about 51 CPU minutes in all that coverage took in the CI run on ``8caac27``. Most of it is the top-level build. A second build of the three unit testbenches took 51.7, 45.7 and 34.0 CPU s, so the unit figures vary by up to a factor of two with the load. The whole of ``make coverage`` was not run with the family in it, so its wall time in CI has not been measured.
+
+These builds and tests were run and left out:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build and tests
+     - Build, CPU s
+     - Result
+   * - ``lpps_isch_tb``, ``rtl/lpps_32.f``, the five ``isch_*_32`` tests
+     - 36.7
+     - all passed (54.5 CPU s), no line or branch beyond the nine
+   * - ``tb_lpps_ibuf``, ``rtl/lpps_32_layout.f``, ``ibuf_random_32_layout``, ``ibuf_busy_32_layout``, ``ibuf_ecc_32_layout``
+     - 62.3
+     - all passed (30.9 CPU s), nothing beyond the nine. The other seven input buffer tests of the family were not run under coverage
+   * - ``lpps_plane_tb``, ``rtl/lpps_32_layout.f``, its four index builds, the five ``plane_*_32_layout`` tests
+     - 65.7, 59.6, 55.5, 68.5
+     - all passed in under a second each, nothing beyond the nine
+   * - ``lpps_ecred_tb``, ``rtl/lpps_32_layout.f``, ``ecred_rr_32_layout``, ``ecred_hold_32_layout``, ``ecred_random_32_layout``
+     - 27.4
+     - all three fail in Verilator at cycle 3 (``grant 0001 input 3, expected 1 class 0 input 0``) and pass in the simulator (``make test`` of these three and ``ecred_rr``, 4 passed). ``ecred_rr`` of the 16-port build, built the same way, fails in Verilator in the same cycle (``input 15``, where 0 is expected), so this is not a fault of the family. The cause has not been found, and the egress credits are measured through the top level
+   * - the other tests of the egress and dispatcher builds and of the top level above
+     - 
+     - ``egress_order8_32_layout``, ``egress_random_32_layout``, ``egress_xoff_32_layout``, ``egress_b2b_32_layout``, ``disp_random_32``, ``disp_multicast_32``, ``top_smoke_32_layout``, ``top_multicast_32_layout``, ``top_plane_drain_32_layout`` and ``top_latency_32_layout`` passed and added nothing beyond the nine. ``egress_full_32_layout`` fails in Verilator (``no read ever yielded to a write``, a check of the test on the traffic it drew) and ``egress_dwrr_32_layout`` is a known failure
+
+Without the top-level build the unit tests reach 1,529 of 1,553 lines (98.5%), but the register block and the egress credits have no point at all there, because the register block testbench does not build in Verilator and the egress credit tests fail in it. That is why the top level is in the list.
+
+Not added: the register block tests of the family (``csr_*_32``), whose testbench does not build in Verilator (Tests under coverage), the full-size 32-port builds of the top level, the plane, the egress credits and the resequencer, and every regression-tier test.
 
 Exclusions
 ~~~~~~~~~~
@@ -1338,6 +1460,11 @@ The table gives the CPU time of each part of a per-landing CI run, from the runs
      - 19.0
      - ``/usr/bin/time`` of ``dv/coverage/run.sh`` on the whole list (1,773.5 s, two jobs), less the die-level build that failed in it (402.3 s) and the 20 top-level tests of the row above (232 s). The top-level build was reused from that row. The 16 builds took 18.3 of the 19.0 minutes
      - ``5a914bd``
+   * - ``make coverage``, 32-port family
+     - Verilator builds of ``lpps_tb`` in ``rtl/lpps_32_layout.f`` and of the dispatcher, egress and ingress testbenches at eight planes, and their nine tests
+     - 10.9
+     - ``/usr/bin/time`` of each Verilator command (522.4 s) and the CPU time of each test (129.3 s) from ``dv/coverage/run.sh``, all nine passed (Coverage, 32-port family)
+     - ``e9612fd``
    * - ``make mutants``
      - 58 rows, each a compile of its unit's testbench on a copy of ``rtl/`` and its tests until the first kill, and three equivalence proofs
      - about 16, estimate

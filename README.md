@@ -69,7 +69,7 @@ This is the command CI runs (`.ci/run`). CI runs `make test` in front and the ot
 
 The tests run in two tiers, marked by the first word of each line of `dv/tests.list`. `make test` runs the per-landing tier (`landing`), which CI runs on every landing. `make regress` runs every test of the list at its full length and size, the per-landing tier included, and is run outside CI before a release that changes the RTL or the testbench. Every feature, use case, corner case, reset case and design review row keeps at least one per-landing test, and `doc/verification.rst` (Test tiers) lists every test with its tier, build and length, and for each regression test the per-landing test that keeps its feature in CI. Both targets run the tests in the simulator, longest first by the last times in `dv/test_times.txt`, one test per core with one simulator thread each (`SIM_THREADS` and `JOBS` change both), and the top-level tests of the full-size 32-port builds after the others, one at a time (`HEAVY_JOBS`), because each takes about 9 GB. Each prints every test's wall and CPU time and ends with a `passed, failed` count. A failing test named in `dv/known_failures.list` is run and reported but not counted.
 
-`make lint` checks that every source under `rtl/` and `dv/` is as Verible formats it, runs Verilator `-Wall` and slang on the 16-port builds (`rtl/lpps.f`, the layout build `rtl/lpps_layout.f` and the reduced builds `rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`), the 32-port layout build `rtl/lpps_32_layout.f`, the two link endpoints `lpps_link_tx` and `lpps_link_rx` from `rtl/lpps_link.f`, the plane die `lpps_plane_die` (`rtl/lpps_plane_die.f`) and the port die `lpps_port_die` at full size, at the 4-port size and at the 4-port size without drain (`rtl/lpps_port_die.f`, `rtl/lpps_port_die_layout.f`, `rtl/lpps_port_die_nodrain_layout.f`), and slang alone on the four full-size 32-port builds (`rtl/lpps_32.f`, `rtl/lpps_32_nomcast.f`, `rtl/lpps_32_nodrain.f`, `rtl/lpps_32_noflowstats.f`), whose Verilator lint needs more memory than the machine has and runs in `make lint-32-full`, outside CI. It also reads the bound checkers of `dv/sva` with the builds they bind into, in slang with warnings as errors. `make elab` reads every one of these builds in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list`, every one of them a per-landing test (the top level and the die build in the 4-port layout size), and fails below 90% of the lines or branches of `rtl/`, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 90 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-layout`, `make synth-32` (the 32-port build, unit by unit with `UNITS`), `make synth-link` (the link endpoints alone), `make synth-die` (the two die tops at full size), `make pnr` (the layout, see `doc/implementation.rst`), `make perf` and `make perf-32` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
+`make lint` checks that every source under `rtl/` and `dv/` is as Verible formats it, runs Verilator `-Wall` and slang on the 16-port builds (`rtl/lpps.f`, the layout build `rtl/lpps_layout.f` and the reduced builds `rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`), the 32-port layout build `rtl/lpps_32_layout.f`, the two link endpoints `lpps_link_tx` and `lpps_link_rx` from `rtl/lpps_link.f`, the plane die `lpps_plane_die` (`rtl/lpps_plane_die.f`) and the port die `lpps_port_die` at full size, at the 4-port size and at the 4-port size without drain (`rtl/lpps_port_die.f`, `rtl/lpps_port_die_layout.f`, `rtl/lpps_port_die_nodrain_layout.f`), and slang alone on the four full-size 32-port builds (`rtl/lpps_32.f`, `rtl/lpps_32_nomcast.f`, `rtl/lpps_32_nodrain.f`, `rtl/lpps_32_noflowstats.f`), whose Verilator lint needs more memory than the machine has and runs in `make lint-32-full`, outside CI. It also reads the bound checkers of `dv/sva` with the builds they bind into, in slang with warnings as errors. `make elab` reads every one of these builds in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list`, every one of them a per-landing test (the top level and the die build in the 4-port layout size, and the 32-port family in its 4-port layout build and three unit testbenches at eight planes), and fails below 90% of the lines or branches of `rtl/` or of the 32-port family's own builds, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 90 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-layout`, `make synth-32` (the 32-port build, unit by unit with `UNITS`), `make synth-link` (the link endpoints alone), `make synth-die` (the two die tops at full size), `make pnr` (the layout, see `doc/implementation.rst`), `make perf` and `make perf-32` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
 ### CI cost
 
