@@ -304,7 +304,7 @@ The 32-port family has no RTL file of its own. Eight planes, eight beats and fiv
 
 Both use the exclusions below. The second compares whole lines and not single branch points, because Verilator gives a line branch points in one build and only a line point in another. For example the ingress unit build at eight planes has 127 branch points on lines of the ingress and ``lpps_fifo.v`` that carry line points alone in the 16-port top-level build. Branch totals therefore hold only for the list they were measured on.
 
-The nine tests were run on ``e9612fd``, whose RTL is that of ``bdc1468``, with ``COVERAGE_LIST=FILE JOBS=1 BUILD_JOBS=2 TOP_BUILD_JOBS=1 taskset -c 4-7 bash dv/coverage/run.sh`` on the shared machine at a load average of 18 to 30. They ran within two runs of a wider list, which also held the other eight-plane unit tests, and the report of ``fc65487`` was then made from the data files of the nine alone. All nine passed. Each of the three eight-plane points is hit by per-landing tests of the list, so no test was added for them.
+The nine tests were run on ``e9612fd``, whose RTL is that of ``bdc1468``, with ``COVERAGE_LIST=FILE JOBS=1 BUILD_JOBS=2 TOP_BUILD_JOBS=1 taskset -c 4-7 bash dv/coverage/run.sh`` on the shared machine at a load average of 18 to 30. They ran within two runs of a wider list, which also held the other eight-plane unit tests, and the report of ``fc65487`` was then made from the data files of the nine alone. All nine passed. Each of the three eight-plane points is hit by per-landing tests of the list, so no test was added for them. A run of the list's nine alone with ``dv/coverage/run.sh`` of ``8db8762`` (``COVERAGE_LIST``, same jobs) then gave the same lines, branches and cover point counts, all nine passed, and it took 530.8 CPU s for the four builds (the top level 436.3) and 121.2 CPU s for the tests. As a partial run it fails on the twelve 16-port cover points and the unmeasured ``lpps_csr_link.v``, which the rest of the list covers.
 
 .. list-table::
    :header-rows: 1
