@@ -2204,3 +2204,29 @@ Under the bursty mix both builds lose slots, and the single die loses more. Both
      - 38,840 (5.7%)
 
 The single die is unstable by the rule at this length as well, and holds about 110 cells more per input, which is why ``top_perf_bursty`` runs for 80,000 cycles. The die build loses fewer slots in all (3.5% of the slots with cells against 5.7%), which fits its deeper crosspoints. Two thirds of its losses are take counts still on the link: the plane die has already taken a cell, but the count has not come back to the scheduler. That loop is set by the link, because a take count is sampled at a frame start and then crosses one frame and the channel latency. A shorter channel would shorten it and a larger ``XP_CELLS`` would cover more of it. The register of the take count on entry to ``lpps_isch`` is one cycle of the loop, and we kept it because the scheduler meets timing with only 1 ps to spare (``doc/implementation.rst``). No use case run lost a slot to lane room or a lane down. The monitor does see such losses where the link causes them: with ``+IDLE_REPORT`` added, ``die_frame_errors`` (4-port build, frame error rate 10^-3) lost 7 slots of plane 3 to lane room, and ``die_dl3_port_reset`` lost 769 slots to take counts in flight, both on ``f2f0353``.
+
+The 200,000-cycle runs of ``make perf`` across the dies finished on ``bdc1468`` with the default seed 1, 16 ports, every channel at latency 8, each run alone on one core (about 17 minutes of wall time each, ``make perf PERF_RUNS=``), and the bursty run again with ``PERF_ARGS=+IDLE_REPORT``, which gave the same figures. Both deliver everything and both fail the stability rule.
+
+.. list-table:: Use case 1 across the dies at 95%, 200,000 cycles, seed 1, ``bdc1468``
+   :header-rows: 1
+
+   * - Run
+     - Delivered/offered after warm-up
+     - Means over [0, 25k] to [0, 200k], cells
+     - Segment means, cells
+     - Latency mean and max, cycles
+     - Rule
+   * - uniform
+     - 1.0000 (2,736,303 cells)
+     - 31.97, 32.06, 32.17, 32.28
+     - 32.14, 32.27, 32.39
+     - 93.9, 471
+     - unstable
+   * - bursty
+     - 1.0000 (2,736,238 cells)
+     - 206.51, 208.25, 212.25, 224.39
+     - 209.98, 216.25, 236.53
+     - 715.8, 3,309
+     - unstable
+
+Under uniform traffic the means rise by about 0.1 cell per window, a drift of about 2 x 10^-6 cells per cycle per input, well inside the 1.0000 delivered, and the single die shows flat segment means at the same length (32.19, 32.17, 32.16 on its last 200,000-cycle run). Under the bursty mix the growth is clear. Its idle report over the whole run, per plane, counts about 796,000 slots with cells, of which 96.4% ended in a decision, about 19,600 (2.5%) waited for take counts still on the link and about 8,800 (1.1%) found every crosspoint full. No slot was lost to lane room or a lane down. So the die build loses the slots of the take-count loop that the link sets, as in the 40,000-cycle run above, and no RTL change was made for it.
