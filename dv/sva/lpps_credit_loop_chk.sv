@@ -58,82 +58,162 @@ module lpps_credit_loop_chk #(
     return int'(hdr[`LPPS_HDR_DEST]);
   endfunction
 
-  int                held         [POINTS];
-  int                forward      [POINTS];
-  int                age          [POINTS] [XP_CELLS];
-  logic [POINTS-1:0] sum_ok;
-  logic [POINTS-1:0] occupancy_ok;
-  logic [POINTS-1:0] return_ok;
+  function automatic int point_cells(int point);
+    return int'(xpoint_cells[CELLS_W*point+:CELLS_W]);
+  endfunction
 
+  // The counts of a point move only on its own events. Each credit out keeps
+  // the cycle of its decision, so nothing has to age in the other cycles.
+  int                          held       [POINTS];
+  int                          forward    [POINTS];
+  longint                      decided_at [POINTS] [XP_CELLS];
+  longint                      cycle;
+  logic   [        POINTS-1:0] moved;
+  logic   [CELLS_W*POINTS-1:0] cells_seen;
+  logic                        check_all;
+
+  function automatic logic decided_at_point(int point);
+    automatic int plane = point / (NP * NP);
+    automatic int source = (point / NP) % NP;
+    return sched_valid[source*NK+plane] && decided_dest(source, plane) == point % NP;
+  endfunction
+
+  function automatic logic arrived_at_point(int point);
+    automatic int plane = point / (NP * NP);
+    automatic int source = (point / NP) % NP;
+    return pin_valid[plane*NP+source] && pin_sop[plane*NP+source] && arrival_dest(
+        plane, source
+    ) == point % NP;
+  endfunction
+
+  // Every event of the point in this cycle at once, so a point with several
+  // events gets the same update each time
+  task automatic update_point(int point);
+    automatic logic decided = decided_at_point(point);
+    automatic logic arrived = arrived_at_point(point);
+    automatic int outstanding = XP_CELLS - held[point];
+    automatic longint stamps[XP_CELLS] = decided_at[point];
+
+    held[point]    <= held[point] - int'(decided) + int'(xp_credit[point]);
+    forward[point] <= forward[point] + int'(decided) - int'(arrived);
+    moved[point]   <= 1'b1;
+
+    // Credits out, oldest first
+    if (xp_credit[point]) begin
+      for (int slot = 0; slot < XP_CELLS - 1; slot++) stamps[slot] = stamps[slot+1];
+      outstanding--;
+    end
+    if (decided && outstanding >= 0 && outstanding < XP_CELLS) stamps[outstanding] = cycle;
+    decided_at[point] <= stamps;
+  endtask
+
+  task automatic check_point(int point);
+    automatic int plane = point / (NP * NP);
+    automatic int source = (point / NP) % NP;
+    automatic int target = point % NP;
+
+    a_loop_sum :
+    assert (held[point] + forward[point] + point_cells(point) + int'(xp_credit[point]) == XP_CELLS)
+    else
+      $error(
+          "lpps_top: plane %0d crosspoint (%0d, %0d) credits do not add up to %0d (%0d held, %0d on the way, %0d cells, %0d returning)",
+          plane,
+          source,
+          target,
+          XP_CELLS,
+          held[point],
+          forward[point],
+          point_cells(
+              point
+          ),
+          xp_credit[point]
+      );
+
+    a_loop_occupancy :
+    assert (point_cells(point) <= XP_CELLS)
+    else
+      $error(
+          "lpps_top: plane %0d crosspoint (%0d, %0d) holds %0d cells, more than %0d",
+          plane,
+          source,
+          target,
+          point_cells(
+              point
+          ),
+          XP_CELLS
+      );
+
+    a_loop_return :
+    assert (!xp_credit[point] || cycle - decided_at[point][0] <= RETURN_LIMIT)
+    else
+      $error(
+          "lpps_top: plane %0d crosspoint (%0d, %0d) credit back after %0d cycles, later than %0d",
+          plane,
+          source,
+          target,
+          cycle - decided_at[point][0],
+          RETURN_LIMIT
+      );
+  endtask
+
+  // The checks read the counts and the crosspoints before the edge, as the
+  // assertions sampled them, on the points that moved at the last edge, have
+  // a credit now or changed their cells. After a reset every point is checked
+  // once.
   always_ff @(posedge clk) begin
+    moved      <= '0;
+    cells_seen <= xpoint_cells;
+
     if (!rst_n) begin
       for (int point = 0; point < POINTS; point++) begin
         held[point]    <= XP_CELLS;
         forward[point] <= 0;
       end
+      check_all <= 1'b1;
     end else begin
+      check_all <= 1'b0;
+      cycle     <= cycle + 1;
+
+      // Checks, one row of outputs at a time
+      for (int row = 0; row < NK * NP; row++) begin
+        automatic int first = row * NP;
+        if (check_all || moved[first+:NP] != '0 || xp_credit[first+:NP] != '0 ||
+            xpoint_cells[CELLS_W*first+:CELLS_W*NP] !== cells_seen[CELLS_W*first+:CELLS_W*NP]) begin
+          for (int point = first; point < first + NP; point++) begin
+            if (check_all || moved[point] || xp_credit[point] ||
+                xpoint_cells[CELLS_W*point+:CELLS_W] !== cells_seen[CELLS_W*point+:CELLS_W]) begin
+              check_point(point);
+            end
+          end
+        end
+      end
+
+      // Decisions and arrivals, one per input and plane
       for (int plane = 0; plane < NK; plane++) begin
         for (int source = 0; source < NP; source++) begin
-          for (int target = 0; target < NP; target++) begin
-            automatic int point = point_of(plane, source, target);
-            automatic int outstanding = XP_CELLS - held[point];
-            automatic int ages[XP_CELLS];
-            automatic
-            logic
-            decided = sched_valid[source*NK+plane] && (decided_dest(
-                source, plane
-            ) == target);
-            automatic
-            logic
-            arrived = pin_valid[plane*NP+source] && pin_sop[plane*NP+source] && (arrival_dest(
-                plane, source
-            ) == target);
+          if (sched_valid[source*NK+plane] && decided_dest(source, plane) < NP) begin
+            update_point(point_of(plane, source, decided_dest(source, plane)));
+          end
+          if (pin_valid[plane*NP+source] && pin_sop[plane*NP+source] && arrival_dest(
+                  plane, source
+              ) < NP) begin
+            update_point(point_of(plane, source, arrival_dest(plane, source)));
+          end
+        end
+      end
 
-            held[point]    <= held[point] - int'(decided) + int'(xp_credit[point]);
-            forward[point] <= forward[point] + int'(decided) - int'(arrived);
-
-            // Ages of the credits out, oldest first
-            for (int slot = 0; slot < XP_CELLS; slot++) begin
-              ages[slot] = age[point][slot] + 1;
-            end
-            if (xp_credit[point]) begin
-              for (int slot = 0; slot < XP_CELLS - 1; slot++) begin
-                ages[slot] = ages[slot+1];
-              end
-              outstanding--;
-            end
-            if (decided && outstanding >= 0 && outstanding < XP_CELLS) begin
-              ages[outstanding] = 1;
-            end
-            for (int slot = 0; slot < XP_CELLS; slot++) begin
-              age[point][slot] <= ages[slot];
+      // Credits back from the planes
+      if (xp_credit != '0) begin
+        for (int row = 0; row < NK * NP; row++) begin
+          if (xp_credit[row*NP+:NP] != '0) begin
+            for (int point = row * NP; point < (row + 1) * NP; point++) begin
+              if (xp_credit[point]) update_point(point);
             end
           end
         end
       end
     end
   end
-
-  always_comb begin
-    for (int point = 0; point < POINTS; point++) begin
-      automatic int cells = int'(xpoint_cells[CELLS_W*point+:CELLS_W]);
-      sum_ok[point] = held[point] + forward[point] + cells + int'(xp_credit[point]) == XP_CELLS;
-      occupancy_ok[point] = cells <= XP_CELLS;
-      return_ok[point] = !xp_credit[point] || age[point][0] <= RETURN_LIMIT;
-    end
-  end
-
-  a_loop_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) &sum_ok)
-  else $error("lpps_top: crosspoint credits do not add up to %0d (%b)", XP_CELLS, ~sum_ok);
-
-  a_loop_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) &occupancy_ok)
-  else $error("lpps_top: crosspoint holds more than %0d cells (%b)", XP_CELLS, ~occupancy_ok);
-
-  a_loop_return :
-  assert property (@(posedge clk) disable iff (!rst_n) &return_ok)
-  else $error("lpps_top: crosspoint credit back later than %0d cycles", RETURN_LIMIT);
 
   // A decision's cell reaches the plane two cycles after the decision leaves
   // the scheduler

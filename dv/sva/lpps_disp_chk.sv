@@ -217,13 +217,19 @@ module lpps_disp_chk #(
       if (valid_upd) copy_res <= copy_upd;
 
       // A plane disabled in this cycle is stale in every group, and the group
-      // taken now keeps exactly the planes its copy could not use.
-      for (int group = 0; group < NUM_GROUPS; group++) begin
-        if (take && group == group_of(req_dest, s_req_class)) begin
-          stale[group] <= ~enable_seen;
-        end else begin
-          stale[group] <= stale[group] | ~enable_seen;
+      // taken now keeps exactly the planes its copy could not use. With every
+      // plane enabled only the group taken can change, so the other groups
+      // are left alone.
+      if (enable_seen !== '1) begin
+        for (int group = 0; group < NUM_GROUPS; group++) begin
+          if (take && group == group_of(req_dest, s_req_class)) begin
+            stale[group] <= ~enable_seen;
+          end else begin
+            stale[group] <= stale[group] | ~enable_seen;
+          end
         end
+      end else if (take) begin
+        stale[group_of(req_dest, s_req_class)] <= '0;
       end
 
       if (m_res_valid) begin

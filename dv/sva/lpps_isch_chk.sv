@@ -48,6 +48,7 @@ module lpps_isch_chk #(
   int credits[NUM_PORTS];
   int sent[NUM_PORTS];
   int taken[NUM_PORTS];
+  logic [NUM_PORTS-1:0] credit_moved;
   logic [NUM_PORTS-1:0] room;
   logic [NUM_PORTS*NUM_CLASSES-1:0] sampled_eligible;
   logic [NUM_PORTS*NUM_CLASSES-1:0] sampled_bank;
@@ -61,27 +62,40 @@ module lpps_isch_chk #(
         sent[port] <= 0;
         taken[port] <= 0;
       end
+      credit_moved <= '0;
       sampled_eligible <= '0;
       sampled_bank <= '0;
       sampled_once <= 1'b0;
       lane_up_before <= 1'b0;
     end else begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        credits[port] <= credits[port] + int'(s_credit[port]) -
-            int'(m_sched_valid && (int'(m_sched_dest) == port));
+      // Only the outputs with a credit or the decision move
+      credit_moved <= '0;
+      if (s_credit != '0) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (s_credit[port]) begin
+            credits[port] <= credits[port] + 1 - int'(m_sched_valid && (int'(m_sched_dest) == port));
+            credit_moved[port] <= 1'b1;
+          end
+        end
+      end
+      if (m_sched_valid && int'(m_sched_dest) < NUM_PORTS && !s_credit[m_sched_dest]) begin
+        credits[m_sched_dest] <= credits[m_sched_dest] - 1;
+        credit_moved[m_sched_dest] <= 1'b1;
       end
 
       // A decision counts as sent in the cycle before it is presented, and
       // only if the lane was up then, so our count trails by a cycle
       lane_up_before <= s_lane_up;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (!s_lane_up) begin
-          sent[port]  <= 0;
-          taken[port] <= 0;
-        end else begin
-          taken[port] <= int'(s_take[port*COUNT_W+:COUNT_W]);
-          sent[port]  <= (sent[port] +
-              int'(lane_up_before && m_sched_valid && (int'(m_sched_dest) == port))) % COUNT_MOD;
+      if (LIVE_TAKE != 0) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (!s_lane_up) begin
+            sent[port]  <= 0;
+            taken[port] <= 0;
+          end else begin
+            taken[port] <= int'(s_take[port*COUNT_W+:COUNT_W]);
+            sent[port]  <= (sent[port] +
+                int'(lane_up_before && m_sched_valid && (int'(m_sched_dest) == port))) % COUNT_MOD;
+          end
         end
       end
       if (32'(slot_phase) == SAMPLE_PHASE) begin
@@ -203,19 +217,20 @@ module lpps_isch_chk #(
 
 
   if (LIVE_TAKE == 0) begin : g_strobe
-    // Credits per output stay in [0, 2]
+    // Credits per output stay in [0, 2], checked after each change
     always_ff @(posedge clk) begin
-      if (rst_n) begin
+      if (rst_n && credit_moved != '0) begin
         for (int port = 0; port < NUM_PORTS; port++) begin
-          a_credit_range :
-          assert (credits[port] >= 0 && credits[port] <= 2)
-          else
-            $error(
-                "lpps_isch[%0d]: output %0d holds %0d crosspoint credits",
-                PLANE_INDEX,
-                port,
-                credits[port]
-            );
+          if (credit_moved[port])
+            a_credit_range :
+            assert (credits[port] >= 0 && credits[port] <= 2)
+            else
+              $error(
+                  "lpps_isch[%0d]: output %0d holds %0d crosspoint credits",
+                  PLANE_INDEX,
+                  port,
+                  credits[port]
+              );
         end
       end
     end

@@ -70,22 +70,21 @@ module lpps_plane_chk #(
     return int'(hdr[`LPPS_HDR_DEST]);
   endfunction
 
-  function automatic logic [NP-1:0] column_credit(logic [PAIRS-1:0] credit, int target);
-    logic [NP-1:0] column;
-    for (int source = 0; source < NP; source++) begin
-      column[source] = credit[source*NP+target];
-    end
-    return column;
-  endfunction
-
-  // Outputs with a credit returned in this cycle, and with more than one
+  // Outputs with a credit returned in this cycle, and with more than one.
+  // The rows of inputs are folded a whole row at a time.
   function automatic logic [NP-1:0] credited(logic [PAIRS-1:0] credit);
-    for (int port = 0; port < NP; port++) credited[port] = column_credit(credit, port) != '0;
+    credited = '0;
+    for (int source = 0; source < NP; source++) credited |= credit[source*NP+:NP];
   endfunction
 
   function automatic logic [NP-1:0] credited_twice(logic [PAIRS-1:0] credit);
-    for (int port = 0; port < NP; port++)
-    credited_twice[port] = !$onehot0(column_credit(credit, port));
+    logic [NP-1:0] seen;
+    seen = '0;
+    credited_twice = '0;
+    for (int source = 0; source < NP; source++) begin
+      credited_twice |= seen & credit[source*NP+:NP];
+      seen |= credit[source*NP+:NP];
+    end
   endfunction
 
   // Inputs whose beat 0 names an output outside the plane
@@ -352,11 +351,16 @@ module lpps_plane_chk #(
   else $error("lpps_plane: outputs %b beat outside a cell", m_valid & ~m_sop & ~output_open);
 
   a_credit_with_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) credited_twice(m_credit) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) m_credit == '0 || credited_twice(
+      m_credit
+  ) == '0)
   else $error("lpps_plane: outputs %b returned two credits at once", credited_twice(m_credit));
 
   a_credit_at_sop :
-  assert property (@(posedge clk) disable iff (!rst_n) credited(m_credit) == (m_valid & m_sop))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_credit == '0) ? (m_valid & m_sop) == '0 : credited(
+      m_credit
+  ) == (m_valid & m_sop))
   else
     $error(
         "lpps_plane: outputs %b credit not beside beat 0", credited(m_credit) ^ (m_valid & m_sop)

@@ -29,9 +29,15 @@ module lpps_reseq_lists_chk #(
   // because readiness in the stop cycle was registered before it.
   localparam int READY_LIMIT = 4;
 
+  // The completed bit at each flow's next sequence number is kept as a
+  // vector, and a wait is counted only for the flows that wait, so a cycle
+  // touches the flows with an event alone.
   logic [  SEQ_MOD-1:0] completed   [NUM_FLOWS];
   int                   next_seq    [NUM_FLOWS];
   int                   waiting     [NUM_FLOWS];
+  logic [NUM_FLOWS-1:0] head_done;
+  logic [NUM_FLOWS-1:0] counting;
+  logic [NUM_FLOWS-1:0] late;
   int                   pick_index;
   logic                 release_ok;
   logic                 complete_ok;
@@ -50,11 +56,20 @@ module lpps_reseq_lists_chk #(
     complete_ok = !s_done_valid || !completed[done_flow][s_done_seq];
     release_ok = !s_pick_valid || (int'(pop_seq) == next_seq[pick_index] &&
         completed[pick_index][pop_seq]);
-    for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
-      ready_ok[flow]   = !m_ready[flow] || completed[flow][next_seq[flow]];
-      waiting_ok[flow] = waiting[flow] < READY_LIMIT || stop_seen;
-    end
+    ready_ok = ~m_ready | head_done;
+    waiting_ok = ~late | {NUM_FLOWS{stop_seen}};
   end
+
+  // Whether the flow's next packet is complete after this edge's updates
+  function automatic logic head_after(int flow);
+    automatic int   done_flow = int'(s_done_class) * NUM_PORTS + int'(s_done_src);
+    automatic logic picked = s_pick_valid && flow == pick_index;
+    automatic int   seq = picked ? (next_seq[flow] + 1) % SEQ_MOD : next_seq[flow];
+    automatic logic done = completed[flow][seq];
+    if (picked && seq == next_seq[flow]) done = 1'b0;
+    if (s_done_valid && flow == done_flow && int'(s_done_seq) == seq) done = 1'b1;
+    return done;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -63,17 +78,35 @@ module lpps_reseq_lists_chk #(
         next_seq[flow]  <= 0;
         waiting[flow]   <= 0;
       end
+      head_done <= '0;
+      counting  <= '0;
+      late      <= '0;
     end else begin
+      automatic int done_flow = int'(s_done_class) * NUM_PORTS + int'(s_done_src);
+      automatic logic [NUM_FLOWS-1:0] waits = head_done & ~m_ready;
+
       if (s_done_valid) begin
-        completed[int'(s_done_class)*NUM_PORTS+int'(s_done_src)][s_done_seq] <= 1'b1;
+        completed[done_flow][s_done_seq] <= 1'b1;
+        head_done[done_flow] <= head_after(done_flow);
       end
       if (s_pick_valid) begin
         completed[pick_index][next_seq[pick_index]] <= 1'b0;
         next_seq[pick_index] <= (next_seq[pick_index] + 1) % SEQ_MOD;
+        head_done[pick_index] <= head_after(pick_index);
       end
-      for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
-        if (!completed[flow][next_seq[flow]] || m_ready[flow]) waiting[flow] <= 0;
-        else waiting[flow] <= waiting[flow] + 1;
+
+      // Cycles each flow has had its next packet complete and not ready
+      counting <= waits;
+      if ((waits | counting) != '0) begin
+        for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
+          if (waits[flow]) begin
+            waiting[flow] <= waiting[flow] + 1;
+            late[flow]    <= waiting[flow] + 1 >= READY_LIMIT;
+          end else if (counting[flow]) begin
+            waiting[flow] <= 0;
+            late[flow]    <= 1'b0;
+          end
+        end
       end
     end
   end

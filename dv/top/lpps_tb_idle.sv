@@ -33,25 +33,28 @@ module lpps_tb_idle;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     for (genvar k = 0; k < NUM_PLANES; k++) begin : g_sched
-      wire [NUM_PORTS-1:0] ready;
+      wire any_ready = |`IDLE_ISCH.s_voq_ready;
       wire [NUM_PORTS-1:0] sendable;
 
-      // Outputs with cells waiting, and those the plane itself could take
+      // Outputs with cells waiting that the plane itself could take. The core
+      // build has no such count, and there we keep no per-output nets, because
+      // at 32 ports they would be 8,192 of them.
+`ifdef LPPS_TB_DIE
+      wire [NUM_PORTS-1:0] ready;
       for (genvar j = 0; j < NUM_PORTS; j++) begin : g_out
         assign ready[j] = |`IDLE_ISCH.s_voq_ready[j*NUM_CLASSES+:NUM_CLASSES];
-`ifdef LPPS_TB_DIE
         // The take count the plane die holds now, against the one the scheduler has received
         wire [COUNT_W-1:0] sent = `IDLE_ISCH.g_credit[j].g_live.sent_reg;
         wire [COUNT_W-1:0] taken = lpps_die_tb.g_plane[k].u_die.take_count[(i*NUM_PORTS+j)*COUNT_W+:COUNT_W];
         wire [COUNT_W-1:0] untaken = sent - taken;
         assign sendable[j] = ready[j] && (untaken < XP_LIMIT);
-`else
-        assign sendable[j] = 1'b0;
-`endif
       end
+`else
+      assign sendable = '0;
+`endif
 
       always @(posedge `IDLE_ISCH.clk) begin
-        if (enabled && `IDLE_ISCH.rst_n && `IDLE_ISCH.sample && |ready) begin
+        if (enabled && `IDLE_ISCH.rst_n && `IDLE_ISCH.sample && any_ready) begin
           demand[i][k]++;
           if (`IDLE_ISCH.any_eligible) decided[i][k]++;
           else if (!`IDLE_ISCH.s_lane_up) idle[i][k][LANE_DOWN]++;
