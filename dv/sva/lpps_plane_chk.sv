@@ -115,34 +115,40 @@ module lpps_plane_chk #(
     // Per-pair invariants, on the pairs whose counts or cells moved at the
     // last edge. Reset and flush mark every pair.
     if (rst_n && (pair_dirty != '0 || xpoint_cells !== cells_seen)) begin
-      for (int pair = 0; pair < PAIRS; pair++) begin
-        if (pair_dirty[pair] ||
-            xpoint_cells[CELLS_W*pair+:CELLS_W] !== cells_seen[CELLS_W*pair+:CELLS_W]) begin
-          a_occupancy :
-          assert (pair_cells(pair) <= XP_CELLS)
-          else
-            $error(
-                "lpps_plane: crosspoint %0d holds %0d cells, above %0d",
-                pair,
-                pair_cells(
-                    pair
-                ),
-                XP_CELLS
-            );
-          a_credit_conservation :
-          assert (outstanding[pair] <= XP_CELLS && outstanding[pair] == pair_cells(
-              pair
-          ) + returning[pair])
-          else
-            $error(
-                "lpps_plane: crosspoint %0d credits not conserved (%0d out, %0d held, %0d back)",
-                pair,
-                outstanding[pair],
-                pair_cells(
-                    pair
-                ),
-                returning[pair]
-            );
+      for (int source = 0; source < NP; source++) begin
+        automatic int first = source * NP;
+        if (pair_dirty[first+:NP] != '0 ||
+            xpoint_cells[CELLS_W*first+:CELLS_W*NP] !== cells_seen[CELLS_W*first+:CELLS_W*NP]) begin
+          for (int pair = first; pair < first + NP; pair++) begin
+            if (pair_dirty[pair] ||
+                xpoint_cells[CELLS_W*pair+:CELLS_W] !== cells_seen[CELLS_W*pair+:CELLS_W]) begin
+              a_occupancy :
+              assert (pair_cells(pair) <= XP_CELLS)
+              else
+                $error(
+                    "lpps_plane: crosspoint %0d holds %0d cells, above %0d",
+                    pair,
+                    pair_cells(
+                        pair
+                    ),
+                    XP_CELLS
+                );
+              a_credit_conservation :
+              assert (outstanding[pair] <= XP_CELLS && outstanding[pair] == pair_cells(
+                  pair
+              ) + returning[pair])
+              else
+                $error(
+                    "lpps_plane: crosspoint %0d credits not conserved (%0d out, %0d held, %0d back)",
+                    pair,
+                    outstanding[pair],
+                    pair_cells(
+                        pair
+                    ),
+                    returning[pair]
+                );
+            end
+          end
         end
       end
     end
@@ -209,10 +215,16 @@ module lpps_plane_chk #(
       end
 
       // Credits seen at the plane
-      if (m_credit != '0 || column_take != '0) begin
-        for (int pair = 0; pair < PAIRS; pair++) begin
-          if (m_credit[pair] || column_take[(pair%NP)*NP+pair/NP]) begin
-            update_pair(pair);
+      // A row of m_credit is one input and a row of column_take one output
+      for (int row = 0; row < NP; row++) begin
+        if (m_credit[row*NP+:NP] != '0) begin
+          for (int target = 0; target < NP; target++) begin
+            if (m_credit[row*NP+target]) update_pair(row * NP + target);
+          end
+        end
+        if (column_take[row*NP+:NP] != '0) begin
+          for (int source = 0; source < NP; source++) begin
+            if (column_take[row*NP+source]) update_pair(source * NP + row);
           end
         end
       end
