@@ -1450,6 +1450,149 @@ We checked that every changed checker still fires by planting one fault in a cop
 
 The ingress fault needs a stalled cell stream, which the top-level tests never produce, so it runs in the ingress unit test of the 4-port build, which stalls ``m_cell_ready`` at random. In the resequencer case the testbench's own hold check at ``m_axis`` reports in the same cycle.
 
+Cycle cost of the 32-port build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full-size 32-port build (``rtl/lpps_32.f`` with the checkers and ``dv/top/tb.f``) was measured with the stimulus of ``top_smoke_32`` (seed 111, 833 cycles) and with a short random run, ``+TEST=random +CYCLES=200 +LOAD=0.5`` on seed 111, which takes 3,736 cycles with its drain. Each run went through ``tools/sim_test.sh``, pinned with ``taskset -c 4-7``, one run at a time, under ``/usr/bin/time -v``. Other work shared cores 4 to 7 in every run, so a run got about half a core and its wall time was about twice its CPU time. The CPU times below are user and system time together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Checkers
+     - Cycles
+     - CPU s
+     - Peak memory
+   * - smoke, compile included
+     - all, before the changes below
+     - 833
+     - 215.5
+     - 7.8 GB
+   * - smoke, compiled design reused
+     - all, before
+     - 833
+     - 203.2
+     - 6.2 GB
+   * - smoke, compile included
+     - none
+     - 833
+     - 110.2
+     - 4.7 GB
+   * - random, compiled design reused
+     - none
+     - 3,736
+     - 169.9
+     - 4.5 GB
+   * - random, compiled design reused
+     - all, before
+     - stopped unfinished
+     - 564.1
+     - 3.6 GB
+   * - random, compile included
+     - all, with the credit loop, scheduler, plane strobe, dispatcher and resequencer changes
+     - stopped unfinished
+     - 562.2
+     - 4.7 GB
+   * - random, compile included
+     - all, with the FIFO and plane row changes as well
+     - 3,736, passed
+     - 733.6
+     - 4.7 GB
+
+A run that reuses the compiled design still spends a large part of a short run loading it, so the cost of a cycle comes from the difference between two runs of one build. Without the checkers the two runs differ by 59.7 s over 2,903 cycles, and the shorter one also compiled the design, so a cycle of the core and the testbench costs about 21 ms or a little more, against 1.4 ms for the 16-port full build without checkers (``top_random_2``, Bound checker cost). The core alone therefore grows about fifteen times for twice the ports, as the number of crosspoints, VOQs and request FIFOs grows with the square of the port count (8,192 crosspoints, 32,768 VOQs and 4,096 egress request FIFOs). Each of these is a unit with clocked processes of its own, and the dispatcher and the VOQ unit also loop over all 128 groups and all 1,024 VOQs of an input in combinational or clocked blocks. Which of them costs most was not measured, and the RTL was not changed. With every checker bound, the random run had not finished after 564 s of CPU time. The smoke run of the same build took 203.2 s in all, load included, so a checked cycle of the random run cost more than 0.12 s, or more than 0.09 s if the restart described below cost a whole load of the design, and the checkers took four fifths of it or more.
+
+Every random run with the checkers bound printed the simulator's note that it was starting anew at level 5 after an internal fault (``a turn of policy did not end``), about a minute into the run. The random run without checkers and two of the three smoke runs with them did not. We did not find out what the level means or whether a run is slower after it, so the figures above include the restart.
+
+The changes below did not lower the CPU time measurably. The last random run took 733.6 s against 169.9 s without the checkers, so the checkers still cost about 0.15 s a cycle averaged over that run, and a checked cycle about 0.17 s, seven to eight times the cycle without them. The runs before the changes were stopped unfinished, so we cannot say whether they would have taken more or less. They did lower the memory. With the checkers as they were, the compile reached 7.8 GB and a run of the compiled design 6.2 GB. With the changed checkers a run with its compile peaked at 4.7 GB, the same as without any checkers (4.7 GB with the compile, 4.5 GB without). The 9.1 GB of the first measurement was taken on a run whose checkers failed in every cycle.
+
+The simulator has no profile of CPU time. Its ``--profile`` option writes a profile of signal values (width, changes and values seen per signal), and ``perf`` on a run found 60% of the samples in the simulator's own stripped binary and 25% in code it generated at run time, neither of which names a process of the design. A Verilator build with ``--prof-cfuncs`` was not tried, because Verilator could not even lint this build in 13 to 16 GB (README, Known issues). The split above therefore comes from runs with and without the checkers. The runs with one checker file at a time were not made, because each took 10 to 15 minutes of wall time on the shared cores. Instead, the signal profile of ``smoke`` counted the bound checker instances, and we changed the checkers whose work per cycle grows with the square of the port count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Instances at 32 ports
+     - Before
+     - Now
+   * - ``lpps_fifo_chk``
+     - 4,224, of which 4,096 on the egress request FIFOs
+     - seven concurrent assertions started every cycle
+     - the same checks in one clocked block, run only in a cycle in which a handshake, the count or our own count moved
+   * - ``lpps_credit_loop_chk``
+     - 1
+     - every cycle, the counts and credit ages of all 8,192 crosspoints were updated and all three checks were evaluated for each
+     - a crosspoint is updated only on its own decision, arrival or credit, each credit keeps the cycle of its decision instead of an age, and a crosspoint is checked only when its counts moved at the last edge, it returns a credit or its cells changed, found a row of 32 at a time
+   * - ``lpps_plane_chk``
+     - 8
+     - the pairs to check and the credit events were found by a loop over all 1,024 pairs, and the credit strobe checks folded every column bit by bit
+     - both are found a row at a time, and the strobe checks skip cycles without a credit
+   * - ``lpps_isch_chk``
+     - 256
+     - the credits of all 32 outputs were updated and range-checked every cycle
+     - only the outputs with a credit or the decision, and the live take counts only in the die build, where they are used
+   * - ``lpps_disp_chk``
+     - 32
+     - the stale planes of all 128 groups were updated every cycle
+     - with every plane enabled only the group taken can change, so only that group is updated
+   * - ``lpps_reseq_lists_chk``
+     - 32
+     - the wait of each of 128 flows was counted every cycle
+     - the completed bit at each flow's next sequence number is kept as a vector, and only the flows that wait are counted
+   * - idle monitor (``lpps_tb_idle``)
+     - 256
+     - 8,192 per-output nets, read only in the die build
+     - one net per scheduler outside the die build
+
+Each changed check still checks the same condition in the same cycles. A check that now runs only on a change reports a fault once, in the cycle it appears, where the assertion reported it in every cycle until it went away. The FIFO checks read their signals before the edge and skip the edges with ``rst_n`` low before the edge, like the plane checks above.
+
+We checked that every changed checker fires by planting one fault in a copy of ``rtl/`` with ``dv/sva/plant.sh`` and running one 4-port test on it. Clean runs of ``top_random_layout``, ``top_plane_drain_layout``, ``ecred_random_layout`` and ``ing_random_layout`` passed on the changed checkers (``make test``).
+
+.. list-table:: Deliberate test bugs of the checkers changed for the 32-port build
+   :header-rows: 1
+
+   * - Checker
+     - Planted fault
+     - Test
+     - First message of the changed checker
+   * - ``lpps_credit_loop_chk``, ``a_loop_sum``
+     - ``lpps_xpoint.v``: a crosspoint that holds two cells reports one
+     - ``top_random_layout``
+     - ``lpps_top: plane 0 crosspoint (2, 2) credits do not add up to 2 (0 held, 0 on the way, 1 cells, 0 returning)``
+   * - ``lpps_credit_loop_chk``, ``a_loop_return``
+     - ``lpps_osch.v``: input 0 served only when no other input requests
+     - ``top_random_layout``
+     - ``lpps_top: plane 0 crosspoint (0, 2) credit back after 36 cycles, later than 28``
+   * - ``lpps_plane_chk``, ``a_credit_with_cell``, ``a_credit_at_sop``; ``lpps_isch_chk``, ``a_credit_range``
+     - ``lpps_osch.v``: the credit returned to the input taken and to the next one
+     - ``top_random_layout``
+     - ``lpps_plane: outputs 0000 returned two credits at once``, ``lpps_plane: outputs 0000 credit not beside beat 0`` and ``lpps_isch[0]: output 2 holds 3 crosspoint credits``
+   * - ``lpps_plane_chk``, ``a_credit_conservation``
+     - ``lpps_xpoint.v``: a crosspoint that holds two cells reports one
+     - ``top_random_layout``
+     - ``lpps_plane: crosspoint 10 credits not conserved (2 out, 1 held, 0 back)``
+   * - ``lpps_isch_chk``, ``a_credit_held``
+     - ``lpps_isch.v``: a decision no longer takes a credit
+     - ``top_random_layout``
+     - ``lpps_isch[0]: held credits differ from the port count (0100)``
+   * - ``lpps_disp_chk``
+     - ``lpps_disp.v``: plane 0 marked stale in every group written back
+     - ``top_random_layout``
+     - ``lpps_disp: group 10 plane 1 sent 42 plus offset differs from 1``
+   * - ``lpps_reseq_lists_chk``, ``a_ready_present``
+     - ``lpps_reseq_lists.v``: a flow whose expected sequence number is odd shows ready
+     - ``top_random_layout``
+     - ``lpps_reseq_lists: flow ready without its next packet (0000000100000000)``
+   * - ``lpps_reseq_lists_chk``, ``a_ready_within``
+     - ``lpps_reseq_lists.v``: a flow whose expected sequence number is odd never shows ready
+     - ``top_random_layout``
+     - ``lpps_reseq_lists: next packet waited 4 cycles for readiness``, after ``lpps_reseq: picked packet at 0 is not of flow 4`` of the resequencer checker
+   * - ``lpps_fifo_chk``
+     - ``lpps_fifo.v``: the count leaves out the head register
+     - ``top_random_layout``
+     - ``lpps_fifo: m_valid asserted while empty`` and ``lpps_fifo: count 0, 1 from push and pop``
+
+The two plane credit messages print ``0000`` because their action reads ``m_credit`` after the edge, as before. A first plant for the dispatcher, stale planes never set in the groups not written back, passed ``top_plane_drain_layout`` with no message at all. We did not look into why that test does not reach the fault, and used the plant above instead.
+
 Tests moved to the layout build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
