@@ -1505,6 +1505,8 @@ Every random run with the checkers bound printed the simulator's note that it wa
 
 The changes below did not lower the CPU time measurably. The last random run took 733.6 s against 169.9 s without the checkers, so the checkers still cost about 0.15 s a cycle averaged over that run, and a checked cycle about 0.17 s, seven to eight times the cycle without them. The runs before the changes were stopped unfinished, so we cannot say whether they would have taken more or less. They did lower the memory. With the checkers as they were, the compile reached 7.8 GB and a run of the compiled design 6.2 GB. With the changed checkers a run with its compile peaked at 4.7 GB, the same as without any checkers (4.7 GB with the compile, 4.5 GB without). The 9.1 GB of the first measurement was taken on a run whose checkers failed in every cycle.
 
+With the changed checkers ``top_latency_32`` of the regression tier passed (``make regress``), with 4,382 cycles in 571.0 s of CPU time and 3.7 GB, the compiled design reused. That is 0.13 s a cycle with the load included, on traffic of one packet at a time.
+
 The simulator has no profile of CPU time. Its ``--profile`` option writes a profile of signal values (width, changes and values seen per signal), and ``perf`` on a run found 60% of the samples in the simulator's own stripped binary and 25% in code it generated at run time, neither of which names a process of the design. A Verilator build with ``--prof-cfuncs`` was not tried, because Verilator could not even lint this build in 13 to 16 GB (README, Known issues). The split above therefore comes from runs with and without the checkers. The runs with one checker file at a time were not made, because each took 10 to 15 minutes of wall time on the shared cores. Instead, the signal profile of ``smoke`` counted the bound checker instances, and we changed the checkers whose work per cycle grows with the square of the port count:
 
 .. list-table::

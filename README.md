@@ -105,8 +105,8 @@ Where it stands:
 - Lint and elab are clean on all five 32-port builds, with Verilator on the layout build and slang alone on the four full-size builds (`make lint`, `make elab`).
 - The unit testbenches of the dispatcher, input scheduler, input buffer, ingress, register block, plane, egress credit arbiter, reassembly and resequencer run at eight planes and 64-bit plane ports in the per-landing tier and pass, among them the ties over eight planes, copies of one group one and two cycles apart, the disable of the plane that holds the zero offset (WB-4), the eight-beat reuse of a freed crosspoint half (WB-3) and the same-cycle append and last pop of a completed list (WB-1) (`make test`).
 - The dispatcher bound proof runs at eight planes with `LMAX` 7 in `make formal`.
-- The top-level tests of the family are in both tiers, and the reference model predicts each copy's plane over eight planes. The nine per-landing tests of the 32-port layout build (smoke, random with errors and backpressure, multicast, drain and return of a plane, ECC single and double errors, reset in traffic with an access in the first cycle after reset, registers, latency) and the two at full size (`top_smoke_32`, `top_random_short_32`) pass (`make test`, `make regress` on `5346b4f`). The fourteen regression tests at full size have not been run (known issues).
-- An unloaded single-cell packet takes 34.3 cycles on average and 40 at most in the 32-port layout build, against 48 (`make test`, `top_latency_32_layout`); the full-size latency test is in the regression tier and was not run.
+- The top-level tests of the family are in both tiers, and the reference model predicts each copy's plane over eight planes. The nine per-landing tests of the 32-port layout build (smoke, random with errors and backpressure, multicast, drain and return of a plane, ECC single and double errors, reset in traffic with an access in the first cycle after reset, registers, latency) and the two at full size (`top_smoke_32`, `top_random_short_32`) pass (`make test`, `make regress` on `5346b4f`). Of the fourteen regression tests at full size only `top_latency_32` has been run, and it passed (known issues).
+- An unloaded single-cell packet takes 34.3 cycles on average and 40 at most in the 32-port layout build, against 48 (`make test`, `top_latency_32_layout`); at full size `top_latency_32` measured 34.1 cycles on average and 40 at most (`make regress TESTS='\<top_latency_32\>'`, 4,382 cycles in 571 s of CPU time).
 - Synthesis of the ingress and the register block alone at 32 ports meets by the estimate (`make synth-32 UNITS="lpps_ing lpps_csr"`); the other units, the whole core and the layout were not run.
 
 ## Measured results
@@ -201,7 +201,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `top_reset` stays at full size | Run on the 4-port layout build, its check that the packet offered in the first cycle after reset is taken normally fails because the testbench's source offers that packet three cycles after the release, not because of the design (the packet is admitted). The test was kept at full size, where it passes. |
 | `egress_dwrr_32_layout` fails | In the 4-port layout of the 32-port build the DWRR shares of the egress test drift past 5% (class 0 0.1171 against 0.1000, class 3 0.3609 against 0.4000) with packets of up to 16 cells. With packets of up to 4 cells the same seed keeps every share within 0.0008, and `egress_dwrr_32` at full size passes. A 16-cell packet spends 128 cycles on its plane and each class has a 64-cell pool, so the classes are probably not all backlogged, as the test assumes. That has not been shown. |
-| The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, the nine top-level tests of the 32-port layout build and the smoke and short random tests at full size, which pass (`make test`). Not done: the full-size top-level tests of the regression tier were not run, because a checked cycle of the 32-port build costs about 0.17 s of CPU time, against about 21 ms without the checkers, so each 20,000-cycle test takes about an hour of CPU time and up to 4.7 GB (`dv/top/README.rst`, `doc/verification.rst`, Cycle cost of the 32-port build); `make perf-32` was not run for the same reason (about 9.5 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units and was not measured at full size. |
+| The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, the nine top-level tests of the 32-port layout build and the smoke and short random tests at full size, which pass (`make test`). Not done: of the fourteen full-size top-level tests of the regression tier only `top_latency_32` was run, and it passed; the others were not run, because a checked cycle of the 32-port build costs about 0.17 s of CPU time, against about 21 ms without the checkers, so each 20,000-cycle test takes about an hour of CPU time and up to 4.7 GB (`dv/top/README.rst`, `doc/verification.rst`, Cycle cost of the 32-port build); `make perf-32` was not run for the same reason (about 9.5 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units and was not measured at full size. |
 | Verilator cannot lint a full-size 32-port build on this machine | `verilator --lint-only` of `rtl/lpps_32.f` was killed at 13.4 GB after 3 minutes and stopped at a 16 GB limit after 5 minutes on a later tree, so `make lint` reads the four full-size 32-port builds in slang alone (clean) and `make lint-32-full` holds the Verilator run, outside CI, with no clean result yet. |
 | The credit loop checker's wait bound at eight planes is its own derivation | `lpps_credit_loop_chk` bounds how long a crosspoint's credit may take to come back. At eight beats a credit can be used by the next decision, so the bound gets one more slot (60 cycles in the 32-port layout build, 28 cycles unchanged in the 16-port build). Every late credit seen in the 32-port layout tests came back at exactly 60 cycles. The specification states no such bound. |
 | Six 4-port or shorter variants of 16-port tests, `top_reset_layout` and three die-level memory error tests fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length; `top_reset_layout` sees the packet offered in the first cycle after reset not taken normally (the row on `top_reset` above); `die_replay_ecc_later` counts the replay on the lane of another plane than the testbench expects; `die_replay_ecc_header` and `die_replay_ecc_header_plane` count a stored header error 20 and 10 times for five reads, where the specification does not say how often, and after the lane down the plane die's alignment FIFO overflows and unknown values reach its crosspoints. All keep their full-size or regression versions. |
