@@ -1547,7 +1547,7 @@ The simulator has no profile of CPU time. Its ``--profile`` option writes a prof
 
 Each changed check still checks the same condition in the same cycles. A check that now runs only on a change reports a fault once, in the cycle it appears, where the assertion reported it in every cycle until it went away. The FIFO checks read their signals before the edge and skip the edges with ``rst_n`` low before the edge, like the plane checks above.
 
-We checked that every changed checker fires by planting one fault in a copy of ``rtl/`` with ``dv/sva/plant.sh`` and running one 4-port test on it. Clean runs of ``top_random_layout``, ``top_plane_drain_layout``, ``ecred_random_layout`` and ``ing_random_layout`` passed on the changed checkers (``make test``).
+We checked that every changed checker fires by planting one fault in a copy of ``rtl/`` with ``dv/sva/plant.sh`` and running one 4-port test on it. Clean runs of ``top_random_layout``, ``top_plane_drain_layout``, ``ecred_random_layout``, ``ing_random_layout``, ``die_smoke`` and ``top_smoke_32`` passed on the changed checkers (``make test``), as did ``top_latency_32`` and the random run of 3,736 cycles above at 32 ports. The 16-port full build was not run on them.
 
 .. list-table:: Deliberate test bugs of the checkers changed for the 32-port build
    :header-rows: 1
