@@ -1501,7 +1501,7 @@ The full-size 32-port build (``rtl/lpps_32.f`` with the checkers and ``dv/top/tb
 
 A run that reuses the compiled design still spends a large part of a short run loading it, so the cost of a cycle comes from the difference between two runs of one build. Without the checkers the two runs differ by 59.7 s over 2,903 cycles, and the shorter one also compiled the design, so a cycle of the core and the testbench costs about 21 ms or a little more, against 1.4 ms for the 16-port full build without checkers (``top_random_2``, Bound checker cost). The core alone therefore grows about fifteen times for twice the ports, as the number of crosspoints, VOQs and request FIFOs grows with the square of the port count (8,192 crosspoints, 32,768 VOQs and 4,096 egress request FIFOs). Each of these is a unit with clocked processes of its own, and the dispatcher and the VOQ unit also loop over all 128 groups and all 1,024 VOQs of an input in combinational or clocked blocks. Which of them costs most was not measured, and the RTL was not changed. With every checker bound, the random run had not finished after 564 s of CPU time. The smoke run of the same build took 203.2 s in all, load included, so a checked cycle of the random run cost more than 0.12 s, or more than 0.09 s if the restart described below cost a whole load of the design, and the checkers took four fifths of it or more.
 
-Every random run with the checkers bound printed the simulator's note that it was starting anew at level 5 after an internal fault (``a turn of policy did not end``), about a minute into the run. The random run without checkers and two of the three smoke runs with them did not. We did not find out what the level means or whether a run is slower after it, so the figures above include the restart.
+Every random run with the checkers bound printed the simulator's note that it was starting anew at level 5 after an internal fault (``a turn of policy did not end``), about a minute into the run. The random run without checkers and two of the three smoke runs with them did not. We did not find out what the level means, but a run without the restart is far faster. ``top_random_short_32`` on the changed checkers (``make test``, seed 112) printed no such note and passed with 30,462 cycles in 247.3 s of wall time, about 8 ms a cycle, where the restarted runs took 0.13 to 0.17 s. Its 688.4 s of CPU time by the runner's count include the simulator's helper threads on the other three cores. The restart, not the checkers alone, is therefore the likely main cost of the slow runs, and the per-cycle figures above hold for restarted runs only.
 
 The changes below did not lower the CPU time measurably. The last random run took 733.6 s against 169.9 s without the checkers, so the checkers still cost about 0.15 s a cycle averaged over that run, and a checked cycle about 0.17 s, seven to eight times the cycle without them. The runs before the changes were stopped unfinished, so we cannot say whether they would have taken more or less. They did lower the memory. With the checkers as they were, the compile reached 7.8 GB and a run of the compiled design 6.2 GB. With the changed checkers a run with its compile peaked at 4.7 GB, the same as without any checkers (4.7 GB with the compile, 4.5 GB without). The 9.1 GB of the first measurement was taken on a run whose checkers failed in every cycle.
 
