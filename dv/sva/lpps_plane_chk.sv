@@ -70,22 +70,21 @@ module lpps_plane_chk #(
     return int'(hdr[`LPPS_HDR_DEST]);
   endfunction
 
-  function automatic logic [NP-1:0] column_credit(logic [PAIRS-1:0] credit, int target);
-    logic [NP-1:0] column;
-    for (int source = 0; source < NP; source++) begin
-      column[source] = credit[source*NP+target];
-    end
-    return column;
-  endfunction
-
-  // Outputs with a credit returned in this cycle, and with more than one
+  // Outputs with a credit returned in this cycle, and with more than one.
+  // The rows of inputs are folded a whole row at a time.
   function automatic logic [NP-1:0] credited(logic [PAIRS-1:0] credit);
-    for (int port = 0; port < NP; port++) credited[port] = column_credit(credit, port) != '0;
+    credited = '0;
+    for (int source = 0; source < NP; source++) credited |= credit[source*NP+:NP];
   endfunction
 
   function automatic logic [NP-1:0] credited_twice(logic [PAIRS-1:0] credit);
-    for (int port = 0; port < NP; port++)
-    credited_twice[port] = !$onehot0(column_credit(credit, port));
+    logic [NP-1:0] seen;
+    seen = '0;
+    credited_twice = '0;
+    for (int source = 0; source < NP; source++) begin
+      credited_twice |= seen & credit[source*NP+:NP];
+      seen |= credit[source*NP+:NP];
+    end
   endfunction
 
   // Inputs whose beat 0 names an output outside the plane
@@ -116,34 +115,40 @@ module lpps_plane_chk #(
     // Per-pair invariants, on the pairs whose counts or cells moved at the
     // last edge. Reset and flush mark every pair.
     if (rst_n && (pair_dirty != '0 || xpoint_cells !== cells_seen)) begin
-      for (int pair = 0; pair < PAIRS; pair++) begin
-        if (pair_dirty[pair] ||
-            xpoint_cells[CELLS_W*pair+:CELLS_W] !== cells_seen[CELLS_W*pair+:CELLS_W]) begin
-          a_occupancy :
-          assert (pair_cells(pair) <= XP_CELLS)
-          else
-            $error(
-                "lpps_plane: crosspoint %0d holds %0d cells, above %0d",
-                pair,
-                pair_cells(
-                    pair
-                ),
-                XP_CELLS
-            );
-          a_credit_conservation :
-          assert (outstanding[pair] <= XP_CELLS && outstanding[pair] == pair_cells(
-              pair
-          ) + returning[pair])
-          else
-            $error(
-                "lpps_plane: crosspoint %0d credits not conserved (%0d out, %0d held, %0d back)",
-                pair,
-                outstanding[pair],
-                pair_cells(
-                    pair
-                ),
-                returning[pair]
-            );
+      for (int source = 0; source < NP; source++) begin
+        automatic int first = source * NP;
+        if (pair_dirty[first+:NP] != '0 ||
+            xpoint_cells[CELLS_W*first+:CELLS_W*NP] !== cells_seen[CELLS_W*first+:CELLS_W*NP]) begin
+          for (int pair = first; pair < first + NP; pair++) begin
+            if (pair_dirty[pair] ||
+                xpoint_cells[CELLS_W*pair+:CELLS_W] !== cells_seen[CELLS_W*pair+:CELLS_W]) begin
+              a_occupancy :
+              assert (pair_cells(pair) <= XP_CELLS)
+              else
+                $error(
+                    "lpps_plane: crosspoint %0d holds %0d cells, above %0d",
+                    pair,
+                    pair_cells(
+                        pair
+                    ),
+                    XP_CELLS
+                );
+              a_credit_conservation :
+              assert (outstanding[pair] <= XP_CELLS && outstanding[pair] == pair_cells(
+                  pair
+              ) + returning[pair])
+              else
+                $error(
+                    "lpps_plane: crosspoint %0d credits not conserved (%0d out, %0d held, %0d back)",
+                    pair,
+                    outstanding[pair],
+                    pair_cells(
+                        pair
+                    ),
+                    returning[pair]
+                );
+            end
+          end
         end
       end
     end
@@ -210,10 +215,16 @@ module lpps_plane_chk #(
       end
 
       // Credits seen at the plane
-      if (m_credit != '0 || column_take != '0) begin
-        for (int pair = 0; pair < PAIRS; pair++) begin
-          if (m_credit[pair] || column_take[(pair%NP)*NP+pair/NP]) begin
-            update_pair(pair);
+      // A row of m_credit is one input and a row of column_take one output
+      for (int row = 0; row < NP; row++) begin
+        if (m_credit[row*NP+:NP] != '0) begin
+          for (int target = 0; target < NP; target++) begin
+            if (m_credit[row*NP+target]) update_pair(row * NP + target);
+          end
+        end
+        if (column_take[row*NP+:NP] != '0) begin
+          for (int source = 0; source < NP; source++) begin
+            if (column_take[row*NP+source]) update_pair(source * NP + row);
           end
         end
       end
@@ -352,11 +363,16 @@ module lpps_plane_chk #(
   else $error("lpps_plane: outputs %b beat outside a cell", m_valid & ~m_sop & ~output_open);
 
   a_credit_with_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) credited_twice(m_credit) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) m_credit == '0 || credited_twice(
+      m_credit
+  ) == '0)
   else $error("lpps_plane: outputs %b returned two credits at once", credited_twice(m_credit));
 
   a_credit_at_sop :
-  assert property (@(posedge clk) disable iff (!rst_n) credited(m_credit) == (m_valid & m_sop))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_credit == '0) ? (m_valid & m_sop) == '0 : credited(
+      m_credit
+  ) == (m_valid & m_sop))
   else
     $error(
         "lpps_plane: outputs %b credit not beside beat 0", credited(m_credit) ^ (m_valid & m_sop)
