@@ -33,7 +33,9 @@ This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the 
 
 Since release 1.1 the paths that the last whole-core runs named were changed in the RTL (ingress pause level and admission queue, the input buffer's request pick and output registers, the egress credit plane flags, the input scheduler's pointers, the dispatcher's group table write, and the output buffer's read bank, which now leaves registers), every unit of the layout build passes `make pnr`, the egress read interface was reviewed (`doc/design_review.rst`), the ingress cell FIFO uses the shared FIFO with a head register, and the tests run at one simulator thread each. The die build is built: its link is specified and model-checked, the port die shares its port side with `lpps_top`, and the die-level testbench runs traffic from port to port across the link with bit errors, resets of each die and drains (see Die build below). The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core and of the port die, the stability rule for uniform traffic at 95% over 200,000 cycles and for use case 1 across the dies, stability on three planes under the long-packet mix, and CI's CPU and wall time.
 
-Since then the tests run in two tiers, a per-landing tier in CI and a regression run of every test outside it (`make test`, `make regress`). The 32-port, eight-plane family is built from the same RTL and its unit tests and the top-level tests of its layout build pass, while its full-size runs are still open (32-port build below). A double-bit error in a later beat of a deep crosspoint word now marks only its packet, through the link transmitter's replay buffer, and only a stored header error is fatal. The three saturating counter banks share one leaf, the plane die's register block reads through a registered select, every ingress slice registers its class settings, every source is formatted with Verible and checked by `make lint`, the bound checkers are read by slang with warnings as errors, and the die-level testbench tests the ingress hold without drain, APB access after each die's reset, PHY frame drops and memory errors of the link. A study of the whole-core timing found that a kept unit is mapped to synthesis's own split of each boundary rather than to the budgets, and a bottom-up sign-off mode was added to the synthesis flow. The checks behind the release:
+Since then the tests run in two tiers, a per-landing tier in CI and a regression run of every test outside it (`make test`, `make regress`). The 32-port, eight-plane family is built from the same RTL and its unit tests and the top-level tests of its layout build pass, while its full-size runs are still open (32-port build below). A double-bit error in a later beat of a deep crosspoint word now marks only its packet, through the link transmitter's replay buffer, and only a stored header error is fatal. The three saturating counter banks share one leaf, the plane die's register block reads through a registered select, every ingress slice registers its class settings, every source is formatted with Verible and checked by `make lint`, the bound checkers are read by slang with warnings as errors, and the die-level testbench tests the ingress hold without drain, APB access after each die's reset, PHY frame drops and memory errors of the link. A study of the whole-core timing found that a kept unit is mapped to synthesis's own split of each boundary rather than to the budgets, and a bottom-up sign-off mode was added to the synthesis flow.
+
+Since then every unit takes its reset through a register of its own, and the outputs that must be low in reset are masked by the pin, which also closed a first reset cycle in which `m_axis_tvalid`, the plane die's `irq` and the dies' transmit `valid` still showed their state from before the reset. After a down of a plane in use the port die holds the plane's lanes down until it is reset, and a link receiver counts nothing in its quiet time. The three failing die-level memory error tests pass, the plane die's register block and the port die's own units are laid out, the bottom-up sign-off buffers the top around the fixed unit netlists, the 32-port family has its own coverage figure and cover points, and the bound checkers walk only what moved in a cycle. The checks behind the release:
 
 | Check | Commit | Result |
 |---|---|---|
