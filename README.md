@@ -216,6 +216,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, the nine top-level tests of the 32-port layout build and the smoke and short random tests at full size, which pass (`make test`). Not done: of the fourteen full-size top-level tests of the regression tier only `top_latency_32` was run, and it passed; the others were not run, because a checked cycle of the 32-port build costs about 0.17 s of CPU time, against about 21 ms without the checkers, so each 20,000-cycle test takes about an hour of CPU time and up to 4.7 GB (`dv/top/README.rst`, `doc/verification.rst`, Cycle cost of the 32-port build); `make perf-32` was not run for the same reason (about 9.5 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units and was not measured at full size. |
 | Verilator cannot lint a full-size 32-port build on this machine | `verilator --lint-only` of `rtl/lpps_32.f` was killed at 13.4 GB after 3 minutes and stopped at a 16 GB limit after 5 minutes on a later tree, so `make lint` reads the four full-size 32-port builds in slang alone (clean) and `make lint-32-full` holds the Verilator run, outside CI, with no clean result yet. |
 | The credit loop checker's wait bound at eight planes is its own derivation | `lpps_credit_loop_chk` bounds how long a crosspoint's credit may take to come back. At eight beats a credit can be used by the next decision, so the bound gets one more slot (60 cycles in the 32-port layout build, 28 cycles unchanged in the 16-port build). Every late credit seen in the 32-port layout tests came back at exactly 60 cycles. The specification states no such bound. |
+| `top_admission` and `top_perf_bursty` fail by a margin at their seeds | In `make regress` on `18121cf`, with output 0 stopped, `top_admission` delivers 0.9878 of offered load to the other outputs against its 0.99 limit (seed 21; 0.9902 on `5346b4f`), and seeds 22 and 23 give 0.9921 and 0.9923. `top_perf_bursty` (80,000 cycles at 95%, seed 32) delivers 1.0000 of offered, but its means grow in every window (292.25, 307.89, 318.71, 326.69 cells), where it passed on `5346b4f`. Both figures sit at their limits, and the reset register of every unit moved all traffic by one cycle against the testbench, which changed the histories. The same shift took `die_perf_uniform` and `die_perf_bursty` from failing to passing. Both tests stay in the regression tier and in `dv/known_failures.list`. |
 | Six 4-port or shorter variants of 16-port tests fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length. All keep their full-size or regression versions. |
 | Weaknesses found and left | The bursty mix of use case 1 runs only in the regression tier (`top_perf_bursty`); a double-bit error in the input buffer's cell links runs only in `top_ecc_fatal`, because the layout build keeps those links in flops; `top_plane_balance`, `top_starvation` and `top_max_mix` keep their features in the per-landing tier through unit tests only; the RAM checker's single-port assertion cannot fire on `lpps_ram_sp`, whose bind builds the read and write strobes from one enable; `ecred_rr` at 32 ports spreads grants per input by 11 to 15 on seeds 1 to 3 against its bound of 8, where the seed in the list passes; `ibuf_mcast` at full 32-port size reaches its watchdog with 2,046 of 3,000 packets, and passes with 1,000. Built for coverage in Verilator (not in the coverage list), `ecred_rr`, `ecred_rr_32_layout`, `ecred_hold_32_layout` and `ecred_random_32_layout` see their first grant at cycle 3 go to the last input instead of input 0, and `egress_full_32_layout` fails its own check that no read ever yielded to a write, while all pass in the simulator; a result that depends on the simulator is a fault of the design or the testbench until shown otherwise, and the cause was not found. |
 
