@@ -76,7 +76,7 @@ make lint test elab coverage formal mutants netlist-test
 
 This is the command CI runs (`.ci/run`). CI runs `make test` in front and the other checks beside it at a lower priority, prints the output of each, and fails if any fails; its last line gives the wall and CPU time of the whole run.
 
-The tests run in two tiers, marked by the first word of each line of `dv/tests.list`. `make test` runs the per-landing tier (`landing`), which CI runs on every landing. `make regress` runs every test of the list at its full length and size, the per-landing tier included, and is run outside CI before a release that changes the RTL or the testbench. Every feature, use case, corner case, reset case and design review row keeps at least one per-landing test, and `doc/verification.rst` (Test tiers) lists every test with its tier, build and length, and for each regression test the per-landing test that keeps its feature in CI. Both targets run the tests in the simulator, longest first by the last times in `dv/test_times.txt`, one test per core with one simulator thread each (`SIM_THREADS` and `JOBS` change both), and the top-level tests of the full-size 32-port builds after the others, one at a time (`HEAVY_JOBS`), because each takes about 9 GB. Each prints every test's wall and CPU time and ends with a `passed, failed` count. A failing test named in `dv/known_failures.list` is run and reported but not counted.
+The tests run in two tiers, marked by the first word of each line of `dv/tests.list`. `make test` runs the per-landing tier (`landing`), which CI runs on every landing. `make regress` runs every test of the list at its full length and size, the per-landing tier included, and is run outside CI before a release that changes the RTL or the testbench. Every feature, use case, corner case, reset case and design review row keeps at least one per-landing test, and `doc/verification.rst` (Test tiers) lists every test with its tier, build and length, and for each regression test the per-landing test that keeps its feature in CI. Both targets run the tests in the simulator, longest first by the last times in `dv/test_times.txt`, one test per core with one simulator thread each (`SIM_THREADS` and `JOBS` change both), and the top-level tests of the full-size 32-port builds after the others, one at a time (`HEAVY_JOBS`), because each took about 9 GB before the bound checkers walked only what moved in a cycle (about 4.7 GB now). Each prints every test's wall and CPU time and ends with a `passed, failed` count. A failing test named in `dv/known_failures.list` is run and reported but not counted.
 
 `make lint` checks that every source under `rtl/` and `dv/` is as Verible formats it, runs Verilator `-Wall` and slang on the 16-port builds (`rtl/lpps.f`, the layout build `rtl/lpps_layout.f` and the reduced builds `rtl/lpps_nomcast.f`, `rtl/lpps_nodrain.f`, `rtl/lpps_noflowstats.f`), the 32-port layout build `rtl/lpps_32_layout.f`, the two link endpoints `lpps_link_tx` and `lpps_link_rx` from `rtl/lpps_link.f`, the plane die `lpps_plane_die` (`rtl/lpps_plane_die.f`) and the port die `lpps_port_die` at full size, at the 4-port size and at the 4-port size without drain (`rtl/lpps_port_die.f`, `rtl/lpps_port_die_layout.f`, `rtl/lpps_port_die_nodrain_layout.f`), and slang alone on the four full-size 32-port builds (`rtl/lpps_32.f`, `rtl/lpps_32_nomcast.f`, `rtl/lpps_32_nodrain.f`, `rtl/lpps_32_noflowstats.f`), whose Verilator lint needs more memory than the machine has and runs in `make lint-32-full`, outside CI. It also reads the bound checkers of `dv/sva` with the builds they bind into, in slang with warnings as errors. `make elab` reads every one of these builds in synthesis and refuses latches, combinational loops, and undriven or multiply driven nets. `make coverage` builds the unit and top-level testbenches again in Verilator with line, branch and covergroup coverage, runs the tests of `dv/coverage/tests.list`, every one of them a per-landing test (the top level and the die build in the 4-port layout size, and the 32-port family in its 4-port layout build and three unit testbenches at eight planes), and fails below 90% of the lines or branches of `rtl/` or of the 32-port family's own builds, on a missed cover point that is not in `dv/known_failures.list`, or on a failing test. Exclusions and results are in `doc/verification.rst`. `make formal` runs the SymbiYosys proofs of `dv/formal/` at small sizes, listed with their engines and depths in `doc/verification.rst`, which also describes the coverage run. `make mutants` applies each of the 90 deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the RTL and runs the unit tests named for it; every one must be caught by a check, an assertion or the cycle watchdog of its testbench, proved equivalent under its unit's input contract, or be one of at most two waived rows, and a build error or a crashed simulator counts as not caught. `make model` runs the Murphi protocol models (not in CI, it needs the `rumur` package). `make netlist-test` synthesizes the layout build with its units kept apart and runs the top-level `smoke` test on the netlist in the simulator, started from X with the ASAP7 cell models and without the bound checkers (see `doc/verification.rst`). `make synth`, `make synth-layout`, `make synth-32` (the 32-port build, unit by unit with `UNITS`), `make synth-link` (the link endpoints alone), `make synth-die` (the two die tops at full size), `make pnr` (the layout, see `doc/implementation.rst`), `make perf` and `make perf-32` are not in CI either. The commands of the team's own tools are in `tools/`, see `tools/README.rst`.
 
@@ -204,7 +204,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | `lpps_reasm` and `lpps_ibuf` pass `make pnr` with under a picosecond of setup slack at WC (+0.4 ps on `4cc86c6`, +0.6 ps on `3a2e7bb`) | In both the latest path is an output straight from a register (`m_rd_data` of the output buffer, the plane and free outputs of the input buffer). The port clock takes its early latency from the earliest clock arrival at BC and its late one from the latest at WC, so it spans about 150 ps (138 to 288 ps in the output buffer, 161 to 309 ps in the input buffer), while each tree's own spread is 43.2 ps at WC and 27.8 ps at BC in the output buffer and 39.3 and 30.9 ps in the input buffer. Hold at BC then needs buffers on these outputs, which take most of the output budget at WC. Both pass with 0 DRC and are proved equal to their RTL, but a small change of either unit can tip it. Smaller and larger clock tree clusters and buffer runs only made the input buffer's tree deeper (`doc/implementation.rst`, Layout). |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
-| `make test` takes longer than the 10-minute aim | The per-landing tier simulates the full 16-port core in its random, isolation, reset and link tests, and the two full-size 32-port top-level tests take about 9 GB and seven minutes each and run one at a time after the others. In the run on `8caac27` the tier took 24 minutes of wall time on 8 cores. |
+| `make test` takes longer than the 10-minute aim | The per-landing tier simulates the full 16-port core in its random, isolation, reset and link tests, and the two full-size 32-port top-level tests (up to 4.7 GB each) run one at a time after the others. In the run on `8caac27` the tier took 24 minutes of wall time on 8 cores. |
 | CI misses its aim of 30 minutes on 8 cores, and neither the CPU figure nor the 2-core run was measured for the two tiers | The aims are in `doc/verification.rst` (CI run): 30 minutes of wall time and 150 CPU minutes on 8 cores, and 100 minutes pinned to 2 cores. The tests now run in two tiers and CI runs the per-landing one. In the run of `.ci/run` on `8caac27` (checks table) the tests took 24 minutes and 62 CPU minutes, and the run's length was set by coverage, which ended after 51 minutes because its build of the die-level testbench alone took 31 minutes of wall time (20.8 CPU minutes, one large model split into files but compiled with two jobs) and its die-level tests then ran for up to 10 minutes each under coverage. The mutants, which run after coverage, were lost to a full disk in that run, and so was its closing CPU line; by the parts measured (tests 62, coverage builds 42.4, coverage tests up to 50 by their wall times, lint about 20, mutants 18.3 in the run beside the regression, the rest about 3) the whole run comes to about 180 CPU minutes, above the aim. The 2-core run was not made. Running coverage and the mutants side by side, starting the die-level coverage build with more jobs, and shorter die tests in the coverage list are the next steps; none was tried in a whole run. The bound checkers were made cheaper on the full build (`top_random_2` from 94.9 and 104.8 s to 78.4 to 90.9 s of CPU time pinned to one core) but not measurably on the 4-port build (`doc/verification.rst`, Checker cost). |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
@@ -213,7 +213,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `top_reset` stays at full size | Run on the 4-port layout build at seed 4, its check that the packet offered in the first cycle after reset is taken normally failed because the testbench's source offered that packet three cycles after the release, not because of the design (the packet is admitted). Since every unit takes its reset through a register, `top_reset_layout` passes at seeds 1 to 5, but the source's timing is unchanged and another seed can meet it. The test was kept at full size, where it passes. |
 | `egress_dwrr_32_layout` fails | In the 4-port layout of the 32-port build the DWRR shares of the egress test drift past 5% (class 0 0.1171 against 0.1000, class 3 0.3609 against 0.4000) with packets of up to 16 cells. With packets of up to 4 cells the same seed keeps every share within 0.0008, and `egress_dwrr_32` at full size passes. A 16-cell packet spends 128 cycles on its plane and each class has a 64-cell pool, so the classes are probably not all backlogged, as the test assumes. That has not been shown. |
-| The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, the nine top-level tests of the 32-port layout build and the smoke and short random tests at full size, which pass (`make test`). Not done: of the fourteen full-size top-level tests of the regression tier only `top_latency_32` was run, and it passed; the others were not run, because a checked cycle of the 32-port build costs about 0.17 s of CPU time, against about 21 ms without the checkers, so each 20,000-cycle test takes about an hour of CPU time and up to 4.7 GB (`dv/top/README.rst`, `doc/verification.rst`, Cycle cost of the 32-port build); `make perf-32` was not run for the same reason (about 9.5 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units and was not measured at full size. |
+| The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, the nine top-level tests of the 32-port layout build and the smoke and short random tests at full size, which pass (`make test`). Not done: of the fourteen full-size top-level tests of the regression tier only `top_latency_32` was run, and it passed; the others were not run, because a checked cycle of the 32-port build costs about 0.17 s of CPU time, against about 21 ms without the checkers, so each 20,000-cycle test takes about an hour of CPU time and up to 4.7 GB (`dv/top/README.rst`, `doc/verification.rst`, Cycle cost of the 32-port build); `make perf-32` was not run for the same reason (about 9.5 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units; `top_latency_32` measures 34.1 mean and 40 max at full size (`make regress` on `18121cf`). Coverage of the family's builds: 99.2% of lines and 98.4% of branches with its three cover points hit (`make coverage`). |
 | Verilator cannot lint a full-size 32-port build on this machine | `verilator --lint-only` of `rtl/lpps_32.f` was killed at 13.4 GB after 3 minutes and stopped at a 16 GB limit after 5 minutes on a later tree, so `make lint` reads the four full-size 32-port builds in slang alone (clean) and `make lint-32-full` holds the Verilator run, outside CI, with no clean result yet. |
 | The credit loop checker's wait bound at eight planes is its own derivation | `lpps_credit_loop_chk` bounds how long a crosspoint's credit may take to come back. At eight beats a credit can be used by the next decision, so the bound gets one more slot (60 cycles in the 32-port layout build, 28 cycles unchanged in the 16-port build). Every late credit seen in the 32-port layout tests came back at exactly 60 cycles. The specification states no such bound. |
 | `top_admission` and `top_perf_bursty` fail by a margin at their seeds | In `make regress` on `18121cf`, with output 0 stopped, `top_admission` delivers 0.9878 of offered load to the other outputs against its 0.99 limit (seed 21; 0.9902 on `5346b4f`), and seeds 22 and 23 give 0.9921 and 0.9923. `top_perf_bursty` (80,000 cycles at 95%, seed 32) delivers 1.0000 of offered, but its means grow in every window (292.25, 307.89, 318.71, 326.69 cells), where it passed on `5346b4f`. Both figures sit at their limits, and the reset register of every unit moved all traffic by one cycle against the testbench, which changed the histories. The same shift took `die_perf_uniform` and `die_perf_bursty` from failing to passing. Both tests stay in the regression tier and in `dv/known_failures.list`. |
