@@ -41,9 +41,9 @@ Since then every unit takes its reset through a register of its own, and the out
 |---|---|---|
 | `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run | `18121cf` | 467 passed, 2 failed, and the 8 listed known failures run, in 34 minutes 17 seconds of wall time and 208.5 minutes of CPU time (188.9 user, 19.6 system, from `time`), six tests at a time, beside a coverage run on four cores. `top_admission` (other outputs 0.9878 of offered against 0.99 at its seed, 0.9921 and 0.9923 at two other seeds) and `top_perf_bursty` (means 292.25 to 326.69 cells, unstable) failed by a margin; both passed on `5346b4f` and are listed now (known issues). `die_perf_uniform` and `die_perf_bursty` passed and left the list, and `top_latency_32` at full 32-port size passed (34.1 mean, 40 max, against 48). The commit after it changes only the known-failures list |
 | `make coverage` on a fresh clone, four cores | `dafdd21` | 69 passed, 0 failed; 99.0% of lines (2,640 of 2,667), 98.7% of branches (3,088 of 3,129), 44 of 44 cover points; the 32-port family alone 99.2% of lines and 98.4% of branches |
+| `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `ec3f492` | passed in 33 minutes 45 seconds of wall time and 195.0 minutes of CPU time (178.7 user, 16.3 system, from the run's own line); `make test` 419 passed, 0 failed, 1 listed known failure run, 3,609 s of test wall time and 4,547 s of CPU time by the runner; coverage 69 passed, 99.0% of lines (2,640 of 2,667), 98.7% of branches (3,088 of 3,129), 44 of 44 cover points, the 32-port family 99.2% and 98.4%, its die-level build 1,915 s of wall time and 22.8 CPU minutes; mutants 94 run, 85 killed, 7 proved equivalent (M41, M42, M55, M90, M95, M103, M104), 2 waived (M18, M33); lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. In its last five minutes a separate build of the die-level testbench ran on four other cores. The commits after it change only documents |
 | `.ci/run` on a fresh clone with an empty HOME, pinned to two cores (`taskset -c 0,1`) | `bdc1468` | passed in 92 minutes 53 seconds of wall time and 168.9 minutes of CPU time (157.8 user, 11.0 system, from the run's own line); `make test` 411 passed, 0 failed, 4 listed known failures run; coverage 60 passed, 99.0% of lines, 98.7% of branches, 41 of 41 points; mutants 90 run, 81 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. The other six cores of the machine ran other work meanwhile |
 | `make perf` of the die build, use case 1 at 95%, 16 ports, 200,000 cycles, channel latency 8, seed 1 | `bdc1468` | uniform and bursty deliver 1.0000 of offered and both fail the stability rule (known issues); about 17 minutes of wall time each, one core each |
-| `make mutants` on a fresh clone, 8 cores, beside the regression run | `5346b4f` | 90 rows: 81 killed, 7 proved equivalent (M41, M42, M55, M90, M95, M103, M104), 2 waived (M18, M33), none left; 7 minutes 41 seconds of wall time, 18.3 minutes of CPU time |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind, per-landing tier | `8caac27` | `make test` 400 passed, 0 failed, 15 listed known failures run, in 24 minutes of wall time and 3,716 s of CPU time by the runner's own count; lint clean on 17 jobs (Verible on 144 files, Verilator and slang on 13 builds, slang on the four full-size 32-port builds, the checkers in four builds); elab clean on every build; formal 7 of 7 proofs; `smoke` passed on the netlist; coverage 99.0% of lines (2,633 of 2,660), 98.7% of branches (3,084 of 3,125) and 41 of 41 cover points, ending 51 minutes after the start, its 18 Verilator builds taking 42.4 CPU minutes (the die-level testbench 20.8 of them and 31 minutes of wall time). The mutants had not started when the machine's disk filled with the build folders of other work, so that part failed on writes and the run's closing time line was lost; the mutants passed in the run above. No whole-run CPU figure exists for this commit |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `674348c` | passed in 83 minutes 40 seconds of wall time and 423.1 minutes of CPU time (399.7 user, 23.4 system, from the run's own line); `make test` 321 passed, 0 failed, with `top_drain_stability`, `die_perf_uniform` and `die_perf_bursty` run and listed, in 16,043 s of test wall time and 17,465 s of CPU time; coverage 98.8% of lines and 98.5% of branches with 41 of 41 cover points; 58 mutants (53 killed, 3 proved equivalent, 2 waived); lint clean on ten builds; elab clean; 6 proofs passed; `smoke` passed on the netlist. The commits after it change documents, the test times file and `.ci/run` (below) |
 | `.ci/run` on a fresh clone, 8 cores of the CI kind | `07fd72c` | 51 minutes 56 seconds of wall time and 365.7 minutes of CPU time (342.4 user, 23.2 system, from `time`); `make test` 206 passed, 0 failed and `top_drain_stability` run and listed; coverage, formal, mutants and the netlist test passed |
@@ -205,7 +205,7 @@ Each figure comes from the make target named with it. The stability test is the 
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The per-landing tier simulates the full 16-port core in its random, isolation, reset and link tests, and the two full-size 32-port top-level tests (up to 4.7 GB each) run one at a time after the others. In the run on `8caac27` the tier took 24 minutes of wall time on 8 cores. |
-| CI misses its aim of 30 minutes on 8 cores, and neither the CPU figure nor the 2-core run was measured for the two tiers | The aims are in `doc/verification.rst` (CI run): 30 minutes of wall time and 150 CPU minutes on 8 cores, and 100 minutes pinned to 2 cores. The tests now run in two tiers and CI runs the per-landing one. In the run of `.ci/run` on `8caac27` (checks table) the tests took 24 minutes and 62 CPU minutes, and the run's length was set by coverage, which ended after 51 minutes because its build of the die-level testbench alone took 31 minutes of wall time (20.8 CPU minutes, one large model split into files but compiled with two jobs) and its die-level tests then ran for up to 10 minutes each under coverage. The mutants, which run after coverage, were lost to a full disk in that run, and so was its closing CPU line; by the parts measured (tests 62, coverage builds 42.4, coverage tests up to 50 by their wall times, lint about 20, mutants 18.3 in the run beside the regression, the rest about 3) the whole run comes to about 180 CPU minutes, above the aim. The 2-core run was not made. Running coverage and the mutants side by side, starting the die-level coverage build with more jobs, and shorter die tests in the coverage list are the next steps; none was tried in a whole run. The bound checkers were made cheaper on the full build (`top_random_2` from 94.9 and 104.8 s to 78.4 to 90.9 s of CPU time pinned to one core) but not measurably on the 4-port build (`doc/verification.rst`, Checker cost). |
+| CI misses its aims of 30 minutes and 150 CPU minutes on 8 cores | The aims are in `doc/verification.rst` (CI run). After two attempts the best figures are: `.ci/run` on 8 cores 33 minutes 45 seconds and 195.0 CPU minutes on `ec3f492` (the grading CI of `bdc1468` took 30 minutes 16 seconds), and pinned to two cores 92 minutes 53 seconds and 168.9 CPU minutes on `bdc1468`, which meets the 100-minute aim. Since the first attempt coverage and the mutants run beside each other, a coverage test starts as soon as its own build is done, and the bound checkers walk only what moved in a cycle, while the per-landing tier grew by eight tests and coverage by the 32-port family (about 11 CPU minutes). The 8-core run is set in length by the die-level coverage build (1,915 s of wall time, 22.8 CPU minutes): Verilator joins its split files into as many groups as build jobs, and even with the groups off (`--output-groups 0`, built alone on four cores) one 6.6 MB file, the die testbench's own module with its test tasks, compiles for over eight minutes at `-O1` while the rest of the build is done. Splitting the die testbench's tests into more modules or compiling that file at a lower optimization is the next step, not tried. The CPU time goes about 76 minutes to `make test`, 52 to the coverage builds and tests, 20 to the mutants and the rest to lint, formal and the netlist test. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 | Parts of the die build's closure are listed rather than met | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), transmit `valid` low from the first cycle of each die's reset (`die_reset_valid`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. `lpps_plane_csr`, `lpps_lane_group`, `lpps_port_die_plane` and the port die's `lpps_csr` pass `make pnr` (Layout table). Listed misses after two attempts: the 200,000-cycle use case 1 runs across the dies deliver everything but fail the stability rule (next row), and the full build and both die tops are not shown to meet 600 MHz by a sign-off run (Open timing paths and the port die row above). The port die as a whole was not laid out. |
