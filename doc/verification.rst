@@ -566,6 +566,10 @@ CI run
 
 The last whole run, ``.ci/run`` on a fresh clone of ``674348c`` with an empty HOME on an 8-core machine, passed in 83 minutes 40 seconds of wall time and 423.1 minutes of CPU time. Every test was per-landing then. Its last test ended after 45 minutes, coverage after 61 and the mutants after 64, and the netlist test, lint, elab and formal then ran one after another to the end, because they were queued behind coverage and the mutants in one ``make -k``. ``.ci/run`` therefore starts them in a second ``make -k`` when the tests end, with four lint builds at a time (``LINT_PARALLEL``), since the memory that the tests held is free by then. The two-core run was not made.
 
+Coverage and the mutants now run beside each other as well as beside the tests, the mutants on half the cores to bound the memory of the three, and ``dv/coverage/run.sh`` starts each coverage test as soon as its own build is done, while the other builds go on. The whole run was then measured twice, each on a fresh clone with an empty HOME. Pinned to two cores (``taskset -c 0,1``) on ``bdc1468``, before those two changes, it passed in 92 minutes 53 seconds and 168.9 CPU minutes, within the 100-minute aim, while other work ran on the machine's other six cores. On all eight cores on ``ec3f492`` it passed in 33 minutes 45 seconds and 195.0 CPU minutes, above both 8-core aims, with eight more per-landing tests and the 32-port family's coverage builds since the first attempt. ``make test`` ended after about 24 minutes, the mutants after about 16, and the run was held by the die-level coverage build (1,915 s of wall time, 22.8 CPU minutes) and its four tests.
+
+That build is slow in wall time for a reason the split options do not reach. Verilator joins the split files into as many groups as build jobs (two here), and one group takes most of the compile. Built alone with ``--output-groups 0`` on four cores, the 958 files compile one by one, but the testbench's own module (``lpps_die_tb``, one 6.6 MB file holding the test tasks, which run as coroutines and are not cut by ``--output-split-cfuncs``) still compiles for over eight minutes at ``-O1`` after the rest is done. Splitting the die-level tests into more modules, or compiling that one file at ``-O0``, is the next step and was not tried. Both 8-core figures stay listed in the README's known issues after these two attempts.
+
 Test tiers
 ~~~~~~~~~~
 
