@@ -39,7 +39,7 @@ Since then every unit takes its reset through a register of its own, and the out
 
 | Check | Commit | Result |
 |---|---|---|
-| `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run | `18121cf` | 467 passed, 2 failed, and the 8 listed known failures run, in 34 minutes 17 seconds of wall time and 208.5 minutes of CPU time (188.9 user, 19.6 system, from `time`), six tests at a time, beside a coverage run on four cores. `top_admission` (other outputs 0.9878 of offered against 0.99 at its seed, 0.9921 and 0.9923 at two other seeds) and `top_perf_bursty` (means 292.25 to 326.69 cells, unstable) failed by a margin; both passed on `5346b4f` and are listed now (known issues). `die_perf_uniform` and `die_perf_bursty` passed and left the list, and `top_latency_32` at full 32-port size passed (34.1 mean, 40 max, against 48). The commit after it changes only the known-failures list |
+| `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run | `18121cf` | 467 passed, 2 failed, and the 8 listed known failures run, in 34 minutes 17 seconds of wall time and 208.5 minutes of CPU time (188.9 user, 19.6 system, from `time`), six tests at a time, beside a coverage run on four cores. `top_admission` (other outputs 0.9878 of offered against 0.99 at its seed, 0.9921 and 0.9923 at two other seeds) and `top_perf_bursty` (means 292.25 to 326.69 cells, unstable) failed by a margin; both passed on `5346b4f` and are listed now (known issues). `die_perf_uniform` and `die_perf_bursty` passed and left the list, and `top_latency_32` at full 32-port size passed (34.1 mean, 40 max, against 48). Later commits change only the known-failures list and documents |
 | `make coverage` on a fresh clone, four cores | `dafdd21` | 69 passed, 0 failed; 99.0% of lines (2,640 of 2,667), 98.7% of branches (3,088 of 3,129), 44 of 44 cover points; the 32-port family alone 99.2% of lines and 98.4% of branches |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `ec3f492` | passed in 33 minutes 45 seconds of wall time and 195.0 minutes of CPU time (178.7 user, 16.3 system, from the run's own line); `make test` 419 passed, 0 failed, 1 listed known failure run, 3,609 s of test wall time and 4,547 s of CPU time by the runner; coverage 69 passed, 99.0% of lines (2,640 of 2,667), 98.7% of branches (3,088 of 3,129), 44 of 44 cover points, the 32-port family 99.2% and 98.4%, its die-level build 1,915 s of wall time and 22.8 CPU minutes; mutants 94 run, 85 killed, 7 proved equivalent (M41, M42, M55, M90, M95, M103, M104), 2 waived (M18, M33); lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. In its last five minutes a separate build of the die-level testbench ran on four other cores. The commits after it change only documents |
 | `.ci/run` on a fresh clone with an empty HOME, pinned to two cores (`taskset -c 0,1`) | `bdc1468` | passed in 92 minutes 53 seconds of wall time and 168.9 minutes of CPU time (157.8 user, 11.0 system, from the run's own line); `make test` 411 passed, 0 failed, 4 listed known failures run; coverage 60 passed, 99.0% of lines, 98.7% of branches, 41 of 41 points; mutants 90 run, 81 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. The other six cores of the machine ran other work meanwhile |
