@@ -189,10 +189,7 @@ def main():
     for source in unmeasured:
         print(f'{source:40} not measured, no coverage test instantiates it')
 
-    line_total = len(lines)
-    line_hit = sum(1 for count in lines.values() if count)
-    branch_total = len(branches)
-    branch_hit = sum(1 for count in branches.values() if count)
+    line_hit, line_total, branch_hit, branch_total = figure(lines, branches)
 
     # Cover points, with the tests that hit each
     expected = re.findall(r'^\s*(c_\w+)\s*:', open('dv/coverage/lpps_cover_points.sv').read(), re.M)
