@@ -50,15 +50,32 @@ set core_outputs {
 
 # Unit boundaries
 # A unit output that feeds another unit leaves a register through at most a
-# few gates and its port buffer, within unit_out_logic. The receiving unit
-# gets the rest of the cycle. Both ends of a boundary therefore add up to one
-# period less the setup uncertainty, and a unit that meets alone also meets
-# inside the core. Layout times a port against the earliest clock arrival of
-# the unit's registers, and the larger units spread their arrivals over about
-# 130 ps, so the output side is given 400 ps rather than a bare clock-to-output.
+# few gates and its port buffer, within unit_out_logic. The route to the
+# neighbour takes unit_wire, and the receiving unit gets the rest of the
+# cycle. The three add up to one period less the setup uncertainty, so a unit
+# that meets alone also meets inside the core as long as the route between
+# two units fits its share. Layout times a port against the earliest clock
+# arrival of the unit's registers, and the larger units spread their arrivals
+# over about 130 ps, so the output side is given 400 ps rather than a bare
+# clock-to-output.
 set unit_out_logic 400
-set unit_in_max $unit_out_logic
+set unit_wire 50
+set unit_in_max [expr {$unit_out_logic + $unit_wire}]
 set unit_out_max [expr {$clock_period - $setup_uncertainty - $unit_out_logic}]
+
+# Hold across a boundary
+# The receiving unit may assume that its inputs change no earlier than
+# io_min after the clock edge, so every unit output must hold until then.
+# The hold uncertainty, applied at both ends, covers the skew between the
+# clock trees of two neighbouring units.
+set unit_hold_out [expr {-$io_min}]
+
+# Route to the neighbour
+# Every output drives port_load, about 50 um of route and a few input pins,
+# and every input is driven by a small buffer at the far end of such a route.
+set port_load 10
+set port_driver BUFx2_ASAP7_75t_R
+set port_driver_pin Y
 
 # Late boundaries
 # Ports where the receiving unit takes the signal into a register through at
@@ -72,14 +89,14 @@ set late_outputs {m_empty}
 
 # Early boundaries
 # Ports where the driving unit sends a register straight out, so that the
-# receiving unit may spend the rest of unit_out_logic before its own outputs.
-# Each name is given at both of its ends.
+# receiving unit may spend the rest of unit_out_logic, less a second route,
+# before its own outputs. Each name is given at both of its ends.
 # A link receiver's lane state and down strobe leave their registers with no
 # logic. The lane group decodes them without a register into the lane up
 # flags and the forced down of the plane's lanes, which leave the group as
 # unit outputs, so the receiver must have them out by unit_early_out and the
-# group gets the rest of unit_out_logic.
-set unit_early_out 240
+# group gets what is left of unit_out_logic after the route in.
+set unit_early_out 200
 set early_inputs {s_lane_state s_down}
 set early_outputs {m_lane_state m_down}
 
@@ -88,7 +105,9 @@ set inputs [all_inputs -no_clocks]
 set_input_delay -max $unit_in_max -clock clk_ports $inputs
 set_input_delay -min $io_min -clock clk_ports $inputs
 set_output_delay -max $unit_out_max -clock clk_ports [all_outputs]
-set_output_delay -min $io_min -clock clk_ports [all_outputs]
+set_output_delay -min $unit_hold_out -clock clk_ports [all_outputs]
+set_driving_cell -lib_cell $port_driver -pin $port_driver_pin $inputs
+set_load $port_load [all_outputs]
 
 # Late boundary ports
 foreach name $late_inputs {
@@ -108,7 +127,7 @@ foreach name $late_outputs {
 foreach name $early_inputs {
   set ports [get_ports -quiet $name]
   if {[llength $ports] > 0} {
-    set_input_delay -max $unit_early_out -clock clk_ports $ports
+    set_input_delay -max [expr {$unit_early_out + $unit_wire}] -clock clk_ports $ports
   }
 }
 foreach name $early_outputs {
@@ -119,6 +138,8 @@ foreach name $early_outputs {
 }
 
 # Core ports, last so that they take precedence
+# The far side of a core port is outside the core and keeps io_min of hold
+# on its own side, so core outputs keep the positive minimum.
 foreach name $core_inputs {
   set ports [get_ports -quiet $name]
   if {[llength $ports] > 0} {
@@ -129,5 +150,6 @@ foreach name $core_outputs {
   set ports [get_ports -quiet $name]
   if {[llength $ports] > 0} {
     set_output_delay -max $io_max -clock clk_ports $ports
+    set_output_delay -min $io_min -clock clk_ports $ports
   }
 }
