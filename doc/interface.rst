@@ -272,7 +272,7 @@ Reset
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Outside reset ``s_apb_pready`` is always high, so every access takes exactly two cycles. Reads of reserved bits return 0, and writes to them are ignored. Byte lanes with ``s_apb_pstrb`` low keep their value. ``s_apb_pslverr`` is raised, and the write has no effect, for an address outside the map, a write to a read-only register, and the value checks listed in the table. Reads never fail inside the map.
+Registers are 32 bits wide at word addresses. Outside reset ``s_apb_pready`` is always high, so every access takes exactly two cycles. Reads of reserved bits return 0, and writes to them are ignored. Byte lanes with ``s_apb_pstrb`` low keep their value. ``s_apb_pslverr`` is raised, and the write has no effect, for an address outside the map, a write to a read-only register, and the value checks listed in the table. A read outside the map returns 0, and reads never fail inside the map.
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +306,7 @@ Registers are 32 bits wide at word addresses. Outside reset ``s_apb_pready`` is 
      - ``PLANE_STATUS``
      - RO
      - 0xF0
-     - [3:0] drained, [7:4] enabled. Drained bit ``p`` reads 1 in a cycle when ``PLANE_EN[p]`` read 0 in each of the four cycles before it and plane ``p`` was idle in the last of them.
+     - [3:0] drained, [7:4] enabled. Drained bit ``p`` reads 1 in a cycle when ``PLANE_EN[p]`` reads 0 in it and read 0 in each of the four cycles before it, and plane ``p`` was idle in the last of those.
    * - 0x020 + 4c
      - ``CLASS_CFG[c]``
      - RW
@@ -410,7 +410,7 @@ Registers are 32 bits wide at word addresses. Outside reset ``s_apb_pready`` is 
 
 A build with fewer ports keeps one ``MCAST_GROUP`` bit per port (bits 3:0 in the 4-port layout build), and the bits above read 0. In a build without multicast the ``MCAST_GROUP`` addresses are outside the map, and in a build without flow statistics the ``FLOW_SEL`` to ``FLOW_BYTES_HI`` addresses are.
 
-Access kinds: RO is read only, RW read and write, W1C clears the bits written as 1, and RC is read only with any write clearing the whole register.
+Access kinds: RO is read only, RW read and write, W1C clears the bits written as 1, and RC is read only, with any write, whatever its ``s_apb_pstrb``, clearing the whole register.
 
 When a write takes effect. A write whose access phase completes in cycle ``t`` is seen by the logic from cycle ``t + 1``, with these exceptions: ``PLANE_EN`` as given under `Plane dispatch`_, ``POOL_MIN`` and ``POOL_CAP`` as given under `Egress space and credits`_, ``ISCH_WEIGHT`` and ``RESEQ_WEIGHT``, which the input and egress schedulers use from cycle ``t + 2``, and ``CLASS_CFG``, which the ingress uses from cycle ``t + 2`` as given under `Admission`_. A write that is refused changes nothing.
 
@@ -685,7 +685,7 @@ Each die has its own clock and its own synchronous reset. The clocks run at the 
      - 40
      - flit sideband, 40 bits of the frame sideband
 
-A frame is four flits with ``valid`` high in consecutive cycles. The receiver counts flits from the first cycle with ``valid`` high, and a low ``valid`` restarts the count, so a frame cut short by a low ``valid`` is discarded. A transmitter keeps ``valid`` low in reset and while ``phy_up`` is low, and otherwise sends frames back to back. Flit ``f`` carries cell bytes ``16f`` to ``16f + 15`` on ``data`` and bits ``[40f +: 40]`` of the frame sideband on ``side``.
+A frame is four flits with ``valid`` high in consecutive cycles. The receiver counts flits from the first cycle with ``valid`` high, and a low ``valid`` restarts the count, so a frame cut short by a low ``valid`` is discarded and not counted in ``CRC_ERR_COUNT``. A transmitter keeps ``valid`` low in reset and in every cycle after a cycle with ``phy_up`` low, and otherwise sends frames back to back. A frame that meets a low ``phy_up`` is therefore cut and not resumed, and the next frame starts at the frame phase. This is harmless, because the PHY delivers nothing while it is down and the far receiver discards the cut frame. Flit ``f`` carries cell bytes ``16f`` to ``16f + 15`` on ``data`` and bits ``[40f +: 40]`` of the frame sideband on ``side``.
 
 .. list-table:: Frame sideband
    :header-rows: 1
@@ -760,7 +760,7 @@ A lane pair (a transmit lane and the receive lane beside it, on one die) is in o
 
 Each die drives ``s_plane_seen`` of a plane's endpoints as the AND over the plane's lane pairs of ``m_lane_state`` != down, and may register it once: a pair that has just gone down cannot go up before it is seen again, and a late rise only delays bring-up.
 
-A frame is good when all four of its flits arrived with ``valid`` high, its CRC matches and its type is not 3. Fields that the table does not use are sent as 0 and ignored on receipt: an init carries only its type and seen bit, and an idle frame carries no frame number or header. A transmitter decides what a frame carries in the cycle it starts the frame and finishes every frame as it started it, whatever happens to the lane meanwhile.
+A frame is good when all four of its flits arrived with ``valid`` high, its CRC matches and its type is not 3. Fields that the table does not use are sent as 0 and ignored on receipt: an init carries only its type and seen bit, and an idle frame carries no frame number or header. A transmitter decides what a frame carries in the cycle it starts the frame and finishes every frame as it started it, whatever happens to the lane state meanwhile.
 
 A lane pair that goes down, and every lane pair leaving reset, first spends a quiet time of ``LINK_TIMER`` = 64 cycles, counted by its receiver from the cycle of the down or the first cycle after reset, in which it sends inits with the seen bit clear and its receiver ignores every frame. Ignored frames are not counted either, so a frame with a bad CRC that ends in the quiet time adds nothing to ``CRC_ERR_COUNT``. The far end has received the first of these inits and reacted to it, and its frames sent before that have arrived, within 16 + 2 x ``LINK_LAT_MAX`` = 32 cycles. So every frame taken after the quiet time reflects the far end's state after it heard this down. Without the quiet time, a die reset just as the far end went up would take the far end's last init, with the seen bit set, as a reply to its own new inits, and then take the frames of the far end's earlier session as the start of a new one.
 
@@ -863,7 +863,7 @@ With the lane idle, a late crosspoint error always meets the first frame of its 
 Port die ports
 ~~~~~~~~~~~~~~
 
-``lpps_port_die`` has the parameters of ``lpps_top`` and its ports (clock, reset, the AXI4-Stream ports with ``s_pause`` and ``m_xoff``, the APB4 slave and ``irq``), with the same behaviour, plus one lane pair per (port, plane). Lane ``(p, i)`` is index ``p x NUM_PORTS + i``: bit ``p x NUM_PORTS + i`` of the 1-bit signals and the matching 128-bit and 40-bit fields of ``data`` and ``side``. Transmit lane ``(p, i)`` carries the cells of input ``i`` to receive lane ``i`` of plane die ``p``, and receive lane ``(p, i)`` takes the cells for output ``i`` from transmit lane ``i`` of plane die ``p``.
+``lpps_port_die`` has the parameters of ``lpps_top`` and its ports (clock, reset, the AXI4-Stream ports with ``s_pause`` and ``m_xoff``, the APB4 slave and ``irq``), with the same behaviour, plus one lane pair per (port, plane). The cycle figures of ``lpps_top`` hold, except that the unloaded latency is at most 48 + 2 x (channel latency + 10) cycles, and back-to-back single-cell packets of one flow fill its plane ports with no promise of consecutive egress cycles. Lane ``(p, i)`` is index ``p x NUM_PORTS + i``: bit ``p x NUM_PORTS + i`` of the 1-bit signals and the matching 128-bit and 40-bit fields of ``data`` and ``side``. Transmit lane ``(p, i)`` carries the cells of input ``i`` to receive lane ``i`` of plane die ``p``, and receive lane ``(p, i)`` takes the cells for output ``i`` from transmit lane ``i`` of plane die ``p``.
 
 .. list-table::
    :header-rows: 1

@@ -120,7 +120,7 @@ Where it stands:
 
 ## Measured results
 
-Each figure comes from the make target named with it. The stability test is the one of the quota-based dual-pointer round-robin paper, Section 3: a load is unstable when the mean VOQ occupancy grows from each window to the next. The performance runs in CI are shorter than the 200,000 cycles of the requirements, and their windows scale with the length (C/8, C/4, C/2 and C cycles for a run of C). Each must be past warm-up. The bursty run takes 80,000 cycles, because at 95% load its occupancy is still rising at 20,000. The unbalanced run takes 40,000 cycles, because its occupancy also still rises at 20,000 (33.3, 35.9, 38.2, 38.9 cells in a 20,000-cycle run). The uniform, diagonal and log-diagonal runs take 20,000 cycles, since their occupancy is flat from the first window. On the shared build machine a 40,000-cycle run took about 6 minutes of CPU time (361 s uniform at 95%, 376 s unbalanced), so the bursty run is the longest test of `make test` at about 12 minutes of CPU time. The 200,000-cycle runs are `make perf`, which runs all five side by side.
+Each figure comes from the make target named with it. A class share figure is met when each class's share is within 5% of its configured share. The stability test is the one of the quota-based dual-pointer round-robin paper, Section 3: a load is unstable when the mean VOQ occupancy grows from each window to the next. The performance runs in CI are shorter than the 200,000 cycles of the requirements, and their windows scale with the length (C/8, C/4, C/2 and C cycles for a run of C). Each must be past warm-up. The bursty run takes 80,000 cycles, because at 95% load its occupancy is still rising at 20,000. The unbalanced run takes 40,000 cycles, because its occupancy also still rises at 20,000 (33.3, 35.9, 38.2, 38.9 cells in a 20,000-cycle run). The uniform, diagonal and log-diagonal runs take 20,000 cycles, since their occupancy is flat from the first window. On the shared build machine a 40,000-cycle run took about 6 minutes of CPU time (361 s uniform at 95%, 376 s unbalanced), so the bursty run is the longest test of `make test` at about 12 minutes of CPU time. The 200,000-cycle runs are `make perf`, which runs all five side by side.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
@@ -212,12 +212,12 @@ Each figure comes from the make target named with it. The stability test is the 
 | Use case 1 at 95% across the dies is unstable by the rule | `make perf` on `bdc1468` (16 ports, 200,000 cycles, channel latency 8, seed 1): uniform and bursty both deliver 1.0000 of offered load with nothing lost or reordered, but the means grow in every window, uniform 31.97, 32.06, 32.17, 32.28 cells (segments 32.14, 32.27, 32.39) and bursty 206.51, 208.25, 212.25, 224.39 cells (segments 209.98, 216.25, 236.53). The uniform drift is about 0.1 cell per window. Under the bursty mix 2.5% of the slots with cells wait for take counts crossing the link and 1.1% find every crosspoint full, and none is lost to lane room or a lane down (`+IDLE_REPORT`); the take-count loop is set by the link specification, and no RTL change was made. The shorter tests of `make regress` (`die_perf_uniform`, 20,000 cycles, and `die_perf_bursty`, 40,000 cycles) failed the rule on `5346b4f` and pass on `18121cf`, where every unit's reset register moves the traffic by a cycle, so their verdict follows the history at these lengths, and under the bursty mix at 40,000 cycles the single die is unstable too (`doc/verification.rst`, Use case 1 across the dies). This is the second attempt at the figure (the first, on `b8e918c`, was stopped without a result). |
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `top_reset` stays at full size | Run on the 4-port layout build at seed 4, its check that the packet offered in the first cycle after reset is taken normally failed because the testbench's source offered that packet three cycles after the release, not because of the design (the packet is admitted). Since every unit takes its reset through a register, `top_reset_layout` passes at seeds 1 to 5, but the source's timing is unchanged and another seed can meet it. The test was kept at full size, where it passes. |
-| `egress_dwrr_32_layout` fails | In the 4-port layout of the 32-port build the DWRR shares of the egress test drift past 5% (class 0 0.1171 against 0.1000, class 3 0.3609 against 0.4000) with packets of up to 16 cells. With packets of up to 4 cells the same seed keeps every share within 0.0008, and `egress_dwrr_32` at full size passes. A 16-cell packet spends 128 cycles on its plane and each class has a 64-cell pool, so the classes are probably not all backlogged, as the test assumes. That has not been shown. |
+| `egress_dwrr_32_layout` fails | In the 4-port layout of the 32-port build the DWRR shares of the egress test drift past 5% of their configured shares (class 0 0.1171 against 0.1000, class 3 0.3609 against 0.4000) with packets of up to 16 cells. With packets of up to 4 cells the same seed keeps every share within 0.0008, and `egress_dwrr_32` at full size passes. A 16-cell packet spends 128 cycles on its plane and each class has a 64-cell pool, so the classes are probably not all backlogged, as the test assumes. That has not been shown. |
 | The 32-port build is not complete | Built and tested: every unit at eight planes and 64-bit plane ports with its unit tests, the dispatcher proof at eight planes, lint and elab of the five builds, the nine top-level tests of the 32-port layout build and the smoke and short random tests at full size, which pass (`make test`). Not done: of the fourteen full-size top-level tests of the regression tier only `top_latency_32` was run, and it passed; the others were not run, because a checked cycle of the 32-port build costs about 0.17 s of CPU time, against about 21 ms without the checkers, so each 20,000-cycle test takes about an hour of CPU time and up to 4.7 GB (`dv/top/README.rst`, `doc/verification.rst`, Cycle cost of the 32-port build); `make perf-32` was not run for the same reason (about 9.5 hours a run); the input scheduler is one instance per (input, plane) as in the 16-port build rather than one time-shared scheduler per input; synthesis at 32 ports covered the ingress and the register block alone, where the ingress meets by the estimate but its header-to-admission path misses by 96.7 ps before buffering; no layout; the latency allocation of `doc/implementation.rst` gives 47 of the 48 cycles to the units; `top_latency_32` measures 34.1 mean and 40 max at full size (`make regress` on `18121cf`). Coverage of the family's builds: 99.2% of lines and 98.4% of branches with its three cover points hit (`make coverage`). |
 | Verilator cannot lint a full-size 32-port build on this machine | `verilator --lint-only` of `rtl/lpps_32.f` was killed at 13.4 GB after 3 minutes and stopped at a 16 GB limit after 5 minutes on a later tree, so `make lint` reads the four full-size 32-port builds in slang alone (clean) and `make lint-32-full` holds the Verilator run, outside CI, with no clean result yet. |
 | The credit loop checker's wait bound at eight planes is its own derivation | `lpps_credit_loop_chk` bounds how long a crosspoint's credit may take to come back. At eight beats a credit can be used by the next decision, so the bound gets one more slot (60 cycles in the 32-port layout build, 28 cycles unchanged in the 16-port build). Every late credit seen in the 32-port layout tests came back at exactly 60 cycles. The specification states no such bound. |
 | `top_admission` and `top_perf_bursty` fail by a margin at their seeds | In `make regress` on `18121cf`, with output 0 stopped, `top_admission` delivers 0.9878 of offered load to the other outputs against its 0.99 limit (seed 21; 0.9902 on `5346b4f`), and seeds 22 and 23 give 0.9921 and 0.9923. `top_perf_bursty` (80,000 cycles at 95%, seed 32) delivers 1.0000 of offered, but its means grow in every window (292.25, 307.89, 318.71, 326.69 cells), where it passed on `5346b4f`. Both figures sit at their limits, and the reset register of every unit moved all traffic by one cycle against the testbench, which changed the histories. The same shift took `die_perf_uniform` and `die_perf_bursty` from failing to passing. Both tests stay in the regression tier and in `dv/known_failures.list`. |
 | Six 4-port or shorter variants of 16-port tests fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length. All keep their full-size or regression versions. |
-| Weaknesses found and left | The bursty mix of use case 1 runs only in the regression tier (`top_perf_bursty`); a double-bit error in the input buffer's cell links runs only in `top_ecc_fatal`, because the layout build keeps those links in flops; `top_plane_balance`, `top_starvation` and `top_max_mix` keep their features in the per-landing tier through unit tests only; the RAM checker's single-port assertion cannot fire on `lpps_ram_sp`, whose bind builds the read and write strobes from one enable; `ecred_rr` at 32 ports spreads grants per input by 11 to 15 on seeds 1 to 3 against its bound of 8, where the seed in the list passes; `ibuf_mcast` at full 32-port size reaches its watchdog with 2,046 of 3,000 packets, and passes with 1,000. Built for coverage in Verilator (not in the coverage list), `ecred_rr`, `ecred_rr_32_layout`, `ecred_hold_32_layout` and `ecred_random_32_layout` see their first grant at cycle 3 go to the last input instead of input 0, and `egress_full_32_layout` fails its own check that no read ever yielded to a write, while all pass in the simulator; a result that depends on the simulator is a fault of the design or the testbench until shown otherwise, and the cause was not found. |
+| Weaknesses found and left | `top_class_shares` and `top_isolation` fail a class share only when it is more than 0.05 off its configured share, which is looser than the 5% of it that the figure asks, and their measured shares (0.746 : 0.254 and 0.493, 0.252, 0.255) are within 5% of theirs; the bursty mix of use case 1 runs only in the regression tier (`top_perf_bursty`); a double-bit error in the input buffer's cell links runs only in `top_ecc_fatal`, because the layout build keeps those links in flops; `top_plane_balance`, `top_starvation` and `top_max_mix` keep their features in the per-landing tier through unit tests only; the RAM checker's single-port assertion cannot fire on `lpps_ram_sp`, whose bind builds the read and write strobes from one enable; `ecred_rr` at 32 ports spreads grants per input by 11 to 15 on seeds 1 to 3 against its bound of 8, where the seed in the list passes; `ibuf_mcast` at full 32-port size reaches its watchdog with 2,046 of 3,000 packets, and passes with 1,000. Built for coverage in Verilator (not in the coverage list), `ecred_rr`, `ecred_rr_32_layout`, `ecred_hold_32_layout` and `ecred_random_32_layout` see their first grant at cycle 3 go to the last input instead of input 0, and `egress_full_32_layout` fails its own check that no read ever yielded to a write, while all pass in the simulator; a result that depends on the simulator is a fault of the design or the testbench until shown otherwise, and the cause was not found. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
