@@ -218,6 +218,6 @@ Each figure comes from the make target named with it. A class share figure is me
 | The credit loop checker's wait bound at eight planes is its own derivation | `lpps_credit_loop_chk` bounds how long a crosspoint's credit may take to come back. At eight beats a credit can be used by the next decision, so the bound gets one more slot (60 cycles in the 32-port layout build, 28 cycles unchanged in the 16-port build). Every late credit seen in the 32-port layout tests came back at exactly 60 cycles. The specification states no such bound. |
 | `top_admission` and `top_perf_bursty` fail by a margin at their seeds | In `make regress` on `18121cf`, with output 0 stopped, `top_admission` delivers 0.9878 of offered load to the other outputs against its 0.99 limit (seed 21; 0.9902 on `5346b4f`), and seeds 22 and 23 give 0.9921 and 0.9923. `top_perf_bursty` (80,000 cycles at 95%, seed 32) delivers 1.0000 of offered, but its means grow in every window (292.25, 307.89, 318.71, 326.69 cells), where it passed on `5346b4f`. Both figures sit at their limits, and the reset register of every unit moved all traffic by one cycle against the testbench, which changed the histories. The same shift took `die_perf_uniform` and `die_perf_bursty` from failing to passing. Both tests stay in the regression tier and in `dv/known_failures.list`. |
 | Six 4-port or shorter variants of 16-port tests fail | Listed in `dv/known_failures.list` with their figures: `top_max_mix_layout` names input 4, which the layout build does not have; `top_isolation_layout`, `top_isolation_short`, `top_plane_balance_layout`, `top_perf_bursty_layout` and `top_pause_headroom_layout` miss their throughput or share figures at the layout build's sizes or the shorter length. All keep their full-size or regression versions. |
-| Weaknesses found and left | `top_class_shares` and `top_isolation` fail a class share only when it is more than 0.05 off its configured share, which is looser than the 5% of it that the figure asks, and their measured shares (0.746 : 0.254 and 0.493, 0.252, 0.255) are within 5% of theirs; the bursty mix of use case 1 runs only in the regression tier (`top_perf_bursty`); a double-bit error in the input buffer's cell links runs only in `top_ecc_fatal`, because the layout build keeps those links in flops; `top_plane_balance`, `top_starvation` and `top_max_mix` keep their features in the per-landing tier through unit tests only; the RAM checker's single-port assertion cannot fire on `lpps_ram_sp`, whose bind builds the read and write strobes from one enable; `ecred_rr` at 32 ports spreads grants per input by 11 to 15 on seeds 1 to 3 against its bound of 8, where the seed in the list passes; `ibuf_mcast` at full 32-port size reaches its watchdog with 2,046 of 3,000 packets, and passes with 1,000. Built for coverage in Verilator (not in the coverage list), `ecred_rr`, `ecred_rr_32_layout`, `ecred_hold_32_layout` and `ecred_random_32_layout` see their first grant at cycle 3 go to the last input instead of input 0, and `egress_full_32_layout` fails its own check that no read ever yielded to a write, while all pass in the simulator; a result that depends on the simulator is a fault of the design or the testbench until shown otherwise, and the cause was not found. |
+| Weaknesses found and left | `top_class_shares` and `top_isolation` fail a class share only when it is more than 0.05 off its configured share, which is looser than the 5% of it that the figure asks, and their measured shares (0.746 : 0.254 and 0.493, 0.252, 0.255) are within 5% of theirs; `die_frame_drops` allows one CRC error for each frame cut short, where the specification counts none; the bursty mix of use case 1 runs only in the regression tier (`top_perf_bursty`); a double-bit error in the input buffer's cell links runs only in `top_ecc_fatal`, because the layout build keeps those links in flops; `top_plane_balance`, `top_starvation` and `top_max_mix` keep their features in the per-landing tier through unit tests only; the RAM checker's single-port assertion cannot fire on `lpps_ram_sp`, whose bind builds the read and write strobes from one enable; `ecred_rr` at 32 ports spreads grants per input by 11 to 15 on seeds 1 to 3 against its bound of 8, where the seed in the list passes; `ibuf_mcast` at full 32-port size reaches its watchdog with 2,046 of 3,000 packets, and passes with 1,000. Built for coverage in Verilator (not in the coverage list), `ecred_rr`, `ecred_rr_32_layout`, `ecred_hold_32_layout` and `ecred_random_32_layout` see their first grant at cycle 3 go to the last input instead of input 0, and `egress_full_32_layout` fails its own check that no read ever yielded to a write, while all pass in the simulator; a result that depends on the simulator is a fault of the design or the testbench until shown otherwise, and the cause was not found. |
 
 Failing tests stay in `dv/tests.list`. `dv/known_failures.list` names them, so `make test` runs and reports them but does not count them.
