@@ -878,11 +878,13 @@ A frame whose header already went out with the flag is never poisoned, whatever 
    * - x + 1 to x + 4
      - beat 0 leaves at the first ``RELEASE_PHASE``, beats 1 to 3 follow
 
-The alignment FIFO drives ``m_data`` and ``m_hdr`` from an output register that it loads a cycle ahead with the beat the die will see next, and ``m_valid`` and ``m_sop`` from its state registers, with the phase test registered a cycle ahead. When no other cell remains, the output register takes beat 0 of the frame that is ending, before its check is known, so a cell accepted in cycle x can leave in x + 1, and ``m_valid`` stays low over the beat if the frame is not accepted. It writes the cell of every frame that ends into the free entry and counts it only when the frame is accepted. Two entries are enough, because frames end at most once every four cycles and a cell leaves within seven cycles of its write. When the lane leaves up, the waiting cells are dropped and a cell that has begun to leave finishes, so the die never sees part of a cell. The frame that takes a lane from seen to up is accepted in the same cycle, into the emptied FIFO.
+The alignment FIFO drives ``m_data`` and ``m_hdr`` from an output register that it loads a cycle ahead with the beat the die will see next, and ``m_valid`` and ``m_sop`` from its state registers, with the phase test registered a cycle ahead. When no other cell remains, the output register takes beat 0 of the frame that is ending, before its check is known, so a cell accepted in cycle x can leave in x + 1, and ``m_valid`` stays low over the beat if the frame is not accepted. It writes the cell of every four flits that the receiver counts into the free entry and counts it only when the frame is accepted. Two entries are enough, because frames end at most once every four cycles and a cell leaves within seven cycles of its write. When the lane leaves up, the waiting cells are dropped and a cell that has begun to leave finishes, so the die never sees part of a cell. The frame that takes a lane from seen to up is accepted in the same cycle, into the emptied FIFO.
 
 The receiver counts the quiet time after a reset or a down with a counter of its own, loaded with ``LINK_TIMER`` in the cycle the lane goes down, and takes a lane up only while ``s_plane_seen`` is high.
 
-The receiver counts flits from the first cycle with ``valid`` high, as the lane rules say. A die that leaves reset while the far end sends frames back to back sees no gap to start from, and its count can start in the middle of a frame. While its lane is not up the receiver therefore hunts for the frame boundary: after two bad frames in a row it skips one flit, which moves the boundary by one flit, and it finds the boundary within a few frames. Each of those bad frames is strobed on ``m_crc_err``. An up lane never hunts, because it was aligned when it came up and a gap restarts the count.
+The receiver counts flits from the first cycle with ``valid`` high, as the lane rules say. A die that leaves reset while the far end sends frames back to back sees no gap to start from, and its count can start in the middle of a frame. While its lane is not up the receiver therefore hunts for the frame boundary: after two bad frames in a row it skips one flit, which moves the boundary by one flit, and it finds the boundary within a few frames. An up lane never hunts, because it was aligned when it came up and a gap restarts the count.
+
+A bad CRC is strobed on ``m_crc_err`` only while the receiver knows that its count sits on the far end's frame boundary, and only after the quiet time. The receiver learns the boundary from a good frame, from an up lane and from a gap with the PHY up, after which the far end's next flit is flit 0. It forgets it at each skip, at reset, and while ``s_phy_up`` is low, because a PHY that comes back can still hand over the rest of a frame that was in flight. The windows of four flits that the receiver reads across two frames while it walks back to the boundary are therefore not counted. For example, when two frames in a row are hit late in the quiet time, the receiver skips a flit in the quiet time and reads a few such windows after it, and none of them adds to ``CRC_ERR_COUNT``. A single bad frame on the boundary after the quiet time is still counted once, whether the lane is up or not.
 
 ``m_empty`` is high when the FIFO holds no cell, none is leaving, and no cell frame is being gathered (flit 0 of a cell frame has arrived and flit 3 not yet). Idle frames are left out, because a lane that is up always has a frame on its way.
 

@@ -60,6 +60,7 @@ module lpps_link_rx #(
   // Deserializer and CRC check
   reg  [`LPPS_LANE_STATE_W-1:0] state_reg;
   wire                          lane_up;
+  wire                          window_end;
   wire                          frame_end;
   wire                          frame_cut;
   wire                          crc_ok;
@@ -75,6 +76,7 @@ module lpps_link_rx #(
       .s_phy_valid(s_phy_valid),
       .s_phy_data (s_phy_data),
       .s_phy_side (s_phy_side),
+      .window_end (window_end),
       .frame_end  (frame_end),
       .frame_cut  (frame_cut),
       .crc_ok     (crc_ok),
@@ -201,7 +203,7 @@ module lpps_link_rx #(
       .rst_n     (rst_n),
       .slot_phase(slot_phase),
       .flush     (!lane_up),
-      .wr_en     (frame_end),
+      .wr_en     (window_end),
       .accept    (accept),
       .wr_data   (frame_data),
       .wr_hdr    (frame_side[`LPPS_LF_HDR]),

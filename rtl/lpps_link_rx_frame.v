@@ -2,13 +2,14 @@
 //
 // Flits 0 to 2 are counted from the first cycle with valid high and kept in
 // registers, and the running CRC-32C folds in each flit as it arrives. Flit 3
-// is checked straight from the lane, so the frame and its check are known in
-// the cycle flit 3 arrives (frame_end), with beat 3 and the fields of flit 3
-// still on the lane inputs. A low valid restarts the count and reports a cut
-// frame if a count was under way. A die that leaves reset while the far end
-// is sending back to back has no gap to start its count from, so while the
-// lane is not up (hunt) two bad frames in a row skip one flit and move the
-// frame boundary by one.
+// is checked straight from the lane, so four flits and their check are known
+// in the cycle flit 3 arrives (window_end), with beat 3 and the fields of
+// flit 3 still on the lane inputs. A low valid restarts the count and reports
+// a cut frame if a count was under way. A die that leaves reset while the far
+// end is sending back to back has no gap to start its count from, so while
+// the lane is not up (hunt) two bad windows in a row skip one flit and move
+// the count by one. A window is a frame (frame_end) only while the count is
+// known to sit on the far end's frame boundary, or when its CRC matches.
 `include "lpps_defs.vh"
 
 module lpps_link_rx_frame (
@@ -21,6 +22,7 @@ module lpps_link_rx_frame (
     input wire [     `LPPS_BEAT_W-1:0] s_phy_data,
     input wire [`LPPS_LINK_SIDE_W-1:0] s_phy_side,
 
+    output wire                                  window_end,
     output wire                                  frame_end,
     output wire                                  frame_cut,
     output wire                                  crc_ok,
@@ -44,6 +46,7 @@ module lpps_link_rx_frame (
   reg        cell_reg;
   reg        skip_reg;
   reg        bad_reg;
+  reg        locked_reg;
   wire       last_flit;
   wire       count_flit;
   wire       crc_ok_now;
@@ -51,7 +54,8 @@ module lpps_link_rx_frame (
 
   assign last_flit  = (flit_reg == LAST_FLIT);
   assign count_flit = flit_valid && !skip_reg;
-  assign slip       = hunt && count_flit && last_flit && !crc_ok_now && bad_reg;
+  assign window_end = count_flit && last_flit;
+  assign slip       = hunt && window_end && !crc_ok_now && bad_reg;
 
   always @(posedge clk) begin
     if (!rst_n || !hunt) begin
@@ -61,9 +65,21 @@ module lpps_link_rx_frame (
       if (flit_valid) begin
         skip_reg <= slip;
       end
-      if (count_flit && last_flit) begin
+      if (window_end) begin
         bad_reg <= !crc_ok_now && !bad_reg;
       end
+    end
+  end
+
+  // Frame boundary known. A gap with the PHY up restarts the count on the
+  // far end's flit 0, because its transmitter never sends part of a frame
+  // after a gap. A PHY that drops can still hand over the rest of a frame in
+  // flight when it comes back, so a PHY down forgets the boundary.
+  always @(posedge clk) begin
+    if (!rst_n || !s_phy_up || slip) begin
+      locked_reg <= 1'b0;
+    end else if (!hunt || !s_phy_valid || (window_end && crc_ok_now)) begin
+      locked_reg <= 1'b1;
     end
   end
 
@@ -117,7 +133,7 @@ module lpps_link_rx_frame (
   end
 
   assign crc_ok_now  = (~crc_next == s_phy_side[SIDE_W-1:SIDE_W-CRC_W]);
-  assign frame_end   = count_flit && last_flit;
+  assign frame_end   = window_end && (locked_reg || crc_ok_now);
   assign frame_cut   = !flit_valid && (flit_reg != 2'd0);
   assign crc_ok      = crc_ok_now;
   assign frame_data  = {s_phy_data, data_reg};
