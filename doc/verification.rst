@@ -1375,7 +1375,7 @@ The tier of each test:
      - 
      - input buffer side-table ECC in the build without multicast
      - ``ibuf_ecc``, ``ibuf_random_no_mcast``
-   * - ``link_*`` (32 tests, not ``link_pair_*``)
+   * - ``link_*`` (38 tests, not ``link_pair_*``)
      - landing
      - ``lpps_link.f``; testbench only
      - 
@@ -1982,7 +1982,7 @@ Endpoint testbench
 
 ``dv/unit/link`` tests the endpoints against the lane rules of ``doc/interface.rst``, the ports of ``doc/unit_interfaces.rst`` and the link budgets of ``doc/architecture.rst``. Its expected values come from those documents and from its own models, never from the RTL. Two ends face each other. End 0 plays the port die and end 1 the plane die, and each is a lane pair of one ``lpps_link_tx`` and one ``lpps_link_rx`` wired as ``doc/unit_interfaces.rst`` shows, with its own ``lpps_slot_phase``, clock and reset. The two clocks have the same period and a phase offset (``+OFFSET``, in ns). Each end gives its transmitter a cell in the cycle before a frame start whenever ``m_room`` is high, at a load set by the test. The port end's transmitter is built without live fields (``CARRY_LIVE`` = 0). The plane end drives new random take counts and a random empty bit in every cycle, and it raises ``s_hold`` for 8 to 40 cycles after each down of its lane, as the flush of its plane would. One process steps both ends at their falling edges and the tests only wait for cycles, which keeps the Verilator build small.
 
-A channel model per direction sits between the ends. It delays the flits by 1 to 8 cycles of the receiving die (``+LAT0`` from the port die, ``+LAT1`` from the plane die). It can flip 1 to 3 random bits of a frame at a rate (``+FER``, per million frames), flip one bit of a named field (data, header, frame number, acknowledgement, NAK, type, seen bit, CRC, take counts or empty bit) in the next frame of a given type, corrupt bursts of frames or every frame, and lose whole frames. The receiver sees a rise of the PHY status a few cycles before the transmitter does, so the first flit after a rise starts a frame. With ``+PHY_RESET`` the PHY also takes both lanes down while either die is in reset, as a PHY that trains again would.
+A channel model per direction sits between the ends. It delays the flits by 1 to 8 cycles of the receiving die (``+LAT0`` from the port die, ``+LAT1`` from the plane die). It can flip 1 to 3 random bits of a frame at a rate (``+FER``, per million frames), flip one bit of a named field (data, header, frame number, acknowledgement, NAK, type, seen bit, CRC, take counts or empty bit) in the next frame of a given type, corrupt bursts of frames or every frame, and lose whole frames. The receiver sees a rise of the PHY status a few cycles before the transmitter does, so the transmitter's first flit after a rise starts a frame. Flits that were already in the channel when the PHY dropped still arrive after the rise, so a drop shorter than the latency can hand the receiver the rest of a frame first. The channel marks each flit that the transmitter sent as flit 0 of a frame, which gives the testbench the far end's frame boundary. With ``+PHY_RESET`` the PHY also takes both lanes down while either die is in reset, as a PHY that trains again would.
 
 .. list-table:: Checks of the endpoint testbench
    :header-rows: 1
@@ -2005,6 +2005,8 @@ A channel model per direction sits between the ends. It delays the flits by 1 to
      - every good idle or cell frame that reaches an up lane shows its take counts and empty bit on ``m_live_*`` within 12 cycles, and no strobe carries the fields of a bad frame or an init
    * - Room and reset
      - ``m_room`` only after a cycle with the lane up; no flit, room, cell or live strobe in reset; no flit while the PHY of the lane is down; the receiver down while ``s_hold`` is high
+   * - CRC errors
+     - ``m_crc_err`` only from the clock edge at which the receiver took flit 3 of a frame with a bad CRC, by the frame count below, and only for a frame that ended outside the receiver's quiet time from a down or from reset and began on flit 0 as the far end sent it. A window that a hunting receiver reads across two frames is therefore no CRC error
    * - Replays
      - one hit cell frame gives exactly one replay, one NAK, one CRC error and one rewind on the lane; a lost NAK is replayed by the timer, at least 32 cycles after the NAK was hit; ``REPLAY_LIMIT`` replays without progress, then ``m_limit`` and the lane down; in a test without a down, at most one replay per hit or lost frame of the lane and lost NAK, ``m_crc_err`` once per bad frame of an up lane, and ``m_nak_sent`` once per NAK on the lane
    * - Lane state
@@ -2057,14 +2059,16 @@ A channel model per direction sits between the ends. It delays the flits by 1 to
      - ``s_force_down`` at each beat of a lone cell leaving the alignment FIFO, with only idle frames behind it, and just after it
    * - ``link_quiet_reset``, ``link_plane_seen_reset``
      - the port end, or the plane end, reset in the cycle after the other end's lane came up, while its last inits are still on the lane
-
-In every endpoint test the testbench fails on a CRC error strobed for a frame that ended in the receiver's quiet time, from a down or from reset. ``link_seen``, ``link_quiet_reset`` and ``link_reset_alone`` failed on this check before the receiver stopped counting in that time, because a receiver that hunts for the frame boundary after reset or a down meets frames it cannot check.
+   * - ``link_quiet_slip``
+     - the PHY of one lane down for two cycles in light traffic at latency 3, then one data bit flipped in each of four frames toward one end whose flit 3 arrives between 42 and 57 cycles into its quiet time, so that its receiver skips a flit and reads windows across frames after the quiet time; no CRC error at either end. Each end is hit in two rounds, once as the receiver of the lane that went down and once as the end that goes down on the other's inits and sees no gap
+   * - ``link_error_after_quiet``
+     - the same downs at latencies 8 and 3, with one frame hit that is the first to end after the quiet time, on the frame boundary and before the lane is up; exactly one CRC error at that end and none at the other
 
 The link models name a directed test for each of their counterexamples (the table Link counterexamples in ``doc/architecture.rst``). At the endpoints they run as ``link_dl1_both_reset`` (both ends from reset at latency 8), ``link_dl2_one_error`` and ``link_dl2_lost_nak`` (one error and a lost NAK at latency 8), ``link_dl3_hold`` (resets alone with the plane end holding its lanes down for its flush), ``link_dl4_empty_per_lane`` (latencies 1 and 8 with errors, every empty bit delivered from its own frame), ``link_quiet_reset`` and ``link_plane_seen_reset``. With one lane pair on each die the testbench checks only each endpoint's part of these cases: the crosspoints, the per-lane empty bits of the port die and the other lanes of a plane belong to the dies.
 
 On ``a962800``, the first merge of the endpoints, the testbench failed four tests: a cell given in the last up cycle of a session left with stale beats 2 and 3 and a good CRC and was delivered so (``link_force_down``, ``link_phy_drop``, ``link_reset_alone``), the frame that took a seen lane up was acknowledged and its cell never released (``link_replay_limit``), and a cell leaving the alignment FIFO was cut after beat 0 when the lane went down (``link_reset_alone_phy``). ``070356f`` fixes all three, and every endpoint test passes from then on.
 
-The testbench keeps its own count of the frame each receiver is collecting, from the lane rules: flits counted from the first one with ``valid`` high and the PHY up, a gap restarting the count, and, while the lane is not up, one flit skipped after two frames in a row with a bad CRC, as the architecture's frame-boundary hunt does. A receiver whose lane was not up in the cycle before has flushed its alignment FIFO, so between cells its ``m_empty`` must be high exactly when that count has no part of a cell frame. Before this check, ``m_empty`` was checked only on up lanes, and two faults of the mutant table that hold it low for one cycle on a lane that is not up went unseen (M45 and M48 below).
+The testbench keeps its own count of the frame each receiver is collecting, from the lane rules: flits counted from the first one with ``valid`` high and the PHY up, a gap restarting the count, and, while the lane is not up, one flit skipped after two frames in a row with a bad CRC, as the architecture's frame-boundary hunt does. For every four flits that the count ends it also knows whether they began on the far end's flit 0, which the CRC error check uses. A receiver whose lane was not up in the cycle before has flushed its alignment FIFO, so between cells its ``m_empty`` must be high exactly when that count has no part of a cell frame. Before this check, ``m_empty`` was checked only on up lanes, and two faults of the mutant table that hold it low for one cycle on a lane that is not up went unseen (M45 and M48 below).
 
 Sixteen mutants of the link endpoints were drawn for these tests with ``dv/mutants/draw.py`` (M42 to M58, M56 left out because it does not build), with ``link_pair_ecc`` named beside them because this testbench cannot reach the replay buffer. Fourteen are killed by the link tests and two (M42 and M55) are proved equivalent with ``dv/mutants/equiv.sh``. M45 keeps a leaving cell in the alignment FIFO's count on a flush only in the cycle it pops, so after the cell is out the count stands at 1 for a cycle, and ``link_force_down_last_cell`` sees ``m_empty`` low there in each of its six downs during the cell. M48 sets the receiver's cell flag after a skipped flit of the hunt, and ``link_replay_limit``, whose lane hunts while every frame is hit, sees ``m_empty`` low with no cell frame collected. M42 resets ``poison_reg`` to 1, which flit 0 of every frame overwrites before flit 3 reads it, and M55 widens a zero field in the CRC expression of flit 3, whose extra bits fall above the 40-bit output register. ``dv/mutants/README.rst`` describes their proof.
 

@@ -80,6 +80,7 @@ module lpps_link_tb;
   logic                        rx_phy_valid [2];
   logic [  `LPPS_BEAT_W-1:0]   rx_phy_data  [2];
   logic [`LPPS_LINK_SIDE_W-1:0] rx_phy_side [2];
+  bit                          rx_phy_head  [2];
   logic                        rx_m_valid   [2];
   logic                        rx_m_sop     [2];
   logic [  `LPPS_BEAT_W-1:0]   rx_m_data    [2];
@@ -267,6 +268,7 @@ module lpps_link_tb;
   int          good_frames[2];
   int          bad_frames[2];
   int          crc_errors[2];
+  int          crc_strobes[2];
   int          quiet_crc_errors[2];
   int          replays[2];
   int          limits[2];
@@ -295,6 +297,11 @@ module lpps_link_tb;
   // strobed a cycle after the frame ends
   int          quiet_first[2];
   int          quiet_last[2] = '{-1, -1};
+
+  // Bad windows that ended after the quiet time on a lane that was not up,
+  // on the far end's frame boundary and off it
+  int          down_bad_frames[2];
+  int          down_bad_windows[2];
 
   // PHY status of lane d (from end d): the receiving end sees a rise first
   bit          lane_phy[2];
@@ -636,6 +643,23 @@ module lpps_link_tb;
       fail($sformatf("end %0d counted a CRC error in its quiet time (cycles %0d to %0d)", e,
                      quiet_first[e], quiet_last[e]));
     end
+
+    // A CRC error is a frame with a bad CRC, and a window that the receiver
+    // reads across two frames while it hunts is none
+    if (rx_m_crc_err[e] === 1'b1) begin
+      crc_strobes[e]++;
+      if (!rx_count[e].ended || rx_count[e].ended_good) begin
+        fail($sformatf("end %0d strobed a CRC error with no bad frame ending", e));
+      end else if (!rx_count[e].ended_on_boundary) begin
+        fail($sformatf("end %0d counted a CRC error for a window off the far end's frame boundary",
+                       e));
+      end
+    end
+    if (rx_count[e].ended && !rx_count[e].ended_good && state_last[e] != `LPPS_LANE_UP
+        && (cycle < quiet_first[e] || cycle > quiet_last[e])) begin
+      if (rx_count[e].ended_on_boundary) down_bad_frames[e]++;
+      else down_bad_windows[e]++;
+    end
     if (tx_m_replay[e] === 1'b1) begin
       replays[e]++;
       last_replay_cycle[e] = cycle;
@@ -814,6 +838,7 @@ module lpps_link_tb;
     flit.valid = rx_phy_valid[e] && rx_phy_up[e];
     flit.data  = rx_phy_data[e];
     flit.side  = rx_phy_side[e];
+    flit.head  = rx_phy_head[e];
     if (rst_n[e]) begin
       rx_count[e].push(flit, state_last[e] != `LPPS_LANE_UP);
     end else begin
@@ -847,6 +872,7 @@ module lpps_link_tb;
     rx_phy_valid[e] = flit.valid;
     rx_phy_data[e]  = flit.data;
     rx_phy_side[e]  = flit.side;
+    rx_phy_head[e]  = flit.head;
     if (flit.valid && rx_collect[e].index == 0 && flit.side[`LPPS_LF_TYPE] == `LPPS_LINK_CELL) begin
       cell_arrival[e] = cycle;
     end
@@ -1519,6 +1545,112 @@ module lpps_link_tb;
     drain("after the reset");
   endtask
 
+  // Flit 0 of a frame that enters the channel toward end e in cycle c has
+  // its flit 3 taken by the receiver of end e in cycle c + frame_transit(e)
+  function automatic int frame_transit(int e);
+    return channel[1-e].latency + FLITS - 1 + (e == PORT_END ? 1 : 0);
+  endfunction
+
+  // One data bit flipped in each of `count` frames toward end e, the first
+  // being the frame whose flit 3 is taken in cycle `arrival` to `arrival` + 3
+  task automatic hit_frames(int e, int arrival, int count);
+    int start = arrival - frame_transit(e);
+    if (start < cycle) begin
+      fail($sformatf("frames toward end %0d cannot arrive from cycle %0d any more", e, arrival));
+      return;
+    end
+    run(start - cycle);
+    repeat (count) channel[1-e].corrupt_field(FIELD_DATA, -1, 0);
+  endtask
+
+  // The PHY of the lane from end `lane` down for two cycles in traffic, until
+  // end e has gone down and started its quiet time
+  task automatic down_for_quiet(int lane, int e);
+    int waited = 0;
+    traffic(300, 30);
+    run($urandom_range(100, 300));
+    downs_allowed = 1;
+    phy_drop(lane, 2);
+    while (lane_state[e] != `LPPS_LANE_DOWN && waited < BRINGUP_CYCLES) begin
+      run(1);
+      waited++;
+    end
+    if (lane_state[e] != `LPPS_LANE_DOWN) fail($sformatf("end %0d did not go down", e));
+    $display("cycle %0d: end %0d quiet from cycle %0d to %0d", cycle, e, quiet_first[e],
+             quiet_last[e]);
+  endtask
+
+  task automatic back_up(string what);
+    wait_up(what);
+    run(50);
+    downs_allowed = 0;
+    drain(what);
+    run(2 * `LPPS_LINK_TIMER);
+  endtask
+
+  function automatic void expect_strobes(string what, int e, int base_near, int base_far,
+                                         int count);
+    $display("cycle %0d: %s: %0d CRC errors at end %0d and %0d at end %0d", cycle, what,
+             crc_strobes[e] - base_near, e, crc_strobes[1-e] - base_far, 1 - e);
+    if (crc_strobes[e] - base_near != count) begin
+      fail($sformatf("%s: end %0d counted %0d CRC errors, expected %0d", what, e,
+                     crc_strobes[e] - base_near, count));
+    end
+    if (crc_strobes[1-e] != base_far) begin
+      fail($sformatf("%s: end %0d counted %0d CRC errors, expected 0", what, 1 - e,
+                     crc_strobes[1-e] - base_far));
+    end
+  endfunction
+
+  // Four frames hit late in the quiet time of end e, whose receiver hunts
+  // through them and slips off the far end's frame boundary. The windows it
+  // reads after the quiet time until it finds the boundary again are no
+  // frames, so nothing is counted. End e is the receiver of the lane that
+  // went down in the first two rounds and the other end in the last two,
+  // which goes down on the inits of the first and sees no gap.
+  task automatic test_quiet_slip();
+    for (int round = 0; round < 4; round++) begin
+      int lane = round % 2;
+      int e = round < 2 ? 1 - lane : lane;
+      int base_near = crc_strobes[e];
+      int base_far = crc_strobes[1-e];
+      int base_windows = down_bad_windows[e];
+      string what = $sformatf("slip in the quiet time of end %0d", e);
+      down_for_quiet(lane, e);
+      hit_frames(e, quiet_first[e] + 42, 4);
+      back_up(what);
+      if (channel[1-e].directed_pending != 0) fail($sformatf("%s: not every frame was hit", what));
+      $display("cycle %0d: %s: %0d windows off the boundary after the quiet time", cycle, what,
+               down_bad_windows[e] - base_windows);
+      if (down_bad_windows[e] == base_windows) begin
+        fail($sformatf("%s: no window off the boundary after the quiet time", what));
+      end
+      expect_strobes(what, e, base_near, base_far, 0);
+    end
+  endtask
+
+  // One frame hit so that it is the first to end after the quiet time of
+  // end e, on the frame boundary and before the lane is up: exactly one CRC
+  // error
+  task automatic test_error_after_quiet();
+    for (int round = 0; round < 4; round++) begin
+      int lane = round % 2;
+      int e = round < 2 ? 1 - lane : lane;
+      int base_near = crc_strobes[e];
+      int base_far = crc_strobes[1-e];
+      int base_frames = down_bad_frames[e];
+      string what = $sformatf("error after the quiet time of end %0d", e);
+      down_for_quiet(lane, e);
+      hit_frames(e, quiet_last[e] + 1, 1);
+      back_up(what);
+      if (down_bad_frames[e] - base_frames != 1) begin
+        fail($sformatf("%s: %0d bad frames on a lane not up after the quiet time, expected 1",
+                       what, down_bad_frames[e] - base_frames));
+      end
+      expect_strobes(what, e, base_near, base_far, 1);
+    end
+  endtask
+
   task automatic test_seen();
     // Init frames hit during bring-up
     channel[0].corrupt_field(FIELD_SEEN, `LPPS_LINK_INIT, 0);
@@ -1618,6 +1750,7 @@ module lpps_link_tb;
     rx_phy_valid = '{1'b0, 1'b0};
     rx_phy_data = '{'0, '0};
     rx_phy_side = '{'0, '0};
+    rx_phy_head = '{1'b0, 1'b0};
     rst_n = 2'b00;
     steady = 1;
     started = 1;
@@ -1668,6 +1801,16 @@ module lpps_link_tb;
         test_random_errors(cells, rate_ppm);
       end
       "seen": test_seen();
+      "quiet_slip": begin
+        bring_up(stagger);
+        test_quiet_slip();
+        steady = 0;
+      end
+      "error_after_quiet": begin
+        bring_up(stagger);
+        test_error_after_quiet();
+        steady = 0;
+      end
       "quiet_reset": begin
         test_quiet_reset(stagger >= 0 ? PORT_END : PLANE_END);
         steady = 0;

@@ -42,6 +42,7 @@ module lpps_link_tb_model_rx #(
   int bad_run;
   int quiet;
   bit skip;
+  bit locked;
   bit [7:0] expect_seq;
   bit nak_state;
   bit [`LPPS_CELL_W-1:0] fifo_data[$];
@@ -66,6 +67,7 @@ module lpps_link_tb_model_rx #(
       quiet = `LPPS_LINK_TIMER;
       bad_run = 0;
       skip = 0;
+      locked = 0;
       expect_seq = 0;
       nak_state = 0;
       fifo_data.delete();
@@ -78,7 +80,9 @@ module lpps_link_tb_model_rx #(
       state = m_lane_state;
       own_down = 0;
 
-      // Flits counted from the first one with valid high
+      // Flits counted from the first one with valid high. A gap with the PHY
+      // up starts the count on the far end's frame boundary, and a PHY down
+      // can hand over the rest of a frame when it comes back.
       frame = null;
       if (!s_phy_up || !s_phy_valid) begin
         count = 0;
@@ -90,7 +94,7 @@ module lpps_link_tb_model_rx #(
           collecting   = new();
           drop_current = 0;
         end
-        collecting.set_flit(count, '{1'b1, s_phy_data, s_phy_side});
+        collecting.set_flit(count, '{1'b1, s_phy_data, s_phy_side, 1'b0});
         count++;
         if (count == 4) begin
           count = 0;
@@ -98,8 +102,11 @@ module lpps_link_tb_model_rx #(
         end
       end
 
-      // Nothing is counted in the quiet time
-      if (frame != null && !frame.crc_good() && quiet == 0) m_crc_err <= 1'b1;
+      // Nothing is counted in the quiet time, nor off the frame boundary
+      if (frame != null && !frame.crc_good() && quiet == 0 && locked) m_crc_err <= 1'b1;
+      if (state == `LPPS_LANE_UP || (s_phy_up && !s_phy_valid)) locked = 1;
+      if (frame != null && frame.crc_good()) locked = 1;
+      if (!s_phy_up) locked = 0;
       if (frame != null && state != `LPPS_LANE_UP) begin
         if (frame.crc_good()) begin
           bad_run = 0;
@@ -108,6 +115,7 @@ module lpps_link_tb_model_rx #(
           if (bad_run == 2) begin
             bad_run = 0;
             skip = 1;
+            locked = 0;
           end
         end
       end

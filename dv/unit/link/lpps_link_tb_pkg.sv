@@ -16,10 +16,12 @@ package lpps_link_tb_pkg;
   typedef bit [FLITS*BEAT_W-1:0] frame_data_t;
   typedef bit [`LPPS_LINK_FRAME_SIDE_W-1:0] frame_side_t;
 
+  // A flit, and whether it is flit 0 of a frame as its transmitter sent it
   typedef struct packed {
     bit    valid;
     beat_t data;
     side_t side;
+    bit    head;
   } flit_t;
 
   // Error kinds of the channel
@@ -163,25 +165,35 @@ package lpps_link_tb_pkg;
   // The frame a receiver is collecting, from the lane rules: flits counted
   // from the first one with valid high (and the PHY up), and while the lane
   // is not up one flit skipped after two bad frames in a row. It tells
-  // whether part of a cell frame has arrived, which m_empty must show.
+  // whether part of a cell frame has arrived, which m_empty must show, and
+  // whether the four flits that ended at an edge began at flit 0 of a frame
+  // as the far end sent it.
   class rx_count_model;
     int        index;
     bit        skip;
     bit        bad;
     bit        cell_part;
     link_frame frame;
+    bit        head;
+
+    // Window that ended at the last edge
+    bit        ended;
+    bit        ended_good;
+    bit        ended_on_boundary;
 
     function void reset();
       index = 0;
       skip = 0;
       bad = 0;
       cell_part = 0;
+      ended = 0;
     endfunction
 
     // One receiver clock edge: the flit it samples and whether its lane was
     // not up in the cycle before
     function void push(flit_t flit, bit hunt);
       bit slip = 0;
+      ended = 0;
       if (!flit.valid) begin
         index = 0;
         cell_part = 0;
@@ -201,16 +213,19 @@ package lpps_link_tb_pkg;
       if (index == 0) begin
         frame = new();
         cell_part = flit.side[`LPPS_LF_TYPE] == `LPPS_LINK_CELL;
+        head = flit.head;
       end
       frame.set_flit(index, flit);
       index++;
       if (index == FLITS) begin
         index = 0;
         cell_part = 0;
+        ended = 1;
+        ended_good = frame.crc_good();
+        ended_on_boundary = head;
         if (hunt) begin
-          bit good = frame.crc_good();
-          slip = !good && bad;
-          bad  = !good && !bad;
+          slip = !ended_good && bad;
+          bad  = !ended_good && !bad;
         end
       end
       if (!hunt) begin
@@ -409,6 +424,7 @@ package lpps_link_tb_pkg;
         return;
       end
       if (flit_index == 0) start_frame(flit);
+      out.head = flit_index == 0;
       if (frame_lost) begin
         out = '0;
       end else begin
