@@ -2075,16 +2075,16 @@ The testbench leaves some things out. It cannot reach the replay buffer's memory
 Die-level testbench
 -------------------
 
-``dv/die`` runs the die build from port to port. ``lpps_die_tb`` holds the port die ``lpps_port_die`` (instance ``dut``), four ``lpps_plane_die`` instances and a PHY model (``lpps_die_phy``) on every lane in each direction, so a 4-port build has 32 PHY models and the full build 128. It shares the reference model, the scoreboard, the sources, the sinks and the tests of ``dv/top``: the file list ``dv/die/tb.f`` compiles ``lpps_tb_pkg`` with ``LPPS_TB_DIE`` defined, and ``lpps_die_tb`` includes the same test files as ``lpps_tb`` and its own ``lpps_die_tests.svh`` and ``lpps_die_tests_ecc.svh``. Any top-level test therefore runs on the die build with ``+TEST=name``, and checks there what it checks on ``lpps_top``.
+``dv/die`` runs the die build from port to port. ``lpps_die_tb`` holds the port die ``lpps_port_die`` (instance ``dut``), four ``lpps_plane_die`` instances and a PHY model (``lpps_die_phy``) on every lane in each direction, so a 4-port build has 32 PHY models and the full build 128. It shares the reference model, the scoreboard, the sources, the sinks and the tests of ``dv/top``: the file list ``dv/die/tb.f`` compiles ``lpps_tb_pkg`` with ``LPPS_TB_DIE`` defined, and ``lpps_die_tb`` includes the same test files as ``lpps_tb`` and its own ``lpps_die_tests.svh``, ``lpps_die_tests_ecc.svh`` and ``lpps_die_tests_quiet.svh``. Any top-level test therefore runs on the die build with ``+TEST=name``, and checks there what it checks on ``lpps_top``.
 
-The environment reads the port die as it reads ``lpps_top``: the ports and the observation points of ``doc/interface.rst`` (dispatch handshake and result, plane inputs), which sit in the port side of the port die. The die build adds one observation point, the effective plane enable of the port die (``cfg_plane_enable`` of ``lpps_csr``). The model takes its plane enables from it rather than from ``PLANE_EN`` writes. A change seen in cycle ``t`` holds for dispatches from ``t + 1``, which is the timing of a ``PLANE_EN`` write in ``lpps_top``, and every rise is a re-enable, so the plane rejoins each group at its largest offset. Everything else the model predicts is unchanged: admission, the plane and sequence number of every copy, the headers on the plane inputs, and delivery exactly once and in flow order with the data intact or marked. The CRC is the link's own business, so the testbench does not check frames. It checks what the link must deliver, and the link registers of both dies against the PHY models.
+The environment reads the port die as it reads ``lpps_top``: the ports and the observation points of ``doc/interface.rst`` (dispatch handshake and result, plane inputs), which sit in the port side of the port die. The die build adds one observation point, the effective plane enable of the port die (``cfg_plane_enable`` of ``lpps_csr``). The model takes its plane enables from it rather than from ``PLANE_EN`` writes. A change seen in cycle ``t`` holds for dispatches from ``t + 1``, which is the timing of a ``PLANE_EN`` write in ``lpps_top``, and every rise is a re-enable, so the plane rejoins each group at its largest offset. Everything else the model predicts is unchanged: admission, the plane and sequence number of every copy, the headers on the plane inputs, and delivery exactly once and in flow order with the data intact or marked. The CRC is the link's own business, so most tests do not check frames. They check what the link must deliver, and the link registers of both dies against the PHY models. The quiet-time tests also compute the CRC-32C of every frame at the receive pins of every die, with the testbench's own table, and fail on any bad or cut frame that the test did not place.
 
 Each die has its own clock of the same period. The plane dies run 0.13, 0.50, 0.87 and 1.24 ns behind the port die, or in phase with ``+SAME_PHASE``. A plane die is reset with the port die unless a test holds it or releases it on its own (``+STAGGER=n`` releases the plane dies 2 + 3n, 2, 2 + 5n and 2 + n cycles after power-on, against 4 for the port die, and ``+HOLD_PLANE=p`` keeps one in reset until the test lets it go).
 
 PHY model
 ~~~~~~~~~
 
-A PHY model takes the flits of its transmitter at each edge of the receiving die's clock and delivers them after the lane's channel latency of 1 to 8 cycles of that clock. ``+LAT=n`` sets every lane to ``n``. Without it the latencies are spread over 1 to 8 so that the lanes of a plane differ (lane ``l`` of direction ``d`` gets ``(5l + 3d) mod 8 + 1``), and ``+LAT_PATTERN=slow0`` sets lane 0 of every plane to 8 and the others to 1. The model counts flits from the first valid flit of a run, so it knows where each frame starts. It hits a frame with a set probability (``+FER``, for every lane), flipping one random bit of data or side in one of its four flits, and a test can ask it to hit the next cell frame of a lane in flit 0, alone or as the first of a burst of frames in a row. A test can also have it lose the next cell frame of a lane from a chosen flit on, so the frame is lost whole or cut short. Otherwise it never touches ``valid``. Its up control is given to the transmitting and the receiving die, each in its own clock, and while it is low no flit passes.
+A PHY model takes the flits of its transmitter at each edge of the receiving die's clock and delivers them after the lane's channel latency of 1 to 8 cycles of that clock. ``+LAT=n`` sets every lane to ``n``. Without it the latencies are spread over 1 to 8 so that the lanes of a plane differ (lane ``l`` of direction ``d`` gets ``(5l + 3d) mod 8 + 1``), and ``+LAT_PATTERN=slow0`` sets lane 0 of every plane to 8 and the others to 1. The model counts flits from the first valid flit of a run, so it knows where each frame starts. It hits a frame with a set probability (``+FER``, for every lane), flipping one random bit of data or side in one of its four flits, and a test can ask it to hit the next cell frame of a lane in flit 0, alone or as the first of a burst of frames in a row. A test can also have it lose the next cell frame of a lane from a chosen flit on, so the frame is lost whole or cut short. Otherwise it never touches ``valid``. Its up control is given to the transmitting and the receiving die, each in its own clock, and while it is low no flit passes. The model also counts the cycles of the receiving die, and a test can place two things in them: the receive status alone low for a run of cycles, with every flit still passing, and one flipped data bit in every frame whose flit 3 reaches the die's pins within a window of cycles.
 
 Checks of the die build
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2143,6 +2143,10 @@ Memory errors are flipped through the taps of ``dv/top`` in the register file mo
      - at latency 8, two cell frames lost whole and four cut short after flit 0, 1 or 2, in both directions. A lost frame gives no CRC error, at most one NAK and one or two replays, because the next cell frame's NAK and the replay timer can both start one. A cut frame gives one NAK and one replay and at most one CRC error. No down and no other count on either die
    * - ``die_frame_burst``
      - six frames hit in a row from a cell frame, twice in each direction: one CRC error per hit frame, one NAK, one to three replays and no down
+   * - ``die_quiet_crc_plane``, ``die_quiet_crc_plane_other``
+     - every lane at latency 3 and single cells at 20% load. The bad frames go to lane 1 of plane die 2 in ``die_quiet_crc_plane`` and to lane 3 in ``die_quiet_crc_plane_other``. One cell frame hit on that lane must first count exactly one CRC error. Plane 2 is then drained, and the receive status of lane 1 of its plane die is low in cycles t and t + 1, so the plane goes down on both dies. The four frames of the chosen lane whose flit 3 reaches the plane die in t + 44 to t + 58 carry one flipped data bit each, placed at t + 46, 50, 54 and 58, inside the quiet time. ``CRC_ERR_COUNT`` of that lane is read back to back from before t until 1,000 cycles after the lanes are up again and must never leave 0, no other CRC counter of either die may count, and no other frame at any receive pin may be bad. Plane 2 is enabled again and must carry cells, with nothing lost
+   * - ``die_quiet_crc_port``
+     - the same on the port die at latency 3: one cell frame hit on lane (1, 0), then plane 1 drained, the receive status of lane (1, 2) low in t and t + 1, and five frames of lane (1, 0) with flit 3 in t + 40 to t + 58 (at t + 42 to t + 58) flipped. ``CRC_ERR_COUNT[1]`` of the port die must stay at 0 throughout, the down must not be fatal, and plane 1 must carry cells again when enabled
    * - ``die_xp_ecc_single``
      - one flipped bit in beat 0, 2 and 3 of cells in crosspoints of plane dies 1, 3 and 0: corrected, counted in ``XP_ECC_CORR_COUNT`` and ``INT_STATUS.ECC_CORR`` of that plane die only
    * - ``die_xp_ecc_double``, ``die_xp_ecc_double_later``

@@ -24,6 +24,12 @@ module lpps_die_phy #(
     input var int burst_length,
     input var int drop_requests,
     input var int drop_from,
+    input var longint rx_down_from,
+    input var int rx_down_length,
+    input var longint window_from,
+    input var longint window_to,
+    output longint rx_cycle,
+    output int window_hits,
     output int hits_done,
     output int drops_done,
     output longint frames,
@@ -60,6 +66,8 @@ module lpps_die_phy #(
     foreach (flit_line[k]) flit_line[k] = '0;
     hits_done = 0;
     drops_done = 0;
+    rx_cycle = 0;
+    window_hits = 0;
     burst_left = 0;
     drop_this_frame = 0;
     frames = 0;
@@ -73,9 +81,16 @@ module lpps_die_phy #(
     trace_hits = $test$plusargs("TRACE_HITS");
   end
 
-  // Status as each die sees it in its own clock
+  // Cycles of the receiving die, as read at its clock edge. A flit taken at the edge of cycle c
+  // is sampled by the die at its edge of cycle c + latency.
+  always @(posedge rx_clk) rx_cycle <= rx_cycle + 1;
+
+  // Status as each die sees it in its own clock. A test can also drop the receive status alone
+  // for the die's cycles from rx_down_from on, with every flit still passing.
   always @(posedge tx_clk) tx_phy_up <= up;
-  always @(posedge rx_clk) rx_phy_up <= up;
+  always @(posedge rx_clk)
+    rx_phy_up <= up && !(rx_cycle + 1 >= rx_down_from &&
+                         rx_cycle + 1 < rx_down_from + rx_down_length);
 
   // The line is clocked by the receiver, so the flit seen at a receiver edge is
   // delivered latency edges later.
@@ -83,6 +98,7 @@ module lpps_die_phy #(
     logic [FLIT_W-1:0] flit_in;
     bit valid_in;
     bit valid_out;
+    int window_bit;
     valid_in  = (tx_valid === 1'b1) && up;
     valid_out = valid_in;
     flit_in   = {tx_side, tx_data};
@@ -132,6 +148,22 @@ module lpps_die_phy #(
           );
       end
       if (flit == flip_flit) flit_in[flip_bit] = ~flit_in[flip_bit];
+
+      // A frame whose flit 3 reaches the die inside the test's window gets one flipped data bit
+      if (flit == 3 && rx_cycle + latency >= window_from && rx_cycle + latency <= window_to) begin
+        window_bit = draw() % BEAT_W;
+        flit_in[window_bit] = ~flit_in[window_bit];
+        window_hits++;
+        flipped_frames++;
+        if (trace_hits)
+          $display(
+              "trace %t: %m hits frame %0d in flit 3 bit %0d, arriving in cycle %0d",
+              $realtime,
+              frames,
+              window_bit,
+              rx_cycle + latency
+          );
+      end
       if (drop_this_frame && flit >= drop_from) valid_out = 0;
       flit = (flit + 1) % 4;
     end

@@ -63,6 +63,10 @@ initial begin
       phy_burst_length[d][l] = 1;
       phy_drop_requests[d][l] = 0;
       phy_drop_from[d][l] = 0;
+      phy_rx_down_from[d][l] = -1;
+      phy_rx_down_length[d][l] = 0;
+      phy_window_from[d][l] = -1;
+      phy_window_to[d][l] = -2;
     end
   end
 end

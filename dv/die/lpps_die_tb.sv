@@ -77,6 +77,12 @@ module lpps_die_tb;
   int phy_drop_requests[2][LANES];
   int phy_drop_from[2][LANES];
   int phy_drops_done[2][LANES];
+  longint phy_rx_down_from[2][LANES];
+  int phy_rx_down_length[2][LANES];
+  longint phy_window_from[2][LANES];
+  longint phy_window_to[2][LANES];
+  longint phy_rx_cycle[2][LANES];
+  int phy_window_hits[2][LANES];
   longint phy_frames[2][LANES];
   longint phy_cell_frames[2][LANES];
   longint phy_flipped[2][LANES];
@@ -196,6 +202,12 @@ lpps_port_die dut (
           .burst_length    (phy_burst_length[TO_PLANE][L]),
           .drop_requests   (phy_drop_requests[TO_PLANE][L]),
           .drop_from       (phy_drop_from[TO_PLANE][L]),
+          .rx_down_from    (phy_rx_down_from[TO_PLANE][L]),
+          .rx_down_length  (phy_rx_down_length[TO_PLANE][L]),
+          .window_from     (phy_window_from[TO_PLANE][L]),
+          .window_to       (phy_window_to[TO_PLANE][L]),
+          .rx_cycle        (phy_rx_cycle[TO_PLANE][L]),
+          .window_hits     (phy_window_hits[TO_PLANE][L]),
           .hits_done       (phy_hits_done[TO_PLANE][L]),
           .drops_done      (phy_drops_done[TO_PLANE][L]),
           .frames          (phy_frames[TO_PLANE][L]),
@@ -226,6 +238,12 @@ lpps_port_die dut (
           .burst_length    (phy_burst_length[TO_PORT][L]),
           .drop_requests   (phy_drop_requests[TO_PORT][L]),
           .drop_from       (phy_drop_from[TO_PORT][L]),
+          .rx_down_from    (phy_rx_down_from[TO_PORT][L]),
+          .rx_down_length  (phy_rx_down_length[TO_PORT][L]),
+          .window_from     (phy_window_from[TO_PORT][L]),
+          .window_to       (phy_window_to[TO_PORT][L]),
+          .rx_cycle        (phy_rx_cycle[TO_PORT][L]),
+          .window_hits     (phy_window_hits[TO_PORT][L]),
           .hits_done       (phy_hits_done[TO_PORT][L]),
           .drops_done      (phy_drops_done[TO_PORT][L]),
           .frames          (phy_frames[TO_PORT][L]),
@@ -361,8 +379,10 @@ lpps_port_die dut (
   `include "lpps_tb_tests_errors.svh"
   `include "lpps_tb_tests_cover.svh"
   `include "lpps_tb_tests_egress.svh"
+  `include "lpps_die_frames.svh"
   `include "lpps_die_tests.svh"
   `include "lpps_die_tests_ecc.svh"
+  `include "lpps_die_tests_quiet.svh"
 
   `undef LPPS_TB_CORE
 

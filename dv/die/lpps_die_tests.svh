@@ -108,6 +108,11 @@ task automatic die_finish();
       );
     end
   end
+  if (frame_check) begin
+    expect_bad_frames(-1, -1, 0, -1, 0, "to the end of the test");
+    $display("figure: %0d frames checked against their CRC at the receive pins",
+             frames_checked_total());
+  end
   $display("figure: frames hit toward the planes %0d, toward the port die %0d", flips[TO_PLANE],
            flips[TO_PORT]);
   $display("figure: port die CRC errors %0d, NAKs %0d, replays %0d, downs %0d", port_total[0],
@@ -1074,7 +1079,10 @@ task automatic die_test(string name, output bit known);
     "die_reset_valid":     test_die_reset_valid();
     "die_frame_drops":     test_die_frame_drops();
     "die_frame_burst":     test_die_frame_burst();
-    default:               die_ecc_test(name, known);
+    default: begin
+      die_ecc_test(name, known);
+      if (!known) die_quiet_test(name, known);
+    end
   endcase
 endtask
 
