@@ -64,11 +64,15 @@ set unit_in_max [expr {$unit_out_logic + $unit_wire}]
 set unit_out_max [expr {$clock_period - $setup_uncertainty - $unit_out_logic}]
 
 # Hold across a boundary
-# The receiving unit may assume that its inputs change no earlier than
-# io_min after the clock edge, so every unit output must hold until then.
-# The hold uncertainty, applied at both ends, covers the skew between the
-# clock trees of two neighbouring units.
-set unit_hold_out [expr {-$io_min}]
+# Hold is made up at the receiving end. A driving unit holds its outputs
+# until io_min of output delay less the hold uncertainty, 40 ps before its
+# port clock, and a receiving unit takes inputs that change from that time
+# on, with its own hold uncertainty for the skew between the two trees.
+# The margin sits at the receiver because the port clock's late latency
+# comes from the slow tree, so an output's hold check at the fast corner
+# already asks for more than the boundary needs, while an input is timed
+# from the earliest arrival of the fast tree.
+set unit_in_min [expr {$hold_uncertainty - $io_min}]
 
 # Route to the neighbour
 # Every output drives port_load, about 50 um of route and a few input pins,
@@ -103,9 +107,9 @@ set early_outputs {m_lane_state m_down}
 # Defaults for unit ports
 set inputs [all_inputs -no_clocks]
 set_input_delay -max $unit_in_max -clock clk_ports $inputs
-set_input_delay -min $io_min -clock clk_ports $inputs
+set_input_delay -min $unit_in_min -clock clk_ports $inputs
 set_output_delay -max $unit_out_max -clock clk_ports [all_outputs]
-set_output_delay -min $unit_hold_out -clock clk_ports [all_outputs]
+set_output_delay -min $io_min -clock clk_ports [all_outputs]
 set_driving_cell -lib_cell $port_driver -pin $port_driver_pin $inputs
 set_load $port_load [all_outputs]
 
@@ -138,18 +142,18 @@ foreach name $early_outputs {
 }
 
 # Core ports, last so that they take precedence
-# The far side of a core port is outside the core and keeps io_min of hold
-# on its own side, so core outputs keep the positive minimum.
+# The far side of a core port is outside the core, so its inputs change no
+# earlier than io_min after the clock.
 foreach name $core_inputs {
   set ports [get_ports -quiet $name]
   if {[llength $ports] > 0} {
     set_input_delay -max $io_max -clock clk_ports $ports
+    set_input_delay -min $io_min -clock clk_ports $ports
   }
 }
 foreach name $core_outputs {
   set ports [get_ports -quiet $name]
   if {[llength $ports] > 0} {
     set_output_delay -max $io_max -clock clk_ports $ports
-    set_output_delay -min $io_min -clock clk_ports $ports
   }
 }
