@@ -55,28 +55,47 @@ The constraints are in ``syn/lpps.sdc``. The clock has 50 ps of setup uncertaint
    * - Port
      - Outside the block (ps)
      - Inside the block (ps)
-   * - core input (``s_axis_*``, ``m_axis_tready``, ``m_xoff``, ``s_xoff``, ``s_apb_*``, ``rst_n``)
+     - Minimum delay outside (ps)
+   * - core input (``s_axis_*``, ``m_axis_tready``, ``m_xoff``, ``s_xoff``, ``s_apb_*``, ``rst_n``, and the lanes of a die top)
      - 500
      - 1,117
-   * - core output (``s_axis_tready``, ``s_pause``, ``m_axis_*``, ``s_apb_prdata``, ``s_apb_pready``, ``s_apb_pslverr``, ``irq``)
+     - 50
+   * - core output (``s_axis_tready``, ``s_pause``, ``m_axis_*``, ``s_apb_prdata``, ``s_apb_pready``, ``s_apb_pslverr``, ``irq``, and the lanes of a die top)
      - 500
      - 1,117
+     - 50
    * - unit input
-     - 400
-     - 1,217
+     - 450
+     - 1,167
+     - 50
    * - unit output
      - 1,217
      - 400
+     - -50
    * - late unit input, listed in ``late_inputs``
      - 1,217
      - 400
+     - 50
    * - late unit output, listed in ``late_outputs``
-     - 400
-     - 1,217
+     - 450
+     - 1,167
+     - -50
+   * - early unit input, listed in ``early_inputs``
+     - 250
+     - 150 to a unit output, 1,367 to a register
+     - 50
+   * - early unit output, listed in ``early_outputs``
+     - 1,417
+     - 200
+     - -50
 
-Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units. The driving unit sends its output from a register through at most a few gates and the port buffer, within 400 ps, and the receiving unit has the rest of the cycle less the setup uncertainty. The two ends add up to exactly one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core. This holds where two units are joined by wires alone. The grant crossbar of the port side, which lies between the egress credit units and the input buffers, has no budget of its own (see Unit boundaries in a whole-core run). Note also that the budgets bind only in runs of a unit alone, because in a whole-core run the ports of a kept unit are inner pins that the constraints do not reach. ``SYNTH_BOTTOM_UP=1`` therefore maps every kept unit alone under its budgets and times the whole core from those netlists (see Bottom-up sign-off). Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary, and the receiving unit must take it into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary. Where a receiving unit passes a signal on through a little logic without a register, the port is an early boundary, and the driving unit must send it straight from a register within 240 ps. The lane state and down strobe of a link receiver are the two early boundaries (``doc/architecture.rst``, Unit boundaries). The hold budget of every port is 50 ps outside the block.
+Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units, and its cycle is split three ways. The driving unit sends its output from a register through at most a few gates and the port buffer within 400 ps, the route to the neighbour takes 50 ps, and the receiving unit has the rest of the cycle less the setup uncertainty (1,167 ps). The three shares add up to one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core, as long as the route between the two units fits in its 50 ps. The grant crossbar of the port side, which lies between the egress credit units and the input buffers, has no budget of its own (see Unit boundaries in a whole-core run). Note also that the budgets bind only in runs of a unit alone, because in a whole-core run the ports of a kept unit are inner pins that the constraints do not reach. ``SYNTH_BOTTOM_UP=1`` therefore maps every kept unit alone under its budgets and times the whole core from those netlists (see Bottom-up sign-off).
 
-Before ``726bb8a`` the output side had 300 ps and the input side 1,317 ps. Layout showed that 300 ps leave too little for the spread of the clock tree in the larger units (see Layout below), so ``726bb8a`` moved 100 ps to the output side. The runs of units alone in this section were made with 300 ps, before that change, so their input paths had 100 ps more than they have now and their outputs 100 ps less.
+Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary. The driving unit then has 1,167 ps, and after the route the receiving unit must take the signal into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary. Where a receiving unit passes a signal on through a little logic without a register, the port is an early boundary. The driving unit must send it straight from a register within 200 ps, and after a 50 ps route the receiving unit has the 150 ps that are left of its own 400 ps output budget. The lane state and down strobe of a link receiver are the two early boundaries (``doc/architecture.rst``, Unit boundaries).
+
+Hold is covered at both ends of a boundary as well. Every receiving unit assumes that its inputs change no earlier than 50 ps after the clock edge, and every unit output has a minimum output delay of -50 ps, so layout must keep it steady until 50 ps plus the 10 ps hold uncertainty after the clock. Core ports keep +50 ps on both sides, because their far side is outside the core. Every output drives 10 fF, about 50 um of route and a few input pins, and every input is driven by a ``BUFx2_ASAP7_75t_R``, standing for the end of such a route. This holds for core ports too.
+
+Before ``726bb8a`` the output side had 300 ps and the input side 1,317 ps. Layout showed that 300 ps leave too little for the spread of the clock tree in the larger units (see Layout below), so ``726bb8a`` moved 100 ps to the output side. The runs of units alone in this section were made with 300 ps, before that change and before the route share, the hold rule and the port load and driver, so their input paths had 150 ps more than they have now and their outputs 100 ps less.
 
 Synthesis times setup only. Hold uncertainty and minimum delays are read but change nothing (see the synthesis notes in ``tools/README.rst``), so hold is timed only by the layout (see Layout below).
 
@@ -1431,7 +1450,7 @@ In the full build this gives 2,336 register file macros with 656,173 um2 of macr
 
 A few settings are not the flow's defaults:
 
-* Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. The early latency is the earliest arrival at any register of the unit and the late one the latest, so a port is timed against the neighbour register that is worst for it. The port clock has one latency for both corners, so its early latency is the earliest arrival at BC and its late one the latest at WC, and the spread it sees is the skew of the tree plus about half of the tree's whole delay. In the input buffer, the output buffer and the planes this came to about 130 ps, which is why an output gets 400 ps of the cycle (see ``doc/architecture.rst``, Unit boundaries). ``flow/report.tcl`` writes the spread of each corner's own tree, from the earliest to the latest arrival at a register, and the table below gives it beside the slacks.
+* Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. The early latency is the earliest arrival at any register of the unit and the late one the latest, so a port is timed against the neighbour register that is worst for it. The port clock has one latency for both corners, so its early latency is the earliest arrival at BC and its late one a little under the latest at WC, and the spread it sees is the skew of the tree plus about half of the tree's whole delay. On ``4758040`` it ran from 155.0 to 292.3 ps in the input buffer, from 139.2 to 258.3 ps in the output buffer and from 130.2 to 244.7 ps in the plane, which is why an output gets 400 ps of the cycle (see ``doc/architecture.rst``, Unit boundaries). Hold at the outputs pays the same spread, as described below. ``flow/report.tcl`` writes the spread of each corner's own tree, from the earliest to the latest arrival at a register, and the table below gives it beside the slacks.
 * The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
 * Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The SDC gives hold 10 ps of clock uncertainty, against 50 ps for setup.
 * ``lpps_slot_phase`` and ``lpps_lane_group`` are too small for the power grid's straps, so both get a fixed 16 um core.
@@ -1462,7 +1481,7 @@ The clock tree is built with the router's defaults. We tried smaller and larger 
 
 The figures are read from the clock tree step's log. The macros' clock pins have no setting of their own in the router, so they are left to the tree.
 
-Every port of a unit that faces another unit is timed with the boundary budgets of ``syn/lpps.sdc``, so a path between two units is covered at both of its ends: the driving unit meets its output budget and the receiving unit its input budget, and the two add up to one period less the setup uncertainty. Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
+Every port of a unit that faces another unit is timed with the boundary budgets of ``syn/lpps.sdc`` (see How synthesis is run). For setup the driving unit meets its 400 ps, the route has 50 ps and the receiving unit meets the rest, and for hold every output is kept steady for the 50 ps that every receiving unit assumes of its inputs. Each output drives 10 fF and each input is driven by a two-drive buffer. A path between two units that both pass is therefore covered at both of its ends, as long as the route between them fits its share. Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
 
 .. list-table:: ``make pnr``, units of the 4-port layout build
    :header-rows: 1
@@ -1478,156 +1497,185 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
      - Equivalence
      - Commit
    * - ``lpps_slot_phase``
-     - 13
-     - 4.7
-     - 261.9
-     - 32.3
+     - 17
+     - 5.0
+     - 170.4
+     - 22.0
      - 3.1
      - 1.3
      - 0
      - proved
-     - ``4cc86c6``
+     - ``4758040``
    * - ``lpps_isch``
-     - 1,918
-     - 235.0
-     - 219.1
-     - 28.8
-     - 12.4
-     - 7.4
+     - 1,912
+     - 234.1
+     - 74.5
+     - 23.3
+     - 11.1
+     - 6.2
      - 0
      - proved
-     - ``4254e82``
+     - ``4758040``
    * - ``lpps_disp``
-     - 3,527
-     - 503.0
-     - 127.9
-     - 31.1
-     - 16.6
-     - 10.1
+     - 3,645
+     - 513.8
+     - 46.0
+     - 23.5
+     - 13.7
+     - 9.1
      - 0
      - proved
-     - ``4cc86c6``
+     - ``4758040``
    * - ``lpps_csr``
-     - 10,983
-     - 1,393.0
-     - 127.5
-     - 20.9
-     - 14.8
-     - 8.9
+     - 13,444
+     - 1,598.9
+     - 7.8
+     - 0.9
+     - 15.6
+     - 10.4
      - 0
      - proved
-     - ``4254e82``
+     - ``4758040``
    * - ``lpps_ing``
-     - 19,082
-     - 2,520.3
-     - 132.3
-     - 26.5
-     - 18.1
-     - 12.8
+     - 20,911
+     - 2,756.9
+     - 7.7
+     - -0.8
+     - 16.4
+     - 10.4
      - 0
      - proved
-     - ``4cc86c6``
+     - ``4758040``
    * - ``lpps_ecred``
-     - 10,551
-     - 1,369.4
-     - 124.1
-     - 31.6
-     - 15.1
-     - 10.1
+     - 10,461
+     - 1,359.0
+     - 5.8
+     - 10.3
+     - 16.4
+     - 10.5
      - 0
      - proved
-     - ``4cc86c6``
+     - ``4758040``
    * - ``lpps_reseq``
-     - 39,493
-     - 6,003.6
-     - 64.0
-     - 18.9
-     - 20.4
-     - 15.9
-     - 0
-     - proved
-     - ``4cc86c6``
-   * - ``lpps_reasm``
-     - 52,216
-     - 13,560.8
-     - 0.4
-     - 8.6
-     - 43.2
-     - 27.8
-     - 0
-     - proved
-     - ``4cc86c6``
-   * - ``lpps_plane``
-     - 74,228
-     - 10,547.6
-     - 47.2
-     - 24.1
-     - 25.7
+     - 39,825
+     - 6,049.6
+     - 10.7
+     - -47.9
      - 20.8
+     - 14.8
      - 0
      - proved
-     - ``4cc86c6``
+     - ``4758040``
+   * - ``lpps_reasm``
+     - 50,792
+     - 13,463.3
+     - 11.7
+     - -91.5
+     - 25.9
+     - 21.2
+     - 0
+     - proved
+     - ``4758040``
+   * - ``lpps_plane``
+     - 76,150
+     - 10,764.1
+     - 9.3
+     - -70.5
+     - 25.8
+     - 17.6
+     - 0
+     - proved
+     - ``4758040``
    * - ``lpps_ibuf``
-     - 94,622
-     - 21,130.7
-     - 0.6
-     - 13.4
-     - 39.3
-     - 30.9
+     - 95,810
+     - 21,290.1
+     - 20.1
+     - -104.3
+     - 38.8
+     - 25.1
      - 0
      - proved
-     - ``3a2e7bb``
+     - ``4758040``
 
-Seven rows come from ``make pnr UNITS="lpps_slot_phase lpps_isch lpps_disp lpps_ecred lpps_ing lpps_reseq lpps_reasm lpps_plane lpps_csr"`` on ``4cc86c6``, run one unit after another with ``NUM_CORES=3`` on the shared machine at a load average of 25 to 77. The nine took 37 minutes together, from 1 minute for the slot phase counter to 9 minutes for the output buffer. The slot phase counter, the register block and the resequencer have the RTL they had on ``726bb8a``, apart from definitions of the die build added to ``lpps_defs.vh`` and the head register option of the shared FIFO, which the resequencer does not use. They were laid out again to measure their clock spread, and each came out with the cells, area and slacks of ``726bb8a``. On ``4cc86c6`` the register block had 11,490 cells, 1,444.9 um2, +131.8 ps setup, +20.1 ps hold and a spread of 14.0 ps at WC and 9.6 ps at BC. It then gained the link registers and effective plane enables of the port die, and ``make pnr UNITS=lpps_csr`` on ``561ebf1`` gave 11,369 cells, 1,437.9 um2, +137.4 ps and +19.1 ps. The input buffer's sources have not changed since ``3a2e7bb``, so its row is kept.
+Every row comes from ``make pnr UNITS=... NUM_CORES=2`` on ``4758040``, run as at most two calls side by side on the shared machine. The ten units of the layout build and the five of the dies in the tables below took 13 minutes of wall time together, the input buffer 4 minutes of it, and no process went past 1.6 GB.
 
-The rows of the input scheduler and the register block come from ``make pnr UNITS=<unit> NUM_CORES=2`` on ``4254e82``, because the sources of both have changed since their last layout, and the register block's counters now use the shared saturating counter leaf. On ``4cc86c6`` the input scheduler had 1,944 cells, 237.0 um2, +217.2 ps setup and +28.5 ps hold. The slot phase counter was also run on ``4254e82``, as a check of the changed flow, and gave the figures of its row.
+Every unit routes with no DRC violation and is proved equal to its RTL, and every path from a register or an input to a register meets, with at least +39.3 ps of setup (in ``lpps_ecred``) and +16.1 ps of hold (in ``lpps_reasm``). The latest path of every unit now ends at an output. Five units miss hold at BC, each on an output:
 
-Every unit of the layout build passes. Two have less than a picosecond of setup slack at WC, and in both the latest path is an output straight from a register. In the output buffer it is ``m_rd_data`` from ``cell_data_reg`` (+0.4 ps). That register is clocked 279 ps into the tree at WC, while the port clock's early latency is the earliest arrival at BC (138 ps). The port clock's late latency is the latest arrival at WC (288 ps), so hold at BC needs buffers on the same outputs, and hold repair put six buffers behind the register, which take 155 ps of the output's 400 ps at WC. The output buffer has 52,216 cells against 45,605 on ``726bb8a``, and has gained the flop arrays that hold the bank of the next links since then. The plane has 25 ps less setup slack than on ``726bb8a`` (+47.2 ps, on ``m_data`` from the output scheduler's data register), after the crosspoint depth parameter and the take counts were added, and the dispatcher 36 ps less (+127.9 ps, ``enable_reg`` into ``s_req_ready``).
-
-On ``726bb8a`` the input buffer was routed with no DRC violation and proved equal to its RTL, but it missed hold at BC by 13.1 ps on the outputs ``m_plane_valid`` and ``m_free_valid``, which sat a few gates behind their registers. That run was one of three calls side by side (``lpps_ibuf``, ``lpps_plane``, and the other eight units). The row of ``lpps_ibuf`` now comes from ``make pnr UNITS=lpps_ibuf`` on ``3a2e7bb``, with ``NUM_CORES=2`` on a machine loaded far past its cores, where it took about 80 minutes. The port clock's late latency at BC was the latest clock arrival of the unit (266 ps) while these registers were clocked at 145 ps, and at WC its early latency was the earliest arrival (142 ps against 274 ps), so the same outputs were squeezed at both corners and hold repair could not add the 15 ps without breaking setup. The attempts are listed below.
-
-.. list-table:: Layout attempts of ``lpps_ibuf`` under the unit boundary budgets
+.. list-table:: Hold misses of the layout build at BC, ``make pnr`` on ``4758040``
    :header-rows: 1
 
-   * - Output budget
-     - Other change
-     - Setup at WC (ps)
+   * - Unit
      - Hold at BC (ps)
-     - Commit
-   * - 300 ps
-     - 64x64 register file
-     - -60.4
-     - -2.3
-     - ``ef2b1c9``
-   * - 300 ps
-     - 64x64 register file, 55% utilization
-     - -46.3
-     - -23.3
-     - ``ef2b1c9``
-   * - 300 ps
-     - 128x64 register file
-     - -40.7
-     - -13.9
-     - ``edfd994``
-   * - 400 ps
-     - 128x64 register file
-     - 14.1
-     - -13.1
-     - ``726bb8a``
-   * - 400 ps
-     - 50 ps hold margin (``HOLD_SLACK_MARGIN=50``)
-     - 14.0
-     - -14.3
-     - ``726bb8a``
-   * - 400 ps
-     - ``m_plane_valid`` and ``m_free_valid`` from registers, tree at the defaults
-     - 0.6
-     - 13.4
-     - ``3a2e7bb``
+     - From
+     - To the output
+     - Port clock late latency (ps)
+     - Latest arrival at BC (ps)
+   * - ``lpps_ibuf``
+     - -104.3
+     - ``u_errlog.log_addr_reg[0]``
+     - ``m_ecc_log_addr[0]``
+     - 292.3
+     - 180.1
+   * - ``lpps_reasm``
+     - -91.5
+     - ``u_gearbox.g_gearbox[3].complete_reg``
+     - ``m_plane_busy[3]``
+     - 258.3
+     - 160.4
+   * - ``lpps_plane``
+     - -70.5
+     - ``g_osch[1].u_osch.g_flop_path.data_reg[87]``
+     - ``m_data[215]``
+     - 244.7
+     - 147.8
+   * - ``lpps_reseq``
+     - -47.9
+     - ``u_out.committed_reg[2]``, through the AND of the read valid
+     - ``m_rd_valid``
+     - 197.5
+     - 116.5
+   * - ``lpps_ing``
+     - -0.8
+     - ``u_cell_fifo.g_head.head_reg[432]``
+     - ``m_cell_data[404]``
+     - 141.2
+     - 83.3
 
-With a 300 ps output budget ``lpps_reasm`` (-11.5 ps) and ``lpps_plane`` (-59.5 ps) also missed on outputs straight from a register, for the same reason, and both pass at 400 ps.
+The cause is the port clock. Its one latency for both corners puts the hold check of an output at BC against a clock edge taken from the WC tree, so an output must stay steady for 60 ps past a clock that reaches no register of the unit at BC. In the input buffer that edge is at 292.3 ps, while the latest register is clocked at 180.1 ps at BC. At the same time the setup check at WC takes the early edge from the BC tree (155.0 ps), while the registers are clocked from 267.8 ps on. An output from a register would then need more delay at BC than it may have at WC. Hold repair put buffers on these outputs, setup repair could not win the slack back, and the router took those hold buffers out again, so these outputs are left short of hold rather than of setup. In every missing unit the gap between the late port latency and the latest BC arrival is larger than its miss (the last two columns). The router warns that one latency for all corners makes ports read worse than they are. A port clock of each corner's own needs a timing mode per corner in the flow, which we have not built.
 
-Since ``777dce8`` ``m_plane_valid`` and ``m_free_valid`` come straight from registers, and the clock tree settings were tried as listed above. With both, the input buffer passes on ``3a2e7bb``, though with only 0.6 ps of setup slack at WC. Its clock tree step built a tree of 295.9 to 323.7 ps at WC and a port clock from 161.1 to 309.3 ps, and after routing the spread of each corner's own tree is 39.3 ps at WC and 30.9 ps at BC, the latest arrivals being at the clock pins of the register file macros. So the port clock still spans about 150 ps, most of it from the delay of the tree at the two corners. The output buffer has the same squeeze on ``m_rd_data`` on ``4cc86c6`` (above).
+The smaller units pass because their trees are shallow, but hold buffers on their outputs took most of their setup slack. The register block's setting ``cfg_mcast_group[41]`` leaves its register through four hold buffers and meets setup by 7.8 ps, and its hold is +0.9 ps on ``cfg_headroom[24]``. The egress credit unit has +5.8 ps on ``m_grant_valid[3]``, and the dispatcher +46.0 ps on ``s_req_ready``.
+
+We made a second attempt at the seven missing layouts of this section and the two below with a hold repair margin of 5 ps instead of 20 ps, so that repair would take less setup slack (``HOLD_SLACK_MARGIN=5 make pnr UNITS=...`` on ``4758040``). No verdict changed:
+
+.. list-table:: Hold at BC with a 5 ps hold repair margin, ``4758040``
+   :header-rows: 1
+
+   * - Unit
+     - Margin 20 ps (ps)
+     - Margin 5 ps (ps)
+   * - ``lpps_ibuf``
+     - -104.3
+     - -108.5
+   * - ``lpps_reasm``
+     - -91.5
+     - -94.8
+   * - ``lpps_plane``
+     - -70.5
+     - -71.8
+   * - ``lpps_plane``, ``PLANE_XP_CELLS=11``
+     - -61.2
+     - -61.2
+   * - ``lpps_reseq``
+     - -47.9
+     - -47.9
+   * - ``lpps_link_tx``
+     - -10.8
+     - -16.6
+   * - ``lpps_ing``
+     - -0.8
+     - -0.7
+
+The margin therefore stays at 20 ps. Smaller and larger clock tree clusters were not tried again, because on the input buffer both made the tree deeper (above).
 
 Plane die units
 ~~~~~~~~~~~~~~~
@@ -1646,36 +1694,36 @@ Plane die units
      - Equivalence
      - Commit
    * - ``lpps_plane_csr``
-     - 4,332
-     - 570.1
-     - +298.9
-     - +24.5
+     - 4,191
+     - 567.1
+     - +219.6
+     - +24.6
      - 0
      - proved
-     - ``bdc1468``
+     - ``4758040``
    * - ``lpps_plane``, ``PLANE_XP_CELLS=11``
-     - 30,603
-     - 15,019.5
-     - +16.7
-     - +15.8
+     - 31,281
+     - 15,048.8
+     - +17.3
+     - -61.2
      - 0
      - proved
-     - ``0444e5d``
+     - ``4758040``
 
-The deep plane's latest paths are those of the design: a plane input through the row's SECDED encoder into the write data of the register files, and a register file's read data through the column multiplexer and the check into the output register, with 82.5 ps and 83.1 ps of slack by the synthesis estimate before placement. Its area is the 48 macros (with the halo) and about 4,000 registers, where the single-die plane of the layout build has 73,569 cells and 10,463.9 um2 in flops.
+The deep plane's latest paths are those of the design: a plane input through the row's SECDED encoder into the write data of the register files, and a register file's read data through the column multiplexer and the check into the output register, with 82.5 ps and 83.1 ps of slack by the synthesis estimate before placement. Its area is the 48 macros (with the halo) and about 4,000 registers, where the single-die plane of the layout build has 73,569 cells and 10,463.9 um2 in flops. After layout its latest path is the output ``m_hdr[61]`` from the output scheduler's header register (+17.3 ps), and it misses hold at BC by 61.2 ps on the output ``m_take[18]``, straight from the take count ``g_in[1].g_out[0].u_xpoint.g_ram.take_count_reg[2]``, for the reason given above. Its port clock ran from 121.0 to 235.1 ps, and its latest register is clocked at 145.4 ps at BC.
 
 The first layout of ``lpps_plane_csr`` missed setup by 259.5 ps, on a path from the late input ``s_plane_empty`` through the read multiplexer to ``s_apb_prdata``. The block now registers its status inputs before they are read, and passes.
 
-Its row comes from ``make pnr UNITS=lpps_plane_csr`` on ``bdc1468``, after its counters moved into the shared saturating counter leaf (``rtl/lib/lpps_sat_counter.v``), its read select became a registered one-hot and ``s_tx_phy_up`` became a core port. On ``8f798ca``, before these changes, it had 4,474 cells, 592.3 um2, +136.0 ps of setup and +24.7 ps of hold. Its latest path runs from the input ``s_replay`` through the carry chain of the counter it feeds (``g_counter[8]``).
+Its latest path runs from the input ``s_replay_ecc_corr[0]`` through the carry chain of the counter it feeds (``g_counter[19]``, +219.6 ps), and its outputs meet setup by more than 450 ps.
 
 Port die units
 ~~~~~~~~~~~~~~
 
 The port die of the 4-port size (``rtl/lpps_port_die_layout.f``) shares its port side with the layout build, so most of its units are already in the table above. Three are its own: the lanes of one plane with their glue (``lpps_port_die_plane``, which holds four link transmitters and four link receivers), the lane group inside it (``lpps_lane_group``), and the register block as the port die builds it, with the link registers (``lpps_csr`` with ``DIE_BUILD`` = 1). ``flow/units.mk`` gives each of them the port die's file list, from which the config takes sources and defines. The register block also gets its top module and parameter there, under the layout name ``lpps_csr_port_die``, so that its folders under ``build/pnr/`` stay apart from those of the core's ``lpps_csr``. A unit that is not listed takes the sources of the layout build as before. For example ``make pnr UNITS="lpps_lane_group lpps_csr_port_die"`` lays out two of them, one after the other.
 
-The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core ports, as in ``make synth-die``. The lane group passes two link receiver outputs on through a decode, so these are early boundaries in ``syn/lpps.sdc`` (``doc/architecture.rst``, Unit boundaries), and the link receiver was laid out again under them. Its lane state and down strobe now have to leave it by 240 ps. The lane group is as small as the slot phase counter and gets the same fixed core.
+The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core ports, as in ``make synth-die``. The lane group passes two link receiver outputs on through a decode, so these are early boundaries in ``syn/lpps.sdc`` (``doc/architecture.rst``, Unit boundaries). The link receiver must send its lane state and down strobe out by 200 ps, and after a 50 ps route the lane group has 150 ps for its decode. The lane group is as small as the slot phase counter and gets the same fixed core.
 
-.. list-table:: Port die units and the link endpoints under the early boundaries
+.. list-table:: Port die units and the link endpoints
    :header-rows: 1
 
    * - Unit
@@ -1689,15 +1737,15 @@ The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core p
      - Equivalence
      - Commit
    * - ``lpps_lane_group``
-     - 43
-     - 7.2
-     - +42.4
-     - +32.1
-     - 3.9
+     - 50
+     - 7.9
+     - +6.8
+     - +23.7
+     - 4.0
      - 1.6
      - 0
      - proved
-     - ``e05d5ea``
+     - ``4758040``
    * - ``lpps_link_rx``
      - 9,049
      - 1,298.5
@@ -1709,25 +1757,25 @@ The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core p
      - proved
      - ``e05d5ea``
    * - ``lpps_link_tx``
-     - 9,458
-     - 2,023.6
-     - +66.6
-     - +18.3
-     - 15.7
-     - 10.3
+     - 10,293
+     - 2,084.1
+     - +2.9
+     - -10.8
+     - 19.0
+     - 12.9
      - 0
      - proved
-     - ``4254e82``
+     - ``4758040``
    * - ``lpps_csr_port_die``
-     - 15,482
-     - 1,952.5
-     - +125.0
-     - +20.9
-     - 16.0
-     - 10.1
+     - 17,006
+     - 2,138.1
+     - +5.1
+     - +4.6
+     - 15.1
+     - 9.1
      - 0
      - proved
-     - ``7e48a49``
+     - ``4758040``
    * - ``lpps_port_die_plane``
      - 78,074
      - 13,400.4
@@ -1739,15 +1787,15 @@ The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core p
      - proved
      - ``a2265e7``
 
-Each row comes from ``make pnr UNITS=<unit> NUM_CORES=2``, one unit at a time on the shared machine, in 2 to 9 minutes each. All five pass. The first run of the lane group stopped in global placement at 103% utilization, before it had the fixed core.
+The rows on ``4758040`` come from the same run as the layout build above. The link receiver and the lane glue keep their rows from ``e05d5ea`` and ``a2265e7``, which were laid out under the earlier budgets (a 240 ps early boundary, no route share and no port load or driver), because their RTL is being changed. They will be laid out again with it. The lane group and the port die's register block pass, and the link transmitter misses hold at BC by 10.8 ps on the output ``m_acked``, which leaves ``wr_seq_reg[6]`` through the compare with the acknowledged sequence number. Its port clock ran from 62.0 to 122.7 ps, and its latest register is clocked at 74.8 ps at BC.
 
-The lane group's latest path is its decode, from ``s_down`` through the OR into ``m_any_down``, and it takes 109 ps with its two port buffers. With an early boundary at 200 ps the lane group had +81.9 ps and the link receiver only +11.2 ps, on ``m_lane_state`` from ``state_reg`` (``7e48a49`` and ``a2265e7``). At 240 ps the lane group has +42.4 ps and the link receiver +43.3 ps on the same output, with +50.2 ps on ``m_down``. On ``b1b6867``, under the plain output budget, the receiver had +65.1 ps of setup. The link transmitter reads the lane state as an early input, which only gives it more time, and it was laid out again on ``4254e82`` (+66.6 ps, against +39.7 ps on ``b1b6867``).
+The lane group's latest path is its decode, from ``s_down[2]`` through the OR into ``m_any_down``, which meets its 150 ps by 6.8 ps. The link transmitter reads the lane state as an early input, which only gives it more time, and its latest path is the output ``m_phy_data[24]`` from the frame register (+2.9 ps).
 
-The register block of the port die has 4,499 cells more than the core's (``lpps_csr``, 10,983 cells on ``4254e82``), for the link registers of the die build. Its latest path is the setting ``pool_min_reg`` straight out to ``cfg_pool_min`` (+125.0 ps), and its inputs meet with at least 164 ps, the late ``s_plane_empty`` included.
+The register block of the port die has 3,562 cells more than the core's (``lpps_csr``, 13,444 cells), with the link registers of the die build. Its latest path is the setting ``lossless_reg[2]`` straight out to ``cfg_lossless[2]`` (+5.1 ps), its hold is +4.6 ps on ``cfg_pool_min[11]``, and every path into a register meets setup by at least 128.1 ps, the late ``s_plane_empty`` included.
 
-In the lane glue the latest path runs from the lane state of a receiver through its lane up decode and the flush of its alignment FIFO to ``m_pout_valid`` (+27.8 ps). After the clock tree it was 19.5 ps short on ``m_pout_valid`` from the alignment FIFO's release register, which synthesis shares among the four receivers because they release on the same phase. Repair after global routing closed it. The replay stores of the four transmitters hold twelve ``fakeregfile_64x64`` macros in all.
+On ``a2265e7`` the latest path of the lane glue ran from the lane state of a receiver through its lane up decode and the flush of its alignment FIFO to ``m_pout_valid`` (+27.8 ps). After the clock tree it was 19.5 ps short on ``m_pout_valid`` from the alignment FIFO's release register, which synthesis shares among the four receivers because they release on the same phase. Repair after global routing closed it. The replay stores of the four transmitters hold twelve ``fakeregfile_64x64`` macros in all.
 
-The plane die's own units other than ``lpps_plane_csr`` and the port die as a whole were not laid out. Of the core's units only the slot phase counter, the input scheduler and the register block were run again after the change of the flow.
+The plane die's own units other than ``lpps_plane_csr`` and the port die as a whole were not laid out.
 
 Link endpoints
 --------------
@@ -1820,8 +1868,16 @@ Both meet. Before buffering, the transmitter's worst path runs from ``s_lane_sta
      - 0
      - equivalent
      - ``b1b6867``
+   * - ``lpps_link_tx``
+     - 10,293
+     - 2,084.1
+     - +2.9
+     - -10.8
+     - 0
+     - equivalent
+     - ``4758040``
 
-Both endpoints pass on the current RTL (``b1b6867``). The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
+Both endpoints passed on ``b1b6867``. Under the budgets of ``4758040`` the transmitter misses hold at BC on ``m_acked`` (Port die units above), and the receiver has not been laid out under them. The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
 
 Die tops
 --------

@@ -31,7 +31,7 @@ The specification is in `doc/`: `interface.rst` (ports, registers, behaviour see
 
 This is release 1.1 of Lifford-PPS. Every feature of the requirements is in the RTL and exercised by a top-level test, every acceptance target is met or listed under known issues below, and no data corruption or hang is known. Since release 1.0 every boundary between units is a timing boundary, with port budgets that add up to one period at the two ends of each boundary (`doc/architecture.rst`, Unit boundaries).
 
-Since release 1.1 the paths that the last whole-core runs named were changed in the RTL (ingress pause level and admission queue, the input buffer's request pick and output registers, the egress credit plane flags, the input scheduler's pointers, the dispatcher's group table write, and the output buffer's read bank, which now leaves registers), every unit of the layout build passes `make pnr`, the egress read interface was reviewed (`doc/design_review.rst`), the ingress cell FIFO uses the shared FIFO with a head register, and the tests run at one simulator thread each. The die build is built: its link is specified and model-checked, the port die shares its port side with `lpps_top`, and the die-level testbench runs traffic from port to port across the link with bit errors, resets of each die and drains (see Die build below). The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core and of the port die, the stability rule for uniform traffic at 95% over 200,000 cycles and for use case 1 across the dies, stability on three planes under the long-packet mix, and CI's CPU and wall time.
+Since release 1.1 the paths that the last whole-core runs named were changed in the RTL (ingress pause level and admission queue, the input buffer's request pick and output registers, the egress credit plane flags, the input scheduler's pointers, the dispatcher's group table write, and the output buffer's read bank, which now leaves registers), every unit of the layout build passed `make pnr` under the budgets of that time, the egress read interface was reviewed (`doc/design_review.rst`), the ingress cell FIFO uses the shared FIFO with a head register, and the tests run at one simulator thread each. The die build is built: its link is specified and model-checked, the port die shares its port side with `lpps_top`, and the die-level testbench runs traffic from port to port across the link with bit errors, resets of each die and drains (see Die build below). The targets that are listed rather than met are 600 MHz by the synthesis estimate of the whole core and of the port die, the stability rule for uniform traffic at 95% over 200,000 cycles and for use case 1 across the dies, stability on three planes under the long-packet mix, and CI's CPU and wall time.
 
 Since then the tests run in two tiers, a per-landing tier in CI and a regression run of every test outside it (`make test`, `make regress`). The 32-port, eight-plane family is built from the same RTL and its unit tests and the top-level tests of its layout build pass, while its full-size runs are still open (32-port build below). A double-bit error in a later beat of a deep crosspoint word now marks only its packet, through the link transmitter's replay buffer, and only a stored header error is fatal. The three saturating counter banks share one leaf, the plane die's register block reads through a registered select, every ingress slice registers its class settings, every source is formatted with Verible and checked by `make lint`, the bound checkers are read by slang with warnings as errors, and the die-level testbench tests the ingress hold without drain, APB access after each die's reset, PHY frame drops and memory errors of the link. A study of the whole-core timing found that a kept unit is mapped to synthesis's own split of each boundary rather than to the budgets, and a bottom-up sign-off mode was added to the synthesis flow.
 
@@ -53,6 +53,7 @@ Since then every unit takes its reset through a register of its own, and the out
 | `make pnr UNITS=lpps_ibuf` | `3a2e7bb` | passes: +0.6 ps setup at WC, +13.4 ps hold at BC, 0 DRC, proved equal; the clock tree spreads its arrivals over 39.3 ps at WC and 30.9 ps at BC. The input buffer's sources have not changed since |
 | `make pnr` of the link endpoints, the plane die register block and the plane with 11-cell crosspoints | `b1b6867`, `8f798ca`, `0444e5d` | all pass (table below) |
 | `make pnr UNITS=<unit> NUM_CORES=2`, one unit at a time: the plane die register block again, the port die's lane group, register block and lanes of one plane, and both link endpoints under the early boundaries, and the slot phase counter, the input scheduler and the core's register block on the current RTL | `bdc1468`, `7e48a49`, `a2265e7`, `e05d5ea`, `4254e82` | all nine pass: every net routed, 0 DRC, no negative setup at WC or hold at BC, proved equal (table below); the least setup slack is +27.8 ps in `lpps_port_die_plane` |
+| `make pnr UNITS=... NUM_CORES=2` of every unit of the Layout table but `lpps_link_rx` and `lpps_port_die_plane`, under the route share, the hold rule at both ends and the port load and driver | `4758040` | eight of fifteen pass; `lpps_ibuf`, `lpps_reasm`, `lpps_plane`, the plane with 11-cell crosspoints, `lpps_reseq`, `lpps_link_tx` and `lpps_ing` miss hold at BC on unit outputs (-104.3 to -0.8 ps), listed; every layout 0 DRC and proved equal; 13 minutes of wall time, and a second attempt with a 5 ps hold repair margin changed no verdict |
 | `make synth`, full build in one run, repeated units and the planes kept apart | `4cc86c6` | estimate misses by 30 ps (54 ps on `d4a2cdb`), listed: the latest paths are unit outputs straight from a register and one inverter; 11,449,389 cells, 30 minutes on the shared machine, 9.2 GB |
 | `SYNTH_BOTTOM_UP=1 make synth-layout` with the layout build's repeated units and planes kept, the top buffered around the fixed unit netlists | `385cc0a` | all 26 unit netlists meet by their own estimates (+1 to +201 ps); the whole core misses by 17 ps by its estimate, listed: the latest path lies inside `lpps_ecred`, from the grant flag into a request FIFO pop, which meets by 8 ps in the unit alone; every path between units meets (worst +88.4 ps), and so do `rst_n`, the register block settings and the input buffer requests into every unit; `rst_n` into the register block's access decode misses by 280.9 ps before layout, listed; 1,031,316 cells, 6 minutes 55 seconds, 243 s of CPU time, 2.14 GB |
 | `SYNTH_BOTTOM_UP=1 make synth-die DIE=lpps_port_die`, the top buffered around the fixed unit netlists | `385cc0a` | all 78 units meet alone by their estimates (0 to +53 ps); the buffering step ran out of memory under a 14 GiB address space limit before it wrote any whole-die report, listed (13.1 GB resident, 19 minutes 47 seconds and 1,514 s of CPU time for the last of three tries, two of which our memory watch stopped while other work held the memory) |
@@ -158,7 +159,7 @@ Each figure comes from the make target named with it. A class share figure is me
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps. On `4cc86c6` `lpps_reasm` meets with 50 ps | `make synth UNITS=...` on `d4a2cdb`, `31a45d1` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,449,389 cells, 4,394,249 um2, 30 minutes 31 seconds on the shared machine, 9.2 GB: estimate misses by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest); before buffering the worst path between units is -157 ps (register block settings into the pause terms of `lpps_ing`); on `d4a2cdb` the estimate missed by 54 ps | `make synth` on `4cc86c6`, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | every unit passes: seven on `4cc86c6`, the least setup slack +0.4 ps in `lpps_reasm` and the least hold slack +8.6 ps in the same unit; `lpps_isch` and `lpps_csr` on `4254e82`; `lpps_ibuf`, whose sources have not changed since, on `3a2e7bb` with +0.6 ps setup and +13.4 ps hold (proved equal); the port die's own units at the same size pass too (+27.8 ps setup at least) | `make pnr UNITS=...` on `4cc86c6` and `4254e82`, `make pnr UNITS=lpps_ibuf` on `3a2e7bb`, per-unit tables with the clock spread in `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | on `4758040`, under the budgets with the route share, the hold rule at both ends and the port load and driver, eight of the fifteen layouts pass. `lpps_ibuf`, `lpps_reasm`, `lpps_plane`, the plane with 11-cell crosspoints, `lpps_reseq`, `lpps_link_tx` and `lpps_ing` miss hold at BC on unit outputs (-104.3 to -0.8 ps, Known issues). Every layout routes with 0 DRC and is proved equal, and every register-to-register path meets. `lpps_link_rx` and `lpps_port_die_plane` were not laid out again and keep their rows under the earlier budgets | `make pnr UNITS=...` on `4758040`, per-unit tables with the clock spread in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Die build, double-bit error in a later beat of a deep crosspoint word, and in a replay buffer entry | only the hit packet errored, nothing fatal; one poisoned frame, one CRC error, one NAK and one replay on its lane; only a stored header error fatal | passed in `die_xp_ecc_double_later`, `die_xp_ecc_double`, `die_xp_ecc_single`, `die_replay_ecc_body` and `die_replay_ecc_later_plane` at die level and in `plane_die_ecc_double`, `link_late_error`, `link_stored_error` and `link_stored_header`; `die_replay_ecc_later`, `die_replay_ecc_header` and `die_replay_ecc_header_plane` pass since `d4508a4`, with each read of a flipped header counted once and the plane's lanes held down on the port die until the reset | `make test`, `make regress` on `5346b4f`; the replay buffer tests with `make regress` on `d4508a4` |
 | Die build without drain, ingress hold until every lane is up, and APB access in the first cycle after each die's reset | `s_axis_tready` low before every plane is in use; the access completes with the reset values | passed (`die_dl5_ingress_hold`, `die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`) | `make test` |
@@ -171,27 +172,29 @@ Each figure comes from the make target named with it. A class share figure is me
 
 ### Layout
 
-`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 1,000,000 cells, together with the port die's own units at the same size (`rtl/lpps_port_die_layout.f`, listed in `flow/units.mk`). Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Every port of a unit that faces another unit is timed with the boundary budgets of `syn/lpps.sdc`, so the paths between units are covered at both ends. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. `doc/implementation.rst` has the details.
+`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 1,000,000 cells, together with the port die's own units at the same size (`rtl/lpps_port_die_layout.f`, listed in `flow/units.mk`). Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Every port of a unit that faces another unit is timed with the boundary budgets of `syn/lpps.sdc`. For setup each boundary is split into 400 ps for the sender, 50 ps of route and the rest of the cycle for the receiver (late and early boundaries move the split, but the route keeps its 50 ps). For hold every receiving unit assumes that its inputs change no earlier than 50 ps after the clock, and every unit output is checked to hold that long. Every output drives 10 fF and every input is driven by a `BUFx2_ASAP7_75t_R`, standing for about 50 um of route to the neighbour. A path between two units that pass is therefore covered at both ends, as long as the route between them fits its share. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. `doc/implementation.rst` has the details.
 
 | Unit | Cells | Area (um2) | Setup at WC (ps) | Hold at BC (ps) | Router DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|
-| `lpps_slot_phase` | 13 | 4.7 | +261.9 | +32.3 | 0 | proved | `4cc86c6` |
-| `lpps_isch` | 1,918 | 235.0 | +219.1 | +28.8 | 0 | proved | `4254e82` |
-| `lpps_disp` | 3,527 | 503.0 | +127.9 | +31.1 | 0 | proved | `4cc86c6` |
-| `lpps_csr` | 10,983 | 1,393.0 | +127.5 | +20.9 | 0 | proved | `4254e82` |
-| `lpps_ing` | 19,082 | 2,520.3 | +132.3 | +26.5 | 0 | proved | `4cc86c6` |
-| `lpps_ecred` | 10,551 | 1,369.4 | +124.1 | +31.6 | 0 | proved | `4cc86c6` |
-| `lpps_reseq` | 39,493 | 6,003.6 | +64.0 | +18.9 | 0 | proved | `4cc86c6` |
-| `lpps_reasm` | 52,216 | 13,560.8 | +0.4 | +8.6 | 0 | proved | `4cc86c6` |
-| `lpps_plane` | 74,228 | 10,547.6 | +47.2 | +24.1 | 0 | proved | `4cc86c6` |
-| `lpps_ibuf` | 94,622 | 21,130.7 | +0.6 | +13.4 | 0 | proved | `3a2e7bb` |
-| `lpps_plane_csr` (plane die) | 4,332 | 570.1 | +298.9 | +24.5 | 0 | proved | `bdc1468` |
-| `lpps_link_tx` (die build) | 9,458 | 2,023.6 | +66.6 | +18.3 | 0 | proved | `4254e82` |
+| `lpps_slot_phase` | 17 | 5.0 | +170.4 | +22.0 | 0 | proved | `4758040` |
+| `lpps_isch` | 1,912 | 234.1 | +74.5 | +23.3 | 0 | proved | `4758040` |
+| `lpps_disp` | 3,645 | 513.8 | +46.0 | +23.5 | 0 | proved | `4758040` |
+| `lpps_csr` | 13,444 | 1,598.9 | +7.8 | +0.9 | 0 | proved | `4758040` |
+| `lpps_ing` | 20,911 | 2,756.9 | +7.7 | -0.8 | 0 | proved | `4758040` |
+| `lpps_ecred` | 10,461 | 1,359.0 | +5.8 | +10.3 | 0 | proved | `4758040` |
+| `lpps_reseq` | 39,825 | 6,049.6 | +10.7 | -47.9 | 0 | proved | `4758040` |
+| `lpps_reasm` | 50,792 | 13,463.3 | +11.7 | -91.5 | 0 | proved | `4758040` |
+| `lpps_plane` | 76,150 | 10,764.1 | +9.3 | -70.5 | 0 | proved | `4758040` |
+| `lpps_ibuf` | 95,810 | 21,290.1 | +20.1 | -104.3 | 0 | proved | `4758040` |
+| `lpps_plane_csr` (plane die) | 4,191 | 567.1 | +219.6 | +24.6 | 0 | proved | `4758040` |
+| `lpps_link_tx` (die build) | 10,293 | 2,084.1 | +2.9 | -10.8 | 0 | proved | `4758040` |
 | `lpps_link_rx` (die build) | 9,049 | 1,298.5 | +43.3 | +24.5 | 0 | proved | `e05d5ea` |
-| `lpps_lane_group` (port die) | 43 | 7.2 | +42.4 | +32.1 | 0 | proved | `e05d5ea` |
-| `lpps_csr_port_die` (`lpps_csr` of the port die, `DIE_BUILD`=1) | 15,482 | 1,952.5 | +125.0 | +20.9 | 0 | proved | `7e48a49` |
+| `lpps_lane_group` (port die) | 50 | 7.9 | +6.8 | +23.7 | 0 | proved | `4758040` |
+| `lpps_csr_port_die` (`lpps_csr` of the port die, `DIE_BUILD`=1) | 17,006 | 2,138.1 | +5.1 | +4.6 | 0 | proved | `4758040` |
 | `lpps_port_die_plane` (port die) | 78,074 | 13,400.4 | +27.8 | +19.8 | 0 | proved | `a2265e7` |
-| `lpps_plane` with 11-cell crosspoints (`make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`) | 30,603 | 15,019.5 | +16.7 | +15.8 | 0 | proved | `0444e5d` |
+| `lpps_plane` with 11-cell crosspoints (`make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`) | 31,281 | 15,048.8 | +17.3 | -61.2 | 0 | proved | `4758040` |
+
+The rows of `lpps_link_rx` and `lpps_port_die_plane` were laid out under the earlier budgets, with no route share, no load or driver on the ports and a 240 ps early boundary, and will be laid out again once their RTL changes land. Seven layouts miss hold at BC, every one on a unit output (see Known issues).
 
 ## Known issues
 
@@ -199,16 +202,23 @@ Each figure comes from the make target named with it. A class share figure is me
 |---|---|
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
-| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). Every unit of the layout build passes `make pnr`. The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -30 ps (`make synth` on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
+| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). Five units of the layout build miss hold at unit outputs in `make pnr` (rows below). The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -30 ps (`make synth` on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
 | The port die misses 600 MHz by the synthesis estimate by 41 ps | `make synth-die` on `e450c64`, and by 42 ps on `82a437e`, on the boundary split described in the row above. The plane die missed by 28 ps on `d0916e8` in its register block and meets with 4 ps to spare on `f0a80c8` after the counter clear moved beside the adder, and with 6 ps on `d65cb7a` after its read select became a registered one-hot. Bottom-up on `385cc0a` every unit of the port die meets alone, and its whole-die timing with buffered nets ran out of memory (row above). The port die's latest paths are of the kinds that the full build has (unit outputs that leave a register through one inverter, a settings register that drives every ingress slice). The plane die's register block now counts with the shared saturating counter leaf and reads through a registered one-hot select, and the plane die meets by 6 ps (by 31 ps on `bdc1468`); before buffering its worst path is a counter's own carry (-66.3 ps). Two outputs of the kept link endpoints that leave a register through one gate miss by 7.7 and 5.9 ps, as the full build's unit outputs do. See `doc/implementation.rst`, Die tops. |
-| `lpps_reasm` and `lpps_ibuf` pass `make pnr` with under a picosecond of setup slack at WC (+0.4 ps on `4cc86c6`, +0.6 ps on `3a2e7bb`) | In both the latest path is an output straight from a register (`m_rd_data` of the output buffer, the plane and free outputs of the input buffer). The port clock takes its early latency from the earliest clock arrival at BC and its late one from the latest at WC, so it spans about 150 ps (138 to 288 ps in the output buffer, 161 to 309 ps in the input buffer), while each tree's own spread is 43.2 ps at WC and 27.8 ps at BC in the output buffer and 39.3 and 30.9 ps in the input buffer. Hold at BC then needs buffers on these outputs, which take most of the output budget at WC. Both pass with 0 DRC and are proved equal to their RTL, but a small change of either unit can tip it. Smaller and larger clock tree clusters and buffer runs only made the input buffer's tree deeper (`doc/implementation.rst`, Layout). |
+| Unit outputs miss hold at BC in `make pnr` on `4758040` | Every unit output must now hold until 60 ps after the port clock (the 50 ps that the receiver assumes, and the hold uncertainty). The port clock has one latency for both corners, the earliest clock arrival at BC as its early latency and about the latest at WC as its late one, so hold at BC is checked against a clock edge of the WC tree and setup at WC against one of the BC tree. In `lpps_ibuf` the hold check of an output sees the port clock at 292.3 ps while its latest register is clocked at 180.1 ps at BC, and the setup check sees it at 155.0 ps while its registers are clocked from 267.8 ps on at WC. An output of a large unit would then need more delay at BC than it may have at WC, and the router takes its hold buffers back when setup repair cannot pay for them. The late port latency lies past the latest BC arrival by 112.2 ps in `lpps_ibuf`, 97.9 ps in `lpps_reasm`, 96.9 ps in `lpps_plane`, 89.7 ps in the plane with 11-cell crosspoints, 81.0 ps in `lpps_reseq`, 57.8 ps in `lpps_ing` and 47.8 ps in `lpps_link_tx`, in every one more than its miss (rows below). The router warns that one latency for all corners makes ports read worse than they are. A port clock for each corner needs a timing mode per corner in the flow, which we have not built, and the clock tree settings tried earlier made the input buffer's tree deeper rather than shorter. A second attempt with a hold repair margin of 5 ps instead of 20 ps (`HOLD_SLACK_MARGIN=5 make pnr UNITS=...` on `4758040`) changed no verdict: -108.5, -94.8, -71.8, -61.2, -47.9, -16.6 and -0.7 ps in the same order, so the margin stays at 20 ps. Every missing layout routes with 0 DRC, is proved equal to its RTL and meets every register-to-register path. Units with smaller trees pass, some narrowly (`lpps_csr` with +0.9 ps of hold on `cfg_headroom[24]`, `lpps_ecred` with +5.8 ps of setup on `m_grant_valid[3]`). |
+| `lpps_ibuf` misses hold at BC by 104.3 ps | The path runs from `u_errlog.log_addr_reg[0]` through an inverter, a hold buffer and the port buffer to the output `m_ecc_log_addr[0]`, and the VOQ counts (`m_voq_cells`) and `m_disp_len` miss by as much. The worst output for setup is `m_ecc_log_syndrome[3]` at +20.1 ps. |
+| `lpps_reasm` misses hold at BC by 91.5 ps | The path runs from `u_gearbox.g_gearbox[3].complete_reg` to the output `m_plane_busy[3]`, and `m_rd_link_err` from `link_double_reg` misses by 87.1 ps. The worst outputs for setup are `m_plane_busy[1]` at +11.7 ps and `m_rd_data[481]` from `cell_data_reg` at +11.8 ps. |
+| `lpps_plane` misses hold at BC by 70.5 ps | The path runs from the output scheduler's data register `g_osch[1].u_osch.g_flop_path.data_reg[87]` to the output `m_data[215]`. The worst output for setup is `m_data[415]` at +9.3 ps. |
+| `lpps_plane` with 11-cell crosspoints misses hold at BC by 61.2 ps | The path runs from the take count `g_in[1].g_out[0].u_xpoint.g_ram.take_count_reg[2]` to the output `m_take[18]`, and the data outputs of the output schedulers miss by up to 59.7 ps. The worst output for setup is `m_hdr[61]` at +17.3 ps. |
+| `lpps_reseq` misses hold at BC by 47.9 ps | The path runs from `u_out.committed_reg[2]` through the AND of the read valid to the output `m_rd_valid`, and `m_ecc_log_syndrome[3]` and `m_rd_first` miss by 38.9 and 38.5 ps. The worst output for setup is `m_ecc_log_syndrome[4]` at +10.7 ps. |
+| `lpps_link_tx` misses hold at BC by 10.8 ps | The path runs from `wr_seq_reg[6]` through the acknowledge compare to the output `m_acked`. Every other output holds by at least 16.0 ps, and the worst output for setup is `m_phy_data[24]` at +2.9 ps. |
+| `lpps_ing` misses hold at BC by 0.8 ps | The path runs straight from the cell FIFO's head register `u_cell_fifo.g_head.head_reg[432]` through the port buffer to the output `m_cell_data[404]`, and `m_cell_dests[2]` misses by 0.6 ps. The worst output for setup is `m_cell_data[100]` at +7.7 ps. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The per-landing tier simulates the full 16-port core in its random, isolation, reset and link tests, and the two full-size 32-port top-level tests (up to 4.7 GB each) run one at a time after the others. In the run on `8caac27` the tier took 24 minutes of wall time on 8 cores. |
 | CI misses its aims of 30 minutes and 150 CPU minutes on 8 cores | The aims are in `doc/verification.rst` (CI run). After two attempts the best figures are: `.ci/run` on 8 cores 33 minutes 45 seconds and 195.0 CPU minutes on `ec3f492` (the grading CI of `bdc1468` took 30 minutes 16 seconds), and pinned to two cores 92 minutes 53 seconds and 168.9 CPU minutes on `bdc1468`, which meets the 100-minute aim. Since the first attempt coverage and the mutants run beside each other, a coverage test starts as soon as its own build is done, and the bound checkers walk only what moved in a cycle, while the per-landing tier grew by eight tests and coverage by the 32-port family (about 11 CPU minutes). The 8-core run is set in length by the die-level coverage build (1,915 s of wall time, 22.8 CPU minutes): Verilator joins its split files into as many groups as build jobs, and even with the groups off (`--output-groups 0`, built alone on four cores) one 6.6 MB file, the die testbench's own module with its test tasks, compiles for over eight minutes at `-O1` while the rest of the build is done. Splitting the die testbench's tests into more modules or compiling that file at a lower optimization is the next step, not tried. Of the 195 CPU minutes, `make test` took 75.8 by the runner's count and coverage 68.8 (its 20 Verilator builds 56.4, its 69 tests 12.4, from the coverage log), and the mutants, lint, elab, formal and the netlist test about 50 together, which the run does not split further. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
-| Parts of the die build's closure are listed rather than met | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), transmit `valid` low from the first cycle of each die's reset (`die_reset_valid`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. `lpps_plane_csr`, `lpps_lane_group`, `lpps_port_die_plane` and the port die's `lpps_csr` pass `make pnr` (Layout table). Listed misses after two attempts: the 200,000-cycle use case 1 runs across the dies deliver everything but fail the stability rule (next row), and the full build and both die tops are not shown to meet 600 MHz by a sign-off run (Open timing paths and the port die row above). The port die as a whole was not laid out. |
+| Parts of the die build's closure are listed rather than met | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), transmit `valid` low from the first cycle of each die's reset (`die_reset_valid`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. `lpps_plane_csr`, `lpps_lane_group` and the port die's `lpps_csr` pass `make pnr` on `4758040`, `lpps_port_die_plane` passed under the earlier budgets, and `lpps_link_tx` and the plane with 11-cell crosspoints miss hold at unit outputs (Layout table, rows below). Listed misses after two attempts: the 200,000-cycle use case 1 runs across the dies deliver everything but fail the stability rule (next row), and the full build and both die tops are not shown to meet 600 MHz by a sign-off run (Open timing paths and the port die row above). The port die as a whole was not laid out. |
 | Use case 1 at 95% across the dies is unstable by the rule | `make perf` on `bdc1468` (16 ports, 200,000 cycles, channel latency 8, seed 1): uniform and bursty both deliver 1.0000 of offered load with nothing lost or reordered, but the means grow in every window, uniform 31.97, 32.06, 32.17, 32.28 cells (segments 32.14, 32.27, 32.39) and bursty 206.51, 208.25, 212.25, 224.39 cells (segments 209.98, 216.25, 236.53). The uniform drift is about 0.1 cell per window. Under the bursty mix 2.5% of the slots with cells wait for take counts crossing the link and 1.1% find every crosspoint full, and none is lost to lane room or a lane down (`+IDLE_REPORT`); the take-count loop is set by the link specification, and no RTL change was made. The shorter tests of `make regress` (`die_perf_uniform`, 20,000 cycles, and `die_perf_bursty`, 40,000 cycles) failed the rule on `5346b4f` and pass on `18121cf`, where every unit's reset register moves the traffic by a cycle, so their verdict follows the history at these lengths, and under the bursty mix at 40,000 cycles the single die is unstable too (`doc/verification.rst`, Use case 1 across the dies). This is the second attempt at the figure (the first, on `b8e918c`, was stopped without a result). |
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `top_reset` stays at full size | Run on the 4-port layout build at seed 4, its check that the packet offered in the first cycle after reset is taken normally failed because the testbench's source offered that packet three cycles after the release, not because of the design (the packet is admitted). Since every unit takes its reset through a register, `top_reset_layout` passes at seeds 1 to 5, but the source's timing is unchanged and another seed can meet it. The test was kept at full size, where it passes. |
