@@ -248,27 +248,37 @@ Every boundary between two units is a timing boundary, so a unit that meets the 
    * - Port
      - Outside the unit (ps)
      - Inside the unit (ps)
+     - Minimum delay outside (ps)
    * - unit output
      - 1,217
      - 400
+     - 50
    * - unit input
-     - 400
-     - 1,217
+     - 450
+     - 1,167
+     - -40
    * - late unit output (``late_outputs``)
-     - 400
-     - 1,217
+     - 450
+     - 1,167
+     - 50
    * - late unit input (``late_inputs``)
      - 1,217
      - 400
+     - -40
    * - early unit output (``early_outputs``)
-     - 1,377
-     - 240
+     - 1,417
+     - 200
+     - 50
    * - early unit input (``early_inputs``)
-     - 240
-     - 1,377
+     - 250
+     - 150 to a unit output
+     - -40
    * - core input or output
      - 500
      - 1,117
+     - 50
+
+The 50 ps between the two ends of a boundary are the route to the neighbour, and every port drives or is driven as if by such a route (10 fF on an output, a ``BUFx2_ASAP7_75t_R`` on an input). For hold both ends meet 40 ps before the clock edge, and the receiving unit carries the margin (``doc/implementation.rst``, How synthesis is run).
 
 The 400 ps on the output side hold the clock-to-output time, a few gates and the port buffer, and also the spread of the unit's own clock tree. Layout times a port against a copy of the clock that follows the tree, with the earliest arrival at the BC corner as its early latency and the latest arrival at WC as its late one. The spread a port sees is therefore the skew of the tree plus about half of its whole delay, and in the input and output buffers and the planes it came to about 130 ps. The flow keeps the tree shallow for that reason (see the layout section of ``doc/implementation.rst``). Core ports keep a third of the cycle outside the core, because every one is registered on the far side.
 
@@ -303,7 +313,7 @@ One port is a late boundary, where the receiving unit registers the signal and t
      - ``drained_reg`` of ``lpps_csr_regs``, through the AND with the busy flags of the inputs
      - It is an OR over every crosspoint and output column of the plane. Registered in the plane, it would be a cycle older than the busy flags it is combined with, and we have not checked that the drain status would then still cover a copy as it passes from an input buffer into the plane.
 
-Two ports are early boundaries, where the driving unit sends a register out with no logic and the receiving unit passes the signal on, through a little logic, as one of its own outputs. The driving unit must have the signal out by 240 ps, and the receiving unit has the rest of the 400 ps of an output for its logic:
+Two ports are early boundaries, where the driving unit sends a register out with no logic and the receiving unit passes the signal on, through a little logic, as one of its own outputs. The driving unit must have the signal out by 200 ps, and after the 50 ps route the receiving unit has the rest of the 400 ps of an output for its logic:
 
 .. list-table:: Early boundaries
    :header-rows: 1

@@ -67,33 +67,33 @@ The constraints are in ``syn/lpps.sdc``. The clock has 50 ps of setup uncertaint
    * - unit input
      - 450
      - 1,167
-     - 50
+     - -40
    * - unit output
      - 1,217
      - 400
-     - -50
+     - 50
    * - late unit input, listed in ``late_inputs``
      - 1,217
      - 400
-     - 50
+     - -40
    * - late unit output, listed in ``late_outputs``
      - 450
      - 1,167
-     - -50
+     - 50
    * - early unit input, listed in ``early_inputs``
      - 250
      - 150 to a unit output, 1,367 to a register
-     - 50
+     - -40
    * - early unit output, listed in ``early_outputs``
      - 1,417
      - 200
-     - -50
+     - 50
 
 Every core port is registered on the far side, so about a third of the cycle is left outside the core. Every other port of a unit is a boundary between two units, and its cycle is split three ways. The driving unit sends its output from a register through at most a few gates and the port buffer within 400 ps, the route to the neighbour takes 50 ps, and the receiving unit has the rest of the cycle less the setup uncertainty (1,167 ps). The three shares add up to one period less the uncertainty, so a unit that meets the clock alone also meets it inside the core, as long as the route between the two units fits in its 50 ps. The grant crossbar of the port side, which lies between the egress credit units and the input buffers, has no budget of its own (see Unit boundaries in a whole-core run). Note also that the budgets bind only in runs of a unit alone, because in a whole-core run the ports of a kept unit are inner pins that the constraints do not reach. ``SYNTH_BOTTOM_UP=1`` therefore maps every kept unit alone under its budgets and times the whole core from those netlists (see Bottom-up sign-off).
 
 Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary. The driving unit then has 1,167 ps, and after the route the receiving unit must take the signal into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary. Where a receiving unit passes a signal on through a little logic without a register, the port is an early boundary. The driving unit must send it straight from a register within 200 ps, and after a 50 ps route the receiving unit has the 150 ps that are left of its own 400 ps output budget. The lane state and down strobe of a link receiver are the two early boundaries (``doc/architecture.rst``, Unit boundaries).
 
-Hold is covered at both ends of a boundary as well. Every receiving unit assumes that its inputs change no earlier than 50 ps after the clock edge, and every unit output has a minimum output delay of -50 ps, so layout must keep it steady until 50 ps plus the 10 ps hold uncertainty after the clock. Core ports keep +50 ps on both sides, because their far side is outside the core. Every output drives 10 fF, about 50 um of route and a few input pins, and every input is driven by a ``BUFx2_ASAP7_75t_R``, standing for the end of such a route. This holds for core ports too.
+Hold is made up at the receiving end of a boundary. Every unit output has a minimum output delay of 50 ps, so layout must keep it steady until 40 ps before its port clock (50 ps less the 10 ps hold uncertainty), and every unit input has a minimum input delay of -40 ps, so the receiving unit must take an input that changes from 40 ps before its port clock on. The two ends meet at the same time, and the receiver's own hold uncertainty covers the skew between the two clock trees. We put the margin at the receiver because of how layout times the port clock: it has one latency for both corners, the earliest arrival at BC as its early edge and about the latest at WC as its late one. An output's hold is checked against the late edge, which lies 50 to 110 ps past the latest register of a large unit at BC, while an input's hold is checked from the early edge, the fast tree's own. The first layout under a -50 ps output minimum against a +50 ps input minimum asked the outputs of the large units for up to 104 ps more than they could give at BC without missing setup at WC (see Layout). Core inputs keep +50 ps, because their far side is outside the core, and core outputs keep 50 ps. Every output drives 10 fF, about 50 um of route and a few input pins, and every input is driven by a ``BUFx2_ASAP7_75t_R``, standing for the end of such a route. This holds for core ports too.
 
 Before ``726bb8a`` the output side had 300 ps and the input side 1,317 ps. Layout showed that 300 ps leave too little for the spread of the clock tree in the larger units (see Layout below), so ``726bb8a`` moved 100 ps to the output side. The runs of units alone in this section were made with 300 ps, before that change and before the route share, the hold rule and the port load and driver, so their input paths had 150 ps more than they have now and their outputs 100 ps less.
 
@@ -1481,9 +1481,153 @@ The clock tree is built with the router's defaults. We tried smaller and larger 
 
 The figures are read from the clock tree step's log. The macros' clock pins have no setting of their own in the router, so they are left to the tree.
 
-Every port of a unit that faces another unit is timed with the boundary budgets of ``syn/lpps.sdc`` (see How synthesis is run). For setup the driving unit meets its 400 ps, the route has 50 ps and the receiving unit meets the rest, and for hold every output is kept steady for the 50 ps that every receiving unit assumes of its inputs. Each output drives 10 fF and each input is driven by a two-drive buffer. A path between two units that both pass is therefore covered at both of its ends, as long as the route between them fits its share. Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
+Every port of a unit that faces another unit is timed with the boundary budgets of ``syn/lpps.sdc`` (see How synthesis is run). For setup the driving unit meets its 400 ps, the route has 50 ps and the receiving unit meets the rest, and for hold both ends meet 40 ps before the clock, with the margin at the receiving end (see How synthesis is run). Each output drives 10 fF and each input is driven by a two-drive buffer. A path between two units that both pass is therefore covered at both of its ends, as long as the route between them fits its share. Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
 
-.. list-table:: ``make pnr``, units of the 4-port layout build
+Layout with the hold margin at the receiving end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the current layout of every unit, with the budgets of ``syn/lpps.sdc`` on ``70fc7f0``. It was run on the RTL of ``1c5136f`` with a copy of those constraints that differs only in its comments (``make pnr UNITS=... NUM_CORES=2``, two calls side by side, and ``make pnr UNITS=lpps_plane PLANE_XP_CELLS=11``), in about 30 minutes of wall time for all seventeen. Every unit routes with no DRC violation and is proved equal to its RTL.
+
+.. list-table:: ``make pnr``, every layout unit, ``70fc7f0``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup at WC (ps)
+     - Hold at BC (ps)
+     - Clock spread WC (ps)
+     - Clock spread BC (ps)
+   * - ``lpps_slot_phase``
+     - 13
+     - 4.7
+     - +227.5
+     - +32.6
+     - 3.1
+     - 1.3
+   * - ``lpps_isch``
+     - 2,497
+     - 280.3
+     - +153.4
+     - +19.2
+     - 11.2
+     - 6.2
+   * - ``lpps_disp``
+     - 3,652
+     - 512.8
+     - +148.5
+     - +20.1
+     - 14.1
+     - 9.0
+   * - ``lpps_csr``
+     - 11,442
+     - 1,432.0
+     - +64.7
+     - +17.6
+     - 16.4
+     - 10.9
+   * - ``lpps_ing``
+     - 18,984
+     - 2,541.8
+     - +137.3
+     - +19.8
+     - 17.1
+     - 9.8
+   * - ``lpps_ecred``
+     - 11,268
+     - 1,426.3
+     - +60.7
+     - +17.7
+     - 15.7
+     - 9.3
+   * - ``lpps_reseq``
+     - 41,575
+     - 6,181.8
+     - +62.9
+     - +19.2
+     - 20.4
+     - 14.1
+   * - ``lpps_reasm``
+     - 52,982
+     - 13,638.2
+     - +11.6
+     - +12.1
+     - 27.8
+     - 22.0
+   * - ``lpps_plane``
+     - 87,644
+     - 11,604.2
+     - +24.7
+     - +19.3
+     - 27.4
+     - 18.1
+   * - ``lpps_ibuf``
+     - 97,841
+     - 21,475.5
+     - +15.8
+     - -8.8
+     - 38.1
+     - 24.1
+   * - ``lpps_plane`` (11-cell crosspoints)
+     - 35,634
+     - 15,396.0
+     - +16.6
+     - -49.5
+     - 152.7
+     - 86.8
+   * - ``lpps_plane_csr``
+     - 4,344
+     - 579.8
+     - +130.5
+     - +19.5
+     - 15.6
+     - 10.5
+   * - ``lpps_link_tx``
+     - 11,987
+     - 2,219.7
+     - +4.2
+     - +19.7
+     - 123.9
+     - 63.0
+   * - ``lpps_link_rx``
+     - 9,798
+     - 1,365.9
+     - -19.7
+     - +18.1
+     - 16.1
+     - 9.5
+   * - ``lpps_lane_group``
+     - 52
+     - 7.9
+     - +6.7
+     - +21.0
+     - 4.0
+     - 1.6
+   * - ``lpps_csr_port_die``
+     - 15,498
+     - 1,996.4
+     - +47.1
+     - +19.8
+     - 14.6
+     - 9.2
+   * - ``lpps_port_die_plane``
+     - 85,532
+     - 14,064.0
+     - -43.2
+     - -42.9
+     - 133.7
+     - 78.0
+
+Thirteen of the seventeen pass. The four that miss:
+
+* ``lpps_ibuf`` misses hold by 8.8 ps on outputs straight from registers (``u_request.req_len_reg[6]`` to ``m_req_len[6]``, and ``m_plane_data``, ``s_cell_ready`` and ``m_voq_bank`` by 6.1 to 6.7 ps). These are checked against the late port edge, which lies 112 ps past the unit's latest register at BC.
+* ``lpps_port_die_plane`` misses setup by 43.2 ps and hold by 42.9 ps. The setup misses run from a receiver's ``state_reg`` into the take count outputs ``m_xp_take``, and from the transmit data ``s_pin_data`` through its hold padding into a replay buffer register file (-41.8 ps). The hold miss is ``s_pin_data[126]`` into the write data of such a register file. Its clock tree spreads over 133.7 ps at WC.
+* ``lpps_link_rx`` misses setup by 19.7 ps. Its lane inputs carry five hold buffers (about 135 ps at WC) in front of the CRC check of flit 3, which decides the lane state and the quiet counter in the same cycle (``s_phy_side[14]`` into ``quiet_reg[6]``).
+* The plane with 11-cell crosspoints misses hold by 49.5 ps on the data outputs of its output schedulers, with a clock tree that spreads over 152.7 ps at WC, and by 15.6 ps from the input ``s_data[270]`` into crosspoint register files.
+
+The output buffer, which met setup by 0.4 ps when its outputs drove nothing, now meets by 11.6 ps with 10 fF on every output, and its hold by 12.1 ps. The tables below are the first attempt at these budgets, with the hold margin at the driving end (``4758040``).
+
+.. list-table:: ``make pnr``, units of the 4-port layout build, first attempt on ``4758040``
    :header-rows: 1
 
    * - Unit
@@ -1787,7 +1931,7 @@ The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core p
      - proved
      - ``a2265e7``
 
-The rows on ``4758040`` come from the same run as the layout build above. The link receiver and the lane glue keep their rows from ``e05d5ea`` and ``a2265e7``, which were laid out under the earlier budgets (a 240 ps early boundary, no route share and no port load or driver), because their RTL is being changed. They will be laid out again with it. The lane group and the port die's register block pass, and the link transmitter misses hold at BC by 10.8 ps on the output ``m_acked``, which leaves ``wr_seq_reg[6]`` through the compare with the acknowledged sequence number. Its port clock ran from 62.0 to 122.7 ps, and its latest register is clocked at 74.8 ps at BC.
+The rows on ``4758040`` come from the same run as the layout build above. The link receiver and the lane glue keep their rows from ``e05d5ea`` and ``a2265e7`` here, and their current layouts are in Layout with the hold margin at the receiving end. The lane group and the port die's register block pass, and the link transmitter misses hold at BC by 10.8 ps on the output ``m_acked``, which leaves ``wr_seq_reg[6]`` through the compare with the acknowledged sequence number. Its port clock ran from 62.0 to 122.7 ps, and its latest register is clocked at 74.8 ps at BC.
 
 The lane group's latest path is its decode, from ``s_down[2]`` through the OR into ``m_any_down``, which meets its 150 ps by 6.8 ps. The link transmitter reads the lane state as an early input, which only gives it more time, and its latest path is the output ``m_phy_data[24]`` from the frame register (+2.9 ps).
 
@@ -1877,7 +2021,7 @@ Both meet. Before buffering, the transmitter's worst path runs from ``s_lane_sta
      - equivalent
      - ``4758040``
 
-Both endpoints passed on ``b1b6867``. Under the budgets of ``4758040`` the transmitter misses hold at BC on ``m_acked`` (Port die units above), and the receiver has not been laid out under them. The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
+Both endpoints passed on ``b1b6867``. Under the budgets of ``4758040`` the transmitter missed hold at BC on ``m_acked`` (Port die units above). Under those of ``70fc7f0`` the transmitter passes and the receiver misses setup by 19.7 ps (Layout with the hold margin at the receiving end). The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
 
 Die tops
 --------

@@ -35,10 +35,13 @@ Since release 1.1 the paths that the last whole-core runs named were changed in 
 
 Since then the tests run in two tiers, a per-landing tier in CI and a regression run of every test outside it (`make test`, `make regress`). The 32-port, eight-plane family is built from the same RTL and its unit tests and the top-level tests of its layout build pass, while its full-size runs are still open (32-port build below). A double-bit error in a later beat of a deep crosspoint word now marks only its packet, through the link transmitter's replay buffer, and only a stored header error is fatal. The three saturating counter banks share one leaf, the plane die's register block reads through a registered select, every ingress slice registers its class settings, every source is formatted with Verible and checked by `make lint`, the bound checkers are read by slang with warnings as errors, and the die-level testbench tests the ingress hold without drain, APB access after each die's reset, PHY frame drops and memory errors of the link. A study of the whole-core timing found that a kept unit is mapped to synthesis's own split of each boundary rather than to the budgets, and a bottom-up sign-off mode was added to the synthesis flow.
 
-Since then every unit takes its reset through a register of its own, and the outputs that must be low in reset are masked by the pin, which also closed a first reset cycle in which `m_axis_tvalid`, the plane die's `irq` and the dies' transmit `valid` still showed their state from before the reset. After a down of a plane in use the port die holds the plane's lanes down until it is reset, and a link receiver counts nothing in its quiet time. The three failing die-level memory error tests pass, the plane die's register block and the port die's own units are laid out, the bottom-up sign-off buffers the top around the fixed unit netlists, the 32-port family has its own coverage figure and cover points, and the bound checkers walk only what moved in a cycle. The checks behind the release:
+Since then every unit takes its reset through a register of its own, and the outputs that must be low in reset are masked by the pin, which also closed a first reset cycle in which `m_axis_tvalid`, the plane die's `irq` and the dies' transmit `valid` still showed their state from before the reset. After a down of a plane in use the port die holds the plane's lanes down until it is reset, and a link receiver counts nothing in its quiet time. The three failing die-level memory error tests pass, the plane die's register block and the port die's own units are laid out, the bottom-up sign-off buffers the top around the fixed unit netlists, the 32-port family has its own coverage figure and cover points, and the bound checkers walk only what moved in a cycle.
+
+Since then a link receiver counts a CRC error only for a frame on the far end's frame boundary, so the windows it reads while it hunts for the boundary after a down are not counted, with endpoint tests and die-level tests on both dies (`link_quiet_slip`, `link_error_after_quiet`, `die_quiet_crc_plane`, `die_quiet_crc_plane_other`, `die_quiet_crc_port`). Every unit boundary now gives the route between two units 50 ps of the cycle, every port drives or is driven as if by such a route, and the hold margin of a boundary is carried by the receiving unit, so both ends of a boundary add up for setup and for hold. Under these budgets thirteen of the seventeen layout units pass `make pnr`, and four miss (known issues). The specification now states the transmit `valid` after a low `phy_up`, that a cut frame is not counted, RC writes whatever their strobes, reads outside the map, the drained bit, the cycle figures of the port die and the base of a class share figure. The checks behind the release, newest first:
 
 | Check | Commit | Result |
 |---|---|---|
+| `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run, four at a time | `1c5136f` | 472 passed, 0 failed, and the 10 listed known failures run (`top_admission` again 0.9878 of offered against 0.99), in 27 minutes 42 seconds of wall time and 162.5 minutes of CPU time (146.1 user, 16.3 system, from `time`), beside layout runs. Later commits change only constraints and documents |
 | `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run | `18121cf` | 467 passed, 2 failed, and the 8 listed known failures run, in 34 minutes 17 seconds of wall time and 208.5 minutes of CPU time (188.9 user, 19.6 system, from `time`), six tests at a time, beside a coverage run on four cores. `top_admission` (other outputs 0.9878 of offered against 0.99 at its seed, 0.9921 and 0.9923 at two other seeds) and `top_perf_bursty` (means 292.25 to 326.69 cells, unstable) failed by a margin; both passed on `5346b4f` and are listed now (known issues). `die_perf_uniform` and `die_perf_bursty` passed and left the list, and `top_latency_32` at full 32-port size passed (34.1 mean, 40 max, against 48). Later commits change only the known-failures list and documents |
 | `make coverage` on a fresh clone, four cores | `dafdd21` | 69 passed, 0 failed; 99.0% of lines (2,640 of 2,667), 98.7% of branches (3,088 of 3,129), 44 of 44 cover points; the 32-port family alone 99.2% of lines and 98.4% of branches |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `ec3f492` | passed in 33 minutes 45 seconds of wall time and 195.0 minutes of CPU time (178.7 user, 16.3 system, from the run's own line); `make test` 419 passed, 0 failed, 1 listed known failure run, 3,609 s of test wall time and 4,547 s of CPU time by the runner; coverage 69 passed, 99.0% of lines (2,640 of 2,667), 98.7% of branches (3,088 of 3,129), 44 of 44 cover points, the 32-port family 99.2% and 98.4%, its die-level build 1,915 s of wall time and 22.8 CPU minutes; mutants 94 run, 85 killed, 7 proved equivalent (M41, M42, M55, M90, M95, M103, M104), 2 waived (M18, M33); lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. In its last five minutes a separate build of the die-level testbench ran on four other cores. The commits after it change only documents |
@@ -53,7 +56,9 @@ Since then every unit takes its reset through a register of its own, and the out
 | `make pnr UNITS=lpps_ibuf` | `3a2e7bb` | passes: +0.6 ps setup at WC, +13.4 ps hold at BC, 0 DRC, proved equal; the clock tree spreads its arrivals over 39.3 ps at WC and 30.9 ps at BC. The input buffer's sources have not changed since |
 | `make pnr` of the link endpoints, the plane die register block and the plane with 11-cell crosspoints | `b1b6867`, `8f798ca`, `0444e5d` | all pass (table below) |
 | `make pnr UNITS=<unit> NUM_CORES=2`, one unit at a time: the plane die register block again, the port die's lane group, register block and lanes of one plane, and both link endpoints under the early boundaries, and the slot phase counter, the input scheduler and the core's register block on the current RTL | `bdc1468`, `7e48a49`, `a2265e7`, `e05d5ea`, `4254e82` | all nine pass: every net routed, 0 DRC, no negative setup at WC or hold at BC, proved equal (table below); the least setup slack is +27.8 ps in `lpps_port_die_plane` |
-| `make pnr UNITS=... NUM_CORES=2` of every unit of the Layout table but `lpps_link_rx` and `lpps_port_die_plane`, under the route share, the hold rule at both ends and the port load and driver | `4758040` | eight of fifteen pass; `lpps_ibuf`, `lpps_reasm`, `lpps_plane`, the plane with 11-cell crosspoints, `lpps_reseq`, `lpps_link_tx` and `lpps_ing` miss hold at BC on unit outputs (-104.3 to -0.8 ps), listed; every layout 0 DRC and proved equal; 13 minutes of wall time, and a second attempt with a 5 ps hold repair margin changed no verdict |
+| `make pnr UNITS=... NUM_CORES=2` of every unit of the Layout table but `lpps_link_rx` and `lpps_port_die_plane`, under the route share, the port load and driver, and a hold rule with a -50 ps minimum output delay against the +50 ps minimum input delay of the receiver | `4758040` | first attempt at the new budgets: eight of fifteen pass; `lpps_ibuf` (-104.3 ps), `lpps_reasm` (-91.5), `lpps_plane` (-70.5), the plane with 11-cell crosspoints (-61.2), `lpps_reseq` (-47.9), `lpps_link_tx` (-10.8) and `lpps_ing` (-0.8) miss hold at BC on unit outputs; a hold repair margin of 5 ps instead of 20 changed no verdict; every layout 0 DRC and proved equal |
+| `make pnr UNITS=... NUM_CORES=2` of all seventeen layout units, with the hold margin of each boundary moved to the receiving end (`70fc7f0`), on the RTL of `1c5136f` | `70fc7f0` | second attempt: thirteen of seventeen pass; `lpps_ibuf` misses hold by 8.8 ps, `lpps_port_die_plane` misses setup by 43.2 ps and hold by 42.9 ps, `lpps_link_rx` misses setup by 19.7 ps and the plane with 11-cell crosspoints misses hold by 49.5 ps, listed; every layout 0 DRC and proved equal |
+| `SYNTH_THREADS=1 SYNTH_BOTTOM_UP=1 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout`, under the route share and the port load and driver | `4758040` | all 26 unit netlists meet by their own estimates (0 to +130 ps); the whole core misses by 18 ps by its estimate, listed, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`; 1,033,262 cells, 3 minutes 17 seconds, 1.8 GB. Synthesis times setup only, so the hold rule does not enter it |
 | `make synth`, full build in one run, repeated units and the planes kept apart | `4cc86c6` | estimate misses by 30 ps (54 ps on `d4a2cdb`), listed: the latest paths are unit outputs straight from a register and one inverter; 11,449,389 cells, 30 minutes on the shared machine, 9.2 GB |
 | `SYNTH_BOTTOM_UP=1 make synth-layout` with the layout build's repeated units and planes kept, the top buffered around the fixed unit netlists | `385cc0a` | all 26 unit netlists meet by their own estimates (+1 to +201 ps); the whole core misses by 17 ps by its estimate, listed: the latest path lies inside `lpps_ecred`, from the grant flag into a request FIFO pop, which meets by 8 ps in the unit alone; every path between units meets (worst +88.4 ps), and so do `rst_n`, the register block settings and the input buffer requests into every unit; `rst_n` into the register block's access decode misses by 280.9 ps before layout, listed; 1,031,316 cells, 6 minutes 55 seconds, 243 s of CPU time, 2.14 GB |
 | `SYNTH_BOTTOM_UP=1 make synth-die DIE=lpps_port_die`, the top buffered around the fixed unit netlists | `385cc0a` | all 78 units meet alone by their estimates (0 to +53 ps); the buffering step ran out of memory under a 14 GiB address space limit before it wrote any whole-die report, listed (13.1 GB resident, 19 minutes 47 seconds and 1,514 s of CPU time for the last of three tries, two of which our memory watch stopped while other work held the memory) |
@@ -159,7 +164,7 @@ Each figure comes from the make target named with it. A class share figure is me
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps. On `4cc86c6` `lpps_reasm` meets with 50 ps | `make synth UNITS=...` on `d4a2cdb`, `31a45d1` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,449,389 cells, 4,394,249 um2, 30 minutes 31 seconds on the shared machine, 9.2 GB: estimate misses by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest); before buffering the worst path between units is -157 ps (register block settings into the pause terms of `lpps_ing`); on `d4a2cdb` the estimate missed by 54 ps | `make synth` on `4cc86c6`, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | on `4758040`, under the budgets with the route share, the hold rule at both ends and the port load and driver, eight of the fifteen layouts pass. `lpps_ibuf`, `lpps_reasm`, `lpps_plane`, the plane with 11-cell crosspoints, `lpps_reseq`, `lpps_link_tx` and `lpps_ing` miss hold at BC on unit outputs (-104.3 to -0.8 ps, Known issues). Every layout routes with 0 DRC and is proved equal, and every register-to-register path meets. `lpps_link_rx` and `lpps_port_die_plane` were not laid out again and keep their rows under the earlier budgets | `make pnr UNITS=...` on `4758040`, per-unit tables with the clock spread in `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | thirteen of seventeen layouts pass under the route share, the port load and driver and the hold margin at the receiving end. `lpps_ibuf` misses hold by 8.8 ps on unit outputs, `lpps_port_die_plane` setup by 43.2 ps and hold by 42.9 ps, `lpps_link_rx` setup by 19.7 ps, and the plane with 11-cell crosspoints hold by 49.5 ps on unit outputs (Known issues). Every layout routes with 0 DRC and is proved equal | `make pnr UNITS=...` on `70fc7f0`, per-unit tables with the clock spread in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Die build, double-bit error in a later beat of a deep crosspoint word, and in a replay buffer entry | only the hit packet errored, nothing fatal; one poisoned frame, one CRC error, one NAK and one replay on its lane; only a stored header error fatal | passed in `die_xp_ecc_double_later`, `die_xp_ecc_double`, `die_xp_ecc_single`, `die_replay_ecc_body` and `die_replay_ecc_later_plane` at die level and in `plane_die_ecc_double`, `link_late_error`, `link_stored_error` and `link_stored_header`; `die_replay_ecc_later`, `die_replay_ecc_header` and `die_replay_ecc_header_plane` pass since `d4508a4`, with each read of a flipped header counted once and the plane's lanes held down on the port die until the reset | `make test`, `make regress` on `5346b4f`; the replay buffer tests with `make regress` on `d4508a4` |
 | Die build without drain, ingress hold until every lane is up, and APB access in the first cycle after each die's reset | `s_axis_tready` low before every plane is in use; the access completes with the reset values | passed (`die_dl5_ingress_hold`, `die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`) | `make test` |
@@ -172,29 +177,29 @@ Each figure comes from the make target named with it. A class share figure is me
 
 ### Layout
 
-`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 1,000,000 cells, together with the port die's own units at the same size (`rtl/lpps_port_die_layout.f`, listed in `flow/units.mk`). Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Every port of a unit that faces another unit is timed with the boundary budgets of `syn/lpps.sdc`. For setup each boundary is split into 400 ps for the sender, 50 ps of route and the rest of the cycle for the receiver (late and early boundaries move the split, but the route keeps its 50 ps). For hold every receiving unit assumes that its inputs change no earlier than 50 ps after the clock, and every unit output is checked to hold that long. Every output drives 10 fF and every input is driven by a `BUFx2_ASAP7_75t_R`, standing for about 50 um of route to the neighbour. A path between two units that pass is therefore covered at both ends, as long as the route between them fits its share. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. `doc/implementation.rst` has the details.
+`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 1,000,000 cells, together with the port die's own units at the same size (`rtl/lpps_port_die_layout.f`, listed in `flow/units.mk`). Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Every port of a unit that faces another unit is timed with the boundary budgets of `syn/lpps.sdc`. For setup each boundary is split into 400 ps for the sender, 50 ps of route and the rest of the cycle for the receiver (late and early boundaries move the split, but the route keeps its 50 ps). For hold the two ends meet 40 ps before the clock: every unit output is checked to hold until then (a minimum output delay of 50 ps, less the hold uncertainty), and every unit input is checked from then on (a minimum input delay of -40 ps), so the receiving unit carries the hold margin of the boundary. Every output drives 10 fF and every input is driven by a `BUFx2_ASAP7_75t_R`, standing for about 50 um of route to the neighbour. A path between two units that pass is therefore covered at both ends, as long as the route between them fits its share. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. `doc/implementation.rst` has the details.
 
 | Unit | Cells | Area (um2) | Setup at WC (ps) | Hold at BC (ps) | Router DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|
-| `lpps_slot_phase` | 17 | 5.0 | +170.4 | +22.0 | 0 | proved | `4758040` |
-| `lpps_isch` | 1,912 | 234.1 | +74.5 | +23.3 | 0 | proved | `4758040` |
-| `lpps_disp` | 3,645 | 513.8 | +46.0 | +23.5 | 0 | proved | `4758040` |
-| `lpps_csr` | 13,444 | 1,598.9 | +7.8 | +0.9 | 0 | proved | `4758040` |
-| `lpps_ing` | 20,911 | 2,756.9 | +7.7 | -0.8 | 0 | proved | `4758040` |
-| `lpps_ecred` | 10,461 | 1,359.0 | +5.8 | +10.3 | 0 | proved | `4758040` |
-| `lpps_reseq` | 39,825 | 6,049.6 | +10.7 | -47.9 | 0 | proved | `4758040` |
-| `lpps_reasm` | 50,792 | 13,463.3 | +11.7 | -91.5 | 0 | proved | `4758040` |
-| `lpps_plane` | 76,150 | 10,764.1 | +9.3 | -70.5 | 0 | proved | `4758040` |
-| `lpps_ibuf` | 95,810 | 21,290.1 | +20.1 | -104.3 | 0 | proved | `4758040` |
-| `lpps_plane_csr` (plane die) | 4,191 | 567.1 | +219.6 | +24.6 | 0 | proved | `4758040` |
-| `lpps_link_tx` (die build) | 10,293 | 2,084.1 | +2.9 | -10.8 | 0 | proved | `4758040` |
-| `lpps_link_rx` (die build) | 9,049 | 1,298.5 | +43.3 | +24.5 | 0 | proved | `e05d5ea` |
-| `lpps_lane_group` (port die) | 50 | 7.9 | +6.8 | +23.7 | 0 | proved | `4758040` |
-| `lpps_csr_port_die` (`lpps_csr` of the port die, `DIE_BUILD`=1) | 17,006 | 2,138.1 | +5.1 | +4.6 | 0 | proved | `4758040` |
-| `lpps_port_die_plane` (port die) | 78,074 | 13,400.4 | +27.8 | +19.8 | 0 | proved | `a2265e7` |
-| `lpps_plane` with 11-cell crosspoints (`make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`) | 31,281 | 15,048.8 | +17.3 | -61.2 | 0 | proved | `4758040` |
+| `lpps_slot_phase` | 13 | 4.7 | +227.5 | +32.6 | 0 | proved | `70fc7f0` |
+| `lpps_isch` | 2,497 | 280.3 | +153.4 | +19.2 | 0 | proved | `70fc7f0` |
+| `lpps_disp` | 3,652 | 512.8 | +148.5 | +20.1 | 0 | proved | `70fc7f0` |
+| `lpps_csr` | 11,442 | 1,432.0 | +64.7 | +17.6 | 0 | proved | `70fc7f0` |
+| `lpps_ing` | 18,984 | 2,541.8 | +137.3 | +19.8 | 0 | proved | `70fc7f0` |
+| `lpps_ecred` | 11,268 | 1,426.3 | +60.7 | +17.7 | 0 | proved | `70fc7f0` |
+| `lpps_reseq` | 41,575 | 6,181.8 | +62.9 | +19.2 | 0 | proved | `70fc7f0` |
+| `lpps_reasm` | 52,982 | 13,638.2 | +11.6 | +12.1 | 0 | proved | `70fc7f0` |
+| `lpps_plane` | 87,644 | 11,604.2 | +24.7 | +19.3 | 0 | proved | `70fc7f0` |
+| `lpps_ibuf` | 97,841 | 21,475.5 | +15.8 | -8.8 | 0 | proved | `70fc7f0` |
+| `lpps_plane_csr` (plane die) | 4,344 | 579.8 | +130.5 | +19.5 | 0 | proved | `70fc7f0` |
+| `lpps_link_tx` (die build) | 11,987 | 2,219.7 | +4.2 | +19.7 | 0 | proved | `70fc7f0` |
+| `lpps_link_rx` (die build) | 9,798 | 1,365.9 | -19.7 | +18.1 | 0 | proved | `70fc7f0` |
+| `lpps_lane_group` (port die) | 52 | 7.9 | +6.7 | +21.0 | 0 | proved | `70fc7f0` |
+| `lpps_csr_port_die` (`lpps_csr` of the port die, `DIE_BUILD`=1) | 15,498 | 1,996.4 | +47.1 | +19.8 | 0 | proved | `70fc7f0` |
+| `lpps_port_die_plane` (port die) | 85,532 | 14,064.0 | -43.2 | -42.9 | 0 | proved | `70fc7f0` |
+| `lpps_plane` with 11-cell crosspoints (`make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`) | 35,634 | 15,396.0 | +16.6 | -49.5 | 0 | proved | `70fc7f0` |
 
-The rows of `lpps_link_rx` and `lpps_port_die_plane` were laid out under the earlier budgets, with no route share, no load or driver on the ports and a 240 ps early boundary, and will be laid out again once their RTL changes land. Seven layouts miss hold at BC, every one on a unit output (see Known issues).
+Every row was laid out on the RTL of `1c5136f` with the constraints of `70fc7f0`, which differ from the run's copy only in comments (`make pnr UNITS=... NUM_CORES=2`, two calls side by side, about 30 minutes of wall time for all seventeen).
 
 ## Known issues
 
@@ -202,23 +207,20 @@ The rows of `lpps_link_rx` and `lpps_port_die_plane` were laid out under the ear
 |---|---|
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
-| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). Five units of the layout build miss hold at unit outputs in `make pnr` (rows below). The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -30 ps (`make synth` on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
+| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). Five units of the layout build miss hold at unit outputs in `make pnr` (rows below). The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -30 ps (`make synth` on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), and -18 ps under the route share and the port load and driver (`4758040`, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
 | The port die misses 600 MHz by the synthesis estimate by 41 ps | `make synth-die` on `e450c64`, and by 42 ps on `82a437e`, on the boundary split described in the row above. The plane die missed by 28 ps on `d0916e8` in its register block and meets with 4 ps to spare on `f0a80c8` after the counter clear moved beside the adder, and with 6 ps on `d65cb7a` after its read select became a registered one-hot. Bottom-up on `385cc0a` every unit of the port die meets alone, and its whole-die timing with buffered nets ran out of memory (row above). The port die's latest paths are of the kinds that the full build has (unit outputs that leave a register through one inverter, a settings register that drives every ingress slice). The plane die's register block now counts with the shared saturating counter leaf and reads through a registered one-hot select, and the plane die meets by 6 ps (by 31 ps on `bdc1468`); before buffering its worst path is a counter's own carry (-66.3 ps). Two outputs of the kept link endpoints that leave a register through one gate miss by 7.7 and 5.9 ps, as the full build's unit outputs do. See `doc/implementation.rst`, Die tops. |
-| Unit outputs miss hold at BC in `make pnr` on `4758040` | Every unit output must now hold until 60 ps after the port clock (the 50 ps that the receiver assumes, and the hold uncertainty). The port clock has one latency for both corners, the earliest clock arrival at BC as its early latency and about the latest at WC as its late one, so hold at BC is checked against a clock edge of the WC tree and setup at WC against one of the BC tree. In `lpps_ibuf` the hold check of an output sees the port clock at 292.3 ps while its latest register is clocked at 180.1 ps at BC, and the setup check sees it at 155.0 ps while its registers are clocked from 267.8 ps on at WC. An output of a large unit would then need more delay at BC than it may have at WC, and the router takes its hold buffers back when setup repair cannot pay for them. The late port latency lies past the latest BC arrival by 112.2 ps in `lpps_ibuf`, 97.9 ps in `lpps_reasm`, 96.9 ps in `lpps_plane`, 89.7 ps in the plane with 11-cell crosspoints, 81.0 ps in `lpps_reseq`, 57.8 ps in `lpps_ing` and 47.8 ps in `lpps_link_tx`, in every one more than its miss (rows below). The router warns that one latency for all corners makes ports read worse than they are. A port clock for each corner needs a timing mode per corner in the flow, which we have not built, and the clock tree settings tried earlier made the input buffer's tree deeper rather than shorter. A second attempt with a hold repair margin of 5 ps instead of 20 ps (`HOLD_SLACK_MARGIN=5 make pnr UNITS=...` on `4758040`) changed no verdict: -108.5, -94.8, -71.8, -61.2, -47.9, -16.6 and -0.7 ps in the same order, so the margin stays at 20 ps. Every missing layout routes with 0 DRC, is proved equal to its RTL and meets every register-to-register path. Units with smaller trees pass, some narrowly (`lpps_csr` with +0.9 ps of hold on `cfg_headroom[24]`, `lpps_ecred` with +5.8 ps of setup on `m_grant_valid[3]`). |
-| `lpps_ibuf` misses hold at BC by 104.3 ps | The path runs from `u_errlog.log_addr_reg[0]` through an inverter, a hold buffer and the port buffer to the output `m_ecc_log_addr[0]`, and the VOQ counts (`m_voq_cells`) and `m_disp_len` miss by as much. The worst output for setup is `m_ecc_log_syndrome[3]` at +20.1 ps. |
-| `lpps_reasm` misses hold at BC by 91.5 ps | The path runs from `u_gearbox.g_gearbox[3].complete_reg` to the output `m_plane_busy[3]`, and `m_rd_link_err` from `link_double_reg` misses by 87.1 ps. The worst outputs for setup are `m_plane_busy[1]` at +11.7 ps and `m_rd_data[481]` from `cell_data_reg` at +11.8 ps. |
-| `lpps_plane` misses hold at BC by 70.5 ps | The path runs from the output scheduler's data register `g_osch[1].u_osch.g_flop_path.data_reg[87]` to the output `m_data[215]`. The worst output for setup is `m_data[415]` at +9.3 ps. |
-| `lpps_plane` with 11-cell crosspoints misses hold at BC by 61.2 ps | The path runs from the take count `g_in[1].g_out[0].u_xpoint.g_ram.take_count_reg[2]` to the output `m_take[18]`, and the data outputs of the output schedulers miss by up to 59.7 ps. The worst output for setup is `m_hdr[61]` at +17.3 ps. |
-| `lpps_reseq` misses hold at BC by 47.9 ps | The path runs from `u_out.committed_reg[2]` through the AND of the read valid to the output `m_rd_valid`, and `m_ecc_log_syndrome[3]` and `m_rd_first` miss by 38.9 and 38.5 ps. The worst output for setup is `m_ecc_log_syndrome[4]` at +10.7 ps. |
-| `lpps_link_tx` misses hold at BC by 10.8 ps | The path runs from `wr_seq_reg[6]` through the acknowledge compare to the output `m_acked`. Every other output holds by at least 16.0 ps, and the worst output for setup is `m_phy_data[24]` at +2.9 ps. |
-| `lpps_ing` misses hold at BC by 0.8 ps | The path runs straight from the cell FIFO's head register `u_cell_fifo.g_head.head_reg[432]` through the port buffer to the output `m_cell_data[404]`, and `m_cell_dests[2]` misses by 0.6 ps. The worst output for setup is `m_cell_data[100]` at +7.7 ps. |
+| Four units miss `make pnr` under the unit boundary budgets after two attempts | The port clock of a unit has one latency for both corners: the earliest clock arrival at BC as its early latency and about the latest at WC as its late one. So an output is checked for hold at BC against a clock edge of the WC tree, and for setup at WC against one of the BC tree, while an input is checked against the early edge, which is the fast tree's own. In `lpps_ibuf` the late port latency lies 112.2 ps past its latest register at BC, and in the other large units 47.8 to 97.9 ps. The router warns that ports then read worse than they are. The first attempt (`4758040`) asked every unit output to hold until 60 ps after the port clock, and seven units missed hold on outputs by 0.8 to 104.3 ps, with no change from a smaller hold repair margin. Re-timed outside the flow with a port clock for each corner, the six of them that were checked met hold by +9.2 to +28.4 ps and setup by +56.9 to +119.9 ps. The second attempt (`70fc7f0`) moved the margin of each boundary to the receiving end, where inputs are timed against the fast tree, and thirteen of seventeen units pass; the four rows below miss. A port clock for each corner needs a timing mode per corner in the flow, which has not been built. Every layout routes with 0 DRC and is proved equal to its RTL. |
+| `lpps_ibuf` misses hold at BC by 8.8 ps | Unit outputs straight from registers: `u_request.req_len_reg[6]` to `m_req_len[6]`, and `m_plane_data[19]`, `s_cell_ready` and `m_voq_bank[25]` by 6.1 to 6.7 ps, all checked against the late port edge of the slow tree. Setup meets by 15.8 ps. |
+| `lpps_port_die_plane` misses setup at WC by 43.2 ps and hold at BC by 42.9 ps | Setup: the lane state `g_lane[0].u_rx.state_reg[0]` into the take count outputs `m_xp_take`, and the transmit data `s_pin_data` through the hold padding of the input into a replay buffer register file (-41.8 ps). Hold: `s_pin_data[126]` into the write data of the same register file, whose hold the padding did not reach. The clock tree of this unit spreads over 133.7 ps at WC and 78.0 ps at BC. |
+| `lpps_link_rx` misses setup at WC by 19.7 ps | The lane inputs (`s_phy_side`) carry the hold padding of the receiving end (five buffers, about 135 ps at WC) in front of the CRC check that decides the lane state and the quiet counter within the same cycle. |
+| The plane with 11-cell crosspoints misses hold at BC by 49.5 ps | The output scheduler data registers into `m_data` (-49.5 ps), with a clock tree that spreads over 152.7 ps at WC, and the transmit data `s_data[270]` into crosspoint register files (-15.6 ps). Setup meets by 16.6 ps. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The per-landing tier simulates the full 16-port core in its random, isolation, reset and link tests, and the two full-size 32-port top-level tests (up to 4.7 GB each) run one at a time after the others. In the run on `8caac27` the tier took 24 minutes of wall time on 8 cores. |
 | CI misses its aims of 30 minutes and 150 CPU minutes on 8 cores | The aims are in `doc/verification.rst` (CI run). After two attempts the best figures are: `.ci/run` on 8 cores 33 minutes 45 seconds and 195.0 CPU minutes on `ec3f492` (the grading CI of `bdc1468` took 30 minutes 16 seconds), and pinned to two cores 92 minutes 53 seconds and 168.9 CPU minutes on `bdc1468`, which meets the 100-minute aim. Since the first attempt coverage and the mutants run beside each other, a coverage test starts as soon as its own build is done, and the bound checkers walk only what moved in a cycle, while the per-landing tier grew by eight tests and coverage by the 32-port family (about 11 CPU minutes). The 8-core run is set in length by the die-level coverage build (1,915 s of wall time, 22.8 CPU minutes): Verilator joins its split files into as many groups as build jobs, and even with the groups off (`--output-groups 0`, built alone on four cores) one 6.6 MB file, the die testbench's own module with its test tasks, compiles for over eight minutes at `-O1` while the rest of the build is done. Splitting the die testbench's tests into more modules or compiling that file at a lower optimization is the next step, not tried. Of the 195 CPU minutes, `make test` took 75.8 by the runner's count and coverage 68.8 (its 20 Verilator builds 56.4, its 69 tests 12.4, from the coverage log), and the mutants, lint, elab, formal and the netlist test about 50 together, which the run does not split further. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
-| Parts of the die build's closure are listed rather than met | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), transmit `valid` low from the first cycle of each die's reset (`die_reset_valid`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. `lpps_plane_csr`, `lpps_lane_group` and the port die's `lpps_csr` pass `make pnr` on `4758040`, `lpps_port_die_plane` passed under the earlier budgets, and `lpps_link_tx` and the plane with 11-cell crosspoints miss hold at unit outputs (Layout table, rows below). Listed misses after two attempts: the 200,000-cycle use case 1 runs across the dies deliver everything but fail the stability rule (next row), and the full build and both die tops are not shown to meet 600 MHz by a sign-off run (Open timing paths and the port die row above). The port die as a whole was not laid out. |
+| Parts of the die build's closure are listed rather than met | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), transmit `valid` low from the first cycle of each die's reset (`die_reset_valid`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. `lpps_plane_csr`, `lpps_lane_group`, `lpps_link_tx` and the port die's `lpps_csr` pass `make pnr` on `70fc7f0`, while `lpps_port_die_plane`, `lpps_link_rx` and the plane with 11-cell crosspoints miss (Layout table, rows above). Listed misses after two attempts: the 200,000-cycle use case 1 runs across the dies deliver everything but fail the stability rule (next row), and the full build and both die tops are not shown to meet 600 MHz by a sign-off run (Open timing paths and the port die row above). The port die as a whole was not laid out. |
 | Use case 1 at 95% across the dies is unstable by the rule | `make perf` on `bdc1468` (16 ports, 200,000 cycles, channel latency 8, seed 1): uniform and bursty both deliver 1.0000 of offered load with nothing lost or reordered, but the means grow in every window, uniform 31.97, 32.06, 32.17, 32.28 cells (segments 32.14, 32.27, 32.39) and bursty 206.51, 208.25, 212.25, 224.39 cells (segments 209.98, 216.25, 236.53). The uniform drift is about 0.1 cell per window. Under the bursty mix 2.5% of the slots with cells wait for take counts crossing the link and 1.1% find every crosspoint full, and none is lost to lane room or a lane down (`+IDLE_REPORT`); the take-count loop is set by the link specification, and no RTL change was made. The shorter tests of `make regress` (`die_perf_uniform`, 20,000 cycles, and `die_perf_bursty`, 40,000 cycles) failed the rule on `5346b4f` and pass on `18121cf`, where every unit's reset register moves the traffic by a cycle, so their verdict follows the history at these lengths, and under the bursty mix at 40,000 cycles the single die is unstable too (`doc/verification.rst`, Use case 1 across the dies). This is the second attempt at the figure (the first, on `b8e918c`, was stopped without a result). |
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `top_reset` stays at full size | Run on the 4-port layout build at seed 4, its check that the packet offered in the first cycle after reset is taken normally failed because the testbench's source offered that packet three cycles after the release, not because of the design (the packet is admitted). Since every unit takes its reset through a register, `top_reset_layout` passes at seeds 1 to 5, but the source's timing is unchanged and another seed can meet it. The test was kept at full size, where it passes. |
