@@ -9,9 +9,6 @@ typedef struct {
   bit cut;
 } pin_frame_t;
 
-// First byte of the CRC field in flit 3, after the 16 data bytes and the low sideband byte
-localparam int CRC_BYTE = (BEAT_W + 8) / 8;
-
 // A test turns the check on. Cycles are those of the receiving die, as its PHY models count them.
 bit frame_check;
 pin_frame_t bad_frames[$];
@@ -23,15 +20,8 @@ int status_low_cycles[2][LANES];
 
 int pin_flit[2][LANES];
 pin_flit_t pin_flits[2][LANES][4];
-logic [31:0] crc32c_table[256];
 
 initial begin
-  for (int n = 0; n < 256; n++) begin
-    logic [31:0] value;
-    value = n;
-    repeat (8) value = value[0] ? (value >> 1) ^ 32'h82F6_3B78 : value >> 1;
-    crc32c_table[n] = value;
-  end
   foreach (pin_flit[d, l]) begin
     pin_flit[d][l] = 0;
     last_frame_end[d][l] = -1;
@@ -47,18 +37,15 @@ function automatic void clear_status_log();
   end
 endfunction
 
-// Reflected, from all ones, over 21 bytes of {side, data} per flit with the CRC field as zero
+// The frame in the fields of the link testbench's CRC reference
 function automatic logic [31:0] frame_crc(int direction, int lane);
-  logic [31:0] crc;
-  logic [7:0] value;
-  crc = '1;
+  lpps_link_tb_pkg::frame_data_t data;
+  lpps_link_tb_pkg::frame_side_t side;
   for (int f = 0; f < 4; f++) begin
-    for (int k = 0; k < (BEAT_W + SIDE_W) / 8; k++) begin
-      value = (f == 3 && k >= CRC_BYTE) ? 8'h00 : pin_flits[direction][lane][f][8*k+:8];
-      crc   = crc32c_table[crc[7:0]^value] ^ (crc >> 8);
-    end
+    data[f*BEAT_W+:BEAT_W] = pin_flits[direction][lane][f][BEAT_W-1:0];
+    side[f*SIDE_W+:SIDE_W] = pin_flits[direction][lane][f][BEAT_W+:SIDE_W];
   end
-  return ~crc;
+  return lpps_link_tb_pkg::frame_crc(data, side);
 endfunction
 
 // Flits are counted from the first valid flit of a run, as the receiver counts them

@@ -2,6 +2,7 @@
 +incdir+dv/top
 +incdir+dv/die
 dv/top/lpps_tb_pkg.sv
+dv/unit/link/lpps_link_tb_pkg.sv
 dv/top/lpps_tb_taps.sv
 dv/die/lpps_die_phy.sv
 dv/die/lpps_die_ram_tap.sv
