@@ -2060,15 +2060,15 @@ A channel model per direction sits between the ends. It delays the flits by 1 to
    * - ``link_quiet_reset``, ``link_plane_seen_reset``
      - the port end, or the plane end, reset in the cycle after the other end's lane came up, while its last inits are still on the lane
    * - ``link_quiet_slip``
-     - the PHY of one lane down for two cycles in light traffic at latency 3, then one data bit flipped in each of four frames toward one end whose flit 3 arrives between 42 and 57 cycles into its quiet time, so that its receiver skips a flit and reads windows across frames after the quiet time; no CRC error at either end. Each end is hit in two rounds, once as the receiver of the lane that went down and once as the end that goes down on the other's inits and sees no gap
-   * - ``link_error_after_quiet``
-     - the same downs at latencies 8 and 3, with one frame hit that is the first to end after the quiet time, on the frame boundary and before the lane is up; exactly one CRC error at that end and none at the other
+     - the PHY of one lane down for two cycles in light traffic at latency 3, then one data bit flipped in each of four frames toward one end whose flit 3 arrives between 42 and 57 cycles into its quiet time, and in the first frame to end after the quiet time; exactly one CRC error at that end, for the frame after the quiet time, and none at the other. Each end is hit in two rounds, once as the receiver of the lane whose PHY went down, which learns the frame boundary again from the gap before the far end's first frame after the rise, and once as the end that goes down on the other's inits with its PHY up and sees no gap, which knows the boundary from its up lane. By the testbench's frame count the receiver stays on the boundary through the hit frames in every round, so the frame after the quiet time is on it
+   * - ``link_error_after_quiet``, ``link_burst_after_quiet``
+     - the same downs at latencies 8 and 3 (3 and 8), with one frame (four frames in a row, ``+HITS=4``) hit from the first to end after the quiet time, on the frame boundary and before the lane is up; exactly one CRC error (four) at that end and none at the other
 
 The link models name a directed test for each of their counterexamples (the table Link counterexamples in ``doc/architecture.rst``). At the endpoints they run as ``link_dl1_both_reset`` (both ends from reset at latency 8), ``link_dl2_one_error`` and ``link_dl2_lost_nak`` (one error and a lost NAK at latency 8), ``link_dl3_hold`` (resets alone with the plane end holding its lanes down for its flush), ``link_dl4_empty_per_lane`` (latencies 1 and 8 with errors, every empty bit delivered from its own frame), ``link_quiet_reset`` and ``link_plane_seen_reset``. With one lane pair on each die the testbench checks only each endpoint's part of these cases: the crosspoints, the per-lane empty bits of the port die and the other lanes of a plane belong to the dies.
 
 On ``a962800``, the first merge of the endpoints, the testbench failed four tests: a cell given in the last up cycle of a session left with stale beats 2 and 3 and a good CRC and was delivered so (``link_force_down``, ``link_phy_drop``, ``link_reset_alone``), the frame that took a seen lane up was acknowledged and its cell never released (``link_replay_limit``), and a cell leaving the alignment FIFO was cut after beat 0 when the lane went down (``link_reset_alone_phy``). ``070356f`` fixes all three, and every endpoint test passes from then on.
 
-The testbench keeps its own count of the frame each receiver is collecting, from the lane rules: flits counted from the first one with ``valid`` high and the PHY up, a gap restarting the count, and, while the lane is not up, one flit skipped after two frames in a row with a bad CRC, as the architecture's frame-boundary hunt does. For every four flits that the count ends it also knows whether they began on the far end's flit 0, which the CRC error check uses. A receiver whose lane was not up in the cycle before has flushed its alignment FIFO, so between cells its ``m_empty`` must be high exactly when that count has no part of a cell frame. Before this check, ``m_empty`` was checked only on up lanes, and two faults of the mutant table that hold it low for one cycle on a lane that is not up went unseen (M45 and M48 below).
+The testbench keeps its own count of the frame each receiver is collecting, from the lane rules: flits counted from the first one with ``valid`` high and the PHY up, a gap restarting the count, and, while the lane is not up and the frame boundary is not known, one flit skipped after two frames in a row with a bad CRC, as the architecture's frame-boundary hunt does. The boundary is known after a good frame, a cycle with the lane up or a gap with the PHY up, and forgotten only while the PHY is down and at reset. For every four flits that the count ends it also knows whether they began on the far end's flit 0, which the CRC error check uses. A receiver whose lane was not up in the cycle before has flushed its alignment FIFO, so between cells its ``m_empty`` must be high exactly when that count has no part of a cell frame. Before this check, ``m_empty`` was checked only on up lanes, and two faults of the mutant table that hold it low for one cycle on a lane that is not up went unseen (M45 and M48 below).
 
 Sixteen mutants of the link endpoints were drawn for these tests with ``dv/mutants/draw.py`` (M42 to M58, M56 left out because it does not build), with ``link_pair_ecc`` named beside them because this testbench cannot reach the replay buffer. Fourteen are killed by the link tests and two (M42 and M55) are proved equivalent with ``dv/mutants/equiv.sh``. M45 keeps a leaving cell in the alignment FIFO's count on a flush only in the cycle it pops, so after the cell is out the count stands at 1 for a cycle, and ``link_force_down_last_cell`` sees ``m_empty`` low there in each of its six downs during the cell. M48 sets the receiver's cell flag after a skipped flit of the hunt, and ``link_replay_limit``, whose lane hunts while every frame is hit, sees ``m_empty`` low with no cell frame collected. M42 resets ``poison_reg`` to 1, which flit 0 of every frame overwrites before flit 3 reads it, and M55 widens a zero field in the CRC expression of flit 3, whose extra bits fall above the 40-bit output register. ``dv/mutants/README.rst`` describes their proof.
 
@@ -2151,6 +2151,8 @@ Memory errors are flipped through the taps of ``dv/top`` in the register file mo
      - every lane at latency 3 and single cells at 20% load. The bad frames go to lane 1 of plane die 2 in ``die_quiet_crc_plane`` and to lane 3 in ``die_quiet_crc_plane_other``. One cell frame hit on that lane must first count exactly one CRC error. Plane 2 is then drained, and the receive status of lane 1 of its plane die is low in cycles t and t + 1, so the plane goes down on both dies. The four frames of the chosen lane whose flit 3 reaches the plane die in t + 44 to t + 58 carry one flipped data bit each, placed at t + 46, 50, 54 and 58, inside the quiet time. ``CRC_ERR_COUNT`` of that lane is read back to back from before t until 1,000 cycles after the lanes are up again and must never leave 0, no other CRC counter of either die may count, and no other frame at any receive pin may be bad. Plane 2 is enabled again and must carry cells, with nothing lost
    * - ``die_quiet_crc_port``
      - the same on the port die at latency 3: one cell frame hit on lane (1, 0), then plane 1 drained, the receive status of lane (1, 2) low in t and t + 1, and five frames of lane (1, 0) with flit 3 in t + 40 to t + 58 (at t + 42 to t + 58) flipped. ``CRC_ERR_COUNT[1]`` of the port die must stay at 0 throughout, the down must not be fatal, and plane 1 must carry cells again when enabled
+   * - ``die_burst_crc_plane``, ``die_burst_crc_port``
+     - every lane at latency 3 and single cells at 20% load. Plane 2 (1) is drained, and the receive status of lane 1 of plane die 2 (of lane (1, 2) of the port die) is low from t to t + 199, so the plane goes down on both dies and is not seen again until the status rises. After the quiet time a burst of frames in a row on lane 3 of plane die 2 (on lane (1, 0) of the port die), three (four) frames with flit 3 at t + 120 to t + 128 (t + 132), each on the far end's frame boundary, carries one flipped data bit each (``+BURST``). The lane's ``CRC_ERR_COUNT`` is read back to back from before t until 1,000 cycles after the lanes are up again, may not rise before t + 120 or above the burst, and must end at exactly 3 (4); no other CRC counter of either die may count, no other frame at any receive pin may be bad, the down must not be fatal, and the plane must carry cells again when enabled
    * - ``die_xp_ecc_single``
      - one flipped bit in beat 0, 2 and 3 of cells in crosspoints of plane dies 1, 3 and 0: corrected, counted in ``XP_ECC_CORR_COUNT`` and ``INT_STATUS.ECC_CORR`` of that plane die only
    * - ``die_xp_ecc_double``, ``die_xp_ecc_double_later``

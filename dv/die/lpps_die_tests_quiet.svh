@@ -1,4 +1,5 @@
-// Bad frames that end in the quiet time after a down, which the receiver must not count
+// Bad frames that end in the quiet time after a down, which the receiver must not count, and a
+// burst of bad frames after the quiet time on a lane that is not up, which it must count in full
 
 // Counter poll
 bit poll_on;
@@ -9,7 +10,9 @@ longint poll_t;
 longint poll_reads;
 longint poll_first;
 longint poll_last;
+longint poll_first_rise;
 logic [31:0] poll_value;
+logic [31:0] poll_most;
 string poll_rises;
 
 // A cycle of the receiving die relative to t
@@ -30,8 +33,11 @@ function automatic void poll_take(lpps_apb_request request);
   if (poll_reads == 0) poll_first = at;
   poll_last = at;
   poll_reads++;
-  if (request.rdata !== poll_value)
+  if (request.rdata !== poll_value) begin
     poll_rises = {poll_rises, $sformatf(" %s to %0d", from_t(at), request.rdata)};
+    if (poll_first_rise == longint'(1) << 62) poll_first_rise = at;
+  end
+  if (request.rdata > poll_most) poll_most = request.rdata;
   poll_value = request.rdata;
 endfunction
 
@@ -62,11 +68,13 @@ task automatic plane_lanes_up(int plane, output bit up);
   up = port_up == LANE_MASK && plane_up == {16'(LANE_MASK), 16'(LANE_MASK)};
 endtask
 
-// The receive status of lane `down` is low in cycles t and t + 1 of the receiving die, which takes
-// the plane down on that die. Every frame of lane `lane` whose flit 3 reaches the pins in
-// t + from to t + to carries one flipped data bit. t is placed so that the last frame of the
-// window ends at t + to, which puts the bad frames as late in the quiet time as the window allows.
-task automatic quiet_crc(int direction, int down, int lane, int from, int to, int frames);
+// The receive status of lane `down` is low in cycles t to t + down_cycles - 1 of the receiving die,
+// which takes the plane down on that die. Every frame of lane `lane` whose flit 3 reaches the pins
+// in t + from to t + to carries one flipped data bit. t is placed so that the last frame of the
+// window ends at t + to. The receiver's CRC_ERR_COUNT must end at `counted`, with no rise before
+// t + from, and every other CRC_ERR_COUNT of both dies at 0.
+task automatic lane_crc(string kind, int direction, int down, int down_cycles, int lane, int from,
+                        int to, int frames, int counted);
   logic [31:0] data;
   bit slverr, up, was_down;
   longint now, t, start, back;
@@ -74,7 +82,7 @@ task automatic quiet_crc(int direction, int down, int lane, int from, int to, in
   string die, what;
   plane = lane / NUM_PORTS;
   die   = (direction == TO_PLANE) ? $sformatf("plane die %0d", plane) : "port die";
-  what  = $sformatf("bad frames in the quiet time on %s", lane_name(direction, lane));
+  what  = $sformatf("%s on %s", kind, lane_name(direction, lane));
   clear_link_counters();
   expect_bad_frames(-1, -1, 0, -1, 0, $sformatf("before the down of %s", lane_name(direction, down)
                     ));
@@ -106,6 +114,8 @@ task automatic quiet_crc(int direction, int down, int lane, int from, int to, in
   poll_t = t;
   poll_reads = 0;
   poll_value = 0;
+  poll_most = 0;
+  poll_first_rise = longint'(1) << 62;
   poll_rises = "";
   poll_on = 1;
   poll_done = 0;
@@ -116,7 +126,7 @@ task automatic quiet_crc(int direction, int down, int lane, int from, int to, in
   phy_window_from[direction][lane] = t + from;
   phy_window_to[direction][lane] = t + to;
   phy_rx_down_from[direction][down] = t;
-  phy_rx_down_length[direction][down] = 2;
+  phy_rx_down_length[direction][down] = down_cycles;
 
   // Down and back up by the usual exchange
   start = env.cycle;
@@ -141,10 +151,10 @@ task automatic quiet_crc(int direction, int down, int lane, int from, int to, in
   while (!poll_done) @(ticked);
 
   // The stimulus as placed
-  if (status_low_cycles[direction][down] != 2 || status_low_first[direction][down] != t ||
-      status_low_last[direction][down] != t + 1)
+  if (status_low_cycles[direction][down] != down_cycles || status_low_first[direction][down] != t ||
+      status_low_last[direction][down] != t + down_cycles - 1)
     env.fail($sformatf(
-             "%s: receive status of %s low in %0d cycles from %s to %s, expected t and t+1",
+             "%s: receive status of %s low in %0d cycles from %s to %s, expected t to %s",
              what,
              lane_name(
                  direction, down
@@ -155,6 +165,9 @@ task automatic quiet_crc(int direction, int down, int lane, int from, int to, in
              ),
              from_t(
                  status_low_last[direction][down] - t
+             ),
+             from_t(
+                 down_cycles - 1
              )
              ));
   if (phy_window_hits[direction][lane] != frames)
@@ -170,36 +183,75 @@ task automatic quiet_crc(int direction, int down, int lane, int from, int to, in
     foreach (bad_frames[k])
     if (!bad_frames[k].cut && bad_frames[k].direction == direction && bad_frames[k].lane == lane)
       ends = {ends, " ", from_t(bad_frames[k].cycle - t)};
-    $display("figure: %s: receive status of %s low in t and t+1, t = cycle %0d of %s", what,
-             lane_name(direction, down), t, die);
+    $display("figure: %s: receive status of %s low from t to %s, t = cycle %0d of %s", what,
+             lane_name(direction, down), from_t(down_cycles - 1), t, die);
     $display("figure: %s: bad frames at the pins with flit 3 in%s", what, ends);
   end
   expect_bad_frames(direction, lane, t + from, t + to, frames, what);
   $display("figure: %s: lanes up again on both dies by %s", what, from_t(back));
 
-  // The count must stay at 0 through the quiet time, the bring-up and after it
+  // The count rises by the bad frames it must count and by nothing else, through the quiet time,
+  // the bring-up and after it
   $display("figure: %s: CRC_ERR_COUNT at %03h of %s read %0d times from %s to %s, rises:%s", what,
            poll_addr, die, poll_reads, from_t(poll_first), from_t(poll_last),
            (poll_rises == "") ? " none" : poll_rises);
   if (poll_first > 0 || poll_last < back + 900)
     env.fail($sformatf(
              "%s: the poll ran from %s to %s only", what, from_t(poll_first), from_t(poll_last)));
-  if (poll_rises != "") env.fail($sformatf("%s: CRC_ERR_COUNT rose at%s", what, poll_rises));
+  if (counted == 0 && poll_rises != "")
+    env.fail($sformatf("%s: CRC_ERR_COUNT rose at%s", what, poll_rises));
+  if (poll_first_rise < from)
+    env.fail($sformatf(
+             "%s: CRC_ERR_COUNT rose at %s, before the first bad frame at %s",
+             what,
+             from_t(
+                 poll_first_rise
+             ),
+             from_t(
+                 from
+             )
+             ));
+  if (poll_most > counted || poll_value !== counted)
+    env.fail($sformatf(
+             "%s: CRC_ERR_COUNT of %s polled up to %0d and last at %0d, expected %0d",
+             what,
+             die,
+             poll_most,
+             poll_value,
+             counted
+             ));
   if (direction == TO_PLANE) plane_read(plane, poll_addr, data, slverr);
   else apb_read(poll_addr, data);
   $display("figure: %s: CRC_ERR_COUNT of %s reads %0d at the end", what, die, data);
-  if (data !== 0)
-    env.fail($sformatf("%s: CRC_ERR_COUNT of %s reads %0d, expected 0", what, die, data));
+  if (data !== counted)
+    env.fail($sformatf("%s: CRC_ERR_COUNT of %s reads %0d, expected %0d", what, die, data, counted
+             ));
 
-  // Every other frame was good, so no receiver of either die counts a CRC error
+  // Every other frame was good, so no other receiver of either die counts a CRC error
   read_link_counters();
   for (int p = 0; p < NUM_PLANES; p++) begin
-    if (port_link[LINK_CRC][p] != 0)
-      env.fail($sformatf("%s: port die CRC_ERR_COUNT[%0d] %0d", what, p, port_link[LINK_CRC][p]));
-    for (int i = 0; i < NUM_PORTS; i++)
-    if (plane_link[LINK_CRC][p][i] != 0)
+    longint expected;
+    expected = (direction == TO_PORT && p == plane) ? counted : 0;
+    if (port_link[LINK_CRC][p] != expected)
       env.fail($sformatf(
-               "%s: plane die %0d CRC_ERR_COUNT[%0d] %0d", what, p, i, plane_link[LINK_CRC][p][i]));
+               "%s: port die CRC_ERR_COUNT[%0d] %0d, expected %0d",
+               what,
+               p,
+               port_link[LINK_CRC][p],
+               expected
+               ));
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      expected = (direction == TO_PLANE && p * NUM_PORTS + i == lane) ? counted : 0;
+      if (plane_link[LINK_CRC][p][i] != expected)
+        env.fail($sformatf(
+                 "%s: plane die %0d CRC_ERR_COUNT[%0d] %0d, expected %0d",
+                 what,
+                 p,
+                 i,
+                 plane_link[LINK_CRC][p][i],
+                 expected
+                 ));
+    end
   end
 
   // A down after a completed drain is not fatal
@@ -256,7 +308,8 @@ task automatic test_die_quiet_plane();
   // The plane is drained first, because a down in use is fatal on the port die and holds the
   // lanes down until the reset
   drain_plane(plane, drained_at);
-  quiet_crc(TO_PLANE, plane * NUM_PORTS + down, plane * NUM_PORTS + lane, 44, 58, 4);
+  lane_crc("bad frames in the quiet time", TO_PLANE, plane * NUM_PORTS + down, 2,
+           plane * NUM_PORTS + lane, 44, 58, 4, 0);
   quiet_plane_back(plane);
   die_downs_allowed = 1;
 endtask
@@ -274,7 +327,30 @@ task automatic test_die_quiet_port();
   wait_cycles(500);
   quiet_single_error(TO_PORT, plane * NUM_PORTS + lane);
   drain_plane(plane, drained_at);
-  quiet_crc(TO_PORT, plane * NUM_PORTS + down, plane * NUM_PORTS + lane, 40, 58, 5);
+  lane_crc("bad frames in the quiet time", TO_PORT, plane * NUM_PORTS + down, 2,
+           plane * NUM_PORTS + lane, 40, 58, 5, 0);
+  quiet_plane_back(plane);
+  die_downs_allowed = 1;
+endtask
+
+// The receive status of one lane of a drained plane is low for 200 cycles, so the plane is not seen
+// again until it rises. After the quiet time a burst of +BURST bad frames (3 unless given) arrives
+// in a row on another lane of the plane, each on the far end's frame boundary, and every one of
+// them is counted. Plane die 2 with lane 1 down and the burst on lane 3, or the port die with
+// lane (1, 2) down and the burst on lane (1, 0).
+task automatic test_die_burst(int direction);
+  longint drained_at;
+  int plane, down, lane, frames;
+  plane = (direction == TO_PLANE) ? 2 : 1;
+  down  = (direction == TO_PLANE) ? 1 : 2 % NUM_PORTS;
+  lane  = (direction == TO_PLANE) ? 3 % NUM_PORTS : 0;
+  if (!$value$plusargs("BURST=%d", frames)) frames = 3;
+  frame_check = 1;
+  foreach (env.source[s]) start_traffic(s, run_load, LEN_ONE);
+  wait_cycles(500);
+  drain_plane(plane, drained_at);
+  lane_crc("a burst of bad frames after the quiet time", direction, plane * NUM_PORTS + down, 200,
+           plane * NUM_PORTS + lane, 120, 120 + 4 * (frames - 1), frames, frames);
   quiet_plane_back(plane);
   die_downs_allowed = 1;
 endtask
@@ -284,6 +360,8 @@ task automatic die_quiet_test(string name, output bit known);
   case (name)
     "die_quiet_plane": test_die_quiet_plane();
     "die_quiet_port":  test_die_quiet_port();
+    "die_burst_plane": test_die_burst(TO_PLANE);
+    "die_burst_port":  test_die_burst(TO_PORT);
     default:           known = 0;
   endcase
 endtask

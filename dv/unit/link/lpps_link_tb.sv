@@ -840,7 +840,7 @@ module lpps_link_tb;
     flit.side  = rx_phy_side[e];
     flit.head  = rx_phy_head[e];
     if (rst_n[e]) begin
-      rx_count[e].push(flit, state_last[e] != `LPPS_LANE_UP);
+      rx_count[e].push(flit, state_last[e] != `LPPS_LANE_UP, rx_phy_up[e]);
     end else begin
       rx_count[e].reset();
     end
@@ -1602,12 +1602,15 @@ module lpps_link_tb;
     end
   endfunction
 
-  // Four frames hit late in the quiet time of end e, whose receiver hunts
-  // through them and slips off the far end's frame boundary. The windows it
-  // reads after the quiet time until it finds the boundary again are no
-  // frames, so nothing is counted. End e is the receiver of the lane that
-  // went down in the first two rounds and the other end in the last two,
-  // which goes down on the inits of the first and sees no gap.
+  // Four frames hit late in the quiet time of end e, which count nothing, and
+  // the first frame to end after the quiet time, which counts once. End e is the receiver of the lane whose PHY went down in the first two
+  // rounds, which learns the frame boundary again from the gap before the far
+  // end's first frame after the rise, and the other end in the last two,
+  // which goes down on the inits of the first with its PHY up and no gap and
+  // knows the boundary from its up lane. In every round the receiver knows
+  // the boundary when the hit frames arrive, so it must not leave it: by the
+  // lane rules every window after them is a frame on the boundary, and the
+  // frame after the quiet time is counted.
   task automatic test_quiet_slip();
     for (int round = 0; round < 4; round++) begin
       int lane = round % 2;
@@ -1615,24 +1618,31 @@ module lpps_link_tb;
       int base_near = crc_strobes[e];
       int base_far = crc_strobes[1-e];
       int base_windows = down_bad_windows[e];
-      string what = $sformatf("slip in the quiet time of end %0d", e);
+      int base_frames = down_bad_frames[e];
+      string what = $sformatf("frames hit in the quiet time of end %0d", e);
       down_for_quiet(lane, e);
       hit_frames(e, quiet_first[e] + 42, 4);
+      hit_frames(e, quiet_last[e] + 1, 1);
       back_up(what);
       if (channel[1-e].directed_pending != 0) fail($sformatf("%s: not every frame was hit", what));
       $display("cycle %0d: %s: %0d windows off the boundary after the quiet time", cycle, what,
                down_bad_windows[e] - base_windows);
-      if (down_bad_windows[e] == base_windows) begin
-        fail($sformatf("%s: no window off the boundary after the quiet time", what));
+      if (down_bad_windows[e] != base_windows) begin
+        fail($sformatf("%s: %0d windows off the boundary, which the receiver knew", what,
+                       down_bad_windows[e] - base_windows));
       end
-      expect_strobes(what, e, base_near, base_far, 0);
+      if (down_bad_frames[e] - base_frames != 1) begin
+        fail($sformatf("%s: %0d bad frames on a lane not up after the quiet time, expected 1",
+                       what, down_bad_frames[e] - base_frames));
+      end
+      expect_strobes(what, e, base_near, base_far, 1);
     end
   endtask
 
-  // One frame hit so that it is the first to end after the quiet time of
-  // end e, on the frame boundary and before the lane is up: exactly one CRC
-  // error
-  task automatic test_error_after_quiet();
+  // `hits` frames in a row hit so that the first is the first to end after
+  // the quiet time of end e, on the frame boundary and before the lane is up:
+  // exactly one CRC error for each
+  task automatic test_error_after_quiet(int hits);
     for (int round = 0; round < 4; round++) begin
       int lane = round % 2;
       int e = round < 2 ? 1 - lane : lane;
@@ -1641,13 +1651,13 @@ module lpps_link_tb;
       int base_frames = down_bad_frames[e];
       string what = $sformatf("error after the quiet time of end %0d", e);
       down_for_quiet(lane, e);
-      hit_frames(e, quiet_last[e] + 1, 1);
+      hit_frames(e, quiet_last[e] + 1, hits);
       back_up(what);
-      if (down_bad_frames[e] - base_frames != 1) begin
-        fail($sformatf("%s: %0d bad frames on a lane not up after the quiet time, expected 1",
-                       what, down_bad_frames[e] - base_frames));
+      if (down_bad_frames[e] - base_frames != hits) begin
+        fail($sformatf("%s: %0d bad frames on a lane not up after the quiet time, expected %0d",
+                       what, down_bad_frames[e] - base_frames, hits));
       end
-      expect_strobes(what, e, base_near, base_far, 1);
+      expect_strobes(what, e, base_near, base_far, hits);
     end
   endtask
 
@@ -1704,6 +1714,7 @@ module lpps_link_tb;
     int cells;
     int rate_ppm;
     int stagger;
+    int hits;
 
     if (!crc_self_test()) begin
       $display("TEST FAILED: CRC-32C of \"123456789\" is %h, expected e3069283",
@@ -1718,6 +1729,7 @@ module lpps_link_tb;
     if (!$value$plusargs("CELLS=%d", cells)) cells = 500;
     if (!$value$plusargs("FER=%d", rate_ppm)) rate_ppm = 10000;
     if (!$value$plusargs("STAGGER=%d", stagger)) stagger = 0;
+    if (!$value$plusargs("HITS=%d", hits)) hits = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 200000;
     $display("lpps_link_tb: test %s, latency %0d from the port die and %0d from the plane die, clock offset %.2f ns",
              test_name, lat[0], lat[1], clock_offset);
@@ -1808,7 +1820,7 @@ module lpps_link_tb;
       end
       "error_after_quiet": begin
         bring_up(stagger);
-        test_error_after_quiet();
+        test_error_after_quiet(hits);
         steady = 0;
       end
       "quiet_reset": begin

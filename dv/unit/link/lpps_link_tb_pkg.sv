@@ -164,14 +164,17 @@ package lpps_link_tb_pkg;
 
   // The frame a receiver is collecting, from the lane rules: flits counted
   // from the first one with valid high (and the PHY up), and while the lane
-  // is not up one flit skipped after two bad frames in a row. It tells
-  // whether part of a cell frame has arrived, which m_empty must show, and
-  // whether the four flits that ended at an edge began at flit 0 of a frame
-  // as the far end sent it.
+  // is not up and the frame boundary is not known, one flit skipped after two
+  // bad frames in a row. The boundary is known after a good frame, a cycle
+  // with the lane up or a gap with the PHY up, and forgotten only while the
+  // PHY is down and at reset. It tells whether part of a cell frame has
+  // arrived, which m_empty must show, and whether the four flits that ended
+  // at an edge began at flit 0 of a frame as the far end sent it.
   class rx_count_model;
     int        index;
     bit        skip;
     bit        bad;
+    bit        known;
     bit        cell_part;
     link_frame frame;
     bit        head;
@@ -185,15 +188,19 @@ package lpps_link_tb_pkg;
       index = 0;
       skip = 0;
       bad = 0;
+      known = 0;
       cell_part = 0;
       ended = 0;
     endfunction
 
-    // One receiver clock edge: the flit it samples and whether its lane was
-    // not up in the cycle before
-    function void push(flit_t flit, bit hunt);
+    // One receiver clock edge: the flit it samples (valid only with the PHY
+    // up), whether its lane was not up in the cycle before, and the PHY status
+    function void push(flit_t flit, bit hunt, bit phy_up);
       bit slip = 0;
+      bit was_known = known;
       ended = 0;
+      if (!phy_up) known = 0;
+      else if (!hunt || !flit.valid) known = 1;
       if (!flit.valid) begin
         index = 0;
         cell_part = 0;
@@ -223,9 +230,10 @@ package lpps_link_tb_pkg;
         ended = 1;
         ended_good = frame.crc_good();
         ended_on_boundary = head;
+        if (ended_good) known = 1;
         if (hunt) begin
-          slip = !ended_good && bad;
-          bad  = !ended_good && !bad;
+          slip = !ended_good && bad && !was_known;
+          bad  = !ended_good && !bad && !was_known;
         end
       end
       if (!hunt) begin
