@@ -7,9 +7,11 @@
 // flit 3 still on the lane inputs. A low valid restarts the count and reports
 // a cut frame if a count was under way. A die that leaves reset while the far
 // end is sending back to back has no gap to start its count from, so while
-// the lane is not up (hunt) two bad windows in a row skip one flit and move
-// the count by one. A window is a frame (frame_end) only while the count is
-// known to sit on the far end's frame boundary, or when its CRC matches.
+// the lane is not up (hunt) and the frame boundary is not known, two bad
+// windows in a row skip one flit and move the count by one. Once the boundary
+// is known, bad frames never move the count. A window is a frame (frame_end)
+// only while the count is known to sit on the far end's frame boundary, or
+// when its CRC matches.
 `include "lpps_defs.vh"
 
 module lpps_link_rx_frame (
@@ -55,7 +57,7 @@ module lpps_link_rx_frame (
   assign last_flit  = (flit_reg == LAST_FLIT);
   assign count_flit = flit_valid && !skip_reg;
   assign window_end = count_flit && last_flit;
-  assign slip       = hunt && window_end && !crc_ok_now && bad_reg;
+  assign slip       = hunt && !locked_reg && window_end && !crc_ok_now && bad_reg;
 
   always @(posedge clk) begin
     if (!rst_n || !hunt) begin
@@ -66,7 +68,7 @@ module lpps_link_rx_frame (
         skip_reg <= slip;
       end
       if (window_end) begin
-        bad_reg <= !crc_ok_now && !bad_reg;
+        bad_reg <= !crc_ok_now && !bad_reg && !locked_reg;
       end
     end
   end
@@ -74,9 +76,10 @@ module lpps_link_rx_frame (
   // Frame boundary known. A gap with the PHY up restarts the count on the
   // far end's flit 0, because its transmitter never sends part of a frame
   // after a gap. A PHY that drops can still hand over the rest of a frame in
-  // flight when it comes back, so a PHY down forgets the boundary.
+  // flight when it comes back, so a PHY down forgets the boundary. Bad frames
+  // do not: a known boundary is never left by a slip.
   always @(posedge clk) begin
-    if (!rst_n || !s_phy_up || slip) begin
+    if (!rst_n || !s_phy_up) begin
       locked_reg <= 1'b0;
     end else if (!hunt || !s_phy_valid || (window_end && crc_ok_now)) begin
       locked_reg <= 1'b1;
