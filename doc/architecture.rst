@@ -892,9 +892,9 @@ The alignment FIFO drives ``m_data`` and ``m_hdr`` from an output register that 
 
 The receiver counts the quiet time after a reset or a down with a counter of its own, loaded with ``LINK_TIMER`` in the cycle the lane goes down, and takes a lane up only while ``s_plane_seen`` is high.
 
-The receiver counts flits from the first cycle with ``valid`` high, as the lane rules say. A die that leaves reset while the far end sends frames back to back sees no gap to start from, and its count can start in the middle of a frame. While its lane is not up the receiver therefore hunts for the frame boundary: after two bad frames in a row it skips one flit, which moves the boundary by one flit, and it finds the boundary within a few frames. An up lane never hunts, because it was aligned when it came up and a gap restarts the count.
+The receiver counts flits from the first cycle with ``valid`` high, as the lane rules say. A die that leaves reset while the far end sends frames back to back sees no gap to start from, and its count can start in the middle of a frame. While its lane is not up and it does not know the far end's frame boundary, the receiver therefore hunts for the boundary: after two bad frames in a row it skips one flit, which moves its count by one flit, and it finds the boundary within a few frames. A receiver that knows the boundary does not skip, however many bad frames arrive in a row, so it stays on the boundary and counts each of them. An up lane never hunts, because it was aligned when it came up and a gap restarts the count.
 
-A bad CRC is strobed on ``m_crc_err`` only while the receiver knows that its count sits on the far end's frame boundary, and only after the quiet time. The receiver learns the boundary from a good frame, from an up lane and from a gap with the PHY up, after which the far end's next flit is flit 0. It forgets it at each skip, at reset, and while ``s_phy_up`` is low, because a PHY that comes back can still hand over the rest of a frame that was in flight. The windows of four flits that the receiver reads across two frames while it walks back to the boundary are therefore not counted. For example, when two frames in a row are hit late in the quiet time, the receiver skips a flit in the quiet time and reads a few such windows after it, and none of them adds to ``CRC_ERR_COUNT``. A single bad frame on the boundary after the quiet time is still counted once, whether the lane is up or not.
+A bad CRC is strobed on ``m_crc_err`` only while the receiver knows that its count sits on the far end's frame boundary, and only after the quiet time. The receiver learns the boundary from a good frame, from an up lane and from a gap with the PHY up, after which the far end's next flit is flit 0. It forgets it only at reset and while ``s_phy_up`` is low, because a PHY that comes back can still hand over the rest of a frame that was in flight; bad frames never make it forget. The receiver hunts only after such a PHY drop or a reset, and the windows of four flits that it reads across two frames while it walks back to the boundary are not counted. Frames hit in the quiet time are not counted either, and after the quiet time every bad frame on the boundary is counted once, whether the lane is up or not, so a burst of bad frames in a row on a lane that waits to come up counts as many errors as it has frames.
 
 ``m_empty`` is high when the FIFO holds no cell, none is leaving, and no cell frame is being gathered (flit 0 of a cell frame has arrived and flit 3 not yet). Idle frames are left out, because a lane that is up always has a frame on its way.
 

@@ -1486,9 +1486,9 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
 Layout with the hold margin at the receiving end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the current layout of every unit, with the budgets of ``syn/lpps.sdc`` on ``70fc7f0``. It was run on the RTL of ``1c5136f`` with a copy of those constraints that differs only in its comments (``make pnr UNITS=... NUM_CORES=2``, two calls side by side, and ``make pnr UNITS=lpps_plane PLANE_XP_CELLS=11``), in about 30 minutes of wall time for all seventeen. Every unit routes with no DRC violation and is proved equal to its RTL.
+The table gives the current layout of every unit, with the budgets of ``syn/lpps.sdc`` on ``70fc7f0``. It was run on the RTL of ``1c5136f`` with a copy of those constraints that differs only in its comments (``make pnr UNITS=... NUM_CORES=2``, two calls side by side, and ``make pnr UNITS=lpps_plane PLANE_XP_CELLS=11``), in about 30 minutes of wall time for all seventeen. The two units that hold the link receiver, ``lpps_link_rx`` and ``lpps_port_die_plane``, were laid out again on ``4849d4e`` under the same constraints (``make pnr UNITS=lpps_link_rx NUM_CORES=2`` and ``make pnr UNITS=lpps_port_die_plane NUM_CORES=2`` side by side, about 2 and 4 minutes of wall time), after the receiver's frame boundary rule changed; the other units have not changed since ``1c5136f``. Every unit routes with no DRC violation and is proved equal to its RTL.
 
-.. list-table:: ``make pnr``, every layout unit, ``70fc7f0``
+.. list-table:: ``make pnr``, every layout unit, ``70fc7f0`` (two rows on ``4849d4e``)
    :header-rows: 1
 
    * - Unit
@@ -1589,13 +1589,13 @@ The table gives the current layout of every unit, with the budgets of ``syn/lpps
      - +19.7
      - 123.9
      - 63.0
-   * - ``lpps_link_rx``
-     - 9,798
-     - 1,365.9
-     - -19.7
-     - +18.1
-     - 16.1
-     - 9.5
+   * - ``lpps_link_rx`` (``4849d4e``)
+     - 9,510
+     - 1,345.4
+     - -5.3
+     - +17.9
+     - 13.1
+     - 7.8
    * - ``lpps_lane_group``
      - 52
      - 7.9
@@ -1610,19 +1610,19 @@ The table gives the current layout of every unit, with the budgets of ``syn/lpps
      - +19.8
      - 14.6
      - 9.2
-   * - ``lpps_port_die_plane``
-     - 85,532
-     - 14,064.0
-     - -43.2
-     - -42.9
-     - 133.7
-     - 78.0
+   * - ``lpps_port_die_plane`` (``4849d4e``)
+     - 84,863
+     - 14,061.6
+     - -63.0
+     - +5.9
+     - 129.4
+     - 74.2
 
 Thirteen of the seventeen pass. The four that miss:
 
 * ``lpps_ibuf`` misses hold by 8.8 ps on outputs straight from registers (``u_request.req_len_reg[6]`` to ``m_req_len[6]``, and ``m_plane_data``, ``s_cell_ready`` and ``m_voq_bank`` by 6.1 to 6.7 ps). These are checked against the late port edge, which lies 112 ps past the unit's latest register at BC.
-* ``lpps_port_die_plane`` misses setup by 43.2 ps and hold by 42.9 ps. The setup misses run from a receiver's ``state_reg`` into the take count outputs ``m_xp_take``, and from the transmit data ``s_pin_data`` through its hold padding into a replay buffer register file (-41.8 ps). The hold miss is ``s_pin_data[126]`` into the write data of such a register file. Its clock tree spreads over 133.7 ps at WC.
-* ``lpps_link_rx`` misses setup by 19.7 ps. Its lane inputs carry five hold buffers (about 135 ps at WC) in front of the CRC check of flit 3, which decides the lane state and the quiet counter in the same cycle (``s_phy_side[14]`` into ``quiet_reg[6]``).
+* ``lpps_port_die_plane`` misses setup by 63.0 ps, on unit outputs only: a receiver's ``state_reg`` into the take count outputs ``m_xp_take`` (``g_lane[1].u_rx.state_reg[1]`` to ``m_xp_take[22]``, total negative slack -8,289.5 ps). The register is clocked at 287.9 ps at WC and the output is checked against the early port edge at 94.1 ps. Every path from an input and inside the unit meets, the worst by 20.9 ps (``s_rx_data[319]`` into a receiver's frame boundary flag), and hold meets by 5.9 ps. Its clock tree spreads over 129.4 ps at WC.
+* ``lpps_link_rx`` misses setup by 5.3 ps, on unit outputs only: ``state_reg[0]`` through one inverter and the output buffer into ``m_lane_state[0]`` (total negative slack -10.8 ps), with the register clocked at 130.7 ps at WC against the early port edge at 65.4 ps. Its lane inputs carry three hold buffers (about 117 ps at WC) in front of the CRC check of flit 3, which decides the lane state and the quiet counter in the same cycle, and meet by 15.6 ps (``s_phy_side[8]`` into the alignment FIFO's write pointer).
 * The plane with 11-cell crosspoints misses hold by 49.5 ps on the data outputs of its output schedulers, with a clock tree that spreads over 152.7 ps at WC, and by 15.6 ps from the input ``s_data[270]`` into crosspoint register files.
 
 The output buffer, which met setup by 0.4 ps when its outputs drove nothing, now meets by 11.6 ps with 10 fF on every output, and its hold by 12.1 ps. The tables below are the first attempt at these budgets, with the hold margin at the driving end (``4758040``).

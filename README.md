@@ -37,7 +37,7 @@ Since then the tests run in two tiers, a per-landing tier in CI and a regression
 
 Since then every unit takes its reset through a register of its own, and the outputs that must be low in reset are masked by the pin, which also closed a first reset cycle in which `m_axis_tvalid`, the plane die's `irq` and the dies' transmit `valid` still showed their state from before the reset. After a down of a plane in use the port die holds the plane's lanes down until it is reset, and a link receiver counts nothing in its quiet time. The three failing die-level memory error tests pass, the plane die's register block and the port die's own units are laid out, the bottom-up sign-off buffers the top around the fixed unit netlists, the 32-port family has its own coverage figure and cover points, and the bound checkers walk only what moved in a cycle.
 
-Since then a link receiver counts a CRC error only for a frame on the far end's frame boundary, so the windows it reads while it hunts for the boundary after a down are not counted, with endpoint tests and die-level tests on both dies (`link_quiet_slip`, `link_error_after_quiet`, `die_quiet_crc_plane`, `die_quiet_crc_plane_other`, `die_quiet_crc_port`). Every unit boundary now gives the route between two units 50 ps of the cycle, every port drives or is driven as if by such a route, and the hold margin of a boundary is carried by the receiving unit, so both ends of a boundary add up for setup and for hold. Under these budgets thirteen of the seventeen layout units pass `make pnr`, and four miss (known issues). The specification now states the transmit `valid` after a low `phy_up`, that a cut frame is not counted, RC writes whatever their strobes, reads outside the map, the drained bit, the cycle figures of the port die and the base of a class share figure. The checks behind the release, newest first:
+Since then a link receiver counts a CRC error only for a frame on the far end's frame boundary, so the windows it reads while it hunts for the boundary after a PHY drop or a reset are not counted, and a receiver that knows the boundary never leaves it for bad frames, so every bad frame on the boundary after the quiet time is counted, however many arrive in a row and whether the lane is up or not. Endpoint tests and die-level tests on both dies show it (`link_quiet_slip`, `link_error_after_quiet`, `die_quiet_crc_plane`, `die_quiet_crc_plane_other`, `die_quiet_crc_port`, `die_burst_crc_plane`, `die_burst_crc_port`). Every unit boundary now gives the route between two units 50 ps of the cycle, every port drives or is driven as if by such a route, and the hold margin of a boundary is carried by the receiving unit, so both ends of a boundary add up for setup and for hold. Under these budgets thirteen of the seventeen layout units pass `make pnr`, and four miss (known issues). The specification now states the transmit `valid` after a low `phy_up`, that a cut frame is not counted, RC writes whatever their strobes, reads outside the map, the drained bit, the cycle figures of the port die and the base of a class share figure. The checks behind the release, newest first:
 
 | Check | Commit | Result |
 |---|---|---|
@@ -59,6 +59,7 @@ Since then a link receiver counts a CRC error only for a frame on the far end's 
 | `make pnr UNITS=<unit> NUM_CORES=2`, one unit at a time: the plane die register block again, the port die's lane group, register block and lanes of one plane, and both link endpoints under the early boundaries, and the slot phase counter, the input scheduler and the core's register block on the current RTL | `bdc1468`, `7e48a49`, `a2265e7`, `e05d5ea`, `4254e82` | all nine pass: every net routed, 0 DRC, no negative setup at WC or hold at BC, proved equal (table below); the least setup slack is +27.8 ps in `lpps_port_die_plane` |
 | `make pnr UNITS=... NUM_CORES=2` of every unit of the Layout table but `lpps_link_rx` and `lpps_port_die_plane`, under the route share, the port load and driver, and a hold rule with a -50 ps minimum output delay against the +50 ps minimum input delay of the receiver | `4758040` | first attempt at the new budgets: eight of fifteen pass; `lpps_ibuf` (-104.3 ps), `lpps_reasm` (-91.5), `lpps_plane` (-70.5), the plane with 11-cell crosspoints (-61.2), `lpps_reseq` (-47.9), `lpps_link_tx` (-10.8) and `lpps_ing` (-0.8) miss hold at BC on unit outputs; a hold repair margin of 5 ps instead of 20 changed no verdict; every layout 0 DRC and proved equal |
 | `make pnr UNITS=... NUM_CORES=2` of all seventeen layout units, with the hold margin of each boundary moved to the receiving end (`70fc7f0`), on the RTL of `1c5136f` | `70fc7f0` | second attempt: thirteen of seventeen pass; `lpps_ibuf` misses hold by 8.8 ps, `lpps_port_die_plane` misses setup by 43.2 ps and hold by 42.9 ps, `lpps_link_rx` misses setup by 19.7 ps and the plane with 11-cell crosspoints misses hold by 49.5 ps, listed; every layout 0 DRC and proved equal |
+| `make pnr UNITS=lpps_link_rx NUM_CORES=2` and `make pnr UNITS=lpps_port_die_plane NUM_CORES=2` side by side, the two layout units that hold the link receiver, after its frame boundary rule changed; constraints as on `70fc7f0` | `4849d4e` | both still miss, now only on setup at WC at unit outputs: `lpps_link_rx` by 5.3 ps (19.7 ps on `70fc7f0`) and `lpps_port_die_plane` by 63.0 ps (43.2 ps), whose hold now meets by 5.9 ps (-42.9 ps); every path from an input and inside either unit meets; 0 DRC and proved equal |
 | `SYNTH_THREADS=1 SYNTH_BOTTOM_UP=1 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout`, under the route share and the port load and driver | `4758040` | all 26 unit netlists meet by their own estimates (0 to +130 ps); the whole core misses by 18 ps by its estimate, listed, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`; 1,033,262 cells, 3 minutes 17 seconds, 1.8 GB. Synthesis times setup only, so the hold rule does not enter it |
 | `make synth`, full build in one run, repeated units and the planes kept apart | `4cc86c6` | estimate misses by 30 ps (54 ps on `d4a2cdb`), listed: the latest paths are unit outputs straight from a register and one inverter; 11,449,389 cells, 30 minutes on the shared machine, 9.2 GB |
 | `SYNTH_BOTTOM_UP=1 make synth-layout` with the layout build's repeated units and planes kept, the top buffered around the fixed unit netlists | `385cc0a` | all 26 unit netlists meet by their own estimates (+1 to +201 ps); the whole core misses by 17 ps by its estimate, listed: the latest path lies inside `lpps_ecred`, from the grant flag into a request FIFO pop, which meets by 8 ps in the unit alone; every path between units meets (worst +88.4 ps), and so do `rst_n`, the register block settings and the input buffer requests into every unit; `rst_n` into the register block's access decode misses by 280.9 ps before layout, listed; 1,031,316 cells, 6 minutes 55 seconds, 243 s of CPU time, 2.14 GB |
@@ -165,7 +166,7 @@ Each figure comes from the make target named with it. A class share figure is me
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps. On `4cc86c6` `lpps_reasm` meets with 50 ps | `make synth UNITS=...` on `d4a2cdb`, `31a45d1` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,449,389 cells, 4,394,249 um2, 30 minutes 31 seconds on the shared machine, 9.2 GB: estimate misses by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest); before buffering the worst path between units is -157 ps (register block settings into the pause terms of `lpps_ing`); on `d4a2cdb` the estimate missed by 54 ps | `make synth` on `4cc86c6`, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | thirteen of seventeen layouts pass under the route share, the port load and driver and the hold margin at the receiving end. `lpps_ibuf` misses hold by 8.8 ps on unit outputs, `lpps_port_die_plane` setup by 43.2 ps and hold by 42.9 ps, `lpps_link_rx` setup by 19.7 ps, and the plane with 11-cell crosspoints hold by 49.5 ps on unit outputs (Known issues). Every layout routes with 0 DRC and is proved equal | `make pnr UNITS=...` on `70fc7f0`, per-unit tables with the clock spread in `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | thirteen of seventeen layouts pass under the route share, the port load and driver and the hold margin at the receiving end. `lpps_ibuf` misses hold by 8.8 ps and the plane with 11-cell crosspoints hold by 49.5 ps, both on unit outputs, and `lpps_link_rx` misses setup by 5.3 ps and `lpps_port_die_plane` setup by 63.0 ps, both on unit outputs (Known issues). Every layout routes with 0 DRC and is proved equal | `make pnr UNITS=...` on `70fc7f0`, and on `4849d4e` for `lpps_link_rx` and `lpps_port_die_plane`; per-unit tables with the clock spread in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Die build, double-bit error in a later beat of a deep crosspoint word, and in a replay buffer entry | only the hit packet errored, nothing fatal; one poisoned frame, one CRC error, one NAK and one replay on its lane; only a stored header error fatal | passed in `die_xp_ecc_double_later`, `die_xp_ecc_double`, `die_xp_ecc_single`, `die_replay_ecc_body` and `die_replay_ecc_later_plane` at die level and in `plane_die_ecc_double`, `link_late_error`, `link_stored_error` and `link_stored_header`; `die_replay_ecc_later`, `die_replay_ecc_header` and `die_replay_ecc_header_plane` pass since `d4508a4`, with each read of a flipped header counted once and the plane's lanes held down on the port die until the reset | `make test`, `make regress` on `5346b4f`; the replay buffer tests with `make regress` on `d4508a4` |
 | Die build without drain, ingress hold until every lane is up, and APB access in the first cycle after each die's reset | `s_axis_tready` low before every plane is in use; the access completes with the reset values | passed (`die_dl5_ingress_hold`, `die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`) | `make test` |
@@ -194,13 +195,13 @@ Each figure comes from the make target named with it. A class share figure is me
 | `lpps_ibuf` | 97,841 | 21,475.5 | +15.8 | -8.8 | 0 | proved | `70fc7f0` |
 | `lpps_plane_csr` (plane die) | 4,344 | 579.8 | +130.5 | +19.5 | 0 | proved | `70fc7f0` |
 | `lpps_link_tx` (die build) | 11,987 | 2,219.7 | +4.2 | +19.7 | 0 | proved | `70fc7f0` |
-| `lpps_link_rx` (die build) | 9,798 | 1,365.9 | -19.7 | +18.1 | 0 | proved | `70fc7f0` |
+| `lpps_link_rx` (die build) | 9,510 | 1,345.4 | -5.3 | +17.9 | 0 | proved | `4849d4e` |
 | `lpps_lane_group` (port die) | 52 | 7.9 | +6.7 | +21.0 | 0 | proved | `70fc7f0` |
 | `lpps_csr_port_die` (`lpps_csr` of the port die, `DIE_BUILD`=1) | 15,498 | 1,996.4 | +47.1 | +19.8 | 0 | proved | `70fc7f0` |
-| `lpps_port_die_plane` (port die) | 85,532 | 14,064.0 | -43.2 | -42.9 | 0 | proved | `70fc7f0` |
+| `lpps_port_die_plane` (port die) | 84,863 | 14,061.6 | -63.0 | +5.9 | 0 | proved | `4849d4e` |
 | `lpps_plane` with 11-cell crosspoints (`make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`) | 35,634 | 15,396.0 | +16.6 | -49.5 | 0 | proved | `70fc7f0` |
 
-Every row was laid out on the RTL of `1c5136f` with the constraints of `70fc7f0`, which differ from the run's copy only in comments (`make pnr UNITS=... NUM_CORES=2`, two calls side by side, about 30 minutes of wall time for all seventeen).
+Every row was laid out with the constraints of `70fc7f0` (`make pnr UNITS=... NUM_CORES=2`, two calls side by side, about 30 minutes of wall time for all seventeen). The rows on `70fc7f0` ran on the RTL of `1c5136f` with a copy of those constraints that differs only in comments, and their units have not changed since. The rows of `lpps_link_rx` and `lpps_port_die_plane` ran on `4849d4e`, whose link receiver keeps a known frame boundary through bad frames (about 2 and 4 minutes of wall time side by side).
 
 ## Known issues
 
@@ -208,12 +209,12 @@ Every row was laid out on the RTL of `1c5136f` with the constraints of `70fc7f0`
 |---|---|
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
-| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). Five units of the layout build miss hold at unit outputs in `make pnr` (rows below). The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -30 ps (`make synth` on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), and -18 ps under the route share and the port load and driver (`4758040`, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
+| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). In the current layout (Layout table) four units miss `make pnr`: `lpps_ibuf` and the plane with 11-cell crosspoints on hold at unit outputs, and `lpps_link_rx` and `lpps_port_die_plane` on setup at unit outputs (rows below). The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -30 ps (`make synth` on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), and -18 ps under the route share and the port load and driver (`4758040`, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
 | The port die misses 600 MHz by the synthesis estimate by 41 ps | `make synth-die` on `e450c64`, and by 42 ps on `82a437e`, on the boundary split described in the row above. The plane die missed by 28 ps on `d0916e8` in its register block and meets with 4 ps to spare on `f0a80c8` after the counter clear moved beside the adder, and with 6 ps on `d65cb7a` after its read select became a registered one-hot. Bottom-up on `385cc0a` every unit of the port die meets alone, and its whole-die timing with buffered nets ran out of memory (row above). The port die's latest paths are of the kinds that the full build has (unit outputs that leave a register through one inverter, a settings register that drives every ingress slice). The plane die's register block now counts with the shared saturating counter leaf and reads through a registered one-hot select, and the plane die meets by 6 ps (by 31 ps on `bdc1468`); before buffering its worst path is a counter's own carry (-66.3 ps). Two outputs of the kept link endpoints that leave a register through one gate miss by 7.7 and 5.9 ps, as the full build's unit outputs do. See `doc/implementation.rst`, Die tops. |
-| Four units miss `make pnr` under the unit boundary budgets after two attempts | The port clock of a unit has one latency for both corners: the earliest clock arrival at BC as its early latency and about the latest at WC as its late one. So an output is checked for hold at BC against a clock edge of the WC tree, and for setup at WC against one of the BC tree, while an input is checked against the early edge, which is the fast tree's own. In `lpps_ibuf` the late port latency lies 112.2 ps past its latest register at BC, and in the other large units 47.8 to 97.9 ps. The router warns that ports then read worse than they are. The first attempt (`4758040`) asked every unit output to hold until 60 ps after the port clock, and seven units missed hold on outputs by 0.8 to 104.3 ps, with no change from a smaller hold repair margin. Re-timed outside the flow with a port clock for each corner, the six of them that were checked met hold by +9.2 to +28.4 ps and setup by +56.9 to +119.9 ps. The second attempt (`70fc7f0`) moved the margin of each boundary to the receiving end, where inputs are timed against the fast tree, and thirteen of seventeen units pass; the four rows below miss. A port clock for each corner needs a timing mode per corner in the flow, which has not been built. Every layout routes with 0 DRC and is proved equal to its RTL. |
+| Four units miss `make pnr` under the unit boundary budgets after two attempts | The port clock of a unit has one latency for both corners: the earliest clock arrival at BC as its early latency and about the latest at WC as its late one. So an output is checked for hold at BC against a clock edge of the WC tree, and for setup at WC against one of the BC tree, while an input is checked against the early edge, which is the fast tree's own. In `lpps_ibuf` the late port latency lies 112.2 ps past its latest register at BC, and in the other large units 47.8 to 97.9 ps. The router warns that ports then read worse than they are. The first attempt (`4758040`) asked every unit output to hold until 60 ps after the port clock, and seven units missed hold on outputs by 0.8 to 104.3 ps, with no change from a smaller hold repair margin. Re-timed outside the flow with a port clock for each corner, the six of them that were checked met hold by +9.2 to +28.4 ps and setup by +56.9 to +119.9 ps. The second attempt (`70fc7f0`) moved the margin of each boundary to the receiving end, where inputs are timed against the fast tree, and thirteen of seventeen units pass; the four rows below miss. `lpps_link_rx` and `lpps_port_die_plane` were laid out again on `4849d4e` under the same constraints, after a change to the link receiver, and both still miss, each now only on setup at unit outputs. A port clock for each corner needs a timing mode per corner in the flow, which has not been built. Every layout routes with 0 DRC and is proved equal to its RTL. |
 | `lpps_ibuf` misses hold at BC by 8.8 ps | Unit outputs straight from registers: `u_request.req_len_reg[6]` to `m_req_len[6]`, and `m_plane_data[19]`, `s_cell_ready` and `m_voq_bank[25]` by 6.1 to 6.7 ps, all checked against the late port edge of the slow tree. Setup meets by 15.8 ps. |
-| `lpps_port_die_plane` misses setup at WC by 43.2 ps and hold at BC by 42.9 ps | Setup: the lane state `g_lane[0].u_rx.state_reg[0]` into the take count outputs `m_xp_take`, and the transmit data `s_pin_data` through the hold padding of the input into a replay buffer register file (-41.8 ps). Hold: `s_pin_data[126]` into the write data of the same register file, whose hold the padding did not reach. The clock tree of this unit spreads over 133.7 ps at WC and 78.0 ps at BC. |
-| `lpps_link_rx` misses setup at WC by 19.7 ps | The lane inputs (`s_phy_side`) carry the hold padding of the receiving end (five buffers, about 135 ps at WC) in front of the CRC check that decides the lane state and the quiet counter within the same cycle. |
+| `lpps_port_die_plane` misses setup at WC by 63.0 ps | Unit outputs: the lane state `g_lane[1].u_rx.state_reg[1]` into the take count outputs `m_xp_take` (all five worst paths, `m_xp_take[22]` the worst; -8,289.5 ps in all over the failing endpoints). The register is clocked at 287.9 ps at WC and the output is checked against the early port edge at 94.1 ps. Every path from an input and inside the unit meets (worst +20.9 ps, `s_rx_data[319]` into a receiver's frame boundary flag), and hold meets by 5.9 ps. The clock tree of this unit spreads over 129.4 ps at WC and 74.2 ps at BC (`make pnr` on `4849d4e`). |
+| `lpps_link_rx` misses setup at WC by 5.3 ps | A unit output: the lane state `state_reg[0]` through one inverter and the output buffer into `m_lane_state[0]` (-10.8 ps in all over the failing endpoints). The register is clocked at 130.7 ps at WC and the output is checked against the early port edge at 65.4 ps. The lane inputs still carry hold padding (three buffers, about 117 ps at WC) in front of the same-cycle CRC check, and meet by 15.6 ps (`s_phy_side[8]` into the alignment FIFO's write pointer); hold meets by 17.9 ps (`make pnr` on `4849d4e`). |
 | The plane with 11-cell crosspoints misses hold at BC by 49.5 ps | The output scheduler data registers into `m_data` (-49.5 ps), with a clock tree that spreads over 152.7 ps at WC, and the transmit data `s_data[270]` into crosspoint register files (-15.6 ps). Setup meets by 16.6 ps. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
