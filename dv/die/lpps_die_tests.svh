@@ -803,8 +803,7 @@ task automatic test_die_ingress_hold();
 endtask
 
 // Reset values read from the port die while its lanes are still in their quiet time. CRC
-// errors are left out on both dies, because a receiver that is not up counts the frames it
-// takes out of step while it hunts for the frame boundary.
+// errors are not read on either die here.
 task automatic port_reset_values(string when);
   apb_expect(ADDR_INT_STATUS, 0, when);
   apb_expect(ADDR_PLANE_STATUS, 0, when);
