@@ -42,6 +42,7 @@ Since then a link receiver counts a CRC error only for a frame on the far end's 
 | Check | Commit | Result |
 |---|---|---|
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `70fc7f0` | passed in 33 minutes 40 seconds of wall time and 185.3 minutes of CPU time (170.2 user, 15.1 system, from the run's own line); `make test` 424 passed, 0 failed, 1 listed known failure run; coverage 69 passed, 99.0% of lines (2,645 of 2,672), 98.7% of branches (3,094 of 3,135), 44 of 44 cover points; mutants 95 run, 86 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. The commits after it change only documents |
+| `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run, four at a time | `4855f3e` | 475 passed, 0 failed, and the 10 listed known failures run (`top_admission` again 0.9878 of offered against 0.99), in 23 minutes 22 seconds of wall time and 155.5 minutes of CPU time (143.5 user, 12.0 system, from `time`) |
 | `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run, four at a time | `1c5136f` | 472 passed, 0 failed, and the 10 listed known failures run (`top_admission` again 0.9878 of offered against 0.99), in 27 minutes 42 seconds of wall time and 162.5 minutes of CPU time (146.1 user, 16.3 system, from `time`), beside layout runs. Later commits change only constraints and documents |
 | `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run | `18121cf` | 467 passed, 2 failed, and the 8 listed known failures run, in 34 minutes 17 seconds of wall time and 208.5 minutes of CPU time (188.9 user, 19.6 system, from `time`), six tests at a time, beside a coverage run on four cores. `top_admission` (other outputs 0.9878 of offered against 0.99 at its seed, 0.9921 and 0.9923 at two other seeds) and `top_perf_bursty` (means 292.25 to 326.69 cells, unstable) failed by a margin; both passed on `5346b4f` and are listed now (known issues). `die_perf_uniform` and `die_perf_bursty` passed and left the list, and `top_latency_32` at full 32-port size passed (34.1 mean, 40 max, against 48). Later commits change only the known-failures list and documents |
 | `make coverage` on a fresh clone, four cores | `dafdd21` | 69 passed, 0 failed; 99.0% of lines (2,640 of 2,667), 98.7% of branches (3,088 of 3,129), 44 of 44 cover points; the 32-port family alone 99.2% of lines and 98.4% of branches |
