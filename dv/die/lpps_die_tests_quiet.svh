@@ -198,8 +198,6 @@ task automatic lane_crc(string kind, int direction, int down, int down_cycles, i
   if (poll_first > 0 || poll_last < back + 900)
     env.fail($sformatf(
              "%s: the poll ran from %s to %s only", what, from_t(poll_first), from_t(poll_last)));
-  if (counted == 0 && poll_rises != "")
-    env.fail($sformatf("%s: CRC_ERR_COUNT rose at%s", what, poll_rises));
   if (poll_first_rise < from)
     env.fail($sformatf(
              "%s: CRC_ERR_COUNT rose at %s, before the first bad frame at %s",

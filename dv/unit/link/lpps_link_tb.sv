@@ -1602,16 +1602,17 @@ module lpps_link_tb;
     end
   endfunction
 
-  // Four frames hit late in the quiet time of end e, which count nothing, and
-  // the first frame to end after the quiet time, which counts once. End e is the receiver of the lane whose PHY went down in the first two
-  // rounds, which learns the frame boundary again from the gap before the far
-  // end's first frame after the rise, and the other end in the last two,
-  // which goes down on the inits of the first with its PHY up and no gap and
-  // knows the boundary from its up lane. In every round the receiver knows
-  // the boundary when the hit frames arrive, so it must not leave it: by the
-  // lane rules every window after them is a frame on the boundary, and the
-  // frame after the quiet time is counted.
-  task automatic test_quiet_slip();
+  // `quiet_hits` frames hit late in the quiet time of end e, which count
+  // nothing, then `hits` frames in a row from the first to end after the
+  // quiet time, on the frame boundary and before the lane is up, which count
+  // one CRC error each. End e is the receiver of the lane whose PHY went down
+  // in the first two rounds, which learns the frame boundary again from the
+  // gap before the far end's first frame after the rise, and the other end in
+  // the last two, which goes down on the inits of the first with its PHY up
+  // and no gap and knows the boundary from its up lane. In every round the
+  // receiver knows the boundary when the hit frames arrive, so it must not
+  // leave it: by the lane rules every window after them is a frame on it.
+  task automatic test_after_quiet(int quiet_hits, int hits);
     for (int round = 0; round < 4; round++) begin
       int lane = round % 2;
       int e = round < 2 ? 1 - lane : lane;
@@ -1619,10 +1620,11 @@ module lpps_link_tb;
       int base_far = crc_strobes[1-e];
       int base_windows = down_bad_windows[e];
       int base_frames = down_bad_frames[e];
-      string what = $sformatf("frames hit in the quiet time of end %0d", e);
+      string what = $sformatf("%0d frames hit in the quiet time of end %0d and %0d after it",
+                              quiet_hits, e, hits);
       down_for_quiet(lane, e);
-      hit_frames(e, quiet_first[e] + 42, 4);
-      hit_frames(e, quiet_last[e] + 1, 1);
+      if (quiet_hits > 0) hit_frames(e, quiet_first[e] + 42, quiet_hits);
+      hit_frames(e, quiet_last[e] + 1, hits);
       back_up(what);
       if (channel[1-e].directed_pending != 0) fail($sformatf("%s: not every frame was hit", what));
       $display("cycle %0d: %s: %0d windows off the boundary after the quiet time", cycle, what,
@@ -1631,28 +1633,6 @@ module lpps_link_tb;
         fail($sformatf("%s: %0d windows off the boundary, which the receiver knew", what,
                        down_bad_windows[e] - base_windows));
       end
-      if (down_bad_frames[e] - base_frames != 1) begin
-        fail($sformatf("%s: %0d bad frames on a lane not up after the quiet time, expected 1",
-                       what, down_bad_frames[e] - base_frames));
-      end
-      expect_strobes(what, e, base_near, base_far, 1);
-    end
-  endtask
-
-  // `hits` frames in a row hit so that the first is the first to end after
-  // the quiet time of end e, on the frame boundary and before the lane is up:
-  // exactly one CRC error for each
-  task automatic test_error_after_quiet(int hits);
-    for (int round = 0; round < 4; round++) begin
-      int lane = round % 2;
-      int e = round < 2 ? 1 - lane : lane;
-      int base_near = crc_strobes[e];
-      int base_far = crc_strobes[1-e];
-      int base_frames = down_bad_frames[e];
-      string what = $sformatf("error after the quiet time of end %0d", e);
-      down_for_quiet(lane, e);
-      hit_frames(e, quiet_last[e] + 1, hits);
-      back_up(what);
       if (down_bad_frames[e] - base_frames != hits) begin
         fail($sformatf("%s: %0d bad frames on a lane not up after the quiet time, expected %0d",
                        what, down_bad_frames[e] - base_frames, hits));
@@ -1815,12 +1795,12 @@ module lpps_link_tb;
       "seen": test_seen();
       "quiet_slip": begin
         bring_up(stagger);
-        test_quiet_slip();
+        test_after_quiet(4, 1);
         steady = 0;
       end
       "error_after_quiet": begin
         bring_up(stagger);
-        test_error_after_quiet(hits);
+        test_after_quiet(0, hits);
         steady = 0;
       end
       "quiet_reset": begin
