@@ -253,7 +253,7 @@ The output then makes no grant decision in ``k`` and ``k + 1``, as if the pacing
 
 As an example, take class 1 paused at 1,516 cells, class 0 single cells at 244 cells (its minimum of 144 and the last 100 spare cells), and classes 2 and 3 at their minimums of 144. Software raises ``POOL_MIN[2]`` and ``POOL_MIN[3]`` to 244. The claims with both would be 2,148, so they can never be applied together, and the raise of class 2 goes first. Each class-0 cell returned above its minimum frees a claimed cell, which the next step adds to the minimum of class 2, so after 100 such returns the applied minimum of class 2 is 244 and class 0 is back within its 144 cells. The raise of class 3 then waits for class 1 to give back cells.
 
-Reset values. The reset minimum of every class is ``LMAX``, the smallest minimum the register block accepts. A head copy of up to ``LMAX`` cells then always fits within its class's minimum once the class's own cells are back, whatever the other classes hold, so no class can be starved by the others. The reset cap of every class is ``EBUF_CELLS - 3 x LMAX``, the largest cap that leaves the other three classes their minimums, so any one class alone gets as much of the store as the minimums allow. A copy holds its cells from its grant, through its wait in the VOQ and its crossing of a plane at a quarter of the port rate, until its last cell is read out, so a class that is to carry ``r`` cells per cycle needs about ``r`` times that hold time in use. One class of 144-cell copies alone needs about 4 x 144 = 576 cells just to keep the four planes busy, and more under load, which the reset cap of 1,616 cells gives.
+Reset values. The reset minimum of every class is ``LMAX``, the smallest minimum the register block accepts. A head copy of up to ``LMAX`` cells then always fits within its class's minimum once the class's own cells are back, whatever the other classes hold, so no class can be starved by the others. The reset cap of every class is ``EBUF_CELLS - 3 x LMAX``, the largest cap that leaves the other three classes their minimums, so any one class alone gets as much of the store as the minimums allow. A copy holds its cells from its grant, through its wait in the VOQ and its crossing of a plane at a quarter of the port rate, until its last cell is read out, so a class that is to carry ``r`` cells per cycle needs about ``r`` times that hold time in use. One class of 144-cell copies alone needs about 4 x 144 = 576 cells just to keep the four planes busy, and more under load, which the reset cap of 1,616 cells gives, so ``LMAX``-cell packets from every input reach line rate at one output (a mix of shorter long packets carries less, with no figure).
 
 Choosing the cap of a class that can be paused. A class stopped by ``m_xoff`` keeps being granted until it reaches its cap and then holds its cells for the whole pause, so the other classes keep only ``EBUF_CELLS`` less that cap, together with their own minimums. Set the cap of such a class to ``EBUF_CELLS`` less what the other classes need at their shares, each about its share of the output rate times the hold time. With classes 0, 2 and 3 sharing one output at weights 2:1:1 and a hold time near 330 cycles, class 0 needs about 0.5 x 330 = 165 cells and the others about 83 each. A cap of 1,024 for the paused class leaves them ample room, while the reset cap of 1,616 leaves class 0 only its 144-cell minimum, below what it needs. Note that the cap governs only the egress store. A paused lossless class also keeps its copies waiting at the inputs, up to its pause level under `Admission`_, and no pool setting changes that level, so the lossy classes of those inputs keep what the pause level leaves them at any cap.
 

@@ -161,7 +161,7 @@ Each figure comes from the make target named with it. A class share figure is me
 | Use case 4 with the bursty mix at 70% load, the same steps | as for the uniform run | drained 750 cycles after the write; 0.9993 delivered/offered on three planes; occupancy 293.18, 297.68, 282.96, 273.35 cells (segments 302.18, 268.24, 263.75), stable by the rule; every group dispatched again within 6,203 cycles. The 200,000-cycle run: 0.9999, 280.48, 277.37, 281.14, 275.02 cells (segments 274.27, 284.91, 268.89), stable (`make perf` on `bcb4ef3`) | `make test` (`top_drain_bursty`) in the CI run on `14f4543` |
 | Highest load of the long-packet mix that stays stable with at least 0.99 delivered/offered, runs of 40,000 cycles in 5% steps (a limit of the two-cell crosspoints, not a target) | for users of the core | four planes 70% (0.9933 and stable at 70%; 0.9848 at 75%, on `f774892`); three planes after a drain 50% (0.9967 and stable at 50%; 0.9896 at 55%, 0.9855 at 60%, 0.9693 and unstable at 65%, 0.746 at 70%, on `bcb4ef3`) | `make perf PERF_RUNS="perf:mix:LOAD" PERF_CYCLES=40000` for four planes, `make perf PERF_RUNS="drain_return:mix:LOAD" PERF_CYCLES=40000` for three |
 | APB access spanning reset, and in the first cycle after it | completes after reset on the reset register file | passed, full and layout builds | `make test` (`top_reset_apb`, `top_reset_apb_layout`) |
-| Long packets from every input to one output, reset pool settings | line rate | 1.0000 cells per cycle | `make test` (`top_plane_balance`) |
+| `LMAX`-cell packets from every input to one output, reset pool settings | line rate | 1.0000 cells per cycle | `make test` (`top_plane_balance`) |
 | Other outputs while output 0 is stopped, lossy class, reset pool settings | at least 0.99 | 0.9902 | `make test` (`top_admission`) |
 | Formal proofs: dispatcher bound (3 planes, `LMAX` 7 and 6), crosspoint credit loop, resequencer order and stop (2 inputs, 2 planes) | proved at small sizes, a bounded proof states its depth | dispatcher and credit loop proved, resequencer stop proved, resequencer order bounded at 11 cycles with the output-buffer stop free | `make formal` |
 | Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 98.8% of lines (2,666 of 2,699), 98.5% of branches (3,118 of 3,166), 41 of 41 cover points hit, in the CI run on `674348c`, with the die-level testbench in the 4-port size | `make coverage` |
