@@ -276,6 +276,8 @@ module lpps_link_tb;
   int          downs[2];
   int          lives[2];
   int          ups[2];
+  // A live frame has been delivered since the lane came up
+  bit          live_session[2];
 
   // Per-end history
   logic [`LPPS_LANE_STATE_W-1:0] state_last[2];
@@ -528,6 +530,14 @@ module lpps_link_tb;
   endfunction
 
   function automatic void check_live(int e);
+    // Take counts belong to the session: 0 while the lane is not up and
+    // until its first live frame
+    if (!is_up(e)) live_session[e] = 0;
+    if (rx_m_live_valid[e] === 1'b1 && is_up(e)) live_session[e] = 1;
+    if (!live_session[e] && rx_m_live_take[e] !== '0) begin
+      fail($sformatf("end %0d: take counts %h %s", e, rx_m_live_take[e],
+                     is_up(e) ? "before the first live frame of the session" : "while the lane is not up"));
+    end
     if (rx_m_live_valid[e] === 1'b1) begin
       bit matched = 0;
       lives[e]++;

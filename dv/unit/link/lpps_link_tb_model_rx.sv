@@ -74,6 +74,7 @@ module lpps_link_tb_model_rx #(
       fifo_hdr.delete();
       out_beat = 4;
       m_lane_state <= `LPPS_LANE_DOWN;
+      m_live_take <= '0;
       m_rx_expect <= '0;
       m_empty <= 1'b1;
     end else begin
@@ -168,6 +169,7 @@ module lpps_link_tb_model_rx #(
       if (state != `LPPS_LANE_UP) begin
         expect_seq = 0;
         nak_state  = 0;
+        m_live_take <= '0;
         fifo_data.delete();
         fifo_hdr.delete();
         // The frame being collected is dropped, and the flit count keeps
