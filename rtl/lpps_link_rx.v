@@ -147,6 +147,22 @@ module lpps_link_rx #(
     end
   end
 
+  // The lane state leaves through a copy of its own that nothing inside
+  // loads, since its neighbours decode it in the same cycle. The copy is held
+  // inverted, because the library's registers have an inverted output only,
+  // which then drives the port with no gate. It is kept apart from state_reg,
+  // into which synthesis would otherwise merge it.
+  (* keep *)
+  reg [`LPPS_LANE_STATE_W-1:0] state_out_n_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_out_n_reg <= ~`LPPS_LANE_DOWN;
+    end else begin
+      state_out_n_reg <= ~state_next;
+    end
+  end
+
   // Quiet time after reset and after every down, in which every frame is
   // ignored, so that nothing the far end sent before it heard of the down is
   // taken into a new session
@@ -216,14 +232,15 @@ module lpps_link_rx #(
       .overflow  (align_overflow)
   );
 
-  // Outputs, registered in the cycle the frame ends
+  // Outputs, registered in the cycle the frame ends. The down strobe is held
+  // inverted for the reason given at the lane state's copy.
   reg                         far_valid_reg;
   reg [            SEQ_W-1:0] far_ack_reg;
   reg                         far_nak_reg;
   reg                         rx_nak_reg;
   reg [`LPPS_LINK_TAKE_W-1:0] live_take_reg;
   reg                         live_empty_reg;
-  reg                         down_reg;
+  reg                         down_n_reg;
   reg                         crc_err_reg;
 
   always @(posedge clk) begin
@@ -231,13 +248,13 @@ module lpps_link_rx #(
       far_valid_reg <= 1'b0;
       far_nak_reg   <= 1'b0;
       rx_nak_reg    <= 1'b0;
-      down_reg      <= 1'b0;
+      down_n_reg    <= 1'b1;
       crc_err_reg   <= 1'b0;
     end else begin
       far_valid_reg <= use_frame;
       far_nak_reg   <= use_frame && frame_side[`LPPS_LF_NAK];
       rx_nak_reg    <= enter_nak;
-      down_reg      <= lane_up && own_down;
+      down_n_reg    <= !(lane_up && own_down);
       crc_err_reg   <= frame_end && !crc_ok && !quiet;
     end
   end
@@ -245,12 +262,21 @@ module lpps_link_rx #(
   always @(posedge clk) begin
     if (use_frame) begin
       far_ack_reg    <= frame_side[`LPPS_LF_ACK];
-      live_take_reg  <= (CARRY_LIVE != 0) ? frame_side[`LPPS_LF_TAKE] : {`LPPS_LINK_TAKE_W{1'b0}};
       live_empty_reg <= (CARRY_LIVE != 0) && frame_side[`LPPS_LF_EMPTY];
     end
   end
 
-  assign m_lane_state = state_reg;
+  // Take counts of this session only, so that the port die passes them on
+  // with no gate: 0 while the lane is not up and until a frame is used
+  always @(posedge clk) begin
+    if (!rst_n || (state_next != `LPPS_LANE_UP)) begin
+      live_take_reg <= {`LPPS_LINK_TAKE_W{1'b0}};
+    end else if (use_frame) begin
+      live_take_reg <= (CARRY_LIVE != 0) ? frame_side[`LPPS_LF_TAKE] : {`LPPS_LINK_TAKE_W{1'b0}};
+    end
+  end
+
+  assign m_lane_state = ~state_out_n_reg;
   assign m_rx_expect  = expect_reg;
   assign m_rx_nak     = rx_nak_reg;
   assign m_far_valid  = far_valid_reg;
@@ -259,7 +285,7 @@ module lpps_link_rx #(
   assign m_live_valid = far_valid_reg;
   assign m_live_take  = live_take_reg;
   assign m_live_empty = live_empty_reg;
-  assign m_down       = down_reg;
+  assign m_down       = !down_n_reg;
   assign m_crc_err    = crc_err_reg;
   assign m_empty      = (align_count == 2'd0) && !align_leaving && !cell_coming;
 

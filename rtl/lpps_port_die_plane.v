@@ -90,15 +90,14 @@ module lpps_port_die_plane #(
   wire                     plane_seen;
   wire                     any_down;
 
-  // Per receive lane: live fields seen in this session, and the empty bit
-  reg  [           NP-1:0] live_seen_reg;
+  // Per receive lane: the empty bit
   reg  [           NP-1:0] lane_empty_reg;
   reg                      plane_empty_reg;
 
   // Unit resets
   wire                     phase_rst_n;
   wire                     group_rst_n;
-  wire                     take_rst_n;
+  wire                     empty_rst_n;
   wire [           NP-1:0] tx_rst_n;
   wire [           NP-1:0] rx_rst_n;
 
@@ -221,35 +220,29 @@ module lpps_port_die_plane #(
     end
   endgenerate
 
-  // Take counts and empty bits, per receive lane. The receiver holds the
-  // live fields of its last good frame, which after a bring-up on an init
-  // still belong to the last session, so a lane shows counts of 0 until its
-  // first frame of the session.
-  lpps_reset_reg u_take_reset (
+  // Empty bits, per receive lane. The take counts of a receive lane come
+  // straight from its receiver's register, which holds 0 while the lane is
+  // not up and until the first frame of the session.
+  lpps_reset_reg u_empty_reset (
       .clk       (clk),
       .rst_n     (rst_n),
-      .unit_rst_n(take_rst_n)
+      .unit_rst_n(empty_rst_n)
   );
 
   always @(posedge clk) begin
-    if (!take_rst_n) begin
-      live_seen_reg  <= {NP{1'b0}};
+    if (!empty_rst_n) begin
       lane_empty_reg <= {NP{1'b0}};
     end else begin
-      live_seen_reg  <= m_lane_up & (live_seen_reg | live_valid);
       lane_empty_reg <= m_lane_up & ((lane_empty_reg & ~live_valid) | (live_empty & live_valid));
     end
   end
 
   generate
     for (i = 0; i < NP; i = i + 1) begin : g_take
-      wire              take_valid;
       wire [TAKE_W-1:0] lane_take;
 
-      assign take_valid = m_lane_up[i] && (live_seen_reg[i] || live_valid[i]);
       assign lane_take = live_take[i*TAKE_W+:TAKE_W];
-      assign m_xp_take[i*ROW_TAKE_W+:ROW_TAKE_W] =
-          lane_take[ROW_TAKE_W-1:0] & {ROW_TAKE_W{take_valid}};
+      assign m_xp_take[i*ROW_TAKE_W+:ROW_TAKE_W] = lane_take[ROW_TAKE_W-1:0];
 
       // A build with fewer ports has no counts for the upper outputs
       if (ROW_TAKE_W < TAKE_W) begin : g_upper
@@ -263,7 +256,7 @@ module lpps_port_die_plane #(
   // acknowledged, every receive lane empty with no beat on its way to a
   // gearbox, and the latest empty bit of every receive lane set
   always @(posedge clk) begin
-    if (!take_rst_n) begin
+    if (!empty_rst_n) begin
       plane_empty_reg <= 1'b0;
     end else begin
       plane_empty_reg <= (&tx_acked) && (&rx_empty) && !(|m_pout_valid) && (&lane_empty_reg);
