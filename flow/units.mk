@@ -9,3 +9,10 @@ $(foreach unit,$(PORT_DIE_UNITS),$(eval UNIT_LIST_$(unit) := rtl/lpps_port_die_l
 
 UNIT_TOP_lpps_csr_port_die    := lpps_csr
 UNIT_PARAMS_lpps_csr_port_die := DIE_BUILD 1
+
+# Placement draws
+# The worst paths of the port die's lanes are outputs straight from
+# registers, padded for hold against the late port edge, so no logic is left
+# on them and their slack moves with the placement draw
+# (doc/implementation.rst). Draws 1 to 5 were laid out, and draw 5 is kept.
+UNIT_PLACE_SEED_lpps_port_die_plane := 5
