@@ -923,7 +923,7 @@ The port die
 
 Both dies keep the lane states of a plane in ``lpps_lane_group``. It decodes which pairs are up, registers the seen term that every endpoint of the plane gets, and ORs the own-down strobes of the receivers. On the port die that OR is the force down of every receiver of the plane, so the other lanes go down one cycle after the strobe. The group also registers the plane's availability (every pair up) and strobes once when the plane leaves it. The register block turns these into the effective enable, the link interrupt causes and the fatal status of a down in use.
 
-The glue passes each receive lane's take counts to the input schedulers of its row. A receiver keeps the live fields of its last good frame, and after a bring-up on an init those still belong to the last session, so the counts of a lane read 0 until the first frame of the session has arrived and whenever the lane is not up. The AND is the only logic between the receiver's register and the scheduler's entry register, which keeps the credit loop of the link budget at 40 cycles.
+The glue passes each receive lane's take counts to the input schedulers of its row. A receiver clears its take counts whenever its lane is not up and loads them from every frame it uses, so the counts of a lane read 0 until the first frame of the session has arrived and whenever the lane is not up. They go from the receiver's register to the scheduler's entry register with no logic between, which keeps the credit loop of the link budget at 40 cycles and leaves the port of the glue a register output.
 
 For the drain, each receive lane keeps the empty bit of the frame that carried its latest acknowledgement, cleared on a down. The plane counts as empty on the port die when every transmit lane is acknowledged, every receive lane is empty with no beat on its way to a gearbox, and all sixteen empty bits are set. We register that term once, and the register block combines it with the drain conditions of the input side.
 

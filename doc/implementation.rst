@@ -1454,6 +1454,7 @@ A few settings are not the flow's defaults:
 * The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
 * Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The SDC gives hold 10 ps of clock uncertainty, against 50 ps for setup.
 * ``lpps_slot_phase`` and ``lpps_lane_group`` are too small for the power grid's straps, so both get a fixed 16 um core.
+* ``lpps_port_die_plane`` is placed with seed 5 of the placer (Placement draws, below).
 
 The clock tree is built with the router's defaults. We tried smaller and larger sink clusters with shorter and longer buffer runs on the input buffer (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_DISTANCE``). Both runs were stopped after the clock tree step, since both trees came out deeper than the default one, which widens the port clock:
 
@@ -1486,9 +1487,9 @@ Every port of a unit that faces another unit is timed with the boundary budgets 
 Layout with the hold margin at the receiving end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the current layout of every unit, with the budgets of ``syn/lpps.sdc`` on ``70fc7f0``. It was run on the RTL of ``1c5136f`` with a copy of those constraints that differs only in its comments (``make pnr UNITS=... NUM_CORES=2``, two calls side by side, and ``make pnr UNITS=lpps_plane PLANE_XP_CELLS=11``), in about 30 minutes of wall time for all seventeen. The two units that hold the link receiver, ``lpps_link_rx`` and ``lpps_port_die_plane``, were laid out again on ``4849d4e`` under the same constraints (``make pnr UNITS=lpps_link_rx NUM_CORES=2`` and ``make pnr UNITS=lpps_port_die_plane NUM_CORES=2`` side by side, about 2 and 4 minutes of wall time), after the receiver's frame boundary rule changed; the other units have not changed since ``1c5136f``. Every unit routes with no DRC violation and is proved equal to its RTL.
+The table gives the current layout of every unit, with the budgets of ``syn/lpps.sdc`` on ``70fc7f0``. It was run on the RTL of ``1c5136f`` with a copy of those constraints that differs only in its comments (``make pnr UNITS=... NUM_CORES=2``, two calls side by side, and ``make pnr UNITS=lpps_plane PLANE_XP_CELLS=11``), in about 30 minutes of wall time for all seventeen. The two units that hold the link receiver, ``lpps_link_rx`` and ``lpps_port_die_plane``, were laid out on ``e992ebe`` under the same constraints (``make pnr UNITS=lpps_link_rx NUM_CORES=2`` and ``make pnr UNITS=lpps_port_die_plane NUM_CORES=2`` side by side, about 3 and 13 minutes of wall time beside a regression run); the other units have not changed since ``1c5136f``. Every unit routes with no DRC violation and is proved equal to its RTL.
 
-.. list-table:: ``make pnr``, every layout unit, ``70fc7f0`` (two rows on ``4849d4e``)
+.. list-table:: ``make pnr``, every layout unit, ``70fc7f0`` (two rows on ``e992ebe``)
    :header-rows: 1
 
    * - Unit
@@ -1589,13 +1590,13 @@ The table gives the current layout of every unit, with the budgets of ``syn/lpps
      - +19.7
      - 123.9
      - 63.0
-   * - ``lpps_link_rx`` (``4849d4e``)
-     - 9,510
-     - 1,345.4
-     - -5.3
-     - +17.9
-     - 13.1
-     - 7.8
+   * - ``lpps_link_rx`` (``e992ebe``)
+     - 9,605
+     - 1,353.9
+     - +8.1
+     - +17.6
+     - 15.2
+     - 9.7
    * - ``lpps_lane_group``
      - 52
      - 7.9
@@ -1610,20 +1611,49 @@ The table gives the current layout of every unit, with the budgets of ``syn/lpps
      - +19.8
      - 14.6
      - 9.2
-   * - ``lpps_port_die_plane`` (``4849d4e``)
-     - 84,863
-     - 14,061.6
-     - -63.0
-     - +5.9
-     - 129.4
-     - 74.2
+   * - ``lpps_port_die_plane`` (``e992ebe``)
+     - 86,735
+     - 14,203.0
+     - -34.3
+     - -17.9
+     - 133.3
+     - 80.9
 
-Thirteen of the seventeen pass. The four that miss:
+Fourteen of the seventeen pass. The three that miss:
 
 * ``lpps_ibuf`` misses hold by 8.8 ps on outputs straight from registers (``u_request.req_len_reg[6]`` to ``m_req_len[6]``, and ``m_plane_data``, ``s_cell_ready`` and ``m_voq_bank`` by 6.1 to 6.7 ps). These are checked against the late port edge, which lies 112 ps past the unit's latest register at BC.
-* ``lpps_port_die_plane`` misses setup by 63.0 ps, on unit outputs only: a receiver's ``state_reg`` into the take count outputs ``m_xp_take`` (``g_lane[1].u_rx.state_reg[1]`` to ``m_xp_take[22]``, total negative slack -8,289.5 ps). The register is clocked at 287.9 ps at WC and the output is checked against the early port edge at 94.1 ps. Every path from an input and inside the unit meets, the worst by 20.9 ps (``s_rx_data[319]`` into a receiver's frame boundary flag), and hold meets by 5.9 ps. Its clock tree spreads over 129.4 ps at WC.
-* ``lpps_link_rx`` misses setup by 5.3 ps, on unit outputs only: ``state_reg[0]`` through one inverter and the output buffer into ``m_lane_state[0]`` (total negative slack -10.8 ps), with the register clocked at 130.7 ps at WC against the early port edge at 65.4 ps. Its lane inputs carry three hold buffers (about 117 ps at WC) in front of the CRC check of flit 3, which decides the lane state and the quiet counter in the same cycle, and meet by 15.6 ps (``s_phy_side[8]`` into the alignment FIFO's write pointer).
+* ``lpps_port_die_plane`` misses setup by 34.3 ps and hold by 17.9 ps, on unit outputs straight from registers only, each through its register's inverter and the output buffer. The worst setup paths are the receivers' alignment FIFO output registers into ``m_pout_hdr`` and ``m_pout_data`` (``g_lane[3].u_rx.u_align.out_hdr_reg[0]`` to ``m_pout_hdr[117]``, total negative slack -8,668.8 ps), padded by hold repair for their check against the late port edge at BC. The register is clocked at 307.5 ps at WC and the output is checked against the early port edge at 104.8 ps. The take count outputs ``m_xp_take`` come straight from the receivers' take count registers and miss by 32.7 ps in the same way. The worst hold paths are ``leaving_reg`` of an alignment FIFO into ``m_pout_sop`` and ``m_pout_valid`` (-17.9 to -10.3 ps), with the register at 162.5 ps at BC against the late port edge at 294.0 ps. Every path that ends at a register meets, by 7.8 ps for setup (``s_pin_data[383]`` into a replay buffer register file) and 17.4 ps for hold. Its clock tree spreads over 133.3 ps at WC. With no logic left on the failing paths, their slack is set by the tree and the placement: draws 1 to 5 of the placer on this RTL gave setup from -59.5 to -34.3 ps and hold from -23.8 to -9.5 ps (Placement draws below).
 * The plane with 11-cell crosspoints misses hold by 49.5 ps on the data outputs of its output schedulers, with a clock tree that spreads over 152.7 ps at WC, and by 15.6 ps from the input ``s_data[270]`` into crosspoint register files.
+
+Placement draws. An output that leaves a register with no logic is held to hold at BC against the late port edge and to setup at WC against the early one, so its slack is set by where its register sits on the clock tree and by how much padding hold repair gives it, not by logic. Every failing path of ``lpps_port_die_plane`` is such an output, so no logic is left on them to take out, and the unit's figures move from one draw of the placer to the next. ``flow/units.mk`` can give a unit a seed for global placement (``UNIT_PLACE_SEED_<unit>``, passed as ``-random_seed``), and the port die's lanes take draw 5 of the five laid out on the RTL of ``e992ebe``. Every other unit takes the placer's default, which is draw 1. A draw holds for one netlist only, so a change to the unit's RTL calls for new draws.
+
+.. list-table:: ``make pnr UNITS=lpps_port_die_plane NUM_CORES=2``, placement draws on the RTL of ``e992ebe``
+   :header-rows: 1
+
+   * - Draw
+     - Cells
+     - Setup at WC (ps)
+     - Hold at BC (ps)
+   * - 1 (default)
+     - 87,414
+     - -47.6
+     - -9.5
+   * - 2
+     - 87,550
+     - -44.1
+     - -11.5
+   * - 3
+     - 87,689
+     - -43.6
+     - -23.8
+   * - 4
+     - 88,891
+     - -59.5
+     - -23.6
+   * - 5 (kept)
+     - 86,735
+     - -34.3
+     - -17.9
 
 The output buffer, which met setup by 0.4 ps when its outputs drove nothing, now meets by 11.6 ps with 10 fF on every output, and its hold by 12.1 ps. The tables below are the first attempt at these budgets, with the hold margin at the driving end (``4758040``).
 

@@ -300,7 +300,7 @@ The protocol between the two units and across the lanes is specified under "Die 
    * - ``m_live_valid``, ``m_live_take``, ``m_live_empty``
      - out
      - 1, 64, 1
-     - live fields of every good frame received while the lane is up
+     - live fields of every good frame received while the lane is up; ``m_live_take`` reads 0 while the lane is not up and until the first such frame of the session
    * - ``m_lane_state``
      - out
      - 2

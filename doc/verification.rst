@@ -557,7 +557,7 @@ Mutants
 
 The whole table has not been run in one ``make mutants`` since the link rows joined it. The formatting of the sources moved the lines of M16 and M20 down by one, so both rows were left stale until their line numbers were corrected. Their faults are unchanged. The link rows and their tests are described under Endpoint testbench below.
 
-The rows of the link registers are killed by the register block's die tests (``csr_die_*``), the live take rows by the scheduler's live testbench (``isch_live_room``) and the lane group row by ``plane_die_smoke``, whose plane die shares that leaf. The two rows of ``lpps_port_die_plane`` need the die-level testbench, because no unit testbench holds that module. M64 passes the take counts only in the cycle of a live frame, so the schedulers see crosspoints fill and stop, and ``die_random`` ends at its progress watchdog (``die_smoke`` passes with it). M69 keeps a lane's empty bit only in the cycle of a live frame, so the plane is never seen drained, and ``die_drain`` reads no drained status after the plane 2 drain. Both were killed again by the same tests with ``make mutants UNITS=lpps_port_die_plane`` on ``9325992``, after the port die was reformatted, and again with the lane group row on ``31596d7``, after the die-level testbench changed.
+The rows of the link registers are killed by the register block's die tests (``csr_die_*``), the live take rows by the scheduler's live testbench (``isch_live_room``) and the lane group row by ``plane_die_smoke``, whose plane die shares that leaf. The rows of ``lpps_port_die_plane`` need the die-level testbench, because no unit testbench holds that module. M64, on the gate of the take counts, passed them only in the cycle of a live frame and was killed by ``die_random`` at its progress watchdog. It left the table when the receiver came to clear its take counts itself and the gate went, and the link testbench now checks that clear directly (its Live fields row below). M69 keeps a lane's empty bit only in the cycle of a live frame, so the plane is never seen drained, and ``die_drain`` reads no drained status after the plane 2 drain. M64 and M69 were killed again by the same tests with ``make mutants UNITS=lpps_port_die_plane`` on ``9325992``, after the port die was reformatted, and again with the lane group row on ``31596d7``, after the die-level testbench changed.
 
 CI run
 ------
@@ -2002,7 +2002,7 @@ A channel model per direction sits between the ends. It delays the flits by 1 to
    * - Release
      - beat 0 in phase ``RELEASE_PHASE`` and four beats in a row, also when the lane goes down during them; ``m_empty`` low in the cycle before a release, and high whenever no cell frame has arrived for 12 cycles and no cell is leaving; on a lane that was not up in this cycle and the one before, ``m_empty`` high between cells exactly when the receiver has not yet collected part of a cell frame, by a frame count of the testbench's own (below)
    * - Live fields
-     - every good idle or cell frame that reaches an up lane shows its take counts and empty bit on ``m_live_*`` within 12 cycles, and no strobe carries the fields of a bad frame or an init
+     - every good idle or cell frame that reaches an up lane shows its take counts and empty bit on ``m_live_*`` within 12 cycles, and no strobe carries the fields of a bad frame or an init; ``m_live_take`` is 0 in every cycle in which the lane is not up and on an up lane until its first live strobe of the session
    * - Room and reset
      - ``m_room`` only after a cycle with the lane up; no flit, room, cell or live strobe in reset; no flit while the PHY of the lane is down; the receiver down while ``s_hold`` is high
    * - CRC errors

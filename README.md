@@ -62,6 +62,7 @@ Since then a link receiver counts a CRC error only for a frame on the far end's 
 | `make pnr UNITS=... NUM_CORES=2` of every unit of the Layout table but `lpps_link_rx` and `lpps_port_die_plane`, under the route share, the port load and driver, and a hold rule with a -50 ps minimum output delay against the +50 ps minimum input delay of the receiver | `4758040` | first attempt at the new budgets: eight of fifteen pass; `lpps_ibuf` (-104.3 ps), `lpps_reasm` (-91.5), `lpps_plane` (-70.5), the plane with 11-cell crosspoints (-61.2), `lpps_reseq` (-47.9), `lpps_link_tx` (-10.8) and `lpps_ing` (-0.8) miss hold at BC on unit outputs; a hold repair margin of 5 ps instead of 20 changed no verdict; every layout 0 DRC and proved equal |
 | `make pnr UNITS=... NUM_CORES=2` of all seventeen layout units, with the hold margin of each boundary moved to the receiving end (`70fc7f0`), on the RTL of `1c5136f` | `70fc7f0` | second attempt: thirteen of seventeen pass; `lpps_ibuf` misses hold by 8.8 ps, `lpps_port_die_plane` misses setup by 43.2 ps and hold by 42.9 ps, `lpps_link_rx` misses setup by 19.7 ps and the plane with 11-cell crosspoints misses hold by 49.5 ps, listed; every layout 0 DRC and proved equal |
 | `make pnr UNITS=lpps_link_rx NUM_CORES=2` and `make pnr UNITS=lpps_port_die_plane NUM_CORES=2` side by side, the two layout units that hold the link receiver, after its frame boundary rule changed; constraints as on `70fc7f0` | `4849d4e` | both still miss, now only on setup at WC at unit outputs: `lpps_link_rx` by 5.3 ps (19.7 ps on `70fc7f0`) and `lpps_port_die_plane` by 63.0 ps (43.2 ps), whose hold now meets by 5.9 ps (-42.9 ps); every path from an input and inside either unit meets; 0 DRC and proved equal |
+| `make pnr UNITS=lpps_link_rx NUM_CORES=2` and `make pnr UNITS=lpps_port_die_plane NUM_CORES=2` side by side, after the receiver came to clear its own take counts, so that the port die passes them on with no gate, and to send its lane state and down strobe from output registers of their own; constraints as on `70fc7f0`; the port die's lanes with placement draws 1 to 5 of the same RTL, draw 5 kept | `e992ebe` | `lpps_link_rx` passes: +8.1 ps setup at WC, +17.6 ps hold at BC. `lpps_port_die_plane` misses setup by 34.3 ps and hold by 17.9 ps, both on outputs straight from registers; the take count outputs miss setup by 32.7 ps (63.0 ps on `4849d4e`). Draws 1 to 5 gave setup and hold of -47.6 and -9.5, -44.1 and -11.5, -43.6 and -23.8, -59.5 and -23.6, and -34.3 and -17.9 ps. 0 DRC and proved equal in every run |
 | `SYNTH_THREADS=1 SYNTH_BOTTOM_UP=1 SYNTH_APART="lpps_ing lpps_ibuf lpps_disp lpps_isch lpps_plane lpps_ecred lpps_reasm lpps_reseq" make synth-layout`, under the route share and the port load and driver | `4758040` | all 26 unit netlists meet by their own estimates (0 to +130 ps); the whole core misses by 18 ps by its estimate, listed, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`; 1,033,262 cells, 3 minutes 17 seconds, 1.8 GB. Synthesis times setup only, so the hold rule does not enter it |
 | `make synth`, full build in one run, repeated units and the planes kept apart | `4cc86c6` | estimate misses by 30 ps (54 ps on `d4a2cdb`), listed: the latest paths are unit outputs straight from a register and one inverter; 11,449,389 cells, 30 minutes on the shared machine, 9.2 GB |
 | `SYNTH_BOTTOM_UP=1 make synth-layout` with the layout build's repeated units and planes kept, the top buffered around the fixed unit netlists | `385cc0a` | all 26 unit netlists meet by their own estimates (+1 to +201 ps); the whole core misses by 17 ps by its estimate, listed: the latest path lies inside `lpps_ecred`, from the grant flag into a request FIFO pop, which meets by 8 ps in the unit alone; every path between units meets (worst +88.4 ps), and so do `rst_n`, the register block settings and the input buffer requests into every unit; `rst_n` into the register block's access decode misses by 280.9 ps before layout, listed; 1,031,316 cells, 6 minutes 55 seconds, 243 s of CPU time, 2.14 GB |
@@ -110,7 +111,7 @@ The tests run in two tiers, marked by the first word of each line of `dv/tests.l
 The die build puts each plane on a fabric die of its own and joins it to a port die by one lane pair per (port, plane), with a CRC-32C and go-back-N replay on every lane (`doc/architecture.rst` and `doc/interface.rst`, die build sections). Its tops are `lpps_port_die` (`rtl/lpps_port_die.f`, and `rtl/lpps_port_die_layout.f` at the 4-port size) and `lpps_plane_die` (`rtl/lpps_plane_die.f`), and `rtl/lpps_die.f` adds both to a build's file list. `lpps_top` stays the default build.
 
 - `lpps_port_side` holds the sixteen port slices and the register block and is used by both `lpps_top` (with the four planes) and `lpps_port_die` (with 64 lane pairs), so the port-side wiring exists once.
-- On the port die each plane's lane pairs sit in `lpps_port_die_plane`, which keeps the take counts and the empty bit of every receive lane, and `lpps_lane_group` (shared with the plane die) keeps the plane's lanes going up and down together. The input scheduler takes crosspoint room from its send counts and the live take counts, and lane room as one more term. The register block gives the effective plane enable, the fatal status of a down while a plane is in use and the link registers (`doc/interface.rst`, Port die registers).
+- On the port die each plane's lane pairs sit in `lpps_port_die_plane`, which passes on the take counts of every receive lane and keeps its empty bit, and `lpps_lane_group` (shared with the plane die) keeps the plane's lanes going up and down together. The input scheduler takes crosspoint room from its send counts and the live take counts, and lane room as one more term. The register block gives the effective plane enable, the fatal status of a down while a plane is in use and the link registers (`doc/interface.rst`, Port die registers).
 - The plane die holds one plane with 11-cell crosspoints in register files with SECDED, 16 receive and 16 transmit lanes, its register block `lpps_plane_csr` (`sw/lpps_plane_regs.h`) and the flush on a lane down.
 - The link endpoints `lpps_link_tx` and `lpps_link_rx` with the CRC leaf `lpps_crc32c` have their own testbenches (`dv/unit/link`, `dv/unit/link_pair`) and their share of the mutants, and the link rules were model-checked in Murphi (`make model`) before the endpoint RTL.
 - The die-level testbench (`dv/die`) joins the port die and four plane dies by a PHY model per lane and direction, with a channel latency per lane, bit errors, PHY up control, a clock per die with its own phase and a reset per die. It shares the reference model, scoreboard and test classes of `dv/top`, and its `die_*` tests are in `make test` (`doc/verification.rst`, Die-level testbench).
@@ -168,7 +169,7 @@ Each figure comes from the make target named with it. A class share figure is me
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps. On `4cc86c6` `lpps_reasm` meets with 50 ps | `make synth UNITS=...` on `d4a2cdb`, `31a45d1` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,449,389 cells, 4,394,249 um2, 30 minutes 31 seconds on the shared machine, 9.2 GB: estimate misses by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest); before buffering the worst path between units is -157 ps (register block settings into the pause terms of `lpps_ing`); on `d4a2cdb` the estimate missed by 54 ps | `make synth` on `4cc86c6`, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | thirteen of seventeen layouts pass under the route share, the port load and driver and the hold margin at the receiving end. `lpps_ibuf` misses hold by 8.8 ps and the plane with 11-cell crosspoints hold by 49.5 ps, both on unit outputs, and `lpps_link_rx` misses setup by 5.3 ps and `lpps_port_die_plane` setup by 63.0 ps, both on unit outputs (Known issues). Every layout routes with 0 DRC and is proved equal | `make pnr UNITS=...` on `70fc7f0`, and on `4849d4e` for `lpps_link_rx` and `lpps_port_die_plane`; per-unit tables with the clock spread in `doc/implementation.rst` |
+| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | fourteen of seventeen layouts pass under the route share, the port load and driver and the hold margin at the receiving end. `lpps_ibuf` misses hold by 8.8 ps and the plane with 11-cell crosspoints hold by 49.5 ps, both on unit outputs, and `lpps_port_die_plane` misses setup by 34.3 ps and hold by 17.9 ps, on outputs straight from registers (Known issues). Every layout routes with 0 DRC and is proved equal | `make pnr UNITS=...` on `70fc7f0`, and on `e992ebe` for `lpps_link_rx` and `lpps_port_die_plane`; per-unit tables with the clock spread in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Die build, double-bit error in a later beat of a deep crosspoint word, and in a replay buffer entry | only the hit packet errored, nothing fatal; one poisoned frame, one CRC error, one NAK and one replay on its lane; only a stored header error fatal | passed in `die_xp_ecc_double_later`, `die_xp_ecc_double`, `die_xp_ecc_single`, `die_replay_ecc_body` and `die_replay_ecc_later_plane` at die level and in `plane_die_ecc_double`, `link_late_error`, `link_stored_error` and `link_stored_header`; `die_replay_ecc_later`, `die_replay_ecc_header` and `die_replay_ecc_header_plane` pass since `d4508a4`, with each read of a flipped header counted once and the plane's lanes held down on the port die until the reset | `make test`, `make regress` on `5346b4f`; the replay buffer tests with `make regress` on `d4508a4` |
 | Die build without drain, ingress hold until every lane is up, and APB access in the first cycle after each die's reset | `s_axis_tready` low before every plane is in use; the access completes with the reset values | passed (`die_dl5_ingress_hold`, `die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`) | `make test` |
@@ -197,13 +198,13 @@ Each figure comes from the make target named with it. A class share figure is me
 | `lpps_ibuf` | 97,841 | 21,475.5 | +15.8 | -8.8 | 0 | proved | `70fc7f0` |
 | `lpps_plane_csr` (plane die) | 4,344 | 579.8 | +130.5 | +19.5 | 0 | proved | `70fc7f0` |
 | `lpps_link_tx` (die build) | 11,987 | 2,219.7 | +4.2 | +19.7 | 0 | proved | `70fc7f0` |
-| `lpps_link_rx` (die build) | 9,510 | 1,345.4 | -5.3 | +17.9 | 0 | proved | `4849d4e` |
+| `lpps_link_rx` (die build) | 9,605 | 1,353.9 | +8.1 | +17.6 | 0 | proved | `e992ebe` |
 | `lpps_lane_group` (port die) | 52 | 7.9 | +6.7 | +21.0 | 0 | proved | `70fc7f0` |
 | `lpps_csr_port_die` (`lpps_csr` of the port die, `DIE_BUILD`=1) | 15,498 | 1,996.4 | +47.1 | +19.8 | 0 | proved | `70fc7f0` |
-| `lpps_port_die_plane` (port die) | 84,863 | 14,061.6 | -63.0 | +5.9 | 0 | proved | `4849d4e` |
+| `lpps_port_die_plane` (port die) | 86,735 | 14,203.0 | -34.3 | -17.9 | 0 | proved | `e992ebe` |
 | `lpps_plane` with 11-cell crosspoints (`make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`) | 35,634 | 15,396.0 | +16.6 | -49.5 | 0 | proved | `70fc7f0` |
 
-Every row was laid out with the constraints of `70fc7f0` (`make pnr UNITS=... NUM_CORES=2`, two calls side by side, about 30 minutes of wall time for all seventeen). The rows on `70fc7f0` ran on the RTL of `1c5136f` with a copy of those constraints that differs only in comments, and their units have not changed since. The rows of `lpps_link_rx` and `lpps_port_die_plane` ran on `4849d4e`, whose link receiver keeps a known frame boundary through bad frames (about 2 and 4 minutes of wall time side by side).
+Every row was laid out with the constraints of `70fc7f0` (`make pnr UNITS=... NUM_CORES=2`, two calls side by side, about 30 minutes of wall time for all seventeen). The rows on `70fc7f0` ran on the RTL of `1c5136f` with a copy of those constraints that differs only in comments, and their units have not changed since. The rows of `lpps_link_rx` and `lpps_port_die_plane` ran on `e992ebe` (about 3 and 13 minutes of wall time side by side, beside a regression run), and `lpps_port_die_plane` is placed with seed 5 of the placer, which `flow/units.mk` gives it; every other unit takes the default.
 
 ## Known issues
 
@@ -211,12 +212,11 @@ Every row was laid out with the constraints of `70fc7f0` (`make pnr UNITS=... NU
 |---|---|
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
-| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). In the current layout (Layout table) four units miss `make pnr`: `lpps_ibuf` and the plane with 11-cell crosspoints on hold at unit outputs, and `lpps_link_rx` and `lpps_port_die_plane` on setup at unit outputs (rows below). The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -30 ps (`make synth` on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), and -18 ps under the route share and the port load and driver (`4758040`, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
+| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). In the current layout (Layout table) three units miss `make pnr`: `lpps_ibuf` and the plane with 11-cell crosspoints on hold at unit outputs, and `lpps_port_die_plane` on setup and hold at unit outputs straight from registers (rows below). The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -30 ps (`make synth` on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), and -18 ps under the route share and the port load and driver (`4758040`, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
 | The port die misses 600 MHz by the synthesis estimate by 41 ps | `make synth-die` on `e450c64`, and by 42 ps on `82a437e`, on the boundary split described in the row above. The plane die missed by 28 ps on `d0916e8` in its register block and meets with 4 ps to spare on `f0a80c8` after the counter clear moved beside the adder, and with 6 ps on `d65cb7a` after its read select became a registered one-hot. Bottom-up on `385cc0a` every unit of the port die meets alone, and its whole-die timing with buffered nets ran out of memory (row above). The port die's latest paths are of the kinds that the full build has (unit outputs that leave a register through one inverter, a settings register that drives every ingress slice). The plane die's register block now counts with the shared saturating counter leaf and reads through a registered one-hot select, and the plane die meets by 6 ps (by 31 ps on `bdc1468`); before buffering its worst path is a counter's own carry (-66.3 ps). Two outputs of the kept link endpoints that leave a register through one gate miss by 7.7 and 5.9 ps, as the full build's unit outputs do. See `doc/implementation.rst`, Die tops. |
-| Four units miss `make pnr` under the unit boundary budgets after two attempts | The port clock of a unit has one latency for both corners: the earliest clock arrival at BC as its early latency and about the latest at WC as its late one. So an output is checked for hold at BC against a clock edge of the WC tree, and for setup at WC against one of the BC tree, while an input is checked against the early edge, which is the fast tree's own. In `lpps_ibuf` the late port latency lies 112.2 ps past its latest register at BC, and in the other large units 47.8 to 97.9 ps. The router warns that ports then read worse than they are. The first attempt (`4758040`) asked every unit output to hold until 60 ps after the port clock, and seven units missed hold on outputs by 0.8 to 104.3 ps, with no change from a smaller hold repair margin. Re-timed outside the flow with a port clock for each corner, the six of them that were checked met hold by +9.2 to +28.4 ps and setup by +56.9 to +119.9 ps. The second attempt (`70fc7f0`) moved the margin of each boundary to the receiving end, where inputs are timed against the fast tree, and thirteen of seventeen units pass; the four rows below miss. `lpps_link_rx` and `lpps_port_die_plane` were laid out again on `4849d4e` under the same constraints, after a change to the link receiver, and both still miss, each now only on setup at unit outputs. A port clock for each corner needs a timing mode per corner in the flow, which has not been built. Every layout routes with 0 DRC and is proved equal to its RTL. |
+| Three units miss `make pnr` under the unit boundary budgets after two attempts | The port clock of a unit has one latency for both corners: the earliest clock arrival at BC as its early latency and about the latest at WC as its late one. So an output is checked for hold at BC against a clock edge of the WC tree, and for setup at WC against one of the BC tree, while an input is checked against the early edge, which is the fast tree's own. In `lpps_ibuf` the late port latency lies 112.2 ps past its latest register at BC, and in the other large units 47.8 to 97.9 ps. The router warns that ports then read worse than they are. The first attempt (`4758040`) asked every unit output to hold until 60 ps after the port clock, and seven units missed hold on outputs by 0.8 to 104.3 ps, with no change from a smaller hold repair margin. Re-timed outside the flow with a port clock for each corner, the six of them that were checked met hold by +9.2 to +28.4 ps and setup by +56.9 to +119.9 ps. The second attempt (`70fc7f0`) moved the margin of each boundary to the receiving end, where inputs are timed against the fast tree, and with the link receiver as it is on `e992ebe` fourteen of seventeen units pass; the three rows below miss. A port clock for each corner needs a timing mode per corner in the flow, which has not been built. Every layout routes with 0 DRC and is proved equal to its RTL. |
 | `lpps_ibuf` misses hold at BC by 8.8 ps | Unit outputs straight from registers: `u_request.req_len_reg[6]` to `m_req_len[6]`, and `m_plane_data[19]`, `s_cell_ready` and `m_voq_bank[25]` by 6.1 to 6.7 ps, all checked against the late port edge of the slow tree. Setup meets by 15.8 ps. |
-| `lpps_port_die_plane` misses setup at WC by 63.0 ps | Unit outputs: the lane state `g_lane[1].u_rx.state_reg[1]` into the take count outputs `m_xp_take` (all five worst paths, `m_xp_take[22]` the worst; -8,289.5 ps in all over the failing endpoints). The register is clocked at 287.9 ps at WC and the output is checked against the early port edge at 94.1 ps. Every path from an input and inside the unit meets (worst +20.9 ps, `s_rx_data[319]` into a receiver's frame boundary flag), and hold meets by 5.9 ps. The clock tree of this unit spreads over 129.4 ps at WC and 74.2 ps at BC (`make pnr` on `4849d4e`). |
-| `lpps_link_rx` misses setup at WC by 5.3 ps | A unit output: the lane state `state_reg[0]` through one inverter and the output buffer into `m_lane_state[0]` (-10.8 ps in all over the failing endpoints). The register is clocked at 130.7 ps at WC and the output is checked against the early port edge at 65.4 ps. The lane inputs still carry hold padding (three buffers, about 117 ps at WC) in front of the same-cycle CRC check, and meet by 15.6 ps (`s_phy_side[8]` into the alignment FIFO's write pointer); hold meets by 17.9 ps (`make pnr` on `4849d4e`). |
+| `lpps_port_die_plane` misses setup at WC by 34.3 ps and hold at BC by 17.9 ps | Unit outputs straight from registers only, each through the inverter of its register and the output buffer. For setup these are the receivers' alignment FIFO output registers into `m_pout_hdr` and `m_pout_data` (`g_lane[3].u_rx.u_align.out_hdr_reg[0]` into `m_pout_hdr[117]` the worst), which hold repair has padded for their check against the late port edge at BC; the register is clocked at 307.5 ps at WC and the output is checked against the early port edge at 104.8 ps. The take count outputs `m_xp_take` leave the receivers' take count registers the same way and miss by 32.7 ps. -8,668.8 ps in all over the failing endpoints. For hold, `leaving_reg` of a receiver's alignment FIFO into `m_pout_sop` and `m_pout_valid` (-17.9 to -10.3 ps), with the register at 162.5 ps at BC and the late port edge at 294.0 ps. Every path that ends at a register meets, for setup (worst +7.8 ps, `s_pin_data[383]` into a replay buffer register file) and for hold (+17.4 ps). The clock tree of this unit spreads over 133.3 ps at WC and 80.9 ps at BC. With no logic on these paths, their slack moves with the placement: draws 1 to 5 of the placer on this RTL gave setup from -59.5 to -34.3 ps and hold from -23.8 to -9.5 ps, and `flow/units.mk` keeps draw 5 (`make pnr` on `e992ebe`). |
 | The plane with 11-cell crosspoints misses hold at BC by 49.5 ps | The output scheduler data registers into `m_data` (-49.5 ps), with a clock tree that spreads over 152.7 ps at WC, and the transmit data `s_data[270]` into crosspoint register files (-15.6 ps). Setup meets by 16.6 ps. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
@@ -224,7 +224,7 @@ Every row was laid out with the constraints of `70fc7f0` (`make pnr UNITS=... NU
 | CI misses its aims of 30 minutes and 150 CPU minutes on 8 cores | The aims are in `doc/verification.rst` (CI run). After two attempts the best figures are: `.ci/run` on 8 cores 32 minutes 48 seconds and 169.8 CPU minutes on `2c26811` (33 minutes 40 seconds and 185.3 CPU minutes on `70fc7f0`) (the grading CI of `bdc1468` took 30 minutes 16 seconds), and pinned to two cores 92 minutes 53 seconds and 168.9 CPU minutes on `bdc1468`, which meets the 100-minute aim. Since the first attempt coverage and the mutants run beside each other, a coverage test starts as soon as its own build is done, and the bound checkers walk only what moved in a cycle, while the per-landing tier grew by eight tests and coverage by the 32-port family (about 11 CPU minutes). The 8-core run is set in length by the die-level coverage build (1,915 s of wall time, 22.8 CPU minutes): Verilator joins its split files into as many groups as build jobs, and even with the groups off (`--output-groups 0`, built alone on four cores) one 6.6 MB file, the die testbench's own module with its test tasks, compiles for over eight minutes at `-O1` while the rest of the build is done. Splitting the die testbench's tests into more modules or compiling that file at a lower optimization is the next step, not tried. Of the 195 CPU minutes of the run on `ec3f492`, `make test` took 75.8 by the runner's count and coverage 68.8 (its 20 Verilator builds 56.4, its 69 tests 12.4, from the coverage log), and the mutants, lint, elab, formal and the netlist test about 50 together, which the run does not split further. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
-| Parts of the die build's closure are listed rather than met | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), transmit `valid` low from the first cycle of each die's reset (`die_reset_valid`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. `lpps_plane_csr`, `lpps_lane_group`, `lpps_link_tx` and the port die's `lpps_csr` pass `make pnr` on `70fc7f0`, while `lpps_port_die_plane`, `lpps_link_rx` and the plane with 11-cell crosspoints miss (Layout table, rows above). Listed misses after two attempts: the 200,000-cycle use case 1 runs across the dies deliver everything but fail the stability rule (next row), and the full build and both die tops are not shown to meet 600 MHz by a sign-off run (Open timing paths and the port die row above). The port die as a whole was not laid out. |
+| Parts of the die build's closure are listed rather than met | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), transmit `valid` low from the first cycle of each die's reset (`die_reset_valid`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. `lpps_plane_csr`, `lpps_lane_group`, `lpps_link_tx` and the port die's `lpps_csr` pass `make pnr` on `70fc7f0` and `lpps_link_rx` on `e992ebe`, while `lpps_port_die_plane` and the plane with 11-cell crosspoints miss (Layout table, rows above). Listed misses after two attempts: the 200,000-cycle use case 1 runs across the dies deliver everything but fail the stability rule (next row), and the full build and both die tops are not shown to meet 600 MHz by a sign-off run (Open timing paths and the port die row above). The port die as a whole was not laid out. |
 | Use case 1 at 95% across the dies is unstable by the rule | `make perf` on `bdc1468` (16 ports, 200,000 cycles, channel latency 8, seed 1): uniform and bursty both deliver 1.0000 of offered load with nothing lost or reordered, but the means grow in every window, uniform 31.97, 32.06, 32.17, 32.28 cells (segments 32.14, 32.27, 32.39) and bursty 206.51, 208.25, 212.25, 224.39 cells (segments 209.98, 216.25, 236.53). The uniform drift is about 0.1 cell per window. Under the bursty mix 2.5% of the slots with cells wait for take counts crossing the link and 1.1% find every crosspoint full, and none is lost to lane room or a lane down (`+IDLE_REPORT`); the take-count loop is set by the link specification, and no RTL change was made. The shorter tests of `make regress` (`die_perf_uniform`, 20,000 cycles, and `die_perf_bursty`, 40,000 cycles) failed the rule on `5346b4f` and pass on `18121cf`, where every unit's reset register moves the traffic by a cycle, so their verdict follows the history at these lengths, and under the bursty mix at 40,000 cycles the single die is unstable too (`doc/verification.rst`, Use case 1 across the dies). This is the second attempt at the figure (the first, on `b8e918c`, was stopped without a result). |
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `top_reset` stays at full size | Run on the 4-port layout build at seed 4, its check that the packet offered in the first cycle after reset is taken normally failed because the testbench's source offered that packet three cycles after the release, not because of the design (the packet is admitted). Since every unit takes its reset through a register, `top_reset_layout` passes at seeds 1 to 5, but the source's timing is unchanged and another seed can meet it. The test was kept at full size, where it passes. |
