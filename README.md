@@ -37,12 +37,13 @@ Since then the tests run in two tiers, a per-landing tier in CI and a regression
 
 Since then every unit takes its reset through a register of its own, and the outputs that must be low in reset are masked by the pin, which also closed a first reset cycle in which `m_axis_tvalid`, the plane die's `irq` and the dies' transmit `valid` still showed their state from before the reset. After a down of a plane in use the port die holds the plane's lanes down until it is reset, and a link receiver counts nothing in its quiet time. The three failing die-level memory error tests pass, the plane die's register block and the port die's own units are laid out, the bottom-up sign-off buffers the top around the fixed unit netlists, the 32-port family has its own coverage figure and cover points, and the bound checkers walk only what moved in a cycle.
 
-Since then a link receiver counts a CRC error only for a frame on the far end's frame boundary, so the windows it reads while it hunts for the boundary after a PHY drop or a reset are not counted, and a receiver that knows the boundary never leaves it for bad frames, so every bad frame on the boundary after the quiet time is counted, however many arrive in a row and whether the lane is up or not. Endpoint tests and die-level tests on both dies show it (`link_quiet_slip`, `link_error_after_quiet`, `die_quiet_crc_plane`, `die_quiet_crc_plane_other`, `die_quiet_crc_port`, `die_burst_crc_plane`, `die_burst_crc_port`). Every unit boundary now gives the route between two units 50 ps of the cycle, every port drives or is driven as if by such a route, and the hold margin of a boundary is carried by the receiving unit, so both ends of a boundary add up for setup and for hold. Under these budgets thirteen of the seventeen layout units pass `make pnr`, and four miss (known issues). The specification now states the transmit `valid` after a low `phy_up`, that a cut frame is not counted, RC writes whatever their strobes, reads outside the map, the drained bit, the cycle figures of the port die and the base of a class share figure. The checks behind the release, newest first:
+Since then a link receiver counts a CRC error only for a frame on the far end's frame boundary, so the windows it reads while it hunts for the boundary after a PHY drop or a reset are not counted, and a receiver that knows the boundary never leaves it for bad frames, so every bad frame on the boundary after the quiet time is counted, however many arrive in a row and whether the lane is up or not. Endpoint tests and die-level tests on both dies show it (`link_quiet_slip`, `link_error_after_quiet`, `die_quiet_crc_plane`, `die_quiet_crc_plane_other`, `die_quiet_crc_port`, `die_burst_crc_plane`, `die_burst_crc_port`). Every unit boundary now gives the route between two units 50 ps of the cycle, every port drives or is driven as if by such a route, and the hold margin of a boundary is carried by the receiving unit, so both ends of a boundary add up for setup and for hold. A receiver clears its take counts whenever its lane is not up, so the port die passes them to its schedulers straight from the receiver's register, and it sends its lane state and down strobe from output registers of their own. Under these budgets fourteen of the seventeen layout units pass `make pnr`, and three miss (known issues). The specification now states the transmit `valid` after a low `phy_up`, that a cut frame is not counted, RC writes whatever their strobes, reads outside the map, the drained bit, the cycle figures of the port die and the base of a class share figure. The checks behind the release, newest first:
 
 | Check | Commit | Result |
 |---|---|---|
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `2c26811` | passed in 32 minutes 48 seconds of wall time and 169.8 minutes of CPU time (155.4 user, 14.3 system, from the run's own line); `make test` 427 passed, 0 failed, 1 listed known failure run; coverage 69 passed, 99.0% of lines (2,645 of 2,672), 98.7% of branches (3,094 of 3,135), 44 of 44 cover points, `lpps_link_rx_frame` 100% of lines and branches; mutants 95 run, 86 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. The commits after it change only documents |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `70fc7f0` | passed in 33 minutes 40 seconds of wall time and 185.3 minutes of CPU time (170.2 user, 15.1 system, from the run's own line); `make test` 424 passed, 0 failed, 1 listed known failure run; coverage 69 passed, 99.0% of lines (2,645 of 2,672), 98.7% of branches (3,094 of 3,135), 44 of 44 cover points; mutants 95 run, 86 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. The commits after it change only documents |
+| `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run, five at a time | `e992ebe` | 475 passed, 0 failed, and the 10 listed known failures run (`top_admission` again 0.9878 of offered against 0.99), in 26 minutes 55 seconds of wall time and 161.2 minutes of CPU time (145.5 user, 15.7 system, from `time`), with the layout of `lpps_port_die_plane` on two more cores for its first minutes. The commits after it change only documents |
 | `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run, four at a time | `4855f3e` | 475 passed, 0 failed, and the 10 listed known failures run (`top_admission` again 0.9878 of offered against 0.99), in 23 minutes 22 seconds of wall time and 155.5 minutes of CPU time (143.5 user, 12.0 system, from `time`) |
 | `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run, four at a time | `1c5136f` | 472 passed, 0 failed, and the 10 listed known failures run (`top_admission` again 0.9878 of offered against 0.99), in 27 minutes 42 seconds of wall time and 162.5 minutes of CPU time (146.1 user, 16.3 system, from `time`), beside layout runs. Later commits change only constraints and documents |
 | `make regress` on a fresh clone, every test of both tiers but the thirteen full-size 32-port regression tests that have not run | `18121cf` | 467 passed, 2 failed, and the 8 listed known failures run, in 34 minutes 17 seconds of wall time and 208.5 minutes of CPU time (188.9 user, 19.6 system, from `time`), six tests at a time, beside a coverage run on four cores. `top_admission` (other outputs 0.9878 of offered against 0.99 at its seed, 0.9921 and 0.9923 at two other seeds) and `top_perf_bursty` (means 292.25 to 326.69 cells, unstable) failed by a margin; both passed on `5346b4f` and are listed now (known issues). `die_perf_uniform` and `die_perf_bursty` passed and left the list, and `top_latency_32` at full 32-port size passed (34.1 mean, 40 max, against 48). Later commits change only the known-failures list and documents |
