@@ -82,15 +82,18 @@ endif
 export HOLD_SLACK_MARGIN ?= 20
 
 # Clock tree
-# The port clock takes its early latency from the BC corner and its late one
-# from WC, so the spread a port sees is about half the delay of the whole
-# tree. On the input buffer clusters of 16 sinks within 25 um with buffers
-# every 60 um gave a tree of 334 to 354 ps at WC, and clusters of 64 within
-# 100 um with buffers every 120 um one of 329 to 347 ps, both deeper than the
-# tree that the router builds by default, so CTS_CLUSTER_SIZE,
+# On the input buffer clusters of 16 sinks within 25 um with buffers every
+# 60 um gave a tree of 334 to 354 ps at WC, and clusters of 64 within 100 um
+# with buffers every 120 um one of 329 to 347 ps, both deeper than the tree
+# that the router builds by default, so CTS_CLUSTER_SIZE,
 # CTS_CLUSTER_DIAMETER and CTS_BUF_DISTANCE are left unset.
 
 # Timing hooks
+# Each corner is timed in a mode of its own (flow/modes.tcl). The flow
+# sources LAYER_PARASITICS_FILE in every step right after it reads the
+# constraints, so the modes are set up there, and the script then sources
+# the platform's own wire values.
+export LAYER_PARASITICS_FILE = $(LPPS_ROOT)/flow/modes.tcl
 # The reset input is unbuffered until placement, so only data inputs are
 # timed up to there (flow/unplaced.tcl and flow/placed.tcl).
 export PRE_FLOORPLAN_TCL     = $(LPPS_ROOT)/flow/unplaced.tcl

@@ -1,2 +1,4 @@
 # Reset timed again once its buffer tree is placed
-unset_path_exceptions -from [get_ports rst_n]
+each_corner_mode {
+  unset_path_exceptions -from [get_ports rst_n]
+}

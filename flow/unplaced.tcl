@@ -4,4 +4,6 @@
 # so its paths would rule the early timing repairs. Placement
 # builds the tree, and flow/placed.tcl times the reset again from the clock
 # tree on.
-set_false_path -from [get_ports rst_n]
+each_corner_mode {
+  set_false_path -from [get_ports rst_n]
+}

@@ -68,10 +68,6 @@ set unit_out_max [expr {$clock_period - $setup_uncertainty - $unit_out_logic}]
 # until io_min of output delay less the hold uncertainty, 40 ps before its
 # port clock, and a receiving unit takes inputs that change from that time
 # on, with its own hold uncertainty for the skew between the two trees.
-# The margin sits at the receiver because the port clock's late latency
-# comes from the slow tree, so an output's hold check at the fast corner
-# already asks for more than the boundary needs, while an input is timed
-# from the earliest arrival of the fast tree.
 set unit_in_min [expr {$hold_uncertainty - $io_min}]
 
 # Route to the neighbour
