@@ -6,7 +6,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 WORK = ROOT / "build" / "pnr"
-FIELDS = ("cells", "area", "unrouted", "setup WC", "hold BC", "clock spread WC", "clock spread BC")
+SLACKS = ("setup WC", "hold BC", "setup BC", "hold WC")
+FIELDS = ("cells", "area", "unrouted") + SLACKS + ("clock spread WC", "clock spread BC")
 
 
 def figures(unit):
@@ -46,25 +47,26 @@ def verdict(found):
         faults.append("%d nets unrouted" % found["unrouted"])
     if found["drc"] != 0:
         faults.append("%d DRC violations" % found["drc"])
-    if found["setup WC"] < 0:
-        faults.append("setup %.1f ps at WC" % found["setup WC"])
-    if found["hold BC"] < 0:
-        faults.append("hold %.1f ps at BC" % found["hold BC"])
+    for slack in SLACKS:
+        if found[slack] < 0:
+            check, corner = slack.split()
+            faults.append("%s %.1f ps at %s" % (check, found[slack], corner))
     return faults
 
 
 def table(units):
-    print("%-16s %9s %11s %10s %10s %10s %10s %6s  %s" % (
-        "unit", "cells", "area um2", "setup WC", "hold BC", "spread WC", "spread BC", "DRC", "equivalence"))
+    print("%-20s %9s %11s %10s %10s %10s %10s %10s %10s %6s  %s" % (
+        "unit", "cells", "area um2", "setup WC", "hold BC", "setup BC", "hold WC", "spread WC", "spread BC", "DRC",
+        "equivalence"))
     for unit in units:
         try:
             found = figures(unit)
         except (OSError, ValueError) as error:
-            print("%-16s no result (%s)" % (unit, error))
+            print("%-20s no result (%s)" % (unit, error))
             continue
-        print("%-16s %9d %11.1f %10.1f %10.1f %10.1f %10.1f %6d  %s" % (
-            unit, found["cells"], found["area"], found["setup WC"], found["hold BC"], found["clock spread WC"],
-            found["clock spread BC"], found["drc"], equivalence(unit)))
+        print("%-20s %9d %11.1f %10.1f %10.1f %10.1f %10.1f %10.1f %10.1f %6d  %s" % (
+            unit, found["cells"], found["area"], found["setup WC"], found["hold BC"], found["setup BC"],
+            found["hold WC"], found["clock spread WC"], found["clock spread BC"], found["drc"], equivalence(unit)))
 
 
 def main():

@@ -28,8 +28,10 @@ set stream [open $::env(REPORTS_DIR)/6_lpps.rpt w]
 puts $stream "cells $cells"
 puts $stream "area [format %.1f [expr { [rsz::design_area] * 1e12 }]]"
 puts $stream "unrouted $unrouted"
-puts $stream "setup WC [format %.1f [sta::worst_slack -max -corner WC]]"
-puts $stream "hold BC [format %.1f [sta::worst_slack -min -corner BC]]"
+foreach corner { WC BC } {
+  puts $stream "setup $corner [format %.1f [sta::worst_slack -max -corner $corner]]"
+  puts $stream "hold $corner [format %.1f [sta::worst_slack -min -corner $corner]]"
+}
 
 # Spread of the clock tree, the earliest to the latest arrival at a register
 # clock pin, from the rise edge of the latency report
@@ -45,5 +47,8 @@ foreach corner { WC BC } {
 }
 close $stream
 
-report_checks -path_delay max -corner WC -group_path_count 5 > $::env(REPORTS_DIR)/6_lpps_setup_wc.rpt
-report_checks -path_delay min -corner BC -group_path_count 5 > $::env(REPORTS_DIR)/6_lpps_hold_bc.rpt
+foreach corner { WC BC } {
+  set name [string tolower $corner]
+  report_checks -path_delay max -corner $corner -group_path_count 5 > $::env(REPORTS_DIR)/6_lpps_setup_$name.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 5 > $::env(REPORTS_DIR)/6_lpps_hold_$name.rpt
+}
