@@ -159,15 +159,12 @@ synth-die:
 netlist-test:
 	@$(NETLIST_TEST_RUN) $(NETLIST_ARGS)
 
-# Layout of the 4-port build and the port die of that size, one unit at a
-# time, not in CI. UNITS picks units, flow/units.mk lists the port die's.
+# Layout of the 4-port build and both dies of that size, one unit at a
+# time, not in CI. UNITS picks units, flow/units.mk lists the dies' own.
 .PHONY: pnr
 
-PNR_UNITS := lpps_slot_phase lpps_lane_group lpps_isch lpps_disp lpps_ing lpps_csr lpps_csr_port_die lpps_ecred lpps_reasm lpps_reseq lpps_port_die_plane lpps_plane lpps_ibuf lpps_plane_csr
+PNR_UNITS := lpps_slot_phase lpps_lane_group lpps_isch lpps_disp lpps_ing lpps_csr lpps_csr_port_die lpps_ecred lpps_link_rx lpps_link_tx lpps_reasm lpps_reseq lpps_port_die_plane lpps_plane lpps_plane_die_plane lpps_ibuf lpps_plane_csr
 NUM_CORES ?= 2
-
-# PLANE_XP_CELLS=11 lays out lpps_plane with the crosspoints of the die build
-export PLANE_XP_CELLS
 
 pnr:
 	@NUM_CORES=$(NUM_CORES) bash flow/pnr.sh $(or $(UNITS),$(PNR_UNITS))

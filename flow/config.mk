@@ -39,13 +39,6 @@ ifneq ($(UNIT_PARAMS_$(LAYOUT_UNIT)),)
 export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(LAYOUT_UNIT))
 endif
 
-# The plane of the die build: make pnr UNITS=lpps_plane PLANE_XP_CELLS=11
-ifneq ($(PLANE_XP_CELLS),)
-ifeq ($(LAYOUT_UNIT),lpps_plane)
-export VERILOG_TOP_PARAMS = XP_CELLS $(PLANE_XP_CELLS)
-endif
-endif
-
 # Macros
 LPPS_MACRO_NAMES := $(basename $(notdir $(LPPS_MACROS)))
 
