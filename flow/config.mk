@@ -65,9 +65,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 endif
 export PLACE_DENSITY ?= 0.60
-ifneq ($(UNIT_PLACE_SEED_$(LAYOUT_UNIT)),)
-export GLOBAL_PLACEMENT_ARGS = -random_seed $(UNIT_PLACE_SEED_$(LAYOUT_UNIT))
-endif
 
 # Timing repair
 # Hold is repaired on placement estimates, and routed wires took up to a

@@ -16,10 +16,3 @@ UNIT_PARAMS_lpps_csr_port_die := DIE_BUILD 1
 # and its register block is lpps_plane_csr.
 UNIT_TOP_lpps_plane_die_plane    := lpps_plane
 UNIT_PARAMS_lpps_plane_die_plane := XP_CELLS 11
-
-# Placement draws
-# The worst paths of the port die's lanes are outputs straight from
-# registers, padded for hold against the late port edge, so no logic is left
-# on them and their slack moves with the placement draw
-# (doc/implementation.rst). Draws 1 to 5 were laid out, and draw 5 is kept.
-UNIT_PLACE_SEED_lpps_port_die_plane := 5
