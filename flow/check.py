@@ -7,7 +7,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 WORK = ROOT / "build" / "pnr"
 SLACKS = ("setup WC", "hold BC", "setup BC", "hold WC")
-FIELDS = ("cells", "area", "unrouted") + SLACKS + ("clock spread WC", "clock spread BC")
+GAPS = ("constraint gaps WC", "constraint gaps BC")
+FIELDS = ("cells", "area", "unrouted") + SLACKS + ("clock spread WC", "clock spread BC") + GAPS
 
 
 def figures(unit):
@@ -47,6 +48,9 @@ def verdict(found):
         faults.append("%d nets unrouted" % found["unrouted"])
     if found["drc"] != 0:
         faults.append("%d DRC violations" % found["drc"])
+    for gaps in GAPS:
+        if found[gaps] != 0:
+            faults.append("%d kinds of constraint gap at %s" % (found[gaps], gaps.split()[-1]))
     for slack in SLACKS:
         if found[slack] < 0:
             check, corner = slack.split()

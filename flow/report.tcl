@@ -45,6 +45,21 @@ foreach corner { WC BC } {
     puts $stream "clock spread $corner [format %.1f $spread]"
   }
 }
+
+# Constraint gaps in the mode of each corner: a port without a minimum or a
+# maximum delay, a register with no clock or two, an untimed endpoint or a
+# loop, one warning line each kind
+foreach corner { WC BC } {
+  set_mode $corner
+  set gaps_file $::env(REPORTS_DIR)/6_lpps_gaps_[string tolower $corner].rpt
+  check_setup -verbose -no_input_delay -no_output_delay -multiple_clock -no_clock -unconstrained_endpoints -loops \
+    > $gaps_file
+  set gaps_stream [open $gaps_file r]
+  set gaps [regexp -all -line {^Warning} [read $gaps_stream]]
+  close $gaps_stream
+  puts $stream "constraint gaps $corner $gaps"
+}
+set_mode WC
 close $stream
 
 foreach corner { WC BC } {
