@@ -93,7 +93,7 @@ Every core port is registered on the far side, so about a third of the cycle is 
 
 Where a driving unit cannot register an output, the port is given at both of its ends as a late boundary. The driving unit then has 1,167 ps, and after the route the receiving unit must take the signal into a register through at most 400 ps of logic. The plane's empty flag is the one late boundary. Where a receiving unit passes a signal on through a little logic without a register, the port is an early boundary. The driving unit must send it straight from a register within 200 ps, and after a 50 ps route the receiving unit has the 150 ps that are left of its own 400 ps output budget. The lane state and down strobe of a link receiver are the two early boundaries (``doc/architecture.rst``, Unit boundaries).
 
-Hold is made up at the receiving end of a boundary. Every unit output has a minimum output delay of 50 ps, so layout must keep it steady until 40 ps before its port clock (50 ps less the 10 ps hold uncertainty), and every unit input has a minimum input delay of -40 ps, so the receiving unit must take an input that changes from 40 ps before its port clock on. The two ends meet at the same time, and the receiver's own hold uncertainty covers the skew between the two clock trees. We put the margin at the receiver because of how layout times the port clock: it has one latency for both corners, the earliest arrival at BC as its early edge and about the latest at WC as its late one. An output's hold is checked against the late edge, which lies 50 to 110 ps past the latest register of a large unit at BC, while an input's hold is checked from the early edge, the fast tree's own. The first layout under a -50 ps output minimum against a +50 ps input minimum asked the outputs of the large units for up to 104 ps more than they could give at BC without missing setup at WC (see Layout). Core inputs keep +50 ps, because their far side is outside the core, and core outputs keep 50 ps. Every output drives 10 fF, about 50 um of route and a few input pins, and every input is driven by a ``BUFx2_ASAP7_75t_R``, standing for the end of such a route. This holds for core ports too.
+Hold is made up at the receiving end of a boundary. Every unit output has a minimum output delay of 50 ps, so layout must keep it steady until 40 ps before its port clock (50 ps less the 10 ps hold uncertainty), and every unit input has a minimum input delay of -40 ps, so the receiving unit must take an input that changes from 40 ps before its port clock on. The two ends meet at the same time, and the receiver's own hold uncertainty covers the skew between the two clock trees. Core inputs keep +50 ps, because their far side is outside the core, and core outputs keep 50 ps. Every output drives 10 fF, about 50 um of route and a few input pins, and every input is driven by a ``BUFx2_ASAP7_75t_R``, standing for the end of such a route. This holds for core ports too.
 
 Before ``726bb8a`` the output side had 300 ps and the input side 1,317 ps. Layout showed that 300 ps leave too little for the spread of the clock tree in the larger units (see Layout below), so ``726bb8a`` moved 100 ps to the output side. The runs of units alone in this section were made with 300 ps, before that change and before the route share, the hold rule and the port load and driver, so their input paths had 150 ps more than they have now and their outputs 100 ps less.
 
@@ -866,8 +866,18 @@ Full build
      - 3,181
      - 30 min 31 s
      - 9.2 GB
+   * - ``40655a8``
+     - kept apart
+     - 11,463,935
+     - 2,630,484
+     - 4,396,742
+     - -59
+     - -361
+     - 1,751
+     - 18 min 20 s
+     - 9.2 GB
 
-The latest path of the estimate on ``d4a2cdb`` runs inside ``lpps_ibuf``, from ``u_write.disp_len_reg`` to its output ``m_disp_len``. On the release RTL the same run was stopped twice when the available memory of the shared machine fell below 2 GB, at 8.8 GB after 4 min 41 s (``425aa12``, sampled every 20 s) and at 7.5 GB after 8 min 25 s (``000b029``). Both were still growing, because the front end elaborates all four planes, 1,024 crosspoints, before each unit is mapped once. So the full build needs about 10 GB, and on a shared machine it can only be run while that much is free.
+The latest path of the estimate on ``d4a2cdb`` runs inside ``lpps_ibuf``, from ``u_write.disp_len_reg`` to its output ``m_disp_len``, and so does that of ``40655a8``, a plain ``make synth`` on a fresh clone beside layout runs, whose worst path before buffering lies inside ``lpps_ibuf`` too (``u_cell_store.g_bank[1].u_pool.popped_reg`` into a read row register of the other bank). Its peak memory is the resident size from GNU time. On the release RTL the same run was stopped twice when the available memory of the shared machine fell below 2 GB, at 8.8 GB after 4 min 41 s (``425aa12``, sampled every 20 s) and at 7.5 GB after 8 min 25 s (``000b029``). Both were still growing, because the front end elaborates all four planes, 1,024 crosspoints, before each unit is mapped once. So the full build needs about 10 GB, and on a shared machine it can only be run while that much is free.
 
 .. list-table:: Worst paths before buffering by pair of units, ``make synth`` on ``d4a2cdb``
    :header-rows: 1
@@ -1429,13 +1439,13 @@ The following have not been run or not finished:
 Layout
 ------
 
-``make pnr`` lays out the 4-port layout build (``rtl/lpps_layout.f``) on ASAP7 at 600 MHz with the stock OpenROAD flow. That build synthesizes to about 980,000 cells, far past the 40,000 cells up to which we lay out a block whole, so we lay it out unit by unit. Each unit that the top level instantiates is laid out once, at the sizes of the layout build and with the parameters of its first instance (port 0, plane 0). ``make pnr`` runs all of them, smallest first, and ``make pnr UNITS="lpps_isch lpps_disp"`` runs a few. Results go to ``build/pnr/``.
+``make pnr`` lays out the 4-port layout build (``rtl/lpps_layout.f``) and both dies of that size on ASAP7 at 600 MHz with the stock OpenROAD flow. The layout build synthesizes to about 980,000 cells, far past the 40,000 cells up to which we lay out a block whole, and so does each die, so we lay them out unit by unit. Each unit that the top level or a die top instantiates is laid out once, at the sizes of the layout build and with the parameters of its first instance (port 0, plane 0). The port die's and the plane die's own units are listed in ``flow/units.mk`` (Port die units and Plane die units below), and the units they share with the layout build are laid out once for all. ``make pnr`` runs all seventeen, one after the other, and ``make pnr UNITS="lpps_isch lpps_disp"`` runs a few. Results go to ``build/pnr/``.
 
 Every unit goes through the same steps, from one config (``flow/config.mk``) and the SDC of ``make synth`` (``syn/lpps.sdc``):
 
 #. Synthesis reads the sources, defines and libraries of the config and writes the netlist of the unit.
-#. The flow takes that netlist from floorplan through placement, clock tree, routing and filling to a GDS. Setup is timed at the WC corner (SS, 0.63 V, 100 C) and hold at the BC corner (FF, 0.77 V, 25 C).
-#. ``flow/check.py`` reads the flow's reports and fails the unit on an unrouted net, a DRC violation left by the router, negative setup slack at WC or negative hold slack at BC. A report or a line that is missing is a failure too.
+#. The flow takes that netlist from floorplan through placement, clock tree, routing and filling to a GDS. Setup and hold are timed at both corners, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), each in a timing mode of its own.
+#. ``flow/check.py`` reads the flow's reports and fails the unit on an unrouted net, a DRC violation left by the router, negative setup or hold slack at either corner, or a gap in the constraints of either corner's mode: a port without a minimum or a maximum delay, a register that no clock or two clocks reach, an untimed endpoint or a combinational loop. A report or a line that is missing is a failure too.
 #. The equivalence check proves the routed netlist (``6_final.v``) equal to the RTL of the unit.
 
 The tool commands behind these steps are described in ``tools/README.rst``.
@@ -1450,11 +1460,11 @@ In the full build this gives 2,336 register file macros with 656,173 um2 of macr
 
 A few settings are not the flow's defaults:
 
-* Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. The early latency is the earliest arrival at any register of the unit and the late one the latest, so a port is timed against the neighbour register that is worst for it. The port clock has one latency for both corners, so its early latency is the earliest arrival at BC and its late one a little under the latest at WC, and the spread it sees is the skew of the tree plus about half of the tree's whole delay. On ``4758040`` it ran from 155.0 to 292.3 ps in the input buffer, from 139.2 to 258.3 ps in the output buffer and from 130.2 to 244.7 ps in the plane, which is why an output gets 400 ps of the cycle (see ``doc/architecture.rst``, Unit boundaries). Hold at the outputs pays the same spread, as described below. ``flow/report.tcl`` writes the spread of each corner's own tree, from the earliest to the latest arrival at a register, and the table below gives it beside the slacks.
+* Port delays are given against a virtual copy of the clock (``clk_ports``). After the clock tree is built, its latency follows the arrival of the tree at the registers, so a unit's ports are timed as if the neighbouring unit sat on the same tree. The early latency is the earliest arrival at any register of the unit and the late one the latest, so a port is timed against the neighbour register that is worst for it.
+* Each corner is timed in a mode of its own (``flow/modes.tcl``), so the port clock of each corner follows that corner's own tree. In one mode for both corners the port clock would keep one latency for both, with its early edge from the BC tree and its late edge from the WC tree. An output would then be held at BC against an edge that lies 50 to 110 ps past the latest register of a large unit at BC, and timed for setup at WC against an edge well before its earliest register at WC (Layout of the first attempt, below). In its own mode the port clock of the port die's lanes runs from 207.4 to 323.3 ps at WC and from 129.4 to 195.3 ps at BC after global routing, for example (``5_1_grt.log``). The larger units still spread their arrivals over up to 150 ps at WC, which is why an output gets 400 ps of the cycle (see ``doc/architecture.rst``, Unit boundaries). ``flow/report.tcl`` writes the spread of each corner's own tree, from the earliest to the latest arrival at a register, and the table below gives it beside the slacks.
 * The reset input is a false path up to the clock tree step (``flow/unplaced.tcl``), because it fans out to every register and has no buffer tree before placement. ``flow/placed.tcl`` times it again from the clock tree step on.
 * Hold is repaired with a 20 ps margin, and ``flow/cts.tcl`` lets hold repair add up to 60% more cells where the flow stops at 20%. The SDC gives hold 10 ps of clock uncertainty, against 50 ps for setup.
 * ``lpps_slot_phase`` and ``lpps_lane_group`` are too small for the power grid's straps, so both get a fixed 16 um core.
-* ``lpps_port_die_plane`` is placed with seed 5 of the placer (Placement draws, below).
 
 The clock tree is built with the router's defaults. We tried smaller and larger sink clusters with shorter and longer buffer runs on the input buffer (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_DISTANCE``). Both runs were stopped after the clock tree step, since both trees came out deeper than the default one, which widens the port clock:
 
@@ -1484,12 +1494,12 @@ The figures are read from the clock tree step's log. The macros' clock pins have
 
 Every port of a unit that faces another unit is timed with the boundary budgets of ``syn/lpps.sdc`` (see How synthesis is run). For setup the driving unit meets its 400 ps, the route has 50 ps and the receiving unit meets the rest, and for hold both ends meet 40 ps before the clock, with the margin at the receiving end (see How synthesis is run). Each output drives 10 fF and each input is driven by a two-drive buffer. A path between two units that both pass is therefore covered at both of its ends, as long as the route between them fits its share. Area is the standard cell and macro area without fillers and taps, and the cell count includes the buffers that placement, clock tree and hold repair added.
 
-Layout with the hold margin at the receiving end
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Layout with a mode for each corner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the current layout of every unit, with the budgets of ``syn/lpps.sdc`` on ``70fc7f0``. It was run on the RTL of ``1c5136f`` with a copy of those constraints that differs only in its comments (``make pnr UNITS=... NUM_CORES=2``, two calls side by side, and ``make pnr UNITS=lpps_plane PLANE_XP_CELLS=11``), in about 30 minutes of wall time for all seventeen. The two units that hold the link receiver, ``lpps_link_rx`` and ``lpps_port_die_plane``, were laid out on ``e992ebe`` under the same constraints (``make pnr UNITS=lpps_link_rx NUM_CORES=2`` and ``make pnr UNITS=lpps_port_die_plane NUM_CORES=2`` side by side, about 3 and 13 minutes of wall time beside a regression run); the other units have not changed since ``1c5136f``. Every unit routes with no DRC violation and is proved equal to its RTL.
+The table gives the current layout of every unit, from a plain ``make pnr`` on a fresh clone of ``40655a8``, run after ``make synth`` as a release runs them, in 58 minutes 30 seconds of wall time for all seventeen on the default two cores. Every unit routes with no DRC violation, meets setup and hold at both corners, has no gap in the constraints of either corner's mode and is proved equal to its RTL, so ``make pnr`` passes.
 
-.. list-table:: ``make pnr``, every layout unit, ``70fc7f0`` (two rows on ``e992ebe``)
+.. list-table:: ``make pnr``, every layout unit, ``40655a8``
    :header-rows: 1
 
    * - Unit
@@ -1497,165 +1507,167 @@ The table gives the current layout of every unit, with the budgets of ``syn/lpps
      - Area (um2)
      - Setup at WC (ps)
      - Hold at BC (ps)
+     - Setup at BC (ps)
+     - Hold at WC (ps)
      - Clock spread WC (ps)
      - Clock spread BC (ps)
    * - ``lpps_slot_phase``
      - 13
      - 4.7
-     - +227.5
+     - +237.4
      - +32.6
+     - +326.3
+     - +81.5
      - 3.1
      - 1.3
-   * - ``lpps_isch``
-     - 2,497
-     - 280.3
-     - +153.4
-     - +19.2
-     - 11.2
-     - 6.2
-   * - ``lpps_disp``
-     - 3,652
-     - 512.8
-     - +148.5
-     - +20.1
-     - 14.1
-     - 9.0
-   * - ``lpps_csr``
-     - 11,442
-     - 1,432.0
-     - +64.7
-     - +17.6
-     - 16.4
-     - 10.9
-   * - ``lpps_ing``
-     - 18,984
-     - 2,541.8
-     - +137.3
-     - +19.8
-     - 17.1
-     - 9.8
-   * - ``lpps_ecred``
-     - 11,268
-     - 1,426.3
-     - +60.7
-     - +17.7
-     - 15.7
-     - 9.3
-   * - ``lpps_reseq``
-     - 41,575
-     - 6,181.8
-     - +62.9
-     - +19.2
-     - 20.4
-     - 14.1
-   * - ``lpps_reasm``
-     - 52,982
-     - 13,638.2
-     - +11.6
-     - +12.1
-     - 27.8
-     - 22.0
-   * - ``lpps_plane``
-     - 87,644
-     - 11,604.2
-     - +24.7
-     - +19.3
-     - 27.4
-     - 18.1
-   * - ``lpps_ibuf``
-     - 97,841
-     - 21,475.5
-     - +15.8
-     - -8.8
-     - 38.1
-     - 24.1
-   * - ``lpps_plane`` (11-cell crosspoints)
-     - 35,634
-     - 15,396.0
-     - +16.6
-     - -49.5
-     - 152.7
-     - 86.8
-   * - ``lpps_plane_csr``
-     - 4,344
-     - 579.8
-     - +130.5
-     - +19.5
-     - 15.6
-     - 10.5
-   * - ``lpps_link_tx``
-     - 11,987
-     - 2,219.7
-     - +4.2
-     - +19.7
-     - 123.9
-     - 63.0
-   * - ``lpps_link_rx`` (``e992ebe``)
-     - 9,605
-     - 1,353.9
-     - +8.1
-     - +17.6
-     - 15.2
-     - 9.7
    * - ``lpps_lane_group``
      - 52
      - 7.9
-     - +6.7
-     - +21.0
+     - +15.9
+     - +25.3
+     - +86.7
+     - +68.5
      - 4.0
      - 1.6
+   * - ``lpps_isch``
+     - 2,555
+     - 284.8
+     - +168.5
+     - +18.5
+     - +322.0
+     - +78.7
+     - 11.0
+     - 6.1
+   * - ``lpps_disp``
+     - 3,660
+     - 516.2
+     - +176.3
+     - +28.8
+     - +292.8
+     - +77.9
+     - 16.5
+     - 11.3
+   * - ``lpps_ing``
+     - 18,279
+     - 2,480.9
+     - +156.5
+     - +24.7
+     - +293.2
+     - +50.0
+     - 18.1
+     - 11.7
+   * - ``lpps_csr``
+     - 11,477
+     - 1,432.3
+     - +39.2
+     - +19.4
+     - +229.5
+     - +56.2
+     - 15.2
+     - 8.9
    * - ``lpps_csr_port_die``
-     - 15,498
-     - 1,996.4
-     - +47.1
-     - +19.8
-     - 14.6
-     - 9.2
-   * - ``lpps_port_die_plane`` (``e992ebe``)
-     - 86,735
-     - 14,203.0
-     - -34.3
-     - -17.9
-     - 133.3
-     - 80.9
+     - 15,621
+     - 2,005.1
+     - +35.3
+     - +19.7
+     - +229.6
+     - +47.4
+     - 16.0
+     - 9.8
+   * - ``lpps_ecred``
+     - 11,161
+     - 1,419.9
+     - +74.5
+     - +24.2
+     - +287.8
+     - +79.5
+     - 12.3
+     - 9.0
+   * - ``lpps_link_rx``
+     - 9,842
+     - 1,367.0
+     - +59.0
+     - +18.9
+     - +132.1
+     - +63.4
+     - 15.7
+     - 10.0
+   * - ``lpps_link_tx``
+     - 11,411
+     - 2,206.4
+     - +20.3
+     - +19.1
+     - +217.0
+     - +59.4
+     - 125.2
+     - 65.3
+   * - ``lpps_reasm``
+     - 52,239
+     - 13,512.7
+     - +164.6
+     - +13.5
+     - +284.1
+     - +64.1
+     - 32.5
+     - 26.7
+   * - ``lpps_reseq``
+     - 41,211
+     - 6,184.4
+     - +118.8
+     - +19.3
+     - +261.3
+     - +54.3
+     - 23.9
+     - 17.1
+   * - ``lpps_port_die_plane``
+     - 77,074
+     - 13,346.8
+     - +49.2
+     - +12.2
+     - +228.0
+     - +27.0
+     - 125.8
+     - 66.6
+   * - ``lpps_plane``
+     - 75,993
+     - 10,644.2
+     - +195.5
+     - +23.9
+     - +299.2
+     - +64.7
+     - 24.9
+     - 16.0
+   * - ``lpps_plane_die_plane`` (``XP_CELLS`` = 11)
+     - 32,222
+     - 15,114.1
+     - +32.5
+     - +0.6
+     - +236.3
+     - +36.6
+     - 148.7
+     - 80.8
+   * - ``lpps_ibuf``
+     - 96,136
+     - 21,247.1
+     - +125.5
+     - +14.5
+     - +271.4
+     - +55.1
+     - 38.4
+     - 27.3
+   * - ``lpps_plane_csr``
+     - 4,366
+     - 583.3
+     - +179.4
+     - +23.3
+     - +298.4
+     - +40.5
+     - 15.7
+     - 11.1
 
-Fourteen of the seventeen pass. The three that miss:
+The least margins lie on boundaries. The plane of the plane die holds at BC by 0.6 ps on the input ``s_data[76]`` into a crosspoint register file, an input whose setup path runs through the row's SECDED encoder into the same register files and meets by 32.5 ps. The lane group meets setup at WC by 15.9 ps in its decode of the receivers' early outputs (``s_down[2]`` to ``m_any_down``), and the link transmitter by 20.3 ps on ``m_acked``. The port die's lanes meet setup by 49.2 ps and hold by 12.2 ps, and their take count and alignment FIFO outputs, which missed under one mode, now meet. Every unit meets hold at WC by at least 27.0 ps and setup at BC by at least 86.7 ps, and the constraint check finds no gap in either mode of any unit. The run took 58 minutes 30 seconds of wall time and at most 3.3 GB (GNU time), after ``make synth`` on the same clone.
 
-* ``lpps_ibuf`` misses hold by 8.8 ps on outputs straight from registers (``u_request.req_len_reg[6]`` to ``m_req_len[6]``, and ``m_plane_data``, ``s_cell_ready`` and ``m_voq_bank`` by 6.1 to 6.7 ps). These are checked against the late port edge, which lies 112 ps past the unit's latest register at BC.
-* ``lpps_port_die_plane`` misses setup by 34.3 ps and hold by 17.9 ps, on unit outputs straight from registers only, each through its register's inverter and the output buffer. The worst setup paths are the receivers' alignment FIFO output registers into ``m_pout_hdr`` and ``m_pout_data`` (``g_lane[3].u_rx.u_align.out_hdr_reg[0]`` to ``m_pout_hdr[117]``, total negative slack -8,668.8 ps), padded by hold repair for their check against the late port edge at BC. The register is clocked at 307.5 ps at WC and the output is checked against the early port edge at 104.8 ps. The take count outputs ``m_xp_take`` come straight from the receivers' take count registers and miss by 32.7 ps in the same way. The worst hold paths are ``leaving_reg`` of an alignment FIFO into ``m_pout_sop`` and ``m_pout_valid`` (-17.9 to -10.3 ps), with the register at 162.5 ps at BC against the late port edge at 294.0 ps. Every path that ends at a register meets, by 7.8 ps for setup (``s_pin_data[383]`` into a replay buffer register file) and 17.4 ps for hold. Its clock tree spreads over 133.3 ps at WC. With no logic left on the failing paths, their slack is set by the tree and the placement: draws 1 to 5 of the placer on this RTL gave setup from -59.5 to -34.3 ps and hold from -23.8 to -9.5 ps (Placement draws below).
-* The plane with 11-cell crosspoints misses hold by 49.5 ps on the data outputs of its output schedulers, with a clock tree that spreads over 152.7 ps at WC, and by 15.6 ps from the input ``s_data[270]`` into crosspoint register files.
-
-Placement draws. An output that leaves a register with no logic is held to hold at BC against the late port edge and to setup at WC against the early one, so its slack is set by where its register sits on the clock tree and by how much padding hold repair gives it, not by logic. Every failing path of ``lpps_port_die_plane`` is such an output, so no logic is left on them to take out, and the unit's figures move from one draw of the placer to the next. ``flow/units.mk`` can give a unit a seed for global placement (``UNIT_PLACE_SEED_<unit>``, passed as ``-random_seed``), and the port die's lanes take draw 5 of the five laid out on the RTL of ``e992ebe``. Every other unit takes the placer's default, which is draw 1. A draw holds for one netlist only, so a change to the unit's RTL calls for new draws.
-
-.. list-table:: ``make pnr UNITS=lpps_port_die_plane NUM_CORES=2``, placement draws on the RTL of ``e992ebe``
-   :header-rows: 1
-
-   * - Draw
-     - Cells
-     - Setup at WC (ps)
-     - Hold at BC (ps)
-   * - 1 (default)
-     - 87,414
-     - -47.6
-     - -9.5
-   * - 2
-     - 87,550
-     - -44.1
-     - -11.5
-   * - 3
-     - 87,689
-     - -43.6
-     - -23.8
-   * - 4
-     - 88,891
-     - -59.5
-     - -23.6
-   * - 5 (kept)
-     - 86,735
-     - -34.3
-     - -17.9
-
-The output buffer, which met setup by 0.4 ps when its outputs drove nothing, now meets by 11.6 ps with 10 fF on every output, and its hold by 12.1 ps. The tables below are the first attempt at these budgets, with the hold margin at the driving end (``4758040``).
+Under one mode for both corners the same budgets (``70fc7f0``, with the link receiver of ``e992ebe``) left three of the seventeen short, each only on unit outputs straight from registers: ``lpps_ibuf`` missed hold at BC by 8.8 ps, ``lpps_port_die_plane`` setup at WC by 34.3 ps and hold at BC by 17.9 ps, and the plane with 11-cell crosspoints hold at BC by 49.5 ps. Hold at WC and setup at BC were not checked then. The tables below are the first attempt at these budgets, with the hold margin at the driving end (``4758040``).
 
 .. list-table:: ``make pnr``, units of the 4-port layout build, first attempt on ``4758040``
    :header-rows: 1
@@ -1815,7 +1827,7 @@ Every unit routes with no DRC violation and is proved equal to its RTL, and ever
      - 141.2
      - 83.3
 
-The cause is the port clock. Its one latency for both corners puts the hold check of an output at BC against a clock edge taken from the WC tree, so an output must stay steady for 60 ps past a clock that reaches no register of the unit at BC. In the input buffer that edge is at 292.3 ps, while the latest register is clocked at 180.1 ps at BC. At the same time the setup check at WC takes the early edge from the BC tree (155.0 ps), while the registers are clocked from 267.8 ps on. An output from a register would then need more delay at BC than it may have at WC. Hold repair put buffers on these outputs, setup repair could not win the slack back, and the router took those hold buffers out again, so these outputs are left short of hold rather than of setup. In every missing unit the gap between the late port latency and the latest BC arrival is larger than its miss (the last two columns). The router warns that one latency for all corners makes ports read worse than they are. A port clock of each corner's own needs a timing mode per corner in the flow, which we have not built.
+The cause is the port clock. Its one latency for both corners puts the hold check of an output at BC against a clock edge taken from the WC tree, so an output must stay steady for 60 ps past a clock that reaches no register of the unit at BC. In the input buffer that edge is at 292.3 ps, while the latest register is clocked at 180.1 ps at BC. At the same time the setup check at WC takes the early edge from the BC tree (155.0 ps), while the registers are clocked from 267.8 ps on. An output from a register would then need more delay at BC than it may have at WC. Hold repair put buffers on these outputs, setup repair could not win the slack back, and the router took those hold buffers out again, so these outputs are left short of hold rather than of setup. In every missing unit the gap between the late port latency and the latest BC arrival is larger than its miss (the last two columns). The router warns that one latency for all corners makes ports read worse than they are. The flow now gives each corner a mode and a port clock of its own (Layout with a mode for each corner).
 
 The smaller units pass because their trees are shallow, but hold buffers on their outputs took most of their setup slack. The register block's setting ``cfg_mcast_group[41]`` leaves its register through four hold buffers and meets setup by 7.8 ps, and its hold is +0.9 ps on ``cfg_headroom[24]``. The egress credit unit has +5.8 ps on ``m_grant_valid[3]``, and the dispatcher +46.0 ps on ``s_req_ready``.
 
@@ -1836,7 +1848,7 @@ We made a second attempt at the seven missing layouts of this section and the tw
    * - ``lpps_plane``
      - -70.5
      - -71.8
-   * - ``lpps_plane``, ``PLANE_XP_CELLS=11``
+   * - ``lpps_plane_die_plane``
      - -61.2
      - -61.2
    * - ``lpps_reseq``
@@ -1854,7 +1866,7 @@ The margin therefore stays at 20 ps. Smaller and larger clock tree clusters were
 Plane die units
 ~~~~~~~~~~~~~~~
 
-``make pnr`` also lays out ``lpps_plane_csr``, at the four lanes of the layout build, and ``make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`` lays out the plane with the 11-cell crosspoints of the die build instead of the single-die plane, with the same checks. The deep plane of the layout build has 16 crosspoints of three ``fakeregfile_64x64`` each, 48 macros in all.
+``make pnr`` also lays out ``lpps_plane_csr``, at the four lanes of the layout build, and ``lpps_plane_die_plane``, the plane with the 11-cell crosspoints of the die build (``lpps_plane`` with ``XP_CELLS`` = 11, given in ``flow/units.mk``), with the same checks. The plane die's link endpoints are the units ``lpps_link_rx`` and ``lpps_link_tx`` (Link endpoints, below). The deep plane of the layout build has 16 crosspoints of three ``fakeregfile_64x64`` each, 48 macros in all.
 
 .. list-table:: Plane die units in the layout build
    :header-rows: 1
@@ -1875,7 +1887,7 @@ Plane die units
      - 0
      - proved
      - ``4758040``
-   * - ``lpps_plane``, ``PLANE_XP_CELLS=11``
+   * - ``lpps_plane_die_plane``
      - 31,281
      - 15,048.8
      - +17.3
@@ -1961,7 +1973,7 @@ The lanes toward the PHY (``s_tx_phy_up``, ``s_rx_*`` and ``m_tx_*``) are core p
      - proved
      - ``a2265e7``
 
-The rows on ``4758040`` come from the same run as the layout build above. The link receiver and the lane glue keep their rows from ``e05d5ea`` and ``a2265e7`` here, and their current layouts are in Layout with the hold margin at the receiving end. The lane group and the port die's register block pass, and the link transmitter misses hold at BC by 10.8 ps on the output ``m_acked``, which leaves ``wr_seq_reg[6]`` through the compare with the acknowledged sequence number. Its port clock ran from 62.0 to 122.7 ps, and its latest register is clocked at 74.8 ps at BC.
+The rows on ``4758040`` come from the same run as the layout build above. The link receiver and the lane glue keep their rows from ``e05d5ea`` and ``a2265e7`` here, and their current layouts are in Layout with a mode for each corner. The lane group and the port die's register block pass, and the link transmitter misses hold at BC by 10.8 ps on the output ``m_acked``, which leaves ``wr_seq_reg[6]`` through the compare with the acknowledged sequence number. Its port clock ran from 62.0 to 122.7 ps, and its latest register is clocked at 74.8 ps at BC.
 
 The lane group's latest path is its decode, from ``s_down[2]`` through the OR into ``m_any_down``, which meets its 150 ps by 6.8 ps. The link transmitter reads the lane state as an early input, which only gives it more time, and its latest path is the output ``m_phy_data[24]`` from the frame register (+2.9 ps).
 
@@ -2051,7 +2063,7 @@ Both meet. Before buffering, the transmitter's worst path runs from ``s_lane_sta
      - equivalent
      - ``4758040``
 
-Both endpoints passed on ``b1b6867``. Under the budgets of ``4758040`` the transmitter missed hold at BC on ``m_acked`` (Port die units above). Under those of ``70fc7f0`` the transmitter passes and the receiver misses setup by 19.7 ps (Layout with the hold margin at the receiving end). The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
+Both endpoints passed on ``b1b6867``. Under the budgets of ``4758040`` the transmitter missed hold at BC on ``m_acked`` (Port die units above). Under those of ``70fc7f0``, in one mode for both corners, the transmitter passed and the receiver missed setup by 19.7 ps, and both now pass (Layout with a mode for each corner). The first layout of each endpoint failed, and the RTL was changed for it. The receiver missed setup by 43.8 ps on ``m_data``, where the beat of the alignment FIFO was selected from its entries on the way to the port, so the beat now comes from an output register loaded a cycle ahead. The transmitter was routed clean but its netlist was not proved equal to the RTL, because synthesis had merged the replay buffer's and serializer's own beat counters with the frame phase and removed the reserved sideband bits, which were registered as constants. Both now take beat and flit from the frame phase, and the sideband registers only its fields.
 
 Die tops
 --------

@@ -37,10 +37,11 @@ Since then the tests run in two tiers, a per-landing tier in CI and a regression
 
 Since then every unit takes its reset through a register of its own, and the outputs that must be low in reset are masked by the pin, which also closed a first reset cycle in which `m_axis_tvalid`, the plane die's `irq` and the dies' transmit `valid` still showed their state from before the reset. After a down of a plane in use the port die holds the plane's lanes down until it is reset, and a link receiver counts nothing in its quiet time. The three failing die-level memory error tests pass, the plane die's register block and the port die's own units are laid out, the bottom-up sign-off buffers the top around the fixed unit netlists, the 32-port family has its own coverage figure and cover points, and the bound checkers walk only what moved in a cycle.
 
-Since then a link receiver counts a CRC error only for a frame on the far end's frame boundary, so the windows it reads while it hunts for the boundary after a PHY drop or a reset are not counted, and a receiver that knows the boundary never leaves it for bad frames, so every bad frame on the boundary after the quiet time is counted, however many arrive in a row and whether the lane is up or not. Endpoint tests and die-level tests on both dies show it (`link_quiet_slip`, `link_error_after_quiet`, `die_quiet_crc_plane`, `die_quiet_crc_plane_other`, `die_quiet_crc_port`, `die_burst_crc_plane`, `die_burst_crc_port`). Every unit boundary now gives the route between two units 50 ps of the cycle, every port drives or is driven as if by such a route, and the hold margin of a boundary is carried by the receiving unit, so both ends of a boundary add up for setup and for hold. A receiver clears its take counts whenever its lane is not up, so the port die passes them to its schedulers straight from the receiver's register, and it sends its lane state and down strobe from output registers of their own. Under these budgets fourteen of the seventeen layout units pass `make pnr`, and three miss (known issues). The specification now states the transmit `valid` after a low `phy_up`, that a cut frame is not counted, RC writes whatever their strobes, reads outside the map, the drained bit, the cycle figures of the port die and the base of a class share figure. The checks behind the release, newest first:
+Since then a link receiver counts a CRC error only for a frame on the far end's frame boundary, so the windows it reads while it hunts for the boundary after a PHY drop or a reset are not counted, and a receiver that knows the boundary never leaves it for bad frames, so every bad frame on the boundary after the quiet time is counted, however many arrive in a row and whether the lane is up or not. Endpoint tests and die-level tests on both dies show it (`link_quiet_slip`, `link_error_after_quiet`, `die_quiet_crc_plane`, `die_quiet_crc_plane_other`, `die_quiet_crc_port`, `die_burst_crc_plane`, `die_burst_crc_port`). Every unit boundary now gives the route between two units 50 ps of the cycle, every port drives or is driven as if by such a route, and the hold margin of a boundary is carried by the receiving unit, so both ends of a boundary add up for setup and for hold. A receiver clears its take counts whenever its lane is not up, so the port die passes them to its schedulers straight from the receiver's register, and it sends its lane state and down strobe from output registers of their own. Layout now times each corner in a mode of its own, so the port clock of a unit follows that corner's own clock tree, and checks setup and hold at both corners and the constraints of every port. Plain `make pnr` lays out all seventeen units of the layout build and both dies, and every one passes. The specification now states the transmit `valid` after a low `phy_up`, that a cut frame is not counted, RC writes whatever their strobes, reads outside the map, the drained bit, the cycle figures of the port die and the base of a class share figure. The checks behind the release, newest first:
 
 | Check | Commit | Result |
 |---|---|---|
+| `make synth`, then `make pnr`, both plain, on a fresh clone, 8 cores | `40655a8` | `make synth` exits 0 in 18 minutes 20 seconds at 9.2 GB, its estimate 59 ps short of 600 MHz (listed). `make pnr` exits 0 in 58 minutes 30 seconds at 3.3 GB on its default two cores: all seventeen units of the layout build and both dies pass, each corner in a mode of its own, with setup and hold at both corners and no gap in the constraints; least setup +15.9 ps at WC (`lpps_lane_group`), least hold +0.6 ps at BC (`lpps_plane_die_plane`), 0 DRC and proved equal everywhere. Layout runs of single units shared the machine with both |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `03c844b` | passed in 34 minutes 37 seconds of wall time and 183.8 minutes of CPU time (168.5 user, 15.3 system, from the run's own line); `make test` 427 passed, 0 failed, 1 listed known failure run; coverage 69 passed, 99.0% of lines (2,652 of 2,679), 98.7% of branches (3,103 of 3,144), 44 of 44 cover points, `lpps_link_rx` 60 of 60 lines and 71 of 72 branches (the unreached branch is a good idle or cell frame on a lane that is down); mutants 96 run, 87 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. The commits after it change only documents |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `2c26811` | passed in 32 minutes 48 seconds of wall time and 169.8 minutes of CPU time (155.4 user, 14.3 system, from the run's own line); `make test` 427 passed, 0 failed, 1 listed known failure run; coverage 69 passed, 99.0% of lines (2,645 of 2,672), 98.7% of branches (3,094 of 3,135), 44 of 44 cover points, `lpps_link_rx_frame` 100% of lines and branches; mutants 95 run, 86 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. The commits after it change only documents |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `70fc7f0` | passed in 33 minutes 40 seconds of wall time and 185.3 minutes of CPU time (170.2 user, 15.1 system, from the run's own line); `make test` 424 passed, 0 failed, 1 listed known failure run; coverage 69 passed, 99.0% of lines (2,645 of 2,672), 98.7% of branches (3,094 of 3,135), 44 of 44 cover points; mutants 95 run, 86 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. The commits after it change only documents |
@@ -170,8 +171,8 @@ Each figure comes from the make target named with it. A class share figure is me
 | Line and branch coverage of `rtl/`, cover points of the test plan | at least 90% of lines and branches, every cover point hit or listed | 98.8% of lines (2,666 of 2,699), 98.5% of branches (3,118 of 3,166), 41 of 41 cover points hit, in the CI run on `674348c`, with the die-level testbench in the 4-port size | `make coverage` |
 | Timing at 600 MHz, each unit synthesized alone at full size under the unit boundary budgets | no negative slack | seven of nine units meet by the estimate on `d4a2cdb`, where `lpps_reasm` missed by 347 ps on `m_rd_next_bank`, which came from its link macro, and `lpps_plane` by 151 ps on `m_empty` (run before `m_empty` became a late boundary). On `31a45d1` `lpps_reasm` meets with 8 ps to spare, with `m_rd_next_bank` now from registers, and `lpps_isch`, `lpps_disp`, `lpps_ecred` and `lpps_reseq` meet with 1, 5, 5 and 8 ps. On `4cc86c6` `lpps_reasm` meets with 50 ps | `make synth UNITS=...` on `d4a2cdb`, `31a45d1` and `4cc86c6`, see `doc/implementation.rst` |
 | Timing at 600 MHz, 4-port layout build in one run | no negative slack | estimate meets with 40 ps to spare, 1,018,430 cells; the latest path runs from the pause reserve of one ingress slice into its pause register (53 ps short on `d4a2cdb`, 19 ps short on `fdd102c`) | `make synth-layout` on `9bc382f` and `4cc86c6`, see `doc/implementation.rst` |
-| Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,449,389 cells, 4,394,249 um2, 30 minutes 31 seconds on the shared machine, 9.2 GB: estimate misses by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest); before buffering the worst path between units is -157 ps (register block settings into the pause terms of `lpps_ing`); on `d4a2cdb` the estimate missed by 54 ps | `make synth` on `4cc86c6`, see `doc/implementation.rst` |
-| Layout of the 4-port build, unit by unit, WC setup and BC hold, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, routed netlist equal to the RTL | fourteen of seventeen layouts pass under the route share, the port load and driver and the hold margin at the receiving end. `lpps_ibuf` misses hold by 8.8 ps and the plane with 11-cell crosspoints hold by 49.5 ps, both on unit outputs, and `lpps_port_die_plane` misses setup by 34.3 ps and hold by 17.9 ps, on outputs straight from registers (Known issues). Every layout routes with 0 DRC and is proved equal | `make pnr UNITS=...` on `70fc7f0`, and on `e992ebe` for `lpps_link_rx` and `lpps_port_die_plane`; per-unit tables with the clock spread in `doc/implementation.rst` |
+| Timing at 600 MHz, full 16-port build in one run, planes included | no negative slack | 11,463,935 cells, 4,396,742 um2, 18 minutes 20 seconds, 9.2 GB: estimate misses by 59 ps, latest path from `u_write.disp_len_reg[2]` to the output `m_disp_len[2]` of `lpps_ibuf`. On `4cc86c6` it missed by 30 ps on unit outputs that leave a register through one inverter (`m_disp_dest` of `lpps_ibuf`, latest), with -157 ps before buffering as the worst path between units (register block settings into the pause terms of `lpps_ing`), and on `d4a2cdb` by 54 ps | `make synth` on `40655a8` and `4cc86c6`, see `doc/implementation.rst` |
+| Layout of the 4-port build and both dies, unit by unit, setup and hold at WC and BC, with the unit boundary budgets on every port | every net routed, no router DRC violation, no negative slack, every port with a minimum and a maximum delay, routed netlist equal to the RTL | all seventeen layouts pass; the least slack is +15.9 ps of setup at WC (`lpps_lane_group`) and +0.6 ps of hold at BC (the plane with 11-cell crosspoints), and every layout routes with 0 DRC and is proved equal | `make pnr` on `40655a8`; per-unit tables with the clock spread in `doc/implementation.rst` |
 | Top-level test on the synthesized netlist of the layout build, started from X | passes, every control output known from the first edge after reset | `smoke` passes (320 cycles) with the known-output check of the testbench; synthesis and simulation take 2.5 to 6 minutes and 2.2 GB | `make netlist-test` |
 | Die build, double-bit error in a later beat of a deep crosspoint word, and in a replay buffer entry | only the hit packet errored, nothing fatal; one poisoned frame, one CRC error, one NAK and one replay on its lane; only a stored header error fatal | passed in `die_xp_ecc_double_later`, `die_xp_ecc_double`, `die_xp_ecc_single`, `die_replay_ecc_body` and `die_replay_ecc_later_plane` at die level and in `plane_die_ecc_double`, `link_late_error`, `link_stored_error` and `link_stored_header`; `die_replay_ecc_later`, `die_replay_ecc_header` and `die_replay_ecc_header_plane` pass since `d4508a4`, with each read of a flipped header counted once and the plane's lanes held down on the port die until the reset | `make test`, `make regress` on `5346b4f`; the replay buffer tests with `make regress` on `d4508a4` |
 | Die build without drain, ingress hold until every lane is up, and APB access in the first cycle after each die's reset | `s_axis_tready` low before every plane is in use; the access completes with the reset values | passed (`die_dl5_ingress_hold`, `die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`) | `make test` |
@@ -184,29 +185,31 @@ Each figure comes from the make target named with it. A class share figure is me
 
 ### Layout
 
-`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) unit by unit, because it synthesizes to about 1,000,000 cells, together with the port die's own units at the same size (`rtl/lpps_port_die_layout.f`, listed in `flow/units.mk`). Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup timed at the WC corner and hold at the BC corner, and its routed netlist is proved equal to its RTL. Every port of a unit that faces another unit is timed with the boundary budgets of `syn/lpps.sdc`. For setup each boundary is split into 400 ps for the sender, 50 ps of route and the rest of the cycle for the receiver (late and early boundaries move the split, but the route keeps its 50 ps). For hold the two ends meet 40 ps before the clock: every unit output is checked to hold until then (a minimum output delay of 50 ps, less the hold uncertainty), and every unit input is checked from then on (a minimum input delay of -40 ps), so the receiving unit carries the hold margin of the boundary. Every output drives 10 fF and every input is driven by a `BUFx2_ASAP7_75t_R`, standing for about 50 um of route to the neighbour. A path between two units that pass is therefore covered at both ends, as long as the route between them fits its share. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. `doc/implementation.rst` has the details.
+`make pnr` lays out the 4-port layout build (`rtl/lpps_layout.f`) and both dies of that size unit by unit, because each of them synthesizes to far more than 40,000 cells (the layout build to about 1,000,000). Every unit that the core, the port die or the plane die instantiates is laid out once, seventeen in all, and the dies' own units are listed in `flow/units.mk`. Each unit goes through the stock OpenROAD flow on ASAP7 at 600 MHz from `flow/config.mk` and `syn/lpps.sdc`, with setup and hold timed at both the WC and the BC corner. Each corner is timed in a mode of its own, so the port clock of a unit follows that corner's own clock tree. A unit fails on an unrouted net, a router DRC violation, negative setup or hold slack at either corner, a gap in its constraints (a port without a minimum or a maximum delay, an unclocked register, an untimed endpoint, a loop) or a routed netlist that is not proved equal to its RTL, and `make pnr` then fails. The glue between the units at each top (reset registers, wiring, output masks and the plane die's flush control) is not laid out (Known issues).
 
-| Unit | Cells | Area (um2) | Setup at WC (ps) | Hold at BC (ps) | Router DRC | Equivalence | Commit |
-|---|---|---|---|---|---|---|---|
-| `lpps_slot_phase` | 13 | 4.7 | +227.5 | +32.6 | 0 | proved | `70fc7f0` |
-| `lpps_isch` | 2,497 | 280.3 | +153.4 | +19.2 | 0 | proved | `70fc7f0` |
-| `lpps_disp` | 3,652 | 512.8 | +148.5 | +20.1 | 0 | proved | `70fc7f0` |
-| `lpps_csr` | 11,442 | 1,432.0 | +64.7 | +17.6 | 0 | proved | `70fc7f0` |
-| `lpps_ing` | 18,984 | 2,541.8 | +137.3 | +19.8 | 0 | proved | `70fc7f0` |
-| `lpps_ecred` | 11,268 | 1,426.3 | +60.7 | +17.7 | 0 | proved | `70fc7f0` |
-| `lpps_reseq` | 41,575 | 6,181.8 | +62.9 | +19.2 | 0 | proved | `70fc7f0` |
-| `lpps_reasm` | 52,982 | 13,638.2 | +11.6 | +12.1 | 0 | proved | `70fc7f0` |
-| `lpps_plane` | 87,644 | 11,604.2 | +24.7 | +19.3 | 0 | proved | `70fc7f0` |
-| `lpps_ibuf` | 97,841 | 21,475.5 | +15.8 | -8.8 | 0 | proved | `70fc7f0` |
-| `lpps_plane_csr` (plane die) | 4,344 | 579.8 | +130.5 | +19.5 | 0 | proved | `70fc7f0` |
-| `lpps_link_tx` (die build) | 11,987 | 2,219.7 | +4.2 | +19.7 | 0 | proved | `70fc7f0` |
-| `lpps_link_rx` (die build) | 9,605 | 1,353.9 | +8.1 | +17.6 | 0 | proved | `e992ebe` |
-| `lpps_lane_group` (port die) | 52 | 7.9 | +6.7 | +21.0 | 0 | proved | `70fc7f0` |
-| `lpps_csr_port_die` (`lpps_csr` of the port die, `DIE_BUILD`=1) | 15,498 | 1,996.4 | +47.1 | +19.8 | 0 | proved | `70fc7f0` |
-| `lpps_port_die_plane` (port die) | 86,735 | 14,203.0 | -34.3 | -17.9 | 0 | proved | `e992ebe` |
-| `lpps_plane` with 11-cell crosspoints (`make pnr UNITS=lpps_plane PLANE_XP_CELLS=11`) | 35,634 | 15,396.0 | +16.6 | -49.5 | 0 | proved | `70fc7f0` |
+Every port of a unit that faces another unit is timed with the boundary budgets of `syn/lpps.sdc`. For setup each boundary is split into 400 ps for the sender, 50 ps of route and the rest of the cycle for the receiver (late and early boundaries move the split, but the route keeps its 50 ps). For hold the two ends meet 40 ps before the clock: every unit output is checked to hold until then (a minimum output delay of 50 ps, less the hold uncertainty), and every unit input is checked from then on (a minimum input delay of -40 ps), so the receiving unit carries the hold margin of the boundary. Every output drives 10 fF and every input is driven by a `BUFx2_ASAP7_75t_R`, standing for about 50 um of route to the neighbour. A path between two units that pass is therefore covered at both ends, as long as the route between them fits its share. Area is the standard cell and macro area, and the cell count includes the buffers added by placement, clock tree and hold repair. `doc/implementation.rst` has the details.
 
-Every row was laid out with the constraints of `70fc7f0` (`make pnr UNITS=... NUM_CORES=2`, two calls side by side, about 30 minutes of wall time for all seventeen). The rows on `70fc7f0` ran on the RTL of `1c5136f` with a copy of those constraints that differs only in comments, and their units have not changed since. The rows of `lpps_link_rx` and `lpps_port_die_plane` ran on `e992ebe` (about 3 and 13 minutes of wall time side by side, beside a regression run), and `lpps_port_die_plane` is placed with seed 5 of the placer, which `flow/units.mk` gives it; every other unit takes the default.
+| Unit | Cells | Area (um2) | Setup at WC (ps) | Hold at BC (ps) | Setup at BC (ps) | Hold at WC (ps) | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+| `lpps_slot_phase` | 13 | 4.7 | +237.4 | +32.6 | +326.3 | +81.5 | 0 | proved |
+| `lpps_lane_group` (port die) | 52 | 7.9 | +15.9 | +25.3 | +86.7 | +68.5 | 0 | proved |
+| `lpps_isch` | 2,555 | 284.8 | +168.5 | +18.5 | +322.0 | +78.7 | 0 | proved |
+| `lpps_disp` | 3,660 | 516.2 | +176.3 | +28.8 | +292.8 | +77.9 | 0 | proved |
+| `lpps_ing` | 18,279 | 2,480.9 | +156.5 | +24.7 | +293.2 | +50.0 | 0 | proved |
+| `lpps_csr` | 11,477 | 1,432.3 | +39.2 | +19.4 | +229.5 | +56.2 | 0 | proved |
+| `lpps_csr_port_die` (`lpps_csr` of the port die, `DIE_BUILD`=1) | 15,621 | 2,005.1 | +35.3 | +19.7 | +229.6 | +47.4 | 0 | proved |
+| `lpps_ecred` | 11,161 | 1,419.9 | +74.5 | +24.2 | +287.8 | +79.5 | 0 | proved |
+| `lpps_link_rx` (die build) | 9,842 | 1,367.0 | +59.0 | +18.9 | +132.1 | +63.4 | 0 | proved |
+| `lpps_link_tx` (die build) | 11,411 | 2,206.4 | +20.3 | +19.1 | +217.0 | +59.4 | 0 | proved |
+| `lpps_reasm` | 52,239 | 13,512.7 | +164.6 | +13.5 | +284.1 | +64.1 | 0 | proved |
+| `lpps_reseq` | 41,211 | 6,184.4 | +118.8 | +19.3 | +261.3 | +54.3 | 0 | proved |
+| `lpps_port_die_plane` (port die) | 77,074 | 13,346.8 | +49.2 | +12.2 | +228.0 | +27.0 | 0 | proved |
+| `lpps_plane` | 75,993 | 10,644.2 | +195.5 | +23.9 | +299.2 | +64.7 | 0 | proved |
+| `lpps_plane_die_plane` (`lpps_plane` of the plane die, `XP_CELLS`=11) | 32,222 | 15,114.1 | +32.5 | +0.6 | +236.3 | +36.6 | 0 | proved |
+| `lpps_ibuf` | 96,136 | 21,247.1 | +125.5 | +14.5 | +271.4 | +55.1 | 0 | proved |
+| `lpps_plane_csr` (plane die) | 4,366 | 583.3 | +179.4 | +23.3 | +298.4 | +40.5 | 0 | proved |
+
+Every row comes from a plain `make pnr` on a fresh clone of `40655a8`, run after `make synth`, in 58 minutes 30 seconds of wall time on the default two cores. All seventeen units pass.
 
 ## Known issues
 
@@ -214,12 +217,9 @@ Every row was laid out with the constraints of `70fc7f0` (`make pnr UNITS=... NU
 |---|---|
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
-| Open timing paths | The full build with the planes misses 600 MHz by 30 ps by the synthesis estimate on `4cc86c6` (`make synth`), against 54 ps on `d4a2cdb`. Its latest paths are unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needs 94 to 122 ps after the clock edge in this run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). In the current layout (Layout table) three units miss `make pnr`: `lpps_ibuf` and the plane with 11-cell crosspoints on hold at unit outputs, and `lpps_port_die_plane` on setup and hold at unit outputs straight from registers (rows below). The misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -30 ps (`make synth` on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), and -18 ps under the route share and the port load and driver (`4758040`, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
+| Open timing paths | The full build with the planes misses 600 MHz by 59 ps by the synthesis estimate on `40655a8` (`make synth`, latest path from `u_write.disp_len_reg[2]` to `m_disp_len[2]` of `lpps_ibuf`), against 30 ps on `4cc86c6` and 54 ps on `d4a2cdb`. On `4cc86c6` its latest paths were unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needed 94 to 122 ps after the clock edge in that run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). In the current layout (Layout table) every unit passes `make pnr`. The synthesis misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -59 ps (`make synth` on `40655a8`, -30 ps on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), and -18 ps under the route share and the port load and driver (`4758040`, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
+| The glue at the tops is not laid out | `make pnr` lays out every unit that the core and the two die tops instantiate, but not the logic between them at each top: the reset register of each unit, the wiring, the masks of the outputs that must be low in reset, the ingress hold and the port side's grant and request selects, and the plane die's flush control and empty register. That logic is synthesized and timed with the whole core and the dies (`make synth`, `make synth-die`). Laying out a top around its units needs a placement and timing model of each unit, which has not been built. |
 | The port die misses 600 MHz by the synthesis estimate by 41 ps | `make synth-die` on `e450c64`, and by 42 ps on `82a437e`, on the boundary split described in the row above. The plane die missed by 28 ps on `d0916e8` in its register block and meets with 4 ps to spare on `f0a80c8` after the counter clear moved beside the adder, and with 6 ps on `d65cb7a` after its read select became a registered one-hot. Bottom-up on `385cc0a` every unit of the port die meets alone, and its whole-die timing with buffered nets ran out of memory (row above). The port die's latest paths are of the kinds that the full build has (unit outputs that leave a register through one inverter, a settings register that drives every ingress slice). The plane die's register block now counts with the shared saturating counter leaf and reads through a registered one-hot select, and the plane die meets by 6 ps (by 31 ps on `bdc1468`); before buffering its worst path is a counter's own carry (-66.3 ps). Two outputs of the kept link endpoints that leave a register through one gate miss by 7.7 and 5.9 ps, as the full build's unit outputs do. See `doc/implementation.rst`, Die tops. |
-| Three units miss `make pnr` under the unit boundary budgets after two attempts | The port clock of a unit has one latency for both corners: the earliest clock arrival at BC as its early latency and about the latest at WC as its late one. So an output is checked for hold at BC against a clock edge of the WC tree, and for setup at WC against one of the BC tree, while an input is checked against the early edge, which is the fast tree's own. In `lpps_ibuf` the late port latency lies 112.2 ps past its latest register at BC, and in the other large units 47.8 to 97.9 ps. The router warns that ports then read worse than they are. The first attempt (`4758040`) asked every unit output to hold until 60 ps after the port clock, and seven units missed hold on outputs by 0.8 to 104.3 ps, with no change from a smaller hold repair margin. Re-timed outside the flow with a port clock for each corner, the six of them that were checked met hold by +9.2 to +28.4 ps and setup by +56.9 to +119.9 ps. The second attempt (`70fc7f0`) moved the margin of each boundary to the receiving end, where inputs are timed against the fast tree, and with the link receiver as it is on `e992ebe` fourteen of seventeen units pass; the three rows below miss. A port clock for each corner needs a timing mode per corner in the flow, which has not been built. Every layout routes with 0 DRC and is proved equal to its RTL. |
-| `lpps_ibuf` misses hold at BC by 8.8 ps | Unit outputs straight from registers: `u_request.req_len_reg[6]` to `m_req_len[6]`, and `m_plane_data[19]`, `s_cell_ready` and `m_voq_bank[25]` by 6.1 to 6.7 ps, all checked against the late port edge of the slow tree. Setup meets by 15.8 ps. |
-| `lpps_port_die_plane` misses setup at WC by 34.3 ps and hold at BC by 17.9 ps | Unit outputs straight from registers only, each through the inverter of its register and the output buffer. For setup these are the receivers' alignment FIFO output registers into `m_pout_hdr` and `m_pout_data` (`g_lane[3].u_rx.u_align.out_hdr_reg[0]` into `m_pout_hdr[117]` the worst), which hold repair has padded for their check against the late port edge at BC; the register is clocked at 307.5 ps at WC and the output is checked against the early port edge at 104.8 ps. The take count outputs `m_xp_take` leave the receivers' take count registers the same way and miss by 32.7 ps. -8,668.8 ps in all over the failing endpoints. For hold, `leaving_reg` of a receiver's alignment FIFO into `m_pout_sop` and `m_pout_valid` (-17.9 to -10.3 ps), with the register at 162.5 ps at BC and the late port edge at 294.0 ps. Every path that ends at a register meets, for setup (worst +7.8 ps, `s_pin_data[383]` into a replay buffer register file) and for hold (+17.4 ps). The clock tree of this unit spreads over 133.3 ps at WC and 80.9 ps at BC. With no logic on these paths, their slack moves with the placement: draws 1 to 5 of the placer on this RTL gave setup from -59.5 to -34.3 ps and hold from -23.8 to -9.5 ps, and `flow/units.mk` keeps draw 5 (`make pnr` on `e992ebe`). |
-| The plane with 11-cell crosspoints misses hold at BC by 49.5 ps | The output scheduler data registers into `m_data` (-49.5 ps), with a clock tree that spreads over 152.7 ps at WC, and the transmit data `s_data[270]` into crosspoint register files (-15.6 ps). Setup meets by 16.6 ps. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The per-landing tier simulates the full 16-port core in its random, isolation, reset and link tests, and the two full-size 32-port top-level tests (up to 4.7 GB each) run one at a time after the others. In the run on `8caac27` the tier took 24 minutes of wall time on 8 cores. |
