@@ -41,6 +41,7 @@ Since then a link receiver counts a CRC error only for a frame on the far end's 
 
 | Check | Commit | Result |
 |---|---|---|
+| `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `878dc94` | passed in 48 minutes 41 seconds of wall time and 260.2 minutes of CPU time (242.3 user, 17.8 system, from the run's own line), alone on the machine; `make test` 427 passed, 0 failed, 1 listed known failure run, 5,275 s of test wall time and 6,499 s of CPU time by the runner; coverage 69 passed, 99.0% of lines (2,652 of 2,679), 98.7% of branches (3,103 of 3,144), 44 of 44 cover points; mutants 96 run, 87 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. Its RTL, testbench and CI scripts are those of `03c844b`, so the longer run is not from a change of the project. The commit after it changes only the README |
 | `make synth`, then `make pnr`, both plain, on a fresh clone, 8 cores | `40655a8` | `make synth` exits 0 in 18 minutes 20 seconds at 9.2 GB, its estimate 59 ps short of 600 MHz (listed). `make pnr` exits 0 in 58 minutes 30 seconds at 3.3 GB on its default two cores: all seventeen units of the layout build and both dies pass, each corner in a mode of its own, with setup and hold at both corners and no gap in the constraints; least setup +15.9 ps at WC (`lpps_lane_group`), least hold +0.6 ps at BC (`lpps_plane_die_plane`), 0 DRC and proved equal everywhere. Layout runs of single units shared the machine with both |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `03c844b` | passed in 34 minutes 37 seconds of wall time and 183.8 minutes of CPU time (168.5 user, 15.3 system, from the run's own line); `make test` 427 passed, 0 failed, 1 listed known failure run; coverage 69 passed, 99.0% of lines (2,652 of 2,679), 98.7% of branches (3,103 of 3,144), 44 of 44 cover points, `lpps_link_rx` 60 of 60 lines and 71 of 72 branches (the unreached branch is a good idle or cell frame on a lane that is down); mutants 96 run, 87 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. The commits after it change only documents |
 | `.ci/run` on a fresh clone with an empty HOME, 8 cores of the CI kind | `2c26811` | passed in 32 minutes 48 seconds of wall time and 169.8 minutes of CPU time (155.4 user, 14.3 system, from the run's own line); `make test` 427 passed, 0 failed, 1 listed known failure run; coverage 69 passed, 99.0% of lines (2,645 of 2,672), 98.7% of branches (3,094 of 3,135), 44 of 44 cover points, `lpps_link_rx_frame` 100% of lines and branches; mutants 95 run, 86 killed, 7 proved equivalent, 2 waived; lint clean, elab clean, formal 7 of 7, `smoke` passed on the netlist. The commits after it change only documents |
@@ -223,7 +224,7 @@ Every row comes from a plain `make pnr` on a fresh clone of `40655a8`, run after
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
 | The resequencer order proof is bounded at 11 cycles from reset | Neither PDR nor k-induction closed on the linked lists, and every further cycle about doubles the run time (12 cycles took 128 s and 13 took 342 s). See `doc/verification.rst`. The output-buffer stop is free in the proof, and PDR proves that nothing is ready from the cycle after it (`reseq_stop`), which the simulation checker now also requires. The rest of what the stop promises at `m_axis` (at most nine packets begin after the failed read, and a packet whose own link failed is cut with the error flag) involves the readout and the output buffer, so it is checked in simulation only. |
 | `make test` takes longer than the 10-minute aim | The per-landing tier simulates the full 16-port core in its random, isolation, reset and link tests, and the two full-size 32-port top-level tests (up to 4.7 GB each) run one at a time after the others. In the run on `8caac27` the tier took 24 minutes of wall time on 8 cores. |
-| CI misses its aims of 30 minutes and 150 CPU minutes on 8 cores | The aims are in `doc/verification.rst` (CI run). After two attempts the best figures are: `.ci/run` on 8 cores 32 minutes 48 seconds and 169.8 CPU minutes on `2c26811` (33 minutes 40 seconds and 185.3 CPU minutes on `70fc7f0`, 34 minutes 37 seconds and 183.8 CPU minutes on `03c844b`) (the grading CI of `bdc1468` took 30 minutes 16 seconds), and pinned to two cores 92 minutes 53 seconds and 168.9 CPU minutes on `bdc1468`, which meets the 100-minute aim. Since the first attempt coverage and the mutants run beside each other, a coverage test starts as soon as its own build is done, and the bound checkers walk only what moved in a cycle, while the per-landing tier grew by eight tests and coverage by the 32-port family (about 11 CPU minutes). The 8-core run is set in length by the die-level coverage build (1,915 s of wall time, 22.8 CPU minutes): Verilator joins its split files into as many groups as build jobs, and even with the groups off (`--output-groups 0`, built alone on four cores) one 6.6 MB file, the die testbench's own module with its test tasks, compiles for over eight minutes at `-O1` while the rest of the build is done. Splitting the die testbench's tests into more modules or compiling that file at a lower optimization is the next step, not tried. Of the 195 CPU minutes of the run on `ec3f492`, `make test` took 75.8 by the runner's count and coverage 68.8 (its 20 Verilator builds 56.4, its 69 tests 12.4, from the coverage log), and the mutants, lint, elab, formal and the netlist test about 50 together, which the run does not split further. |
+| CI misses its aims of 30 minutes and 150 CPU minutes on 8 cores | The aims are in `doc/verification.rst` (CI run). After two attempts the best figures are: `.ci/run` on 8 cores 32 minutes 48 seconds and 169.8 CPU minutes on `2c26811` (33 minutes 40 seconds and 185.3 CPU minutes on `70fc7f0`, 34 minutes 37 seconds and 183.8 CPU minutes on `03c844b`, 48 minutes 41 seconds and 260.2 CPU minutes on `878dc94`, whose RTL, testbench and CI scripts are those of `03c844b`) (the grading CI of `bdc1468` took 30 minutes 16 seconds), and pinned to two cores 92 minutes 53 seconds and 168.9 CPU minutes on `bdc1468`, which meets the 100-minute aim. Since the first attempt coverage and the mutants run beside each other, a coverage test starts as soon as its own build is done, and the bound checkers walk only what moved in a cycle, while the per-landing tier grew by eight tests and coverage by the 32-port family (about 11 CPU minutes). The 8-core run is set in length by the die-level coverage build (1,915 s of wall time, 22.8 CPU minutes): Verilator joins its split files into as many groups as build jobs, and even with the groups off (`--output-groups 0`, built alone on four cores) one 6.6 MB file, the die testbench's own module with its test tasks, compiles for over eight minutes at `-O1` while the rest of the build is done. Splitting the die testbench's tests into more modules or compiling that file at a lower optimization is the next step, not tried. Of the 195 CPU minutes of the run on `ec3f492`, `make test` took 75.8 by the runner's count and coverage 68.8 (its 20 Verilator builds 56.4, its 69 tests 12.4, from the coverage log), and the mutants, lint, elab, formal and the netlist test about 50 together, which the run does not split further. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
 | Parts of the die build's closure are listed rather than met | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), transmit `valid` low from the first cycle of each die's reset (`die_reset_valid`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. `lpps_plane_csr`, `lpps_lane_group`, `lpps_link_tx` and the port die's `lpps_csr` pass `make pnr` on `70fc7f0` and `lpps_link_rx` on `e992ebe`, while `lpps_port_die_plane` and the plane with 11-cell crosspoints miss (Layout table, rows above). Listed misses after two attempts: the 200,000-cycle use case 1 runs across the dies deliver everything but fail the stability rule (next row), and the full build and both die tops are not shown to meet 600 MHz by a sign-off run (Open timing paths and the port die row above). The port die as a whole was not laid out. |
