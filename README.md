@@ -218,7 +218,7 @@ Every row comes from a plain `make pnr` on a fresh clone of `40655a8`, run after
 |---|---|
 | `top_drain_stability` fails: with plane 2 out at 70% load of the long-packet mix the three planes deliver 0.746 of offered load and the VOQ occupancy grows (716.9, 771.9, 870.9, 1,035.1 cells over [0, 1k] to [0, 8k] from the drain) | The test runs the project's long-packet mix (half single cells, 30% of 2 to 16 cells, 20% of 17 to 144 cells, all classes), which is much harder than the documents' traffic models, and its stability check is the exact rule with no tolerance. Plane 2 drains with a 93-cell copy half through it, and nothing is lost or reordered. 70% of the port rate is 93.3% of the slots of three quarter-rate planes, and under this mix the planes lose slots to VOQs whose output holds no crosspoint credit in the two-cell crosspoints, which the requirements fix. Use case 4 under the documents' uniform traffic is `top_drain_uniform`, which passes. |
 | `make perf` fails the stability rule for uniform single cells at 95% load | Uniform and bursty both deliver 1.0000 of offered load, and bursty passes the rule at 95% in the run on `bcb4ef3` (322.89 then 322.54 cells) while it failed on the release RTL. The uniform means grow by 0.21, 0.10 and 0.04 cells from window to window, while the segment means over [25k, 50k], [50k, 100k] and [100k, 200k] are flat (32.19, 32.17, 32.16 cells). Every window starts at cycle 0, so the fill of the empty fabric weighs more in the short windows than in the long ones, and the rule, which has no tolerance, reads that as growth. The 20,000-cycle uniform run of `make test` and the 80,000-cycle bursty run are stable by the rule. |
-| Open timing paths | The full build with the planes misses 600 MHz by 59 ps by the synthesis estimate on `40655a8` (`make synth`, latest path from `u_write.disp_len_reg[2]` to `m_disp_len[2]` of `lpps_ibuf`), against 30 ps on `4cc86c6` and 54 ps on `d4a2cdb`. On `4cc86c6` its latest paths were unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needed 94 to 122 ps after the clock edge in that run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). In the current layout (Layout table) every unit passes `make pnr`. The synthesis misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. The full build was not synthesized with the reset registers, so the 19 ps miss of `rst_n` into the resequencers is not shown closed, and the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -59 ps (`make synth` on `40655a8`, -30 ps on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), and -18 ps under the route share and the port load and driver (`4758040`, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
+| Open timing paths | The full build with the planes misses 600 MHz by 59 ps by the synthesis estimate on `40655a8` (`make synth`, latest path from `u_write.disp_len_reg[2]` to `m_disp_len[2]` of `lpps_ibuf`), against 30 ps on `4cc86c6` and 54 ps on `d4a2cdb`. On `4cc86c6` its latest paths were unit outputs that leave a register through one inverter (`m_disp_dest`, `m_ecc_log_*` and `m_voq_ready` of `lpps_ibuf`, `m_grant_input` of `lpps_ecred`, -24 to -30 ps), which the estimate needed 94 to 122 ps after the clock edge in that run, against 351 to 367 ps when each unit is synthesized alone, and no register in the RTL can shorten them; at the top the register block's `lossless_reg`, which drives all 16 ingress slices, misses by 20 ps and `rst_n` into the resequencers by 19 ps. The layout build meets by the estimate with 40 ps to spare on `9bc382f` and again on `4cc86c6`, whose layout-build RTL is the same (`make synth-layout`). Units alone at full size (`make synth UNITS=...`): `lpps_isch`, `lpps_disp` and `lpps_reseq` meet by 1 to 8 ps on `31a45d1`, `lpps_reasm`, `lpps_ecred` and `lpps_ibuf` by 50, 5 and 6 ps on `4cc86c6`, and `lpps_ing` by 23 ps on `fdd102c`. Paths that miss before buffering in the full build on `4cc86c6`: inside `lpps_ibuf` the free count into the write side's offer register (-269 ps), inside `lpps_isch` the quota (-186 ps), inside `lpps_ecred` the store's raise step into its headroom (-172 ps), inside `lpps_ing` the header class into the admission registers (-124 ps), inside `lpps_reseq` the class weights into the ready flags (-111 ps) and inside `lpps_csr` the error events into the counters (-45 ps); between units the register block settings into the pause terms of `lpps_ing` (-157 ps), `lpps_ibuf` into the admission registers of `lpps_ing` (-79 ps), the APB address into the register block (-74 ps), `lpps_isch` into the VOQ counts (-23 ps) and `s_axis_tuser` into the ingress header (-19 ps). In the current layout (Layout table) every unit passes `make pnr`. The synthesis misses at unit outputs are not real paths: the boundary budgets of `syn/lpps.sdc` bind only at the ports of the module being synthesized, so in a whole-core run synthesis splits each unit-to-unit path itself and maps a kept receiving unit once for the tightest split, leaving 108 to 142 ps of a 400 ps budget to the sender (`make synth-die DIE=lpps_port_die` and the layout build with its units kept apart, on `82a437e`). The whole path from the input buffer's register into the dispatcher meets with +194.3 ps in the layout build. Bottom-up sign-off (`SYNTH_BOTTOM_UP=1`, each unit synthesized alone against its budgets, then buffer trees built on the nets of the top around the fixed unit netlists and the whole core timed) was run on the layout build on `385cc0a` (`make synth-layout`): every unit meets by its own estimate, every path between two units meets (worst +88.4 ps), the register block settings, the input buffer requests and `rst_n` meet into every unit (+1,431.5, +955.6 and +216.1 ps, against -225.4 ps and -3,486.8 ps before the top was buffered), and the estimate of the whole core misses by 17 ps on a path inside `lpps_ecred` (the grant flag into a request FIFO pop, +8 ps in the unit alone). `rst_n` into the access decode of the register block misses by 280.9 ps before layout on nets that synthesis leaves to layout. Synthesis also adds buffers on nets inside the units, which we could not prevent without losing its estimate. On the port die (`make synth-die DIE=lpps_port_die` bottom-up on `385cc0a`) all 78 units meet alone by their estimates (0 to +53 ps), but the buffering step ran out of memory under a 14 GiB limit before it wrote a report of the whole die (13.1 GB resident), and the full build was not run, so no run shows that either meets 600 MHz, and the per-slice settings copies of `lpps_ing` (`CLASS_CFG`) were not synthesized in the full build. These runs predate the reset register of every unit, which `make synth-layout` on `f1bbced` times at +1,013.5 ps from `rst_n` to the reset registers and +268.2 ps at worst from a reset register into its unit, with the layout build meeting by 69 ps by the estimate in its usual run with the units kept apart. On `40655a8` (`make synth`) `rst_n` reaches the resequencers only through their reset registers, and the estimate times each resequencer's reset input into its registers at +65.7 ps at worst; the register block's ready, which must still fall with the pin, keeps the pin in its access decode. Two attempts at 600 MHz for the whole core are now made (the boundary study with the first bottom-up mode, and this buffered bottom-up mode), so the misses stay listed with these figures: the full build -59 ps (`make synth` on `40655a8`, -30 ps on `4cc86c6`), the port die -41 ps (`make synth-die` on `e450c64`) and the layout build bottom-up -17 ps (`385cc0a`), and -18 ps under the route share and the port load and driver (`4758040`, on an `lpps_ecred` path from `u_store.step_min_reg` into `u_store.spare_reg`), while the plane die meets by 31 ps (`bdc1468`). See `doc/implementation.rst`, Unit boundaries in a whole-core run and Bottom-up sign-off. |
 | The glue at the tops is not laid out | `make pnr` lays out every unit that the core and the two die tops instantiate, but not the logic between them at each top: the reset register of each unit, the wiring, the masks of the outputs that must be low in reset, the ingress hold and the port side's grant and request selects, and the plane die's flush control and empty register. That logic is synthesized and timed with the whole core and the dies (`make synth`, `make synth-die`). Laying out a top around its units needs a placement and timing model of each unit, which has not been built. |
 | The port die misses 600 MHz by the synthesis estimate by 41 ps | `make synth-die` on `e450c64`, and by 42 ps on `82a437e`, on the boundary split described in the row above. The plane die missed by 28 ps on `d0916e8` in its register block and meets with 4 ps to spare on `f0a80c8` after the counter clear moved beside the adder, and with 6 ps on `d65cb7a` after its read select became a registered one-hot. Bottom-up on `385cc0a` every unit of the port die meets alone, and its whole-die timing with buffered nets ran out of memory (row above). The port die's latest paths are of the kinds that the full build has (unit outputs that leave a register through one inverter, a settings register that drives every ingress slice). The plane die's register block now counts with the shared saturating counter leaf and reads through a registered one-hot select, and the plane die meets by 6 ps (by 31 ps on `bdc1468`); before buffering its worst path is a counter's own carry (-66.3 ps). Two outputs of the kept link endpoints that leave a register through one gate miss by 7.7 and 5.9 ps, as the full build's unit outputs do. See `doc/implementation.rst`, Die tops. |
 | The netlist is simulated for the 4-port layout build only, without the bound checkers or timing | `make netlist-test` runs `smoke` from X on the layout build's netlist, synthesized with its units kept apart, and it passes. The full build's netlist and the routed netlists of `make pnr` are not simulated, and the checkers of `dv/sva` read signals that synthesis renames. |
@@ -227,7 +227,7 @@ Every row comes from a plain `make pnr` on a fresh clone of `40655a8`, run after
 | CI misses its aims of 30 minutes and 150 CPU minutes on 8 cores | The aims are in `doc/verification.rst` (CI run). After two attempts the best figures are: `.ci/run` on 8 cores 32 minutes 48 seconds and 169.8 CPU minutes on `2c26811` (33 minutes 40 seconds and 185.3 CPU minutes on `70fc7f0`, 34 minutes 37 seconds and 183.8 CPU minutes on `03c844b`, 48 minutes 41 seconds and 260.2 CPU minutes on `878dc94`, whose RTL, testbench and CI scripts are those of `03c844b`) (the grading CI of `bdc1468` took 30 minutes 16 seconds), and pinned to two cores 92 minutes 53 seconds and 168.9 CPU minutes on `bdc1468`, which meets the 100-minute aim. Since the first attempt coverage and the mutants run beside each other, a coverage test starts as soon as its own build is done, and the bound checkers walk only what moved in a cycle, while the per-landing tier grew by eight tests and coverage by the 32-port family (about 11 CPU minutes). The 8-core run is set in length by the die-level coverage build (1,915 s of wall time, 22.8 CPU minutes): Verilator joins its split files into as many groups as build jobs, and even with the groups off (`--output-groups 0`, built alone on four cores) one 6.6 MB file, the die testbench's own module with its test tasks, compiles for over eight minutes at `-O1` while the rest of the build is done. Splitting the die testbench's tests into more modules or compiling that file at a lower optimization is the next step, not tried. Of the 195 CPU minutes of the run on `ec3f492`, `make test` took 75.8 by the runner's count and coverage 68.8 (its 20 Verilator builds 56.4, its 69 tests 12.4, from the coverage log), and the mutants, lint, elab, formal and the netlist test about 50 together, which the run does not split further. |
 | The unit outputs that moved into registers outside the egress read had no separate design review | The egress read interface between the output buffer and the resequencer (the link chase inside the output buffer, the extra read data register, the five-cell output FIFO and the seven packets allowed after `m_xoff`) was reviewed from the requirements, the architecture and the interface specification, with its findings in `doc/design_review.rst`. The other outputs that moved into registers (the ingress cell FIFO head, the dispatcher's busy flag, and the input buffer's offer register, drain status and error reports) were checked by the unit and top-level tests, the resequencer proofs and the mutants, but not by such a review. |
 | Synthesis netlists are not proved equal to the RTL | `make pnr` proves every routed unit equal to its RTL; the netlists of `make synth` and `make synth-layout` are not checked. |
-| Parts of the die build's closure are listed rather than met | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), transmit `valid` low from the first cycle of each die's reset (`die_reset_valid`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. `lpps_plane_csr`, `lpps_lane_group`, `lpps_link_tx` and the port die's `lpps_csr` pass `make pnr` on `70fc7f0` and `lpps_link_rx` on `e992ebe`, while `lpps_port_die_plane` and the plane with 11-cell crosspoints miss (Layout table, rows above). Listed misses after two attempts: the 200,000-cycle use case 1 runs across the dies deliver everything but fail the stability rule (next row), and the full build and both die tops are not shown to meet 600 MHz by a sign-off run (Open timing paths and the port die row above). The port die as a whole was not laid out. |
+| Parts of the die build's closure are listed rather than met | Built and tested at die level: the port die, the plane dies, the link, the effective enable, the drained condition across dies, the link registers, use cases 1 and 4, the frame error rate, DL-1 to DL-5 and the resets of each die, the ingress hold of a build without drain (`die_dl5_ingress_hold`), APB access in the first cycle after each die's reset (`die_reset_port_apb`, `die_reset_plane_apb`, `die_reset_both_apb`), transmit `valid` low from the first cycle of each die's reset (`die_reset_valid`), PHY frame drops and bursts, and crosspoint and replay buffer memory errors (`doc/verification.rst`, Die-level testbench). The three memory error tests that failed pass now: two were faults of the testbench (a header flip taken by every table written in the same cycle, and a lookup of the hit cell's plane after the scoreboard had let it go), and after a down of a plane in use the port die now holds the plane's lanes down until the reset, because the rest of a cut copy was otherwise chained to the cells from before the down and read past its end. Every unit of both dies passes `make pnr` (Layout table). Listed misses after two attempts: the 200,000-cycle use case 1 runs across the dies deliver everything but fail the stability rule (next row), and the full build and both die tops are not shown to meet 600 MHz by a sign-off run (Open timing paths and the port die row above). The port die as a whole was not laid out. |
 | Use case 1 at 95% across the dies is unstable by the rule | `make perf` on `bdc1468` (16 ports, 200,000 cycles, channel latency 8, seed 1): uniform and bursty both deliver 1.0000 of offered load with nothing lost or reordered, but the means grow in every window, uniform 31.97, 32.06, 32.17, 32.28 cells (segments 32.14, 32.27, 32.39) and bursty 206.51, 208.25, 212.25, 224.39 cells (segments 209.98, 216.25, 236.53). The uniform drift is about 0.1 cell per window. Under the bursty mix 2.5% of the slots with cells wait for take counts crossing the link and 1.1% find every crosspoint full, and none is lost to lane room or a lane down (`+IDLE_REPORT`); the take-count loop is set by the link specification, and no RTL change was made. The shorter tests of `make regress` (`die_perf_uniform`, 20,000 cycles, and `die_perf_bursty`, 40,000 cycles) failed the rule on `5346b4f` and pass on `18121cf`, where every unit's reset register moves the traffic by a cycle, so their verdict follows the history at these lengths, and under the bursty mix at 40,000 cycles the single die is unstable too (`doc/verification.rst`, Use case 1 across the dies). This is the second attempt at the figure (the first, on `b8e918c`, was stopped without a result). |
 | The die build adds 21 to 33 cycles of unloaded latency | `die_latency` measures 62.3 mean and 65 max at a channel latency of 8, and `die_latency_short` 50.3 and 53 at 1, against 30.1 and 32 on the single die. Each test checks against 48 + 2 x (channel latency + 10), the link budget of `doc/architecture.rst`: 84 cycles at a channel latency of 8 and 70 at 1, so both pass. The deep plane's extra cycle (`FRAME_PHASE` = p + 3) is inside these figures. |
 | `top_reset` stays at full size | Run on the 4-port layout build at seed 4, its check that the packet offered in the first cycle after reset is taken normally failed because the testbench's source offered that packet three cycles after the release, not because of the design (the packet is admitted). Since every unit takes its reset through a register, `top_reset_layout` passes at seeds 1 to 5, but the source's timing is unchanged and another seed can meet it. The test was kept at full size, where it passes. |
